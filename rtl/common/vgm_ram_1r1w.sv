@@ -1,0 +1,34 @@
+// =============================================================================
+// vgm_ram_1r1w.sv : one-read one-write RAM wrapper, registered read
+// =============================================================================
+module vgm_ram_1r1w #(
+  parameter int unsigned DEPTH = 64,
+  parameter int unsigned WIDTH = 64,
+  localparam int unsigned AW   = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic             clk,
+  input  logic             ram_we,
+  input  logic [AW-1:0]    ram_waddr,
+  input  logic [WIDTH-1:0] ram_wdata,
+  input  logic             ram_re,
+  input  logic [AW-1:0]    ram_raddr,
+  output logic [WIDTH-1:0] ram_rdata
+);
+
+  // Behavioral model. A read of the address written in the same cycle returns
+  // the old word, as the fakeregfile macros do.
+  logic [WIDTH-1:0] mem_q [DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (ram_we) begin
+      mem_q[ram_waddr] <= ram_wdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_re) begin
+      ram_rdata <= mem_q[ram_raddr];
+    end
+  end
+
+endmodule

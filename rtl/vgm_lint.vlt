@@ -1,0 +1,7 @@
+// =============================================================================
+// vgm_lint.vlt : Verilator lint waivers for the shipped build
+// =============================================================================
+`verilator_config
+
+// Package constants are shared by every unit; not every build uses each one.
+lint_off -rule UNUSEDPARAM -file "*vgm_pkg.sv"

@@ -1,0 +1,267 @@
+// =============================================================================
+// vgm_pkg.sv : shared parameters and inter-unit structures
+// =============================================================================
+package vgm_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NUM_EYES        = 2;
+  localparam int unsigned NUM_SLICES      = 4;
+  localparam int unsigned LINE_W          = 12;   // line and pixel indices
+  localparam int unsigned BAND_W          = 8;
+  localparam int unsigned BAND_LINES      = 16;
+  localparam int unsigned EPOCH_TAG_W     = 4;
+  localparam int unsigned COORD_W         = 24;   // signed 16.8 texel coordinate
+  localparam int unsigned FRAC_W          = 8;
+  localparam int unsigned COMP_W          = 10;
+  localparam int unsigned RGB_W           = 3 * COMP_W;
+  localparam int unsigned TEXEL_W         = 32;   // RGB10A2 in memory
+  localparam int unsigned ADDR_W          = 40;
+  localparam int unsigned LINE_ADDR_W     = ADDR_W - 6;  // 64-byte line address
+  localparam int unsigned AXI_DATA_W      = 256;
+  localparam int unsigned AXI_ID_W        = 8;
+  localparam int unsigned AXIS_DATA_W     = 64;
+  localparam int unsigned AXIS_KEEP_W     = AXIS_DATA_W / 8;
+  localparam int unsigned AXIS_USER_W     = 24;
+  localparam int unsigned COEFF_W         = 32;
+  localparam int unsigned NUM_COEFFS      = 9;
+  localparam int unsigned SEQ_W           = 16;
+  localparam int unsigned MSHR_NUM        = 64;
+  localparam int unsigned MSHR_W          = 6;
+  localparam int unsigned MESH_COLS_MAX   = 69;
+  localparam int unsigned MESH_COL_W      = 7;
+  localparam int unsigned MESH_ROW_W      = 7;
+  localparam int unsigned SLACK_W         = 16;
+  localparam int unsigned WIN_TEXELS      = 16;   // texels per tile
+  localparam int unsigned FOOTPRINTS      = 6;    // 2 pixels x 3 channels
+
+  // ---------------------------------------------------------------------------
+  // Register-level configuration driven into each eye
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                   enable;
+    logic                   border_mode;   // 0 clamp, 1 border
+    logic                   bpp10;         // 0 8 bpp, 1 10 bpp
+    logic                   refresh72;     // 0 90 Hz, 1 72 Hz
+    logic [LINE_W-1:0]      h_total;
+    logic [LINE_W-1:0]      v_total_90;
+    logic [LINE_W-1:0]      v_total_72;
+    logic [LINE_W-1:0]      h_active;
+    logic [LINE_W-1:0]      v_active;
+    logic [15:0]            job_lead;
+    logic [23:0]            flip_lead;
+    logic [3:0]             lookahead_lines;
+    logic [LINE_W-1:0]      src_width;
+    logic [LINE_W-1:0]      src_height;
+    logic [15:0]            src_pitch;     // tiles per tile row
+    logic [LINE_ADDR_W-1:0] buf_base;      // current eye-buffer base, 64-byte units
+    logic [ADDR_W-6:0]      mesh_base;     // 32-byte units
+    logic [15:0]            mesh_pitch;    // bytes, multiple of 32
+    logic [RGB_W-1:0]       border_color;
+    logic [31:0]            w_min;         // unsigned 16.16
+  } eye_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Source buffer descriptor, carried with every band job
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] base;
+    logic [15:0]            pitch;
+    logic [LINE_W-1:0]      width;
+    logic [LINE_W-1:0]      height;
+    logic                   border_mode;
+    logic [RGB_W-1:0]       border_color;
+  } src_desc_t;
+
+  // ---------------------------------------------------------------------------
+  // Band job, timing to pose unit, mesh fetcher and coordinate generator
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [BAND_W-1:0]      band;
+    logic                   last_band;     // this issue is the frame rollover
+    logic                   frame_parity;  // flips once per frame
+    logic [EPOCH_TAG_W-1:0] epoch;
+    logic                   flip;          // band at which a flip takes effect
+    logic [LINE_W-1:0]      h_active;
+    logic [LINE_W-1:0]      v_active;
+    logic [31:0]            w_min;
+    src_desc_t              src;
+  } band_job_t;
+
+  // Per-frame front-end configuration, taken at the frame rollover
+  typedef struct packed {
+    logic                   frame_parity;  // parity of the frame being prepared
+    logic [EPOCH_TAG_W-1:0] epoch;
+    logic [LINE_W-1:0]      h_active;
+    logic [LINE_W-1:0]      v_active;
+    logic [ADDR_W-6:0]      mesh_base;     // 32-byte units
+    logic [15:0]            mesh_pitch;
+  } frame_cfg_t;
+
+  // Homography H, coefficient i = 3 * row + column
+  typedef logic [NUM_COEFFS-1:0][COEFF_W-1:0] homography_t;
+
+  typedef struct packed {
+    band_job_t   job;
+    homography_t hom;
+  } coord_job_t;
+
+  // Pose transfer on the top-level pose port
+  typedef struct packed {
+    logic              eye;
+    logic [BAND_W-1:0] band;
+    logic [SEQ_W-1:0]  seq;
+    homography_t       hom;
+  } pose_xfer_t;
+
+  // ---------------------------------------------------------------------------
+  // Mesh vertex (16 bytes, little endian in memory)
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [15:0] dv_blue;   // bytes 15:14, s7.8
+    logic signed [15:0] du_blue;   // bytes 13:12
+    logic signed [15:0] dv_red;    // bytes 11:10
+    logic signed [15:0] du_red;    // bytes 9:8
+    logic signed [31:0] v;         // bytes 7:4, s15.16
+    logic signed [31:0] u;         // bytes 3:0
+  } mesh_vertex_t;
+
+  // ---------------------------------------------------------------------------
+  // Pixel pair coordinates, coordinate generator to texel cache
+  // Footprint index f = 3 * pixel + channel, channel 0 R, 1 G, 2 B
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [COORD_W-1:0] u;
+    logic signed [COORD_W-1:0] v;
+  } texel_coord_t;
+
+  typedef struct packed {
+    logic [LINE_W-1:0]      line;
+    logic [LINE_W-1:0]      x;           // even output pixel index
+    logic [EPOCH_TAG_W-1:0] epoch;
+    logic                   frame_parity;
+    logic                   last_in_line;
+  } pair_tag_t;
+
+  typedef struct packed {
+    pair_tag_t                         tag;
+    src_desc_t                         src;
+    logic [FOOTPRINTS-1:0]             chan_valid;  // w' at or above w_min
+    texel_coord_t [FOOTPRINTS-1:0]     coord;
+  } coord_pair_t;
+
+  // ---------------------------------------------------------------------------
+  // Texel window, texel cache to filter
+  // Window position (ox, oy), 0..7 each, is tile [oy/4][ox/4] word 4*(oy%4)+ox%4
+  // ---------------------------------------------------------------------------
+  typedef logic [1:0][1:0][WIN_TEXELS-1:0][RGB_W-1:0] window_t;
+
+  typedef struct packed {
+    logic       serve;     // this window supplies this footprint
+    logic [2:0] x0;
+    logic [2:0] x1;
+    logic [2:0] y0;
+    logic [2:0] y1;
+    logic [3:0] outside;   // t11 t10 t01 t00 read as border color
+    logic [7:0] fx;
+    logic [7:0] fy;
+  } footprint_sel_t;
+
+  typedef struct packed {
+    pair_tag_t                       tag;
+    logic                            last;        // last window of the pair
+    logic [FOOTPRINTS-1:0]           chan_valid;
+    logic [FOOTPRINTS-1:0]           poison;
+    logic [RGB_W-1:0]                border_color;
+    footprint_sel_t [FOOTPRINTS-1:0] sel;
+    window_t                         window;
+  } cache_window_t;
+
+  // ---------------------------------------------------------------------------
+  // Filtered pixel pair, filter to line buffer (pixel 0 at x, pixel 1 at x+1)
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    pair_tag_t             tag;
+    logic [1:0][RGB_W-1:0] rgb;   // R 9:0, G 19:10, B 29:20
+  } pixel_pair_t;
+
+  // ---------------------------------------------------------------------------
+  // Encode slot and line commands
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [LINE_W-1:0]      line;
+    logic                   first_line;  // line 0 of the frame
+    logic                   last_line;
+    logic                   frame_parity;
+    logic                   bpp10;
+    logic [EPOCH_TAG_W-1:0] epoch;
+    logic [LINE_W-1:0]      h_active;
+  } encode_slot_t;
+
+  typedef struct packed {
+    logic [LINE_W-1:0]      line;
+    logic                   first_line;
+    logic                   last_line;
+    logic                   frame_parity;
+    logic                   copy_above;
+    logic                   bpp10;
+    logic [EPOCH_TAG_W-1:0] epoch;
+    logic [LINE_W-1:0]      slice_width;
+  } line_cmd_t;
+
+  // ---------------------------------------------------------------------------
+  // AXI read master, requester side
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line_addr;
+    logic [MSHR_W-1:0]      mshr;
+  } fill_req_t;
+
+  typedef struct packed {
+    logic [MSHR_W-1:0]     mshr;
+    logic                  beat;      // 0 low 32 bytes, 1 high 32 bytes
+    logic                  error;     // SLVERR or DECERR
+    logic [AXI_DATA_W-1:0] data;
+  } fill_beat_t;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;          // 32-byte aligned
+    logic [3:0]        len;           // beats - 1
+    logic [3:0]        tag;           // requester slot, one burst per tag
+  } mesh_req_t;
+
+  typedef struct packed {
+    logic [3:0]            tag;
+    logic                  last;
+    logic                  error;
+    logic [AXI_DATA_W-1:0] data;
+  } mesh_beat_t;
+
+  // ---------------------------------------------------------------------------
+  // TUSER of the first beat of a chunk
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [1:0]             reserved;
+    logic [LINE_W-1:0]      line;
+    logic [EPOCH_TAG_W-1:0] epoch;
+    logic                   bpp10;
+    logic                   copy_above;
+    logic [1:0]             slice;
+    logic                   start_of_line;
+    logic                   start_of_frame;
+  } chunk_user_t;
+
+  // ---------------------------------------------------------------------------
+  // Status events from each eye to the register block
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic line_missed;
+    logic pose_rejected;
+    logic fill_error;
+    logic mesh_error;
+    logic flip_replaced;
+    logic frame_done;
+  } eye_event_t;
+
+endpackage
