@@ -82,7 +82,7 @@ Port                         Dir    Width  Description
 ``m_axis_eye0_tdata``        out    64     Chunk bytes, byte k of a beat in bits 8k+7:8k
 ``m_axis_eye0_tkeep``        out    8      Valid bytes
 ``m_axis_eye0_tlast``        out    1      Last beat of a chunk
-``m_axis_eye0_tuser``        out    24     Chunk markers, first beat only (section 7.3)
+``m_axis_eye0_tuser``        out    24     Chunk markers, first beat only (section 7.4)
 ``m_axis_eye1_*``            ...    ...    Eye 1 panel stream, same as eye 0
 ===========================  =====  =====  ==========================================
 
@@ -294,8 +294,9 @@ The identity is h00 = h11 = h22 = 0x10000000 with the other coefficients zero.
 --------------------
 
 Output pixels are produced in pairs (x, x + 1) with x even, line by line. The
-output size h_active × v_active has h_active a multiple of 16 and v_active a
-multiple of 16.
+output size h_active × v_active has h_active a multiple of 16 of at least 64
+and at most 2160, and v_active a multiple of 16 of at most 2160. The lower bound
+keeps every coded slice line within its chunk (section 10.2).
 
 5.2 Coordinates
 ---------------
@@ -412,7 +413,15 @@ The four chunks of line L are presented after the line's slice data has been
 coded, 2W cycles after the encode slot of line L plus the encoder latency, or at
 once for a missed line. Chunks wait for TREADY behind earlier chunks.
 
-7.3 TUSER
+7.3 Frame CRC
+-------------
+
+FRAME_CRC holds the CRC-32 (IEEE 802.3 polynomial 0x04C11DB7, reflected, initial
+value and final XOR all ones) of every valid byte of the eye's last complete
+frame in stream order. The CRC is not built in this release and FRAME_CRC reads
+zero.
+
+7.4 TUSER
 ---------
 
 TUSER is valid on the first beat of a chunk and zero on every other beat. Its

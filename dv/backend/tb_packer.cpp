@@ -1,0 +1,380 @@
+// =============================================================================
+// tb_packer.cpp : vgm_packer stream testbench with encoder models
+// =============================================================================
+#include <deque>
+#include <memory>
+
+#include "Vvgm_packer.h"
+#include "tb_util.h"
+#include "verilated.h"
+
+static const unsigned NUM_SLICES = 4;
+static const unsigned BEAT_BYTES = 8;
+
+// -----------------------------------------------------------------------------
+// Line command and chunk rules
+// -----------------------------------------------------------------------------
+struct LineCmd {
+  unsigned line = 0;
+  bool first = false, last = false, parity = false, copy = false, bpp10 = false;
+  unsigned epoch = 0, slice_width = 0;
+};
+
+static uint64_t pack_cmd(const LineCmd &c) {
+  uint64_t v = c.line & 0xFFF;
+  v = (v << 1) | c.first;
+  v = (v << 1) | c.last;
+  v = (v << 1) | c.parity;
+  v = (v << 1) | c.copy;
+  v = (v << 1) | c.bpp10;
+  v = (v << 4) | (c.epoch & 0xF);
+  v = (v << 12) | (c.slice_width & 0xFFF);
+  return v;
+}
+
+static unsigned chunk_bytes(const LineCmd &c) { return c.bpp10 ? c.slice_width * 10 / 8 : c.slice_width; }
+
+// TUSER: start_of_frame 0, start_of_line 1, slice 3:2, copy 4, bpp10 5, epoch 9:6, line 21:10
+static uint32_t chunk_user(const LineCmd &c, unsigned slice) {
+  uint32_t u = 0;
+  u |= uint32_t(c.first && slice == 0) << 0;
+  u |= uint32_t(slice == 0) << 1;
+  u |= slice << 2;
+  u |= uint32_t(c.copy) << 4;
+  u |= uint32_t(c.bpp10) << 5;
+  u |= (c.epoch & 0xF) << 6;
+  u |= (c.line & 0xFFF) << 10;
+  return u;
+}
+
+struct ExpChunk {
+  std::vector<uint8_t> bytes;
+  uint32_t user;
+  bool frame_end;
+  unsigned line;
+  unsigned slice;
+};
+
+// Encoder rate buffer as the packer sees it: finished chunks in order
+struct EncChunk {
+  std::vector<uint8_t> bytes;
+  long ready_cycle;
+  unsigned reads = 0;
+};
+
+class PackerBench {
+ public:
+  PackerBench(VerilatedContext *context) : dut(new Vvgm_packer(context)) {}
+
+  std::unique_ptr<Vvgm_packer> dut;
+  TbErrors errors;
+  std::mt19937_64 rng;
+  long cycle = 0;
+
+  std::deque<EncChunk> enc[NUM_SLICES];
+  std::deque<ExpChunk> expected;
+  unsigned beat_index = 0;
+  long beats_seen = 0, chunks_seen = 0, frames_expected = 0, frames_done = 0;
+  long frame_end_cycle = -1;
+  long line_gap_cycles = 0;
+  bool in_line = false;
+  long last_beat_cycle = 0;
+  int ready_percent = 100;
+  uint64_t read_word[NUM_SLICES] = {};
+  bool read_pending[NUM_SLICES] = {};
+
+  int chance(int percent) { return int(rng() % 100) < percent; }
+
+  void start(uint64_t seed) {
+    rng.seed(seed);
+    dut->clk = 0;
+    dut->rst_n = 1;
+    dut->lb_pack_line_valid = 0;
+    dut->lb_pack_line = rng() & ((1ull << 33) - 1);
+    dut->enc_pack_chunk_avail = 0;
+    dut->m_axis_tready = 0;
+    dut->eval();
+    dut->rst_n = 0;
+    dut->eval();
+    for (int i = 0; i < 3; ++i) {
+      if (dut->m_axis_tvalid) errors.fail("tvalid high in reset");
+      dut->m_axis_tready = rng() & 1;
+      dut->clk = 1;
+      dut->eval();
+      dut->clk = 0;
+      dut->eval();
+    }
+    dut->rst_n = 1;
+  }
+
+  // Reset in mid-stream: everything in flight is discarded
+  void reset_now(int cycles) {
+    dut->lb_pack_line_valid = 0;
+    dut->rst_n = 0;
+    dut->eval();
+    for (int i = 0; i < cycles; ++i) {
+      if (dut->m_axis_tvalid || dut->pack_enc_rd_en || dut->pack_enc_chunk_pop || dut->pack_regs_frame_done) {
+        errors.fail("cycle %ld: stream or encoder outputs active in reset", cycle);
+      }
+      dut->m_axis_tready = rng() & 1;
+      dut->clk = 1;
+      dut->eval();
+      ++cycle;
+      dut->clk = 0;
+      dut->eval();
+    }
+    dut->rst_n = 1;
+    for (unsigned s = 0; s < NUM_SLICES; ++s) {
+      enc[s].clear();
+      read_pending[s] = false;
+    }
+    chunks_lost += long(expected.size());
+    expected.clear();
+    beat_index = 0;
+    frames_expected = frames_done;
+    frame_end_cycle = -1;
+    in_line = false;
+    ++resets;
+  }
+
+  long chunks_lost = 0;
+  long resets = 0;
+
+  // Queue a line command and the chunks it must produce
+  void push_line(const LineCmd &c, int enc_delay_max) {
+    unsigned bytes = chunk_bytes(c);
+    for (unsigned s = 0; s < NUM_SLICES; ++s) {
+      ExpChunk exp;
+      exp.user = chunk_user(c, s);
+      exp.frame_end = c.last && s == NUM_SLICES - 1;
+      exp.line = c.line;
+      exp.slice = s;
+      exp.bytes.assign(bytes, 0);
+      if (c.copy) {
+        exp.bytes[0] = 0x80;
+      } else {
+        EncChunk chunk;
+        for (auto &b : exp.bytes) b = uint8_t(rng());
+        chunk.bytes = exp.bytes;
+        chunk.ready_cycle = cycle + (enc_delay_max ? long(rng() % enc_delay_max) : 0);
+        enc[s].push_back(chunk);
+      }
+      expected.push_back(exp);
+    }
+    if (c.last) ++frames_expected;
+    dut->lb_pack_line_valid = 1;
+    dut->lb_pack_line = pack_cmd(c);
+  }
+
+  void step() {
+    // Encoder outputs for this cycle
+    uint32_t avail = 0;
+    for (unsigned s = 0; s < NUM_SLICES; ++s) {
+      if (!enc[s].empty() && enc[s].front().ready_cycle <= cycle) avail |= 1u << s;
+      uint64_t word = read_pending[s] ? read_word[s] : rng();
+      dut->enc_pack_rd_data[2 * s] = uint32_t(word);
+      dut->enc_pack_rd_data[2 * s + 1] = uint32_t(word >> 32);
+    }
+    dut->enc_pack_chunk_avail = avail;
+    dut->m_axis_tready = chance(ready_percent);
+    dut->eval();
+
+    // Sample before the edge
+    uint32_t rd_en = dut->pack_enc_rd_en;
+    uint32_t pop = dut->pack_enc_chunk_pop;
+    bool fire = dut->m_axis_tvalid && dut->m_axis_tready;
+    uint64_t tdata = dut->m_axis_tdata;
+    uint32_t tkeep = dut->m_axis_tkeep, tuser = dut->m_axis_tuser;
+    bool tlast = dut->m_axis_tlast;
+    if (in_line && !dut->m_axis_tvalid) ++line_gap_cycles;
+    if (dut->pack_regs_frame_done) {
+      ++frames_done;
+      if (frame_end_cycle < 0 || cycle - frame_end_cycle > 3) {
+        errors.fail("cycle %ld: frame_done without a frame end beat just before", cycle);
+      }
+      frame_end_cycle = -1;
+    }
+
+    dut->clk = 1;
+    dut->eval();
+    ++cycle;
+    dut->lb_pack_line_valid = 0;
+    dut->lb_pack_line = rng() & ((1ull << 33) - 1);
+
+    // Encoder reads and pops
+    for (unsigned s = 0; s < NUM_SLICES; ++s) {
+      read_pending[s] = false;
+      if ((rd_en >> s) & 1u) {
+        if (!((avail >> s) & 1u)) {
+          errors.fail("cycle %ld: slice %u read without a chunk", cycle, s);
+        } else {
+          EncChunk &chunk = enc[s].front();
+          uint64_t word = 0;
+          for (unsigned b = 0; b < BEAT_BYTES; ++b) {
+            unsigned n = chunk.reads * BEAT_BYTES + b;
+            if (n < chunk.bytes.size()) word |= uint64_t(chunk.bytes[n]) << (8 * b);
+          }
+          ++chunk.reads;
+          read_word[s] = word;
+          read_pending[s] = true;
+        }
+      }
+      if ((pop >> s) & 1u) {
+        if (enc[s].empty()) {
+          errors.fail("cycle %ld: slice %u pop without a chunk", cycle, s);
+        } else {
+          unsigned words = unsigned((enc[s].front().bytes.size() + BEAT_BYTES - 1) / BEAT_BYTES);
+          if (enc[s].front().reads != words) {
+            errors.fail("cycle %ld: slice %u popped after %u reads of %u", cycle, s, enc[s].front().reads, words);
+          }
+          enc[s].pop_front();
+        }
+      }
+    }
+
+    if (fire) check_beat(tdata, tkeep, tlast, tuser);
+
+    dut->clk = 0;
+    dut->eval();
+  }
+
+  void check_beat(uint64_t tdata, uint32_t tkeep, bool tlast, uint32_t tuser) {
+    ++beats_seen;
+    last_beat_cycle = cycle;
+    if (expected.empty()) {
+      errors.fail("cycle %ld: unexpected beat", cycle);
+      return;
+    }
+    ExpChunk &exp = expected.front();
+    unsigned beats = unsigned((exp.bytes.size() + BEAT_BYTES - 1) / BEAT_BYTES);
+    bool last = beat_index == beats - 1;
+    unsigned valid = last ? unsigned(exp.bytes.size() - beat_index * BEAT_BYTES) : BEAT_BYTES;
+    uint32_t keep = (1u << valid) - 1;
+    uint32_t user = beat_index == 0 ? exp.user : 0;
+    if (tkeep != keep || tlast != last || tuser != user) {
+      errors.fail("cycle %ld: line %u slice %u beat %u keep 0x%02x last %d user 0x%06x, expected 0x%02x %d 0x%06x",
+                  cycle, exp.line, exp.slice, beat_index, tkeep, tlast, tuser, keep, last, user);
+    }
+    for (unsigned b = 0; b < valid; ++b) {
+      uint8_t got = uint8_t(tdata >> (8 * b));
+      uint8_t want = exp.bytes[beat_index * BEAT_BYTES + b];
+      if (got != want) {
+        errors.fail("cycle %ld: line %u slice %u byte %u = 0x%02x, expected 0x%02x", cycle, exp.line, exp.slice,
+                    beat_index * BEAT_BYTES + b, got, want);
+        break;
+      }
+    }
+    in_line = true;
+    if (last) {
+      if (exp.frame_end) frame_end_cycle = cycle;
+      if (exp.slice == NUM_SLICES - 1) in_line = false;
+      expected.pop_front();
+      ++chunks_seen;
+      beat_index = 0;
+    } else {
+      ++beat_index;
+    }
+  }
+};
+
+// -----------------------------------------------------------------------------
+// Case: frames of line commands against encoder models and random TREADY
+// -----------------------------------------------------------------------------
+static void run_stream(PackerBench &tb, const TestCase &tc) {
+  unsigned slice_width = unsigned(case_arg(tc, 1));
+  bool bpp10 = case_arg(tc, 2) != 0;
+  unsigned lines = unsigned(case_arg(tc, 3));
+  unsigned frames = unsigned(case_arg(tc, 4));
+  tb.ready_percent = int(case_arg(tc, 5));
+  int copy_percent = int(case_arg(tc, 6));
+  long period = case_arg(tc, 7);
+  int enc_delay_max = int(case_arg(tc, 8));
+  bool check_gaps = case_arg(tc, 9) != 0;
+  long reset_line = case_arg(tc, 10);
+
+  long total_chunks = 0;
+  for (unsigned f = 0; f < frames; ++f) {
+    for (unsigned l = 0; l < lines; ++l) {
+      LineCmd c;
+      c.line = l;
+      c.first = l == 0;
+      c.last = l == lines - 1;
+      c.parity = f & 1;
+      c.copy = tb.chance(copy_percent);
+      c.bpp10 = bpp10;
+      c.epoch = unsigned(tb.rng() & 0xF);
+      c.slice_width = slice_width;
+      tb.push_line(c, enc_delay_max);
+      total_chunks += NUM_SLICES;
+      long jitter = period / 8 ? long(tb.rng() % (period / 8)) : 0;
+      if (reset_line > 0 && long(f * lines + l) == reset_line) {
+        // Reset part way through this line's chunks, then a command in the first cycle
+        for (long i = long(tb.rng() % (period / 2)); i > 0; --i) tb.step();
+        tb.reset_now(1 + int(tb.rng() % 3));
+        continue;
+      }
+      for (long i = 0; i < period - jitter; ++i) tb.step();
+    }
+  }
+  long watchdog = 0;
+  while (!tb.expected.empty() || tb.frames_done < tb.frames_expected) {
+    long before = tb.beats_seen;
+    tb.step();
+    watchdog = tb.beats_seen == before ? watchdog + 1 : 0;
+    if (watchdog > 5000) {
+      tb.errors.fail("cycle %ld: watchdog, %zu chunks outstanding", tb.cycle, tb.expected.size());
+      break;
+    }
+  }
+  for (int i = 0; i < 20; ++i) tb.step();
+  total_chunks -= tb.chunks_lost;
+  if (reset_line > 0 && tb.resets != 1) tb.errors.fail("reset did not happen");
+  if (tb.chunks_seen != total_chunks) {
+    tb.errors.fail("%ld chunks seen, expected %ld", tb.chunks_seen, total_chunks);
+  }
+  if (tb.frames_done != tb.frames_expected) {
+    tb.errors.fail("%ld frame_done pulses, expected %ld", tb.frames_done, tb.frames_expected);
+  }
+  for (unsigned s = 0; s < NUM_SLICES; ++s) {
+    if (!tb.enc[s].empty()) tb.errors.fail("slice %u has %zu chunks left in the encoder", s, tb.enc[s].size());
+  }
+  if (check_gaps && tb.line_gap_cycles != 0) {
+    tb.errors.fail("%ld idle cycles inside lines with TREADY high", tb.line_gap_cycles);
+  }
+}
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const char *case_file = nullptr;
+  for (int i = 1; i < argc; ++i) {
+    if (argv[i][0] != '+') case_file = argv[i];
+  }
+  if (!case_file) {
+    std::fprintf(stderr, "usage: %s CASE_FILE [+verilator+...]\n", argv[0]);
+    return 2;
+  }
+
+  long total_errors = 0;
+  for (auto &tc : read_cases(case_file)) {
+    PackerBench tb(context.get());
+    tb.start(uint64_t(case_arg(tc, 0)));
+    if (tc.name == "stream") {
+      run_stream(tb, tc);
+    } else {
+      std::fprintf(stderr, "unknown case %s\n", tc.name.c_str());
+      return 2;
+    }
+    tb.dut->final();
+    std::printf("%-8s seed %-4ld width %-4ld bpp%-2d cycles %-7ld beats %-7ld chunks %-5ld frames %-3ld %s\n",
+                tc.name.c_str(), case_arg(tc, 0), case_arg(tc, 1), case_arg(tc, 2) ? 10 : 8, tb.cycle,
+                tb.beats_seen, tb.chunks_seen, tb.frames_done, tb.errors.count ? "FAIL" : "ok");
+    total_errors += tb.errors.count;
+  }
+  if (total_errors) {
+    std::printf("FAIL: tb_packer, %ld errors\n", total_errors);
+    return 1;
+  }
+  std::printf("PASS: tb_packer\n");
+  return 0;
+}
