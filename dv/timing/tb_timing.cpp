@@ -1,0 +1,328 @@
+// =============================================================================
+// tb_timing.cpp : vgm_timing against the raster reference model
+// =============================================================================
+#include <cstdio>
+#include <cstring>
+#include <fstream>
+#include <memory>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vvgm_timing.h"
+#include "tb_fields.h"
+#include "timing_model.h"
+#include "verilated.h"
+
+namespace {
+
+struct Scenario {
+  std::string name;
+  uint64_t seed = 1;
+  uint64_t cycles = 0;
+  int stop_percent = 0;
+  bool mid_reset = false;
+  std::vector<EyeConfig> configs;
+};
+
+// Scenario file: "scenario <name> <seed> <cycles> <stop %> <mid reset>" then
+// "cfg h_active v_active h_total v_total_90 v_total_72 job_lead flip_lead"
+// lines and "end".
+std::vector<Scenario> read_scenarios(const char* path) {
+  std::ifstream file(path);
+  if (!file) {
+    std::fprintf(stderr, "tb_timing: cannot open %s\n", path);
+    std::exit(2);
+  }
+  std::vector<Scenario> list;
+  std::string line;
+  int number = 0;
+  while (std::getline(file, line)) {
+    ++number;
+    std::istringstream words(line);
+    std::string key;
+    if (!(words >> key) || key[0] == '#') continue;
+    bool ok = true;
+    if (key == "scenario") {
+      Scenario scenario;
+      int reset = 0;
+      ok = bool(words >> scenario.name >> scenario.seed >> scenario.cycles >>
+                scenario.stop_percent >> reset);
+      scenario.mid_reset = reset != 0;
+      list.push_back(scenario);
+    } else if (key == "cfg" && !list.empty()) {
+      EyeConfig cfg;
+      ok = bool(words >> cfg.h_active >> cfg.v_active >> cfg.h_total >> cfg.v_total_90 >>
+                cfg.v_total_72 >> cfg.job_lead >> cfg.flip_lead);
+      list.back().configs.push_back(cfg);
+    } else if (key != "end") {
+      ok = false;
+    }
+    if (!ok) {
+      std::fprintf(stderr, "tb_timing: %s:%d: cannot parse '%s'\n", path, number, line.c_str());
+      std::exit(2);
+    }
+  }
+  return list;
+}
+
+void pack_cfg(const EyeConfig& cfg, uint32_t* words) {
+  const FieldMap& map = eye_cfg_map();
+  map.set(words, "enable", cfg.enable);
+  map.set(words, "border_mode", cfg.border_mode);
+  map.set(words, "bpp10", cfg.bpp10);
+  map.set(words, "refresh72", cfg.refresh72);
+  map.set(words, "h_total", cfg.h_total);
+  map.set(words, "v_total_90", cfg.v_total_90);
+  map.set(words, "v_total_72", cfg.v_total_72);
+  map.set(words, "h_active", cfg.h_active);
+  map.set(words, "v_active", cfg.v_active);
+  map.set(words, "job_lead", cfg.job_lead);
+  map.set(words, "flip_lead", cfg.flip_lead);
+  map.set(words, "lookahead_lines", cfg.lookahead);
+  map.set(words, "src_width", cfg.src_width);
+  map.set(words, "src_height", cfg.src_height);
+  map.set(words, "src_pitch", cfg.src_pitch);
+  map.set(words, "buf_base", cfg.buf_base);
+  map.set(words, "mesh_base", cfg.mesh_base);
+  map.set(words, "mesh_pitch", cfg.mesh_pitch);
+  map.set(words, "border_color", cfg.border_color);
+  map.set(words, "w_min", cfg.w_min);
+}
+
+// Randomize the fields that do not change the raster.
+void scramble_live(EyeConfig& cfg, Rng& rng) {
+  cfg.border_mode = rng.chance(50);
+  cfg.bpp10 = rng.chance(50);
+  cfg.refresh72 = rng.chance(30);
+  cfg.lookahead = uint32_t(rng.below(16));
+  cfg.src_width = uint32_t(rng.below(4096));
+  cfg.src_height = uint32_t(rng.below(4096));
+  cfg.src_pitch = uint32_t(rng.below(65536));
+  cfg.mesh_base = rng.next() & ((uint64_t(1) << 35) - 1);
+  cfg.mesh_pitch = uint32_t(rng.below(65536)) & ~31u;
+  cfg.border_color = uint32_t(rng.next()) & ((1u << 30) - 1);
+  cfg.w_min = uint32_t(rng.next());
+}
+
+struct Counts {
+  long jobs = 0, rollovers = 0, slots = 0, flips = 0, replaced = 0, issue_arms = 0;
+  long resets = 0, stops = 0;
+};
+
+void compare(const Vvgm_timing& dut, const TimingOutputs& want, Checker& check, uint64_t cycle) {
+  check.expect(dut.timing_slot_valid, want.slot_valid, "slot_valid", cycle);
+  if (want.slot_valid) {
+    const FieldMap& map = encode_slot_map();
+    uint32_t words[1] = {dut.timing_slot};
+    check.expect(map.get(words, "line"), want.slot_line, "slot.line", cycle);
+    check.expect(map.get(words, "first_line"), want.slot_first, "slot.first_line", cycle);
+    check.expect(map.get(words, "last_line"), want.slot_last, "slot.last_line", cycle);
+    check.expect(map.get(words, "frame_parity"), want.slot_parity, "slot.frame_parity", cycle);
+    check.expect(map.get(words, "bpp10"), want.slot_bpp10, "slot.bpp10", cycle);
+    check.expect(map.get(words, "epoch"), 0, "slot.epoch", cycle);
+    check.expect(map.get(words, "h_active"), want.slot_h_active, "slot.h_active", cycle);
+  }
+  check.expect(dut.timing_vblank_start, want.vblank_start, "vblank_start", cycle);
+  check.expect(dut.timing_job_valid, want.job_valid, "job_valid", cycle);
+  if (want.job_valid) {
+    const FieldMap& map = band_job_map();
+    const uint32_t* words = dut.timing_job.data();
+    check.expect(map.get(words, "band"), want.job.band, "job.band", cycle);
+    check.expect(map.get(words, "last_band"), want.job.last_band, "job.last_band", cycle);
+    check.expect(map.get(words, "frame_parity"), want.job.frame_parity, "job.frame_parity", cycle);
+    check.expect(map.get(words, "epoch"), 0, "job.epoch", cycle);
+    check.expect(map.get(words, "flip"), want.job.flip, "job.flip", cycle);
+    check.expect(map.get(words, "h_active"), want.job.h_active, "job.h_active", cycle);
+    check.expect(map.get(words, "v_active"), want.job.v_active, "job.v_active", cycle);
+    check.expect(map.get(words, "w_min"), want.job.w_min, "job.w_min", cycle);
+    check.expect(map.get(words, "base"), want.job.base, "job.src.base", cycle);
+    check.expect(map.get(words, "pitch"), want.job.pitch, "job.src.pitch", cycle);
+    check.expect(map.get(words, "width"), want.job.width, "job.src.width", cycle);
+    check.expect(map.get(words, "height"), want.job.height, "job.src.height", cycle);
+    check.expect(map.get(words, "border_mode"), want.job.border_mode, "job.src.border_mode", cycle);
+    check.expect(map.get(words, "border_color"), want.job.border_color, "job.src.border_color",
+                 cycle);
+  }
+  check.expect(dut.timing_next_band, want.next_band, "next_band", cycle);
+  check.expect(dut.timing_num_bands, want.num_bands, "num_bands", cycle);
+  check.expect(dut.timing_rollover, want.rollover, "rollover", cycle);
+  if (want.rollover) {
+    const FieldMap& map = frame_cfg_map();
+    const uint32_t* words = dut.timing_frame_cfg.data();
+    check.expect(map.get(words, "frame_parity"), want.frame_parity, "frame_cfg.parity", cycle);
+    check.expect(map.get(words, "epoch"), 0, "frame_cfg.epoch", cycle);
+    check.expect(map.get(words, "h_active"), want.frame_h_active, "frame_cfg.h_active", cycle);
+    check.expect(map.get(words, "v_active"), want.frame_v_active, "frame_cfg.v_active", cycle);
+    check.expect(map.get(words, "mesh_base"), want.frame_mesh_base, "frame_cfg.mesh_base", cycle);
+    check.expect(map.get(words, "mesh_pitch"), want.frame_mesh_pitch, "frame_cfg.mesh_pitch",
+                 cycle);
+  }
+  check.expect(dut.timing_regs_flip_pending, want.flip_pending, "flip_pending", cycle);
+  if (want.flip_pending) {
+    check.expect(dut.timing_regs_flip_band, want.flip_band, "flip_band", cycle);
+  }
+  check.expect(dut.timing_regs_flip_replaced, want.flip_replaced, "flip_replaced", cycle);
+  check.expect(dut.timing_axi_slack, want.slack, "axi_slack", cycle);
+}
+
+bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& check) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  auto dut = std::make_unique<Vvgm_timing>(&context);
+  TimingModel model;
+  Rng rng(scenario.seed);
+  Counts counts;
+
+  TimingInputs in;
+  size_t config_index = 0;
+  in.cfg = scenario.configs[0];
+  scramble_live(in.cfg, rng);
+  in.cfg.enable = true;
+  in.cfg.buf_base = rng.next() & ((uint64_t(1) << 34) - 1);
+
+  // Reset with enable already high, so the first cycle after reset starts
+  int reset_cycles = 4;
+  uint64_t reset_at = scenario.mid_reset ? scenario.cycles / 2 + rng.below(1000) : ~0ull;
+  uint64_t next_change = 2000 + rng.below(4000);
+  uint64_t enable_at = 0;
+  int replace_burst = 0;
+  uint64_t watchdog = scenario.cycles + 100000;
+
+  dut->clk = 0;
+  dut->rst_n = 0;
+  uint64_t cycle = 0;
+  for (; cycle < scenario.cycles; ++cycle) {
+    if (cycle >= watchdog) {
+      std::fprintf(stderr, "tb_timing: watchdog expired\n");
+      return false;
+    }
+    bool in_reset = reset_cycles > 0;
+    if (cycle == reset_at) {
+      reset_cycles = 3;
+      in_reset = true;
+      ++counts.resets;
+    }
+
+    // Configuration changes between and within frames
+    if (!in_reset && cycle >= next_change) {
+      config_index = (config_index + 1) % scenario.configs.size();
+      bool enable = in.cfg.enable;
+      uint64_t base = in.cfg.buf_base;
+      in.cfg = scenario.configs[config_index];
+      scramble_live(in.cfg, rng);
+      in.cfg.enable = enable;
+      in.cfg.buf_base = base;
+      next_change = cycle + 1000 + rng.below(20000);
+    }
+    if (!in_reset && scenario.stop_percent && in.cfg.enable && rng.below(100000) <
+        uint64_t(scenario.stop_percent)) {
+      in.cfg.enable = false;
+      enable_at = cycle + 5000 + rng.below(20000);
+      ++counts.stops;
+    }
+    if (!in.cfg.enable && cycle >= enable_at) in.cfg.enable = true;
+
+    // Flip arms at random, in issue cycles and in replacing bursts
+    in.flip_arm = false;
+    if (!in_reset) {
+      int64_t issue_time = model.next_issue_time();
+      bool at_issue = issue_time >= 0 && uint64_t(issue_time) == model.now();
+      if (at_issue && rng.chance(25)) {
+        in.flip_arm = true;
+        ++counts.issue_arms;
+      } else if (replace_burst > 0 && rng.chance(2)) {
+        in.flip_arm = true;
+        --replace_burst;
+      } else if (rng.below(4000) == 0) {
+        in.flip_arm = true;
+        replace_burst = int(rng.below(3));
+      }
+    }
+    if (in.flip_arm) in.cfg.buf_base = rng.next() & ((uint64_t(1) << 34) - 1);
+
+    // Warp line, usually just ahead of the raster
+    if (rng.chance(1)) in.line_valid = !in.line_valid;
+    if (rng.chance(2)) {
+      uint32_t active = in.cfg.v_active ? in.cfg.v_active : 1;
+      in.line = uint32_t(rng.below(active + 2));
+    }
+
+    uint32_t cfg_words[10] = {0};
+    pack_cfg(in.cfg, cfg_words);
+    for (int word = 0; word < 10; ++word) dut->regs_timing_cfg[word] = cfg_words[word];
+    dut->regs_timing_flip_arm = in.flip_arm;
+    dut->coord_timing_line_valid = in.line_valid;
+    dut->coord_timing_line = in.line;
+    dut->rst_n = in_reset ? 0 : 1;
+    dut->clk = 0;
+    dut->eval();
+
+    if (in_reset) {
+      model.reset();
+      --reset_cycles;
+    } else {
+      TimingOutputs want = model.outputs(in);
+      compare(*dut, want, check, cycle);
+      counts.jobs += want.job_valid;
+      counts.rollovers += want.rollover;
+      counts.slots += want.slot_valid;
+      counts.flips += want.job_valid && want.job.flip;
+      counts.replaced += want.flip_replaced;
+      try {
+        model.step(in);
+      } catch (const std::exception& error) {
+        std::fprintf(stderr, "tb_timing: scenario %s: %s at cycle %llu\n",
+                     scenario.name.c_str(), error.what(), (unsigned long long)cycle);
+        return false;
+      }
+    }
+    dut->clk = 1;
+    dut->eval();
+    context.timeInc(1);
+    if (check.errors > 20) break;
+  }
+  dut->final();
+  std::printf(
+      "tb_timing: %-10s %8llu cycles, %5ld slots, %4ld jobs, %3ld rollovers, %3ld flips taken, "
+      "%3ld replaced, %3ld arms in issue cycles, %ld stops, %ld resets\n",
+      scenario.name.c_str(), (unsigned long long)cycle, counts.slots, counts.jobs,
+      counts.rollovers, counts.flips, counts.replaced, counts.issue_arms, counts.stops,
+      counts.resets);
+
+  // A scenario that never exercised its features is a failure too
+  bool exercised = counts.jobs > 0 && counts.rollovers > 1 && counts.flips > 0;
+  if (!exercised) std::fprintf(stderr, "tb_timing: scenario %s exercised too little\n",
+                               scenario.name.c_str());
+  return exercised;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const char* path = "dv/tests/cases/timing_scenarios.txt";
+  for (int index = 1; index < argc; ++index) {
+    if (std::strncmp(argv[index], "+cases=", 7) == 0) path = argv[index] + 7;
+  }
+  std::vector<Scenario> scenarios = read_scenarios(path);
+  if (scenarios.empty()) {
+    std::fprintf(stderr, "tb_timing: no scenarios in %s\n", path);
+    return 1;
+  }
+  Checker check;
+  bool ok = true;
+  for (const Scenario& scenario : scenarios) {
+    if (scenario.configs.empty()) {
+      std::fprintf(stderr, "tb_timing: scenario %s has no cfg\n", scenario.name.c_str());
+      return 1;
+    }
+    ok = run_scenario(scenario, argc, argv, check) && ok;
+  }
+  std::printf("tb_timing: %ld checks, %ld mismatches\n", check.checks, check.errors);
+  if (!ok || check.errors) {
+    std::printf("tb_timing: FAIL\n");
+    return 1;
+  }
+  std::printf("tb_timing: PASS\n");
+  return 0;
+}

@@ -1,0 +1,333 @@
+// =============================================================================
+// timing_model.h : reference model of one eye's raster and band jobs
+// =============================================================================
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+struct EyeConfig {
+  bool enable = false;
+  bool border_mode = false;
+  bool bpp10 = false;
+  bool refresh72 = false;
+  uint32_t h_total = 0;
+  uint32_t v_total_90 = 0;
+  uint32_t v_total_72 = 0;
+  uint32_t h_active = 0;
+  uint32_t v_active = 0;
+  uint32_t job_lead = 0;
+  uint32_t flip_lead = 0;
+  uint32_t lookahead = 0;
+  uint32_t src_width = 0;
+  uint32_t src_height = 0;
+  uint32_t src_pitch = 0;
+  uint64_t buf_base = 0;
+  uint64_t mesh_base = 0;
+  uint32_t mesh_pitch = 0;
+  uint32_t border_color = 0;
+  uint32_t w_min = 0;
+  uint32_t v_total() const { return refresh72 ? v_total_72 : v_total_90; }
+};
+
+struct TimingInputs {
+  EyeConfig cfg;
+  bool flip_arm = false;
+  bool line_valid = false;
+  uint32_t line = 0;
+};
+
+struct JobOut {
+  uint32_t band = 0;
+  bool last_band = false;
+  bool frame_parity = false;
+  bool flip = false;
+  uint32_t h_active = 0;
+  uint32_t v_active = 0;
+  uint32_t w_min = 0;
+  uint64_t base = 0;
+  uint32_t pitch = 0;
+  uint32_t width = 0;
+  uint32_t height = 0;
+  bool border_mode = false;
+  uint32_t border_color = 0;
+};
+
+struct TimingOutputs {
+  bool slot_valid = false;
+  uint32_t slot_line = 0;
+  bool slot_first = false;
+  bool slot_last = false;
+  bool slot_parity = false;
+  bool slot_bpp10 = false;
+  uint32_t slot_h_active = 0;
+  bool vblank_start = false;
+  bool job_valid = false;
+  JobOut job;
+  uint32_t next_band = 0;
+  uint32_t num_bands = 0;
+  bool rollover = false;
+  bool frame_parity = false;
+  uint32_t frame_h_active = 0;
+  uint32_t frame_v_active = 0;
+  uint64_t frame_mesh_base = 0;
+  uint32_t frame_mesh_pitch = 0;
+  bool flip_pending = false;
+  uint32_t flip_band = 0;
+  bool flip_replaced = false;
+  uint32_t slack = 0;
+};
+
+// Issue times are kept as absolute cycle numbers computed from the slot times
+// of the raster, T(16 b) - JOB_LEAD, rather than as countdowns.
+class TimingModel {
+ public:
+  void reset() { *this = TimingModel(); }
+
+  // Cycle number of the next job issue, or -1 when none is known
+  int64_t next_issue_time() const {
+    return issue_index_ < issues_.size() ? int64_t(issues_[issue_index_].time) : -1;
+  }
+  bool running() const { return running_; }
+  uint64_t now() const { return now_; }
+
+  TimingOutputs outputs(const TimingInputs& in) const {
+    TimingOutputs out;
+    bool line_start = running_ && h_ == 0;
+    out.slot_valid = line_start && v_ < raster_.v_active;
+    out.slot_line = v_;
+    out.slot_first = v_ == 0;
+    out.slot_last = v_ == raster_.v_active - 1;
+    out.slot_parity = raster_.parity;
+    out.slot_bpp10 = raster_.bpp10;
+    out.slot_h_active = raster_.h_active;
+    out.vblank_start = line_start && v_ == raster_.v_active;
+
+    bool issue = running_ && issue_index_ < issues_.size() && issues_[issue_index_].time == now_;
+    out.job_valid = issue;
+    if (issue) {
+      const Issue& job = issues_[issue_index_];
+      bool take = flip_pending_ && job.band == flip_band_ && job.parity == flip_parity_;
+      out.job.band = job.band;
+      out.job.last_band = job.band == frame_.v_active / 16 - 1;
+      out.job.frame_parity = frame_.parity;
+      out.job.flip = take;
+      out.job.h_active = frame_.cfg.h_active;
+      out.job.v_active = frame_.v_active;
+      out.job.w_min = frame_.cfg.w_min;
+      out.job.base = take ? flip_base_ : base_;
+      out.job.pitch = frame_.cfg.src_pitch;
+      out.job.width = frame_.cfg.src_width;
+      out.job.height = frame_.cfg.src_height;
+      out.job.border_mode = frame_.cfg.border_mode;
+      out.job.border_color = frame_.cfg.border_color;
+    }
+    out.next_band = next_band_;
+    out.num_bands = frame_.v_active / 16;
+    out.rollover = starting_ || (issue && out.job.last_band);
+    out.frame_parity = !frame_.parity;
+    out.frame_h_active = in.cfg.h_active;
+    out.frame_v_active = in.cfg.v_active;
+    out.frame_mesh_base = in.cfg.mesh_base;
+    out.frame_mesh_pitch = in.cfg.mesh_pitch;
+    out.flip_pending = flip_pending_;
+    out.flip_band = flip_band_;
+    out.flip_replaced = flip_replaced_;
+    const SlackSample& old = slack_history_.front();
+    if (!old.valid) {
+      out.slack = 0xFFFF;
+    } else {
+      // A registered output shows the slack of the previous cycle.
+      int64_t value = old.cycles - 2;
+      out.slack = value < 0 ? 0 : (value > 0xFFFF ? 0xFFFF : uint32_t(value));
+    }
+    return out;
+  }
+
+  void step(const TimingInputs& in) {
+    TimingOutputs out = outputs(in);
+
+    // Deadline slack of this cycle, reported three cycles later
+    SlackSample sample;
+    sample.valid = running_ && in.line_valid;
+    if (sample.valid) {
+      int64_t line = in.line;
+      if (line > int64_t(v_) || (line == int64_t(v_) && h_ == 0)) {
+        sample.cycles = (line - v_) * int64_t(raster_.h_total) - h_;
+      } else {
+        sample.cycles = int64_t(raster_.v_total - v_) * raster_.h_total - h_ +
+                        line * int64_t(frame_.cfg.h_total);
+      }
+    }
+    slack_history_.pop_front();
+    slack_history_.push_back(sample);
+
+    flip_replaced_ = false;
+    if (!running_) {
+      starting_ = false;
+      stopping_ = false;
+      if (in.cfg.enable) {
+        running_ = true;
+        starting_ = true;
+        h_ = 0;
+        v_ = in.cfg.v_active;
+        load_raster(in.cfg, !frame_.parity);
+      }
+      if (in.flip_arm) {
+        flip_replaced_ = flip_pending_;
+        arm_flip(in, false);
+      }
+      ++now_;
+      return;
+    }
+
+    bool issue = out.job_valid;
+    bool take = issue && out.job.flip;
+    bool was_stopping = stopping_;
+    bool started = starting_;
+
+    // Flip arming and taking
+    if (in.flip_arm) {
+      flip_replaced_ = flip_pending_ && !take;
+    }
+    if (started) {
+      base_ = in.cfg.buf_base;
+    } else if (take) {
+      base_ = flip_base_;
+    }
+    if (started || take) {
+      flip_pending_ = false;
+    }
+
+    // Rollover
+    if (out.rollover) {
+      frame_.cfg = in.cfg;
+      frame_.parity = !frame_.parity;
+      frame_.v_active = in.cfg.v_active;
+      stopping_ = !in.cfg.enable;
+    }
+    if (issue) {
+      next_band_ = out.job.last_band ? 0 : next_band_ + 1;
+      ++issue_index_;
+    }
+
+    // Next frame's schedule from the vblank start
+    if (out.vblank_start && !was_stopping && (!started || in.cfg.enable)) {
+      plan_frame();
+    }
+
+    // An issue in the arming cycle has already left the list here.
+    if (in.flip_arm) arm_flip(in, true);
+
+    // Raster
+    if (out.vblank_start && was_stopping) {
+      running_ = false;
+    } else if (h_ + 1 == raster_.h_total) {
+      h_ = 0;
+      if (v_ + 1 == raster_.v_total) {
+        v_ = 0;
+        load_raster(frame_.cfg, frame_.parity);
+      } else {
+        ++v_;
+      }
+    } else {
+      ++h_;
+    }
+    starting_ = false;
+    ++now_;
+  }
+
+ private:
+  struct Issue {
+    uint64_t time;
+    uint32_t band;
+    bool parity;
+  };
+  struct Raster {
+    uint32_t h_total = 0, v_total = 0, h_active = 0, v_active = 0;
+    bool bpp10 = false, parity = false;
+  };
+  struct Frame {
+    EyeConfig cfg;
+    uint32_t v_active = 0;
+    bool parity = true;
+  };
+  struct SlackSample {
+    bool valid = false;
+    int64_t cycles = 0;
+  };
+
+  void load_raster(const EyeConfig& cfg, bool parity) {
+    raster_.h_total = cfg.h_total;
+    raster_.v_total = cfg.v_total();
+    raster_.h_active = cfg.h_active;
+    raster_.v_active = cfg.v_active;
+    raster_.bpp10 = cfg.bpp10;
+    raster_.parity = parity;
+  }
+
+  // Slot of line L of the next frame: vblank start + blanking + L x h_total.
+  void plan_frame() {
+    uint64_t blank = uint64_t(raster_.v_total - raster_.v_active) * raster_.h_total;
+    uint64_t frame_start = now_ + blank;
+    uint64_t lead = frame_.cfg.job_lead;
+    uint32_t bands = frame_.v_active / 16;
+    if (lead + 16ull * raster_.h_total > blank) {
+      throw std::runtime_error("JOB_LEAD above the blanking time minus 16 lines");
+    }
+    if (bands >= 1 && lead > 16ull * (bands - 1) * frame_.cfg.h_total) {
+      throw std::runtime_error("JOB_LEAD reaches past the frame's first line at its rollover");
+    }
+    if (lead + frame_.cfg.flip_lead + 32 > blank) {
+      throw std::runtime_error("FLIP_LEAD plus JOB_LEAD above the blanking time");
+    }
+    issues_.clear();
+    issue_index_ = 0;
+    for (uint32_t band = 0; band < bands; ++band) {
+      issues_.push_back({frame_start + 16ull * band * frame_.cfg.h_total - lead, band,
+                         frame_.parity});
+    }
+    planned_parity_ = frame_.parity;
+  }
+
+  // The flip band is the first band issued at least FLIP_LEAD cycles after
+  // the arming cycle, never the band issued in the arming cycle itself.
+  void arm_flip(const TimingInputs& in, bool running) {
+    uint64_t lead = frame_.cfg.flip_lead ? frame_.cfg.flip_lead : 1;
+    uint64_t threshold = now_ + lead;
+    flip_pending_ = true;
+    flip_base_ = in.cfg.buf_base;
+    flip_band_ = 0;
+    flip_parity_ = issue_index_ < issues_.size() ? !planned_parity_ : frame_.parity;
+    if (!running) return;
+    for (size_t index = issue_index_; index < issues_.size(); ++index) {
+      if (issues_[index].time >= threshold) {
+        flip_band_ = issues_[index].band;
+        flip_parity_ = issues_[index].parity;
+        return;
+      }
+    }
+  }
+
+  uint64_t now_ = 0;
+  bool running_ = false;
+  bool starting_ = false;
+  bool stopping_ = false;
+  uint32_t h_ = 0, v_ = 0;
+  Raster raster_;
+  Frame frame_;
+  std::vector<Issue> issues_;
+  size_t issue_index_ = 0;
+  bool planned_parity_ = true;
+  uint32_t next_band_ = 0;
+  uint64_t base_ = 0;
+  bool flip_pending_ = false;
+  uint32_t flip_band_ = 0;
+  bool flip_parity_ = false;
+  uint64_t flip_base_ = 0;
+  bool flip_replaced_ = false;
+  std::deque<SlackSample> slack_history_ = std::deque<SlackSample>(3);
+};

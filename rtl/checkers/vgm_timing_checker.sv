@@ -1,0 +1,109 @@
+// =============================================================================
+// vgm_timing_checker.sv : raster, job and flip assertions
+// =============================================================================
+module vgm_timing_checker
+  import vgm_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              regs_timing_flip_arm,
+    input logic              timing_regs_flip_pending,
+    input logic              timing_regs_flip_replaced,
+    input logic              timing_job_valid,
+    input logic [BAND_W-1:0] timing_job_band,
+    input logic              timing_job_last_band,
+    input logic              timing_job_flip,
+    input logic [BAND_W-1:0] timing_next_band,
+    input logic [BAND_W-1:0] timing_num_bands,
+    input logic              timing_rollover,
+    input logic              timing_slot_valid,
+    input logic [LINE_W-1:0] timing_slot_line,
+    input logic              timing_slot_first_line,
+    input logic              timing_vblank_start,
+    input logic              start_q
+);
+
+  // Job issue
+  a_job_band :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timing_job_valid |-> (timing_job_band == timing_next_band) &&
+                         (timing_job_band < timing_num_bands));
+
+  a_next_band_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (timing_job_valid && !timing_job_last_band) |=>
+      timing_next_band == $past(
+      timing_next_band
+  ) + 1'b1);
+
+  a_next_band_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (timing_job_valid && timing_job_last_band) |=> timing_next_band == '0);
+
+  a_next_band_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !timing_job_valid && !timing_rollover |=> $stable(
+      timing_next_band
+  ));
+
+  // Rollover
+  a_rollover_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timing_rollover |-> start_q || (timing_job_valid && timing_job_last_band));
+
+  a_rollover_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (timing_job_valid && timing_job_last_band) |-> timing_rollover);
+
+  a_start_vblank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_q |-> timing_vblank_start && !timing_job_valid);
+
+  // Raster
+  a_slot_vblank :
+  assert property (@(posedge clk) disable iff (!rst_n) !(timing_slot_valid && timing_vblank_start));
+
+  a_slot_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timing_slot_valid |-> timing_slot_first_line == (timing_slot_line == '0));
+
+  // Flips
+  a_flip_needs_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (timing_job_valid && timing_job_flip) |-> timing_regs_flip_pending);
+
+  a_flip_pending_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      timing_regs_flip_pending
+  ) |-> $past(
+      regs_timing_flip_arm
+  ));
+
+  a_replaced_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) timing_regs_flip_replaced |-> $past(
+      regs_timing_flip_arm
+  ) && $past(
+      timing_regs_flip_pending
+  ));
+
+endmodule
+
+bind vgm_timing vgm_timing_checker u_timing_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .regs_timing_flip_arm     (regs_timing_flip_arm),
+    .timing_regs_flip_pending (timing_regs_flip_pending),
+    .timing_regs_flip_replaced(timing_regs_flip_replaced),
+    .timing_job_valid         (timing_job_valid),
+    .timing_job_band          (timing_job.band),
+    .timing_job_last_band     (timing_job.last_band),
+    .timing_job_flip          (timing_job.flip),
+    .timing_next_band         (timing_next_band),
+    .timing_num_bands         (timing_num_bands),
+    .timing_rollover          (timing_rollover),
+    .timing_slot_valid        (timing_slot_valid),
+    .timing_slot_line         (timing_slot.line),
+    .timing_slot_first_line   (timing_slot.first_line),
+    .timing_vblank_start      (timing_vblank_start),
+    .start_q                  (start_q)
+);
