@@ -1,0 +1,59 @@
+# =============================================================================
+# enc.mk : slice encoder unit testbench
+# =============================================================================
+ENC_BUILD    := $(BUILD)/enc
+ENC_BIN      := $(ENC_BUILD)/obj/Venc
+ENC_CASES    := $(filter-out %_content.txt,$(sort $(wildcard dv/tests/cases/enc_*.txt)))
+ENC_TESTS    := $(patsubst dv/tests/cases/%.txt,%,$(ENC_CASES))
+
+ENC_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_ram_1p.sv rtl/common/vgm_ram_1r1w.sv \
+                rtl/enc/vgm_enc_pkg.sv rtl/enc/vgm_enc_transform.sv rtl/enc/vgm_enc_predict.sv \
+                rtl/enc/vgm_enc_quant.sv rtl/enc/vgm_enc_bitpack.sv \
+                rtl/enc/vgm_enc_rate_buffer.sv rtl/enc/vgm_enc_above_store.sv \
+                rtl/enc/vgm_slice_enc.sv
+ENC_CHECKERS := rtl/checkers/vgm_slice_enc_checker.sv $(wildcard rtl/checkers/vgm_enc_*_checker.sv)
+ENC_TB_SRC   := $(wildcard dv/enc/*.cpp)
+# model.mk is read after this file, so its MODEL_SRCS is not yet set here
+ENC_MODEL    := $(wildcard dv/model/*.cpp)
+ENC_HEADERS  := $(wildcard dv/enc/*.h dv/model/*.h)
+
+.PHONY: test-enc enc-build lint-enc
+TEST_TARGETS += test-enc
+
+# -----------------------------------------------------------------------------
+# Build
+# -----------------------------------------------------------------------------
+$(ENC_BIN): $(ENC_RTL) $(ENC_CHECKERS) $(ENC_TB_SRC) $(ENC_MODEL) $(ENC_HEADERS) dv/enc/tb_slice_enc.vlt
+	@mkdir -p $(ENC_BUILD)
+	$(VERILATOR) $(VSIM_FLAGS) --top-module vgm_slice_enc -Mdir $(ENC_BUILD)/obj -o Venc \
+	  -CFLAGS -I$(CURDIR)/dv/enc -CFLAGS -I$(CURDIR)/dv/model \
+	  dv/enc/tb_slice_enc.vlt $(ENC_RTL) $(ENC_CHECKERS) $(abspath $(ENC_TB_SRC) $(ENC_MODEL)) \
+	  > $(ENC_BUILD)/build.log 2>&1 || { tail -n 40 $(ENC_BUILD)/build.log; exit 1; }
+
+enc-build: $(ENC_BIN)
+
+# -----------------------------------------------------------------------------
+# Tests, one per case file
+# -----------------------------------------------------------------------------
+enc-run-%: $(ENC_BIN)
+	@mkdir -p $(ENC_BUILD)/logs
+	@$(ENC_BIN) +case=dv/tests/cases/$*.txt +work=$(ENC_BUILD)/work/$* $(SIM_RUN) \
+	  > $(ENC_BUILD)/logs/$*.log 2>&1; status=$$?; \
+	  grep -E '^(PASS|FAIL)' $(ENC_BUILD)/logs/$*.log || echo "FAIL $* (no result line, status $$status)"; \
+	  if [ $$status -ne 0 ]; then tail -n 20 $(ENC_BUILD)/logs/$*.log; fi; \
+	  exit $$status
+
+test-enc: $(ENC_BIN)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix enc-run-,$(ENC_TESTS)); status=$$?; \
+	  if [ $$status -ne 0 ]; then echo "FAIL test-enc"; exit 1; fi; \
+	  echo "PASS test-enc"
+
+# -----------------------------------------------------------------------------
+# Lint of the encoder alone
+# -----------------------------------------------------------------------------
+# SYNCASYNCNET is waived for the checkers only: their disable iff samples the
+# asynchronous reset, which Verilator reports as a synchronous use.
+lint-enc:
+	$(VERILATOR) --lint-only -Wall rtl/vgm_lint.vlt $(ENC_RTL) --top-module vgm_slice_enc
+	$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET rtl/vgm_lint.vlt $(ENC_RTL) $(ENC_CHECKERS) \
+	  --top-module vgm_slice_enc --assert

@@ -1,0 +1,105 @@
+// =============================================================================
+// vgm_enc_rate_buffer_checker.sv : rate buffer bound and order assertions
+// =============================================================================
+module vgm_enc_rate_buffer_checker
+  import vgm_enc_pkg::*;
+(
+  input logic                                            clk,
+  input logic                                            rst_n,
+  input logic                                            bitpack_rate_we_s6,
+  input logic                                            bitpack_rate_chunk_done,
+  input logic                                            pack_enc_rd_en,
+  input logic                                            pack_enc_chunk_pop,
+  input logic                                            rate_ctl_room,
+  input logic                                            enc_pack_chunk_avail,
+  input logic [          RATE_PTR_W-1:0]                 write_ptr_q,
+  input logic [          RATE_PTR_W-1:0]                 read_ptr_q,
+  input logic [          RATE_PTR_W-1:0]                 release_ptr_q,
+  input logic [        CHUNK_FIFO_N-1:0][RATE_PTR_W-1:0] chunk_end_q,
+  input logic [$clog2(CHUNK_FIFO_N)-1:0]                 chunk_head_q,
+  input logic [  $clog2(CHUNK_FIFO_N):0]                 chunk_count_q
+);
+
+  localparam int unsigned COUNT_W = $clog2(CHUNK_FIFO_N) + 1;
+
+  // ---------------------------------------------------------------------------
+  // End of the newest complete chunk
+  // ---------------------------------------------------------------------------
+  logic [RATE_PTR_W-1:0] complete_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      complete_end_q <= '0;
+    end else if (bitpack_rate_chunk_done) begin
+      complete_end_q <= write_ptr_q;
+    end
+  end
+
+  logic [RATE_PTR_W-1:0] used_words;
+  logic [RATE_PTR_W-1:0] read_offset;
+  logic [RATE_PTR_W-1:0] complete_offset;
+  logic [RATE_PTR_W-1:0] head_offset;
+
+  assign used_words      = write_ptr_q - release_ptr_q;
+  assign read_offset     = read_ptr_q - release_ptr_q;
+  assign complete_offset = complete_end_q - release_ptr_q;
+  assign head_offset     = chunk_end_q[chunk_head_q] - release_ptr_q;
+
+  // ---------------------------------------------------------------------------
+  // Bounds
+  // ---------------------------------------------------------------------------
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bitpack_rate_we_s6 |-> (used_words < RATE_PTR_W'(RATE_DEPTH)));
+
+  a_used_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) used_words <= RATE_PTR_W'(RATE_DEPTH));
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_enc_rd_en |-> (chunk_count_q != '0) && (read_offset < complete_offset));
+
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_count_q <= COUNT_W'(CHUNK_FIFO_N));
+
+  a_done_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bitpack_rate_chunk_done |-> (chunk_count_q != COUNT_W'(CHUNK_FIFO_N)) || pack_enc_chunk_pop);
+
+  // ---------------------------------------------------------------------------
+  // Release
+  // ---------------------------------------------------------------------------
+  a_pop_available :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_enc_chunk_pop |-> (chunk_count_q != '0) && enc_pack_chunk_avail);
+
+  a_pop_after_last_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_enc_chunk_pop |-> (read_offset >= head_offset));
+
+  a_avail_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enc_pack_chunk_avail == (chunk_count_q != '0));
+
+  a_room_needs_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (chunk_count_q == COUNT_W'(CHUNK_FIFO_N)) |=> !rate_ctl_room);
+
+endmodule
+
+bind vgm_enc_rate_buffer vgm_enc_rate_buffer_checker u_rate_buffer_checker (
+  .clk                    (clk),
+  .rst_n                  (rst_n),
+  .bitpack_rate_we_s6     (bitpack_rate_we_s6),
+  .bitpack_rate_chunk_done(bitpack_rate_chunk_done),
+  .pack_enc_rd_en         (pack_enc_rd_en),
+  .pack_enc_chunk_pop     (pack_enc_chunk_pop),
+  .rate_ctl_room          (rate_ctl_room),
+  .enc_pack_chunk_avail   (enc_pack_chunk_avail),
+  .write_ptr_q            (write_ptr_q),
+  .read_ptr_q             (read_ptr_q),
+  .release_ptr_q          (release_ptr_q),
+  .chunk_end_q            (chunk_end_q),
+  .chunk_head_q           (chunk_head_q),
+  .chunk_count_q          (chunk_count_q)
+);
