@@ -6,11 +6,14 @@ hierarchy -check -top vgm_lsr_top
 proc
 opt_clean
 
-# Latches and loops
+# Latches
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+
+# Loops, conflicting drivers and used nets without a driver
 check -assert -noinit
 
-# Undriven nets, including output ports, become $anyseq cells here
-setundef -undriven -anyseq
-select -list t:$anyseq
+# Undriven output ports become $anyseq cells here. The frontend turns an
+# undriven internal variable into a constant, so those are left to the
+# UNDRIVEN warning of the Verilator lint.
+setundef -undriven -anyseq o:*
 select -assert-none t:$anyseq
