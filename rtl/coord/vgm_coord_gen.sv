@@ -1,28 +1,286 @@
 // =============================================================================
-// vgm_coord_gen.sv : PORT SKELETON, body to be written
+// vgm_coord_gen.sv : per-eye source coordinate generator
 // =============================================================================
 module vgm_coord_gen
   import vgm_pkg::*;
+  import vgm_coord_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic                  pose_coord_job_valid,
-  input  coord_job_t            pose_coord_job,
-  output logic                  coord_mesh_line_valid,
-  output logic [LINE_W-1:0]     coord_mesh_line,
-  output logic                  coord_mesh_frame_parity,
-  input  logic                  mesh_coord_ready,
-  output logic                  coord_mesh_rd_en,
-  output logic                  coord_mesh_rd_lower,
-  output logic [MESH_COL_W-1:0] coord_mesh_rd_col,
-  input  mesh_vertex_t          mesh_coord_rd_vertex,
-  input  logic                  mesh_coord_rd_error,
-  output logic                  coord_cache_valid,
-  input  logic                  cache_coord_ready,
-  output coord_pair_t           coord_cache_pair,
-  input  logic                  lb_coord_abort,
-  input  logic [LINE_W-1:0]     lb_coord_abort_line,
-  output logic                  coord_timing_line_valid,
-  output logic [LINE_W-1:0]     coord_timing_line
+  input  logic                          clk,
+  input  logic                          rst_n,
+  input  logic                          pose_coord_job_valid,
+  input  coord_job_t                    pose_coord_job,
+  output logic                          coord_mesh_line_valid,
+  output logic         [    LINE_W-1:0] coord_mesh_line,
+  output logic                          coord_mesh_frame_parity,
+  input  logic                          mesh_coord_ready,
+  output logic                          coord_mesh_rd_en,
+  output logic                          coord_mesh_rd_lower,
+  output logic         [MESH_COL_W-1:0] coord_mesh_rd_col,
+  input  mesh_vertex_t                  mesh_coord_rd_vertex,
+  input  logic                          mesh_coord_rd_error,
+  output logic                          coord_cache_valid,
+  input  logic                          cache_coord_ready,
+  output coord_pair_t                   coord_cache_pair,
+  input  logic                          lb_coord_abort,
+  input  logic         [    LINE_W-1:0] lb_coord_abort_line,
+  output logic                          coord_timing_line_valid,
+  output logic         [    LINE_W-1:0] coord_timing_line
 );
+
+  localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned PIPE_LEN = STEP_LAT + DIV_LAT;
+  localparam int unsigned HALF_LINE = 1 << (LINE_W - 1);
+
+  // ---------------------------------------------------------------------------
+  // Job queue
+  // ---------------------------------------------------------------------------
+  // Queue status is read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [2:0] job_count;
+  logic             job_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             job_setup_valid;
+  coord_job_t       job_setup_job;
+  logic             setup_job_pop;
+
+  vgm_fifo #(
+    .WIDTH($bits(coord_job_t)),
+    .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(pose_coord_job_valid),
+    .push_ready(job_push_ready),
+    .push_data (pose_coord_job),
+    .pop_valid (job_setup_valid),
+    .pop_ready (setup_job_pop),
+    .pop_data  (job_setup_job),
+    .fifo_count(job_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Setup
+  // ---------------------------------------------------------------------------
+  logic               abort_valid_q;
+  logic  [LINE_W-1:0] abort_line_q;
+  logic  [       2:0] cell_count;
+  logic               setup_cell_push;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               cell_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cell_t              setup_cell;
+
+  vgm_coord_setup u_setup (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .job_setup_valid        (job_setup_valid),
+    .job_setup_job          (job_setup_job),
+    .setup_job_pop          (setup_job_pop),
+    .abort_setup_valid      (abort_valid_q),
+    .abort_setup_line       (abort_line_q),
+    .coord_mesh_line_valid  (coord_mesh_line_valid),
+    .coord_mesh_line        (coord_mesh_line),
+    .coord_mesh_frame_parity(coord_mesh_frame_parity),
+    .mesh_coord_ready       (mesh_coord_ready),
+    .coord_mesh_rd_en       (coord_mesh_rd_en),
+    .coord_mesh_rd_lower    (coord_mesh_rd_lower),
+    .coord_mesh_rd_col      (coord_mesh_rd_col),
+    .mesh_coord_rd_vertex   (mesh_coord_rd_vertex),
+    .mesh_coord_rd_error    (mesh_coord_rd_error),
+    .cell_setup_count       (cell_count),
+    .setup_cell_push        (setup_cell_push),
+    .setup_cell             (setup_cell)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cell queue
+  // ---------------------------------------------------------------------------
+  logic  cell_avail;
+  logic  cell_pop;
+  cell_t head_cell;
+
+  vgm_fifo #(
+    .WIDTH($bits(cell_t)),
+    .DEPTH(CELL_DEPTH)
+  ) u_cell_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(setup_cell_push),
+    .push_ready(cell_push_ready),
+    .push_data (setup_cell),
+    .pop_valid (cell_avail),
+    .pop_ready (cell_pop),
+    .pop_data  (head_cell),
+    .fifo_count(cell_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pair issue
+  // ---------------------------------------------------------------------------
+  logic                    advance;
+  logic                    drop;
+  logic                    issue;
+  logic                    last_pair;
+  logic      [PAIRS_W-1:0] pair_index_q;
+  pair_ctx_t               issue_ctx;
+
+  assign advance   = !coord_cache_valid || cache_coord_ready;
+  assign drop      = cell_avail && abort_valid_q && (head_cell.head.line == abort_line_q);
+  assign issue     = cell_avail && !drop && advance;
+  assign last_pair = (pair_index_q == head_cell.head.pairs - 1'b1);
+  assign cell_pop  = drop || (issue && last_pair);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_index_q <= '0;
+    end else if (drop || (issue && last_pair)) begin
+      pair_index_q <= '0;
+    end else if (issue) begin
+      pair_index_q <= pair_index_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    issue_ctx.tag.line         = head_cell.head.line;
+    issue_ctx.tag.x            = head_cell.head.x + LINE_W'({pair_index_q, 1'b0});
+    issue_ctx.tag.epoch        = head_cell.head.epoch;
+    issue_ctx.tag.frame_parity = head_cell.head.frame_parity;
+    issue_ctx.tag.last_in_line = head_cell.head.last_in_line && last_pair;
+    issue_ctx.src              = head_cell.head.src;
+    issue_ctx.w_min            = head_cell.head.w_min;
+    issue_ctx.error            = head_cell.head.error;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dropped line
+  // ---------------------------------------------------------------------------
+  // An abort is kept only for a line that is open or still ahead, and it is
+  // released once a later line leaves the cell queue. Distances are taken
+  // modulo 2^12 so that the last line of a frame is behind line 0 of the next.
+  logic [LINE_W-1:0] last_line_q;
+  logic              last_done_q;
+  logic [LINE_W-1:0] current_line;
+  logic              current_open;
+  logic [LINE_W-1:0] abort_ahead;
+  logic [LINE_W-1:0] pop_behind;
+  logic              abort_take;
+  logic              abort_release;
+
+  assign current_line = cell_avail ? head_cell.head.line : last_line_q;
+  assign current_open = cell_avail || !last_done_q;
+  assign abort_ahead = lb_coord_abort_line - current_line;
+  assign abort_take    = lb_coord_abort &&
+                         (((abort_ahead != '0) && (abort_ahead < LINE_W'(HALF_LINE))) ||
+                          ((abort_ahead == '0) && current_open));
+  assign pop_behind = head_cell.head.line - abort_line_q;
+  assign abort_release = cell_pop && (pop_behind != '0) && (pop_behind < LINE_W'(HALF_LINE));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_valid_q <= 1'b0;
+      abort_line_q  <= '0;
+      last_line_q   <= '0;
+      last_done_q   <= 1'b1;
+    end else begin
+      if (abort_take) begin
+        abort_valid_q <= 1'b1;
+        abort_line_q  <= lb_coord_abort_line;
+      end else if (abort_release) begin
+        abort_valid_q <= 1'b0;
+      end
+      if (cell_pop) begin
+        last_line_q <= head_cell.head.line;
+        last_done_q <= head_cell.head.last_in_line;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stepping across the cell
+  // ---------------------------------------------------------------------------
+  logic signed [PIX_W-1:0] pix_value[2][NUM_QTY];
+
+  for (genvar p = 0; p < 2; p++) begin : g_step_pixel
+    for (genvar q = 0; q < NUM_QTY; q++) begin : g_step_qty
+      vgm_coord_step #(
+        .VALUE_W(PIX_W),
+        .INC_W  (INC_W),
+        .LOW_W  (PIX_W / 2)
+      ) u_step (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .step_advance(advance),
+        .step_valid  (cell_avail && !drop),
+        .step_load   (pair_index_q == '0),
+        .step_base   ((p == 0) ? head_cell.step[q].base_even : head_cell.step[q].base_odd),
+        .step_inc    (head_cell.step[q].inc),
+        .step_value  (pix_value[p][q])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pair context beside the arithmetic
+  // ---------------------------------------------------------------------------
+  logic      [PIPE_LEN-1:0] pipe_valid_q;
+  pair_ctx_t                pipe_ctx_q   [PIPE_LEN];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_q <= '0;
+    end else if (advance) begin
+      pipe_valid_q <= {pipe_valid_q[PIPE_LEN-2:0], issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      pipe_ctx_q[0] <= issue_ctx;
+      for (int i = 1; i < PIPE_LEN; i++) begin
+        pipe_ctx_q[i] <= pipe_ctx_q[i-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Perspective divide, six channel-pixels
+  // ---------------------------------------------------------------------------
+  logic         [FOOTPRINTS-1:0] out_valid;
+  texel_coord_t [FOOTPRINTS-1:0] out_coord;
+
+  for (genvar p = 0; p < 2; p++) begin : g_div_pixel
+    for (genvar c = 0; c < NUM_CHAN; c++) begin : g_div_chan
+      vgm_coord_divide u_divide (
+        .clk      (clk),
+        .div_en   (advance),
+        .div_u    (pix_value[p][3*c]),
+        .div_v    (pix_value[p][3*c+1]),
+        .div_w    (pix_value[p][3*c+2]),
+        .div_w_min(pipe_ctx_q[STEP_LAT-1].w_min),
+        .div_error(pipe_ctx_q[STEP_LAT-1].error),
+        .div_valid(out_valid[3*p+c]),
+        .div_coord(out_coord[3*p+c])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign coord_cache_valid           = pipe_valid_q[PIPE_LEN-1];
+  assign coord_cache_pair.tag        = pipe_ctx_q[PIPE_LEN-1].tag;
+  assign coord_cache_pair.src        = pipe_ctx_q[PIPE_LEN-1].src;
+  assign coord_cache_pair.chan_valid = out_valid;
+  assign coord_cache_pair.coord      = out_coord;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coord_timing_line_valid <= 1'b0;
+      coord_timing_line       <= '0;
+    end else begin
+      coord_timing_line_valid <= current_open || (pipe_valid_q != '0);
+      coord_timing_line       <= current_line;
+    end
+  end
+
 endmodule

@@ -1,0 +1,261 @@
+// =============================================================================
+// tb_coord_mesh.cpp : mesh fetcher feeding the coordinate generator
+// =============================================================================
+#include <cmath>
+#include <cstdio>
+#include <random>
+#include <vector>
+
+#include "Vvgm_coord_mesh_harness.h"
+#include "tb_bits.h"
+#include "verilated.h"
+#include "vgm_warp.h"
+
+namespace {
+
+constexpr int kJobHom = 0, kJobSrc = 288, kJobWMin = 393, kJobVActive = 425, kJobHActive = 437;
+constexpr int kJobEpoch = 450, kJobParity = 454, kJobLastBand = 455, kJobBand = 456;
+constexpr int kJobWords = (464 + 31) / 32;
+constexpr int kCfgPitch = 0, kCfgBase = 16, kCfgV = 51, kCfgH = 63, kCfgParity = 79;
+constexpr int kBeatError = 256, kBeatLast = 257, kBeatTag = 258, kBeatWords = 9;
+constexpr int kPairValid = 288, kPairLast = 399, kPairParity = 400, kPairX = 405, kPairLine = 417;
+constexpr uint32_t kWMin = 0x1000;
+
+std::mt19937_64 rng(0xc0de5a7e);
+int    rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+double rand_real(double lo, double hi) { return std::uniform_real_distribution<double>(lo, hi)(rng); }
+int32_t fix(double value, int frac) { return int32_t(std::llround(std::ldexp(value, frac))); }
+
+struct Frame {
+  int                          parity, h, v;
+  uint64_t                     base;
+  uint32_t                     pitch;
+  int                          error_row;
+  vgm::Mesh                    mesh;
+  std::vector<vgm::Homography> hom;
+};
+
+struct Burst {
+  int      tag, beats, sent = 0;
+  uint64_t addr, ready_cycle;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  auto*    top = new Vvgm_coord_mesh_harness;
+  uint64_t cycle = 0;
+  int      errors = 0;
+  auto     error = [&](const char* what) {
+    if (errors < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what);
+    errors++;
+  };
+  auto clock = [&]() {
+    top->clk = 1;
+    top->eval();
+    cycle++;
+    top->clk = 0;
+    top->eval();
+  };
+
+  // Three frames, each with its own mesh base, the middle one with a row
+  // whose burst returns an error
+  std::vector<uint8_t> mem(1 << 21, 0);
+  std::vector<Frame>   frames;
+  for (int f = 0; f < 3; f++) {
+    Frame fr;
+    fr.parity = f & 1;
+    fr.h = 128 + 32 * f;
+    fr.v = 64;
+    fr.base = 0x10000 * uint64_t(f + 1) + 0xfc0 - 32 * f;
+    fr.pitch = 1024 + 32 * f;
+    fr.error_row = (f == 1) ? 1 : -1;
+    fr.mesh.rows = vgm::mesh_rows(fr.v);
+    fr.mesh.cols = vgm::mesh_columns(fr.h);
+    fr.mesh.v.resize(size_t(fr.mesh.rows) * fr.mesh.cols);
+    for (int r = 0; r < fr.mesh.rows; r++)
+      for (int c = 0; c < fr.mesh.cols; c++) {
+        auto& vx = fr.mesh.at(r, c);
+        vx.u = fix(32.0 * c + rand_real(-3, 3), 16);
+        vx.v = fix(32.0 * r + rand_real(-3, 3), 16);
+        vx.du_r = int16_t(rand_int(-300, 300));
+        vx.dv_r = int16_t(rand_int(-300, 300));
+        vx.du_b = int16_t(rand_int(-300, 300));
+        vx.dv_b = int16_t(rand_int(-300, 300));
+      }
+    std::vector<uint8_t> bytes = vgm::serialize_mesh(fr.mesh, fr.pitch);
+    std::copy(bytes.begin(), bytes.end(), mem.begin() + fr.base);
+    if (fr.error_row >= 0) {
+      fr.mesh.row_error.assign(fr.mesh.rows, 0);
+      fr.mesh.row_error[fr.error_row] = 1;
+    }
+    for (int b = 0; b < fr.v / 16; b++) {
+      double           t = rand_real(-20, 20) * M_PI / 180, cx = fr.h / 2.0, cy = fr.v / 2.0;
+      vgm::Homography  hom{};
+      hom.h[0] = fix(std::cos(t), 28);
+      hom.h[1] = fix(-std::sin(t), 28);
+      hom.h[2] = fix(cx - std::cos(t) * cx + std::sin(t) * cy, 16);
+      hom.h[3] = fix(std::sin(t), 28);
+      hom.h[4] = fix(std::cos(t), 28);
+      hom.h[5] = fix(cy - std::sin(t) * cx - std::cos(t) * cy, 16);
+      hom.h[6] = fix(rand_real(-1e-3, 1e-3), 40);
+      hom.h[8] = 1 << 28;
+      fr.hom.push_back(hom);
+    }
+    frames.push_back(fr);
+  }
+
+  auto set_cfg = [&](const Frame& fr) {
+    for (int i = 0; i < 3; i++) top->timing_mesh_frame[i] = 0;
+    put_bits(top->timing_mesh_frame, kCfgPitch, 16, fr.pitch);
+    put_bits(top->timing_mesh_frame, kCfgBase, 35, fr.base >> 5);
+    put_bits(top->timing_mesh_frame, kCfgV, 12, fr.v);
+    put_bits(top->timing_mesh_frame, kCfgH, 12, fr.h);
+    put_bits(top->timing_mesh_frame, kCfgParity, 1, fr.parity);
+  };
+  auto set_job = [&](const Frame& fr, int band) {
+    for (int i = 0; i < kJobWords; i++) top->pose_coord_job[i] = 0;
+    for (int i = 0; i < 9; i++) put_bits(top->pose_coord_job, kJobHom + 32 * i, 32, uint32_t(fr.hom[band].h[i]));
+    put_bits(top->pose_coord_job, kJobSrc, 32, 0x1234567);
+    put_bits(top->pose_coord_job, kJobWMin, 32, kWMin);
+    put_bits(top->pose_coord_job, kJobVActive, 12, fr.v);
+    put_bits(top->pose_coord_job, kJobHActive, 12, fr.h);
+    put_bits(top->pose_coord_job, kJobEpoch, 4, 0);
+    put_bits(top->pose_coord_job, kJobParity, 1, fr.parity);
+    put_bits(top->pose_coord_job, kJobLastBand, 1, band == fr.v / 16 - 1);
+    put_bits(top->pose_coord_job, kJobBand, 8, band);
+  };
+
+  // Reset
+  top->clk = 0;
+  top->rst_n = 0;
+  top->eval();
+  for (int i = 0; i < 4; i++) clock();
+  top->rst_n = 1;
+
+  std::vector<Burst> bursts;
+  int      job_frame = 0, job_band = 0, out_frame = 0, out_line = 0, out_x = 0;
+  int      bands_done = 0, jobs_sent = 0, error_pulses = 0;
+  uint64_t pairs = 0, checked = 0, invalid = 0;
+  bool     first = true;
+
+  while (out_frame < int(frames.size())) {
+    if (cycle > 600000) {
+      std::printf("ERROR watchdog at frame %d line %d x %d\n", out_frame, out_line, out_x);
+      errors++;
+      break;
+    }
+
+    // Frame rollover with the first job and with every frame's last band job
+    top->timing_mesh_rollover = 0;
+    top->pose_coord_job_valid = 0;
+    if (first) {
+      set_cfg(frames[0]);
+      top->timing_mesh_rollover = 1;
+      first = false;
+    } else if (job_frame < int(frames.size()) && jobs_sent - bands_done < 4 && rand_int(0, 7) == 0) {
+      const Frame& fr = frames[job_frame];
+      set_job(fr, job_band);
+      top->pose_coord_job_valid = 1;
+      jobs_sent++;
+      if (job_band == fr.v / 16 - 1 && job_frame + 1 < int(frames.size())) {
+        set_cfg(frames[job_frame + 1]);
+        top->timing_mesh_rollover = 1;
+      }
+      if (++job_band == fr.v / 16) job_band = 0, job_frame++;
+    }
+
+    // Memory
+    top->axi_mesh_req_ready = rand_int(0, 99) < 60;
+    top->axi_mesh_beat_valid = 0;
+    std::vector<int> eligible;
+    for (int i = 0; i < int(bursts.size()); i++)
+      if (bursts[i].ready_cycle <= cycle) eligible.push_back(i);
+    if (!eligible.empty()) {
+      int    pick = eligible[rand_int(0, int(eligible.size()) - 1)];
+      Burst& b = bursts[pick];
+      for (int i = 0; i < kBeatWords; i++) top->axi_mesh_beat[i] = 0;
+      uint64_t addr = b.addr + uint64_t(b.sent) * 32;
+      for (int k = 0; k < 32; k++) put_bits(top->axi_mesh_beat, 8 * k, 8, mem[addr + k]);
+      bool bad = false;
+      for (const Frame& fr : frames)
+        if (fr.error_row >= 0 && addr >= fr.base + uint64_t(fr.error_row) * fr.pitch &&
+            addr < fr.base + uint64_t(fr.error_row) * fr.pitch + 32)
+          bad = true;
+      bool last = b.sent == b.beats - 1;
+      put_bits(top->axi_mesh_beat, kBeatError, 1, bad);
+      put_bits(top->axi_mesh_beat, kBeatLast, 1, last);
+      put_bits(top->axi_mesh_beat, kBeatTag, 4, b.tag);
+      top->axi_mesh_beat_valid = 1;
+      b.sent++;
+      if (last) bursts.erase(bursts.begin() + pick);
+    }
+
+    bool ready = rand_int(0, 99) < 80;
+    top->cache_coord_ready = ready;
+    top->eval();
+
+    if (top->mesh_axi_req_valid && top->axi_mesh_req_ready) {
+      uint64_t req = top->mesh_axi_req;
+      Burst    b;
+      b.tag = int(req & 15);
+      b.beats = int((req >> 4) & 15) + 1;
+      b.addr = req >> 8;
+      b.ready_cycle = cycle + rand_int(30, 300);
+      bursts.push_back(b);
+    }
+    if (top->mesh_regs_error) error_pulses++;
+
+    if (top->coord_cache_valid && ready) {
+      const Frame& fr = frames[out_frame];
+      const auto&  pw = top->coord_cache_pair;
+      int          line = int(get_bits(pw, kPairLine, 12)), x = int(get_bits(pw, kPairX, 12));
+      if (line != out_line || x != out_x || int(get_bits(pw, kPairParity, 1)) != fr.parity) {
+        char text[120];
+        std::snprintf(text, sizeof text, "pair (%d, %d) expected (%d, %d) of frame %d", line, x,
+                      out_line, out_x, out_frame);
+        error(text);
+        break;
+      }
+      if (bool(get_bits(pw, kPairLast, 1)) != (x == fr.h - 2)) error("last_in_line");
+      for (int f = 0; f < 6; f++) {
+        vgm::Coord model = vgm::warp_coord(fr.mesh, fr.hom[line / 16], x + f / 3, line, f % 3, kWMin);
+        bool       valid = get_bits(pw, kPairValid + f, 1) != 0;
+        int32_t    cu = int32_t(sign_extend(get_bits(pw, 48 * f + 24, 24), 24));
+        int32_t    cv = int32_t(sign_extend(get_bits(pw, 48 * f, 24), 24));
+        if (valid != model.valid || (valid && (cu != model.cu || cv != model.cv))) {
+          char text[160];
+          std::snprintf(text, sizeof text, "frame %d (%d, %d) ch %d got %d (%d, %d) expected %d (%d, %d)",
+                        out_frame, x + f / 3, line, f % 3, valid, cu, cv, model.valid, model.cu, model.cv);
+          error(text);
+        }
+        checked++;
+        if (!model.valid) invalid++;
+      }
+      pairs++;
+      out_x += 2;
+      if (out_x == fr.h) {
+        out_x = 0;
+        if (++out_line % 16 == 0) bands_done++;
+        if (out_line == fr.v) out_line = 0, out_frame++;
+      }
+    }
+    clock();
+  }
+
+  top->final();
+  std::printf("coord and mesh: frames %d, pairs %llu, coordinates checked %llu, invalid %llu, "
+              "mesh error pulses %d\n",
+              int(frames.size()), (unsigned long long)pairs, (unsigned long long)checked,
+              (unsigned long long)invalid, error_pulses);
+  if (error_pulses != 1) error("expected one mesh error pulse");
+  if (invalid == 0) error("no channel invalidated by the mesh error");
+  if (errors) {
+    std::printf("FAIL tb_coord_mesh: %d errors\n", errors);
+    return 1;
+  }
+  std::printf("PASS tb_coord_mesh\n");
+  delete top;
+  return 0;
+}

@@ -1,0 +1,84 @@
+// =============================================================================
+// vgm_coord_mesh_harness.sv : mesh fetcher and coordinate generator together
+// =============================================================================
+module vgm_coord_mesh_harness
+  import vgm_pkg::*;
+(
+  input  logic        clk,
+  input  logic        rst_n,
+  input  logic        timing_mesh_rollover,
+  input  frame_cfg_t  timing_mesh_frame,
+  input  logic        pose_coord_job_valid,
+  input  coord_job_t  pose_coord_job,
+  output logic        mesh_axi_req_valid,
+  input  logic        axi_mesh_req_ready,
+  output mesh_req_t   mesh_axi_req,
+  input  logic        axi_mesh_beat_valid,
+  input  mesh_beat_t  axi_mesh_beat,
+  output logic        coord_cache_valid,
+  input  logic        cache_coord_ready,
+  output coord_pair_t coord_cache_pair,
+  output logic        mesh_regs_error
+);
+
+  logic                          coord_mesh_line_valid;
+  logic         [    LINE_W-1:0] coord_mesh_line;
+  logic                          coord_mesh_frame_parity;
+  logic                          mesh_coord_ready;
+  logic                          coord_mesh_rd_en;
+  logic                          coord_mesh_rd_lower;
+  logic         [MESH_COL_W-1:0] coord_mesh_rd_col;
+  mesh_vertex_t                  mesh_coord_rd_vertex;
+  logic                          mesh_coord_rd_error;
+  // The deadline slack is not modeled here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          coord_timing_line_valid;
+  logic         [    LINE_W-1:0] coord_timing_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vgm_mesh_fetch u_mesh_fetch (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .timing_mesh_rollover   (timing_mesh_rollover),
+    .timing_mesh_frame      (timing_mesh_frame),
+    .mesh_axi_req_valid     (mesh_axi_req_valid),
+    .axi_mesh_req_ready     (axi_mesh_req_ready),
+    .mesh_axi_req           (mesh_axi_req),
+    .axi_mesh_beat_valid    (axi_mesh_beat_valid),
+    .axi_mesh_beat          (axi_mesh_beat),
+    .coord_mesh_line_valid  (coord_mesh_line_valid),
+    .coord_mesh_line        (coord_mesh_line),
+    .coord_mesh_frame_parity(coord_mesh_frame_parity),
+    .mesh_coord_ready       (mesh_coord_ready),
+    .coord_mesh_rd_en       (coord_mesh_rd_en),
+    .coord_mesh_rd_lower    (coord_mesh_rd_lower),
+    .coord_mesh_rd_col      (coord_mesh_rd_col),
+    .mesh_coord_rd_vertex   (mesh_coord_rd_vertex),
+    .mesh_coord_rd_error    (mesh_coord_rd_error),
+    .mesh_regs_error        (mesh_regs_error)
+  );
+
+  vgm_coord_gen u_coord_gen (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .pose_coord_job_valid   (pose_coord_job_valid),
+    .pose_coord_job         (pose_coord_job),
+    .coord_mesh_line_valid  (coord_mesh_line_valid),
+    .coord_mesh_line        (coord_mesh_line),
+    .coord_mesh_frame_parity(coord_mesh_frame_parity),
+    .mesh_coord_ready       (mesh_coord_ready),
+    .coord_mesh_rd_en       (coord_mesh_rd_en),
+    .coord_mesh_rd_lower    (coord_mesh_rd_lower),
+    .coord_mesh_rd_col      (coord_mesh_rd_col),
+    .mesh_coord_rd_vertex   (mesh_coord_rd_vertex),
+    .mesh_coord_rd_error    (mesh_coord_rd_error),
+    .coord_cache_valid      (coord_cache_valid),
+    .cache_coord_ready      (cache_coord_ready),
+    .coord_cache_pair       (coord_cache_pair),
+    .lb_coord_abort         (1'b0),
+    .lb_coord_abort_line    ('0),
+    .coord_timing_line_valid(coord_timing_line_valid),
+    .coord_timing_line      (coord_timing_line)
+  );
+
+endmodule

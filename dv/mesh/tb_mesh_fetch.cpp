@@ -1,0 +1,325 @@
+// =============================================================================
+// tb_mesh_fetch.cpp : mesh fetcher unit testbench
+// =============================================================================
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <random>
+#include <vector>
+
+#include "Vvgm_mesh_fetch.h"
+#include "tb_bits.h"
+#include "verilated.h"
+
+namespace {
+
+// -----------------------------------------------------------------------------
+// Port layouts, bit 0 first
+// -----------------------------------------------------------------------------
+constexpr int kCfgPitch = 0, kCfgBase = 16, kCfgV = 51, kCfgH = 63, kCfgEpoch = 75, kCfgParity = 79;
+constexpr int kBeatError = 256, kBeatLast = 257, kBeatTag = 258, kBeatWords = 9;
+constexpr uint64_t kMemBytes = 1 << 22;
+
+std::mt19937_64 rng(0x3e5bf37c4);
+int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+
+struct Frame {
+  int      parity, h, v;
+  uint64_t base;    // bytes, 32-byte aligned
+  uint32_t pitch;   // bytes
+  int      error_row;   // -1 for none
+  int cols() const { return (h + 31) / 32 + 1; }
+  int rows() const { return (v + 31) / 32 + 1; }
+};
+
+struct Burst {
+  int      tag, beats, sent = 0;
+  uint64_t addr, ready_cycle;
+  bool     error;
+};
+
+struct Bench {
+  Vvgm_mesh_fetch*     top;
+  uint64_t             cycle = 0;
+  int                  errors = 0;
+  std::vector<uint8_t> mem;
+  std::vector<Burst>   bursts;
+  std::vector<Frame>   frames;
+  int                  frame_for_fetch = 0;   // frame whose rows the next requests belong to
+  int                  error_bursts = 0, error_pulses = 0, requests = 0, max_interleave = 0;
+  uint64_t             beats = 0;
+  int                  last_beat_tag = -1, tag_switches = 0, early_rows = 0;
+
+  void error(const char* what) {
+    if (errors < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what);
+    errors++;
+  }
+
+  bool row_of(uint64_t addr, int& frame, int& row) {
+    for (int f = 0; f < int(frames.size()); f++) {
+      const Frame& fr = frames[f];
+      if (addr < fr.base) continue;
+      uint64_t off = addr - fr.base;
+      int      r = int(off / fr.pitch);
+      if (r < fr.rows() && off - uint64_t(r) * fr.pitch < uint64_t(fr.cols()) * 16) {
+        frame = f;
+        row = r;
+        return true;
+      }
+    }
+    return false;
+  }
+
+  void clock() {
+    top->clk = 1;
+    top->eval();
+    cycle++;
+    top->clk = 0;
+    top->eval();
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  // +seed=N replaces the fixed seed for exploration runs
+  const char* seed_arg = Verilated::commandArgsPlusMatch("seed=");
+  if (seed_arg && *seed_arg) rng.seed(std::strtoull(seed_arg + 6, nullptr, 0));
+  Bench tb;
+  tb.top = new Vvgm_mesh_fetch;
+  Vvgm_mesh_fetch* top = tb.top;
+
+  // Memory with distinct content everywhere
+  tb.mem.resize(kMemBytes);
+  for (auto& byte : tb.mem) byte = uint8_t(rng());
+
+  // Frames: a mesh swap to a new base at every rollover, rows that cross
+  // 4 KiB boundaries, one full-width frame and one row read with an error.
+  tb.frames = {
+      {0, 256, 128, 0x001000 - 0x120, 1120, -1},
+      {1, 256, 128, 0x040000 + 0xfa0, 320, 2},
+      {0, 2160, 96, 0x080000 - 0x40, 1120, -1},
+      {1, 208, 160, 0x100000 + 0x7e0, 4096 + 32, 5},
+      {0, 256, 64, 0x200000 - 0x20, 1120, -1},
+  };
+  for (const Frame& f : tb.frames)
+    if (f.error_row >= 0) tb.error_bursts++;
+
+  auto set_cfg = [&](const Frame& f) {
+    for (int i = 0; i < 3; i++) top->timing_mesh_frame[i] = 0;
+    put_bits(top->timing_mesh_frame, kCfgPitch, 16, f.pitch);
+    put_bits(top->timing_mesh_frame, kCfgBase, 35, f.base >> 5);
+    put_bits(top->timing_mesh_frame, kCfgV, 12, f.v);
+    put_bits(top->timing_mesh_frame, kCfgH, 12, f.h);
+    put_bits(top->timing_mesh_frame, kCfgEpoch, 4, 0);
+    put_bits(top->timing_mesh_frame, kCfgParity, 1, f.parity);
+  };
+
+  // Reset
+  top->clk = 0;
+  top->rst_n = 0;
+  top->timing_mesh_rollover = 0;
+  top->axi_mesh_req_ready = 0;
+  top->axi_mesh_beat_valid = 0;
+  top->coord_mesh_line_valid = 0;
+  top->coord_mesh_rd_en = 0;
+  top->eval();
+  for (int i = 0; i < 5; i++) tb.clock();
+  top->rst_n = 1;
+  top->eval();
+  for (int i = 0; i < 3; i++) {
+    if (top->mesh_axi_req_valid || top->mesh_coord_ready) tb.error("activity after reset");
+    tb.clock();
+  }
+
+  // Consumer state: the line it requests and the column it reads next
+  uint64_t reads = 0, error_reads = 0, limit = 800000;
+
+  // The first pass stops in frame 1 for a reset in mid-traffic. The memory
+  // model drops its bursts with the reset, as the interconnect would.
+  for (int pass = 0; pass < 2; pass++) {
+  int  frame = 0, line = 0, col = 0, lower = 0, settle = 0, rollovers = 0;
+  bool read_pending = false, reading = false;
+  int  pend_frame = 0, pend_row = 0, pend_col = 0;
+  bool started = false;
+  reads = error_reads = 0;
+  tb.error_pulses = tb.early_rows = 0;
+
+  while (frame < int(tb.frames.size())) {
+    if (pass == 0 && frame == 1 && line >= 40 && !tb.bursts.empty()) break;
+    if (tb.cycle > limit) {
+      std::printf("ERROR watchdog: frame %d line %d\n", frame, line);
+      tb.errors++;
+      break;
+    }
+    const Frame& fr = tb.frames[frame];
+
+    // Rollover for frame 0 at the start, and for frame f + 1 during the last
+    // band of frame f, as the timing unit issues it
+    top->timing_mesh_rollover = 0;
+    if (rollovers == 0 || (rollovers == frame + 1 && line >= fr.v - 16 && rollovers < int(tb.frames.size()))) {
+      set_cfg(tb.frames[rollovers]);
+      top->timing_mesh_rollover = 1;
+      rollovers++;
+      started = true;
+    }
+
+    // Address channel
+    top->axi_mesh_req_ready = rand_int(0, 99) < 70;
+
+    // Response beats, one eligible burst chosen at random
+    top->axi_mesh_beat_valid = 0;
+    std::vector<int> eligible;
+    for (int i = 0; i < int(tb.bursts.size()); i++)
+      if (tb.bursts[i].ready_cycle <= tb.cycle) eligible.push_back(i);
+    if (int(eligible.size()) > tb.max_interleave) tb.max_interleave = int(eligible.size());
+    if (!eligible.empty() && rand_int(0, 99) < 85) {
+      int    pick = eligible[rand_int(0, int(eligible.size()) - 1)];
+      Burst& b = tb.bursts[pick];
+      for (int i = 0; i < kBeatWords; i++) top->axi_mesh_beat[i] = 0;
+      uint64_t addr = b.addr + uint64_t(b.sent) * 32;
+      for (int k = 0; k < 32; k++) put_bits(top->axi_mesh_beat, 8 * k, 8, tb.mem[addr + k]);
+      bool last = b.sent == b.beats - 1;
+      put_bits(top->axi_mesh_beat, kBeatError, 1, b.error && b.sent == 0);
+      put_bits(top->axi_mesh_beat, kBeatLast, 1, last);
+      put_bits(top->axi_mesh_beat, kBeatTag, 4, b.tag);
+      top->axi_mesh_beat_valid = 1;
+      if (b.tag != tb.last_beat_tag) tb.tag_switches++;
+      tb.last_beat_tag = b.tag;
+      tb.beats++;
+      b.sent++;
+      if (last) tb.bursts.erase(tb.bursts.begin() + pick);
+    }
+
+    // Consumer: present the line, wait one cycle, wait for ready, read all
+    // vertices of both rows, then move on by a random number of lines
+    top->coord_mesh_rd_en = 0;
+    top->coord_mesh_line_valid = started;
+    top->coord_mesh_line = line;
+    top->coord_mesh_frame_parity = fr.parity;
+    if (settle > 0) {
+      settle--;
+    } else if (!reading && top->mesh_coord_ready) {
+      reading = true;
+      col = 0;
+      lower = 0;
+    }
+    int issue_row = -1, issue_col = 0;
+    if (reading && started) {
+      top->coord_mesh_rd_en = 1;
+      top->coord_mesh_rd_lower = lower;
+      top->coord_mesh_rd_col = col;
+      issue_row = line / 32 + lower;
+      issue_col = col;
+    }
+    top->eval();
+
+    // Check the read issued last cycle
+    if (read_pending) {
+      const Frame& pf = tb.frames[pend_frame];
+      uint64_t     addr = pf.base + uint64_t(pend_row) * pf.pitch + uint64_t(pend_col) * 16;
+      bool         match = true;
+      for (int k = 0; k < 16; k++)
+        if (get_bits(top->mesh_coord_rd_vertex, 8 * k, 8) != tb.mem[addr + k]) match = false;
+      if (!match) {
+        char text[120];
+        std::snprintf(text, sizeof text, "vertex frame %d row %d col %d wrong", pend_frame, pend_row,
+                      pend_col);
+        tb.error(text);
+      }
+      bool expect_error = pend_row == pf.error_row;
+      if (bool(top->mesh_coord_rd_error) != expect_error) tb.error("row error flag");
+      if (expect_error) error_reads++;
+      reads++;
+    }
+    read_pending = issue_row >= 0;
+    pend_frame = frame, pend_row = issue_row, pend_col = issue_col;
+    if (top->mesh_regs_error) tb.error_pulses++;
+
+    // Address handshake
+    if (top->mesh_axi_req_valid && top->axi_mesh_req_ready) {
+      uint64_t req = top->mesh_axi_req;
+      int      tag = int(req & 15), len = int((req >> 4) & 15);
+      uint64_t addr = req >> 8;
+      int      f = -1, r = -1;
+      tb.requests++;
+      if (addr % 32) tb.error("unaligned burst");
+      if ((addr % 4096) + uint64_t(len + 1) * 32 > 4096) tb.error("burst crosses 4 KiB");
+      for (const Burst& b : tb.bursts)
+        if (b.tag == tag) tb.error("second burst on a tag");
+      if (!tb.row_of(addr, f, r) || !tb.row_of(addr + uint64_t(len) * 32 + 31 - 16, f, r)) {
+        tb.error("burst outside every mesh row");
+      } else {
+        // The row's last vertex may end half way into the last beat
+        Burst b;
+        b.tag = tag;
+        b.beats = len + 1;
+        b.addr = addr;
+        b.ready_cycle = tb.cycle + rand_int(20, 200);
+        b.error = (r == tb.frames[f].error_row) && addr == tb.frames[f].base + uint64_t(r) * tb.frames[f].pitch;
+        tb.bursts.push_back(b);
+        if (f > frame) tb.early_rows++;
+      }
+    }
+
+    // Consumer progress
+    if (reading) {
+      if (lower == 0) {
+        lower = 1;
+      } else {
+        lower = 0;
+        col++;
+        if (col == fr.cols()) {
+          reading = false;
+          line += rand_int(1, 9);
+          if (line >= fr.v) {
+            line = 0;
+            frame++;
+          }
+          settle = 1;
+        }
+      }
+    }
+
+    tb.clock();
+  }
+  if (pass == 0) {
+    top->rst_n = 0;
+    top->timing_mesh_rollover = 0;
+    top->axi_mesh_beat_valid = 0;
+    top->coord_mesh_rd_en = 0;
+    top->eval();
+    tb.bursts.clear();
+    for (int i = 0; i < 4; i++) {
+      if (top->mesh_axi_req_valid || top->mesh_coord_ready || top->mesh_regs_error)
+        tb.error("output active in reset");
+      tb.clock();
+    }
+    top->rst_n = 1;
+    std::printf("mesh fetch: reset in mid-traffic at cycle %llu\n", (unsigned long long)tb.cycle);
+  }
+  }
+
+  // Drain any read still in flight
+  top->final();
+  std::printf("mesh fetch: frames %d, requests %d, beats %llu, reads %llu, error reads %llu, "
+              "error pulses %d, max bursts ready at once %d, tag switches %d, "
+              "next-frame bursts during the last band %d\n",
+              int(tb.frames.size()), tb.requests, (unsigned long long)tb.beats,
+              (unsigned long long)reads, (unsigned long long)error_reads, tb.error_pulses,
+              tb.max_interleave, tb.tag_switches, tb.early_rows);
+  if (tb.error_pulses != tb.error_bursts) tb.error("mesh error pulses differ from error bursts");
+  if (error_reads == 0) tb.error("no read of an error row");
+  if (tb.max_interleave < 2) tb.error("responses never interleaved");
+  if (reads == 0) tb.error("nothing read");
+  if (tb.early_rows == 0) tb.error("next frame never fetched during the last band");
+  if (tb.errors) {
+    std::printf("FAIL tb_mesh_fetch: %d errors\n", tb.errors);
+    return 1;
+  }
+  std::printf("PASS tb_mesh_fetch\n");
+  delete top;
+  return 0;
+}

@@ -1,0 +1,61 @@
+# =============================================================================
+# coord.mk : coordinate generator and mesh fetcher unit tests
+# =============================================================================
+COORD_BUILD    := $(BUILD)/coord
+COORD_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_fifo.sv rtl/coord/vgm_coord_pkg.sv \
+                  $(filter-out rtl/coord/vgm_coord_pkg.sv,$(wildcard rtl/coord/*.sv))
+COORD_CHECKERS := rtl/checkers/vgm_fifo_checker.sv rtl/checkers/vgm_coord_gen_checker.sv
+MESH_RTL       := rtl/vgm_pkg.sv rtl/common/vgm_ram_1r1w.sv rtl/mesh/vgm_mesh_fetch.sv
+MESH_CHECKERS  := rtl/checkers/vgm_mesh_fetch_checker.sv
+COORD_VFLAGS   := $(subst -j $(JOBS),-j 2,$(VSIM_FLAGS)) -CFLAGS -I$(CURDIR)/dv/coord -CFLAGS -I$(CURDIR)/dv/model
+
+COORD_GEN_BIN  := $(COORD_BUILD)/gen/Vvgm_coord_gen
+MESH_FETCH_BIN := $(COORD_BUILD)/mesh/Vvgm_mesh_fetch
+COORD_MESH_BIN := $(COORD_BUILD)/pair/Vvgm_coord_mesh_harness
+
+TEST_TARGETS   += test-coord
+
+.PHONY: test-coord test-coord-gen test-mesh-fetch test-coord-mesh coord-table
+
+$(COORD_GEN_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/coord/tb_bits.h \
+                  dv/model/vgm_warp.cpp dv/model/vgm_warp.h
+	@mkdir -p $(COORD_BUILD)/gen
+	$(VERILATOR) $(COORD_VFLAGS) --top-module vgm_coord_gen -Mdir $(COORD_BUILD)/gen \
+	  $(COORD_RTL) $(COORD_CHECKERS) $(abspath dv/coord/tb_coord_gen.cpp dv/model/vgm_warp.cpp) \
+	  > $(COORD_BUILD)/gen.log 2>&1 || { tail -n 40 $(COORD_BUILD)/gen.log; exit 1; }
+
+$(MESH_FETCH_BIN): $(MESH_RTL) $(MESH_CHECKERS) dv/mesh/tb_mesh_fetch.cpp dv/coord/tb_bits.h
+	@mkdir -p $(COORD_BUILD)/mesh
+	$(VERILATOR) $(COORD_VFLAGS) --top-module vgm_mesh_fetch -Mdir $(COORD_BUILD)/mesh \
+	  $(MESH_RTL) $(MESH_CHECKERS) $(abspath dv/mesh/tb_mesh_fetch.cpp) \
+	  > $(COORD_BUILD)/mesh.log 2>&1 || { tail -n 40 $(COORD_BUILD)/mesh.log; exit 1; }
+
+$(COORD_MESH_BIN): $(COORD_RTL) $(COORD_CHECKERS) rtl/common/vgm_ram_1r1w.sv rtl/mesh/vgm_mesh_fetch.sv \
+                   $(MESH_CHECKERS) dv/coord/vgm_coord_mesh_harness.sv dv/coord/tb_coord_mesh.cpp \
+                   dv/coord/tb_bits.h dv/model/vgm_warp.cpp dv/model/vgm_warp.h
+	@mkdir -p $(COORD_BUILD)/pair
+	$(VERILATOR) $(COORD_VFLAGS) --top-module vgm_coord_mesh_harness -Mdir $(COORD_BUILD)/pair \
+	  $(COORD_RTL) rtl/common/vgm_ram_1r1w.sv rtl/mesh/vgm_mesh_fetch.sv $(COORD_CHECKERS) \
+	  $(MESH_CHECKERS) dv/coord/vgm_coord_mesh_harness.sv \
+	  $(abspath dv/coord/tb_coord_mesh.cpp dv/model/vgm_warp.cpp) \
+	  > $(COORD_BUILD)/pair.log 2>&1 || { tail -n 40 $(COORD_BUILD)/pair.log; exit 1; }
+
+test-coord-gen: $(COORD_GEN_BIN)
+	$(COORD_GEN_BIN) $(SIM_RUN)
+
+test-mesh-fetch: $(MESH_FETCH_BIN)
+	$(MESH_FETCH_BIN) $(SIM_RUN)
+
+test-coord-mesh: $(COORD_MESH_BIN)
+	$(COORD_MESH_BIN) $(SIM_RUN)
+
+test-coord: test-coord-gen test-mesh-fetch test-coord-mesh
+	@echo "test-coord: passed"
+
+# Seed table of the reciprocal, committed with its generator
+COORD_FORMAT   := --port_declarations_indentation=indent --named_port_indentation=indent \
+                  --formal_parameters_indentation=indent --named_parameter_indentation=indent
+
+coord-table:
+	python3 syn/gen/vgm_coord_recip_table.py rtl/coord/vgm_coord_recip_table.sv
+	verible-verilog-format $(COORD_FORMAT) --inplace rtl/coord/vgm_coord_recip_table.sv

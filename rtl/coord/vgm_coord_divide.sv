@@ -1,0 +1,239 @@
+// =============================================================================
+// vgm_coord_divide.sv : correctly rounded perspective divide of one channel
+// =============================================================================
+module vgm_coord_divide
+  import vgm_pkg::*;
+  import vgm_coord_pkg::*;
+(
+  input  logic                     clk,
+  input  logic                     div_en,
+  input  logic signed  [PIX_W-1:0] div_u,      // 2^-54 texel
+  input  logic signed  [PIX_W-1:0] div_v,
+  input  logic signed  [PIX_W-1:0] div_w,      // 2^-66
+  input  logic         [     31:0] div_w_min,  // unsigned 16.16
+  input  logic                     div_error,
+  output logic                     div_valid,
+  output texel_coord_t             div_coord
+);
+
+  // The code is floor(2^20 U / W + 1/2). U and W are shifted together until W
+  // is normalized, the reciprocal gives k = floor(estimate) with an error
+  // below 1/2, and the sign of 2^21 U - (2k + 1) W picks k or k + 1. That
+  // difference is below 2W < 2^76 in magnitude, so 78 bits of it suffice.
+  localparam int unsigned WMAG_W = PIX_W - 1;  // W magnitude when positive
+  localparam int unsigned NORM_W = 80;  // shifted U and V
+  localparam int unsigned SHIFT_W = 7;
+  localparam int unsigned TOP_W = 34;  // NORM_W bits 79:46
+  localparam int unsigned EST_W = TOP_W + 33;
+  localparam int unsigned K_W = EST_W - 38;
+  localparam int unsigned LOW_U_W = 78 - 21;
+
+  typedef struct packed {
+    logic               valid;
+    logic               ovf;
+    logic               sign;
+    logic [LOW_U_W-1:0] low;
+  } numer_t;
+
+  function automatic logic [SHIFT_W-1:0] lead_zeros75(input logic [WMAG_W-1:0] value);
+    lead_zeros75 = SHIFT_W'(WMAG_W);
+    for (int i = 0; i < WMAG_W; i++) begin
+      if (value[i]) begin
+        lead_zeros75 = SHIFT_W'(WMAG_W - 1 - i);
+      end
+    end
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] sign_run(input logic signed [PIX_W-1:0] value);
+    logic [NORM_W-2:0] bits;
+    bits     = (NORM_W - 1)'(value) ^ {(NORM_W - 1) {value[PIX_W-1]}};
+    sign_run = SHIFT_W'(NORM_W - 1);
+    for (int i = 0; i < NORM_W - 1; i++) begin
+      if (bits[i]) begin
+        sign_run = SHIFT_W'(NORM_W - 2 - i);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: validity, leading zeros of W, sign runs of U and V
+  // ---------------------------------------------------------------------------
+  logic                      valid1_q;
+  logic        [SHIFT_W-1:0] shift1_q;
+  logic        [SHIFT_W-1:0] run_u1_q;
+  logic        [SHIFT_W-1:0] run_v1_q;
+  logic signed [  PIX_W-1:0] u1_q;
+  logic signed [  PIX_W-1:0] v1_q;
+  logic        [ WMAG_W-1:0] w1_q;
+  logic                      w_positive;
+  logic                      w_above_min;
+
+  assign w_positive  = !div_w[PIX_W-1] && (div_w != '0);
+  assign w_above_min = {7'b0, div_w[WMAG_W-1:50]} >= div_w_min;
+
+  always_ff @(posedge clk) begin
+    if (div_en) begin
+      valid1_q <= w_positive && w_above_min && !div_error;
+      shift1_q <= lead_zeros75(div_w[WMAG_W-1:0]);
+      run_u1_q <= sign_run(div_u);
+      run_v1_q <= sign_run(div_v);
+      u1_q     <= div_u;
+      v1_q     <= div_v;
+      w1_q     <= div_w[WMAG_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: normalize
+  // ---------------------------------------------------------------------------
+  // Bits below the mantissa and the estimate's numerator are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [WMAG_W-1:0] w_norm;
+  logic signed [NORM_W-1:0] u_norm;
+  logic signed [NORM_W-1:0] v_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [      26:0] mant2_q;
+  logic        [WMAG_W-1:0] w2_q;
+  numer_t                   numer_u2_q;
+  numer_t                   numer_v2_q;
+  logic signed [ TOP_W-1:0] top_u2_q;
+  logic signed [ TOP_W-1:0] top_v2_q;
+
+  assign w_norm = w1_q << shift1_q;
+  assign u_norm = NORM_W'(u1_q) <<< shift1_q;
+  assign v_norm = NORM_W'(v1_q) <<< shift1_q;
+
+  always_ff @(posedge clk) begin
+    if (div_en) begin
+      mant2_q          <= w_norm[WMAG_W-1-:27];
+      w2_q             <= w1_q;
+      numer_u2_q.valid <= valid1_q;
+      numer_u2_q.ovf   <= shift1_q > run_u1_q;
+      numer_u2_q.sign  <= u1_q[PIX_W-1];
+      numer_u2_q.low   <= u1_q[LOW_U_W-1:0];
+      numer_v2_q.valid <= valid1_q;
+      numer_v2_q.ovf   <= shift1_q > run_v1_q;
+      numer_v2_q.sign  <= v1_q[PIX_W-1];
+      numer_v2_q.low   <= v1_q[LOW_U_W-1:0];
+      top_u2_q         <= u_norm[NORM_W-1-:TOP_W];
+      top_v2_q         <= v_norm[NORM_W-1-:TOP_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reciprocal
+  // ---------------------------------------------------------------------------
+  logic        [      31:0] recip;
+  numer_t                   numer_u_r;
+  numer_t                   numer_v_r;
+  logic signed [ TOP_W-1:0] top_u_r;
+  logic signed [ TOP_W-1:0] top_v_r;
+  logic        [WMAG_W-1:0] w_r;
+
+  vgm_coord_recip u_recip (
+    .clk        (clk),
+    .recip_en   (div_en),
+    .recip_mant (mant2_q),
+    .recip_value(recip)
+  );
+
+  vgm_coord_delay #(
+    .WIDTH(2 * $bits(numer_t) + 2 * TOP_W + WMAG_W),
+    .DEPTH(RECIP_LAT)
+  ) u_delay_recip (
+    .clk      (clk),
+    .delay_en (div_en),
+    .delay_in ({numer_u2_q, numer_v2_q, top_u2_q, top_v2_q, w2_q}),
+    .delay_out({numer_u_r, numer_v_r, top_u_r, top_v_r, w_r})
+  );
+
+  // ---------------------------------------------------------------------------
+  // Quotient estimates and midpoint tests, U and V
+  // ---------------------------------------------------------------------------
+  logic signed [ EST_W-1:0] est_u;
+  logic signed [ EST_W-1:0] est_v;
+  numer_t                   numer_u_e;
+  numer_t                   numer_v_e;
+  logic        [WMAG_W-1:0] w_e;
+
+  vgm_coord_mul #(
+    .A_W    (TOP_W),
+    .B_W    (33),
+    .P_W    (EST_W),
+    .CHUNK_W(11)
+  ) u_mul_est_u (
+    .clk   (clk),
+    .mul_en(div_en),
+    .mul_a (top_u_r),
+    .mul_b ({1'b0, recip}),
+    .mul_p (est_u)
+  );
+
+  vgm_coord_mul #(
+    .A_W    (TOP_W),
+    .B_W    (33),
+    .P_W    (EST_W),
+    .CHUNK_W(11)
+  ) u_mul_est_v (
+    .clk   (clk),
+    .mul_en(div_en),
+    .mul_a (top_v_r),
+    .mul_b ({1'b0, recip}),
+    .mul_p (est_v)
+  );
+
+  vgm_coord_delay #(
+    .WIDTH(2 * $bits(numer_t) + WMAG_W),
+    .DEPTH(MUL_LAT)
+  ) u_delay_est (
+    .clk      (clk),
+    .delay_en (div_en),
+    .delay_in ({numer_u_r, numer_v_r, w_r}),
+    .delay_out({numer_u_e, numer_v_e, w_e})
+  );
+
+  vgm_coord_round #(
+    .K_W    (K_W),
+    .EST_W  (EST_W),
+    .WMAG_W (WMAG_W),
+    .LOW_U_W(LOW_U_W)
+  ) u_round_u (
+    .clk        (clk),
+    .round_en   (div_en),
+    .round_valid(numer_u_e.valid),
+    .round_ovf  (numer_u_e.ovf),
+    .round_sign (numer_u_e.sign),
+    .round_est  (est_u),
+    .round_low  (numer_u_e.low),
+    .round_w    (w_e),
+    .round_coord(div_coord.u)
+  );
+
+  vgm_coord_round #(
+    .K_W    (K_W),
+    .EST_W  (EST_W),
+    .WMAG_W (WMAG_W),
+    .LOW_U_W(LOW_U_W)
+  ) u_round_v (
+    .clk        (clk),
+    .round_en   (div_en),
+    .round_valid(numer_v_e.valid),
+    .round_ovf  (numer_v_e.ovf),
+    .round_sign (numer_v_e.sign),
+    .round_est  (est_v),
+    .round_low  (numer_v_e.low),
+    .round_w    (w_e),
+    .round_coord(div_coord.v)
+  );
+
+  vgm_coord_delay #(
+    .WIDTH(1),
+    .DEPTH(1 + MUL_LAT + 3)
+  ) u_delay_valid (
+    .clk      (clk),
+    .delay_en (div_en),
+    .delay_in (numer_u_e.valid),
+    .delay_out(div_valid)
+  );
+
+endmodule

@@ -1,0 +1,69 @@
+// =============================================================================
+// vgm_coord_pkg.sv : coordinate generator widths and records
+// =============================================================================
+package vgm_coord_pkg;
+
+  import vgm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Fixed-point widths
+  // ---------------------------------------------------------------------------
+  // Channel position P in units of 2^-16 texel, 32 x interpolated position
+  // in 2^-21, transformed vertex (U, V in 2^-49, W in 2^-61) and the per-pixel
+  // values 32 x (32 - b) weighted (U, V in 2^-54, W in 2^-66).
+  localparam int unsigned POS_W = 33;
+  localparam int unsigned WEIGHT_W = 6;
+  localparam int unsigned QPOS_W = 38;
+  localparam int unsigned PROD_W = 70;
+  localparam int unsigned VTX_W = 71;
+  localparam int unsigned DELTA_W = 72;
+  localparam int unsigned INC_W = 73;
+  localparam int unsigned PIX_W = 76;
+  localparam int unsigned CONST_SHIFT = 33;  // h02, h12, h22 to the product scale
+
+  localparam int unsigned NUM_CHAN = 3;
+  localparam int unsigned NUM_QTY = 9;  // 3 * channel + {0 U, 1 V, 2 W}
+  localparam int unsigned QTY_W = 4;
+  localparam int unsigned CELL_PAIRS = 16;
+  localparam int unsigned PAIRS_W = 5;
+  localparam int unsigned CELL_DEPTH = 4;
+  localparam int unsigned MUL_LAT = 3;
+  localparam int unsigned RECIP_LAT = 4 + MUL_LAT + 1 + MUL_LAT + 1;
+  localparam int unsigned DIV_LAT = 2 + RECIP_LAT + MUL_LAT + 1 + MUL_LAT + 3;
+  localparam int unsigned STEP_LAT = 2;
+
+  // ---------------------------------------------------------------------------
+  // Cell record, setup to pixel path
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [PIX_W-1:0] base_even;  // value at b = 0
+    logic signed [PIX_W-1:0] base_odd;   // value at b = 1
+    logic signed [INC_W-1:0] inc;        // step per pair
+  } cell_step_t;
+
+  typedef struct packed {
+    logic [LINE_W-1:0]      line;
+    logic [LINE_W-1:0]      x;             // first pixel of the cell
+    logic [PAIRS_W-1:0]     pairs;
+    logic                   last_in_line;
+    logic [EPOCH_TAG_W-1:0] epoch;
+    logic                   frame_parity;
+    logic                   error;         // a vertex of the cell had a read error
+    logic [31:0]            w_min;
+    src_desc_t              src;
+  } cell_head_t;
+
+  typedef struct packed {
+    cell_head_t               head;
+    cell_step_t [NUM_QTY-1:0] step;
+  } cell_t;
+
+  // Pair context carried beside the pixel arithmetic
+  typedef struct packed {
+    pair_tag_t   tag;
+    src_desc_t   src;
+    logic [31:0] w_min;
+    logic        error;
+  } pair_ctx_t;
+
+endpackage
