@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_model.sh : generate, build and run one Murphi model
+# =============================================================================
+# Usage: run_model.sh MODEL.m BUILD_DIR [expect-error] [CONSTANT=value ...]
+set -euo pipefail
+
+model=$1
+build=$2
+shift 2
+expect=pass
+if [ "${1:-}" = expect-error ]; then
+  expect=error
+  shift
+fi
+
+name=$(basename "$model" .m)
+for setting in "$@"; do
+  name="${name}_${setting%%=*}"
+done
+mkdir -p "$build"
+source="$build/$name.m"
+cp "$model" "$source"
+
+# Design-choice constants are overridden in the copy only
+for setting in "$@"; do
+  constant=${setting%%=*}
+  value=${setting#*=}
+  grep -Eq "^\s+$constant\s*:" "$source" || { echo "FAIL $name: no constant $constant"; exit 1; }
+  sed -Ei "s/^(\s+$constant\s*:\s*)[^;]+;/\1$value;/" "$source"
+done
+
+command -v rumur > /dev/null || { echo "FAIL $name: rumur not found"; exit 1; }
+rumur --quiet --threads 2 --deadlock-detection stuck --output "$build/$name.c" "$source" ||
+  { echo "FAIL $name: rumur could not generate the verifier"; exit 1; }
+cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread ||
+  { echo "FAIL $name: the verifier does not compile"; exit 1; }
+
+start=$SECONDS
+status=0
+timeout 300 "$build/$name" > "$build/$name.out" 2>&1 || status=$?
+elapsed=$((SECONDS - start))
+
+states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$build/$name.out" | tail -1 || true)
+found=$(grep -A2 'error trace for the error' "$build/$name.out" | sed -n 3p | sed 's/^\s*//' || true)
+
+if [ $status -eq 124 ]; then
+  echo "FAIL $name: time-out after 300 s"
+  exit 1
+fi
+if [ -z "$states" ]; then
+  echo "FAIL $name: no result in $build/$name.out"
+  exit 1
+fi
+if [ "$expect" = pass ]; then
+  if [ $status -ne 0 ] || ! grep -q 'No error found' "$build/$name.out"; then
+    echo "FAIL $name: $found ($states, $elapsed s), trace in $build/$name.out"
+    exit 1
+  fi
+  echo "PASS $name: $states in $elapsed s"
+else
+  if [ -z "$found" ]; then
+    echo "FAIL $name: expected a counterexample, none found ($states, $elapsed s)"
+    exit 1
+  fi
+  echo "PASS $name: counterexample \"$found\" ($states, $elapsed s)"
+fi
