@@ -640,5 +640,5 @@ Register written and read in one cycle         Read returns the old value
 Event and W1C clear of its bit in one cycle    Bit stays set
 Counter event and clearing write in one cycle  Counter reads zero after the write
 Two misses on one tile                         One fill, both requests served from it
-Fill move and data-stage read on one bank      Data-stage read first, the move waits
+Fill move and data-stage read on one row       Data-stage read first, the move waits
 =============================================  ===================================================
