@@ -530,7 +530,8 @@ of these holds:
   newer meaning (seq − last) mod 2^16 in [1, 32767];
 * its band is below the eye's next band to issue, or equals it in that band's
   issue cycle;
-* its band is not below v_active / 16.
+* its band is not below v_active / 16, taken from the frame being prepared or,
+  while the eye's raster is stopped, from the ACTIVE register.
 
 Otherwise it is written in one cycle into the eye's eight-entry table and
 becomes the eye's last accepted sequence number. ``pose_ready`` is low only

@@ -81,10 +81,9 @@ class Harness {
     if (reset) {
       model_ = PoseModel();
       reject_pending_[0] = reject_pending_[1] = false;
-      out_of_reset_ = false;
       check.expect(dut_->pose_ready, 0, "pose_ready in reset", cycle);
     } else {
-      bool ready = out_of_reset_ && model_.ready(xfer.eye);
+      bool ready = model_.ready(xfer.eye);
       last_ready = dut_->pose_ready;
       check.expect(dut_->pose_ready, ready, "pose_ready", cycle);
       if (!model_.ready(xfer.eye)) ++stats.full_cycles;
@@ -95,7 +94,7 @@ class Harness {
         check_output(eye);
       }
       PoseXfer offered = xfer;
-      offered.valid = xfer.valid && out_of_reset_;
+      offered.valid = xfer.valid;
       PoseModel::Result result;
       try {
         result = model_.step(offered, timing, cycle);
@@ -120,7 +119,6 @@ class Harness {
                      timing[xfer.eye].job.last_band, result.rejected ? "reject" : "store");
       }
       stats.jobs += timing[0].job.valid + timing[1].job.valid;
-      out_of_reset_ = true;
     }
     dut_->clk = 1;
     dut_->eval();
@@ -162,7 +160,6 @@ class Harness {
   std::unique_ptr<Vvgm_pose> dut_;
   PoseModel model_;
   bool reject_pending_[2] = {false, false};
-  bool out_of_reset_ = false;
   bool accepted_now_ = false;
 };
 

@@ -126,7 +126,7 @@ class TimingModel {
       out.job.border_color = frame_.cfg.border_color;
     }
     out.next_band = next_band_;
-    out.num_bands = frame_.v_active / 16;
+    out.num_bands = (running_ ? frame_.v_active : in.cfg.v_active) / 16;
     out.rollover = starting_ || (issue && out.job.last_band);
     out.frame_parity = !frame_.parity;
     out.frame_h_active = in.cfg.h_active;

@@ -26,7 +26,6 @@ module vgm_pose
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  logic                                  out_of_reset_q;
   logic        [NUM_EYES-1:0]            table_full;
   logic                                  accept;
   logic        [   SEQ_W-1:0]            seq_delta;
@@ -58,15 +57,9 @@ module vgm_pose
   // ---------------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_of_reset_q <= 1'b0;
-    end else begin
-      out_of_reset_q <= 1'b1;
-    end
-  end
-
-  assign pose_ready = out_of_reset_q && !table_full[pose_eye];
+  // The synchronized reset gates ready so that it is low in reset and high in
+  // the first cycle out of it.
+  assign pose_ready = rst_n && !table_full[pose_eye];
   assign accept = pose_valid && pose_ready;
 
   // Serial-number order over 16 bits, with no last number after reset

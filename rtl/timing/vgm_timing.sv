@@ -267,7 +267,9 @@ module vgm_timing
   assign flip_lead_eff = (frame_q.flip_lead == '0) ? 24'd1 : frame_q.flip_lead;
   assign band0_count = COUNT_W'(mul_acc_q) - job_offset_q;
   assign shadow_band0_count = COUNT_W'(mul_acc_q) - shadow_offset_q;
-  assign num_bands = frame_q.v_active[LINE_W-1:4];
+  // Before the first rollover the pose unit checks bands against the register
+  assign num_bands = run_q ? frame_q.v_active[LINE_W-1:4] :
+                             regs_timing_cfg.v_active[LINE_W-1:4];
   assign band_interval = {frame_q.h_total, 4'b0000};
   assign sched_clear = !run_q;
 
