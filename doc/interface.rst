@@ -418,8 +418,8 @@ once for a missed line. Chunks wait for TREADY behind earlier chunks.
 
 FRAME_CRC holds the CRC-32 (IEEE 802.3 polynomial 0x04C11DB7, reflected, initial
 value and final XOR all ones) of every valid byte of the eye's last complete
-frame in stream order. The CRC is not built in this release and FRAME_CRC reads
-zero.
+frame in stream order, TKEEP bytes only. It is updated when the frame's last
+beat is accepted and reads zero until the first frame completes.
 
 7.4 TUSER
 ---------

@@ -15,6 +15,7 @@ module vgm_eye
   output logic [BAND_W-1:0]        eye_regs_flip_band,
   output logic                     eye_regs_flip_pending,
   output eye_event_t               eye_regs_event,
+  output logic [31:0]              eye_regs_frame_crc,
 
   // Pose unit
   output logic                     eye_pose_job_valid,
@@ -279,7 +280,8 @@ module vgm_eye
     .m_axis_tkeep        (m_axis_tkeep),
     .m_axis_tlast        (m_axis_tlast),
     .m_axis_tuser        (m_axis_tuser),
-    .pack_regs_frame_done(pack_regs_frame_done)
+    .pack_regs_frame_done(pack_regs_frame_done),
+    .pack_regs_frame_crc (eye_regs_frame_crc)
   );
 
   // ---------------------------------------------------------------------------

@@ -91,6 +91,7 @@ module vgm_lsr_top
   logic       [NUM_EYES-1:0]              eye_regs_flip_pending;
   eye_event_t [NUM_EYES-1:0]              eye_unit_event;
   eye_event_t [NUM_EYES-1:0]              eye_regs_event;
+  logic       [NUM_EYES-1:0][31:0]        eye_regs_frame_crc;
 
   logic       [NUM_EYES-1:0]              eye_pose_job_valid;
   band_job_t  [NUM_EYES-1:0]              eye_pose_job;
@@ -149,7 +150,8 @@ module vgm_lsr_top
     .regs_eye_flip_arm    (regs_eye_flip_arm),
     .eye_regs_flip_band   (eye_regs_flip_band),
     .eye_regs_flip_pending(eye_regs_flip_pending),
-    .eye_regs_event       (eye_regs_event)
+    .eye_regs_event       (eye_regs_event),
+    .eye_regs_frame_crc   (eye_regs_frame_crc)
   );
 
   // ---------------------------------------------------------------------------
@@ -221,6 +223,7 @@ module vgm_lsr_top
       .eye_regs_flip_band     (eye_regs_flip_band[eye]),
       .eye_regs_flip_pending  (eye_regs_flip_pending[eye]),
       .eye_regs_event         (eye_unit_event[eye]),
+      .eye_regs_frame_crc     (eye_regs_frame_crc[eye]),
       .eye_pose_job_valid     (eye_pose_job_valid[eye]),
       .eye_pose_job           (eye_pose_job[eye]),
       .eye_pose_next_band     (eye_pose_next_band[eye]),

@@ -134,6 +134,7 @@ class PackerBench {
     frames_expected = frames_done;
     frame_end_cycle = -1;
     in_line = false;
+    crc_run = 0xFFFFFFFFu;
     ++resets;
   }
 
@@ -189,6 +190,9 @@ class PackerBench {
     if (in_line && !dut->m_axis_tvalid) ++line_gap_cycles;
     if (dut->pack_regs_frame_done) {
       ++frames_done;
+      if (dut->pack_regs_frame_crc != crc_frame) {
+        errors.fail("cycle %ld: frame CRC 0x%08x, expected 0x%08x", cycle, dut->pack_regs_frame_crc, crc_frame);
+      }
       if (frame_end_cycle < 0 || cycle - frame_end_cycle > 3) {
         errors.fail("cycle %ld: frame_done without a frame end beat just before", cycle);
       }
@@ -238,6 +242,16 @@ class PackerBench {
     dut->eval();
   }
 
+  // Frame CRC-32 of the expected stream, IEEE 802.3 reflected
+  uint32_t crc_run = 0xFFFFFFFFu;
+  uint32_t crc_frame = 0;
+
+  static uint32_t crc_byte(uint32_t crc, uint8_t byte) {
+    crc ^= byte;
+    for (int bit = 0; bit < 8; ++bit) crc = (crc & 1u) ? (crc >> 1) ^ 0xEDB88320u : crc >> 1;
+    return crc;
+  }
+
   void check_beat(uint64_t tdata, uint32_t tkeep, bool tlast, uint32_t tuser) {
     ++beats_seen;
     last_beat_cycle = cycle;
@@ -255,6 +269,8 @@ class PackerBench {
       errors.fail("cycle %ld: line %u slice %u beat %u keep 0x%02x last %d user 0x%06x, expected 0x%02x %d 0x%06x",
                   cycle, exp.line, exp.slice, beat_index, tkeep, tlast, tuser, keep, last, user);
     }
+    if (beat_index == 0 && (exp.user & 1u)) crc_run = 0xFFFFFFFFu;
+    for (unsigned b = 0; b < valid; ++b) crc_run = crc_byte(crc_run, exp.bytes[beat_index * BEAT_BYTES + b]);
     for (unsigned b = 0; b < valid; ++b) {
       uint8_t got = uint8_t(tdata >> (8 * b));
       uint8_t want = exp.bytes[beat_index * BEAT_BYTES + b];
@@ -266,7 +282,10 @@ class PackerBench {
     }
     in_line = true;
     if (last) {
-      if (exp.frame_end) frame_end_cycle = cycle;
+      if (exp.frame_end) {
+        frame_end_cycle = cycle;
+        crc_frame = ~crc_run;
+      }
       if (exp.slice == NUM_SLICES - 1) in_line = false;
       expected.pop_front();
       ++chunks_seen;

@@ -94,12 +94,14 @@ struct Inputs {
   uint32_t flip_band[NUM_EYES] = {0, 0};
   bool flip_pending[NUM_EYES] = {false, false};
   bool event[NUM_EYES][EVENT_NUM] = {};
+  uint32_t frame_crc[NUM_EYES] = {0, 0};
 };
 
 struct Model {
   uint32_t eye_rw[NUM_EYES][EYE_RW_NUM];
   uint32_t counter[NUM_EYES][COUNTER_NUM];
   uint32_t frame_count[NUM_EYES];
+  uint32_t frame_crc[NUM_EYES];
   uint32_t irq_status, irq_enable, w_min, epoch;
   bool commit_done;
 
@@ -108,6 +110,7 @@ struct Model {
       for (unsigned i = 0; i < EYE_RW_NUM; ++i) eye_rw[e][i] = EYE_RW_RESET[i];
       for (unsigned c = 0; c < COUNTER_NUM; ++c) counter[e][c] = 0;
       frame_count[e] = 0;
+      frame_crc[e] = 0;
     }
     irq_status = VGM_IRQ_STATUS_RESET;
     irq_enable = VGM_IRQ_ENABLE_RESET;
@@ -161,7 +164,7 @@ struct Model {
       return ((in.flip_band[eye] << VGM_FLIP_STATUS_BAND_SHIFT) & VGM_FLIP_STATUS_BAND_MASK) |
              (in.flip_pending[eye] ? VGM_FLIP_STATUS_PENDING_MASK : 0);
     }
-    if (offset == VGM_FRAME_CRC) return 0;
+    if (offset == VGM_FRAME_CRC) return frame_crc[eye];
     if (offset == VGM_FRAME_COUNT) return frame_count[eye];
     return 0xDEADBEEF;
   }
@@ -209,6 +212,7 @@ struct Model {
         }
       }
       if (in.event[e][EV_FRAME_DONE] && frame_count[e] != VGM_COUNTER_MAX) frame_count[e] += 1;
+      if (in.event[e][EV_FRAME_DONE]) frame_crc[e] = in.frame_crc[e];
       for (unsigned i = 0; i < EYE_RW_NUM; ++i) {
         if (mapped && eye == int(e) && offset == EYE_RW_OFFSET[i]) {
           uint32_t mask = byte_mask & EYE_RW_FIELDS[i];
@@ -333,6 +337,7 @@ class RegsBench {
     dut->eye_regs_flip_band = 0;
     dut->eye_regs_flip_pending = 0;
     dut->eye_regs_event = 0;
+    dut->eye_regs_frame_crc = 0;
   }
 
   void start(uint64_t seed) {
@@ -391,6 +396,7 @@ class RegsBench {
     for (unsigned e = 0; e < NUM_EYES; ++e) {
       in.flip_band[e] = rand32() & 0xFF;
       in.flip_pending[e] = rand32() & 1;
+      in.frame_crc[e] = rand32();
       for (unsigned k = 0; k < EVENT_NUM; ++k) in.event[e][k] = int(rng() % 1000) < event_permille;
     }
   }
@@ -407,6 +413,7 @@ class RegsBench {
     dut->eye_regs_flip_band = band;
     dut->eye_regs_flip_pending = pending;
     dut->eye_regs_event = events;
+    dut->eye_regs_frame_crc = (uint64_t(in.frame_crc[1]) << 32) | in.frame_crc[0];
   }
 
   // Present the heads of the request queues once their delays have run out

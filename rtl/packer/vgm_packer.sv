@@ -22,7 +22,8 @@ module vgm_packer
   output logic      [AXIS_KEEP_W-1:0]                  m_axis_tkeep,
   output logic                                         m_axis_tlast,
   output logic      [AXIS_USER_W-1:0]                  m_axis_tuser,
-  output logic                                         pack_regs_frame_done
+  output logic                                         pack_regs_frame_done,
+  output logic      [           31:0]                  pack_regs_frame_crc
 );
 
   // ---------------------------------------------------------------------------
@@ -268,8 +269,51 @@ module vgm_packer
   logic                          stream_load;
   logic                          stream_fire;
 
-  assign stream_fire   = tvalid_q && m_axis_tready;
-  assign stream_load   = out_pop_valid && (!tvalid_q || m_axis_tready);
+  // ---------------------------------------------------------------------------
+  // Frame CRC-32, reflected, over every valid byte
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] CRC_POLY = 32'hEDB8_8320;
+
+  logic [31:0] crc_q;
+  logic [31:0] crc_seed;
+  logic [31:0] crc_next;
+  logic [31:0] frame_crc_q;
+
+  function automatic logic [31:0] crc_beat(input logic [31:0] crc_in,
+                                           input logic [AXIS_DATA_W-1:0] data,
+                                           input logic [AXIS_KEEP_W-1:0] keep);
+    logic [31:0] crc;
+    crc = crc_in;
+    for (int lane = 0; lane < AXIS_KEEP_W; lane++) begin
+      if (keep[lane]) begin
+        crc = crc ^ {24'b0, data[8*lane+:8]};
+        for (int bit_index = 0; bit_index < 8; bit_index++) begin
+          crc = crc[0] ? ((crc >> 1) ^ CRC_POLY) : (crc >> 1);
+        end
+      end
+    end
+    return crc;
+  endfunction
+
+  assign crc_seed = tuser_q.start_of_frame ? '1 : crc_q;
+  assign crc_next = crc_beat(crc_seed, tdata_q, tkeep_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_q       <= '1;
+      frame_crc_q <= '0;
+    end else if (stream_fire) begin
+      crc_q <= crc_next;
+      if (tframe_end_q) begin
+        frame_crc_q <= ~crc_next;
+      end
+    end
+  end
+
+  assign pack_regs_frame_crc = frame_crc_q;
+
+  assign stream_fire = tvalid_q && m_axis_tready;
+  assign stream_load = out_pop_valid && (!tvalid_q || m_axis_tready);
   assign out_pop_ready = stream_load;
 
   always_ff @(posedge clk or negedge rst_n) begin

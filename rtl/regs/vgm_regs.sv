@@ -44,7 +44,8 @@ module vgm_regs
   output logic       [NUM_EYES-1:0]             regs_eye_flip_arm,
   input  logic       [NUM_EYES-1:0][BAND_W-1:0] eye_regs_flip_band,
   input  logic       [NUM_EYES-1:0]             eye_regs_flip_pending,
-  input  eye_event_t [NUM_EYES-1:0]             eye_regs_event
+  input  eye_event_t [NUM_EYES-1:0]             eye_regs_event,
+  input  logic       [NUM_EYES-1:0][      31:0] eye_regs_frame_crc
 );
 
   // ---------------------------------------------------------------------------
@@ -328,6 +329,7 @@ module vgm_regs
   logic [NUM_EYES-1:0][COUNTER_NUM-1:0][31:0] eye_count_q;
   logic [NUM_EYES-1:0][COUNTER_NUM-1:0]       eye_count_event;
   logic [NUM_EYES-1:0][           31:0]       frame_count_q;
+  logic [NUM_EYES-1:0][           31:0]       frame_crc_q;
   logic [NUM_EYES-1:0]                        flip_arm_q;
   logic [NUM_EYES-1:0]                        wr_count_clear;
 
@@ -369,6 +371,7 @@ module vgm_regs
     if (!rst_n) begin
       eye_count_q   <= '0;
       frame_count_q <= '0;
+      frame_crc_q   <= '0;
       flip_arm_q    <= '0;
     end else begin
       for (int e = 0; e < NUM_EYES; e++) begin
@@ -381,6 +384,9 @@ module vgm_regs
         end
         if (eye_regs_event[e].frame_done && !(&frame_count_q[e])) begin
           frame_count_q[e] <= frame_count_q[e] + 1'b1;
+        end
+        if (eye_regs_event[e].frame_done) begin
+          frame_crc_q[e] <= eye_regs_frame_crc[e];
         end
         flip_arm_q[e] <= wr_eye[e] && (wr_dec.index == E_BUF_BASE_HI);
       end
@@ -471,6 +477,8 @@ module vgm_regs
           rd_value = {23'b0, eye_regs_flip_pending[e], eye_regs_flip_band[e]};
         end else if (rd_dec.index < E_FRAME_CRC) begin
           rd_value = eye_count_q[e][rd_count_index];
+        end else if (rd_dec.index == E_FRAME_CRC) begin
+          rd_value = frame_crc_q[e];
         end else if (rd_dec.index == E_FRAME_COUNT) begin
           rd_value = frame_count_q[e];
         end
