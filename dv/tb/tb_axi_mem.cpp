@@ -1,0 +1,225 @@
+// =============================================================================
+// tb_axi_mem.cpp : AXI4 read memory with latency, reordering and errors
+// =============================================================================
+#include "tb_axi_mem.h"
+
+#include <cstring>
+
+namespace tb {
+
+// -----------------------------------------------------------------------------
+// Sparse byte memory
+// -----------------------------------------------------------------------------
+void SparseMemory::write(uint64_t address, const uint8_t* data, size_t count) {
+  for (size_t i = 0; i < count; ++i) {
+    uint64_t byte = address + i;
+    auto&    page = pages_[byte / kPage];
+    if (!page) {
+      page = std::make_unique<std::array<uint8_t, kPage>>();
+      page->fill(0);
+    }
+    (*page)[byte % kPage] = data[i];
+  }
+}
+
+void SparseMemory::write32(uint64_t address, uint32_t value) {
+  uint8_t bytes[4] = {uint8_t(value), uint8_t(value >> 8), uint8_t(value >> 16), uint8_t(value >> 24)};
+  write(address, bytes, 4);
+}
+
+uint8_t SparseMemory::read8(uint64_t address, bool* mapped) const {
+  auto found = pages_.find(address / kPage);
+  if (found == pages_.end()) {
+    if (mapped) *mapped = false;
+    return 0;
+  }
+  if (mapped) *mapped = true;
+  return (*found->second)[address % kPage];
+}
+
+bool SparseMemory::mapped(uint64_t address, size_t count) const {
+  for (uint64_t page = address / kPage; page <= (address + count - 1) / kPage; ++page)
+    if (!pages_.count(page)) return false;
+  return true;
+}
+
+// -----------------------------------------------------------------------------
+// Request checks
+// -----------------------------------------------------------------------------
+void AxiMemory::check_request(const AxiReadPins& axi, uint64_t cycle) {
+  bool mesh = axi.arid & 0x80;
+
+  if (axi.arsize != 5) TB_ERROR(cycle, "axi: ARSIZE %u, expected 5", axi.arsize);
+  if (axi.arburst != 1) TB_ERROR(cycle, "axi: ARBURST %u, expected INCR", axi.arburst);
+  if (axi.arcache != 3) TB_ERROR(cycle, "axi: ARCACHE 0x%x, expected 0x3", axi.arcache);
+  if (axi.arprot != 0) TB_ERROR(cycle, "axi: ARPROT 0x%x, expected 0", axi.arprot);
+  if (axi.araddr & 31) TB_ERROR(cycle, "axi: ARADDR 0x%llx not 32-byte aligned", (unsigned long long)axi.araddr);
+
+  uint64_t bytes = uint64_t(axi.arlen + 1) * 32;
+  if ((axi.araddr & 0xFFF) + bytes > 4096)
+    TB_ERROR(cycle, "axi: burst at 0x%llx of %llu bytes crosses 4 KiB", (unsigned long long)axi.araddr,
+             (unsigned long long)bytes);
+
+  if (mesh) {
+    if (axi.arlen > 15) TB_ERROR(cycle, "axi: mesh ARLEN %u above 15", axi.arlen);
+    if (axi.arid & 0x30) TB_ERROR(cycle, "axi: mesh ARID 0x%02x has bits 5:4 set", axi.arid);
+  } else {
+    if (axi.arlen != 1) TB_ERROR(cycle, "axi: fill ARLEN %u, expected 1", axi.arlen);
+    if (axi.araddr & 63) TB_ERROR(cycle, "axi: fill ARADDR 0x%llx not 64-byte aligned", (unsigned long long)axi.araddr);
+  }
+
+  if (!legal_ranges_.empty()) {
+    int  eye   = (axi.arid >> 6) & 1;
+    bool legal = false;
+    for (const LegalRange& range : legal_ranges_)
+      if (range.eye == eye && range.mesh == mesh && axi.araddr >= range.low && axi.araddr + bytes <= range.high)
+        legal = true;
+    if (!legal)
+      TB_ERROR(cycle, "axi: %s burst of eye %d at 0x%llx outside that eye's %s", mesh ? "mesh" : "fill", eye,
+               (unsigned long long)axi.araddr, mesh ? "meshes" : "eye buffers");
+  }
+
+  if (bursts_.count(axi.arid)) TB_ERROR(cycle, "axi: second burst on ARID 0x%02x while one is outstanding", axi.arid);
+}
+
+uint8_t AxiMemory::beat_resp(uint64_t address) const {
+  for (const ErrorRange& range : error_ranges_)
+    if (address < range.high && address + 32 > range.low) return range.resp;
+  return 0;
+}
+
+// -----------------------------------------------------------------------------
+// Cycle phases
+// -----------------------------------------------------------------------------
+void AxiMemory::drive(TopPins& pins, const CycleInfo& info) {
+  AxiReadPins& axi = pins.axi;
+
+  if (info.in_reset) {
+    axi.arready = false;
+    axi.rvalid  = false;
+    axi.rlast   = false;
+    return;
+  }
+  axi.arready = rng_.chance(config_.arready_chance);
+
+  // A beat stays offered, unchanged, until it is taken
+  if (current_ < 0) {
+    std::vector<uint8_t> eligible;
+    for (auto& [id, burst] : bursts_)
+      if (burst.ready_cycle <= info.cycle) eligible.push_back(id);
+    if (!eligible.empty() && rng_.chance(config_.rvalid_chance)) {
+      uint8_t id    = eligible[rng_.range(0, int64_t(eligible.size()) - 1)];
+      Burst&  burst = bursts_[id];
+      uint64_t address = burst.address + uint64_t(burst.next_beat) * 32;
+
+      offered_       = AxiReadPins();
+      offered_.rid   = id;
+      offered_.rlast = burst.next_beat == burst.beats - 1;
+      offered_.rresp = beat_resp(address);
+      bool mapped    = memory_.mapped(address, 32);
+      if (!mapped) ++stats_.unmapped_beats;
+      for (int word = 0; word < 8; ++word) {
+        uint32_t value = 0;
+        for (int byte = 0; byte < 4; ++byte)
+          value |= uint32_t(memory_.read8(address + 4 * word + byte)) << (8 * byte);
+        offered_.rdata[word] = value;
+      }
+      current_ = id;
+    }
+  }
+
+  axi.rvalid = current_ >= 0;
+  if (current_ >= 0) {
+    axi.rid   = offered_.rid;
+    axi.rlast = offered_.rlast;
+    axi.rresp = offered_.rresp;
+    std::memcpy(axi.rdata, offered_.rdata, sizeof(axi.rdata));
+  } else {
+    axi.rlast = false;
+  }
+}
+
+void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
+  const AxiReadPins& axi = pins.axi;
+  if (info.in_reset) {
+    request_stalled_ = false;
+    return;
+  }
+
+  if (!axi.rready) TB_ERROR(info.cycle, "axi: RREADY low out of reset");
+  stats_.outstanding_sum += bursts_.size();
+  ++stats_.cycles;
+
+  // AR held stable while stalled
+  if (request_stalled_) {
+    if (!axi.arvalid)
+      TB_ERROR(info.cycle, "axi: ARVALID dropped before ARREADY");
+    else if (axi.arid != last_request_.arid || axi.araddr != last_request_.araddr ||
+             axi.arlen != last_request_.arlen)
+      TB_ERROR(info.cycle, "axi: AR payload changed while stalled");
+  }
+  request_stalled_ = axi.arvalid && !axi.arready;
+  last_request_    = axi;
+
+  if (axi.arvalid && axi.arready) {
+    check_request(axi, info.cycle);
+    Burst burst;
+    burst.id          = axi.arid;
+    burst.address     = axi.araddr;
+    burst.beats       = axi.arlen + 1;
+    burst.ready_cycle = info.cycle + uint64_t(rng_.range(config_.latency_min, config_.latency_max));
+    burst.order       = accepted_++;
+    burst.accept_cycle = info.cycle;
+    bool eye          = axi.arid & 0x40;
+    if (axi.arid & 0x80)
+      ++stats_.mesh_bursts[eye];
+    else
+      ++stats_.fills[eye];
+    bursts_[axi.arid] = burst;
+    if (bursts_.size() > stats_.max_outstanding) stats_.max_outstanding = bursts_.size();
+  }
+
+  if (axi.rvalid && axi.rready && current_ >= 0) {
+    Burst& burst = bursts_[uint8_t(current_)];
+    ++stats_.beats;
+    if (axi.rid & 0x80) ++stats_.mesh_beats;
+    if (offered_.rresp) {
+      ++stats_.error_beats;
+      burst.error = true;
+    }
+    for (auto& [id, other] : bursts_)
+      if (id != burst.id && other.next_beat > 0) {
+        ++stats_.interleaved;
+        break;
+      }
+    ++burst.next_beat;
+    if (burst.next_beat == burst.beats) {
+      stats_.burst_cycles += info.cycle - burst.accept_cycle;
+      ++stats_.bursts_done;
+      if (burst.error) {
+        bool eye = burst.id & 0x40;
+        if (burst.id & 0x80)
+          ++stats_.error_meshes[eye];
+        else
+          ++stats_.error_fills[eye];
+      }
+      for (auto& [id, other] : bursts_)
+        if (id != burst.id && other.order < burst.order) {
+          ++stats_.reordered;
+          break;
+        }
+      bursts_.erase(burst.id);
+    } else if (config_.beat_gap_max > 0) {
+      burst.ready_cycle = info.cycle + 1 + uint64_t(rng_.range(0, config_.beat_gap_max));
+    }
+    current_ = -1;
+  }
+}
+
+void AxiMemory::reset() {
+  bursts_.clear();
+  current_         = -1;
+  request_stalled_ = false;
+}
+
+}  // namespace tb

@@ -1,0 +1,96 @@
+// =============================================================================
+// tb_ports.h : top-level pin image and component interface
+// =============================================================================
+#pragma once
+
+#include <cstdint>
+
+namespace tb {
+
+// -----------------------------------------------------------------------------
+// Pin groups
+// -----------------------------------------------------------------------------
+struct AxiLitePins {
+  bool     awvalid = false, awready = false;
+  uint32_t awaddr  = 0;
+  bool     wvalid  = false, wready  = false;
+  uint32_t wdata   = 0;
+  uint8_t  wstrb   = 0;
+  bool     bvalid  = false, bready  = false;
+  uint8_t  bresp   = 0;
+  bool     arvalid = false, arready = false;
+  uint32_t araddr  = 0;
+  bool     rvalid  = false, rready  = false;
+  uint32_t rdata   = 0;
+  uint8_t  rresp   = 0;
+  bool     irq     = false;
+};
+
+struct AxiReadPins {
+  bool     arvalid = false, arready = false;
+  uint8_t  arid    = 0;
+  uint64_t araddr  = 0;
+  uint8_t  arlen = 0, arsize = 0, arburst = 0, arcache = 0, arprot = 0;
+  bool     rvalid = false, rready = false;
+  uint8_t  rid    = 0;
+  uint32_t rdata[8] = {};
+  uint8_t  rresp  = 0;
+  bool     rlast  = false;
+};
+
+struct PosePins {
+  bool     valid = false, ready = false;
+  bool     eye   = false;
+  uint8_t  band  = 0;
+  uint16_t seq   = 0;
+  uint32_t coeff[9] = {};
+};
+
+struct StreamPins {
+  bool     tvalid = false, tready = false;
+  uint64_t tdata  = 0;
+  uint8_t  tkeep  = 0;
+  bool     tlast  = false;
+  uint32_t tuser  = 0;
+};
+
+struct TopPins {
+  bool        rst_n = false;
+  AxiLitePins axil;
+  AxiReadPins axi;
+  PosePins    pose;
+  StreamPins  stream[2];
+};
+
+// -----------------------------------------------------------------------------
+// Cycle phases
+// -----------------------------------------------------------------------------
+// drive() sets inputs from the state after the last edge. sample() sees the
+// settled pins just before the next edge and records the transfers made there.
+struct CycleInfo {
+  uint64_t cycle;
+  bool     in_reset;  // logic of the block held in reset during this cycle
+};
+
+class Component {
+ public:
+  virtual ~Component() = default;
+  virtual void drive(TopPins& pins, const CycleInfo& info) = 0;
+  virtual void sample(const TopPins& pins, const CycleInfo& info) = 0;
+  // rst_n asserted: discard traffic in flight
+  virtual void reset() {}
+};
+
+// -----------------------------------------------------------------------------
+// Device under test behind the pin image
+// -----------------------------------------------------------------------------
+class Device {
+ public:
+  virtual ~Device() = default;
+  virtual void apply(const TopPins& pins) = 0;    // inputs, then settle
+  virtual void capture(TopPins& pins) = 0;        // outputs
+  virtual void clock_edge() = 0;                  // rising edge, then settle
+  virtual bool failed() const { return false; }   // assertion or $stop
+};
+
+}  // namespace tb

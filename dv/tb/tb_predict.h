@@ -1,0 +1,188 @@
+// =============================================================================
+// tb_predict.h : frame predictor and stream scoreboard
+// =============================================================================
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <memory>
+#include <utility>
+#include <vector>
+
+#include "tb_env.h"
+#include "vgm_codec.h"
+#include "vgm_stream.h"
+#include "vgm_warp.h"
+
+namespace tb {
+
+// -----------------------------------------------------------------------------
+// Register map
+// -----------------------------------------------------------------------------
+namespace reg {
+constexpr uint32_t kId           = 0x000;
+constexpr uint32_t kVersion      = 0x004;
+constexpr uint32_t kCtrl         = 0x008;
+constexpr uint32_t kStatus       = 0x00C;
+constexpr uint32_t kIrqStatus    = 0x010;
+constexpr uint32_t kIrqEnable    = 0x014;
+constexpr uint32_t kEpoch        = 0x018;
+constexpr uint32_t kCommitErrors = 0x01C;
+constexpr uint32_t kWMin         = 0x020;
+
+constexpr uint32_t kEyeCtrl      = 0x00;
+constexpr uint32_t kHTotal       = 0x04;
+constexpr uint32_t kVTotal90     = 0x08;
+constexpr uint32_t kVTotal72     = 0x0C;
+constexpr uint32_t kActive       = 0x10;
+constexpr uint32_t kJobLead      = 0x14;
+constexpr uint32_t kSrcSize      = 0x18;
+constexpr uint32_t kSrcPitch     = 0x1C;
+constexpr uint32_t kBufBaseLo    = 0x20;
+constexpr uint32_t kBufBaseHi    = 0x24;
+constexpr uint32_t kMeshBaseLo   = 0x28;
+constexpr uint32_t kMeshBaseHi   = 0x2C;
+constexpr uint32_t kMeshPitch    = 0x30;
+constexpr uint32_t kLiveCtrl     = 0x34;
+constexpr uint32_t kBorderColor  = 0x38;
+constexpr uint32_t kFlipLead     = 0x3C;
+constexpr uint32_t kLookahead    = 0x40;
+constexpr uint32_t kFlipStatus   = 0x44;
+constexpr uint32_t kMissedLines  = 0x48;
+constexpr uint32_t kPoseRejects  = 0x4C;
+constexpr uint32_t kFillErrors   = 0x50;
+constexpr uint32_t kMeshErrors   = 0x54;
+constexpr uint32_t kFlipReplaced = 0x58;
+constexpr uint32_t kFrameCrc     = 0x5C;
+constexpr uint32_t kFrameCount   = 0x60;
+
+constexpr uint32_t eye(int index, uint32_t offset) { return 0x100 + 0x100 * uint32_t(index) + offset; }
+}  // namespace reg
+
+// Configuration of one eye for one frame, as sampled at its rollover
+struct FrameConfig {
+  bool     enable = false, border_mode = false, bpp10 = false, refresh72 = false;
+  int      h_total = 0, v_total = 0, h_active = 0, v_active = 0, job_lead = 0;
+  int      src_width = 0, src_height = 0, src_pitch = 0;
+  uint64_t mesh_base = 0;
+  uint32_t mesh_pitch = 0, border_rgb30 = 0, w_min = 0;
+};
+
+struct PredictorStats {
+  uint64_t chunks = 0, matched = 0, mismatched = 0;
+  uint64_t copy_above_lines = 0, decode_checks = 0, decode_mismatches = 0;
+  int      frames_done = 0;
+  uint64_t max_latency = 0;  // slot to last beat of slice 3, coded lines
+  uint64_t first_copy_cycle = ~0ull, first_copy_slot = ~0ull;
+  uint32_t frame_crc = 0, last_frame_crc = 0;  // CRC-32 of the model's bytes
+  std::vector<std::pair<int, int>> copy_above;  // frame and line of every copy-above line
+};
+
+class Predictor {
+ public:
+  explicit Predictor(Env& env);
+
+  // -------------------------------------------------------------------------
+  // Test controls
+  // -------------------------------------------------------------------------
+  // Copy-above chunks are legal only where a test forces misses
+  bool allow_copy_above = false;
+  bool check_pose_ready = true;
+  // Raster start relative to the edge that takes the enabling write
+  int64_t enable_offset = 1;
+  // Writes closer than this to a rollover make the expected frame ambiguous
+  int64_t timing_margin = 16;
+
+  // Clears all state on a block reset
+  void reset();
+
+  // -------------------------------------------------------------------------
+  // Schedule, valid once the eye is enabled
+  // -------------------------------------------------------------------------
+  bool     enabled(int eye) const { return eyes_[eye].started; }
+  int      bands(int eye) const;
+  uint64_t slot_cycle(int eye, int frame, int line) const;
+  uint64_t issue_cycle(int eye, int frame, int band) const;
+  uint64_t rollover_cycle(int eye, int frame) const;
+  // Moves the raster of an eye so that the given band issues at cycle
+  void     calibrate_issue(int eye, int frame, int band, uint64_t cycle);
+
+  // Processes band issues before cycle
+  void advance(int eye, uint64_t cycle);
+  bool selected(int eye, int frame, int band, vgm::Homography* hom) const;
+  uint64_t pose_rejects(int eye) const { return eyes_[eye].rejects; }
+
+  // Flip band of a flip armed by a write taken at cycle, as band index and frame
+  std::pair<int, int> flip_band(int eye, uint64_t cycle) const;
+  uint64_t            flips_replaced(int eye) const { return eyes_[eye].flips_replaced; }
+  // Buffer base a band read, once it has issued
+  bool                band_buffer(int eye, int frame, int band, uint64_t* base) const;
+
+  const PredictorStats& stats(int eye) const { return eyes_[eye].stats; }
+  const FrameConfig&    frame_config(int eye, int frame);
+  // Warped pixels of one line, valid once its band has issued
+  const std::vector<uint32_t>& expected_line(int eye, int frame, int line);
+
+  // Checks after the run: frames received and decoder agreement
+  void final_checks(int frames_expected);
+
+ private:
+  struct PoseEntry {
+    int             band;
+    uint16_t        seq;
+    vgm::Homography hom;
+  };
+  struct Flip {
+    bool     pending = false;
+    uint64_t arm_cycle = 0, lead = 0, address = 0;
+  };
+  struct EyeState {
+    // Raster
+    bool        started = false;
+    uint64_t    start_cycle = 0;
+    FrameConfig raster;
+    // Pose table
+    std::vector<PoseEntry> table;
+    bool            has_last = false;
+    uint16_t        last_seq = 0;
+    vgm::Homography current = vgm::Homography::identity();
+    int             next_frame = 0, next_band = 0;
+    uint64_t        rejects = 0;
+    std::map<std::pair<int, int>, vgm::Homography> selected;
+    // Buffer flips
+    Flip                                   flip;
+    uint64_t                               flips_replaced = 0;
+    uint64_t                               buffer = 0;
+    std::map<std::pair<int, int>, uint64_t> band_buffer;
+    // Stream position and codec state
+    int frame = 0, line = 0, slice = 0;
+    bool line_copy = false;
+    std::vector<vgm::SliceEncoder> encoders;
+    std::vector<vgm::SliceDecoder> decoders;
+    std::map<int, FrameConfig>     configs;
+    std::pair<int, int>            cached_line{-1, -1};
+    std::vector<uint32_t>          line_pixels;
+    PredictorStats                 stats;
+  };
+
+  uint32_t register_at(uint32_t address, uint64_t cycle) const;
+  bool     written_near(uint32_t low, uint32_t high, uint64_t cycle, uint64_t after) const;
+  FrameConfig sample_config(int eye, uint64_t cycle) const;
+
+  void on_write(uint32_t address, uint32_t data, uint64_t cycle);
+  void on_pose(int eye, int band, uint16_t seq, const vgm::Homography& hom, uint64_t cycle);
+  void on_chunk(const Chunk& chunk);
+  void issue(int eye);
+
+  const vgm::SrcImage& image(uint64_t base, const FrameConfig& config);
+  const vgm::Mesh&     mesh(const FrameConfig& config);
+
+  Env&     env_;
+  EyeState eyes_[2];
+  std::map<uint32_t, std::vector<std::pair<uint64_t, uint32_t>>> writes_;  // effect cycle, value
+  uint64_t enable_write_[2] = {};
+  std::map<std::tuple<uint64_t, int, int, int>, vgm::SrcImage> images_;
+  std::map<std::tuple<uint64_t, int, int, uint32_t>, vgm::Mesh> meshes_;
+};
+
+}  // namespace tb

@@ -1,0 +1,447 @@
+// =============================================================================
+// tb_selftest.cpp : harness components against a behavioral device
+// =============================================================================
+#include <cstdio>
+#include <cstring>
+#include <map>
+#include <string>
+
+#include "tb_env.h"
+#include "tb_predict.h"
+#include "tb_scenario.h"
+#include "vgm_codec.h"
+#include "vgm_gen.h"
+
+namespace tb {
+
+std::map<std::string, TestFunction>& test_registry() {
+  static std::map<std::string, TestFunction> registry;
+  return registry;
+}
+
+namespace {
+
+// -----------------------------------------------------------------------------
+// Behavioral device
+// -----------------------------------------------------------------------------
+// Follows the port rules of the specification closely enough to exercise the
+// components. Each fault flag breaks one rule that a component must catch.
+struct Faults {
+  bool fill_arlen    = false;  // fill burst of four beats
+  bool cross_4k      = false;  // mesh burst across 4 KiB
+  bool duplicate_id  = false;  // second burst on an outstanding ID
+  bool rready_low    = false;  // RREADY drops for a cycle
+  bool ready_reset   = false;  // AWREADY high during reset
+  bool bvalid_early  = false;  // B before W
+  bool keep_wrong    = false;  // short TKEEP on a middle beat
+  bool tlast_early   = false;  // TLAST one beat early
+  bool tuser_late    = false;  // TUSER on a second beat
+  bool valid_drop    = false;  // TVALID drops while stalled
+  bool corrupt_byte  = false;  // one chunk byte flipped
+  bool skip_line     = false;  // a line left out of the stream
+  bool copy_above    = false;  // a copy-above line without forced misses
+  bool early_chunk   = false;  // a line sent before its slot
+};
+
+class MockDevice : public Device {
+ public:
+  MockDevice(const Faults& faults, Rng& rng) : faults_(faults), rng_(rng) {}
+
+  // Image and mesh that the stream source warps, with the identity homography
+  const vgm::SrcImage* image = nullptr;
+  const vgm::Mesh*     mesh  = nullptr;
+  SparseMemory*        memory = nullptr;
+  uint64_t             data_errors = 0, beats_checked = 0;
+
+  void apply(const TopPins& pins) override {
+    in_ = pins;
+    if (!pins.rst_n) {
+      reset_state();
+      in_reset_ = true;
+    }
+    out_.pose.ready = !reset_active();
+  }
+
+  void capture(TopPins& pins) override {
+    TopPins merged   = pins;
+    merged.axil.awready = out_.axil.awready;
+    merged.axil.wready  = out_.axil.wready;
+    merged.axil.bvalid  = out_.axil.bvalid;
+    merged.axil.bresp   = out_.axil.bresp;
+    merged.axil.arready = out_.axil.arready;
+    merged.axil.rvalid  = out_.axil.rvalid;
+    merged.axil.rdata   = out_.axil.rdata;
+    merged.axil.rresp   = out_.axil.rresp;
+    merged.axil.irq     = false;
+    merged.axi.arvalid  = out_.axi.arvalid;
+    merged.axi.arid     = out_.axi.arid;
+    merged.axi.araddr   = out_.axi.araddr;
+    merged.axi.arlen    = out_.axi.arlen;
+    merged.axi.arsize   = 5;
+    merged.axi.arburst  = 1;
+    merged.axi.arcache  = 3;
+    merged.axi.arprot   = 0;
+    merged.axi.rready   = out_.axi.rready;
+    merged.pose.ready   = out_.pose.ready;
+    for (int eye = 0; eye < 2; ++eye) {
+      StreamPins& stream = merged.stream[eye];
+      stream.tvalid = out_.stream[eye].tvalid;
+      stream.tdata  = out_.stream[eye].tdata;
+      stream.tkeep  = out_.stream[eye].tkeep;
+      stream.tlast  = out_.stream[eye].tlast;
+      stream.tuser  = out_.stream[eye].tuser;
+    }
+    pins = merged;
+  }
+
+  void clock_edge() override {
+    ++cycle_;
+    if (!in_.rst_n) return;
+    if (in_reset_) {
+      if (++reset_edges_ >= 2) {
+        in_reset_        = false;
+        out_.axi.rready  = true;
+      }
+      if (faults_.ready_reset) out_.axil.awready = true;
+      return;
+    }
+    edge_axil();
+    edge_axi();
+    for (int eye = 0; eye < 2; ++eye) edge_stream(eye);
+  }
+
+ private:
+  bool reset_active() const { return in_reset_; }
+
+  void reset_state() {
+    out_ = TopPins();
+    reset_edges_ = 0;
+    outstanding_.clear();
+    registers_.clear();
+    aw_ = w_ = false;
+    for (auto& stream : streams_) stream = StreamState();
+  }
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite slave with registered ready
+  // ---------------------------------------------------------------------------
+  void edge_axil() {
+    AxiLitePins& o = out_.axil;
+    const AxiLitePins& i = in_.axil;
+    if (i.awvalid && o.awready) {
+      aw_ = true;
+      aw_address_ = i.awaddr;
+    }
+    if (i.wvalid && o.wready) {
+      w_ = true;
+      w_data_ = i.wdata;
+    }
+    if (o.bvalid && i.bready) o.bvalid = false;
+    if (faults_.bvalid_early && aw_ && !w_ && !o.bvalid) o.bvalid = true;
+    if (aw_ && w_ && !o.bvalid) {
+      registers_[aw_address_] = w_data_;
+      on_register(aw_address_, w_data_);
+      o.bvalid = true;
+      o.bresp  = 0;
+      aw_ = w_ = false;
+    }
+    o.awready = !aw_ && !o.bvalid;
+    o.wready  = !w_ && !o.bvalid;
+
+    if (o.rvalid && i.rready) o.rvalid = false;
+    if (i.arvalid && o.arready) {
+      o.rvalid = true;
+      o.rdata  = i.araddr == 0 ? 0x56474D4C : registers_[i.araddr];
+      o.rresp  = 0;
+    }
+    o.arready = !o.rvalid && !(i.arvalid && o.arready);
+  }
+
+  void on_register(uint32_t address, uint32_t data) {
+    if (address >= 0x100 && address < 0x300 && (address & 0xFF) == reg::kEyeCtrl && (data & 1)) {
+      StreamState& stream = streams_[(address - 0x100) >> 8];
+      stream.enabled = true;
+      stream.start   = cycle_;
+      stream.bpp10   = registers_[address - reg::kEyeCtrl + reg::kLiveCtrl] & 1;
+    }
+  }
+
+  // ---------------------------------------------------------------------------
+  // AXI4 master, random fills and mesh bursts, data checked against memory
+  // ---------------------------------------------------------------------------
+  void edge_axi() {
+    AxiReadPins& o = out_.axi;
+    const AxiReadPins& i = in_.axi;
+    bool taken = i.rvalid && o.rready;
+    o.rready   = !(faults_.rready_low && cycle_ % 97 == 0);
+
+    if (taken) {
+      auto found = outstanding_.find(i.rid);
+      if (found == outstanding_.end()) {
+        ++data_errors;
+      } else {
+        uint64_t address = found->second.first + 32ull * found->second.second;
+        for (int word = 0; word < 8; ++word) {
+          uint32_t expected = 0;
+          for (int byte = 0; byte < 4; ++byte) expected |= uint32_t(memory->read8(address + 4 * word + byte)) << (8 * byte);
+          if (expected != i.rdata[word]) ++data_errors;
+        }
+        ++beats_checked;
+        bool last = ++found->second.second == beat_count_[i.rid];
+        if (last != i.rlast) ++data_errors;
+        if (last) outstanding_.erase(found);
+      }
+    }
+
+    if (o.arvalid && i.arready) {
+      outstanding_[o.arid] = {o.araddr, 0};
+      beat_count_[o.arid]  = o.arlen + 1;
+      o.arvalid = false;
+    }
+    if (!o.arvalid && rng_.chance(0.3) && requests_ < 400) {
+      bool mesh = rng_.chance(0.3);
+      uint8_t id = mesh ? uint8_t(0x80 | (rng_.range(0, 1) << 6) | rng_.range(0, 15))
+                        : uint8_t((rng_.range(0, 1) << 6) | rng_.range(0, 63));
+      if (outstanding_.count(id) && !(faults_.duplicate_id && requests_ == 50)) return;
+      o.arvalid = true;
+      o.arid    = id;
+      if (mesh) {
+        o.arlen  = uint8_t(rng_.range(0, 15));
+        o.araddr = 0x20000000ull + 32ull * uint64_t(rng_.range(0, 2000));
+        uint64_t room = (4096 - (o.araddr & 0xFFF)) / 32;
+        if (o.arlen + 1u > room) o.arlen = uint8_t(room - 1);
+        if (faults_.cross_4k && requests_ >= 60 && !crossed_) {
+          crossed_ = true;
+          o.araddr = 0x20000FE0ull;
+          o.arlen  = 3;
+        }
+      } else {
+        o.arlen  = faults_.fill_arlen && requests_ == 40 ? 3 : 1;
+        o.araddr = 0x10000000ull + 64ull * uint64_t(rng_.range(0, 6000));
+      }
+      ++requests_;
+    }
+  }
+
+  // ---------------------------------------------------------------------------
+  // Stream source: warped, coded lines after each slot
+  // ---------------------------------------------------------------------------
+  struct StreamState {
+    bool                 enabled = false, bpp10 = false;
+    uint64_t             start   = 0;
+    int                  frame = 0, line = 0;
+    std::vector<std::vector<uint8_t>> chunks;
+    std::vector<uint32_t>             users;
+    size_t               chunk = 0, offset = 0;
+    std::vector<vgm::SliceEncoder>    encoders;
+    int                  beat = 0;
+    bool                 dropped = false;
+  };
+
+  void edge_stream(int eye) {
+    StreamState& s = streams_[eye];
+    StreamPins&  o = out_.stream[eye];
+    const StreamPins& i = in_.stream[eye];
+    if (!s.enabled) return;
+
+    if (o.tvalid && i.tready) {
+      s.offset += 8;
+      ++s.beat;
+      if (s.offset >= s.chunks[s.chunk].size()) {
+        s.offset = 0;
+        s.beat   = 0;
+        ++s.chunk;
+      }
+      o.tvalid = false;
+    } else if (o.tvalid && faults_.valid_drop && eye == 1 && !s.dropped) {
+      s.dropped = true;
+      o.tvalid  = false;
+      return;
+    }
+
+    // Next line once its slot plus the coding time has passed
+    const int width = 64, active = 256, h_total = 400, v_total = 300, lead = 44;
+    if (s.chunk >= s.chunks.size()) {
+      uint64_t slot = s.start + uint64_t((lead + s.frame * v_total + s.line) * h_total);
+      uint64_t due  = faults_.early_chunk && eye == 0 && s.line == 3 ? slot : slot + 2 * width + 30;
+      if (cycle_ < due) return;
+      if (s.encoders.empty()) s.encoders.assign(4, vgm::SliceEncoder(width, s.bpp10));
+      bool skip = faults_.skip_line && eye == 1 && s.line == 5;
+      bool copy = faults_.copy_above && eye == 0 && s.line == 7;
+      s.chunks.clear();
+      s.users.clear();
+      s.chunk = s.offset = 0;
+      if (!skip) {
+        vgm::WarpConfig config;
+        std::vector<uint32_t> pixels =
+            vgm::warp_line(*image, *mesh, vgm::Homography::identity(), s.line, config);
+        for (int slice = 0; slice < 4; ++slice) {
+          std::vector<uint8_t> bytes = copy ? s.encoders[slice].copy_above_line(s.line == 0)
+                                            : s.encoders[slice].encode_line(&pixels[slice * width], s.line == 0);
+          if (faults_.corrupt_byte && eye == 0 && s.line == 9 && slice == 2) bytes[17] ^= 0x10;
+          s.chunks.push_back(bytes);
+          s.users.push_back(uint32_t(s.line == 0 && slice == 0) | (uint32_t(slice == 0) << 1) |
+                            (uint32_t(slice) << 2) | (uint32_t(copy) << 4) | (uint32_t(s.bpp10) << 5) |
+                            (uint32_t(s.line) << 10));
+        }
+      }
+      if (++s.line == active) {
+        s.line = 0;
+        ++s.frame;
+      }
+      if (s.chunks.empty()) return;
+    }
+
+    if (!o.tvalid) {
+      const std::vector<uint8_t>& bytes = s.chunks[s.chunk];
+      size_t valid = std::min<size_t>(8, bytes.size() - s.offset);
+      uint64_t data = 0;
+      for (size_t lane = 0; lane < valid; ++lane) data |= uint64_t(bytes[s.offset + lane]) << (8 * lane);
+      o.tvalid = true;
+      o.tdata  = data;
+      o.tkeep  = uint8_t((1u << valid) - 1);
+      o.tlast  = s.offset + 8 >= bytes.size();
+      o.tuser  = s.beat == 0 ? s.users[s.chunk] : 0;
+      bool target = eye == 0 && s.line == 12 && s.chunk == 1;  // line counter is one ahead
+      if (faults_.keep_wrong && target && s.beat == 2) o.tkeep = 0x7F;
+      if (faults_.tlast_early && target && s.offset + 16 >= bytes.size() && s.offset + 8 < bytes.size()) o.tlast = true;
+      if (faults_.tuser_late && target && s.beat == 1) o.tuser = 0x4;
+    }
+  }
+
+  Faults   faults_;
+  Rng&     rng_;
+  TopPins  in_, out_;
+  uint64_t cycle_ = 0;
+  bool     in_reset_ = true;
+  int      reset_edges_ = 0;
+  std::map<uint8_t, std::pair<uint64_t, int>> outstanding_;
+  std::map<uint8_t, int>                      beat_count_;
+  int      requests_ = 0;
+  bool     crossed_  = false;
+  std::map<uint32_t, uint32_t> registers_;
+  bool     aw_ = false, w_ = false;
+  uint32_t aw_address_ = 0, w_data_ = 0;
+  StreamState streams_[2];
+};
+
+// -----------------------------------------------------------------------------
+// One run of the mock with a fault set
+// -----------------------------------------------------------------------------
+struct RunResult {
+  uint64_t errors, chunks, beats, matched, reordered, interleaved, data_errors, beats_checked;
+};
+
+RunResult run_mock(const Faults& faults) {
+  uint64_t errors_before = Log::get().errors();
+  Rng      rng(7);
+  MockDevice device(faults, rng);
+  Env        env(device, 11);
+  Predictor  predictor(env);
+  device.memory = &env.memory;
+
+  // Content, mesh and memory pattern
+  EyeSetup setup;
+  setup.src_pitch   = 80;
+  setup.buffer_base = 0x10000000;
+  setup.mesh_base   = 0x20000000;
+  vgm::SrcImage image;
+  image.width = image.height = 320;
+  image.texel.resize(320 * 320);
+  for (int y = 0; y < 320; ++y)
+    for (int x = 0; x < 320; ++x) image.texel[size_t(y) * 320 + x] = vgm::pack_rgb30(3 * x, 2 * y + x, 1023 - 3 * y);
+  auto tiled = vgm::tile_image(image, 80);
+  env.memory.write(setup.buffer_base, tiled.data(), tiled.size());
+  vgm::Mesh mesh = vgm::barrel_mesh(256, 256, 320, 320);
+  auto      mesh_bytes = vgm::serialize_mesh(mesh, setup.mesh_pitch);
+  env.memory.write(setup.mesh_base, mesh_bytes.data(), mesh_bytes.size());
+  for (uint64_t address = 0x20000000 + 0x1000; address < 0x20000000 + 2000 * 32 + 4096; address += 4)
+    env.memory.write32(address, uint32_t(address * 2654435761u));
+  device.image = &image;
+  device.mesh  = &mesh;
+
+  env.axi.config().latency_min = 5;
+  env.axi.config().latency_max = 120;
+  env.axi.errors().push_back({0x10000400, 0x10000440, 2});
+  for (int eye = 0; eye < 2; ++eye) {
+    env.sink(eye).ready_chance = 0.6;
+    env.sink(eye).stall_chance = 0.01;
+    env.sink(eye).stall_max    = 40;
+  }
+  env.set_watchdog(200000);
+
+  reset_block(env, predictor);
+  for (int eye = 0; eye < 2; ++eye) program_eye(env, eye, setup);
+  uint32_t id = env.read(reg::kId);
+  if (id != 0x56474D4C) TB_ERROR(env.cycle(), "selftest: mock ID 0x%08x", id);
+  for (int eye = 0; eye < 2; ++eye) enable_eye(env, eye, setup);
+  uint64_t until = predictor.slot_cycle(0, 0, 24);
+  env.run_until([&] { return env.cycle() >= until; }, 100000, "mock lines");
+
+  RunResult result;
+  result.errors        = Log::get().errors() - errors_before;
+  result.chunks        = predictor.stats(0).chunks + predictor.stats(1).chunks;
+  result.matched       = predictor.stats(0).matched + predictor.stats(1).matched;
+  result.beats         = env.axi.stats().beats;
+  result.reordered     = env.axi.stats().reordered;
+  result.interleaved   = env.axi.stats().interleaved;
+  result.data_errors   = device.data_errors;
+  result.beats_checked = device.beats_checked;
+  return result;
+}
+
+}  // namespace
+}  // namespace tb
+
+int main() {
+  using namespace tb;
+  Log::get().set_max_printed(1000000);
+
+  struct Case {
+    const char* name;
+    Faults      faults;
+    const char* expected;  // words of the error the fault must raise
+  };
+  std::vector<Case> cases;
+  cases.push_back({"clean", Faults(), ""});
+  auto add = [&](const char* name, bool Faults::*flag, const char* expected) {
+    Faults faults;
+    faults.*flag = true;
+    cases.push_back({name, faults, expected});
+  };
+  add("fill_arlen", &Faults::fill_arlen, "fill ARLEN 3");
+  add("cross_4k", &Faults::cross_4k, "crosses 4 KiB");
+  add("duplicate_id", &Faults::duplicate_id, "while one is outstanding");
+  add("rready_low", &Faults::rready_low, "RREADY low out of reset");
+  add("ready_reset", &Faults::ready_reset, "s_axil_awready high during reset");
+  add("bvalid_early", &Faults::bvalid_early, "BVALID without a completed write");
+  add("keep_wrong", &Faults::keep_wrong, "TKEEP 0x7f");
+  add("tlast_early", &Faults::tlast_early, "TLAST 1, expected 0");
+  add("tuser_late", &Faults::tuser_late, "on a beat after the first");
+  add("valid_drop", &Faults::valid_drop, "TVALID dropped before TREADY");
+  add("corrupt_byte", &Faults::corrupt_byte, "line 9 slice 2 differs from the model at byte 17");
+  add("skip_line", &Faults::skip_line, "chunk of line 6 slice 0, expected line 5");
+  add("copy_above", &Faults::copy_above, "line 7 is copy-above in a test without forced misses");
+  add("early_chunk", &Faults::early_chunk, "line 3 slice 0 presented");
+
+  int failures = 0;
+  for (const Case& item : cases) {
+    std::printf("---- selftest %s\n", item.name);
+    Log::get().clear();
+    RunResult result = run_mock(item.faults);
+    bool clean = std::string(item.name) == "clean";
+    bool ok    = clean ? result.errors == 0 && result.chunks >= 2 * 24 * 4 && result.matched == result.chunks &&
+                          result.reordered > 0 && result.interleaved > 0 && result.data_errors == 0 &&
+                          result.beats_checked > 100
+                       : Log::get().count(item.expected) > 0;
+    std::printf("selftest %-13s %s: %llu harness errors, %llu chunks (%llu matched), %llu beats, "
+                "%llu reordered, %llu interleaved, %llu data errors in %llu beats\n",
+                item.name, ok ? "ok" : "WRONG", (unsigned long long)result.errors, (unsigned long long)result.chunks,
+                (unsigned long long)result.matched, (unsigned long long)result.beats,
+                (unsigned long long)result.reordered, (unsigned long long)result.interleaved,
+                (unsigned long long)result.data_errors, (unsigned long long)result.beats_checked);
+    if (!ok) ++failures;
+  }
+  std::printf("%s tb_selftest (%d of %zu cases wrong)\n", failures ? "FAIL" : "PASS", failures, cases.size());
+  return failures ? 1 : 0;
+}

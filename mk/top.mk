@@ -1,0 +1,63 @@
+# =============================================================================
+# top.mk : top-level Verilator testbench, CI tests and performance run
+# =============================================================================
+TOP_BUILD    := $(BUILD)/top
+TOP_BIN      := $(TOP_BUILD)/obj/Vtop
+TOP_SELFTEST := $(TOP_BUILD)/tb_selftest
+TOP_CASES    := dv/tests/cases
+TOP_TESTS    := e2e decode misses backpressure outside reset pose mesh_swap flip frame_crc mesh_error
+
+TOP_TB_SRC    := $(filter-out dv/tb/tb_selftest.cpp,$(wildcard dv/tb/*.cpp))
+TOP_MODEL_SRC := $(wildcard dv/model/*.cpp)
+TOP_HEADERS   := $(wildcard dv/tb/*.h dv/model/*.h)
+
+.PHONY: test-top top-build top-selftest perf
+TEST_TARGETS += test-top
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+$(TOP_BIN): $(RTL_FILES) $(CHECKERS) $(TOP_TB_SRC) $(TOP_MODEL_SRC) $(TOP_HEADERS)
+	@mkdir -p $(TOP_BUILD)
+	$(VERILATOR) $(VSIM_FLAGS) --top-module vgm_lsr_top -Mdir $(TOP_BUILD)/obj -o Vtop \
+	  -CFLAGS -I$(CURDIR)/dv/tb -CFLAGS -I$(CURDIR)/dv/model \
+	  -f $(RTL_F) $(CHECKERS) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) > $(TOP_BUILD)/build.log 2>&1 \
+	  || { tail -n 40 $(TOP_BUILD)/build.log; exit 1; }
+
+# Components against a behavioral device, without the RTL
+$(TOP_SELFTEST): dv/tb/tb_selftest.cpp $(filter-out dv/tb/tb_main.cpp dv/tb/tb_tests.cpp,$(TOP_TB_SRC)) \
+                 $(TOP_MODEL_SRC) $(TOP_HEADERS)
+	@mkdir -p $(TOP_BUILD)
+	g++ -std=c++17 -O1 -Wall -Idv/tb -Idv/model -o $@ dv/tb/tb_selftest.cpp \
+	  $(filter-out dv/tb/tb_main.cpp dv/tb/tb_tests.cpp,$(TOP_TB_SRC)) $(TOP_MODEL_SRC)
+
+top-build: $(TOP_BIN)
+
+top-selftest: $(TOP_SELFTEST)
+	$(TOP_SELFTEST) > $(TOP_BUILD)/selftest.log 2>&1 || { grep -E 'WRONG|FAIL' $(TOP_BUILD)/selftest.log; exit 1; }
+	@tail -n 1 $(TOP_BUILD)/selftest.log
+
+# -----------------------------------------------------------------------------
+# Tests at programmed 256x256 timing
+# -----------------------------------------------------------------------------
+top-run-%: $(TOP_BIN)
+	@mkdir -p $(TOP_BUILD)/logs
+	@$(TOP_BIN) +test=$* +case=$(TOP_CASES)/top_$*.txt +work=$(TOP_BUILD)/work/$* $(SIM_RUN) \
+	  > $(TOP_BUILD)/logs/$*.log 2>&1; \
+	  status=$$?; grep -E '^(PASS|FAIL)' $(TOP_BUILD)/logs/$*.log || echo "FAIL $* (no result line, status $$status)"; \
+	  exit $$status
+
+test-top: top-selftest $(TOP_BIN)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix top-run-,$(TOP_TESTS)); status=$$?; \
+	  if [ $$status -ne 0 ]; then echo "test-top: failures, logs in $(TOP_BUILD)/logs"; fi; exit $$status
+
+# -----------------------------------------------------------------------------
+# Full-size run, outside CI
+# -----------------------------------------------------------------------------
+PERF_LINES ?= 32
+
+perf: $(TOP_BIN)
+	@mkdir -p $(TOP_BUILD)/logs
+	set -o pipefail; $(TOP_BIN) +test=perf +case=$(TOP_CASES)/top_perf.txt +lines=$(PERF_LINES) \
+	  +work=$(TOP_BUILD)/work/perf $(SIM_RUN) \
+	  | tee $(TOP_BUILD)/logs/perf.log
