@@ -1,22 +1,290 @@
 // =============================================================================
-// vgm_texel_cache.sv : PORT SKELETON, body to be written
+// vgm_texel_cache.sv : per-eye texel cache
 // =============================================================================
 module vgm_texel_cache
   import vgm_pkg::*;
+  import vgm_cache_pkg::*;
 (
-  input  logic          clk,
-  input  logic          rst_n,
-  input  logic          coord_cache_valid,
-  output logic          cache_coord_ready,
-  input  coord_pair_t   coord_cache_pair,
-  output logic          cache_filter_valid,
-  input  logic          filter_cache_ready,
-  output cache_window_t cache_filter_window,
-  output logic          cache_axi_fill_valid,
-  input  logic          axi_cache_fill_ready,
-  output fill_req_t     cache_axi_fill,
-  input  logic          axi_cache_beat_valid,
-  input  fill_beat_t    axi_cache_beat,
-  output logic          cache_regs_fill_error
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          coord_cache_valid,
+    output logic          cache_coord_ready,
+    input  coord_pair_t   coord_cache_pair,
+    output logic          cache_filter_valid,
+    input  logic          filter_cache_ready,
+    output cache_window_t cache_filter_window,
+    output logic          cache_axi_fill_valid,
+    input  logic          axi_cache_fill_ready,
+    output fill_req_t     cache_axi_fill,
+    input  logic          axi_cache_beat_valid,
+    input  fill_beat_t    axi_cache_beat,
+    output logic          cache_regs_fill_error
 );
+
+  // ---------------------------------------------------------------------------
+  // Input buffer
+  // ---------------------------------------------------------------------------
+  logic              running_q;
+  logic              in_push_ready;
+  logic              in_valid;
+  logic              in_ready;
+  coord_pair_t       in_pair;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Occupancy output of the common FIFO, not needed here
+  logic        [1:0] in_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Ready stays low until the first cycle out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign cache_coord_ready = in_push_ready && running_q;
+
+  vgm_fifo #(
+      .WIDTH($bits(coord_pair_t)),
+      .DEPTH(2)
+  ) u_in_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(coord_cache_valid && running_q),
+      .push_ready(in_push_ready),
+      .push_data (coord_cache_pair),
+      .pop_valid (in_valid),
+      .pop_ready (in_ready),
+      .pop_data  (in_pair),
+      .fifo_count(in_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Window stage
+  // ---------------------------------------------------------------------------
+  logic                                       win_valid;
+  logic                                       win_ready;
+  win_req_t                                   win;
+  logic     [BUFNUM_NUM-1:0]                  tag_window_num_busy;
+  logic                                       window_tag_num_claim;
+  logic     [  BUFNUM_W-1:0]                  window_tag_claim_num;
+  logic     [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_mshr_num_base;
+  logic     [BUFNUM_NUM-1:0][    PITCH_W-1:0] window_mshr_num_pitch;
+
+  vgm_cache_window u_window (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pair_valid           (in_valid),
+      .pair_ready           (in_ready),
+      .pair                 (in_pair),
+      .tag_window_num_busy  (tag_window_num_busy),
+      .window_tag_num_claim (window_tag_num_claim),
+      .window_tag_claim_num (window_tag_claim_num),
+      .window_mshr_num_base (window_mshr_num_base),
+      .window_mshr_num_pitch(window_mshr_num_pitch),
+      .win_valid            (win_valid),
+      .win_ready            (win_ready),
+      .win                  (win)
+  );
+
+  // Window buffer in front of the tag stage
+  logic           tag_win_valid;
+  logic           tag_win_ready;
+  win_req_t       tag_win;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Occupancy output of the common FIFO, not needed here
+  logic     [1:0] win_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vgm_fifo #(
+      .WIDTH($bits(win_req_t)),
+      .DEPTH(2)
+  ) u_win_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(win_valid),
+      .push_ready(win_ready),
+      .push_data (win),
+      .pop_valid (tag_win_valid),
+      .pop_ready (tag_win_ready),
+      .pop_data  (tag_win),
+      .fifo_count(win_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tag stage
+  // ---------------------------------------------------------------------------
+  logic         [MCOUNT_W-1:0]             mshr_tag_free_count;
+  logic         [BANK_NUM-1:0][MSHR_W-1:0] mshr_tag_free_id;
+  logic         [BANK_NUM-1:0]             tag_mshr_alloc;
+  logic         [BANK_NUM-1:0][MSHR_W-1:0] tag_mshr_alloc_id;
+  mshr_info_t   [BANK_NUM-1:0]             tag_mshr_alloc_info;
+  logic                                    tag_queue_valid;
+  logic                                    queue_tag_ready;
+  queue_entry_t                            tag_queue_entry;
+  logic         [  QSEQ_W-1:0]             queue_tag_tail_seq;
+  logic         [  QSEQ_W-1:0]             queue_tag_head_seq;
+  logic         [QCOUNT_W-1:0]             queue_tag_count;
+  logic         [BANK_NUM-1:0][ SET_W-1:0] data_tag_query_set;
+  logic         [BANK_NUM-1:0][ WAY_W-1:0] data_tag_query_way;
+  logic         [BANK_NUM-1:0]             tag_data_query_busy;
+  logic                                    data_tag_filled;
+  logic         [  BANK_W-1:0]             data_tag_filled_bank;
+  logic         [   SET_W-1:0]             data_tag_filled_set;
+  logic         [   WAY_W-1:0]             data_tag_filled_way;
+
+  vgm_cache_tag u_tag (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .win_valid           (tag_win_valid),
+      .win_ready           (tag_win_ready),
+      .win                 (tag_win),
+      .window_tag_issue    (win_valid && win_ready),
+      .window_tag_issue_num(win.num),
+      .window_tag_num_claim(window_tag_num_claim),
+      .window_tag_claim_num(window_tag_claim_num),
+      .tag_window_num_busy (tag_window_num_busy),
+      .mshr_tag_free_count (mshr_tag_free_count),
+      .mshr_tag_free_id    (mshr_tag_free_id),
+      .tag_mshr_alloc      (tag_mshr_alloc),
+      .tag_mshr_alloc_id   (tag_mshr_alloc_id),
+      .tag_mshr_alloc_info (tag_mshr_alloc_info),
+      .tag_queue_valid     (tag_queue_valid),
+      .queue_tag_ready     (queue_tag_ready),
+      .tag_queue_entry     (tag_queue_entry),
+      .queue_tag_tail_seq  (queue_tag_tail_seq),
+      .queue_tag_head_seq  (queue_tag_head_seq),
+      .queue_tag_count     (queue_tag_count),
+      .data_tag_query_set  (data_tag_query_set),
+      .data_tag_query_way  (data_tag_query_way),
+      .tag_data_query_busy (tag_data_query_busy),
+      .data_tag_filled     (data_tag_filled),
+      .data_tag_filled_bank(data_tag_filled_bank),
+      .data_tag_filled_set (data_tag_filled_set),
+      .data_tag_filled_way (data_tag_filled_way)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Prefetch probe port, no engine in this release
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the prefetch engine, which this release does not contain
+  logic prefetch_probe_ready;
+  logic prefetch_slot_free;
+  logic prefetch_mshr_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vgm_cache_prefetch_if u_prefetch_if (
+      .tag_demand_accept   (tag_win_valid && tag_win_ready),
+      .mshr_tag_free_count (mshr_tag_free_count),
+      .prefetch_probe_valid(1'b0),
+      .prefetch_probe_ready(prefetch_probe_ready),
+      .prefetch_probe_tile ('0),
+      .prefetch_probe_num  ('0),
+      .prefetch_slot_free  (prefetch_slot_free),
+      .prefetch_mshr_ok    (prefetch_mshr_ok)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MSHR file and fill buffer
+  // ---------------------------------------------------------------------------
+  logic                       mshr_fill_we;
+  logic                       mshr_fill_half;
+  logic       [   MSHR_W-1:0] mshr_fill_addr;
+  logic       [BEAT_BITS-1:0] mshr_fill_wdata;
+  logic       [ MSHR_NUM-1:0] mshr_data_complete;
+  mshr_info_t [ MSHR_NUM-1:0] mshr_data_info;
+  logic                       data_mshr_free;
+  logic       [   MSHR_W-1:0] data_mshr_free_id;
+  logic                       data_fill_re;
+  logic       [   MSHR_W-1:0] data_fill_raddr;
+  logic       [LINE_BITS-1:0] fill_data_rdata;
+
+  vgm_cache_mshr u_mshr (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mshr_tag_free_count  (mshr_tag_free_count),
+      .mshr_tag_free_id     (mshr_tag_free_id),
+      .tag_mshr_alloc       (tag_mshr_alloc),
+      .tag_mshr_alloc_id    (tag_mshr_alloc_id),
+      .tag_mshr_alloc_info  (tag_mshr_alloc_info),
+      .window_mshr_num_base (window_mshr_num_base),
+      .window_mshr_num_pitch(window_mshr_num_pitch),
+      .cache_axi_fill_valid (cache_axi_fill_valid),
+      .axi_cache_fill_ready (axi_cache_fill_ready),
+      .cache_axi_fill       (cache_axi_fill),
+      .axi_cache_beat_valid (axi_cache_beat_valid),
+      .axi_cache_beat       (axi_cache_beat),
+      .cache_regs_fill_error(cache_regs_fill_error),
+      .mshr_fill_we         (mshr_fill_we),
+      .mshr_fill_half       (mshr_fill_half),
+      .mshr_fill_addr       (mshr_fill_addr),
+      .mshr_fill_wdata      (mshr_fill_wdata),
+      .mshr_data_complete   (mshr_data_complete),
+      .mshr_data_info       (mshr_data_info),
+      .data_mshr_free       (data_mshr_free),
+      .data_mshr_free_id    (data_mshr_free_id)
+  );
+
+  vgm_cache_fill_buffer u_fill_buffer (
+      .clk            (clk),
+      .mshr_fill_we   (mshr_fill_we),
+      .mshr_fill_half (mshr_fill_half),
+      .mshr_fill_addr (mshr_fill_addr),
+      .mshr_fill_wdata(mshr_fill_wdata),
+      .data_fill_re   (data_fill_re),
+      .data_fill_raddr(data_fill_raddr),
+      .fill_data_rdata(fill_data_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Request queue
+  // ---------------------------------------------------------------------------
+  logic         queue_data_valid;
+  logic         data_queue_pop;
+  queue_entry_t queue_data_entry;
+
+  vgm_cache_queue u_queue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tag_queue_valid   (tag_queue_valid),
+      .queue_tag_ready   (queue_tag_ready),
+      .tag_queue_entry   (tag_queue_entry),
+      .queue_tag_tail_seq(queue_tag_tail_seq),
+      .queue_tag_head_seq(queue_tag_head_seq),
+      .queue_tag_count   (queue_tag_count),
+      .queue_data_valid  (queue_data_valid),
+      .data_queue_pop    (data_queue_pop),
+      .queue_data_entry  (queue_data_entry)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Data stage
+  // ---------------------------------------------------------------------------
+  vgm_cache_data u_data (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .queue_data_valid    (queue_data_valid),
+      .data_queue_pop      (data_queue_pop),
+      .queue_data_entry    (queue_data_entry),
+      .data_tag_query_set  (data_tag_query_set),
+      .data_tag_query_way  (data_tag_query_way),
+      .tag_data_query_busy (tag_data_query_busy),
+      .data_tag_filled     (data_tag_filled),
+      .data_tag_filled_bank(data_tag_filled_bank),
+      .data_tag_filled_set (data_tag_filled_set),
+      .data_tag_filled_way (data_tag_filled_way),
+      .mshr_data_complete  (mshr_data_complete),
+      .mshr_data_info      (mshr_data_info),
+      .data_mshr_free      (data_mshr_free),
+      .data_mshr_free_id   (data_mshr_free_id),
+      .data_fill_re        (data_fill_re),
+      .data_fill_raddr     (data_fill_raddr),
+      .fill_data_rdata     (fill_data_rdata),
+      .cache_filter_valid  (cache_filter_valid),
+      .filter_cache_ready  (filter_cache_ready),
+      .cache_filter_window (cache_filter_window)
+  );
+
 endmodule

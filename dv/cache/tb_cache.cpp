@@ -1,0 +1,942 @@
+// =============================================================================
+// tb_cache.cpp : texel cache unit testbench
+// =============================================================================
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <fstream>
+#include <map>
+#include <memory>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vvgm_texel_cache.h"
+#include "Vvgm_texel_cache___024root.h"
+#include "verilated.h"
+
+// -----------------------------------------------------------------------------
+// Bit fields of the packed structures, least significant first
+// -----------------------------------------------------------------------------
+namespace layout {
+// coord_pair_t, 429 bits
+constexpr int kCoordW = 48;  // texel_coord_t, u above v
+constexpr int kPairChanValid = 288;
+constexpr int kPairBorderColor = 294;
+constexpr int kPairBorderMode = 324;
+constexpr int kPairHeight = 325;
+constexpr int kPairWidth = 337;
+constexpr int kPairPitch = 349;
+constexpr int kPairBase = 365;
+constexpr int kPairTag = 399;
+// cache_window_t, 2191 bits
+constexpr int kWinSel = 1920;
+constexpr int kSelW = 33;
+constexpr int kWinBorderColor = 2118;
+constexpr int kWinPoison = 2148;
+constexpr int kWinChanValid = 2154;
+constexpr int kWinLast = 2160;
+constexpr int kWinTag = 2161;
+// fill_beat_t, 264 bits
+constexpr int kBeatError = 256;
+constexpr int kBeatHalf = 257;
+constexpr int kBeatMshr = 258;
+}  // namespace layout
+
+template <typename W>
+static void put_bits(W& w, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    const uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) {
+      w[bit / 32] |= mask;
+    } else {
+      w[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename W>
+static uint64_t get_bits(const W& w, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    value |= static_cast<uint64_t>((w[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+// -----------------------------------------------------------------------------
+// Test configuration
+// -----------------------------------------------------------------------------
+struct Config {
+  std::map<std::string, std::string> values;
+  mutable std::map<std::string, bool> used;
+
+  bool load(const std::string& path) {
+    std::ifstream in(path);
+    if (!in) return false;
+    std::string line;
+    while (std::getline(in, line)) {
+      const auto hash = line.find('#');
+      if (hash != std::string::npos) line = line.substr(0, hash);
+      const auto eq = line.find('=');
+      if (eq == std::string::npos) {
+        if (line.find_first_not_of(" \t\r") != std::string::npos) {
+          std::fprintf(stderr, "FAIL: unparsed line in %s: %s\n", path.c_str(), line.c_str());
+          return false;
+        }
+        continue;
+      }
+      auto trim = [](std::string s) {
+        const auto a = s.find_first_not_of(" \t\r");
+        const auto b = s.find_last_not_of(" \t\r");
+        return a == std::string::npos ? std::string() : s.substr(a, b - a + 1);
+      };
+      values[trim(line.substr(0, eq))] = trim(line.substr(eq + 1));
+    }
+    return true;
+  }
+  std::string str(const std::string& key, const std::string& dflt) const {
+    used[key] = true;
+    auto it = values.find(key);
+    return it == values.end() ? dflt : it->second;
+  }
+  double num(const std::string& key, double dflt) const {
+    used[key] = true;
+    auto it = values.find(key);
+    return it == values.end() ? dflt : std::atof(it->second.c_str());
+  }
+};
+
+// -----------------------------------------------------------------------------
+// Memory image
+// -----------------------------------------------------------------------------
+// Every 64-byte line has defined contents, a hash of its address, so a fill
+// from a wrong base or pitch reads different texels.
+static uint32_t mem_word(uint64_t line_addr, int word) {
+  uint64_t x = (line_addr << 4) | static_cast<uint64_t>(word);
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdULL;
+  x ^= x >> 33;
+  x *= 0xc4ceb9fe1a85ec53ULL;
+  x ^= x >> 33;
+  return static_cast<uint32_t>(x);
+}
+
+struct Source {
+  uint64_t base = 0;  // 64-byte units
+  uint32_t pitch = 0;  // tiles
+  uint32_t width = 0;
+  uint32_t height = 0;
+  bool border = false;
+  uint32_t border_color = 0;
+};
+
+static uint32_t texel_at(const Source& s, int x, int y) {
+  const uint64_t line = s.base + static_cast<uint64_t>(y >> 2) * s.pitch + static_cast<uint64_t>(x >> 2);
+  return mem_word(line, 4 * (y & 3) + (x & 3)) & 0x3fffffffu;
+}
+
+// -----------------------------------------------------------------------------
+// Pixel pairs
+// -----------------------------------------------------------------------------
+struct Pair {
+  uint32_t line = 0;
+  uint32_t x = 0;
+  uint32_t epoch = 0;
+  bool parity = false;
+  bool last_in_line = false;
+  Source src;
+  uint32_t chan_valid = 0;
+  int32_t cu[6] = {};
+  int32_t cv[6] = {};
+
+  uint32_t tag() const {
+    return ((line & 0xfff) << 18) | ((x & 0xfff) << 6) | ((epoch & 0xf) << 2) |
+           (static_cast<uint32_t>(parity) << 1) | static_cast<uint32_t>(last_in_line);
+  }
+};
+
+static int32_t to_code(double value) {
+  double code = std::floor(value * 256.0 + 0.5);
+  if (code > 8388607.0) code = 8388607.0;
+  if (code < -8388608.0) code = -8388608.0;
+  return static_cast<int32_t>(code);
+}
+
+// -----------------------------------------------------------------------------
+// Reference footprint, computed from the sampling rules alone
+// -----------------------------------------------------------------------------
+struct Footprint {
+  int x[2];
+  int y[2];
+  int outside;  // bit t: t00, t01, t10, t11
+  int fx;
+  int fy;
+};
+
+static Footprint reference_footprint(const Pair& p, int f) {
+  Footprint r{};
+  const int x0 = p.cu[f] >> 8;
+  const int y0 = p.cv[f] >> 8;
+  r.fx = p.cu[f] & 255;
+  r.fy = p.cv[f] & 255;
+  const int w = static_cast<int>(p.src.width);
+  const int h = static_cast<int>(p.src.height);
+  auto clampi = [](int v, int hi) { return v < 0 ? 0 : (v > hi ? hi : v); };
+  bool out_x[2];
+  bool out_y[2];
+  for (int k = 0; k < 2; k++) {
+    const int xs = x0 + k;
+    const int ys = y0 + k;
+    out_x[k] = xs < 0 || xs >= w;
+    out_y[k] = ys < 0 || ys >= h;
+    r.x[k] = clampi(xs, w - 1);
+    r.y[k] = clampi(ys, h - 1);
+  }
+  r.outside = 0;
+  if (p.src.border) {
+    for (int t = 0; t < 4; t++) {
+      if (out_x[t & 1] || out_y[t >> 1]) r.outside |= 1 << t;
+    }
+  }
+  return r;
+}
+
+// -----------------------------------------------------------------------------
+// Testbench
+// -----------------------------------------------------------------------------
+struct Fill {
+  int mshr;
+  uint64_t line_addr;
+  uint64_t due;
+  int next_beat;
+  bool error;
+};
+
+class Bench {
+ public:
+  Bench(const Config& cfg, VerilatedContext* ctx) : cfg_(cfg), ctx_(ctx), top_(new Vvgm_texel_cache{ctx}) {
+    rng_.seed(static_cast<uint32_t>(cfg.num("seed", 1)));
+    lat_min_ = static_cast<int>(cfg.num("lat_min", 20));
+    lat_max_ = static_cast<int>(cfg.num("lat_max", 80));
+    fill_ready_prob_ = cfg.num("fill_ready_prob", 1.0);
+    beat_prob_ = cfg.num("beat_prob", 1.0);
+    error_prob_ = cfg.num("error_prob", 0.0);
+    filter_ready_prob_ = cfg.num("filter_ready_prob", 1.0);
+    watchdog_ = static_cast<uint64_t>(cfg.num("watchdog", 20000));
+  }
+
+  ~Bench() { top_->final(); }
+
+  std::mt19937& rng() { return rng_; }
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+  int irange(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+
+  // Reset with the clock running
+  void reset() {
+    // An edge on rst_n applies the asynchronous reset before any clock
+    top_->rst_n = 1;
+    top_->clk = 0;
+    drive_idle();
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+    for (int i = 0; i < 5; i++) {
+      top_->clk = 0;
+      top_->eval();
+      if (top_->cache_coord_ready || top_->cache_filter_valid || top_->cache_axi_fill_valid ||
+          top_->cache_regs_fill_error) {
+        fail("ready or valid high in reset");
+      }
+      top_->clk = 1;
+      top_->eval();
+    }
+    top_->clk = 0;
+    top_->eval();
+    top_->rst_n = 1;
+    top_->eval();
+  }
+
+  // Reset in mid-traffic: everything in flight is dropped on both sides,
+  // including fills the memory has not answered, as the read master is
+  // reset with the cache
+  void reset_in_traffic(int cycles) {
+    top_->clk = 0;
+    top_->rst_n = 0;
+    drive_idle();
+    top_->eval();
+    for (int i = 0; i < cycles; i++) {
+      top_->clk = 0;
+      top_->eval();
+      if (top_->cache_coord_ready || top_->cache_filter_valid || top_->cache_axi_fill_valid ||
+          top_->cache_regs_fill_error) {
+        fail("ready or valid high in reset");
+      }
+      top_->clk = 1;
+      top_->eval();
+      cycle_++;
+    }
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->eval();
+    pending_.clear();
+    expected_.clear();
+    fills_.clear();
+    served_ = 0;
+    last_progress_ = cycle_;
+    resets_++;
+  }
+
+  void offer(const Pair& p) { pending_.push_back(p); }
+
+  // Request queue occupancy, read for coverage of the occupancy sweep only
+  int queue_occupancy() const { return top_->rootp->vgm_texel_cache__DOT__u_queue__DOT__count_q; }
+  size_t pending() const { return pending_.size(); }
+  size_t outstanding_pairs() const { return expected_.size(); }
+  bool idle() const { return pending_.empty() && expected_.empty(); }
+
+  // filter_mode: 0 random, 1 always ready, 2 never ready
+  void set_filter_mode(int mode) { filter_mode_ = mode; }
+  void set_input_enable(bool enable) { input_enable_ = enable; }
+
+  // One clock cycle
+  void step() {
+    // Drive inputs for this cycle
+    top_->clk = 0;
+    const bool in_valid = input_enable_ && !pending_.empty();
+    top_->coord_cache_valid = in_valid;
+    if (in_valid) pack_pair(pending_.front());
+    bool filter_ready;
+    if (filter_mode_ == 1) {
+      filter_ready = true;
+    } else if (filter_mode_ == 2) {
+      filter_ready = false;
+    } else {
+      filter_ready = uniform() < filter_ready_prob_;
+    }
+    top_->filter_cache_ready = filter_ready;
+    top_->axi_cache_fill_ready = uniform() < fill_ready_prob_;
+    drive_beat();
+    top_->eval();
+
+    // Sample handshakes before the edge
+    const bool in_fire = in_valid && top_->cache_coord_ready;
+    const bool out_fire = top_->cache_filter_valid && filter_ready;
+    const bool req_fire = top_->cache_axi_fill_valid && top_->axi_cache_fill_ready;
+    const bool blocked = top_->cache_filter_valid && !filter_ready;
+    if (in_valid && !blocked) offered_cycles_++;
+    if (beat_sent_ && top_->cache_filter_valid) beats_while_output_++;
+    if (out_fire) check_window();
+    if (req_fire) take_request();
+    if (top_->cache_regs_fill_error) error_pulses_++;
+    if (in_fire) {
+      expected_.push_back(pending_.front());
+      pending_.pop_front();
+      accepted_++;
+    }
+    if (in_fire || out_fire) last_progress_ = cycle_;
+
+    top_->clk = 1;
+    top_->eval();
+    cycle_++;
+    ctx_->timeInc(1);
+
+    if (!idle() && cycle_ - last_progress_ > watchdog_) fail("watchdog: no progress");
+  }
+
+  void run_until_idle() {
+    while (!idle()) step();
+    for (int i = 0; i < 200; i++) step();
+    if (!fills_.empty()) fail("fills left outstanding with no pair waiting");
+  }
+
+  void fail(const std::string& why) {
+    std::printf("FAIL: %s at cycle %llu\n", why.c_str(), static_cast<unsigned long long>(cycle_));
+    top_->final();
+    std::exit(1);
+  }
+
+  void finish_checks() {
+    if (error_pulses_ != expected_errors_) {
+      fail("fill error pulses " + std::to_string(error_pulses_) + " expected " + std::to_string(expected_errors_));
+    }
+    if (mismatches_ != 0) fail(std::to_string(mismatches_) + " mismatches");
+  }
+
+  // Statistics
+  uint64_t cycle_ = 0;
+  uint64_t accepted_ = 0;
+  uint64_t offered_cycles_ = 0;
+  uint64_t windows_ = 0;
+  uint64_t fills_requested_ = 0;
+  uint64_t beats_while_output_ = 0;
+  uint64_t error_pulses_ = 0;
+  uint64_t expected_errors_ = 0;
+  uint64_t texels_checked_ = 0;
+  uint64_t mismatches_ = 0;
+  uint64_t resets_ = 0;
+  uint64_t outside_footprints_ = 0;
+  uint64_t pairs_without_lookup_ = 0;
+  size_t peak_fills_ = 0;
+
+ private:
+  void drive_idle() {
+    top_->coord_cache_valid = 0;
+    top_->filter_cache_ready = 0;
+    top_->axi_cache_fill_ready = 0;
+    top_->axi_cache_beat_valid = 0;
+  }
+
+  void pack_pair(const Pair& p) {
+    auto& w = top_->coord_cache_pair;
+    for (int f = 0; f < 6; f++) {
+      put_bits(w, layout::kCoordW * f, 24, static_cast<uint32_t>(p.cv[f]) & 0xffffff);
+      put_bits(w, layout::kCoordW * f + 24, 24, static_cast<uint32_t>(p.cu[f]) & 0xffffff);
+    }
+    put_bits(w, layout::kPairChanValid, 6, p.chan_valid);
+    put_bits(w, layout::kPairBorderColor, 30, p.src.border_color);
+    put_bits(w, layout::kPairBorderMode, 1, p.src.border);
+    put_bits(w, layout::kPairHeight, 12, p.src.height);
+    put_bits(w, layout::kPairWidth, 12, p.src.width);
+    put_bits(w, layout::kPairPitch, 16, p.src.pitch);
+    put_bits(w, layout::kPairBase, 34, p.src.base);
+    put_bits(w, layout::kPairTag, 30, p.tag());
+  }
+
+  // Memory side: requests queue up with a random latency, and each cycle one
+  // beat of a random due fill is returned, so fills reorder and interleave.
+  void take_request() {
+    const uint64_t req = top_->cache_axi_fill;
+    const int mshr = static_cast<int>(req & 63);
+    const uint64_t line_addr = req >> 6;
+    for (const auto& f : fills_) {
+      if (f.mshr == mshr) fail("fill request for an MSHR with a fill outstanding");
+      if (f.line_addr == line_addr) fail("second fill of a line already in flight");
+    }
+    fills_.push_back(Fill{mshr, line_addr, cycle_ + static_cast<uint64_t>(irange(lat_min_, lat_max_)), 0, false});
+    fills_requested_++;
+    if (fills_.size() > peak_fills_) peak_fills_ = fills_.size();
+  }
+
+  void drive_beat() {
+    beat_sent_ = false;
+    top_->axi_cache_beat_valid = 0;
+    std::vector<size_t> due;
+    for (size_t i = 0; i < fills_.size(); i++) {
+      if (fills_[i].due <= cycle_) due.push_back(i);
+    }
+    if (due.empty() || uniform() >= beat_prob_) return;
+    const size_t pick = due[static_cast<size_t>(irange(0, static_cast<int>(due.size()) - 1))];
+    Fill& f = fills_[pick];
+    const bool error = uniform() < error_prob_;
+    auto& w = top_->axi_cache_beat;
+    for (int k = 0; k < 8; k++) put_bits(w, 32 * k, 32, mem_word(f.line_addr, 8 * f.next_beat + k));
+    put_bits(w, layout::kBeatError, 1, error);
+    put_bits(w, layout::kBeatHalf, 1, static_cast<uint64_t>(f.next_beat));
+    put_bits(w, layout::kBeatMshr, 6, static_cast<uint64_t>(f.mshr));
+    top_->axi_cache_beat_valid = 1;
+    beat_sent_ = true;
+    f.error = f.error || error;
+    f.next_beat++;
+    if (f.next_beat == 2) {
+      if (f.error) expected_errors_++;
+      fills_.erase(fills_.begin() + static_cast<long>(pick));
+    }
+  }
+
+  uint32_t window_texel(int ox, int oy) const {
+    const int tile = (oy / 4) * 2 + (ox / 4);
+    const int word = 4 * (oy % 4) + (ox % 4);
+    return static_cast<uint32_t>(get_bits(top_->cache_filter_window, (tile * 16 + word) * 30, 30));
+  }
+
+  void mismatch(const std::string& what) {
+    mismatches_++;
+    if (mismatches_ <= 10) {
+      std::printf("MISMATCH cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what.c_str());
+    }
+  }
+
+  void check_window() {
+    windows_++;
+    if (expected_.empty()) fail("window with no pair outstanding");
+    const Pair& p = expected_.front();
+    const auto& w = top_->cache_filter_window;
+    if (get_bits(w, layout::kWinTag, 30) != p.tag()) fail("window out of pair order (tag)");
+    if (get_bits(w, layout::kWinChanValid, 6) != p.chan_valid) mismatch("chan_valid");
+    if (get_bits(w, layout::kWinBorderColor, 30) != p.src.border_color) mismatch("border_color");
+    if (get_bits(w, layout::kWinPoison, 6) != 0) mismatch("poison set");
+    const bool last = get_bits(w, layout::kWinLast, 1);
+    for (int f = 0; f < 6; f++) {
+      const uint64_t sel = get_bits(w, layout::kWinSel + layout::kSelW * f, layout::kSelW);
+      if (!((sel >> 32) & 1)) continue;
+      const int fy = static_cast<int>(sel & 255);
+      const int fx = static_cast<int>((sel >> 8) & 255);
+      const int outside = static_cast<int>((sel >> 16) & 15);
+      const int sy1 = static_cast<int>((sel >> 20) & 7);
+      const int sy0 = static_cast<int>((sel >> 23) & 7);
+      const int sx1 = static_cast<int>((sel >> 26) & 7);
+      const int sx0 = static_cast<int>((sel >> 29) & 7);
+      if (!((p.chan_valid >> f) & 1)) {
+        mismatch("invalid footprint served");
+        continue;
+      }
+      if ((served_ >> f) & 1) mismatch("footprint served twice");
+      served_ |= 1 << f;
+      const Footprint r = reference_footprint(p, f);
+      if (fx != r.fx || fy != r.fy) mismatch("fraction f" + std::to_string(f));
+      if (outside != r.outside) mismatch("outside flags f" + std::to_string(f));
+      if (r.outside == 15 && !last) mismatch("outside footprint served before the last window");
+      if (r.outside == 15) {
+        outside_footprints_++;
+      } else {
+        pair_lookups_++;
+      }
+      for (int t = 0; t < 4; t++) {
+        if ((r.outside >> t) & 1) continue;
+        const int ox = (t & 1) ? sx1 : sx0;
+        const int oy = (t & 2) ? sy1 : sy0;
+        const uint32_t got = window_texel(ox, oy);
+        const uint32_t want = texel_at(p.src, r.x[t & 1], r.y[t >> 1]);
+        texels_checked_++;
+        if (got != want) {
+          char buf[200];
+          std::snprintf(buf, sizeof buf, "pair line %u x %u f%d t%d texel (%d,%d) got %08x want %08x", p.line, p.x, f,
+                        t, r.x[t & 1], r.y[t >> 1], got, want);
+          mismatch(buf);
+        }
+      }
+    }
+    if (last) {
+      if (served_ != p.chan_valid) mismatch("pair finished with footprints unserved");
+      if (pair_lookups_ == 0) pairs_without_lookup_++;
+      pair_lookups_ = 0;
+      served_ = 0;
+      expected_.pop_front();
+    }
+  }
+
+  const Config& cfg_;
+  VerilatedContext* ctx_;
+  std::unique_ptr<Vvgm_texel_cache> top_;
+  std::mt19937 rng_;
+  std::deque<Pair> pending_;
+  std::deque<Pair> expected_;
+  std::vector<Fill> fills_;
+  uint32_t served_ = 0;
+  int pair_lookups_ = 0;
+  int lat_min_;
+  int lat_max_;
+  double fill_ready_prob_;
+  double beat_prob_;
+  double error_prob_;
+  double filter_ready_prob_;
+  int filter_mode_ = 0;
+  bool input_enable_ = true;
+  bool beat_sent_ = false;
+  uint64_t last_progress_ = 0;
+  uint64_t watchdog_;
+};
+
+// -----------------------------------------------------------------------------
+// Pair streams
+// -----------------------------------------------------------------------------
+struct Walk {
+  double angle = 0.0;  // degrees
+  double scale = 1.25;  // source texels per output pixel
+  double cx = 0.0;
+  double cy = 0.0;
+  double chroma = 0.3;  // red and blue offset from green, texels
+  int out_width = 128;
+  double invalid_prob = 0.02;
+};
+
+static Pair walk_pair(Bench& bench, const Walk& walk, const Source& src, int line, int x) {
+  Pair p;
+  p.line = static_cast<uint32_t>(line);
+  p.x = static_cast<uint32_t>(x);
+  p.epoch = static_cast<uint32_t>(line / 16);
+  p.parity = (line / 64) & 1;
+  p.last_in_line = (x + 2 >= walk.out_width);
+  p.src = src;
+  const double a = walk.angle * M_PI / 180.0;
+  for (int pixel = 0; pixel < 2; pixel++) {
+    const double dx = (x + pixel) - walk.out_width / 2.0;
+    const double dy = line;
+    const double u = walk.cx + walk.scale * (std::cos(a) * dx - std::sin(a) * dy);
+    const double v = walk.cy + walk.scale * (std::sin(a) * dx + std::cos(a) * dy);
+    for (int c = 0; c < 3; c++) {
+      const int f = 3 * pixel + c;
+      p.cu[f] = to_code(u + (c - 1) * walk.chroma);
+      p.cv[f] = to_code(v + (c - 1) * walk.chroma * 0.5);
+      if (bench.uniform() >= walk.invalid_prob) p.chan_valid |= 1u << f;
+    }
+  }
+  return p;
+}
+
+// Scattered pairs: channels and pixels can land far apart, so pairs split
+static Pair random_pair(Bench& bench, const Source& src, int index, double margin, double spread) {
+  Pair p;
+  p.line = static_cast<uint32_t>(index / 64);
+  p.x = static_cast<uint32_t>((index % 64) * 2);
+  p.epoch = static_cast<uint32_t>(index & 15);
+  p.last_in_line = (index % 64) == 63;
+  p.src = src;
+  std::uniform_real_distribution<double> ux(-margin, src.width + margin);
+  std::uniform_real_distribution<double> uy(-margin, src.height + margin);
+  std::uniform_real_distribution<double> off(-spread, spread);
+  const double u0 = ux(bench.rng());
+  const double v0 = uy(bench.rng());
+  for (int f = 0; f < 6; f++) {
+    p.cu[f] = to_code(u0 + off(bench.rng()));
+    p.cv[f] = to_code(v0 + off(bench.rng()));
+    if (bench.uniform() < 0.95) p.chan_valid |= 1u << f;
+  }
+  return p;
+}
+
+// Pairs inside one of eight tiles that share a set and a bank, so queued
+// references pin every way and the tag stage must wait for the data stage
+static Pair set_conflict_pair(Bench& bench, const Source& src, int index) {
+  Pair p;
+  p.line = static_cast<uint32_t>(index / 64);
+  p.x = static_cast<uint32_t>((index % 64) * 2);
+  p.last_in_line = (index % 64) == 63;
+  p.src = src;
+  const int k = bench.irange(0, 7);
+  const int tx = 2 ^ (k << 5);
+  const int ty = 2 ^ (k << 1);
+  for (int f = 0; f < 6; f++) {
+    p.cu[f] = (4 * tx + bench.irange(0, 2)) * 256 + bench.irange(0, 255);
+    p.cv[f] = (4 * ty + bench.irange(0, 2)) * 256 + bench.irange(0, 255);
+    p.chan_valid |= 1u << f;
+  }
+  return p;
+}
+
+static Source make_source(const Config& cfg, uint64_t base) {
+  Source s;
+  s.base = base;
+  s.width = static_cast<uint32_t>(cfg.num("width", 1024));
+  s.height = static_cast<uint32_t>(cfg.num("height", 1024));
+  s.pitch = static_cast<uint32_t>(cfg.num("pitch", (s.width + 3) / 4 + 3));
+  s.border = cfg.num("border", 0) != 0;
+  s.border_color = static_cast<uint32_t>(cfg.num("border_color", 0x2aaaaaaa)) & 0x3fffffffu;
+  return s;
+}
+
+static void report(const Bench& b, const std::string& name, double clocks_per_pair) {
+  std::printf(
+      "%s: pairs %llu windows %llu texels %llu fills %llu peak_fills %zu error_pulses %llu "
+      "beats_during_output %llu cycles %llu clocks_per_pair %.3f\n",
+      name.c_str(), static_cast<unsigned long long>(b.accepted_), static_cast<unsigned long long>(b.windows_),
+      static_cast<unsigned long long>(b.texels_checked_), static_cast<unsigned long long>(b.fills_requested_),
+      b.peak_fills_, static_cast<unsigned long long>(b.error_pulses_),
+      static_cast<unsigned long long>(b.beats_while_output_), static_cast<unsigned long long>(b.cycle_),
+      clocks_per_pair);
+}
+
+// -----------------------------------------------------------------------------
+// Scenarios
+// -----------------------------------------------------------------------------
+// Generic stream: walks or scattered pairs, with optional buffer changes
+static int run_stream(const Config& cfg, Bench& bench, const std::string& name) {
+  const std::string kind = cfg.str("stream", "walk");
+  const int pairs = static_cast<int>(cfg.num("pairs", 2000));
+  const int base_every = static_cast<int>(cfg.num("base_every", 0));
+  const int base_count = static_cast<int>(cfg.num("base_count", 1));
+  const double back_to_back = cfg.num("back_to_back_prob", 0.0);
+  const double border_prob = cfg.num("border_prob", -1.0);
+  Walk walk;
+  walk.angle = cfg.num("angle", 0.0);
+  walk.scale = cfg.num("scale", 1.25);
+  walk.cx = cfg.num("cx", 200.0);
+  walk.cy = cfg.num("cy", 100.0);
+  walk.chroma = cfg.num("chroma", 0.3);
+  walk.out_width = static_cast<int>(cfg.num("out_width", 128));
+  const double margin = cfg.num("margin", 8.0);
+  const double spread = cfg.num("spread", 1.0);
+
+  std::vector<Source> sources;
+  for (int i = 0; i < base_count; i++) {
+    sources.push_back(make_source(cfg, 0x100000ULL * static_cast<uint64_t>(i + 1) + 0x40ULL * static_cast<uint64_t>(i)));
+  }
+  size_t current = 0;
+  int since_change = 0;
+  const int per_line = walk.out_width / 2;
+  for (int i = 0; i < pairs; i++) {
+    if (base_count > 1) {
+      since_change++;
+      if ((base_every > 0 && since_change >= base_every) || bench.uniform() < back_to_back) {
+        current = (current + 1 + static_cast<size_t>(bench.irange(0, base_count - 2))) % sources.size();
+        since_change = 0;
+      }
+    }
+    Source src = sources[current];
+    if (border_prob >= 0.0) src.border = bench.uniform() < border_prob;
+    Pair p;
+    if (kind == "random") {
+      p = random_pair(bench, src, i, margin, spread);
+    } else if (kind == "set_conflict") {
+      p = set_conflict_pair(bench, src, i);
+    } else {
+      p = walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line));
+    }
+    bench.offer(p);
+  }
+  bench.run_until_idle();
+  bench.finish_checks();
+  const double cpp = static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_);
+  report(bench, name, cpp);
+  const double limit = cfg.num("max_clocks_per_pair", 0.0);
+  if (limit > 0.0 && cpp > limit) bench.fail("clocks per pair above " + std::to_string(limit));
+  const double min_peak = cfg.num("min_peak_fills", 0.0);
+  if (static_cast<double>(bench.peak_fills_) < min_peak) bench.fail("MSHR pool never filled");
+  if (cfg.num("min_error_pulses", 0) > static_cast<double>(bench.error_pulses_)) bench.fail("too few error pulses");
+  std::printf("%s: footprints entirely outside %llu, pairs without a lookup %llu\n", name.c_str(),
+              static_cast<unsigned long long>(bench.outside_footprints_),
+              static_cast<unsigned long long>(bench.pairs_without_lookup_));
+  if (cfg.num("min_outside_footprints", 0) > static_cast<double>(bench.outside_footprints_)) {
+    bench.fail("too few footprints entirely outside");
+  }
+  if (cfg.num("min_pairs_without_lookup", 0) > static_cast<double>(bench.pairs_without_lookup_)) {
+    bench.fail("too few pairs without a lookup");
+  }
+  return 0;
+}
+
+// Hit streaming at one pair per cycle with the queue held at each occupancy
+static int run_dr9(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x200000ULL);
+  Walk walk;
+  walk.scale = 1.0;
+  walk.chroma = 0.25;
+  walk.out_width = 64;
+  walk.cx = 100.0;
+  walk.cy = 60.0;
+  walk.invalid_prob = 0.0;
+  const int region_lines = 16;
+  const int per_line = walk.out_width / 2;
+  const int stream_pairs = static_cast<int>(cfg.num("stream_pairs", 64));
+  const int max_occupancy = static_cast<int>(cfg.num("max_occupancy", 500));
+  const int occupancy_step = static_cast<int>(cfg.num("occupancy_step", 1));
+  const double limit = cfg.num("max_clocks_per_pair", 1.05);
+  int index = 0;
+  auto next_pair = [&]() {
+    const int i = index++ % (region_lines * per_line);
+    return walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line));
+  };
+
+  // Warm the region
+  bench.set_filter_mode(1);
+  for (int i = 0; i < region_lines * per_line; i++) bench.offer(next_pair());
+  bench.run_until_idle();
+
+  double worst = 0.0;
+  int worst_occupancy = -1;
+  std::vector<bool> occupancy_seen(1024, false);
+  for (int occupancy = 0; occupancy <= max_occupancy; occupancy += occupancy_step) {
+    // Fill the queue behind a blocked filter
+    bench.set_filter_mode(2);
+    for (int i = 0; i < occupancy; i++) bench.offer(next_pair());
+    while (bench.pending() != 0) bench.step();
+    for (int i = 0; i < 8; i++) bench.step();
+
+    // Stream with both sides at full rate
+    bench.set_filter_mode(1);
+    for (int i = 0; i < stream_pairs; i++) bench.offer(next_pair());
+    const uint64_t offered0 = bench.offered_cycles_;
+    const uint64_t accepted0 = bench.accepted_;
+    while (bench.pending() != 0) {
+      occupancy_seen[static_cast<size_t>(bench.queue_occupancy())] = true;
+      bench.step();
+    }
+    const double cpp = static_cast<double>(bench.offered_cycles_ - offered0) /
+                       static_cast<double>(bench.accepted_ - accepted0);
+    if (cpp > worst) {
+      worst = cpp;
+      worst_occupancy = occupancy;
+    }
+    bench.run_until_idle();
+  }
+  bench.finish_checks();
+  report(bench, name, worst);
+  std::printf("%s: worst clocks per pair %.3f at occupancy %d (limit %.2f)\n", name.c_str(), worst, worst_occupancy,
+              limit);
+  if (bench.fills_requested_ > static_cast<uint64_t>(region_lines * per_line * 4)) bench.fail("hit stream missed");
+  const int cover_to = static_cast<int>(cfg.num("cover_occupancy", 500));
+  int highest = 0;
+  for (int k = 0; k < 1024; k++) {
+    if (occupancy_seen[static_cast<size_t>(k)]) highest = k;
+  }
+  for (int k = 0; k <= cover_to; k++) {
+    if (!occupancy_seen[static_cast<size_t>(k)]) bench.fail("queue occupancy " + std::to_string(k) + " never streamed");
+  }
+  std::printf("%s: streamed at every queue occupancy 0 to %d, highest %d\n", name.c_str(), cover_to, highest);
+  if (worst > limit) bench.fail("DR-9 clocks per pair above limit");
+  return 0;
+}
+
+// Long hit run in the data stage while fills of later misses return
+static int run_dr4(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x300000ULL);
+  Walk hit_walk;
+  hit_walk.scale = 1.0;
+  hit_walk.out_width = 64;
+  hit_walk.cx = 60.0;
+  hit_walk.cy = 40.0;
+  Walk miss_walk = hit_walk;
+  miss_walk.cx = 600.0;
+  miss_walk.cy = 500.0;
+  miss_walk.scale = 4.0;
+  const int per_line = hit_walk.out_width / 2;
+  const int rounds = static_cast<int>(cfg.num("rounds", 4));
+  const int hit_run = static_cast<int>(cfg.num("hit_run", 400));
+  const int miss_run = static_cast<int>(cfg.num("miss_run", 60));
+
+  bench.set_filter_mode(1);
+  for (int i = 0; i < 8 * per_line; i++) bench.offer(walk_pair(bench, hit_walk, src, i / per_line, 2 * (i % per_line)));
+  bench.run_until_idle();
+
+  int miss_index = 0;
+  for (int r = 0; r < rounds; r++) {
+    // Queue a long run of hits behind a blocked filter, then the misses
+    bench.set_filter_mode(2);
+    for (int i = 0; i < hit_run; i++) {
+      const int k = i % (8 * per_line);
+      bench.offer(walk_pair(bench, hit_walk, src, k / per_line, 2 * (k % per_line)));
+    }
+    while (bench.pending() != 0) bench.step();
+    for (int i = 0; i < miss_run; i++, miss_index++) {
+      bench.offer(walk_pair(bench, miss_walk, src, 20 + 4 * (miss_index / per_line), 2 * (miss_index % per_line)));
+    }
+    // Release the filter: the data stage reads a hit every cycle while beats arrive
+    for (int i = 0; i < 4; i++) bench.step();
+    bench.set_filter_mode(1);
+    bench.run_until_idle();
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  const double min_beats = cfg.num("min_beats_during_output", 100);
+  if (static_cast<double>(bench.beats_while_output_) < min_beats) bench.fail("too few beats during output streaming");
+  return 0;
+}
+
+// Queue full: the filter blocks while pairs keep coming
+static int run_queue_full(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x400000ULL);
+  Walk walk;
+  walk.scale = 1.0;
+  walk.out_width = 64;
+  walk.cx = 80.0;
+  walk.cy = 50.0;
+  walk.invalid_prob = 0.0;
+  const int per_line = walk.out_width / 2;
+  const int rounds = static_cast<int>(cfg.num("rounds", 3));
+  bench.set_filter_mode(1);
+  for (int i = 0; i < 8 * per_line; i++) bench.offer(walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line)));
+  bench.run_until_idle();
+
+  for (int r = 0; r < rounds; r++) {
+    bench.set_filter_mode(2);
+    const uint64_t accepted0 = bench.accepted_;
+    for (int i = 0; i < 700; i++) {
+      const int k = i % (8 * per_line);
+      bench.offer(walk_pair(bench, walk, src, k / per_line, 2 * (k % per_line)));
+    }
+    for (int i = 0; i < 1500; i++) bench.step();
+    const uint64_t taken = bench.accepted_ - accepted0;
+    std::printf("%s: round %d accepted %llu pairs behind a blocked filter\n", name.c_str(), r,
+                static_cast<unsigned long long>(taken));
+    // Pairs held with the filter blocked, one window each: 2 in the output
+    // buffer, 512 in the queue, 1 in the tag stage, 2 in the window buffer,
+    // 1 in the split register and 2 in the input buffer
+    if (taken != 520) bench.fail("capacity behind a blocked filter is not 520 pairs");
+    bench.set_filter_mode(0);
+    bench.run_until_idle();
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return 0;
+}
+
+// Resets at random points of a stream, each followed at once by new pairs
+static int run_reset(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 6));
+  const int pairs = static_cast<int>(cfg.num("pairs", 800));
+  Walk walk;
+  walk.angle = 10.0;
+  walk.out_width = 128;
+  const int per_line = walk.out_width / 2;
+  for (int r = 0; r < rounds; r++) {
+    Source src = make_source(cfg, 0x500000ULL + 0x10000ULL * static_cast<uint64_t>(r));
+    src.border = (r & 1) != 0;
+    for (int i = 0; i < pairs; i++) {
+      if (i % 3 == 0) {
+        bench.offer(random_pair(bench, src, i, 4.0, 6.0));
+      } else {
+        bench.offer(walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line)));
+      }
+    }
+    const int run = bench.irange(50, 3000);
+    for (int i = 0; i < run; i++) bench.step();
+    const uint64_t before = bench.outstanding_pairs() + bench.pending();
+    bench.reset_in_traffic(bench.irange(1, 4));
+    std::printf("%s: round %d reset after %d cycles with %llu pairs in flight\n", name.c_str(), r, run,
+                static_cast<unsigned long long>(before));
+  }
+  Source src = make_source(cfg, 0x580000ULL);
+  for (int i = 0; i < pairs; i++) bench.offer(walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line)));
+  bench.run_until_idle();
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return 0;
+}
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  std::string path;
+  for (int i = 1; i < argc; i++) {
+    if (argv[i][0] != '+') path = argv[i];
+  }
+  Config cfg;
+  if (path.empty() || !cfg.load(path)) {
+    std::printf("FAIL: cannot read test case %s\n", path.c_str());
+    return 1;
+  }
+  const std::string name = cfg.str("name", path);
+  const std::string test = cfg.str("test", "");
+  Bench bench(cfg, ctx.get());
+  bench.reset();
+  int rc;
+  if (test == "stream") {
+    rc = run_stream(cfg, bench, name);
+  } else if (test == "dr9") {
+    rc = run_dr9(cfg, bench, name);
+  } else if (test == "dr4") {
+    rc = run_dr4(cfg, bench, name);
+  } else if (test == "reset") {
+    rc = run_reset(cfg, bench, name);
+  } else if (test == "queue_full") {
+    rc = run_queue_full(cfg, bench, name);
+  } else {
+    std::printf("FAIL: unknown test '%s'\n", test.c_str());
+    return 1;
+  }
+  // A key that no scenario read is a typo or a stale setting
+  for (const auto& kv : cfg.values) {
+    if (!cfg.used[kv.first]) {
+      std::printf("FAIL: key '%s' in %s is not used by test '%s'\n", kv.first.c_str(), path.c_str(), test.c_str());
+      return 1;
+    }
+  }
+  if (rc == 0) std::printf("PASS: %s\n", name.c_str());
+  return rc;
+}

@@ -1,0 +1,321 @@
+// =============================================================================
+// vgm_cache_window.sv : footprint clamp, buffer numbers, window split
+// =============================================================================
+module vgm_cache_window
+  import vgm_pkg::*;
+  import vgm_cache_pkg::*;
+(
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    // pixel pairs
+    input  logic                                          pair_valid,
+    output logic                                          pair_ready,
+    input  coord_pair_t                                   pair,
+    // buffer numbers
+    input  logic        [BUFNUM_NUM-1:0]                  tag_window_num_busy,
+    output logic                                          window_tag_num_claim,
+    output logic        [  BUFNUM_W-1:0]                  window_tag_claim_num,
+    output logic        [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_mshr_num_base,
+    output logic        [BUFNUM_NUM-1:0][    PITCH_W-1:0] window_mshr_num_pitch,
+    // window requests
+    output logic                                          win_valid,
+    input  logic                                          win_ready,
+    output win_req_t                                      win
+);
+
+  localparam int unsigned CW = 12;  // clamped texel index
+
+  typedef struct packed {
+    logic [CW-1:0]     cx0;
+    logic [CW-1:0]     cx1;
+    logic [CW-1:0]     cy0;
+    logic [CW-1:0]     cy1;
+    logic [3:0]        outside;
+    logic [FRAC_W-1:0] fx;
+    logic [FRAC_W-1:0] fy;
+    logic              lookup;
+    logic              skip;
+  } footprint_t;
+
+  // ---------------------------------------------------------------------------
+  // Footprint clamp and border flags
+  // ---------------------------------------------------------------------------
+  footprint_t [FOOTPRINTS-1:0] fp_in;
+
+  function automatic logic [CW-1:0] clamp_index(input logic signed [16:0] index,
+                                                input logic [LINE_W-1:0] size);
+    if (index < 0) begin
+      return '0;
+    end
+    if (index >= $signed({5'b0, size})) begin
+      return CW'(size - 1'b1);
+    end
+    return index[CW-1:0];
+  endfunction
+
+  function automatic logic is_outside(input logic signed [16:0] index,
+                                      input logic [LINE_W-1:0] size);
+    return (index < 0) || (index >= $signed({5'b0, size}));
+  endfunction
+
+  always_comb begin
+    for (int f = 0; f < FOOTPRINTS; f++) begin
+      logic signed [16:0] x0;
+      logic signed [16:0] x1;
+      logic signed [16:0] y0;
+      logic signed [16:0] y1;
+      logic               out_x0;
+      logic               out_x1;
+      logic               out_y0;
+      logic               out_y1;
+
+      x0           = 17'($signed(pair.coord[f].u[COORD_W-1:FRAC_W]));
+      y0           = 17'($signed(pair.coord[f].v[COORD_W-1:FRAC_W]));
+      x1           = x0 + 17'sd1;
+      y1           = y0 + 17'sd1;
+      out_x0       = is_outside(x0, pair.src.width);
+      out_x1       = is_outside(x1, pair.src.width);
+      out_y0       = is_outside(y0, pair.src.height);
+      out_y1       = is_outside(y1, pair.src.height);
+
+      fp_in[f].cx0 = clamp_index(x0, pair.src.width);
+      fp_in[f].cx1 = clamp_index(x1, pair.src.width);
+      fp_in[f].cy0 = clamp_index(y0, pair.src.height);
+      fp_in[f].cy1 = clamp_index(y1, pair.src.height);
+      fp_in[f].fx  = pair.coord[f].u[FRAC_W-1:0];
+      fp_in[f].fy  = pair.coord[f].v[FRAC_W-1:0];
+      if (pair.src.border_mode) begin
+        fp_in[f].outside = {out_x1 | out_y1, out_x0 | out_y1, out_x1 | out_y0, out_x0 | out_y0};
+      end else begin
+        fp_in[f].outside = '0;
+      end
+      fp_in[f].skip   = pair.chan_valid[f] && (fp_in[f].outside == 4'b1111);
+      fp_in[f].lookup = pair.chan_valid[f] && (fp_in[f].outside != 4'b1111);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer number table
+  // ---------------------------------------------------------------------------
+  logic [BUFNUM_NUM-1:0]                  num_valid_q;
+  logic [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] num_base_q;
+  logic [BUFNUM_NUM-1:0][    PITCH_W-1:0] num_pitch_q;
+  logic [BUFNUM_NUM-1:0]                  num_match;
+  logic [BUFNUM_NUM-1:0]                  num_free;
+  logic                                   num_hit;
+  logic                                   num_any_free;
+  logic [  BUFNUM_W-1:0]                  num_hit_index;
+  logic [  BUFNUM_W-1:0]                  num_free_index;
+  logic [  BUFNUM_W-1:0]                  num_pick;
+
+  logic                                   s_valid_q;
+  logic [  BUFNUM_W-1:0]                  s_num_q;
+
+  always_comb begin
+    num_hit        = 1'b0;
+    num_any_free   = 1'b0;
+    num_hit_index  = '0;
+    num_free_index = '0;
+    for (int n = BUFNUM_NUM - 1; n >= 0; n--) begin
+      num_match[n] = num_valid_q[n] && (num_base_q[n] == pair.src.base) &&
+                     (num_pitch_q[n] == pair.src.pitch);
+      num_free[n] = !tag_window_num_busy[n] && !(s_valid_q && (s_num_q == BUFNUM_W'(n)));
+      if (num_match[n]) begin
+        num_hit       = 1'b1;
+        num_hit_index = BUFNUM_W'(n);
+      end
+      if (num_free[n]) begin
+        num_any_free   = 1'b1;
+        num_free_index = BUFNUM_W'(n);
+      end
+    end
+    num_pick = num_hit ? num_hit_index : num_free_index;
+  end
+
+  assign window_mshr_num_base  = num_base_q;
+  assign window_mshr_num_pitch = num_pitch_q;
+
+  // ---------------------------------------------------------------------------
+  // Pair register and split state
+  // ---------------------------------------------------------------------------
+  footprint_t [FOOTPRINTS-1:0] s_fp_q;
+  pair_tag_t                   s_tag_q;
+  logic       [FOOTPRINTS-1:0] s_chan_valid_q;
+  logic       [     RGB_W-1:0] s_border_color_q;
+  logic       [FOOTPRINTS-1:0] s_unserved_q;
+  logic                        s_load;
+  logic                        s_done;
+  logic                        win_last;
+  logic       [FOOTPRINTS-1:0] served;
+
+  assign s_done               = win_valid && win_ready && win_last;
+  assign s_load               = pair_valid && (num_hit || num_any_free) && (!s_valid_q || s_done);
+  assign pair_ready           = s_load;
+
+  assign window_tag_num_claim = s_load && !num_hit;
+  assign window_tag_claim_num = num_free_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_valid_q    <= 1'b0;
+      s_num_q      <= '0;
+      s_unserved_q <= '0;
+      num_valid_q  <= '0;
+      num_base_q   <= '0;
+      num_pitch_q  <= '0;
+    end else begin
+      if (s_load) begin
+        s_valid_q <= 1'b1;
+        s_num_q   <= num_pick;
+        for (int f = 0; f < FOOTPRINTS; f++) begin
+          s_unserved_q[f] <= fp_in[f].lookup;
+        end
+      end else if (s_done) begin
+        s_valid_q <= 1'b0;
+      end else if (win_valid && win_ready) begin
+        s_unserved_q <= s_unserved_q & ~served;
+      end
+
+      if (window_tag_num_claim) begin
+        num_valid_q[num_free_index] <= 1'b1;
+        num_base_q[num_free_index]  <= pair.src.base;
+        num_pitch_q[num_free_index] <= pair.src.pitch;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_load) begin
+      s_fp_q           <= fp_in;
+      s_tag_q          <= pair.tag;
+      s_chan_valid_q   <= pair.chan_valid;
+      s_border_color_q <= pair.src.border_color;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window origin
+  // ---------------------------------------------------------------------------
+  // The origin is the lowest tile of the unserved footprints when the first
+  // of them fits there, else that footprint's own lowest tile, so every
+  // window serves at least one footprint.
+  logic [FOOTPRINTS-1:0][TILE_W-1:0] txa;
+  logic [FOOTPRINTS-1:0][TILE_W-1:0] txb;
+  logic [FOOTPRINTS-1:0][TILE_W-1:0] tya;
+  logic [FOOTPRINTS-1:0][TILE_W-1:0] tyb;
+  logic [    TILE_W-1:0]             min_x;
+  logic [    TILE_W-1:0]             min_y;
+  logic [    TILE_W-1:0]             first_x;
+  logic [    TILE_W-1:0]             first_y;
+  logic [FOOTPRINTS-1:0]             first_onehot;
+  logic [FOOTPRINTS-1:0]             fit_min;
+  logic [FOOTPRINTS-1:0]             fit_first;
+  logic                              use_min;
+  logic [    TILE_W-1:0]             origin_x;
+  logic [    TILE_W-1:0]             origin_y;
+
+  function automatic logic fits(input logic [TILE_W-1:0] lo_x, input logic [TILE_W-1:0] hi_x,
+                                input logic [TILE_W-1:0] lo_y, input logic [TILE_W-1:0] hi_y,
+                                input logic [TILE_W-1:0] org_x, input logic [TILE_W-1:0] org_y);
+    return (lo_x >= org_x) && ({1'b0, hi_x} <= {1'b0, org_x} + 1'b1) &&
+           (lo_y >= org_y) && ({1'b0, hi_y} <= {1'b0, org_y} + 1'b1);
+  endfunction
+
+  always_comb begin
+    for (int f = 0; f < FOOTPRINTS; f++) begin
+      txa[f] = s_fp_q[f].cx0[CW-1:2];
+      txb[f] = s_fp_q[f].cx1[CW-1:2];
+      tya[f] = s_fp_q[f].cy0[CW-1:2];
+      tyb[f] = s_fp_q[f].cy1[CW-1:2];
+    end
+
+    min_x        = '1;
+    min_y        = '1;
+    first_x      = '0;
+    first_y      = '0;
+    first_onehot = '0;
+    for (int f = FOOTPRINTS - 1; f >= 0; f--) begin
+      if (s_unserved_q[f]) begin
+        first_x      = txa[f];
+        first_y      = tya[f];
+        first_onehot = FOOTPRINTS'(1) << f;
+      end
+    end
+    for (int f = 0; f < FOOTPRINTS; f++) begin
+      if (s_unserved_q[f] && (txa[f] < min_x)) begin
+        min_x = txa[f];
+      end
+      if (s_unserved_q[f] && (tya[f] < min_y)) begin
+        min_y = tya[f];
+      end
+    end
+
+    for (int f = 0; f < FOOTPRINTS; f++) begin
+      fit_min[f]   = fits(txa[f], txb[f], tya[f], tyb[f], min_x, min_y);
+      fit_first[f] = fits(txa[f], txb[f], tya[f], tyb[f], first_x, first_y);
+    end
+    use_min  = |(fit_min & first_onehot);
+    origin_x = use_min ? min_x : first_x;
+    origin_y = use_min ? min_y : first_y;
+    served   = s_unserved_q & (use_min ? fit_min : fit_first);
+    win_last = ((s_unserved_q & ~served) == '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Selections and banks
+  // ---------------------------------------------------------------------------
+  logic [1:0][1:0] need_tile;  // [j][i], tile (origin_x + i, origin_y + j)
+
+  always_comb begin
+    need_tile = '0;
+    for (int f = 0; f < FOOTPRINTS; f++) begin
+      if (served[f]) begin
+        need_tile[1'(tya[f]-origin_y)][1'(txa[f]-origin_x)] = 1'b1;
+        need_tile[1'(tya[f]-origin_y)][1'(txb[f]-origin_x)] = 1'b1;
+        need_tile[1'(tyb[f]-origin_y)][1'(txa[f]-origin_x)] = 1'b1;
+        need_tile[1'(tyb[f]-origin_y)][1'(txb[f]-origin_x)] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    win.meta.tag          = s_tag_q;
+    win.meta.chan_valid   = s_chan_valid_q;
+    win.meta.border_color = s_border_color_q;
+    win.meta.last         = win_last;
+    win.meta.origin_x0    = origin_x[0];
+    win.meta.origin_y0    = origin_y[0];
+    win.num               = s_num_q;
+    win.need              = '0;
+    win.tile              = '0;
+
+    for (int f = 0; f < FOOTPRINTS; f++) begin
+      win.meta.sel[f] = '0;
+      if (served[f] || (win_last && s_fp_q[f].skip)) begin
+        win.meta.sel[f].serve   = 1'b1;
+        win.meta.sel[f].outside = s_fp_q[f].outside;
+        win.meta.sel[f].fx      = s_fp_q[f].fx;
+        win.meta.sel[f].fy      = s_fp_q[f].fy;
+      end
+      if (served[f]) begin
+        win.meta.sel[f].x0 = 3'(s_fp_q[f].cx0 - {origin_x, 2'b00});
+        win.meta.sel[f].x1 = 3'(s_fp_q[f].cx1 - {origin_x, 2'b00});
+        win.meta.sel[f].y0 = 3'(s_fp_q[f].cy0 - {origin_y, 2'b00});
+        win.meta.sel[f].y1 = 3'(s_fp_q[f].cy1 - {origin_y, 2'b00});
+      end
+    end
+
+    for (int j = 0; j < 2; j++) begin
+      for (int i = 0; i < 2; i++) begin
+        logic [BANK_W-1:0] bank;
+        bank              = {origin_y[0] ^ j[0], origin_x[0] ^ i[0]};
+        win.need[bank]    = need_tile[j][i];
+        win.tile[bank].tx = origin_x + TILE_W'(i);
+        win.tile[bank].ty = origin_y + TILE_W'(j);
+      end
+    end
+  end
+
+  assign win_valid = s_valid_q;
+
+endmodule
