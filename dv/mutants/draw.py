@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw.py : draw RTL lines and write the mutant table
+# =============================================================================
+"""Draws the mutant lines once with shuf and writes dv/mutants/table.tsv.
+
+The table lists deliberate test bugs. Each row is applied to a copy of the
+repository by run.sh, never to the product. Later draws only add rows.
+"""
+import pathlib
+import re
+import subprocess
+import sys
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/table.tsv"
+TOTAL = 30
+
+# Unit, RTL folder, test target that should catch its faults
+UNITS = [
+    ("timing", "rtl/timing", "test-frontctl"),
+    ("pose", "rtl/pose", "test-frontctl"),
+    ("axi_rd", "rtl/axi", "test-frontctl"),
+    ("mesh_fetch", "rtl/mesh", "test-coord"),
+    ("coord_gen", "rtl/coord", "test-coord"),
+    ("texel_cache", "rtl/cache", "test-cache"),
+    ("filter", "rtl/filter", "test-filter"),
+    ("line_buffer", "rtl/linebuf", "test-backend"),
+    ("slice_enc", "rtl/enc", "test-enc"),
+    ("packer", "rtl/packer", "test-backend"),
+    ("regs", "rtl/regs", "test-backend"),
+]
+
+# Fixed operator list, tried in this order on each drawn line
+OPERATORS = [
+    ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne_to_eq", r"!=(?!=)", "=="),
+    ("le_to_lt", r"(?<![<])<=(?=\s*[\w(])", "<"),
+    ("ge_to_gt", r">=", ">"),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("plus_to_minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus_to_plus", r"(?<![-])-(?![->:])", "+"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("not_dropped", r"!(?!=)", ""),
+]
+
+CONTROL = re.compile(
+    r"valid|ready|state|count|ptr|full|empty|pending|busy|stall|"
+    r"\bif\b|\bcase\b|enable|_en\b|last|first|hit|miss|free|alloc|done")
+# An lvalue alone before <= makes it a nonblocking assignment
+LVALUE = re.compile(r"^\s*[\w.\[\]:+\-\s']*$")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|"
+                  r"input|output|typedef|assert|a_|assume|cover)")
+
+
+def find_operator(code):
+    """First operator of the list that applies, skipping the assignment <=."""
+    for name, pattern, replacement in OPERATORS:
+        for match in re.finditer(pattern, code):
+            if name == "le_to_lt" and LVALUE.match(code[:match.start()]):
+                continue
+            return name, match, replacement
+    return None
+
+
+def candidates(folder):
+    rows = []
+    for path in sorted((ROOT / folder).glob("*.sv")):
+        text = path.read_text().splitlines()
+        for number, line in enumerate(text, start=1):
+            code = line.split("//")[0]
+            if SKIP.match(line) or "=" not in code:
+                continue
+            if find_operator(code):
+                kind = "control" if CONTROL.search(code) else "data"
+                rows.append((str(path.relative_to(ROOT)), number, kind))
+    return rows
+
+
+def shuf(lines, count, seed):
+    """Draw count lines with shuf, its random source fixed by the seed."""
+    if count <= 0 or not lines:
+        return []
+    with tempfile.NamedTemporaryFile() as source:
+        source.write((seed + "\n").encode() * 8192)
+        source.flush()
+        result = subprocess.run(
+            ["shuf", "-n", str(count), f"--random-source={source.name}"],
+            input="\n".join(lines).encode(), capture_output=True, check=True)
+    return result.stdout.decode().splitlines()
+
+
+def mutate(line):
+    code, _, comment = line.partition("//")
+    found = find_operator(code)
+    if not found:
+        return None, None
+    name, match, replacement = found
+    new = code[:match.start()] + replacement + code[match.end():]
+    return name, (new + ("//" + comment if comment else "")).rstrip()
+
+
+def main():
+    if TABLE.exists():
+        sys.exit("table exists: later draws only add rows, edit by hand")
+    per_unit = [TOTAL // len(UNITS)] * len(UNITS)
+    for index in range(TOTAL - sum(per_unit)):
+        per_unit[index] += 1
+    out = ["id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest"]
+    mutant = 0
+    for (unit, folder, test), count in zip(UNITS, per_unit):
+        rows = candidates(folder)
+        control = [f"{f}:{n}" for f, n, k in rows if k == "control"]
+        data = [f"{f}:{n}" for f, n, k in rows if k == "data"]
+        n_control = (count + 1) // 2 if data else count
+        picks = shuf(control, n_control, unit) + \
+            shuf(data, count - n_control, unit + "-data")
+        for pick in picks:
+            file, number = pick.rsplit(":", 1)
+            old = (ROOT / file).read_text().splitlines()[int(number) - 1]
+            operator, new = mutate(old)
+            kind = "control" if pick in control else "data"
+            mutant += 1
+            out.append("\t".join([f"M{mutant:02d}", unit, file, number, kind,
+                                  operator, old.strip(), new.strip(), test]))
+    TABLE.write_text("\n".join(out) + "\n")
+    print(f"wrote {mutant} rows to {TABLE.relative_to(ROOT)}")
+
+
+if __name__ == "__main__":
+    main()

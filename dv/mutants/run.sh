@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : apply each mutant to a copy and run its test
+# =============================================================================
+# Usage: run.sh UNIT...   runs the rows of dv/mutants/table.tsv for those units
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table="$root/dv/mutants/table.tsv"
+waivers="$root/dv/mutants/waivers.tsv"
+work="$root/${BUILD:-build}/mutants"
+parallel=${MUTANT_PARALLEL:-4}
+mkdir -p "$work"
+
+[ -f "$table" ] || { echo "mutants: no table"; exit 1; }
+
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy="$work/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  (cd "$root" && tar cf - Makefile rtl dv mk sw 2>/dev/null) | tar xf - -C "$copy"
+  rm -rf "$copy/dv/mutants"
+
+  # Line must still hold the old text
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "$id GONE"
+    return
+  fi
+  local indent
+  indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
+  NEWLINE="$indent$new" perl -i -pe 'if ($. == '"$line"') { $_ = "$ENV{NEWLINE}\n"; }' "$copy/$file"
+
+  if (cd "$copy" && timeout 900 make --no-print-directory BUILD=build "$test") \
+      > "$copy/run.log" 2>&1; then
+    echo "$id SURVIVED"
+  elif grep -qE '^%Error|error: |timed out' "$copy/run.log" && \
+       ! grep -qE 'FAIL|watchdog|Assertion failed|mismatch' "$copy/run.log"; then
+    echo "$id NOBUILD"
+  else
+    echo "$id KILLED"
+  fi
+}
+export -f run_row
+export work root
+
+units=" $* "
+rows=$(tail -n +2 "$table" | awk -F'\t' -v units="$units" 'index(units, " " $2 " ")')
+[ -n "$rows" ] || { echo "mutants: no rows for units:$units"; exit 1; }
+
+results=$(echo "$rows" | while IFS=$'\t' read -r id unit file line class op old new test; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "$parallel" bash -c 'run_row "$@"' _ | sort)
+echo "$results"
+
+killed=$(echo "$results" | grep -c ' KILLED$' || true)
+survived=""
+for id in $(echo "$results" | awk '$2 == "SURVIVED" {print $1}'); do
+  if [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
+    echo "$id waived: $(grep "^$id	" "$waivers" | cut -f2)"
+  else
+    survived="$survived $id"
+  fi
+done
+other=$(echo "$results" | grep -cE ' (NOBUILD|GONE)$' || true)
+echo "mutants: $killed killed, $(echo $survived | wc -w) survived unwaived, $other not built or gone"
+[ -z "$survived" ]
