@@ -157,9 +157,12 @@ int main(int argc, char** argv) {
     const Frame& fr = tb.frames[frame];
 
     // Rollover for frame 0 at the start, and for frame f + 1 during the last
-    // band of frame f, as the timing unit issues it
+    // band of frame f, as the timing unit issues it. In frame 1 it comes while
+    // the consumer is still four bands behind, so the fetcher holds the next
+    // frame's configuration until its own last row has been allocated.
     top->timing_mesh_rollover = 0;
-    if (rollovers == 0 || (rollovers == frame + 1 && line >= fr.v - 16 && rollovers < int(tb.frames.size()))) {
+    int rollover_line = fr.v - 16 - (frame == 1 ? 64 : 0);
+    if (rollovers == 0 || (rollovers == frame + 1 && line >= rollover_line && rollovers < int(tb.frames.size()))) {
       set_cfg(tb.frames[rollovers]);
       top->timing_mesh_rollover = 1;
       rollovers++;

@@ -33,11 +33,16 @@ run_row() {
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
   NEWLINE="$indent$new" perl -i -pe 'if ($. == '"$line"') { $_ = "$ENV{NEWLINE}\n"; }' "$copy/$file"
 
-  if (cd "$copy" && timeout 900 make --no-print-directory BUILD=build "$test") \
-      > "$copy/run.log" 2>&1; then
+  (cd "$copy" && timeout 900 make --no-print-directory BUILD=build "$test") > "$copy/run.log" 2>&1
+  local status=$?
+
+  # A build error or a wall-clock time-out is no kill
+  if [ $status -eq 0 ]; then
     echo "$id SURVIVED"
-  elif grep -qE '^%Error|error: |timed out' "$copy/run.log" && \
-       ! grep -qE 'FAIL|watchdog|Assertion failed|mismatch' "$copy/run.log"; then
+  elif [ $status -eq 124 ]; then
+    echo "$id TIMEOUT"
+  elif grep -qE 'Exiting due to|error: ' "$copy/run.log" && \
+       ! grep -qE 'Verilog \$stop|Assertion failed|FAIL|MISMATCH|[Ww]atchdog|mismatch' "$copy/run.log"; then
     echo "$id NOBUILD"
   else
     echo "$id KILLED"
@@ -64,6 +69,7 @@ for id in $(echo "$results" | awk '$2 == "SURVIVED" {print $1}'); do
     survived="$survived $id"
   fi
 done
+timeouts=$(echo "$results" | grep -c ' TIMEOUT$' || true)
 other=$(echo "$results" | grep -cE ' (NOBUILD|GONE)$' || true)
-echo "mutants: $killed killed, $(echo $survived | wc -w) survived unwaived, $other not built or gone"
-[ -z "$survived" ]
+echo "mutants: $killed killed, $(echo $survived | wc -w) survived unwaived, $timeouts timed out, $other not built or gone"
+[ -z "$survived" ] && [ "$timeouts" -eq 0 ]
