@@ -11,7 +11,7 @@ REGS_RTL    := $(BACKEND_COMMON) $(wildcard rtl/regs/*.sv) rtl/checkers/vgm_regs
 PACKER_RTL  := $(BACKEND_COMMON) $(wildcard rtl/packer/*.sv) rtl/checkers/vgm_packer_checker.sv
 LINEBUF_RTL := $(BACKEND_COMMON) $(wildcard rtl/linebuf/*.sv) rtl/checkers/vgm_line_buffer_checker.sv
 
-BACKEND_LINT_FILES := rtl/vgm_pkg.sv $(wildcard rtl/common/*.sv rtl/regs/*.sv rtl/packer/*.sv \
+BACKEND_LINT_FILES := rtl/vgm_pkg.sv rtl/common/vgm_ram_1p.sv rtl/common/vgm_ram_1r1w.sv rtl/common/vgm_fifo.sv $(wildcard rtl/regs/*.sv rtl/packer/*.sv \
                       rtl/linebuf/*.sv) rtl/checkers/vgm_regs_checker.sv \
                       rtl/checkers/vgm_packer_checker.sv rtl/checkers/vgm_line_buffer_checker.sv
 

@@ -14,8 +14,8 @@ module vgm_ram_1p #(
   output logic [WIDTH-1:0] ram_rdata
 );
 
-  // Behavioral model. Synthesis builds from syn/ram, which maps each shape
-  // onto ASAP7 fakeram macros; a read returns the word before any write.
+  // Behavioral model for simulation. Synthesis reads vgm_ram_1p_asap7.sv
+  // instead, which maps each shape onto ASAP7 macros.
   logic [WIDTH-1:0] mem_q [DEPTH];
 
   always_ff @(posedge clk) begin
