@@ -1,0 +1,221 @@
+..
+   ============================================================================
+   coverage.rst : RTL line, branch and cover-point coverage
+   ============================================================================
+
+#########################################
+Vignemale-LSR Coverage
+#########################################
+
+1. Description
+==============
+
+Coverage of the RTL is measured with Verilator 5.052 on the existing unit and
+top-level tests. Every test binary is rebuilt with ``--coverage-line`` and
+``--coverage-user`` and run with its own cases, seeds and plusargs, so the
+figures below come from exactly the stimulus that ``make test`` applies. No
+test is added or changed for coverage.
+
+The testbenches do not write coverage data themselves. The coverage builds
+therefore bind ``vgm_coverage_dump`` (``dv/coverage``) into the simulated top.
+Its ``final`` block calls a DPI-C function that writes the model's counters to
+a file of its own, per instance, and then clears them. The counters are
+cleared because they live in the model, which the testbench deletes next. One file is written per model, because
+several testbenches build a new model for every case in one context and some
+run one binary several times in parallel.
+
+The files of all runs are merged by ``verilator_coverage`` into an lcov
+tracefile. ``dv/coverage/vgm_coverage_report.py`` then removes the excluded
+points and counts the rest per RTL folder.
+
+1.1 Coverage Points
+-------------------
+
+The kinds of point counted are listed in the following table. A point is hit
+when any run of any test reaches it in any instance.
+
+=============  ================================================================
+Kind           Point
+=============  ================================================================
+Line           A source line holding a statement of a procedural block or
+               function, or a continuous assignment with a ``?:`` operator
+Branch         One arm of an ``if`` (taken or not), ``else if``, ``case`` item
+               or ``?:`` operator, counted once per source line and arm name
+Cover point    One ``cover property`` of ``rtl/checkers/vgm_cover_points.sv``
+=============  ================================================================
+
+Verilator gives other continuous assignments and port connections no point.
+The packages, ``vgm_cache_fill_buffer.sv``, ``vgm_cache_prefetch_if.sv`` and
+``vgm_eye.sv`` hold nothing else, so they do not appear in the results. The
+report fails for any other file of ``rtl/vgm_lsr.f`` that is missing from the
+data.
+
+2. Running
+==========
+
+``make coverage`` builds and runs every coverage test into ``build/coverage``
+and prints the results. ``COVERAGE_JOBS`` (default ``JOBS``) sets both the
+number of tests run at once and the compile jobs of each build. The target is
+not part of ``make test``.
+
+The runs that contribute are listed in the following table. Each reuses the
+test target of its own make fragment, with ``BUILD``, ``VSIM_FLAGS`` and
+``SIM_RUN`` overridden.
+
+======================  ==========================  ==========
+Test target             Simulated top               Models
+======================  ==========================  ==========
+``test-top``            ``vgm_lsr_top``             11
+``test-cache``          ``vgm_texel_cache``         16
+``test-enc``            ``vgm_slice_enc``           10
+``test-coord-gen``      ``vgm_coord_gen``           1
+``test-coord-mesh``     ``vgm_coord_mesh_harness``  1
+``test-mesh-fetch``     ``vgm_mesh_fetch``          1
+``test-filter``         ``vgm_filter``              5
+``test-timing``         ``vgm_timing``              4
+``test-pose``           ``vgm_pose``                4
+``test-axi-rd``         ``vgm_axi_rd``              3
+``test-regs``           ``vgm_regs``                12
+``test-packer``         ``vgm_packer``              13
+``test-line-buffer``    ``vgm_line_buffer``         12
+======================  ==========================  ==========
+
+``test-model`` runs the C++ reference model alone and holds no RTL, so it
+contributes nothing.
+
+The target fails when a test fails, when a run leaves no data file, when
+``verilator_coverage`` fails, when a record of its output cannot be parsed,
+when an exclusion has no reason or no longer matches its source line, or when a
+cover point is missing from the data. A percentage below the target does not
+fail it.
+
+The outputs in ``build/coverage`` are listed in the following table.
+
+=====================  ========================================================
+File                   Content
+=====================  ========================================================
+``summary.txt``        The printed tables
+``uncovered.txt``      Every point not hit, after exclusions
+``coverage.info``      Merged lcov tracefile of all runs
+``coverage.dat``       Merged Verilator coverage data
+``annotated/``         Sources annotated by ``verilator_coverage --annotate``
+``logs/``              Build and test log of every run
+=====================  ========================================================
+
+3. Results
+==========
+
+The target is 90% of the lines and 90% of the branches of the RTL. The results
+of ``make coverage`` per RTL folder are given in the following table, after the
+exclusions of section 4. The ``top`` row holds ``vgm_lsr_top.sv``.
+
+===========  ===============  ========  ===============  ========
+Unit         Lines hit        Lines     Branches hit     Branches
+===========  ===============  ========  ===============  ========
+axi          49 / 49          100.0%    44 / 44          100.0%
+cache        554 / 557        99.5%     399 / 411        97.1%
+common       35 / 36          97.2%     36 / 38          94.7%
+coord        508 / 508        100.0%    493 / 493        100.0%
+enc          261 / 261        100.0%    267 / 272        98.2%
+filter       109 / 109        100.0%    62 / 62          100.0%
+linebuf      113 / 113        100.0%    107 / 107        100.0%
+mesh         134 / 134        100.0%    130 / 130        100.0%
+packer       105 / 105        100.0%    89 / 89          100.0%
+pose         82 / 82          100.0%    63 / 63          100.0%
+regs         173 / 173        100.0%    135 / 135        100.0%
+timing       215 / 215        100.0%    187 / 187        100.0%
+top          4 / 4            100.0%    0 / 0            n/a
+**Total**    2342 / 2346      99.8%     2012 / 2031      99.1%
+===========  ===============  ========  ===============  ========
+
+Both targets are met in every unit, so there is no gap to the 90% target.
+
+3.1 Points Not Hit
+------------------
+
+The 23 points not hit (4 lines and 19 branch arms) all lie in an ``if`` arm
+of a function whose body ends in a ``return``. The points are listed in the following table.
+
+==================================  =================================================
+Source                              Points
+==================================  =================================================
+``rtl/cache/vgm_cache_tag.sv``      Lines 207 to 222, victim choice (1 line, 8 arms)
+``rtl/cache/vgm_cache_window.sv``   Lines 47 to 51, index clamp (2 lines, 4 arms)
+``rtl/common/vgm_fifo.sv``          Lines 36 and 37, pointer wrap (1 line, 2 arms)
+``rtl/enc/vgm_enc_predict.sv``      Lines 34 to 38, MED predictor (5 arms)
+==================================  =================================================
+
+Verilator 5.052 does not count such an arm. In a six-line function of the same
+shape, driven so that the ``return`` arm is taken 6 times in 32 calls, the arm
+and its line are reported with a count of 0. The arms above are therefore not
+known to be missed, but they cannot be shown as hit either. They are left in
+the totals rather than excluded, so the figures above are a lower bound.
+
+4. Exclusions
+=============
+
+The exclusions are kept in ``dv/coverage/vgm_coverage_exclusions.txt``, each
+with its reason. A line exclusion quotes the text of its line, and the report
+fails when the line no longer reads that text. The exclusions are listed in
+the following table.
+
+=================================================  ======  ==============================================
+Exclusion                                          Points  Reason
+=================================================  ======  ==============================================
+``rtl/checkers/*.sv``                              147     Bound assertion and cover-point modules, which
+                                                           are verification code and are not taped out
+``rtl/common/vgm_ram_*_asap7.sv``                  0       Macro wrappers read by synthesis only. The
+                                                           simulation uses the behavioral RAMs
+``rtl/coord/vgm_coord_recip_table.sv`` line 140    2       Default of a case that lists all 128 values
+                                                           of the 7-bit seed index
+``rtl/coord/vgm_coord_setup.sv`` line 141          2       Default for the three unused encodings of the
+                                                           reset 3-bit state, which no transition reaches
+``rtl/enc/vgm_enc_bitpack.sv`` lines 113 and 114   4       Default of a case whose four states fill the
+                                                           2-bit encoding
+=================================================  ======  ==============================================
+
+Files outside ``rtl/`` (the ``vgm_coord_mesh_harness`` testbench top and the
+coverage dump) are not counted.
+
+5. Cover Points
+===============
+
+The cover points are the one ``cover property`` of ``vgm_cover_points``, bound
+once per event into the unit that owns it. The coverage builds of the units add
+the file to their sources. The top-level build reads it with the other
+checkers, so the points also run in ``test-top``, and ``make lint`` reads it. The
+points and their hits over all runs are listed in the following table.
+
+==========================  =======================  ==============================================  =======
+Instance                    Unit                     Event                                           Hits
+==========================  =======================  ==============================================  =======
+``u_cover_pose_late``       ``vgm_pose``             Pose accepted for the band issued in that        13294
+                                                     cycle, so rejected as late
+``u_cover_flip_taken``      ``vgm_timing``           Armed flip taken at its band                       122
+``u_cover_mesh_error_row``  ``vgm_mesh_fetch``       Row with a read error read by the coordinate      1414
+                                                     generator
+``u_cover_split_pair``      ``vgm_cache_window``     Window accepted that is not the last of its      90615
+                                                     pixel pair
+``u_cover_mshr_exhausted``  ``vgm_cache_mshr``       No MSHR free                                     89499
+``u_cover_queue_full``      ``vgm_cache_queue``      Request queue holding 512 entries               930842
+``u_cover_copy_above``      ``vgm_line_buffer``      Slot issued as a copy-above line                    57
+``u_cover_rate_no_room``    ``vgm_enc_rate_buffer``  Rate buffer without room for a chunk            103380
+==========================  =======================  ==============================================  =======
+
+All eight cover points are hit. A hit is a cycle in which the event holds.
+Every point except ``u_cover_rate_no_room`` is also hit in ``test-top`` alone.
+No top-level test runs a rate buffer out of room, which only ``test-enc``
+does.
+
+6. Limitations
+==============
+
+The figures are statement and branch coverage as Verilator defines them.
+Expression, toggle and FSM-arc coverage are not measured. Two arms of the same
+name on one source line are counted as one, because the lcov output of
+``verilator_coverage`` tells them apart by line and name only.
+
+``make coverage JOBS=3`` took 5 min 42 s on a shared 8-core host and 7 min
+15 s when the same host was under a load of about 16. The top-level run takes
+most of it (350 s to 430 s), mainly in the C++ compile of the instrumented
+model, while the unit runs finish alongside it.

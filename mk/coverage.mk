@@ -1,0 +1,67 @@
+# =============================================================================
+# coverage.mk : line, branch and cover-point coverage of the RTL
+# =============================================================================
+COVERAGE_BUILD   := $(BUILD)/coverage
+COVERAGE_DIR     := dv/coverage
+COVERAGE_SOURCES := $(COVERAGE_DIR)/vgm_coverage_dump.sv $(abspath $(COVERAGE_DIR)/vgm_coverage_dump.cpp)
+COVERAGE_POINTS  := rtl/checkers/vgm_cover_points.sv
+COVERAGE_JOBS    ?= $(JOBS)
+
+# Test target and simulated top of every contributing run
+COVERAGE_RUNS := top:vgm_lsr_top               \
+                 cache:vgm_texel_cache         \
+                 enc:vgm_slice_enc             \
+                 coord-gen:vgm_coord_gen       \
+                 coord-mesh:vgm_coord_mesh_harness \
+                 mesh-fetch:vgm_mesh_fetch     \
+                 filter:vgm_filter             \
+                 timing:vgm_timing             \
+                 pose:vgm_pose                 \
+                 axi-rd:vgm_axi_rd             \
+                 regs:vgm_regs                 \
+                 packer:vgm_packer             \
+                 line-buffer:vgm_line_buffer
+COVERAGE_NAMES := $(foreach run,$(COVERAGE_RUNS),$(firstword $(subst :, ,$(run))))
+coverage_top    = $(word 2,$(subst :, ,$(filter $(1):%,$(COVERAGE_RUNS))))
+
+# The top build reads every checker already, so only the unit builds are
+# given the cover points.
+coverage_flags  = +define+VGM_COVERAGE_TOP=$(call coverage_top,$(1)) \
+                  $(if $(filter top,$(1)),,$(COVERAGE_POINTS))
+
+COVERAGE_VSIM_FLAGS := $(VSIM_FLAGS) --coverage-line --coverage-user $(COVERAGE_SOURCES)
+
+.PHONY: coverage coverage-runs
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# The unit builds take no notice of flags or of the bound files, so a change
+# to either clears the coverage builds.
+$(COVERAGE_BUILD)/sources.stamp: mk/coverage.mk $(COVERAGE_DIR)/vgm_coverage_dump.sv \
+                                 $(COVERAGE_DIR)/vgm_coverage_dump.cpp $(COVERAGE_POINTS)
+	rm -rf $(addprefix $(COVERAGE_BUILD)/,$(COVERAGE_NAMES))
+	@mkdir -p $(COVERAGE_BUILD)
+	@touch $@
+
+coverage-run-%: $(COVERAGE_BUILD)/sources.stamp
+	@rm -rf $(COVERAGE_BUILD)/data/$*
+	@mkdir -p $(COVERAGE_BUILD)/data/$* $(COVERAGE_BUILD)/logs
+	@start=$$SECONDS; \
+	$(MAKE) --no-print-directory test-$* BUILD=$(COVERAGE_BUILD)/$* JOBS=$(COVERAGE_JOBS) \
+	  'VSIM_FLAGS=$(COVERAGE_VSIM_FLAGS) $(call coverage_flags,$*)' \
+	  'SIM_RUN=$(SIM_RUN) +verilator+coverage+file+$(COVERAGE_BUILD)/data/$*/coverage.dat' \
+	  > $(COVERAGE_BUILD)/logs/$*.log 2>&1; status=$$?; \
+	if [ $$status -ne 0 ]; then \
+	  tail -n 30 $(COVERAGE_BUILD)/logs/$*.log; echo "coverage: test-$* failed"; exit 1; fi; \
+	echo "coverage: test-$* done, $$(ls $(COVERAGE_BUILD)/data/$* | wc -l) data files, $$((SECONDS - start)) s"
+
+coverage-runs: $(addprefix coverage-run-,$(COVERAGE_NAMES))
+
+# -----------------------------------------------------------------------------
+# Merge and summary
+# -----------------------------------------------------------------------------
+coverage:
+	@$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) coverage-runs
+	python3 $(COVERAGE_DIR)/vgm_coverage_report.py --build $(COVERAGE_BUILD) \
+	  --exclusions $(COVERAGE_DIR)/vgm_coverage_exclusions.txt $(COVERAGE_NAMES)
