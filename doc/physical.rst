@@ -1,0 +1,268 @@
+..
+   ============================================================================
+   physical.rst : ASAP7 synthesis, timing and RAM mapping
+   ============================================================================
+
+#########################################
+Vignemale-LSR Physical Design
+#########################################
+
+1. Description
+==============
+
+Vignemale-LSR is synthesized for ASAP7 with the stock OpenROAD flow at a
+single 333 MHz clock (3,000 ps). Yosys reads the RTL through the slang front
+end, flattens each design and maps it to the RVT standard cells with the flow's
+speed script. The netlist is then timed by OpenSTA at the slow corner (SS,
+0.63 V, 100 C). The RAM wrappers have synthesis versions that build every
+array above 4,096 bits from the platform's SRAM and register-file macros, so
+synthesis sees no inferred memory.
+
+The flow is installed outside the repository and is found through
+``$(FLOW_HOME)``. Its platform files (LEF, Liberty and the cell maps) are read
+in place, and nothing from the flow is copied into the repository.
+
+2. Flow
+=======
+
+2.1 Make Targets
+----------------
+
+The targets in the following table run outside CI. Every build goes to
+``build/syn``.
+
+=======================  ===================================================================
+Target                   Action
+=======================  ===================================================================
+``make synth``           Synthesizes and times every unit and then ``vgm_lsr_top``, writes
+                         ``build/syn/summary.txt``, and fails if a design does not build or
+                         has negative setup slack
+``make syn-<design>``    The same for one design (``make syn-vgm_filter``)
+``make pnr``             Runs ``PNR_DESIGN`` (default ``vgm_regs``) through floorplan,
+                         placement, clock tree and routing
+``make syn-ramcheck``    Runs random traffic through the synthesis RAM wrappers and the
+                         behavioral ones side by side and compares every read
+``make syn-filelist``    Rewrites ``syn/vgm_lsr_syn.f`` from ``rtl/vgm_lsr.f``
+=======================  ===================================================================
+
+``syn/vgm_lsr_syn.f`` is ``rtl/vgm_lsr.f`` with ``vgm_ram_1p.sv`` and
+``vgm_ram_1r1w.sv`` replaced by ``vgm_ram_1p_asap7.sv`` and
+``vgm_ram_1r1w_asap7.sv``. The synthesis targets stop when the two lists
+differ in any other line.
+
+``SYN_THREADS`` (default 2) limits the threads of OpenROAD and OpenSTA. Yosys
+and ABC run in one thread.
+
+2.2 Flow Settings
+-----------------
+
+The settings in ``syn/config.mk`` that differ from the platform defaults are
+listed in the following table.
+
+=========================  ===========================  ==================================================
+Variable                   Value                        Reason
+=========================  ===========================  ==================================================
+``SYNTH_HDL_FRONTEND``     ``slang``                    SystemVerilog packages, structs and interfaces
+``SYNTH_ARGS``             ``-noabc``                   Faster adders and multipliers, see below
+``ADDER_MAP_FILE``         empty                        Adders from the flow's Kogge-Stone map
+``SYNTH_SLANG_ARGS``       ``--no-implicit-memories``   Shift registers stay flops, see below
+``CORNER``, ``CORNERS``    ``WC``, ``WC BC``            Setup at SS, hold at FF
+``WC_LIB_FILES``           SS cells and macros
+``BC_LIB_FILES``           FF cells and macros
+``ADDITIONAL_LEFS/LIBS``   the 18 macros of section 4
+``MACRO_PLACE_HALO``       ``2 2``                      Footprint used by the macro choice
+``GDS_ALLOW_EMPTY``        ``fake.*``                   The macros have no layout
+=========================  ===========================  ==================================================
+
+``-noabc`` was chosen on a small test design outside the repository, with a
+registered 32-bit adder and a 16x16 multiplier, synthesized both ways with
+``ADDER_MAP_FILE`` empty. At the
+slow corner the adder path took 1,076 ps with ``-noabc`` and 1,117 ps
+without, the multiplier path 1,126 ps and 1,135 ps, and the area was 1.4%
+smaller.
+
+Without ``--no-implicit-memories`` the front end turns every unpacked array
+into a memory. Shift registers such as ``vgm_coord_delay`` then exceed the
+flow's 4,096-bit memory limit and synthesis stops. With the option, only the
+RAM wrappers hold storage that is not plain flops. Note that the flow's memory
+limit no longer catches a large array written outside a wrapper, so such an
+array shows up only as a rise in flop count.
+
+The macro Liberty files have one corner, which is read at both corners.
+
+3. Constraints
+==============
+
+``syn/constraint.sdc`` serves every unit and the top level. Its values are
+given in the following table.
+
+==========================  ==========  ===========================================================
+Constraint                  Value       Note
+==========================  ==========  ===========================================================
+Clock ``clk``               3,000 ps    On port ``clk``
+Setup uncertainty           100 ps      Jitter and skew not known before clock tree synthesis
+Hold uncertainty            20 ps
+Input delay, maximum        900 ps      30% of the cycle outside the block
+Input delay, minimum        50 ps       Fastest clock-to-output of a driving flop
+Output delay, maximum       900 ps      30% of the cycle outside the block
+Output delay, minimum       -20 ps      Hold time of a receiving flop
+Input drive                 BUFx2
+Output load                 4 fF
+==========================  ==========  ===========================================================
+
+The only exception is a false path from ``rst_n``. The reset is asserted
+asynchronously, and its release is retimed by ``vgm_reset_sync`` at the top
+level, whose output is timed as a normal launch. A unit run therefore does not
+time its own reset release.
+
+Timing after synthesis checks data pins only. The reset net has no buffer
+tree before placement, so recovery and removal checks are disabled in
+``syn/scripts/sta_synth.tcl`` and left to the layout run.
+
+4. RAM Mapping
+==============
+
+4.1 Rule
+--------
+
+Each wrapper picks its implementation from ``DEPTH`` and ``WIDTH`` at
+elaboration:
+
+- An array of at most 4,096 bits is built from flops.
+- A larger one is tiled from one macro type, with ``ceil(WIDTH / macro
+  width)`` macros side by side and ``ceil(DEPTH / macro depth)`` banks. The
+  type with the smallest total placed footprint (LEF outline plus the 2 um
+  halo on each side) is chosen. One-port wrappers choose among the 15 fakeram
+  macros and 1R1W wrappers among the 3 fakeregfile macros.
+
+The upper address bits select the bank. The bank of a read is registered and
+selects the bank's output in the next cycle. Write data is padded with zeros
+to the tiled width and the extra read bits are dropped. The register files
+have a write mask, which is tied high.
+
+The macros drive their outputs in every enabled cycle, including writes, and
+leave them undefined while idle. The behavioral wrappers hold the last read
+word until the next read instead, so each synthesis wrapper keeps the last read
+word in a register of ``WIDTH`` flops and selects it in every cycle that
+follows no read. A read and a write of the same word in one cycle of a 1R1W
+wrapper return the old word, as in the behavioral model. The fakeregfile
+Liberty files do not state this behavior.
+
+4.2 Mapping
+-----------
+
+The mapping that the rule gives for the RAMs of the design is listed in the
+following table. It keeps the organization given in Vignemale-LSR
+Architecture, section 12, and differs from the macro types proposed there
+where the footprint rule found a smaller one.
+
+======================  =======  =========  ===================  ===========  =========  ========
+Storage                 Type     Shape      Macro                Banks x      Wrappers   Macros
+                                                                 columns
+======================  =======  =========  ===================  ===========  =========  ========
+Cache data              1P       256x512    fakeram7_256x256     1 x 2        32         64
+Request queue half      1P       128x670    fakeram7_128x64      1 x 11       4          44
+Line buffer bank        1P       270x60     fakeram7_128x64      3 x 1        16         48
+Above-line store        1P       540x32     fakeram7_256x32      3 x 1        8          24
+Cache tags              1R1W     256x107    fakeregfile_128x64   2 x 2        8          32
+Fill buffer half        1R1W     64x256     fakeregfile_64x64    1 x 4        4          16
+Mesh rows               1R1W     192x256    fakeregfile_128x64   2 x 4        2          16
+Rate buffer             1R1W     256x64     fakeregfile_128x64   2 x 1        8          16
+Pose table              1R1W     8x288      flops                             2
+======================  =======  =========  ===================  ===========  =========  ========
+
+``make syn-ramcheck`` compared the synthesis and behavioral wrappers over
+20,000 random cycles for each of the following shapes, with macro models whose
+outputs are random while idle and show the old word during a write. Every
+shape passed.
+
+- One-port: 128x670, 256x512, 270x60, 540x32, 2048x39, 64x256 and 16x8.
+- 1R1W: 64x256, 192x256, 256x64, 256x107 and 8x288.
+
+5. Results
+==========
+
+5.1 Synthesis and Timing
+------------------------
+
+Each unit was built with ``make syn-<design>``, the step that ``make synth``
+runs for every design, and the results are listed in the following table.
+The cell count includes macros, and the area is the Liberty area of cells and
+macros before placement. The slack is the worst setup slack at the slow corner
+with ideal clocks and without wire load, and its path is given by start and
+end point. Failing counts the endpoints with negative slack. Internal is the
+worst slack between flops and macros alone, away from the port budgets of
+section 3.
+
+===================  ======  ======  ==========  ==========  =======  =============  ========================================================
+Design               Cells   Macros  Area (um2)  Slack (ps)  Failing  Internal (ps)  Critical path
+===================  ======  ======  ==========  ==========  =======  =============  ========================================================
+``vgm_timing``       6,483   0       841         482.6       0        1,680.6        ``regs_timing_cfg[236]`` to ``timing_rollover``
+``vgm_pose``         29,768  0       4,652       730.1       0        1,998.9        ``pose_eye`` to ``pose_ready``
+``vgm_axi_rd``       2,208   0       272         677.4       0        2,516.5        ``mesh_axi_req_valid[0]`` to ``axi_cache_fill_ready[1]``
+``vgm_mesh_fetch``   4,864   8       2,834       1,056.1     0        2,061.0        ``axi_mesh_beat[260]`` to ``tag_word_q[47]/D``
+``vgm_coord_gen``                                                                    synthesis not finished
+``vgm_texel_cache``                                                                  synthesis not finished
+``vgm_filter``       58,842  0       6,305       1,468.5     0        1,517.1        ``cache_filter_window[2110]`` to ``texel_s1[218]/D``
+``vgm_line_buffer``  6,975   24      9,227       696.1       0        2,174.5        ``filter_lb_pair[78]`` to ``lb_filter_ready``
+``vgm_slice_enc``    5,526   5       2,328       946.0       0        1,595.7        ``lb_enc_line[4]`` to ``chunk_words_q[8]/D``
+``vgm_packer``       7,259   0       951         748.5       0        900.4          ``enc_pack_chunk_avail[0]`` to ``pack_enc_rd_en[0]``
+``vgm_regs``         6,934   0       978         1,416.0     0        2,172.6        ``s_axil_awaddr[9]`` to ``epoch_q[31]/D``
+``vgm_lsr_top``                                                                      not run
+===================  ======  ======  ==========  ==========  =======  =============  ========================================================
+
+Every unit that finished meets 3,000 ps at this stage. The worst paths of
+``vgm_timing``, ``vgm_pose``, ``vgm_axi_rd``, ``vgm_line_buffer`` and
+``vgm_packer`` run combinationally from an input port to an output port, so at the top level they
+join paths in the neighboring units and are timed only by a top-level run.
+The tightest path inside a unit is the frame CRC of ``vgm_packer``
+(``m_axis_tdata`` to ``pack_regs_frame_crc``, 900.4 ps).
+
+5.2 Place and Route
+-------------------
+
+``make pnr`` ran ``vgm_regs`` through floorplan, placement, clock tree
+synthesis and global routing with the configuration and constraints above.
+The results after global routing are listed in the following table. The slack
+figures are the worst over the WC and BC corners, with parasitics estimated
+from the global routes.
+
+==================================  ==============
+Quantity                            Value
+==================================  ==============
+Die area                            2,856 um2
+Standard-cell area                  1,149 um2
+Utilization                         47%
+Instances                           9,564
+Global route wirelength             52,038 um
+Global route overflow               0
+Worst setup slack                   1,178.4 ps
+Worst hold slack                    10.6 ps
+Slew and capacitance violations     0
+==================================  ==============
+
+Detailed routing did not finish in the time available, so the routed
+wirelength, the final timing and the router DRC count are not known.
+
+6. Not Run
+==========
+
+The following were not run or did not complete:
+
+- ``vgm_lsr_top`` was not synthesized. The texel cache alone spends more than
+  an hour in ABC, so a run of the whole design takes several hours on one
+  thread. ``make synth`` includes it, and was therefore not run to the end.
+- ``vgm_coord_gen`` was not synthesized to the end. Its ABC input was 73 MB of
+  BLIF, 2.6 times that of the texel cache, and the run was stopped after
+  10 minutes in ABC to leave time for the other units.
+- ``vgm_texel_cache`` was not synthesized to the end. ABC ran for 88 minutes
+  on 28 MB of BLIF without finishing and the run was stopped.
+- Hold timing after synthesis. Hold is checked at the fast corner in the
+  layout run only.
+- Detailed routing, the final timing at both corners and the router DRC count
+  of ``make pnr``.
+- A gate-level simulation of a synthesized netlist. The macro models that
+  ``make syn-ramcheck`` builds are for that check only. The flow's own
+  Verilog views of the macros do not match their Liberty and LEF pins for the
+  register files, and write the OR of old and new data, so they are not
+  suitable.

@@ -1,0 +1,307 @@
+// =============================================================================
+// vgm_ram_1p_asap7.sv : one-port RAM wrapper on ASAP7 macros
+// =============================================================================
+// The file name differs from the module name because the synthesis file list
+// swaps this file for the behavioral one.
+/* verilator lint_off DECLFILENAME */
+module vgm_ram_1p #(
+  parameter int unsigned DEPTH = 256,
+  parameter int unsigned WIDTH = 64,
+  localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic             clk,
+  input  logic             ram_en,
+  input  logic             ram_we,
+  input  logic [   AW-1:0] ram_addr,
+  input  logic [WIDTH-1:0] ram_wdata,
+  output logic [WIDTH-1:0] ram_rdata
+);
+
+  // ---------------------------------------------------------------------------
+  // Macro table
+  // ---------------------------------------------------------------------------
+  // Arrays up to the flow's memory limit stay in flops. Larger ones take the
+  // macro with the smallest placed footprint (LEF outline plus the placement
+  // halo), listed largest first so that ties go to fewer macros.
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned HALO_NM = 2000;
+  localparam int unsigned MACRO_NUM = 15;
+
+  typedef struct packed {
+    logic [31:0] depth;
+    logic [31:0] width;
+    logic [31:0] x_nm;
+    logic [31:0] y_nm;
+  } macro_t;
+
+  localparam macro_t MACROS[MACRO_NUM] = '{
+      '{depth: 2048, width: 39, x_nm: 20330, y_nm: 166600},  // fakeram7_2048x39
+      '{depth: 256, width: 256, x_nm: 33250, y_nm: 84000},  // fakeram7_256x256
+      '{depth: 64, width: 256, x_nm: 33250, y_nm: 46800},  // fakeram7_64x256
+      '{depth: 256, width: 128, x_nm: 16720, y_nm: 84000},  // fakeram_256x128
+      '{depth: 256, width: 64, x_nm: 16720, y_nm: 42000},  // fakeram_256x64
+      '{depth: 128, width: 64, x_nm: 16720, y_nm: 21600},  // fakeram7_128x64
+      '{depth: 256, width: 34, x_nm: 8930, y_nm: 42000},  // fakeram7_256x34
+      '{depth: 256, width: 32, x_nm: 8360, y_nm: 42000},  // fakeram7_256x32
+      '{depth: 512, width: 8, x_nm: 4180, y_nm: 42000},  // fakeram_512x8
+      '{depth: 32, width: 46, x_nm: 6080, y_nm: 11200},  // fakeram_32x46
+      '{depth: 64, width: 28, x_nm: 14630, y_nm: 6000},  // fakeram7_64x28
+      '{depth: 64, width: 25, x_nm: 13110, y_nm: 6000},  // fakeram7_64x25
+      '{depth: 64, width: 22, x_nm: 5890, y_nm: 11200},  // fakeram_64x22
+      '{depth: 64, width: 21, x_nm: 5510, y_nm: 11200},  // fakeram7_64x21
+      '{depth: 64, width: 20, x_nm: 5320, y_nm: 11200}  // fakeram_64x20
+  };
+
+  function automatic int unsigned ceil_div(input int unsigned num, input int unsigned den);
+    return (num + den - 1) / den;
+  endfunction
+
+  function automatic int unsigned macro_pick();
+    longint unsigned best_cost;
+    longint unsigned cost;
+    int unsigned     best;
+    best      = 0;
+    best_cost = '1;
+    for (int unsigned i = 0; i < MACRO_NUM; i++) begin
+      cost = longint'(ceil_div(DEPTH, MACROS[i].depth)) * longint'(ceil_div(WIDTH, MACROS[i].width))
+          * (longint'(MACROS[i].x_nm) + 2 * HALO_NM) * (longint'(MACROS[i].y_nm) + 2 * HALO_NM);
+      if (cost < best_cost) begin
+        best_cost = cost;
+        best      = i;
+      end
+    end
+    return best;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Small arrays in flops
+  // ---------------------------------------------------------------------------
+  if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flop
+    logic [WIDTH-1:0] mem_q[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (ram_en) begin
+        if (ram_we) begin
+          mem_q[ram_addr] <= ram_wdata;
+        end else begin
+          ram_rdata <= mem_q[ram_addr];
+        end
+      end
+    end
+
+    // ---------------------------------------------------------------------------
+    // Macro tiles
+    // ---------------------------------------------------------------------------
+  end else begin : g_macro
+    localparam int unsigned SEL = macro_pick();
+    localparam int unsigned MACRO_DEPTH = MACROS[SEL].depth;
+    localparam int unsigned MACRO_WIDTH = MACROS[SEL].width;
+    localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
+    localparam int unsigned BANKS = ceil_div(DEPTH, MACRO_DEPTH);
+    localparam int unsigned COLUMNS = ceil_div(WIDTH, MACRO_WIDTH);
+    localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+    localparam int unsigned FULL_AW = MACRO_AW + BANK_W;
+    localparam int unsigned PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+
+    logic [     FULL_AW-1:0]                   addr_full;
+    logic [      BANK_W-1:0]                   addr_bank;
+    logic [    MACRO_AW-1:0]                   addr_row;
+    logic [PADDED_WIDTH-1:0]                   wdata_padded;
+    logic [       BANKS-1:0][PADDED_WIDTH-1:0] rdata_bank;
+    logic                                      read_q;
+    logic [      BANK_W-1:0]                   read_bank_q;
+    logic [       WIDTH-1:0]                   read_word;
+    logic [       WIDTH-1:0]                   hold_q;
+
+    assign addr_full    = FULL_AW'(ram_addr);
+    assign addr_bank    = addr_full[FULL_AW-1:MACRO_AW];
+    assign addr_row     = addr_full[MACRO_AW-1:0];
+    assign wdata_padded = PADDED_WIDTH'(ram_wdata);
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      logic bank_ce;
+
+      assign bank_ce = ram_en && (addr_bank == BANK_W'(bank));
+
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        logic [MACRO_WIDTH-1:0] wd;
+        logic [MACRO_WIDTH-1:0] rd;
+
+        assign wd = wdata_padded[column*MACRO_WIDTH+:MACRO_WIDTH];
+        assign rdata_bank[bank][column*MACRO_WIDTH+:MACRO_WIDTH] = rd;
+
+        case (SEL)
+          0: begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          1: begin : g_256x256
+            fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          2: begin : g_64x256
+            fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          3: begin : g_256x128
+            fakeram_256x128 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          4: begin : g_256x64
+            fakeram_256x64 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          5: begin : g_128x64
+            fakeram7_128x64 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          6: begin : g_256x34
+            fakeram7_256x34 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          7: begin : g_256x32
+            fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          8: begin : g_512x8
+            fakeram_512x8 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          9: begin : g_32x46
+            fakeram_32x46 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          10: begin : g_64x28
+            fakeram7_64x28 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          11: begin : g_64x25
+            fakeram7_64x25 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          12: begin : g_64x22
+            fakeram_64x22 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          13: begin : g_64x21
+            fakeram7_64x21 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+          default:
+          begin : g_64x20
+            fakeram_64x20 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_ce),
+              .we_in  (ram_we),
+              .addr_in(addr_row),
+              .wd_in  (wd),
+              .rd_out (rd)
+            );
+          end
+        endcase
+      end
+    end
+
+    // Read select and hold
+    // The macros drive their outputs on every enabled cycle, writes included,
+    // and leave them undefined while idle. The last read word is therefore
+    // held in flops, to keep the behavioral wrapper's registered read.
+    always_ff @(posedge clk) begin
+      read_q <= ram_en && !ram_we;
+      if (ram_en && !ram_we) begin
+        read_bank_q <= addr_bank;
+      end
+      if (read_q) begin
+        hold_q <= read_word;
+      end
+    end
+
+    assign read_word = rdata_bank[read_bank_q][WIDTH-1:0];
+    assign ram_rdata = read_q ? read_word : hold_q;
+  end
+
+endmodule

@@ -1,0 +1,42 @@
+# =============================================================================
+# constraint.sdc : single 333 MHz clock, port delays and the reset exception
+# =============================================================================
+# ASAP7 libraries count time in picoseconds and capacitance in femtofarads.
+set clk_period 3000
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Jitter and the skew that is not known before the clock tree is built
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold  20  [get_clocks clk]
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+# Neighbouring logic owns 30% of the cycle on each side of a port. The minimum
+# input delay is the fastest clock-to-output of a driving flop, and the
+# negative minimum output delay is the hold time of a receiving flop.
+set input_max  900
+set input_min   50
+set output_max 900
+set output_min -20
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $input_max  -clock clk $data_inputs
+set_input_delay  -min $input_min  -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Exceptions
+# -----------------------------------------------------------------------------
+# The reset is asserted asynchronously. Its release is retimed by the reset
+# synchronizer at the top level, whose output is timed as a normal launch.
+set_false_path -from [get_ports rst_n]

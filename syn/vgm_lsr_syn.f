@@ -1,0 +1,45 @@
+rtl/vgm_pkg.sv
+rtl/enc/vgm_enc_pkg.sv
+rtl/cache/vgm_cache_pkg.sv
+rtl/coord/vgm_coord_pkg.sv
+rtl/common/vgm_reset_sync.sv
+rtl/common/vgm_ram_1p_asap7.sv
+rtl/common/vgm_ram_1r1w_asap7.sv
+rtl/common/vgm_fifo.sv
+rtl/regs/vgm_regs.sv
+rtl/timing/vgm_band_sched.sv
+rtl/timing/vgm_timing_slack.sv
+rtl/timing/vgm_timing.sv
+rtl/pose/vgm_pose_table.sv
+rtl/pose/vgm_pose.sv
+rtl/mesh/vgm_mesh_fetch.sv
+rtl/coord/vgm_coord_delay.sv
+rtl/coord/vgm_coord_mul.sv
+rtl/coord/vgm_coord_recip_table.sv
+rtl/coord/vgm_coord_recip.sv
+rtl/coord/vgm_coord_divide.sv
+rtl/coord/vgm_coord_round.sv
+rtl/coord/vgm_coord_setup.sv
+rtl/coord/vgm_coord_step.sv
+rtl/coord/vgm_coord_gen.sv
+rtl/cache/vgm_cache_window.sv
+rtl/cache/vgm_cache_tag.sv
+rtl/cache/vgm_cache_mshr.sv
+rtl/cache/vgm_cache_fill_buffer.sv
+rtl/cache/vgm_cache_queue.sv
+rtl/cache/vgm_cache_data.sv
+rtl/cache/vgm_cache_prefetch_if.sv
+rtl/cache/vgm_texel_cache.sv
+rtl/axi/vgm_axi_rd.sv
+rtl/filter/vgm_filter.sv
+rtl/linebuf/vgm_line_buffer.sv
+rtl/enc/vgm_enc_transform.sv
+rtl/enc/vgm_enc_predict.sv
+rtl/enc/vgm_enc_quant.sv
+rtl/enc/vgm_enc_bitpack.sv
+rtl/enc/vgm_enc_rate_buffer.sv
+rtl/enc/vgm_enc_above_store.sv
+rtl/enc/vgm_slice_enc.sv
+rtl/packer/vgm_packer.sv
+rtl/vgm_eye.sv
+rtl/vgm_lsr_top.sv
