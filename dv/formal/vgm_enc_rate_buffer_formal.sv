@@ -1,0 +1,216 @@
+// =============================================================================
+// vgm_enc_rate_buffer_formal.sv : rate buffer bound and chunk order proof
+// =============================================================================
+module vgm_enc_rate_buffer_formal
+  import vgm_pkg::*;
+  import vgm_enc_pkg::*;
+(
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic                   chunk_start,
+  input logic                   bitpack_rate_we_s6,
+  input logic [AXIS_DATA_W-1:0] bitpack_rate_wdata_s6,
+  input logic                   bitpack_rate_chunk_done,
+  input logic [ RATE_PTR_W-1:0] ctl_rate_chunk_words,
+  input logic                   pack_enc_rd_en,
+  input logic                   pack_enc_chunk_pop
+);
+
+  localparam int unsigned CHUNK_AW = $clog2(CHUNK_FIFO_N);
+  localparam int unsigned COUNT_W  = CHUNK_AW + 1;
+
+  // ---------------------------------------------------------------------------
+  // Unit under proof
+  // ---------------------------------------------------------------------------
+  logic rate_ctl_room;
+  logic enc_pack_chunk_avail;
+
+  vgm_enc_rate_buffer dut (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .bitpack_rate_we_s6     (bitpack_rate_we_s6),
+    .bitpack_rate_wdata_s6  (bitpack_rate_wdata_s6),
+    .bitpack_rate_chunk_done(bitpack_rate_chunk_done),
+    .ctl_rate_chunk_words   (ctl_rate_chunk_words),
+    .rate_ctl_room          (rate_ctl_room),
+    .enc_pack_chunk_avail   (enc_pack_chunk_avail),
+    .pack_enc_rd_en         (pack_enc_rd_en),
+    .enc_pack_rd_data       (),
+    .pack_enc_chunk_pop     (pack_enc_chunk_pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  logic                  init_q = 1'b1;
+  logic [RATE_PTR_W-1:0] words_q;
+
+  always_ff @(posedge clk) begin
+    init_q  <= 1'b0;
+    words_q <= ctl_rate_chunk_words;
+  end
+
+  always_comb assume (rst_n == !init_q);
+
+  // ---------------------------------------------------------------------------
+  // Writer, one chunk at a time
+  // ---------------------------------------------------------------------------
+  logic                  writing_q;
+  logic                  settle_q;
+  logic [RATE_PTR_W-1:0] write_left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writing_q    <= 1'b0;
+      settle_q     <= 1'b0;
+      write_left_q <= '0;
+    end else begin
+      settle_q <= bitpack_rate_chunk_done;
+      if (chunk_start) begin
+        writing_q    <= 1'b1;
+        write_left_q <= ctl_rate_chunk_words;
+      end else if (bitpack_rate_chunk_done) begin
+        writing_q <= 1'b0;
+      end else if (bitpack_rate_we_s6) begin
+        write_left_q <= write_left_q - 1'b1;
+      end
+    end
+  end
+
+  // A chunk starts on room and every chunk has the same size. The cycle after a
+  // done is left idle because room is registered and lags the chunk count by
+  // one cycle. Line slots are far longer than this in the eye.
+  always_comb begin
+    if (!rst_n) begin
+      assume (!chunk_start && !bitpack_rate_we_s6 && !bitpack_rate_chunk_done);
+      assume (!pack_enc_rd_en && !pack_enc_chunk_pop);
+    end
+    assume (ctl_rate_chunk_words <= RATE_PTR_W'(CHUNK_WORDS_MAX));
+    if (!init_q) assume (ctl_rate_chunk_words == words_q);
+    if (chunk_start) assume (rate_ctl_room && !writing_q && !settle_q && !bitpack_rate_chunk_done);
+    if (bitpack_rate_we_s6) assume (writing_q && (write_left_q != '0));
+    if (bitpack_rate_chunk_done) assume (writing_q && (write_left_q == '0));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reader, the packer taking the oldest complete chunk
+  // ---------------------------------------------------------------------------
+  logic [CHUNK_FIFO_N:0][RATE_PTR_W-1:0] size_q;
+  logic [           2:0]                 done_num_q;
+  logic                                  reading_q;
+  logic [RATE_PTR_W-1:0]                 read_done_q;
+  logic [RATE_PTR_W-1:0]                 used_q;
+  logic [RATE_PTR_W-1:0]                 chunk_size;
+
+  assign chunk_size = ctl_rate_chunk_words;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_q      <= '0;
+      done_num_q  <= '0;
+      reading_q   <= 1'b0;
+      read_done_q <= '0;
+      used_q      <= '0;
+    end else begin
+      if (pack_enc_chunk_pop) begin
+        for (int c = 0; c < CHUNK_FIFO_N; c++) size_q[c] <= size_q[c+1];
+        size_q[CHUNK_FIFO_N] <= '0;
+      end
+      if (bitpack_rate_chunk_done) begin
+        size_q[done_num_q - 3'(pack_enc_chunk_pop)] <= chunk_size;
+      end
+      done_num_q  <= done_num_q + 3'(bitpack_rate_chunk_done) - 3'(pack_enc_chunk_pop);
+      used_q      <= used_q + RATE_PTR_W'(bitpack_rate_we_s6) -
+                     (pack_enc_chunk_pop ? size_q[0] : '0);
+      if (pack_enc_chunk_pop) begin
+        reading_q   <= 1'b0;
+        read_done_q <= '0;
+      end else begin
+        if (enc_pack_chunk_avail) reading_q <= 1'b1;
+        if (pack_enc_rd_en) read_done_q <= read_done_q + 1'b1;
+      end
+    end
+  end
+
+  // The packer starts a chunk on avail, reads its words in order and pops it
+  // after the last one.
+  always_comb begin
+    if (pack_enc_rd_en) assume ((reading_q || enc_pack_chunk_avail) && (read_done_q != size_q[0]));
+    if (pack_enc_chunk_pop) begin
+      assume (reading_q && (read_done_q == size_q[0]) && !pack_enc_rd_en);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic [RATE_PTR_W-1:0] design_used;
+  logic [RATE_PTR_W-1:0] written_now;
+  logic                  room_expect_q;
+
+  assign design_used = dut.write_ptr_q - dut.release_ptr_q;
+  assign written_now = writing_q ? ctl_rate_chunk_words - write_left_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_expect_q <= 1'b1;
+    end else begin
+      room_expect_q <= (RATE_PTR_W'(RATE_DEPTH) - used_q >= ctl_rate_chunk_words) &&
+                       (done_num_q != 3'(CHUNK_FIFO_N));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // occupancy within the RAM
+      assert (used_q <= RATE_PTR_W'(RATE_DEPTH));
+      assert (design_used == used_q);
+      if (bitpack_rate_we_s6) assert (used_q < RATE_PTR_W'(RATE_DEPTH));
+
+`ifndef HEADLINE
+      // room only when a whole chunk and its end pointer fit
+      assert (rate_ctl_room == room_expect_q);
+`endif
+
+      // chunk count within the end-pointer FIFO
+      assert (done_num_q <= 3'(CHUNK_FIFO_N));
+      assert (32'(dut.chunk_count_q) == 32'(done_num_q));
+
+      // avail exactly while a complete chunk waits
+      assert (enc_pack_chunk_avail == (done_num_q != '0));
+
+      // reads stay inside the oldest complete chunk
+      if (pack_enc_rd_en) begin
+        assert (done_num_q != '0);
+        assert (dut.read_ptr_q == dut.release_ptr_q + read_done_q);
+        assert (dut.chunk_end_q[dut.chunk_head_q] == dut.release_ptr_q + size_q[0]);
+      end
+
+`ifndef HEADLINE
+      // end pointers of the waiting chunks
+      for (int c = 0; c < CHUNK_FIFO_N; c++) begin
+        if (3'(c) < done_num_q) begin
+          assert (dut.chunk_end_q[CHUNK_AW'(dut.chunk_head_q + CHUNK_AW'(c))] ==
+                  dut.release_ptr_q + RATE_PTR_W'(c + 1) * ctl_rate_chunk_words);
+          assert (size_q[c] == ctl_rate_chunk_words);
+        end else begin
+          assert (size_q[c] == '0);
+        end
+      end
+      assert (size_q[CHUNK_FIFO_N] == '0);
+      assert (32'(dut.chunk_tail_q) == 32'(CHUNK_AW'(dut.chunk_head_q + CHUNK_AW'(done_num_q))));
+      assert (used_q == size_q[0] + size_q[1] + size_q[2] + size_q[3] + written_now);
+      assert (dut.read_ptr_q == dut.release_ptr_q + read_done_q);
+      assert (read_done_q <= size_q[0]);
+      if (reading_q) assert (done_num_q != '0);
+      if (writing_q) begin
+        assert (write_left_q <= ctl_rate_chunk_words);
+        assert (used_q + write_left_q <= RATE_PTR_W'(RATE_DEPTH));
+        assert (done_num_q < 3'(CHUNK_FIFO_N));
+      end
+      if (settle_q) assert (!writing_q);
+`endif
+    end
+  end
+
+endmodule
