@@ -25,7 +25,7 @@ namespace {
 // -----------------------------------------------------------------------------
 constexpr int kRateWords = 256;
 constexpr int kChunkSlots = 4;
-constexpr int kResetWords = 85;      // room threshold before the first command
+constexpr int kMaxChunkWords = 85;   // 10 bpp at 540 pixels, the room threshold
 constexpr int kPipeLatency = 12;     // pixel to packer, plus done signalling
 constexpr int kResetCycles = 4;
 constexpr int kLineTail = 24;        // shortest line time past the pixels
@@ -123,7 +123,6 @@ class EncBench {
   std::vector<uint64_t> pixel_cycles_;
   size_t                next_pixel_ = 0;
   LinePtr               current_;
-  int                   last_cmd_words_ = kResetWords;
 
   // Packer side
   bool      reading_ = false;
@@ -211,7 +210,6 @@ void EncBench::do_reset(int cycles) {
   read_pending_ = false;
   pop_now_ = false;
   complete_chunks_ = 0;
-  last_cmd_words_ = kResetWords;
   encoder_.reset();
   decoder_.reset();
 }
@@ -260,7 +258,6 @@ void EncBench::issue_line(int frame, int line) {
   cmd = (cmd << 4) | 0u;
   cmd = (cmd << 12) | uint64_t(frame_width_);
   dut_->lb_enc_line = cmd;
-  last_cmd_words_ = chunk_words(frame_width_, frame_bpp10_);
 
   if (copy) {
     ++copies_;
@@ -291,7 +288,9 @@ void EncBench::check_room(bool room) {
     return;
   int used = 0;
   for (const auto& rec : chunks_) used += chunk_words(rec->width, rec->bpp10);
-  bool expected = (kRateWords - used >= last_cmd_words_) && complete_chunks_ < kChunkSlots;
+  // Room is judged against the largest chunk, because the next line's bit rate
+  // and width are not known when the line buffer samples it
+  bool expected = (kRateWords - used >= kMaxChunkWords) && complete_chunks_ < kChunkSlots;
   ++room_checks_;
   if (room != expected)
     fail("enc_lb_room " + std::to_string(room) + ", expected " + std::to_string(expected) +

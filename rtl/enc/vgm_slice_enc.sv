@@ -250,13 +250,15 @@ module vgm_slice_enc
     .bitpack_rate_chunk_done(bitpack_chunk_done)
   );
 
+  // Room is judged against the largest chunk (10 bpp at 540 pixels), because
+  // the bit rate and width of the next line arrive with its slot.
   vgm_enc_rate_buffer u_rate_buffer (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .bitpack_rate_we_s6     (bitpack_we_s6),
     .bitpack_rate_wdata_s6  (bitpack_wdata_s6),
     .bitpack_rate_chunk_done(bitpack_chunk_done),
-    .ctl_rate_chunk_words   (chunk_words_q),
+    .ctl_rate_chunk_words   (RATE_PTR_W'(CHUNK_WORDS_MAX)),
     .rate_ctl_room          (enc_lb_room),
     .enc_pack_chunk_avail   (enc_pack_chunk_avail),
     .pack_enc_rd_en         (pack_enc_rd_en),
