@@ -59,7 +59,9 @@ the known-issues list.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with the slang frontend, g++ and
-ffmpeg. `.ci/run` installs the Debian packages it needs and runs the CI targets.
+ffmpeg, and SymbiYosys for the proofs. `.ci/run` installs the Debian packages
+it needs and runs `make lint`, `make elab`, `make test`, `make mutants`,
+`make coverage` and `make formal`. The test command is `make test`.
 
 | Command | What it does |
 |---|---|
@@ -68,7 +70,7 @@ ffmpeg. `.ci/run` installs the Debian packages it needs and runs the CI targets.
 | `make elab` | Yosys elaboration: no latch, loop, undriven output or multiply driven net |
 | `make mutants` | Deliberate one-line RTL faults, each applied to a copy and run against its unit test |
 | `make coverage` | Line and branch coverage of every RTL test, with exclusions and cover points |
-| `make formal` | SymbiYosys proofs at small sizes (not in CI) |
+| `make formal` | SymbiYosys proofs at small sizes |
 | `make model` | Murphi models of the texel cache's fill protocol (not in CI) |
 | `make perf` | Full-size run (not in CI) |
 | `make synth` | ASAP7 synthesis and timing per unit and of the top (not in CI) |
@@ -102,6 +104,9 @@ the requirements.
 | Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | RTL line and branch coverage over every RTL test | 90% | 99.8% of lines, 99.1% of branches | `make coverage` |
 | Cover points of the test plan, 8 points | every point hit | 8 hit | `make coverage` |
+| MSHR file: no fill lost or duplicated, at 4 and 8 MSHRs | proved | proved by k-induction | `make formal` |
+| Rate buffer bounds, at 8 words and at the real 256 words | proved | proved by k-induction | `make formal` |
+| EPOCH counts accepted COMMIT writes, one AXI burst per ARID | proved | proved, full size | `make formal` |
 | Slow-corner setup slack before placement, 9 of 11 units | at least 0 at 3.0 ns | worst 482.6 ps (`vgm_timing`) | `make syn-<unit>` |
 | `vgm_regs` placed and globally routed, WC and BC | no negative slack | setup 1,178.4 ps, hold 10.6 ps | `make pnr` |
 
@@ -147,6 +152,10 @@ the requirements.
   finish, so router DRC and post-route timing are unknown.
 - The ASAP7 macro Liberty files are typical-corner only, so macro timing is
   the same at the WC and BC corners.
+- Commit atomicity of the epochs is not proved, because the commit sequencer
+  does not exist, and the MSHR proof runs at 4 and 8 MSHRs, not at 64, where
+  neither a bounded nor an inductive run finished in its time limit. The fill
+  buffer has no proof.
 - Verilator 5.052 does not count an `if` arm that ends in a `return` inside a
   function, so 23 branch points read as missed and the branch figure is a lower
   bound.
