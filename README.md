@@ -156,6 +156,9 @@ the requirements.
   does not exist, and the MSHR proof runs at 4 and 8 MSHRs, not at 64, where
   neither a bounded nor an inductive run finished in its time limit. The fill
   buffer has no proof.
+- Several proved properties have no concurrent SVA twin in the bound checkers
+  yet: EPOCH against accepted COMMIT writes, rate-buffer room against free
+  words, distinct MSHR free-list entries and one fill request per allocation.
 - Verilator 5.052 does not count an `if` arm that ends in a `return` inside a
   function, so 23 branch points read as missed and the branch figure is a lower
   bound.
