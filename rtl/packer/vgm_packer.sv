@@ -277,7 +277,6 @@ module vgm_packer
   logic [31:0] crc_q;
   logic [31:0] crc_seed;
   logic [31:0] crc_next;
-  logic [31:0] frame_crc_q;
 
   function automatic logic [31:0] crc_beat(input logic [31:0] crc_in,
                                            input logic [AXIS_DATA_W-1:0] data,
@@ -300,17 +299,15 @@ module vgm_packer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc_q       <= '1;
-      frame_crc_q <= '0;
+      crc_q <= '1;
     end else if (stream_fire) begin
       crc_q <= crc_next;
-      if (tframe_end_q) begin
-        frame_crc_q <= ~crc_next;
-      end
     end
   end
 
-  assign pack_regs_frame_crc = frame_crc_q;
+  // Valid with pack_regs_frame_done, which follows the frame's last beat. The
+  // register block latches it, so no copy is held here.
+  assign pack_regs_frame_crc = ~crc_q;
 
   assign stream_fire = tvalid_q && m_axis_tready;
   assign stream_load = out_pop_valid && (!tvalid_q || m_axis_tready);
