@@ -35,6 +35,14 @@ package vgm_pkg;
   localparam int unsigned SLACK_W         = 16;
   localparam int unsigned WIN_TEXELS      = 16;   // texels per tile
   localparam int unsigned FOOTPRINTS      = 6;    // 2 pixels x 3 channels
+  localparam int unsigned NUM_CHANNELS    = 3;
+  localparam int unsigned FRAME_TAG_W     = 2;
+  localparam int unsigned HOM_EXTRA_W     = 4;    // interpolation fraction, 1/16
+  localparam int unsigned LCOEFF_W        = COEFF_W + HOM_EXTRA_W;
+  localparam int unsigned LINE_IN_BAND_W  = 4;
+  localparam int unsigned TILE_W          = 10;   // tile index, up to 1024 tiles
+  localparam int unsigned SEG_W           = 8;    // trace segment index
+  localparam int unsigned BUFNUM_W        = 2;
 
   // ---------------------------------------------------------------------------
   // Register-level configuration driven into each eye
@@ -80,7 +88,7 @@ package vgm_pkg;
   typedef struct packed {
     logic [BAND_W-1:0]      band;
     logic                   last_band;     // this issue is the frame rollover
-    logic                   frame_parity;  // flips once per frame
+    logic [FRAME_TAG_W-1:0] frame_tag;     // advances at every rollover
     logic [EPOCH_TAG_W-1:0] epoch;
     logic                   flip;          // band at which a flip takes effect
     logic [LINE_W-1:0]      h_active;
@@ -91,7 +99,7 @@ package vgm_pkg;
 
   // Per-frame front-end configuration, taken at the frame rollover
   typedef struct packed {
-    logic                   frame_parity;  // parity of the frame being prepared
+    logic [FRAME_TAG_W-1:0] frame_tag;     // tag of the frame being prepared
     logic [EPOCH_TAG_W-1:0] epoch;
     logic [LINE_W-1:0]      h_active;
     logic [LINE_W-1:0]      v_active;
@@ -102,10 +110,14 @@ package vgm_pkg;
   // Homography H, coefficient i = 3 * row + column
   typedef logic [NUM_COEFFS-1:0][COEFF_W-1:0] homography_t;
 
+  // Per-line homography, H_line x 2^HOM_EXTRA_W, pose unit to coordinate generator
+  typedef logic [NUM_COEFFS-1:0][LCOEFF_W-1:0] line_hom_t;
+
   typedef struct packed {
-    band_job_t   job;
-    homography_t hom;
-  } coord_job_t;
+    band_job_t                 job;
+    logic [LINE_IN_BAND_W-1:0] line_in_band;
+    line_hom_t                 hom;
+  } coord_line_t;
 
   // Pose transfer on the top-level pose port
   typedef struct packed {
@@ -140,7 +152,7 @@ package vgm_pkg;
     logic [LINE_W-1:0]      line;
     logic [LINE_W-1:0]      x;           // even output pixel index
     logic [EPOCH_TAG_W-1:0] epoch;
-    logic                   frame_parity;
+    logic [FRAME_TAG_W-1:0] frame_tag;
     logic                   last_in_line;
   } pair_tag_t;
 
@@ -152,10 +164,36 @@ package vgm_pkg;
   } coord_pair_t;
 
   // ---------------------------------------------------------------------------
-  // Texel window, texel cache to filter
-  // Window position (ox, oy), 0..7 each, is tile [oy/4][ox/4] word 4*(oy%4)+ox%4
+  // Prefetch trace, coordinate generator to texel cache
   // ---------------------------------------------------------------------------
-  typedef logic [1:0][1:0][WIN_TEXELS-1:0][RGB_W-1:0] window_t;
+  typedef struct packed {
+    logic [TILE_W-1:0] tx;
+    logic [TILE_W-1:0] ty;
+  } tile_t;
+
+  // Inclusive tile range of one channel over one segment
+  typedef struct packed {
+    tile_t lo;
+    tile_t hi;
+  } tile_range_t;
+
+  typedef struct packed {
+    logic [FRAME_TAG_W-1:0]             frame_tag;
+    logic                               flip;          // traced in the armed next buffer
+    logic                               restart;       // first line of a trace run, probe in full
+    logic [LINE_W-1:0]                  line;
+    logic [SEG_W-1:0]                   segment;
+    logic                               last_segment;
+    logic [NUM_CHANNELS-1:0]            chan_valid;    // channel has a range inside the buffer
+    tile_range_t [NUM_CHANNELS-1:0]     range;
+  } trace_seg_t;
+
+  // ---------------------------------------------------------------------------
+  // Channel windows, texel cache to filter
+  // Window position (ox, oy), 0..7 each, is tile [oy/4][ox/4] word 4*(oy%4)+ox%4.
+  // Footprint f = 3 * pixel + channel reads window[channel].
+  // ---------------------------------------------------------------------------
+  typedef logic [1:0][1:0][WIN_TEXELS-1:0][COMP_W-1:0] chan_window_t;
 
   typedef struct packed {
     logic       serve;     // this window supplies this footprint
@@ -175,7 +213,7 @@ package vgm_pkg;
     logic [FOOTPRINTS-1:0]           poison;
     logic [RGB_W-1:0]                border_color;
     footprint_sel_t [FOOTPRINTS-1:0] sel;
-    window_t                         window;
+    chan_window_t [NUM_CHANNELS-1:0] window;
   } cache_window_t;
 
   // ---------------------------------------------------------------------------
@@ -193,7 +231,7 @@ package vgm_pkg;
     logic [LINE_W-1:0]      line;
     logic                   first_line;  // line 0 of the frame
     logic                   last_line;
-    logic                   frame_parity;
+    logic [FRAME_TAG_W-1:0] frame_tag;
     logic                   bpp10;
     logic [EPOCH_TAG_W-1:0] epoch;
     logic [LINE_W-1:0]      h_active;
@@ -203,7 +241,7 @@ package vgm_pkg;
     logic [LINE_W-1:0]      line;
     logic                   first_line;
     logic                   last_line;
-    logic                   frame_parity;
+    logic [FRAME_TAG_W-1:0] frame_tag;
     logic                   copy_above;
     logic                   bpp10;
     logic [EPOCH_TAG_W-1:0] epoch;
@@ -256,12 +294,13 @@ package vgm_pkg;
   // Status events from each eye to the register block
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic line_missed;
-    logic pose_rejected;
-    logic fill_error;
-    logic mesh_error;
-    logic flip_replaced;
-    logic frame_done;
+    logic       line_missed;
+    logic       pose_rejected;
+    logic       fill_error;
+    logic [1:0] poisoned_pixels;  // pixels of this cycle's pair given border for poison
+    logic       mesh_error;
+    logic       flip_replaced;
+    logic       frame_done;
   } eye_event_t;
 
 endpackage

@@ -13,12 +13,10 @@ package vgm_cache_pkg;
   localparam int unsigned WAY_W = 2;
   localparam int unsigned SET_NUM = 256;
   localparam int unsigned SET_W = 8;
-  localparam int unsigned TILE_W = 10;  // tile index, up to 1024 tiles
   localparam int unsigned LTAG_W = 10;  // ty[9:5], tx[9:5]
   localparam int unsigned LINE_BITS = 512;
   localparam int unsigned BEAT_BITS = 256;
   localparam int unsigned BUFNUM_NUM = 4;
-  localparam int unsigned BUFNUM_W = 2;
   localparam int unsigned QUEUE_DEPTH = 512;
   localparam int unsigned QSEQ_W = 10;  // queue sequence, twice the depth
   localparam int unsigned QCOUNT_W = 10;
@@ -28,11 +26,6 @@ package vgm_cache_pkg;
   // ---------------------------------------------------------------------------
   // Structures
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic [TILE_W-1:0] tx;
-    logic [TILE_W-1:0] ty;
-  } tile_t;
-
   // Fields carried unchanged from the window stage to the filter
   typedef struct packed {
     pair_tag_t                       tag;
@@ -80,6 +73,13 @@ package vgm_cache_pkg;
     tile_t               tile;
     logic [BUFNUM_W-1:0] num;
   } mshr_info_t;
+
+  // Prefetch probe, prefetch engine to tag stage
+  typedef struct packed {
+    tile_t               tile;
+    logic [BUFNUM_W-1:0] num;
+    logic                pin;    // flip prefetch, kept from victim choice
+  } probe_t;
 
   // ---------------------------------------------------------------------------
   // Set index and line tag
