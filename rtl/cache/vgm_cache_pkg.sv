@@ -75,10 +75,13 @@ package vgm_cache_pkg;
   } mshr_info_t;
 
   // Prefetch probe, prefetch engine to tag stage
+  // Prefetch probe, prefetch engine to tag stage. The tag side maps the buffer
+  // to its number: the armed flip buffer when next_buffer is set, otherwise the
+  // buffer of the newest demand request.
   typedef struct packed {
-    tile_t               tile;
-    logic [BUFNUM_W-1:0] num;
-    logic                pin;    // flip prefetch, kept from victim choice
+    tile_t tile;
+    logic  next_buffer;
+    logic  pin;          // flip prefetch, kept from victim choice
   } probe_t;
 
   // ---------------------------------------------------------------------------
