@@ -7,8 +7,9 @@ FRONTCTL_COMMON  := rtl/common/vgm_ram_1r1w.sv
 
 FRONTCTL_TIMING_RTL := rtl/timing/vgm_band_sched.sv rtl/timing/vgm_timing_slack.sv \
                        rtl/timing/vgm_timing.sv rtl/checkers/vgm_timing_checker.sv
-FRONTCTL_POSE_RTL   := $(FRONTCTL_COMMON) rtl/pose/vgm_pose_table.sv rtl/pose/vgm_pose.sv \
-                       rtl/checkers/vgm_pose_checker.sv
+FRONTCTL_POSE_RTL   := $(FRONTCTL_COMMON) rtl/common/vgm_fifo.sv rtl/pose/vgm_pose_table.sv \
+                       rtl/pose/vgm_pose.sv rtl/checkers/vgm_pose_checker.sv \
+                       rtl/checkers/vgm_fifo_checker.sv
 FRONTCTL_AXI_RTL    := rtl/axi/vgm_axi_rd.sv rtl/checkers/vgm_axi_rd_checker.sv
 
 FRONTCTL_TIMING_BIN := $(FRONTCTL_BUILD)/timing/Vvgm_timing
