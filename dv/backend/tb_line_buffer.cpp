@@ -27,12 +27,15 @@ struct Config {
   bool random_order;     // pairs of a line in random order
   bool expect_all_coded;
   long reset_cycle;      // reset in mid-traffic at this cycle, 0 for none
+  bool tag_gap;          // the frame tag skips one after frame 0, as after a stop
+  bool late_pair;        // one pair of frame 0's last line arrives after frame 1's first slot
 };
 
 struct Slot {
   long cycle;
   unsigned frame, line;
-  bool first, last, parity, bpp10;
+  bool first, last, bpp10;
+  unsigned tag;
   unsigned epoch;
   bool coded = false;
 };
@@ -69,6 +72,8 @@ class LineBufferBench {
   // Raster schedule
   std::map<long, Slot> slots;
   std::map<long, unsigned> blanks;  // vblank cycle, frame that follows
+  std::map<unsigned, long> blank_of;  // frame, its vblank cycle
+  std::map<unsigned, long> first_slot_of;
   long end_cycle = 0;
 
   // Line contents and windows
@@ -84,6 +89,12 @@ class LineBufferBench {
   long src_hold_cycles = 0;
   bool src_done = false;
   std::map<LineKey, int> aborted;  // pairs still to send after an abort
+
+  // Pair withheld from frame 0's last line and sent after frame 1's first slot
+  bool held = false, held_sent = false, injecting = false;
+  unsigned held_x = 0;
+  long held_release = 0;
+  long held_wait = 0;
 
   // Expected outputs
   std::deque<Slot> slots_pending;
@@ -101,6 +112,8 @@ class LineBufferBench {
     long blank = first_blank;
     for (unsigned f = 0; f < cfg.frames; ++f) {
       blanks[blank] = f;
+      blank_of[f] = blank;
+      first_slot_of[f] = blank + long(cfg.v_blank) * cfg.h_total;
       bool bpp10 = rng() & 1;
       for (unsigned l = 0; l < cfg.v_active; ++l) {
         Slot s;
@@ -109,7 +122,7 @@ class LineBufferBench {
         s.line = l;
         s.first = l == 0;
         s.last = l == cfg.v_active - 1;
-        s.parity = f & 1;
+        s.tag = frame_tag(f);
         s.bpp10 = bpp10;
         s.epoch = (f * 5 + 3) & 0xF;
         slots[s.cycle] = s;
@@ -127,6 +140,7 @@ class LineBufferBench {
   }
 
   unsigned frame_epoch(unsigned f) const { return (f * 5 + 3) & 0xF; }
+  unsigned frame_tag(unsigned f) const { return (f + (cfg.tag_gap && f >= 1 ? 1 : 0)) & 3; }
 
   void start_source_line() {
     src_order.clear();
@@ -158,19 +172,32 @@ class LineBufferBench {
       dut->filter_lb_valid = 0;
       return;
     }
-    const LineData &data = lines[{src_frame, src_line}];
-    set_bits(pair, 0, 30, data.rgb[src_x]);
-    set_bits(pair, 30, 30, data.rgb[src_x + 1]);
-    set_bits(pair, 60, 1, src_x + 2 == cfg.h_active);
-    set_bits(pair, 61, 1, src_frame & 1);
-    set_bits(pair, 62, 4, frame_epoch(src_frame));
-    set_bits(pair, 66, 12, src_x);
-    set_bits(pair, 78, 12, src_line);
+    unsigned frame = injecting ? 0 : src_frame;
+    unsigned line = injecting ? cfg.v_active - 1 : src_line;
+    unsigned x = injecting ? held_x : src_x;
+    const LineData &data = lines[{frame, line}];
+    set_bits(pair, 0, 30, data.rgb[x]);
+    set_bits(pair, 30, 30, data.rgb[x + 1]);
+    set_bits(pair, 60, 1, x + 2 == cfg.h_active);
+    set_bits(pair, 61, 2, frame_tag(frame));
+    set_bits(pair, 63, 4, frame_epoch(frame));
+    set_bits(pair, 67, 12, x);
+    set_bits(pair, 79, 12, line);
     dut->filter_lb_valid = 1;
   }
 
   void choose_pair() {
-    if (src_valid || src_done) return;
+    if (src_valid) return;
+    if (held && !held_sent && cycle >= held_release) {
+      injecting = true;
+      held_sent = true;
+      src_valid = true;
+      src_hold_cycles = 0;
+      return;
+    }
+    if (src_done) return;
+    // A frame after a stop starts no earlier than its blanking.
+    if (cfg.tag_gap && src_frame >= 1 && src_line == 0 && cycle <= blank_of[src_frame]) return;
     if (src_stall > 0) {
       --src_stall;
       return;
@@ -182,6 +209,14 @@ class LineBufferBench {
     }
     if (!chance(cfg.source_percent)) return;
     src_x = src_order[src_pos];
+    if (cfg.late_pair && !held && src_frame == 0 && src_line == cfg.v_active - 1 &&
+        src_pos + 1 == src_order.size() && first_slot_of.count(1)) {
+      held = true;
+      held_x = src_x;
+      held_release = first_slot_of[1] + 3;
+      if (++src_pos == src_order.size()) next_source_line();
+      return;
+    }
     src_valid = true;
     src_hold_cycles = 0;
     if (it != aborted.end()) --it->second;
@@ -196,17 +231,18 @@ class LineBufferBench {
     dut->timing_lb_slot_valid = is_slot;
     if (is_slot) {
       const Slot &s = slot->second;
-      uint32_t v = cfg.h_active & 0xFFF;
-      v |= (s.epoch & 0xF) << 12;
-      v |= uint32_t(s.bpp10) << 16;
-      v |= uint32_t(s.parity) << 17;
-      v |= uint32_t(s.last) << 18;
-      v |= uint32_t(s.first) << 19;
-      v |= (s.line & 0xFFF) << 20;
+      uint64_t v = cfg.h_active & 0xFFF;
+      v |= uint64_t(s.epoch & 0xF) << 12;
+      v |= uint64_t(s.bpp10) << 16;
+      v |= uint64_t(s.tag & 3) << 17;
+      v |= uint64_t(s.last) << 19;
+      v |= uint64_t(s.first) << 20;
+      v |= uint64_t(s.line & 0xFFF) << 21;
       dut->timing_lb_slot = v;
     } else {
-      dut->timing_lb_slot = uint32_t(rng());
+      dut->timing_lb_slot = rng() & ((1ull << 33) - 1);
     }
+    dut->timing_lb_vblank_tag = is_blank ? frame_tag(blank->second) : uint32_t(rng() & 3);
     uint32_t room = 0xF;
     if (is_slot && chance(cfg.room_miss_percent)) room &= ~(1u << (rng() % NUM_SLICES));
     if (!is_slot && chance(10)) room = uint32_t(rng()) & 0xF;
@@ -240,7 +276,10 @@ class LineBufferBench {
     pixels_expected.clear();
     slots.clear();
     blanks.clear();
+    blank_of.clear();
+    first_slot_of.clear();
     lines.clear();
+    held = held_sent = injecting = false;
     aborted.clear();
     src_frame = src_line = 0;
     src_valid = false;
@@ -253,6 +292,7 @@ class LineBufferBench {
 
   long slots_expected = 0;
   long resets = 0;
+  long late_pairs_dropped = 0;
 
   void step() {
     if (cfg.reset_cycle > 0 && cycle == cfg.reset_cycle) reset_now();
@@ -298,6 +338,15 @@ class LineBufferBench {
   }
 
   void accept_pair() {
+    if (injecting) {
+      // Frame 0's window closed long ago, so the pair must be dropped.
+      injecting = false;
+      src_valid = false;
+      ++pairs_dropped;
+      ++late_pairs_dropped;
+      held_wait = src_hold_cycles;
+      return;
+    }
     LineData &data = lines[{src_frame, src_line}];
     if (cycle >= data.open_cycle && cycle < data.close_cycle) {
       if (data.written[src_x / 2]) errors.fail("pair written twice");
@@ -314,6 +363,10 @@ class LineBufferBench {
   // Ready against the write windows; slot and blanking cycles may go either way
   void check_ready(bool event_cycle, bool ready) {
     if (!src_valid || event_cycle) return;
+    if (injecting) {
+      if (!ready) errors.fail("cycle %ld: pair of an older frame stalls the warp path", cycle);
+      return;
+    }
     const LineData &data = lines[{src_frame, src_line}];
     // Free from the window's opening on, and late pairs are taken and dropped
     bool expect = cycle > data.open_cycle;
@@ -342,17 +395,18 @@ class LineBufferBench {
         slots_pending.pop_front();
         ++slots_seen;
         long latency = cycle - s.cycle;
-        unsigned line = unsigned(cmd_field(enc_cmd, 21, 12));
-        bool first = cmd_field(enc_cmd, 20, 1), last = cmd_field(enc_cmd, 19, 1);
-        bool parity = cmd_field(enc_cmd, 18, 1), copy = cmd_field(enc_cmd, 17, 1);
+        unsigned line = unsigned(cmd_field(enc_cmd, 22, 12));
+        bool first = cmd_field(enc_cmd, 21, 1), last = cmd_field(enc_cmd, 20, 1);
+        unsigned tag = unsigned(cmd_field(enc_cmd, 18, 2));
+        bool copy = cmd_field(enc_cmd, 17, 1);
         bool bpp10 = cmd_field(enc_cmd, 16, 1);
         unsigned epoch = unsigned(cmd_field(enc_cmd, 12, 4)), width = unsigned(cmd_field(enc_cmd, 0, 12));
         if (latency < 1 || latency > 3 || line != s.line || first != s.first || last != s.last ||
-            parity != s.parity || copy == s.coded || bpp10 != s.bpp10 || epoch != s.epoch ||
+            tag != s.tag || copy == s.coded || bpp10 != s.bpp10 || epoch != s.epoch ||
             width != cfg.h_active / 4) {
-          errors.fail("cycle %ld: line command (line %u first %d last %d parity %d copy %d bpp10 %d epoch %u width %u)"
+          errors.fail("cycle %ld: line command (line %u first %d last %d tag %u copy %d bpp10 %d epoch %u width %u)"
                       " latency %ld for frame %u line %u coded %d",
-                      cycle, line, first, last, parity, copy, bpp10, epoch, width, latency, s.frame, s.line, s.coded);
+                      cycle, line, first, last, tag, copy, bpp10, epoch, width, latency, s.frame, s.line, s.coded);
         }
         bool abort = dut->lb_coord_abort, miss = dut->lb_regs_miss;
         if (abort != !s.coded || miss != !s.coded || (abort && dut->lb_coord_abort_line != s.line)) {
@@ -458,6 +512,7 @@ class LineBufferBench {
     if (!pixels_expected.empty()) errors.fail("%zu pixels never came", pixels_expected.size());
     if (miss_pulses != missed_lines) errors.fail("%ld miss pulses for %ld missed lines", miss_pulses, missed_lines);
     if (!src_done) errors.fail("source still on frame %u line %u at the end", src_frame, src_line);
+    if (cfg.late_pair && late_pairs_dropped != 1) errors.fail("late pair of frame 0 not sent and dropped");
     dut->final();
   }
 };
@@ -495,12 +550,15 @@ int main(int argc, char **argv) {
     cfg.random_order = case_arg(tc, 11) != 0;
     cfg.expect_all_coded = case_arg(tc, 12) != 0;
     cfg.reset_cycle = case_arg(tc, 13);
+    cfg.tag_gap = case_arg(tc, 14) != 0;
+    cfg.late_pair = case_arg(tc, 15) != 0;
 
     LineBufferBench tb(context.get(), cfg);
     tb.run();
-    std::printf("%-7s seed %-4ld h_active %-5u cycles %-7ld coded %-4ld missed %-4ld pairs %-6ld dropped %-5ld %s\n",
+    std::printf("%-7s seed %-4ld h_active %-5u cycles %-7ld coded %-4ld missed %-4ld pairs %-6ld dropped %-5ld"
+                " late pair waited %ld %s\n",
                 tc.name.c_str(), long(cfg.seed), cfg.h_active, tb.cycle, tb.coded_lines, tb.missed_lines,
-                tb.pairs_written, tb.pairs_dropped, tb.errors.count ? "FAIL" : "ok");
+                tb.pairs_written, tb.pairs_dropped, tb.held_wait, tb.errors.count ? "FAIL" : "ok");
     total_errors += tb.errors.count;
   }
   if (total_errors) {

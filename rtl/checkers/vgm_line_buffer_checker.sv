@@ -30,7 +30,10 @@ module vgm_line_buffer_checker
   input logic                                            stream_half,
   input logic                                            slot_coded,
   input logic        [ NUM_HALVES-1:0][PAIR_INDEX_W-1:0] half_count,
-  input logic        [ NUM_HALVES-1:0][ EPOCH_TAG_W-1:0] half_epoch
+  input logic        [ NUM_HALVES-1:0][ EPOCH_TAG_W-1:0] half_epoch,
+  input logic                                            frame_known,
+  input logic        [FRAME_TAG_W-1:0]                   slot_tag,
+  input logic        [FRAME_TAG_W-1:0]                   next_tag
 );
 
   // ---------------------------------------------------------------------------
@@ -49,6 +52,13 @@ module vgm_line_buffer_checker
     filter_lb_valid && !lb_filter_ready |=> filter_lb_valid && $stable(
       filter_lb_pair
   ));
+
+  // A pair of neither the slotted frame nor the next one is taken at once.
+  a_older_frame_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filter_lb_valid && frame_known && !timing_lb_slot_valid && !timing_lb_vblank &&
+    (filter_lb_pair.tag.frame_tag != slot_tag) && (filter_lb_pair.tag.frame_tag != next_tag)
+    |-> lb_filter_ready);
 
   // ---------------------------------------------------------------------------
   // Halves: one writer and one reader, never on the same half
@@ -132,5 +142,8 @@ bind vgm_line_buffer vgm_line_buffer_checker #(
   .stream_half         (stream_half_q),
   .slot_coded          (slot_coded),
   .half_count          (half_count_q),
-  .half_epoch          (half_epoch_q)
+  .half_epoch          (half_epoch_q),
+  .frame_known         (frame_known_q),
+  .slot_tag            (slot_tag_q),
+  .next_tag            (next_tag_q)
 );

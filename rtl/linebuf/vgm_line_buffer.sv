@@ -7,25 +7,26 @@ module vgm_line_buffer
   // The bound checker samples rst_n in disable iff, which Verilator counts as
   // a synchronous use of an asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                                     clk,
-  input  logic                                     rst_n,
+  input  logic                                      clk,
+  input  logic                                      rst_n,
   /* verilator lint_on SYNCASYNCNET */
-  input  logic                                     filter_lb_valid,
-  output logic                                     lb_filter_ready,
-  input  pixel_pair_t                              filter_lb_pair,
-  input  logic                                     timing_lb_slot_valid,
-  input  encode_slot_t                             timing_lb_slot,
-  input  logic                                     timing_lb_vblank,
-  output logic                                     lb_coord_abort,
-  output logic         [    LINE_W-1:0]            lb_coord_abort_line,
-  input  logic         [NUM_SLICES-1:0]            enc_lb_room,
-  output logic                                     lb_enc_line_valid,
-  output line_cmd_t                                lb_enc_line,
-  output logic         [NUM_SLICES-1:0]            lb_enc_pix_valid,
-  output logic         [NUM_SLICES-1:0][RGB_W-1:0] lb_enc_pix,
-  output logic                                     lb_pack_line_valid,
-  output line_cmd_t                                lb_pack_line,
-  output logic                                     lb_regs_miss
+  input  logic                                      filter_lb_valid,
+  output logic                                      lb_filter_ready,
+  input  pixel_pair_t                               filter_lb_pair,
+  input  logic                                      timing_lb_slot_valid,
+  input  encode_slot_t                              timing_lb_slot,
+  input  logic                                      timing_lb_vblank,
+  input  logic         [FRAME_TAG_W-1:0]            timing_lb_vblank_tag,
+  output logic                                      lb_coord_abort,
+  output logic         [     LINE_W-1:0]            lb_coord_abort_line,
+  input  logic         [ NUM_SLICES-1:0]            enc_lb_room,
+  output logic                                      lb_enc_line_valid,
+  output line_cmd_t                                 lb_enc_line,
+  output logic         [ NUM_SLICES-1:0]            lb_enc_pix_valid,
+  output logic         [ NUM_SLICES-1:0][RGB_W-1:0] lb_enc_pix,
+  output logic                                      lb_pack_line_valid,
+  output line_cmd_t                                 lb_pack_line,
+  output logic                                      lb_regs_miss
 );
 
   // ---------------------------------------------------------------------------
@@ -45,43 +46,49 @@ module vgm_line_buffer
   // ---------------------------------------------------------------------------
   // Half state
   // ---------------------------------------------------------------------------
-  logic      [NUM_HALVES-1:0]                   half_open_q;
-  logic      [NUM_HALVES-1:0][      LINE_W-1:0] half_line_q;
-  logic      [NUM_HALVES-1:0]                   half_parity_q;
-  logic      [NUM_HALVES-1:0][PAIR_INDEX_W-1:0] half_count_q;
+  logic      [ NUM_HALVES-1:0]                   half_open_q;
+  logic      [ NUM_HALVES-1:0][      LINE_W-1:0] half_line_q;
+  logic      [ NUM_HALVES-1:0][ FRAME_TAG_W-1:0] half_tag_q;
+  logic      [ NUM_HALVES-1:0][PAIR_INDEX_W-1:0] half_count_q;
   // The epoch of each half is compared with the slot by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [NUM_HALVES-1:0][ EPOCH_TAG_W-1:0] half_epoch_q;
+  logic      [ NUM_HALVES-1:0][ EPOCH_TAG_W-1:0] half_epoch_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Last slotted line, for discarding late pairs
-  logic                                         slot_seen_q;
-  logic      [    LINE_W-1:0]                   slot_line_q;
-  logic                                         slot_parity_q;
+  // Last slotted line and the frame expected next, for discarding late pairs
+  logic                                          frame_known_q;
+  logic      [     LINE_W-1:0]                   slot_line_q;
+  logic      [FRAME_TAG_W-1:0]                   slot_tag_q;
+  logic      [FRAME_TAG_W-1:0]                   next_tag_q;
 
   // ---------------------------------------------------------------------------
   // Pair intake
   // ---------------------------------------------------------------------------
   // Pairs are placed by x, so last_in_line and the odd x bit are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  pair_tag_t                                    in_tag;
+  pair_tag_t                                     in_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         in_half;
-  logic                                         in_match;
-  logic                                         in_stale;
-  logic                                         in_fire;
-  logic                                         in_write;
+  logic                                          in_half;
+  logic                                          in_match;
+  logic                                          in_wait;
+  logic                                          in_stale;
+  logic                                          in_fire;
+  logic                                          in_write;
 
   assign in_tag = filter_lb_pair.tag;
   assign in_half = in_tag.line[0];
 
   assign in_match = half_open_q[in_half] &&
                     (half_line_q[in_half] == in_tag.line) &&
-                    (half_parity_q[in_half] == in_tag.frame_parity);
+                    (half_tag_q[in_half] == in_tag.frame_tag);
 
-  assign in_stale = slot_seen_q &&
-                    (in_tag.frame_parity == slot_parity_q) &&
-                    (in_tag.line <= slot_line_q);
+  // A pair waits only for a later line of the slotted frame or for the next
+  // frame. Every other pair, of a slotted line or of an older frame, is
+  // discarded, so a pair delayed past the next frame's first slot never
+  // stalls the warp path.
+  assign in_wait = ((in_tag.frame_tag == slot_tag_q) && (in_tag.line > slot_line_q)) ||
+                   (in_tag.frame_tag == next_tag_q);
+  assign in_stale = frame_known_q && !in_match && !in_wait;
 
   // Writes pause in slot and blanking cycles, so the half state has one updater.
   assign lb_filter_ready = !timing_lb_slot_valid && !timing_lb_vblank && (in_match || in_stale);
@@ -128,7 +135,7 @@ module vgm_line_buffer
 
   assign slot_complete = half_open_q[slot_half] &&
                          (half_line_q[slot_half] == timing_lb_slot.line) &&
-                         (half_parity_q[slot_half] == timing_lb_slot.frame_parity) &&
+                         (half_tag_q[slot_half] == timing_lb_slot.frame_tag) &&
                          (half_count_q[slot_half] == slot_pairs);
 
   assign slot_coded = slot_complete && (&enc_lb_room);
@@ -136,50 +143,54 @@ module vgm_line_buffer
   // Line 1 may already be open from blanking and keeps its pairs.
   assign slot_next_kept = half_open_q[slot_next_half] &&
                           (half_line_q[slot_next_half] == slot_next_line) &&
-                          (half_parity_q[slot_next_half] == timing_lb_slot.frame_parity);
+                          (half_tag_q[slot_next_half] == timing_lb_slot.frame_tag);
 
   // ---------------------------------------------------------------------------
   // Half and frame state updates
   // ---------------------------------------------------------------------------
-  logic blank_parity;
-
-  assign blank_parity = slot_seen_q ? !slot_parity_q : 1'b0;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       half_open_q   <= '0;
       half_line_q   <= '0;
-      half_parity_q <= '0;
+      half_tag_q    <= '0;
       half_count_q  <= '0;
       half_epoch_q  <= '0;
-      slot_seen_q   <= 1'b0;
+      frame_known_q <= 1'b0;
       slot_line_q   <= '0;
-      slot_parity_q <= 1'b0;
+      slot_tag_q    <= '0;
+      next_tag_q    <= '0;
     end else begin
       if (timing_lb_vblank) begin
         for (int h = 0; h < NUM_HALVES; h++) begin
-          half_open_q[h]   <= 1'b1;
-          half_line_q[h]   <= LINE_W'(h);
-          half_parity_q[h] <= blank_parity;
-          half_count_q[h]  <= '0;
+          half_open_q[h]  <= 1'b1;
+          half_line_q[h]  <= LINE_W'(h);
+          half_tag_q[h]   <= timing_lb_vblank_tag;
+          half_count_q[h] <= '0;
         end
       end else if (timing_lb_slot_valid) begin
         half_open_q[slot_half] <= 1'b0;
         if (!timing_lb_slot.last_line && !slot_next_kept) begin
-          half_open_q[slot_next_half]   <= 1'b1;
-          half_line_q[slot_next_half]   <= slot_next_line;
-          half_parity_q[slot_next_half] <= timing_lb_slot.frame_parity;
-          half_count_q[slot_next_half]  <= '0;
+          half_open_q[slot_next_half]  <= 1'b1;
+          half_line_q[slot_next_half]  <= slot_next_line;
+          half_tag_q[slot_next_half]   <= timing_lb_slot.frame_tag;
+          half_count_q[slot_next_half] <= '0;
         end
       end else if (in_write) begin
         half_count_q[in_half] <= half_count_q[in_half] + 1'b1;
         half_epoch_q[in_half] <= in_tag.epoch;
       end
 
-      if (timing_lb_slot_valid) begin
-        slot_seen_q   <= 1'b1;
+      // Blanking follows the last slot of a frame, so every line of the
+      // slotted frame is then stale, and its tag names the next frame even
+      // after a stop, where the tag skips one.
+      if (timing_lb_vblank) begin
+        frame_known_q <= 1'b1;
+        next_tag_q    <= timing_lb_vblank_tag;
+      end else if (timing_lb_slot_valid) begin
+        frame_known_q <= 1'b1;
         slot_line_q   <= timing_lb_slot.line;
-        slot_parity_q <= timing_lb_slot.frame_parity;
+        slot_tag_q    <= timing_lb_slot.frame_tag;
+        next_tag_q    <= timing_lb_slot.frame_tag + 1'b1;
       end
     end
   end
@@ -194,15 +205,15 @@ module vgm_line_buffer
   line_cmd_t slot_cmd;
 
   always_comb begin
-    slot_cmd              = '0;
-    slot_cmd.line         = timing_lb_slot.line;
-    slot_cmd.first_line   = timing_lb_slot.first_line;
-    slot_cmd.last_line    = timing_lb_slot.last_line;
-    slot_cmd.frame_parity = timing_lb_slot.frame_parity;
-    slot_cmd.copy_above   = !slot_coded;
-    slot_cmd.bpp10        = timing_lb_slot.bpp10;
-    slot_cmd.epoch        = timing_lb_slot.epoch;
-    slot_cmd.slice_width  = timing_lb_slot.h_active >> 2;
+    slot_cmd             = '0;
+    slot_cmd.line        = timing_lb_slot.line;
+    slot_cmd.first_line  = timing_lb_slot.first_line;
+    slot_cmd.last_line   = timing_lb_slot.last_line;
+    slot_cmd.frame_tag   = timing_lb_slot.frame_tag;
+    slot_cmd.copy_above  = !slot_coded;
+    slot_cmd.bpp10       = timing_lb_slot.bpp10;
+    slot_cmd.epoch       = timing_lb_slot.epoch;
+    slot_cmd.slice_width = timing_lb_slot.h_active >> 2;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
