@@ -1,5 +1,5 @@
 # =============================================================================
-# backend.mk : line buffer, packer and register block tests
+# backend.mk : line buffer, packer and register block tests, back-end lint
 # =============================================================================
 BACKEND_BUILD  := $(BUILD)/backend
 BACKEND_CASES  := dv/tests/cases
@@ -12,8 +12,9 @@ PACKER_RTL  := $(BACKEND_COMMON) $(wildcard rtl/packer/*.sv) rtl/checkers/vgm_pa
 LINEBUF_RTL := $(BACKEND_COMMON) $(wildcard rtl/linebuf/*.sv) rtl/checkers/vgm_line_buffer_checker.sv
 
 BACKEND_LINT_FILES := rtl/vgm_pkg.sv rtl/common/vgm_ram_1p.sv rtl/common/vgm_ram_1r1w.sv rtl/common/vgm_fifo.sv $(wildcard rtl/regs/*.sv rtl/packer/*.sv \
-                      rtl/linebuf/*.sv) rtl/checkers/vgm_regs_checker.sv \
-                      rtl/checkers/vgm_packer_checker.sv rtl/checkers/vgm_line_buffer_checker.sv
+                      rtl/linebuf/*.sv rtl/pose/*.sv) rtl/checkers/vgm_regs_checker.sv \
+                      rtl/checkers/vgm_packer_checker.sv rtl/checkers/vgm_line_buffer_checker.sv \
+                      rtl/checkers/vgm_pose_checker.sv rtl/checkers/vgm_fifo_checker.sv
 
 TEST_TARGETS += test-backend
 
@@ -54,7 +55,7 @@ test-line-buffer: $(BACKEND_BUILD)/line_buffer/Vvgm_line_buffer
 # Linted per top. Only the shared package may warn, because a subset of the
 # design leaves some of its parameters unused.
 lint-backend:
-	@for top in vgm_regs vgm_packer vgm_line_buffer; do \
+	@for top in vgm_regs vgm_packer vgm_line_buffer vgm_pose; do \
 	  $(VERILATOR) --lint-only -Wall -Irtl --top-module $$top $(BACKEND_LINT_FILES) 2>&1 | \
 	    grep '^%' | grep -v '^%Error: Exiting' | grep -v 'rtl/vgm_pkg.sv' && exit 1; \
 	  echo "lint $$top: clean apart from vgm_pkg.sv"; \

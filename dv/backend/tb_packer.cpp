@@ -2,7 +2,9 @@
 // tb_packer.cpp : vgm_packer stream testbench with encoder models
 // =============================================================================
 #include <deque>
+#include <map>
 #include <memory>
+#include <set>
 
 #include "Vvgm_packer.h"
 #include "tb_util.h"
@@ -10,21 +12,22 @@
 
 static const unsigned NUM_SLICES = 4;
 static const unsigned BEAT_BYTES = 8;
+static const size_t ENC_CHUNKS = 3;  // chunks an encoder can hold, as its rate buffer does
 
 // -----------------------------------------------------------------------------
 // Line command and chunk rules
 // -----------------------------------------------------------------------------
 struct LineCmd {
   unsigned line = 0;
-  bool first = false, last = false, parity = false, copy = false, bpp10 = false;
-  unsigned epoch = 0, slice_width = 0;
+  bool first = false, last = false, copy = false, bpp10 = false;
+  unsigned frame = 0, epoch = 0, slice_width = 0;
 };
 
 static uint64_t pack_cmd(const LineCmd &c) {
   uint64_t v = c.line & 0xFFF;
   v = (v << 1) | c.first;
   v = (v << 1) | c.last;
-  v = (v << 1) | c.parity;
+  v = (v << 2) | (c.frame & 3);
   v = (v << 1) | c.copy;
   v = (v << 1) | c.bpp10;
   v = (v << 4) | (c.epoch & 0xF);
@@ -51,6 +54,7 @@ struct ExpChunk {
   std::vector<uint8_t> bytes;
   uint32_t user;
   bool frame_end;
+  unsigned frame;
   unsigned line;
   unsigned slice;
 };
@@ -90,7 +94,7 @@ class PackerBench {
     dut->clk = 0;
     dut->rst_n = 1;
     dut->lb_pack_line_valid = 0;
-    dut->lb_pack_line = rng() & ((1ull << 33) - 1);
+    dut->lb_pack_line = rng() & ((1ull << 34) - 1);
     dut->enc_pack_chunk_avail = 0;
     dut->m_axis_tready = 0;
     dut->eval();
@@ -130,6 +134,9 @@ class PackerBench {
     }
     chunks_lost += long(expected.size());
     expected.clear();
+    dropped_frames.clear();
+    frame_chunks_sent.clear();
+    last_push_frame = -1;
     beat_index = 0;
     frames_expected = frames_done;
     frame_end_cycle = -1;
@@ -140,14 +147,30 @@ class PackerBench {
 
   long chunks_lost = 0;
   long resets = 0;
+  long frames_dropped = 0, frames_cut = 0, forced_copies = 0, dropped_chunks_sent = 0;
+  long stall_from = -1, stall_to = -1;
+  int stall_ready_percent = 0;
+  long last_push_frame = -1;
+  std::set<unsigned> dropped_frames;
+  std::map<unsigned, long> frame_chunks_sent;
 
-  // Queue a line command and the chunks it must produce
-  void push_line(const LineCmd &c, int enc_delay_max) {
+  // Queue a line command and the chunks it must produce. As the line buffer
+  // does, a line is coded only while the packer has an entry free and every
+  // encoder has room for a chunk.
+  void push_line(LineCmd c, int enc_delay_max) {
+    bool room = dut->pack_lb_room;
+    for (unsigned s = 0; s < NUM_SLICES; ++s) room = room && enc[s].size() < ENC_CHUNKS;
+    if (!c.copy && !room) {
+      c.copy = true;
+      ++forced_copies;
+    }
+    bool dropped = dropped_frames.count(c.frame) != 0;
     unsigned bytes = chunk_bytes(c);
     for (unsigned s = 0; s < NUM_SLICES; ++s) {
       ExpChunk exp;
       exp.user = chunk_user(c, s);
       exp.frame_end = c.last && s == NUM_SLICES - 1;
+      exp.frame = c.frame;
       exp.line = c.line;
       exp.slice = s;
       exp.bytes.assign(bytes, 0);
@@ -160,9 +183,10 @@ class PackerBench {
         chunk.ready_cycle = cycle + (enc_delay_max ? long(rng() % enc_delay_max) : 0);
         enc[s].push_back(chunk);
       }
-      expected.push_back(exp);
+      if (!dropped) expected.push_back(exp);
     }
-    if (c.last) ++frames_expected;
+    if (c.last && !dropped) ++frames_expected;
+    last_push_frame = long(c.frame);
     dut->lb_pack_line_valid = 1;
     dut->lb_pack_line = pack_cmd(c);
   }
@@ -177,7 +201,8 @@ class PackerBench {
       dut->enc_pack_rd_data[2 * s + 1] = uint32_t(word >> 32);
     }
     dut->enc_pack_chunk_avail = avail;
-    dut->m_axis_tready = chance(ready_percent);
+    bool stalled = cycle >= stall_from && cycle < stall_to;
+    dut->m_axis_tready = chance(stalled ? stall_ready_percent : ready_percent);
     dut->eval();
 
     // Sample before the edge
@@ -188,6 +213,7 @@ class PackerBench {
     uint32_t tkeep = dut->m_axis_tkeep, tuser = dut->m_axis_tuser;
     bool tlast = dut->m_axis_tlast;
     if (in_line && !dut->m_axis_tvalid) ++line_gap_cycles;
+    if (dut->pack_regs_frame_dropped) drop_frame();
     if (dut->pack_regs_frame_done) {
       ++frames_done;
       if (dut->pack_regs_frame_crc != crc_frame) {
@@ -203,7 +229,7 @@ class PackerBench {
     dut->eval();
     ++cycle;
     dut->lb_pack_line_valid = 0;
-    dut->lb_pack_line = rng() & ((1ull << 33) - 1);
+    dut->lb_pack_line = rng() & ((1ull << 34) - 1);
 
     // Encoder reads and pops
     for (unsigned s = 0; s < NUM_SLICES; ++s) {
@@ -252,6 +278,36 @@ class PackerBench {
     return crc;
   }
 
+  // The pulse follows the overflowing line by one cycle and names its frame,
+  // which leaves the expected stream whole.
+  void drop_frame() {
+    if (last_push_frame < 0) {
+      errors.fail("cycle %ld: frame dropped without a line", cycle);
+      return;
+    }
+    unsigned frame = unsigned(last_push_frame);
+    if (!dropped_frames.insert(frame).second) {
+      errors.fail("cycle %ld: frame %u dropped twice", cycle, frame);
+      return;
+    }
+    ++frames_dropped;
+    if (frame_chunks_sent[frame] != 0) ++frames_cut;
+    std::deque<ExpChunk> kept;
+    bool had_end = false;
+    for (auto &exp : expected) {
+      if (exp.frame == frame) {
+        had_end = had_end || exp.frame_end;
+        if (beat_index != 0 && &exp == &expected.front()) {
+          errors.fail("cycle %ld: frame %u dropped in the middle of a chunk", cycle, frame);
+        }
+      } else {
+        kept.push_back(exp);
+      }
+    }
+    if (had_end) --frames_expected;
+    expected = kept;
+  }
+
   void check_beat(uint64_t tdata, uint32_t tkeep, bool tlast, uint32_t tuser) {
     ++beats_seen;
     last_beat_cycle = cycle;
@@ -260,6 +316,7 @@ class PackerBench {
       return;
     }
     ExpChunk &exp = expected.front();
+    if (beat_index == 0) ++frame_chunks_sent[exp.frame];
     unsigned beats = unsigned((exp.bytes.size() + BEAT_BYTES - 1) / BEAT_BYTES);
     bool last = beat_index == beats - 1;
     unsigned valid = last ? unsigned(exp.bytes.size() - beat_index * BEAT_BYTES) : BEAT_BYTES;
@@ -297,6 +354,33 @@ class PackerBench {
 };
 
 // -----------------------------------------------------------------------------
+// Common end of a case
+// -----------------------------------------------------------------------------
+static void drain(PackerBench &tb) {
+  long watchdog = 0;
+  while (!tb.expected.empty() || tb.frames_done < tb.frames_expected) {
+    long before = tb.beats_seen;
+    tb.step();
+    watchdog = tb.beats_seen == before ? watchdog + 1 : 0;
+    if (watchdog > 5000) {
+      tb.errors.fail("cycle %ld: watchdog, %zu chunks outstanding", tb.cycle, tb.expected.size());
+      break;
+    }
+  }
+  for (int i = 0; i < 20; ++i) tb.step();
+}
+
+static void check_end(PackerBench &tb) {
+  if (tb.frames_done != tb.frames_expected) {
+    tb.errors.fail("%ld frame_done pulses, expected %ld", tb.frames_done, tb.frames_expected);
+  }
+  for (unsigned s = 0; s < NUM_SLICES; ++s) {
+    if (!tb.enc[s].empty()) tb.errors.fail("slice %u has %zu chunks left in the encoder", s, tb.enc[s].size());
+  }
+  if (tb.frames_cut != 0) tb.errors.fail("%ld dropped frames had begun on the stream", tb.frames_cut);
+}
+
+// -----------------------------------------------------------------------------
 // Case: frames of line commands against encoder models and random TREADY
 // -----------------------------------------------------------------------------
 static void run_stream(PackerBench &tb, const TestCase &tc) {
@@ -318,7 +402,7 @@ static void run_stream(PackerBench &tb, const TestCase &tc) {
       c.line = l;
       c.first = l == 0;
       c.last = l == lines - 1;
-      c.parity = f & 1;
+      c.frame = f;
       c.copy = tb.chance(copy_percent);
       c.bpp10 = bpp10;
       c.epoch = unsigned(tb.rng() & 0xF);
@@ -335,31 +419,81 @@ static void run_stream(PackerBench &tb, const TestCase &tc) {
       for (long i = 0; i < period - jitter; ++i) tb.step();
     }
   }
-  long watchdog = 0;
-  while (!tb.expected.empty() || tb.frames_done < tb.frames_expected) {
-    long before = tb.beats_seen;
-    tb.step();
-    watchdog = tb.beats_seen == before ? watchdog + 1 : 0;
-    if (watchdog > 5000) {
-      tb.errors.fail("cycle %ld: watchdog, %zu chunks outstanding", tb.cycle, tb.expected.size());
-      break;
-    }
-  }
-  for (int i = 0; i < 20; ++i) tb.step();
+  drain(tb);
   total_chunks -= tb.chunks_lost;
+  if (tb.frames_dropped != 0) tb.errors.fail("%ld frames dropped", tb.frames_dropped);
   if (reset_line > 0 && tb.resets != 1) tb.errors.fail("reset did not happen");
   if (tb.chunks_seen != total_chunks) {
     tb.errors.fail("%ld chunks seen, expected %ld", tb.chunks_seen, total_chunks);
   }
-  if (tb.frames_done != tb.frames_expected) {
-    tb.errors.fail("%ld frame_done pulses, expected %ld", tb.frames_done, tb.frames_expected);
-  }
-  for (unsigned s = 0; s < NUM_SLICES; ++s) {
-    if (!tb.enc[s].empty()) tb.errors.fail("slice %u has %zu chunks left in the encoder", s, tb.enc[s].size());
-  }
+  check_end(tb);
   if (check_gaps && tb.line_gap_cycles != 0) {
     tb.errors.fail("%ld idle cycles inside lines with TREADY high", tb.line_gap_cycles);
   }
+}
+
+// -----------------------------------------------------------------------------
+// Case: TREADY held low across frame rollovers that change the bit rate
+// -----------------------------------------------------------------------------
+// Lines arrive once per period and frames are separated by blanking periods
+// without lines. Within the stall bound no chunk may be lost; past it whole
+// frames are dropped, counted, and the stream resumes at a start of frame.
+static void run_stall(PackerBench &tb, const TestCase &tc) {
+  unsigned slice_width = unsigned(case_arg(tc, 1));
+  unsigned lines = unsigned(case_arg(tc, 2));
+  unsigned blank = unsigned(case_arg(tc, 3));
+  unsigned frames = unsigned(case_arg(tc, 4));
+  long period = case_arg(tc, 5);
+  tb.ready_percent = int(case_arg(tc, 6));
+  long stall_start = case_arg(tc, 7);
+  long stall_periods = case_arg(tc, 8);
+  tb.stall_ready_percent = int(case_arg(tc, 9));
+  int copy_percent = int(case_arg(tc, 10));
+  bool expect_drops = case_arg(tc, 11) != 0;
+
+  tb.stall_from = stall_start * period;
+  tb.stall_to = tb.stall_from + stall_periods * period;
+  long pushed = 0;
+  for (unsigned f = 0; f < frames; ++f) {
+    for (unsigned l = 0; l < lines; ++l) {
+      LineCmd c;
+      c.line = l;
+      c.first = l == 0;
+      c.last = l == lines - 1;
+      c.frame = f;
+      c.bpp10 = (f & 1) != 0;
+      c.epoch = (f * 3 + 1) & 0xF;
+      c.slice_width = slice_width;
+      c.copy = tb.chance(copy_percent);
+      tb.push_line(c, int(period / 2));
+      ++pushed;
+      for (long i = 0; i < period; ++i) tb.step();
+    }
+    for (long i = 0; i < long(blank) * period; ++i) tb.step();
+  }
+  drain(tb);
+  check_end(tb);
+
+  long kept_frames = long(frames) - tb.frames_dropped;
+  if (tb.frames_done != kept_frames) {
+    tb.errors.fail("%ld frames completed, expected %ld", tb.frames_done, kept_frames);
+  }
+  if (!expect_drops && tb.frames_dropped != 0) {
+    tb.errors.fail("%ld frames dropped within the stall bound", tb.frames_dropped);
+  }
+  if (expect_drops && tb.frames_dropped == 0) tb.errors.fail("no frame dropped past the stall bound");
+  if (expect_drops && tb.dropped_frames.count(frames - 1) != 0) {
+    tb.errors.fail("the stream did not resume for the last frame");
+  }
+  if (tb.stall_to - tb.stall_from < 2L * long(lines + blank) * period && !expect_drops &&
+      tb.stall_ready_percent == 0) {
+    tb.errors.fail("stall shorter than two frames");
+  }
+  std::printf("stall    %ld lines, stall %ld cycles (%.2f frames), %ld copies forced, %ld frames dropped %s\n",
+              pushed, tb.stall_to - tb.stall_from,
+              double(tb.stall_to - tb.stall_from) / double(long(lines + blank) * period), tb.forced_copies,
+              tb.frames_dropped, tb.dropped_frames.empty() ? "" : "(listed below)");
+  for (unsigned frame : tb.dropped_frames) std::printf("         frame %u dropped\n", frame);
 }
 
 int main(int argc, char **argv) {
@@ -380,6 +514,8 @@ int main(int argc, char **argv) {
     tb.start(uint64_t(case_arg(tc, 0)));
     if (tc.name == "stream") {
       run_stream(tb, tc);
+    } else if (tc.name == "stall") {
+      run_stall(tb, tc);
     } else {
       std::fprintf(stderr, "unknown case %s\n", tc.name.c_str());
       return 2;

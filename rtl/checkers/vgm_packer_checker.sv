@@ -3,11 +3,22 @@
 // =============================================================================
 module vgm_packer_checker
   import vgm_pkg::*;
-(
+#(
+  parameter  int unsigned RUN_DEPTH   = 8,
+  localparam int unsigned RUN_COUNT_W = $clog2(RUN_DEPTH + 1)
+) (
   input logic                   clk,
   input logic                   rst_n,
   input logic                   lb_pack_line_valid,
-  input logic                   cmd_push_ready,
+  input logic                   lb_pack_copy,
+  input logic                   in_push,
+  input logic                   in_join,
+  input logic                   in_drop,
+  input logic                   in_overflow,
+  input logic                   in_full,
+  input logic                   drop_q,
+  input logic [RUN_COUNT_W-1:0] run_count,
+  input logic                   pack_regs_frame_dropped,
   input logic                   out_push_valid,
   input logic                   out_push_ready,
   input logic [ NUM_SLICES-1:0] enc_pack_chunk_avail,
@@ -66,8 +77,30 @@ module vgm_packer_checker
   // ---------------------------------------------------------------------------
   // Queues and encoder reads
   // ---------------------------------------------------------------------------
-  a_cmd_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) lb_pack_line_valid |-> cmd_push_ready);
+  // Every line is queued, joins the tail run or belongs to a dropped frame.
+  a_line_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_pack_line_valid |-> $onehot(
+      {in_push, in_join, in_drop, in_overflow}
+  ));
+
+  // The line buffer codes a line only while an entry is free.
+  a_coded_line_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lb_pack_line_valid && !lb_pack_copy |-> in_push || in_join);
+
+  a_overflow_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) in_overflow |-> in_full);
+
+  a_run_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) run_count <= RUN_COUNT_W'(RUN_DEPTH));
+
+  a_drop_after_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_regs_frame_dropped |-> $past(
+      in_overflow
+  ));
+
+  a_drop_only_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) in_drop |-> drop_q);
 
   a_out_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) out_push_valid |-> out_push_ready);
@@ -90,20 +123,30 @@ module vgm_packer_checker
 
 endmodule
 
-bind vgm_packer vgm_packer_checker u_packer_checker (
-  .clk                 (clk),
-  .rst_n               (rst_n),
-  .lb_pack_line_valid  (lb_pack_line_valid),
-  .cmd_push_ready      (cmd_push_ready),
-  .out_push_valid      (out_push_valid),
-  .out_push_ready      (out_push_ready),
-  .enc_pack_chunk_avail(enc_pack_chunk_avail),
-  .pack_enc_rd_en      (pack_enc_rd_en),
-  .pack_enc_chunk_pop  (pack_enc_chunk_pop),
-  .m_axis_tvalid       (m_axis_tvalid),
-  .m_axis_tready       (m_axis_tready),
-  .m_axis_tdata        (m_axis_tdata),
-  .m_axis_tkeep        (m_axis_tkeep),
-  .m_axis_tlast        (m_axis_tlast),
-  .m_axis_tuser        (m_axis_tuser)
+bind vgm_packer vgm_packer_checker #(
+  .RUN_DEPTH(RUN_DEPTH)
+) u_packer_checker (
+  .clk                    (clk),
+  .rst_n                  (rst_n),
+  .lb_pack_line_valid     (lb_pack_line_valid),
+  .lb_pack_copy           (lb_pack_line.copy_above),
+  .in_push                (in_push),
+  .in_join                (in_join),
+  .in_drop                (in_drop),
+  .in_overflow            (in_overflow),
+  .in_full                (in_full),
+  .drop_q                 (drop_q),
+  .run_count              (run_count_q),
+  .pack_regs_frame_dropped(pack_regs_frame_dropped),
+  .out_push_valid         (out_push_valid),
+  .out_push_ready         (out_push_ready),
+  .enc_pack_chunk_avail   (enc_pack_chunk_avail),
+  .pack_enc_rd_en         (pack_enc_rd_en),
+  .pack_enc_chunk_pop     (pack_enc_chunk_pop),
+  .m_axis_tvalid          (m_axis_tvalid),
+  .m_axis_tready          (m_axis_tready),
+  .m_axis_tdata           (m_axis_tdata),
+  .m_axis_tkeep           (m_axis_tkeep),
+  .m_axis_tlast           (m_axis_tlast),
+  .m_axis_tuser           (m_axis_tuser)
 );

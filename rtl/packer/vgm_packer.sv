@@ -12,6 +12,7 @@ module vgm_packer
   /* verilator lint_on SYNCASYNCNET */
   input  logic                                         lb_pack_line_valid,
   input  line_cmd_t                                    lb_pack_line,
+  output logic                                         pack_lb_room,
   input  logic      [ NUM_SLICES-1:0]                  enc_pack_chunk_avail,
   output logic      [ NUM_SLICES-1:0]                  pack_enc_rd_en,
   input  logic      [ NUM_SLICES-1:0][AXIS_DATA_W-1:0] enc_pack_rd_data,
@@ -23,15 +24,16 @@ module vgm_packer
   output logic                                         m_axis_tlast,
   output logic      [AXIS_USER_W-1:0]                  m_axis_tuser,
   output logic                                         pack_regs_frame_done,
+  output logic                                         pack_regs_frame_dropped,
   output logic      [           31:0]                  pack_regs_frame_crc
 );
 
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned CMD_DEPTH = 8;
-  localparam int unsigned CMD_W = $bits(line_cmd_t);
-  localparam int unsigned CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
+  localparam int unsigned RUN_DEPTH = 8;
+  localparam int unsigned RUN_INDEX_W = $clog2(RUN_DEPTH);
+  localparam int unsigned RUN_COUNT_W = $clog2(RUN_DEPTH + 1);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned BEAT_W = 8;
@@ -50,32 +52,198 @@ module vgm_packer
   localparam int unsigned BEAT_BITS = $bits(beat_t);
 
   // ---------------------------------------------------------------------------
-  // Line command queue
+  // Run queue
   // ---------------------------------------------------------------------------
-  logic                        cmd_fifo_valid;
-  logic                        cmd_fifo_ready;
-  line_cmd_t                   cmd_fifo_data;
-  // Overflow of the command queue is checked by the bound checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [CMD_COUNT_W-1:0] cmd_fifo_count;
-  logic                        cmd_push_ready;
-  logic                        out_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Consecutive lines of one frame with the same copy-above flag share an
+  // entry, so a stalled stream adds about one entry per frame. A line that
+  // finds no entry and no run to join overflows and drops its frame.
+  typedef struct packed {
+    logic [LINE_W-1:0]      line;         // next line to send
+    logic [LINE_W-1:0]      end_line;     // last line of the run
+    logic                   first_line;   // next line is line 0 of the frame
+    logic                   last_line;    // run ends with the frame's last line
+    logic [FRAME_TAG_W-1:0] frame_tag;
+    logic                   copy_above;
+    logic                   bpp10;
+    logic [EPOCH_TAG_W-1:0] epoch;
+    logic [LINE_W-1:0]      slice_width;
+    logic                   discard;      // frame dropped, drain without output
+  } run_t;
 
-  vgm_fifo #(
-    .WIDTH(CMD_W),
-    .DEPTH(CMD_DEPTH)
-  ) u_cmd_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(lb_pack_line_valid),
-    .push_ready(cmd_push_ready),
-    .push_data (lb_pack_line),
-    .pop_valid (cmd_fifo_valid),
-    .pop_ready (cmd_fifo_ready),
-    .pop_data  (cmd_fifo_data),
-    .fifo_count(cmd_fifo_count)
-  );
+  logic [  RUN_DEPTH-1:0] run_valid_q;
+  run_t [  RUN_DEPTH-1:0] run_q;
+  logic [RUN_INDEX_W-1:0] run_head_q;
+  logic [RUN_INDEX_W-1:0] run_tail_q;  // next free entry
+  logic [RUN_COUNT_W-1:0] run_count_q;
+  logic [  RUN_DEPTH-1:0] run_tail_frame_q;  // entry holds the tail's frame
+  logic                   drop_q;  // dropping the rest of a frame
+
+  logic [RUN_INDEX_W-1:0] run_last;
+  // A join reads only the tail's end line and flags.
+  /* verilator lint_off UNUSEDSIGNAL */
+  run_t                   run_tail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  run_t                   run_head;
+  run_t                   in_run;
+  logic                   in_valid;
+  logic                   in_join;
+  logic                   in_full;
+  logic                   in_drop;
+  logic                   in_overflow;
+  logic                   in_push;
+  logic                   head_skip;
+  logic                   head_take;
+  logic                   head_pop;
+  logic [  RUN_DEPTH-1:0] overflow_mark;
+
+  assign run_last = run_tail_q - 1'b1;
+  assign run_tail = run_q[run_last];
+  assign run_head = run_q[run_head_q];
+  assign in_full  = (run_count_q == RUN_COUNT_W'(RUN_DEPTH));
+
+  always_comb begin
+    in_run             = '0;
+    in_run.line        = lb_pack_line.line;
+    in_run.end_line    = lb_pack_line.line;
+    in_run.first_line  = lb_pack_line.first_line;
+    in_run.last_line   = lb_pack_line.last_line;
+    in_run.frame_tag   = lb_pack_line.frame_tag;
+    in_run.copy_above  = lb_pack_line.copy_above;
+    in_run.bpp10       = lb_pack_line.bpp10;
+    in_run.epoch       = lb_pack_line.epoch;
+    in_run.slice_width = lb_pack_line.slice_width;
+    in_run.discard     = drop_q && !lb_pack_line.first_line;
+  end
+
+  // A line joins the tail run when it is the next line of the same frame with
+  // the same flags. The tail may be the head being sent, whose end line the
+  // join moves.
+  assign in_valid = lb_pack_line_valid;
+  assign in_join = in_valid && (run_count_q != '0) && run_valid_q[run_last] &&
+                   !in_run.first_line && !run_tail.last_line &&
+                   (in_run.line == run_tail.end_line + 1'b1) &&
+                   (in_run.frame_tag == run_tail.frame_tag) &&
+                   (in_run.copy_above == run_tail.copy_above) &&
+                   (in_run.bpp10 == run_tail.bpp10) &&
+                   (in_run.epoch == run_tail.epoch) &&
+                   (in_run.slice_width == run_tail.slice_width) &&
+                   (in_run.discard == run_tail.discard);
+
+  // Copy-above lines of a dropped frame need no drain and are let go at once.
+  // Coded lines always find room, because the line buffer codes a line only
+  // while an entry is free.
+  assign in_drop = in_valid && in_run.discard && in_run.copy_above;
+  assign in_overflow = in_valid && !in_drop && !in_join && in_full;
+  assign in_push = in_valid && !in_drop && !in_join && !in_full;
+
+  // The overflowing frame's runs already queued sit at the tail and are
+  // drained without output, so the frame is dropped whole unless it has begun.
+  always_comb begin
+    for (int i = 0; i < RUN_DEPTH; i++) begin
+      overflow_mark[i] = in_overflow && !in_run.first_line && run_valid_q[i] &&
+                         run_tail_frame_q[i] && (run_q[i].frame_tag == in_run.frame_tag);
+    end
+  end
+
+  // Head side: a dropped copy-above run leaves at once, any other run gives
+  // one line to the command register at a time.
+  logic cmd_load;
+
+  assign head_skip = (run_count_q != '0) && run_head.discard && run_head.copy_above;
+  assign head_take = cmd_load;
+  assign head_pop  = head_skip ||
+                     (head_take && (run_head.line == run_head.end_line) &&
+                      !(in_join && (run_last == run_head_q)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_valid_q      <= '0;
+      run_head_q       <= '0;
+      run_tail_q       <= '0;
+      run_count_q      <= '0;
+      run_tail_frame_q <= '0;
+      drop_q           <= 1'b0;
+    end else begin
+      if (in_push) begin
+        run_valid_q[run_tail_q] <= 1'b1;
+        run_tail_q              <= run_tail_q + 1'b1;
+        if ((run_count_q == '0) || in_run.first_line ||
+            (in_run.frame_tag != run_tail.frame_tag)) begin
+          run_tail_frame_q <= RUN_DEPTH'(1) << run_tail_q;
+        end else begin
+          run_tail_frame_q[run_tail_q] <= 1'b1;
+        end
+      end
+      if (head_pop) begin
+        run_valid_q[run_head_q] <= 1'b0;
+        run_head_q              <= run_head_q + 1'b1;
+      end
+      if (in_push != head_pop) begin
+        run_count_q <= in_push ? run_count_q + 1'b1 : run_count_q - 1'b1;
+      end
+
+      // A frame is dropped from its overflow to the next frame's first line.
+      if (in_valid && in_run.first_line) begin
+        drop_q <= in_overflow;
+      end else if (in_overflow) begin
+        drop_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < RUN_DEPTH; i++) begin
+      if (in_push && (run_tail_q == RUN_INDEX_W'(i))) begin
+        run_q[i] <= in_run;
+      end else begin
+        if (in_join && (run_last == RUN_INDEX_W'(i))) begin
+          run_q[i].end_line  <= in_run.line;
+          run_q[i].last_line <= in_run.last_line;
+        end
+        if (head_take && (run_head_q == RUN_INDEX_W'(i))) begin
+          run_q[i].line       <= run_q[i].line + 1'b1;
+          run_q[i].first_line <= 1'b0;
+        end
+        if (overflow_mark[i]) begin
+          run_q[i].discard <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // One pulse per dropped frame
+  logic frame_dropped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_dropped_q <= 1'b0;
+    end else begin
+      frame_dropped_q <= in_overflow && (!drop_q || in_run.first_line);
+    end
+  end
+
+  assign pack_regs_frame_dropped = frame_dropped_q;
+  assign pack_lb_room            = !in_full;
+
+  // Command taken from the head run
+  line_cmd_t cmd_fifo_data;
+  logic      cmd_fifo_valid;
+  logic      cmd_discard;
+
+  always_comb begin
+    cmd_fifo_data             = '0;
+    cmd_fifo_data.line        = run_head.line;
+    cmd_fifo_data.first_line  = run_head.first_line;
+    cmd_fifo_data.last_line   = run_head.last_line && (run_head.line == run_head.end_line);
+    cmd_fifo_data.frame_tag   = run_head.frame_tag;
+    cmd_fifo_data.copy_above  = run_head.copy_above;
+    cmd_fifo_data.bpp10       = run_head.bpp10;
+    cmd_fifo_data.epoch       = run_head.epoch;
+    cmd_fifo_data.slice_width = run_head.slice_width;
+  end
+
+  assign cmd_fifo_valid = (run_count_q != '0) && !head_skip;
+  assign cmd_discard    = run_head.discard;
 
   // Chunk size of the next command
   logic [      LINE_W-1:0] next_bytes;
@@ -112,17 +280,17 @@ module vgm_packer
   logic                         issue_fire;
   logic                         issue_last_beat;
   logic                         issue_line_done;
-  logic                         cmd_load;
+  logic                         cmd_discard_q;
 
-  // A beat issues only if the output queue can take it one cycle later.
+  // A beat issues only if the output queue can take it one cycle later. Beats
+  // of a dropped frame are read from the encoders and go nowhere.
   assign issue_room = (OUT_COUNT_W'(stage_valid_q) + out_count) < OUT_COUNT_W'(OUT_DEPTH);
-  assign issue_fire = cmd_valid_q && issue_room &&
+  assign issue_fire = cmd_valid_q && (issue_room || cmd_discard_q) &&
                       (cmd_q.copy_above || enc_pack_chunk_avail[slice_q]);
 
   assign issue_last_beat = (beat_q == cmd_beats_q - 1'b1);
   assign issue_line_done = issue_fire && issue_last_beat && (slice_q == SLICE_W'(NUM_SLICES - 1));
   assign cmd_load = cmd_fifo_valid && (!cmd_valid_q || issue_line_done);
-  assign cmd_fifo_ready = cmd_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,9 +316,10 @@ module vgm_packer
 
   always_ff @(posedge clk) begin
     if (cmd_load) begin
-      cmd_q       <= cmd_fifo_data;
-      cmd_beats_q <= next_beats;
-      cmd_tail_q  <= next_tail;
+      cmd_q         <= cmd_fifo_data;
+      cmd_discard_q <= cmd_discard;
+      cmd_beats_q   <= next_beats;
+      cmd_tail_q    <= next_tail;
     end
   end
 
@@ -169,6 +338,7 @@ module vgm_packer
   logic        [AXIS_KEEP_W-1:0] stage_keep_q;
   chunk_user_t                   stage_user_q;
   logic                          stage_frame_end_q;
+  logic                          stage_discard_q;
 
   logic        [AXIS_KEEP_W-1:0] issue_keep;
   chunk_user_t                   issue_user;
@@ -205,6 +375,7 @@ module vgm_packer
       stage_keep_q      <= issue_keep;
       stage_user_q      <= (beat_q == '0) ? issue_user : '0;
       stage_frame_end_q <= cmd_q.last_line && issue_line_done;
+      stage_discard_q   <= cmd_discard_q;
     end
   end
 
@@ -232,11 +403,15 @@ module vgm_packer
     stage_beat.frame_end = stage_frame_end_q;
   end
 
-  assign out_push_valid = stage_valid_q;
+  assign out_push_valid = stage_valid_q && !stage_discard_q;
 
   // ---------------------------------------------------------------------------
   // Output queue and stream register
   // ---------------------------------------------------------------------------
+  // Overflow of the output queue is checked by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  out_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                  out_pop_valid;
   logic                  out_pop_ready;
   logic  [BEAT_BITS-1:0] out_pop_data;
