@@ -244,9 +244,20 @@ class LineBufferBench {
     }
     dut->timing_lb_vblank_tag = is_blank ? frame_tag(blank->second) : uint32_t(rng() & 3);
     uint32_t room = 0xF;
-    if (is_slot && chance(cfg.room_miss_percent)) room &= ~(1u << (rng() % NUM_SLICES));
-    if (!is_slot && chance(10)) room = uint32_t(rng()) & 0xF;
+    bool pack_room = true;
+    if (is_slot && chance(cfg.room_miss_percent)) {
+      if (chance(25)) {
+        pack_room = false;
+      } else {
+        room &= ~(1u << (rng() % NUM_SLICES));
+      }
+    }
+    if (!is_slot && chance(10)) {
+      room = uint32_t(rng()) & 0xF;
+      pack_room = chance(50);
+    }
     dut->enc_lb_room = room;
+    dut->pack_lb_room = pack_room;
   }
 
   // ---------------------------------------------------------------------------
@@ -305,6 +316,7 @@ class LineBufferBench {
     bool ready = dut->lb_filter_ready;
     bool fire = src_valid && ready;
     uint32_t room = dut->enc_lb_room;
+    bool pack_room = dut->pack_lb_room;
     check_ready(is_slot || is_blank, ready);
     check_outputs();
 
@@ -312,7 +324,7 @@ class LineBufferBench {
     if (is_slot) {
       Slot s = slots[cycle];
       LineData &data = lines[{s.frame, s.line}];
-      s.coded = data.written_count == cfg.h_active / 2 && room == 0xF;
+      s.coded = data.written_count == cfg.h_active / 2 && room == 0xF && pack_room;
       if (cfg.expect_all_coded && !s.coded) {
         errors.fail("cycle %ld: frame %u line %u missed (%u of %u pairs, room 0x%x)", cycle, s.frame, s.line,
                     data.written_count, cfg.h_active / 2, room);
@@ -488,6 +500,7 @@ class LineBufferBench {
     dut->timing_lb_slot_valid = 0;
     dut->timing_lb_vblank = 0;
     dut->enc_lb_room = 0xF;
+    dut->pack_lb_room = 1;
     dut->eval();
     dut->rst_n = 0;
     dut->eval();

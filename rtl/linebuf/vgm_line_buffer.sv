@@ -20,6 +20,7 @@ module vgm_line_buffer
   output logic                                      lb_coord_abort,
   output logic         [     LINE_W-1:0]            lb_coord_abort_line,
   input  logic         [ NUM_SLICES-1:0]            enc_lb_room,
+  input  logic                                      pack_lb_room,
   output logic                                      lb_enc_line_valid,
   output line_cmd_t                                 lb_enc_line,
   output logic         [ NUM_SLICES-1:0]            lb_enc_pix_valid,
@@ -138,7 +139,9 @@ module vgm_line_buffer
                          (half_tag_q[slot_half] == timing_lb_slot.frame_tag) &&
                          (half_count_q[slot_half] == slot_pairs);
 
-  assign slot_coded = slot_complete && (&enc_lb_room);
+  // The packer must have a run free for a coded line, because its chunks
+  // would otherwise be stranded in the encoders.
+  assign slot_coded = slot_complete && (&enc_lb_room) && pack_lb_room;
 
   // Line 1 may already be open from blanking and keeps its pairs.
   assign slot_next_kept = half_open_q[slot_next_half] &&
