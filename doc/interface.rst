@@ -411,7 +411,8 @@ data between them.
 
 The four chunks of line L are presented after the line's slice data has been
 coded, 2W cycles after the encode slot of line L plus the encoder latency, or at
-once for a missed line. Chunks wait for TREADY behind earlier chunks.
+once for a missed line. Chunks wait for TREADY behind earlier chunks. Every line
+is owed its four chunks whatever TREADY does, within the bound of section 7.5.
 
 7.3 Frame CRC
 -------------
@@ -419,7 +420,10 @@ once for a missed line. Chunks wait for TREADY behind earlier chunks.
 FRAME_CRC holds the CRC-32 (IEEE 802.3 polynomial 0x04C11DB7, reflected, initial
 value and final XOR all ones) of every valid byte of the eye's last complete
 frame in stream order, TKEEP bytes only. It is updated when the frame's last
-beat is accepted and reads zero until the first frame completes.
+beat is accepted and reads zero until the first frame completes. The CRC
+covers exactly the bytes sent. A dropped frame (section 7.5) sends none and
+leaves FRAME_CRC unchanged, and so does a frame cut short, whose last beat is
+never sent. Each start of frame restarts the CRC.
 
 7.4 TUSER
 ---------
@@ -439,6 +443,48 @@ Bits     Field            Meaning
 21:10    line             Output line number
 23:22    reserved         Zero
 =======  ===============  =============================================
+
+7.5 Stalls and Dropped Frames
+-----------------------------
+
+The packer queues its line commands as runs. A run is a sequence of
+consecutive lines of one frame with the same copy-above flag. It holds the
+frame tag, its next and last line, the chunk size, the bit rate, the epoch and
+the start-of-frame and end-of-frame markers. A line joins the newest run when
+it continues it and otherwise takes a free run. A new frame always starts a new
+run, so chunks of the next frame keep their own start of frame, bit rate and
+epoch while they wait behind a stall. The packer holds eight runs, and a run is
+free again once its last line has begun.
+
+The line buffer codes a line only while a run is free (section 9.1), so a
+coded line always finds room and its chunks never stay behind in the encoders.
+A copy-above line that can neither join the newest run nor take a free one
+overflows the queue, and its frame is dropped whole:
+
+* the frame's runs already queued are drained without output, and the chunks
+  of its coded lines are read from the encoders and discarded;
+* its later lines are discarded as they arrive;
+* ``pack_regs_frame_dropped`` pulses for one cycle, one cycle after the
+  overflowing line, and the eye's DROPPED_FRAMES counter counts one;
+* the next frame's line 0 ends the drop and is queued, or overflows in turn
+  and drops that frame.
+
+The stream then goes on with the chunks queued before the dropped frame, and
+the next chunk after them is a start of frame, where the decoder starts
+afresh. A frame whose chunks have already begun on the stream when it
+overflows is cut after the line being sent, counted as dropped, and has no
+FRAME_CRC.
+
+While TREADY is low no run is freed. The frame in progress when the stall
+begins adds at most two runs (its coded lines and its copy-above lines), the
+first frame start adds at most two and every later frame start one. From at
+most two queued runs, which holds whenever the stream keeps up with the lines,
+TREADY can therefore stay low across three frame starts without a dropped
+chunk. This is the packer's stall bound, and it covers every stall of up to two
+full frames (2 × V_TOTAL × H_TOTAL cycles). A longer stall drops whole frames.
+A stream that drains more slowly than lines arrive, with copy-above lines
+between coded ones, takes a run at every change of the flag and can reach the
+bound sooner.
 
 8. Frame Timing and Configuration
 =================================
@@ -515,16 +561,30 @@ The warp writes line L into half L mod 2 of the eye's line buffer. That half is
 free from the encode slot of line L − 1, or from the start of vertical blanking
 for lines 0 and 1, until the slot of line L. At the slot, if every pair of line
 L has been written, the four encoders code it. Otherwise, or when any encoder's
-rate buffer lacks room for a full chunk, the line is missed. A missed line goes
-out as four copy-above chunks, counts one MISSED_LINES, sets the eye's
-line-missed interrupt bit, and the rest of its pairs are dropped.
+rate buffer lacks room for a full chunk, or when the packer has no free run
+(section 7.5), the line is missed. A missed line goes out as four copy-above
+chunks, counts one MISSED_LINES, sets the eye's line-missed interrupt bit, and
+the rest of its pairs are dropped.
+
+A pair is written when its line and 2-bit frame tag match an open half. A pair
+of a later line of the frame being slotted, or of the frame that follows it,
+waits until its half opens. Every other pair is taken at once and discarded.
+These are pairs of a line whose slot has passed and pairs of an older frame, so
+a pair delayed past the next frame's first slot never stalls the warp path.
+The frame that follows is named by the frame tag given with the start of
+vertical blanking, because the tag skips a value when an eye stops and is
+enabled again. Tags are compared modulo 4, so the rule holds for pairs up to
+two frames old. The line buffer takes no pair in a slot or blanking-start
+cycle.
 
 9.2 Pose Acceptance and Selection
 ---------------------------------
 
-A transfer with ``pose_valid`` and ``pose_ready`` high is taken. It is rejected,
-counted in POSE_REJECTS and sets the eye's pose-rejected interrupt bit when any
-of these holds:
+A transfer with ``pose_valid`` and ``pose_ready`` high is taken. A transfer for
+an eye whose ENABLE is low is taken and dropped, without a count or interrupt,
+so the port never waits on a disabled eye. A transfer for an enabled eye is
+rejected, counted in POSE_REJECTS and sets the eye's pose-rejected interrupt bit
+when any of these holds:
 
 * its sequence number is not newer than the eye's last accepted one, with
   newer meaning (seq − last) mod 2^16 in [1, 32767];
@@ -534,13 +594,84 @@ of these holds:
   while the eye's raster is stopped, from the ACTIVE register.
 
 Otherwise it is written in one cycle into the eye's eight-entry table and
-becomes the eye's last accepted sequence number. ``pose_ready`` is low only
-while the table of the eye named by ``pose_eye`` holds eight entries.
+becomes the eye's last accepted sequence number. The new entry removes every
+entry of its eye whose band is the same or later, because the new one would
+always be selected before them. The entries of a table therefore have rising
+bands, and the newest holds the highest. The rejection is reported on
+``pose_regs_reject`` of the eye, a one-cycle pulse in the cycle after the
+transfer.
+
+After reset the last sequence number of each eye is absent. In the first cycle
+that an eye's ENABLE is seen high, after reset or after it was low, the eye's
+table is emptied and its last sequence number is marked absent. The first
+transfer to the eye after either event is therefore in sequence whatever its
+number, because the pose source may be anywhere in its sequence. A transfer in
+that cycle is stored after the table is emptied, and a band issued in that
+cycle selects no entry.
+
+``pose_ready`` is low only while the eye named by ``pose_eye`` is enabled, is
+not in its first enabled cycle, holds eight entries, and ``pose_band`` is above
+the band of every entry, so the transfer would remove none. It depends on
+``pose_eye`` and ``pose_band`` in the same cycle. A band-0 pose sent in every
+blanking cycle therefore never waits, and each one replaces the last.
 
 At the job issue of band b, among the entries accepted before that cycle, the
 one with the highest sequence number and a band of at most b becomes H_b, and
 every entry with a band of at most b is retired. If none qualifies, H_b is
 H_{b−1}, which for band 0 is the last homography of the previous frame.
+
+9.3 Line Homographies
+---------------------
+
+For every band job the pose unit sends the coordinate generator sixteen line
+homographies, line 0 to line 15 of the band. Line l of band b uses
+
+    H_line = H_prev + (H_b − H_prev) (l + 1) / 16
+
+where H_prev is the homography selected for the band issued before b. H_prev
+is H_b itself for band 0 and for the band at which a flip takes effect
+(``band_job_t.flip``), because homographies of two different eye buffers are
+never blended. Each coefficient is sent as the exact integer H_line × 16, a
+36-bit two's complement value with four fraction bits more than the
+coefficient's format of section 4.3. Line 15 of every band is 16 H_b.
+
+Lines leave on the ``pose_coord_line_valid`` and ``coord_pose_line_ready``
+handshake, each with its band job and line index (``coord_line_t``). A band's
+first line is offered in the fourth cycle after its job issue and, while the
+generator takes them, one line follows per cycle, also across bands. Each eye
+holds the lines of four bands, so at most four bands of lines, counting the
+band whose job issues, may be owed to the generator. Bands issue one band time
+apart, so this holds whenever the generator keeps within three bands of the
+issue. The two eyes are independent.
+
+9.4 Prefetch Homographies
+-------------------------
+
+The pose unit gives each eye's coordinate generator two further homographies
+for the prefetch trace, listed in the following table. Both are 32-bit
+coefficients in the format of section 4.3 and change one cycle after the
+transfer or event that sets them.
+
+==========================  ======================================================
+Output                      Value
+==========================  ======================================================
+``pose_coord_peek_valid``   High from the second cycle out of reset
+``pose_coord_peek_hom``     The newest stored entry, or the last selected H_b when
+                            the table has been emptied since the last store, and
+                            the identity after reset
+``pose_coord_flip_valid``   A pose for the armed flip has been stored
+``pose_coord_flip_hom``     The newest such pose
+``pose_coord_flip_new``     One-cycle pulse for each such pose
+==========================  ======================================================
+
+A flip is armed while ``timing_flip_valid`` is high, with its band in
+``timing_flip_band``. A stored transfer is a pose for the flip when its band is
+at or after the flip band and the flip band lies in the frame the transfer
+targets, that is at or after the eye's next band to issue (band 0 in the
+rollover cycle). A transfer in the flip band's issue cycle does not count.
+``pose_coord_flip_valid`` clears when ``timing_flip_valid`` falls, which it
+does once the flip band has issued, and when ``timing_flip_band`` changes
+because a newer flip replaced the armed one.
 
 10. Codec
 =========

@@ -43,6 +43,7 @@ struct LineOut {
   JobIn job;
   uint32_t line = 0;
   LineHom hom{};
+  uint64_t cycle = 0;  // cycle the line was taken, filled by the testbench
 };
 
 // Sequence order is decided by serial-number arithmetic, not by the order in

@@ -215,6 +215,7 @@ class Harness {
     check.expect(FieldMap::get_bits(words, job_base + 32, 32), expected.job.tag * 2654435761u,
                  "line job src", cycle);
     ++stats.lines;
+    got.cycle = cycle;
     if (keep_lines) taken[eye].push_back(got);
   }
 
@@ -640,9 +641,14 @@ bool test_pose_interp(int argc, char** argv) {
   std::vector<LineOut> lines;
   for (uint32_t band = 0; band < 8; ++band) {
     test.harness.taken[0].clear();
+    uint64_t issue = test.harness.cycle;
     test.cycle_with(test.job_of(band, band == flip_band), test.idle);
     test.idle_cycles(20);
     test.expect(test.harness.taken[0].size() == 16, "band did not send sixteen lines");
+    for (size_t index = 0; index < test.harness.taken[0].size(); ++index) {
+      test.expect(test.harness.taken[0][index].cycle == issue + 4 + index,
+                  "line not offered four cycles after the issue, one per cycle");
+    }
     for (const LineOut& line : test.harness.taken[0]) lines.push_back(line);
   }
   test.expect(lines.size() == 128, "line count");
