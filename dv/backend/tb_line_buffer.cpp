@@ -207,7 +207,8 @@ class LineBufferBench {
       next_source_line();
       return choose_pair();
     }
-    if (!chance(cfg.source_percent)) return;
+    if (!offer_now && !chance(cfg.source_percent)) return;
+    offer_now = false;
     src_x = src_order[src_pos];
     if (cfg.late_pair && !held && src_frame == 0 && src_line == cfg.v_active - 1 &&
         src_pos + 1 == src_order.size() && first_slot_of.count(1)) {
@@ -298,11 +299,14 @@ class LineBufferBench {
     src_stall = 0;
     build_schedule(cycle + 1 + long(rng() % 20));
     start_source_line();
+    src_stall = 0;
+    offer_now = true;  // a pair in the first cycle after reset, which must wait
     ++resets;
   }
 
   long slots_expected = 0;
   long resets = 0;
+  bool offer_now = false;
   long late_pairs_dropped = 0;
 
   void step() {

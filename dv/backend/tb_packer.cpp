@@ -136,6 +136,7 @@ class PackerBench {
     expected.clear();
     dropped_frames.clear();
     frame_chunks_sent.clear();
+    frames_begun.clear();
     last_push_frame = -1;
     beat_index = 0;
     frames_expected = frames_done;
@@ -153,6 +154,7 @@ class PackerBench {
   long last_push_frame = -1;
   std::set<unsigned> dropped_frames;
   std::map<unsigned, long> frame_chunks_sent;
+  std::set<unsigned> frames_begun;  // line 0 pushed since the last reset
 
   // Queue a line command and the chunks it must produce. As the line buffer
   // does, a line is coded only while the packer has an entry free and every
@@ -186,6 +188,7 @@ class PackerBench {
       if (!dropped) expected.push_back(exp);
     }
     if (c.last && !dropped) ++frames_expected;
+    if (c.first) frames_begun.insert(c.frame);
     last_push_frame = long(c.frame);
     dut->lb_pack_line_valid = 1;
     dut->lb_pack_line = pack_cmd(c);
@@ -316,7 +319,14 @@ class PackerBench {
       return;
     }
     ExpChunk &exp = expected.front();
-    if (beat_index == 0) ++frame_chunks_sent[exp.frame];
+    if (beat_index == 0) {
+      // Every frame on the stream begins at its start of frame, except one that
+      // a reset cut into.
+      if (frame_chunks_sent[exp.frame] == 0 && frames_begun.count(exp.frame) && !(tuser & 1u)) {
+        errors.fail("cycle %ld: frame %u begins without start of frame", cycle, exp.frame);
+      }
+      ++frame_chunks_sent[exp.frame];
+    }
     unsigned beats = unsigned((exp.bytes.size() + BEAT_BYTES - 1) / BEAT_BYTES);
     bool last = beat_index == beats - 1;
     unsigned valid = last ? unsigned(exp.bytes.size() - beat_index * BEAT_BYTES) : BEAT_BYTES;
