@@ -4,7 +4,7 @@
 FILTER_BUILD    := $(BUILD)/filter
 FILTER_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_fifo.sv rtl/filter/vgm_filter.sv
 FILTER_CHECKERS := rtl/checkers/vgm_fifo_checker.sv rtl/checkers/vgm_filter_checker.sv
-FILTER_TB       := dv/filter/tb_filter.cpp dv/model/vgm_warp.cpp
+FILTER_TB       := dv/filter/tb_filter.cpp
 FILTER_CASES    := $(sort $(wildcard dv/tests/cases/filter_*.txt))
 FILTER_BIN      := $(FILTER_BUILD)/obj/Vvgm_filter
 
@@ -12,9 +12,9 @@ TEST_TARGETS += test-filter
 
 .PHONY: test-filter lint-filter
 
-$(FILTER_BIN): $(FILTER_RTL) $(FILTER_CHECKERS) $(FILTER_TB) dv/model/vgm_warp.h
+$(FILTER_BIN): $(FILTER_RTL) $(FILTER_CHECKERS) $(FILTER_TB)
 	@mkdir -p $(FILTER_BUILD)
-	$(VERILATOR) $(VSIM_FLAGS) -CFLAGS -I$(abspath dv/model) -Mdir $(FILTER_BUILD)/obj \
+	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(FILTER_BUILD)/obj \
 	  --top-module vgm_filter $(FILTER_RTL) $(FILTER_CHECKERS) $(abspath $(FILTER_TB)) \
 	  > $(FILTER_BUILD)/build.log 2>&1 || (tail -40 $(FILTER_BUILD)/build.log; exit 1)
 

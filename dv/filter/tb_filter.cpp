@@ -15,14 +15,14 @@
 
 #include "Vvgm_filter.h"
 #include "verilated.h"
-#include "vgm_warp.h"
 
 // -----------------------------------------------------------------------------
 // Bit fields of the packed structures, least significant first
 // -----------------------------------------------------------------------------
 namespace layout {
-// cache_window_t, 2191 bits
-constexpr int kTexelW = 30;
+// cache_window_t, 2192 bits, channel window c from bit 640c
+constexpr int kTexelW = 10;
+constexpr int kChanWinW = 640;
 constexpr int kWinSel = 1920;
 constexpr int kSelW = 33;
 constexpr int kWinBorderColor = 2118;
@@ -30,7 +30,7 @@ constexpr int kWinPoison = 2148;
 constexpr int kWinChanValid = 2154;
 constexpr int kWinLast = 2160;
 constexpr int kWinTag = 2161;
-constexpr int kWinBits = 2191;
+constexpr int kWinBits = 2192;
 // footprint_sel_t, from bit 0: fy, fx, outside, y1, y0, x1, x0, serve
 constexpr int kSelFy = 0;
 constexpr int kSelFx = 8;
@@ -40,10 +40,10 @@ constexpr int kSelY0 = 23;
 constexpr int kSelX1 = 26;
 constexpr int kSelX0 = 29;
 constexpr int kSelServe = 32;
-// pixel_pair_t, 90 bits
+// pixel_pair_t, 91 bits
 constexpr int kPairRgb1 = 30;
 constexpr int kPairTag = 60;
-constexpr int kTagW = 30;
+constexpr int kTagW = 31;
 }  // namespace layout
 
 template <typename W>
@@ -150,15 +150,30 @@ struct Window {
   int poison = 0;
   uint32_t border = 0;
   Select sel[kFootprints];
-  uint32_t texel[2][2][16] = {};
+  uint16_t texel[kChannels][2][2][16] = {};
 
-  uint32_t at(int ox, int oy) const { return texel[oy / 4][ox / 4][4 * (oy % 4) + ox % 4]; }
+  int at(int channel, int ox, int oy) const {
+    return texel[channel][oy / 4][ox / 4][4 * (oy % 4) + ox % 4];
+  }
 };
 
 struct Pair {
   uint64_t tag = 0;
   uint32_t rgb[2] = {0, 0};
 };
+
+// -----------------------------------------------------------------------------
+// Reference filter, written from the interface specification
+// -----------------------------------------------------------------------------
+static int component(uint32_t rgb30, int channel) { return int((rgb30 >> (10 * channel)) & 1023u); }
+
+static int bilinear(int t00, int t01, int t10, int t11, int fx, int fy) {
+  const uint64_t sum = uint64_t(256 - fx) * uint64_t(256 - fy) * uint64_t(t00) +
+                       uint64_t(fx) * uint64_t(256 - fy) * uint64_t(t01) +
+                       uint64_t(256 - fx) * uint64_t(fy) * uint64_t(t10) +
+                       uint64_t(fx) * uint64_t(fy) * uint64_t(t11) + 32768u;
+  return int(sum >> 16);
+}
 
 // Footprint cases seen by the scoreboard
 struct Tally {
@@ -178,19 +193,19 @@ static Pair expected_pair(const std::vector<Window>& windows, Tally& tally) {
     if (serves > 1) tally.twice++;
     if (!serving) tally.unserved++;
 
-    int value = vgm::component(windows.back().border, channel);
+    int value = component(windows.back().border, channel);
     if (serving && ((serving->chan_valid >> f) & 1) && !((serving->poison >> f) & 1)) {
       const Select& s = serving->sel[f];
-      const int border = vgm::component(serving->border, channel);
+      const int border = component(serving->border, channel);
       auto corner = [&](int index, int ox, int oy) {
-        return ((s.outside >> index) & 1) ? border : vgm::component(serving->at(ox, oy), channel);
+        return ((s.outside >> index) & 1) ? border : serving->at(channel, ox, oy);
       };
-      value = vgm::filter_channel(corner(0, s.x0, s.y0), corner(1, s.x1, s.y0),
+      value = bilinear(corner(0, s.x0, s.y0), corner(1, s.x1, s.y0),
                                   corner(2, s.x0, s.y1), corner(3, s.x1, s.y1), s.fx, s.fy);
       tally.filtered++;
       if (s.outside) tally.outside++;
     } else if (serving) {
-      value = vgm::component(serving->border, channel);
+      value = component(serving->border, channel);
       if (!((serving->chan_valid >> f) & 1)) tally.invalid++;
       else tally.poisoned++;
     }
@@ -237,11 +252,13 @@ class Stimulus {
       w.last = (i == count - 1);
       w.chan_valid = chan_valid;
       w.border = border;
+      // Each channel window holds its own tiles
       const bool flat = chance(flat_prob_);
       const uint32_t flat_texel = rng_() & 0x3fffffff;
-      for (auto& row : w.texel)
-        for (auto& tile : row)
-          for (auto& t : tile) t = flat ? flat_texel : (rng_() & 0x3fffffff);
+      for (int c = 0; c < kChannels; c++)
+        for (auto& row : w.texel[c])
+          for (auto& tile : row)
+            for (auto& t : tile) t = uint16_t(component(flat ? flat_texel : rng_(), c));
       for (int f = 0; f < kFootprints; f++) {
         if (chance(poison_prob_)) w.poison |= 1 << f;
         Select& s = w.sel[f];
@@ -351,10 +368,12 @@ class Bench {
  private:
   void drive_window(const Window& w) {
     auto& bus = top_->cache_filter_window;
-    for (int i = 0; i < 2; i++)
-      for (int j = 0; j < 2; j++)
-        for (int k = 0; k < 16; k++)
-          put_bits(bus, ((i * 2 + j) * 16 + k) * layout::kTexelW, layout::kTexelW, w.texel[i][j][k]);
+    for (int c = 0; c < kChannels; c++)
+      for (int i = 0; i < 2; i++)
+        for (int j = 0; j < 2; j++)
+          for (int k = 0; k < 16; k++)
+            put_bits(bus, c * layout::kChanWinW + ((i * 2 + j) * 16 + k) * layout::kTexelW,
+                     layout::kTexelW, w.texel[c][i][j][k]);
     for (int f = 0; f < kFootprints; f++) {
       const Select& s = w.sel[f];
       const int base = layout::kWinSel + f * layout::kSelW;

@@ -17,7 +17,7 @@ module vgm_filter
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned CHANNELS = 3;
+  localparam int unsigned CHANNELS = NUM_CHANNELS;
   localparam int unsigned CORNERS = 4;
   localparam int unsigned WEIGHT_W = FRAC_W + 1;  // 256 - f, 1..256
   localparam int unsigned HORIZ_W = COMP_W + FRAC_W;  // 256 x 1023
@@ -93,11 +93,9 @@ module vgm_filter
   logic         [FOOTPRINTS-1:0][ FRAC_W-1:0] fy_in;
 
   // Position (ox, oy) of the 8x8 window is tile [oy/4][ox/4], word 4(oy%4)+ox%4
-  function automatic comp_t window_comp(input window_t window, input logic [2:0] ox,
-                                        input logic [2:0] oy, input int unsigned channel);
-    logic [RGB_W-1:0] texel;
-    texel = window[oy[2]][ox[2]][{oy[1:0], ox[1:0]}];
-    return texel[COMP_W*channel+:COMP_W];
+  function automatic comp_t window_comp(input chan_window_t window, input logic [2:0] ox,
+                                        input logic [2:0] oy);
+    return window[oy[2]][ox[2]][{oy[1:0], ox[1:0]}];
   endfunction
 
   always_comb begin
@@ -107,7 +105,9 @@ module vgm_filter
     for (int f = 0; f < FOOTPRINTS; f++) begin
       footprint_sel_t sel;
       comp_t          border;
+      chan_window_t   window;
       sel = cache_filter_window.sel[f];
+      window = cache_filter_window.window[f%CHANNELS];
       border = cache_filter_window.border_color[COMP_W*(f%CHANNELS)+:COMP_W];
       fx_in[f] = sel.fx;
       fy_in[f] = sel.fy;
@@ -116,10 +116,10 @@ module vgm_filter
                             !cache_filter_window.poison[f];
 
       // corners t00 t01 t10 t11
-      texel_in[f][0] = window_comp(cache_filter_window.window, sel.x0, sel.y0, f % CHANNELS);
-      texel_in[f][1] = window_comp(cache_filter_window.window, sel.x1, sel.y0, f % CHANNELS);
-      texel_in[f][2] = window_comp(cache_filter_window.window, sel.x0, sel.y1, f % CHANNELS);
-      texel_in[f][3] = window_comp(cache_filter_window.window, sel.x1, sel.y1, f % CHANNELS);
+      texel_in[f][0] = window_comp(window, sel.x0, sel.y0);
+      texel_in[f][1] = window_comp(window, sel.x1, sel.y0);
+      texel_in[f][2] = window_comp(window, sel.x0, sel.y1);
+      texel_in[f][3] = window_comp(window, sel.x1, sel.y1);
       for (int c = 0; c < CORNERS; c++) begin
         if (sel.outside[c]) begin
           texel_in[f][c] = border;
