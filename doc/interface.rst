@@ -391,6 +391,66 @@ left until the encode slot of the line that its warp is on, the eye with less
 slack wins, ties alternate, and an eye's mesh request goes ahead of its own
 fills.
 
+6.4 Prefetch
+------------
+
+Besides demand misses, each eye's texel cache issues fills for tiles that the
+prefetch engine names. The coordinate generator traces every output line
+LOOKAHEAD lines ahead of the pixel path. For each segment of the line (8 or 16
+output pixels, at most 270 segments) and each channel, the trace carries the
+inclusive tile range that the channel's footprints cover, or no range when the
+channel lies outside the buffer. The engine keeps the ranges of the previous
+trace line per segment and channel, in two separate stores: one for the
+lookahead trace of the current buffer and one for the flip trace of an armed
+next buffer. A probe looks up one tile, and a probe that misses allocates a
+line and issues its fill like a demand miss, while a reserve of MSHRs stays
+free for demand misses.
+
+For segment s of a line, channel k adds every tile of its new range that its
+previous range does not hold. The previous range is the range of segment s and
+channel k on the store's previous line. It is void in the following cases:
+
+- the segment, or an earlier segment of the same line, carries the restart
+  flag;
+- the store's previous line had no segment s;
+- the line is the store's first line after reset.
+
+A tile that several channels of one segment add is probed once, for the first
+of them in the order red, green, blue. A lookahead tile that segment s − 1 of the
+same line added is not probed again for segment s, when segment s − 1 was the
+segment accepted just before it. Flip segments never use this neighbour rule,
+because their probes can be cancelled. The engine issues at most one probe per
+cycle, in trace order, and holds the trace back while its probe output is
+blocked.
+
+The following table gives the probe flags by trace.
+
+==================  ===========  =====  =====================================
+Trace               Next buffer  Pin    Store
+==================  ===========  =====  =====================================
+Lookahead           0            0      Lookahead store
+Flip                1            1      Flip store, first line with restart
+==================  ===========  =====  =====================================
+
+Flip segments are probed only while the eye's flip is armed. When the flip
+signals fall, the rest of the flip segment being probed is dropped, and at most
+two flip probes already queued still reach the tag stage.
+
+Pinned lines are released together. The flip signals fall when the flip band's
+job issues, and from then on the engine watches line 16b of the flip band b on
+the pairs leaving the data stage. It releases every pin in the cycle after any
+of the following events:
+
+- the last pair of line 16b leaves the data stage;
+- a pair of lines 16b + 1 to 16b + 15 leaves the data stage, which covers a
+  first line cut short by a missed deadline;
+- a second flip band issues while line 16b is still watched.
+
+A flip replaced while it is armed moves the watch to the new flip band. A flip
+band whose lines never reach the data stage keeps its pins until the next flip
+band issues, and a demand miss that finds no other legal way still evicts a
+pinned line.
+
 7. Panel Stream
 ===============
 

@@ -816,6 +816,24 @@ class Bench {
                   lines, double(total) / lines, max_probes, max_line,
                   (unsigned long long)cycle_);
     }
+    // The first line of a run is probed in full, so it is left out here
+    int later_lines = 0, later_max = 0;
+    uint64_t later_total = 0;
+    bool first = true;
+    for (const auto& entry : line_stats_) {
+      if (entry.second.flip) continue;
+      if (first) {
+        first = false;
+        continue;
+      }
+      later_lines++;
+      later_total += uint64_t(entry.second.probes);
+      later_max = std::max(later_max, entry.second.probes);
+    }
+    if (later_lines) {
+      std::printf("lines after the first: %.1f probes per line on average, at most %d\n",
+                  double(later_total) / later_lines, later_max);
+    }
     const int row_entry = int(cfg_.num("row_entry_line", -1));
     if (row_entry >= 0) {
       auto it = line_stats_.find({false, row_entry});

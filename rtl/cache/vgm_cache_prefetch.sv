@@ -220,8 +220,7 @@ module vgm_cache_prefetch
     end
   end
 
-  // A restart voids the store for the rest of its line. Both stores start
-  // void, because the RAM holds no valid ranges after reset.
+  // A restart voids the store for the rest of its line
   always_comb begin
     restart_pending_next = restart_pending_q;
     if (trace_head_take) begin
@@ -231,13 +230,14 @@ module vgm_cache_prefetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      restart_pending_q <= 2'b11;
+      restart_pending_q <= '0;
     end else begin
       restart_pending_q <= restart_pending_next;
     end
   end
 
-  // A segment past the end of the store's previous line has no previous range
+  // A segment past the end of the store's previous line has no previous range.
+  // The length resets to zero, so the first line after reset is probed in full.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_segments_q <= '0;
