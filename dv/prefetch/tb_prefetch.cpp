@@ -529,6 +529,8 @@ class Bench {
         }
       }
     }
+    // Nothing may follow once every expected probe has left
+    for (int i = 0; i < 300 && !failed_; i++) step();
     if (failed_) return 1;
     return summarize();
   }
