@@ -406,22 +406,24 @@ next buffer. A probe looks up one tile, and a probe that misses allocates a
 line and issues its fill like a demand miss, while a reserve of MSHRs stays
 free for demand misses.
 
-For segment s of a line, channel k adds every tile of its new range that its
-previous range does not hold. The previous range is the range of segment s and
-channel k on the store's previous line. It is void in the following cases:
+For segment s of a line, the previous range of channel k is the range of
+segment s and channel k on the store's previous line. It is void in the
+following cases:
 
 - the segment, or an earlier segment of the same line, carries the restart
   flag;
 - the store's previous line had no segment s;
 - the line is the store's first line after reset.
 
-A tile that several channels of one segment add is probed once, for the first
-of them in the order red, green, blue. A lookahead tile that segment s − 1 of the
-same line added is not probed again for segment s, when segment s − 1 was the
-segment accepted just before it. Flip segments never use this neighbour rule,
-because their probes can be cancelled. The engine issues at most one probe per
-cycle, in trace order, and holds the trace back while its probe output is
-blocked.
+The segment probes the tiles that lie in the new range of any of its channels
+and in the previous range of none of them, each tile once. Every tile of a
+previous range was chosen once since the last restart, so a tile that passes
+from one channel's range to another's is not probed again. A lookahead
+segment s also skips the tiles that segment s − 1 of the same line chose by
+this rule, when segment s − 1 was the segment accepted just before it. Flip
+segments never use this neighbour rule, because their probes can be
+cancelled. The engine issues at most one probe per cycle, in trace order, and
+holds the trace back while its probe output is blocked.
 
 The following table gives the probe flags by trace.
 

@@ -158,13 +158,13 @@ static uint32_t probe_key(int tx, int ty, bool flip) {
 // -----------------------------------------------------------------------------
 // Reference model of the added-tile rule
 // -----------------------------------------------------------------------------
-// A channel adds the tiles of its new range that its previous range of the same
-// segment and store did not hold. A tile that an earlier channel of the same
-// segment adds is probed once. A lookahead tile that the segment accepted just
-// before added is not probed again when that one is the previous segment of
-// the same line. A restart, and the first line of each store
-// after reset, void the previous ranges up to the end of that line. A segment
-// that the store's previous line did not reach has no previous range.
+// A segment probes, once each, the tiles of its channels' new ranges that none
+// of its channels' previous ranges (same segment and store, previous line)
+// held. A restart, and the first line of each store after reset, void the
+// previous ranges up to the end of that line, and a segment that the store's
+// previous line did not reach has none. A lookahead segment skips the tiles
+// that the segment accepted just before it chose, when that one was the
+// previous lookahead segment of the same line.
 class AddedTileModel {
  public:
   AddedTileModel() { reset(); }
@@ -182,37 +182,39 @@ class AddedTileModel {
     for (int c = 0; c < kChannels; c++) {
       old[c] = restart ? Range() : previous_[store][seg.segment][c];
     }
-    auto added = [&](int c, int tx, int ty) {
-      return seg.range[c].contains(tx, ty) && !old[c].contains(tx, ty);
-    };
-    const bool neighbor = neighbor_valid_ && !seg.flip && seg.segment == neighbor_segment_ + 1;
-    auto neighbor_added = [&](int tx, int ty) {
+    auto in_any = [](const Range* ranges, int tx, int ty) {
       bool hit = false;
-      for (int c = 0; c < kChannels; c++)
-        hit = hit || (neighbor_new_[c].contains(tx, ty) && !neighbor_old_[c].contains(tx, ty));
-      return neighbor && hit;
+      for (int c = 0; c < kChannels; c++) hit = hit || ranges[c].contains(tx, ty);
+      return hit;
     };
-    std::vector<uint32_t> out;
+
+    // Union of the new ranges less the union of the previous ones
+    std::set<std::pair<int, int>> chosen;
+    int channel_adds = 0;
     for (int c = 0; c < kChannels; c++) {
       const Range& r = seg.range[c];
       if (!r.valid) continue;
       for (int ty = r.y0; ty <= r.y1; ty++) {
         for (int tx = r.x0; tx <= r.x1; tx++) {
-          if (!added(c, tx, ty)) continue;
-          if (neighbor_added(tx, ty)) {
-            repeated++;
-            continue;
-          }
-          bool earlier = false;
-          for (int e = 0; e < c; e++) earlier = earlier || added(e, tx, ty);
-          if (earlier) {
-            dedup++;
-            continue;
-          }
-          out.push_back(probe_key(tx, ty, seg.flip));
+          if (old[c].contains(tx, ty)) continue;
+          channel_adds++;
+          if (!in_any(old, tx, ty)) chosen.insert({tx, ty});
         }
       }
     }
+    dedup += channel_adds - int(chosen.size());
+
+    const bool neighbor = neighbor_valid_ && !seg.flip && seg.segment == neighbor_segment_ + 1;
+    std::vector<uint32_t> out;
+    for (const auto& tile : chosen) {
+      if (neighbor && in_any(neighbor_new_, tile.first, tile.second) &&
+          !in_any(neighbor_old_, tile.first, tile.second)) {
+        repeated++;
+        continue;
+      }
+      out.push_back(probe_key(tile.first, tile.second, seg.flip));
+    }
+
     for (int c = 0; c < kChannels; c++) {
       previous_[store][seg.segment][c] = seg.range[c];
       neighbor_new_[c] = seg.range[c];

@@ -76,25 +76,20 @@ module vgm_cache_prefetch
            tile.ty >= range.lo.ty && tile.ty <= range.hi.ty;
   endfunction
 
-  // Tiles a channel adds: inside the new range and outside the old one
-  function automatic logic tile_added(input tile_t tile, input chan_range_t new_range,
-                                      input chan_range_t old_range);
-    return new_range.valid && tile_inside(tile, new_range.range) &&
-        !(old_range.valid && tile_inside(tile, old_range.range));
+  function automatic logic tile_in_range(input tile_t tile, input chan_range_t range);
+    return range.valid && tile_inside(tile, range.range);
   endfunction
 
-  // Rectangle lies inside the tiles that a channel adds
-  function automatic logic rect_added(input tile_range_t box, input chan_range_t new_range,
-                                      input chan_range_t old_range);
-    logic inside_new;
-    logic clear_of_old;
-    inside_new = new_range.valid &&
-                 box.lo.tx >= new_range.range.lo.tx && box.hi.tx <= new_range.range.hi.tx &&
-                 box.lo.ty >= new_range.range.lo.ty && box.hi.ty <= new_range.range.hi.ty;
-    clear_of_old = !old_range.valid ||
-                   box.hi.tx < old_range.range.lo.tx || box.lo.tx > old_range.range.hi.tx ||
-                   box.hi.ty < old_range.range.lo.ty || box.lo.ty > old_range.range.hi.ty;
-    return inside_new && clear_of_old;
+  function automatic logic rect_in_range(input tile_range_t box, input chan_range_t range);
+    return range.valid &&
+        box.lo.tx >= range.range.lo.tx && box.hi.tx <= range.range.hi.tx &&
+        box.lo.ty >= range.range.lo.ty && box.hi.ty <= range.range.hi.ty;
+  endfunction
+
+  function automatic logic rect_clear_of(input tile_range_t box, input chan_range_t range);
+    return !range.valid ||
+        box.hi.tx < range.range.lo.tx || box.lo.tx > range.range.hi.tx ||
+        box.hi.ty < range.range.lo.ty || box.lo.ty > range.range.hi.ty;
   endfunction
 
   // New range minus old range as four disjoint rectangles
@@ -301,11 +296,13 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   // Stage 2: rectangles already probed
   // ---------------------------------------------------------------------------
-  // A tile is probed once per segment even when several channels add it, and
-  // a lookahead tile that the previous segment of the line added is not
-  // probed again. A rectangle that lies wholly within such tiles is dropped
-  // here at no cost. Partial overlaps are dropped tile by tile in the
-  // sequencer, which costs a cycle each.
+  // A segment probes the tiles of its channels' new ranges that none of its
+  // channels' previous ranges held, each tile once. Every tile of a stored
+  // range was chosen once since the last restart, so a tile that moves from
+  // one channel to another is not probed again. A lookahead segment also
+  // skips the tiles that the previous segment of its line probed. A rectangle
+  // that lies wholly within tiles to skip is dropped here at no cost. Partial
+  // overlaps are dropped tile by tile in the sequencer, one cycle each.
   logic                       s2_valid_q;
   logic                       s2_flip_q;
   logic        [   SEG_W-1:0] s2_segment_q;
@@ -363,14 +360,22 @@ module vgm_cache_prefetch
   always_comb begin
     for (int r = 0; r < RECT_NUM; r++) begin
       logic covered;
-      covered = 1'b0;
-      for (int c = 0; c < r / RECT_PER_CHAN; c++) begin
-        covered = covered || rect_added(s2_rect_q[r].box, s2_new_q[c], s2_old_q[c]);
-      end
+      logic neighbor_new;
+      logic neighbor_clear;
+      covered        = 1'b0;
+      neighbor_new   = 1'b0;
+      neighbor_clear = 1'b1;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        covered = covered ||
-            (s2_neighbor && rect_added(s2_rect_q[r].box, neighbor_new_q[c], neighbor_old_q[c]));
+        if (c < r / RECT_PER_CHAN) begin
+          covered = covered || rect_in_range(s2_rect_q[r].box, s2_new_q[c]);
+        end
+        if (c != r / RECT_PER_CHAN) begin
+          covered = covered || rect_in_range(s2_rect_q[r].box, s2_old_q[c]);
+        end
+        neighbor_new   = neighbor_new || rect_in_range(s2_rect_q[r].box, neighbor_new_q[c]);
+        neighbor_clear = neighbor_clear && rect_clear_of(s2_rect_q[r].box, neighbor_old_q[c]);
       end
+      covered    = covered || (s2_neighbor && neighbor_new && neighbor_clear);
       s2_mask[r] = s2_rect_q[r].any && !covered;
     end
   end
@@ -419,20 +424,30 @@ module vgm_cache_prefetch
   assign seq_done   = seq_cancel || (seq_step && rect_end && (seq_pending_q == '0));
   assign seq_free   = !seq_active_q || seq_done;
 
-  // Earlier channels of the same segment
+  // Tiles already probed
   always_comb begin
+    logic in_neighbor_new;
+    logic in_neighbor_old;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       seq_chan_onehot[c] = seq_index_q[RECT_W-1:RECT_SHIFT] == (RECT_W - RECT_SHIFT)'(c);
     end
-    tile_dropped = 1'b0;
+    in_neighbor_new = 1'b0;
+    in_neighbor_old = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      tile_dropped = tile_dropped ||
-          (seq_neighbor_q && tile_added(seq_tile_q, seq_neighbor_new_q[c], seq_neighbor_old_q[c]));
+      in_neighbor_new = in_neighbor_new || tile_in_range(seq_tile_q, seq_neighbor_new_q[c]);
+      in_neighbor_old = in_neighbor_old || tile_in_range(seq_tile_q, seq_neighbor_old_q[c]);
     end
-    for (int c = 1; c < NUM_CHANNELS; c++) begin
-      for (int e = 0; e < c; e++) begin
-        tile_dropped = tile_dropped ||
-            (seq_chan_onehot[c] && tile_added(seq_tile_q, seq_new_q[e], seq_old_q[e]));
+    tile_dropped = seq_neighbor_q && in_neighbor_new && !in_neighbor_old;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int e = 0; e < NUM_CHANNELS; e++) begin
+        if (e < c) begin
+          tile_dropped = tile_dropped ||
+              (seq_chan_onehot[c] && tile_in_range(seq_tile_q, seq_new_q[e]));
+        end
+        if (e != c) begin
+          tile_dropped = tile_dropped ||
+              (seq_chan_onehot[c] && tile_in_range(seq_tile_q, seq_old_q[e]));
+        end
       end
     end
   end
