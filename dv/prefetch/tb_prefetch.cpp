@@ -534,6 +534,9 @@ class Bench {
     // Nothing may follow once every expected probe has left
     for (int i = 0; i < 300 && !failed_; i++) step();
     if (failed_) return 1;
+    if (top_->prefetch_cache_probe_count != uint32_t(probes_since_reset_))
+      return fail("probe count " + std::to_string(top_->prefetch_cache_probe_count) + ", " +
+                  std::to_string(probes_since_reset_) + " probes taken since reset"), 1;
     return summarize();
   }
 
@@ -748,6 +751,7 @@ class Bench {
     const bool pin = field(probe, layout::kProbePin, 1);
     const bool next = field(probe, layout::kProbeNext, 1);
     probes_++;
+    probes_since_reset_++;
     if (pin != next) return fail("probe with pin and next_buffer unequal");
     if (pin) {
       flip_probes_++;
@@ -895,6 +899,7 @@ class Bench {
         fail("trace ready, probe valid or unpin high in reset");
     }
     expected_.clear();
+    probes_since_reset_ = 0;
     source_.reset();
     model_.reset();
     unpin_model_.reset();
@@ -968,7 +973,7 @@ class Bench {
 
   uint64_t cycle_ = 0, last_progress_ = 0, idle_cycles_ = 0, accepted_ = 0, lines_accepted_ = 0;
   uint64_t probes_ = 0, flip_probes_ = 0, expected_probes_ = 0, tolerated_ = 0, dedup_ = 0;
-  uint64_t repeated_ = 0;
+  uint64_t repeated_ = 0, probes_since_reset_ = 0;
   uint64_t unpins_ = 0, probe_stalls_ = 0;
   int resets_done_ = 0;
   bool failed_ = false;
