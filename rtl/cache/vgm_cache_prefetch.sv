@@ -5,29 +5,29 @@ module vgm_cache_prefetch
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 #(
-  parameter int unsigned COUNT_W = 32,
-  localparam int unsigned STORE_DEPTH = 2 * TRACE_SEG_NUM,
-  localparam int unsigned STORE_AW = SEG_W + 1
+    parameter int unsigned COUNT_W = 32,
+    localparam int unsigned STORE_DEPTH = 2 * TRACE_SEG_NUM,
+    localparam int unsigned STORE_AW = SEG_W + 1
 ) (
-  input  logic                     clk,
-  input  logic                     rst_n,
-  // trace from the coordinate generator
-  input  logic                     coord_cache_trace_valid,
-  output logic                     cache_coord_trace_ready,
-  input  trace_seg_t               coord_cache_trace,
-  // armed flip
-  input  logic                     timing_flip_valid,
-  input  logic       [ BAND_W-1:0] timing_flip_band,
-  // data-stage progress
-  input  logic                     data_prefetch_pair_valid,
-  input  pair_tag_t                data_prefetch_pair_tag,
-  // probes to the tag stage
-  output logic                     prefetch_tag_probe_valid,
-  input  logic                     tag_prefetch_probe_ready,
-  output probe_t                   prefetch_tag_probe,
-  output logic                     prefetch_tag_unpin,
-  // statistics
-  output logic       [COUNT_W-1:0] prefetch_cache_probe_count
+    input  logic                     clk,
+    input  logic                     rst_n,
+    // trace from the coordinate generator
+    input  logic                     coord_cache_trace_valid,
+    output logic                     cache_coord_trace_ready,
+    input  trace_seg_t               coord_cache_trace,
+    // armed flip
+    input  logic                     timing_flip_valid,
+    input  logic       [ BAND_W-1:0] timing_flip_band,
+    // data-stage progress
+    input  logic                     data_prefetch_pair_valid,
+    input  pair_tag_t                data_prefetch_pair_tag,
+    // probes to the tag stage
+    output logic                     prefetch_tag_probe_valid,
+    input  logic                     tag_prefetch_probe_ready,
+    output probe_t                   prefetch_tag_probe,
+    output logic                     prefetch_tag_unpin,
+    // statistics
+    output logic       [COUNT_W-1:0] prefetch_cache_probe_count
 );
 
   // ---------------------------------------------------------------------------
@@ -169,18 +169,18 @@ module vgm_cache_prefetch
   assign cache_coord_trace_ready = trace_open_q && trace_push_ready;
 
   vgm_fifo #(
-    .WIDTH(SEG_BITS),
-    .DEPTH(IN_DEPTH)
+      .WIDTH(SEG_BITS),
+      .DEPTH(IN_DEPTH)
   ) u_trace_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(coord_cache_trace_valid && trace_open_q),
-    .push_ready(trace_push_ready),
-    .push_data (coord_cache_trace),
-    .pop_valid (trace_head_valid),
-    .pop_ready (trace_head_take),
-    .pop_data  (trace_head),
-    .fifo_count(trace_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(coord_cache_trace_valid && trace_open_q),
+      .push_ready(trace_push_ready),
+      .push_data (coord_cache_trace),
+      .pop_valid (trace_head_valid),
+      .pop_ready (trace_head_take),
+      .pop_data  (trace_head),
+      .fifo_count(trace_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -242,16 +242,16 @@ module vgm_cache_prefetch
   end
 
   vgm_ram_1r1w #(
-    .DEPTH(STORE_DEPTH),
-    .WIDTH(STORE_W)
+      .DEPTH(STORE_DEPTH),
+      .WIDTH(STORE_W)
   ) u_range_store (
-    .clk      (clk),
-    .ram_we   (trace_head_take && head_stored),
-    .ram_waddr(store_addr),
-    .ram_wdata(store_wdata),
-    .ram_re   (trace_head_take && head_stored),
-    .ram_raddr(store_addr),
-    .ram_rdata(store_rdata)
+      .clk      (clk),
+      .ram_we   (trace_head_take && head_stored),
+      .ram_waddr(store_addr),
+      .ram_wdata(store_wdata),
+      .ram_re   (trace_head_take && head_stored),
+      .ram_raddr(store_addr),
+      .ram_rdata(store_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -510,18 +510,18 @@ module vgm_cache_prefetch
   assign probe_next.pin         = seq_flip_q;
 
   vgm_fifo #(
-    .WIDTH(PROBE_BITS),
-    .DEPTH(OUT_DEPTH)
+      .WIDTH(PROBE_BITS),
+      .DEPTH(OUT_DEPTH)
   ) u_probe_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(probe_push),
-    .push_ready(probe_push_ready),
-    .push_data (probe_next),
-    .pop_valid (prefetch_tag_probe_valid),
-    .pop_ready (tag_prefetch_probe_ready),
-    .pop_data  (prefetch_tag_probe),
-    .fifo_count(probe_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(probe_push),
+      .push_ready(probe_push_ready),
+      .push_data (probe_next),
+      .pop_valid (prefetch_tag_probe_valid),
+      .pop_ready (tag_prefetch_probe_ready),
+      .pop_data  (prefetch_tag_probe),
+      .fifo_count(probe_count)
   );
 
   assign probe_taken = prefetch_tag_probe_valid && tag_prefetch_probe_ready;
@@ -540,13 +540,13 @@ module vgm_cache_prefetch
   // Pin release
   // ---------------------------------------------------------------------------
   vgm_cache_prefetch_unpin u_unpin (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .timing_flip_valid       (timing_flip_valid),
-    .timing_flip_band        (timing_flip_band),
-    .data_prefetch_pair_valid(data_prefetch_pair_valid),
-    .data_prefetch_pair_tag  (data_prefetch_pair_tag),
-    .prefetch_tag_unpin      (prefetch_tag_unpin)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .timing_flip_valid       (timing_flip_valid),
+      .timing_flip_band        (timing_flip_band),
+      .data_prefetch_pair_valid(data_prefetch_pair_valid),
+      .data_prefetch_pair_tag  (data_prefetch_pair_tag),
+      .prefetch_tag_unpin      (prefetch_tag_unpin)
   );
 
   // Frame tag and line only group the trace for the testbench

@@ -4,13 +4,13 @@
 module vgm_cache_prefetch_unpin
   import vgm_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   timing_flip_valid,
-  input  logic      [BAND_W-1:0] timing_flip_band,
-  input  logic                   data_prefetch_pair_valid,
-  input  pair_tag_t              data_prefetch_pair_tag,
-  output logic                   prefetch_tag_unpin
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   timing_flip_valid,
+    input  logic      [BAND_W-1:0] timing_flip_band,
+    input  logic                   data_prefetch_pair_valid,
+    input  pair_tag_t              data_prefetch_pair_tag,
+    output logic                   prefetch_tag_unpin
 );
 
   // ---------------------------------------------------------------------------

@@ -5,25 +5,25 @@ module vgm_cache_prefetch_checker
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-  // Whole structures are ported in, and only some fields are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic        clk,
-  input logic        rst_n,
-  input logic        coord_cache_trace_valid,
-  input logic        cache_coord_trace_ready,
-  input trace_seg_t  coord_cache_trace,
-  input logic        prefetch_tag_probe_valid,
-  input logic        tag_prefetch_probe_ready,
-  input probe_t      prefetch_tag_probe,
-  input logic        prefetch_tag_unpin,
-  input logic        probe_push,
-  input logic        probe_push_ready,
-  input logic        seq_active_q,
-  input tile_t       seq_tile_q,
-  input tile_range_t seq_box,
-  input logic        seq_step,
-  input logic        seq_cancel
-  /* verilator lint_on UNUSEDSIGNAL */
+    // Whole structures are ported in, and only some fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic        clk,
+    input logic        rst_n,
+    input logic        coord_cache_trace_valid,
+    input logic        cache_coord_trace_ready,
+    input trace_seg_t  coord_cache_trace,
+    input logic        prefetch_tag_probe_valid,
+    input logic        tag_prefetch_probe_ready,
+    input probe_t      prefetch_tag_probe,
+    input logic        prefetch_tag_unpin,
+    input logic        probe_push,
+    input logic        probe_push_ready,
+    input logic        seq_active_q,
+    input tile_t       seq_tile_q,
+    input tile_range_t seq_box,
+    input logic        seq_step,
+    input logic        seq_cancel
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic trace_fire;
@@ -125,20 +125,20 @@ module vgm_cache_prefetch_checker
 endmodule
 
 bind vgm_cache_prefetch vgm_cache_prefetch_checker u_prefetch_checker (
-  .clk                     (clk),
-  .rst_n                   (rst_n),
-  .coord_cache_trace_valid (coord_cache_trace_valid),
-  .cache_coord_trace_ready (cache_coord_trace_ready),
-  .coord_cache_trace       (coord_cache_trace),
-  .prefetch_tag_probe_valid(prefetch_tag_probe_valid),
-  .tag_prefetch_probe_ready(tag_prefetch_probe_ready),
-  .prefetch_tag_probe      (prefetch_tag_probe),
-  .prefetch_tag_unpin      (prefetch_tag_unpin),
-  .probe_push              (probe_push),
-  .probe_push_ready        (probe_push_ready),
-  .seq_active_q            (seq_active_q),
-  .seq_tile_q              (seq_tile_q),
-  .seq_box                 (seq_box),
-  .seq_step                (seq_step),
-  .seq_cancel              (seq_cancel)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .coord_cache_trace_valid (coord_cache_trace_valid),
+    .cache_coord_trace_ready (cache_coord_trace_ready),
+    .coord_cache_trace       (coord_cache_trace),
+    .prefetch_tag_probe_valid(prefetch_tag_probe_valid),
+    .tag_prefetch_probe_ready(tag_prefetch_probe_ready),
+    .prefetch_tag_probe      (prefetch_tag_probe),
+    .prefetch_tag_unpin      (prefetch_tag_unpin),
+    .probe_push              (probe_push),
+    .probe_push_ready        (probe_push_ready),
+    .seq_active_q            (seq_active_q),
+    .seq_tile_q              (seq_tile_q),
+    .seq_box                 (seq_box),
+    .seq_step                (seq_step),
+    .seq_cancel              (seq_cancel)
 );
