@@ -29,6 +29,8 @@ rtl/cache/vgm_cache_fill_buffer.sv
 rtl/cache/vgm_cache_queue.sv
 rtl/cache/vgm_cache_data.sv
 rtl/cache/vgm_cache_prefetch_if.sv
+rtl/cache/vgm_cache_prefetch_unpin.sv
+rtl/cache/vgm_cache_prefetch.sv
 rtl/cache/vgm_texel_cache.sv
 rtl/axi/vgm_axi_rd.sv
 rtl/filter/vgm_filter.sv
