@@ -1,5 +1,5 @@
 # =============================================================================
-# frontctl.mk : timing, pose and AXI read master unit tests
+# frontctl.mk : timing, registers, pose and AXI read master unit tests
 # =============================================================================
 FRONTCTL_BUILD   := $(BUILD)/frontctl
 FRONTCTL_PKG     := rtl/vgm_pkg.sv
@@ -10,15 +10,17 @@ FRONTCTL_TIMING_RTL := rtl/timing/vgm_band_sched.sv rtl/timing/vgm_timing_slack.
 FRONTCTL_POSE_RTL   := $(FRONTCTL_COMMON) rtl/pose/vgm_pose_table.sv rtl/pose/vgm_pose.sv \
                        rtl/checkers/vgm_pose_checker.sv
 FRONTCTL_AXI_RTL    := rtl/axi/vgm_axi_rd.sv rtl/checkers/vgm_axi_rd_checker.sv
+FRONTCTL_REGS_RTL   := $(wildcard rtl/regs/*.sv) rtl/checkers/vgm_regs_checker.sv
 
 FRONTCTL_TIMING_BIN := $(FRONTCTL_BUILD)/timing/Vvgm_timing
 FRONTCTL_POSE_BIN   := $(FRONTCTL_BUILD)/pose/Vvgm_pose
 FRONTCTL_AXI_BIN    := $(FRONTCTL_BUILD)/axi/Vvgm_axi_rd
+FRONTCTL_REGS_BIN   := $(FRONTCTL_BUILD)/regs/Vvgm_regs
 
 TEST_TARGETS += test-frontctl
 
-.PHONY: test-frontctl test-timing test-pose test-pose-dr1 test-axi-rd
-test-frontctl: test-timing test-pose test-axi-rd
+.PHONY: test-frontctl test-timing test-regs-commit test-pose test-pose-dr1 test-axi-rd
+test-frontctl: test-timing test-regs-commit test-pose test-axi-rd
 
 $(FRONTCTL_TIMING_BIN): $(FRONTCTL_PKG) $(FRONTCTL_TIMING_RTL) $(wildcard dv/timing/*)
 	@mkdir -p $(dir $@)
@@ -38,8 +40,19 @@ $(FRONTCTL_AXI_BIN): $(FRONTCTL_PKG) $(FRONTCTL_AXI_RTL) $(wildcard dv/axi/*) dv
 	  -CFLAGS -I$(abspath dv/timing) -CFLAGS -I$(abspath dv/axi) $(FRONTCTL_PKG) \
 	  $(FRONTCTL_AXI_RTL) $(abspath dv/axi/tb_axi_rd.cpp)
 
+$(FRONTCTL_REGS_BIN): $(FRONTCTL_PKG) $(FRONTCTL_REGS_RTL) dv/regs/tb_regs.cpp dv/backend/tb_util.h \
+                      sw/include/vgm_regs.h
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VSIM_FLAGS) --public-flat-rw --top-module vgm_regs --Mdir $(dir $@) \
+	  -CFLAGS -I$(abspath dv/backend) -CFLAGS -I$(abspath sw/include) $(FRONTCTL_PKG) \
+	  $(FRONTCTL_REGS_RTL) $(abspath dv/regs/tb_regs.cpp)
+
 test-timing: $(FRONTCTL_TIMING_BIN)
 	$(FRONTCTL_TIMING_BIN) $(SIM_RUN) +cases=dv/tests/cases/timing_scenarios.txt
+
+# Commit sequencer and banks; the access cases run under test-regs
+test-regs-commit: $(FRONTCTL_REGS_BIN)
+	$(FRONTCTL_REGS_BIN) dv/tests/cases/regs_commit.txt $(SIM_RUN)
 
 test-pose: $(FRONTCTL_POSE_BIN)
 	$(FRONTCTL_POSE_BIN) $(SIM_RUN) +cases=dv/tests/cases/pose_streams.txt

@@ -87,6 +87,7 @@ module vgm_lsr_top
   // ---------------------------------------------------------------------------
   eye_cfg_t   [NUM_EYES-1:0]              regs_eye_cfg;
   logic       [NUM_EYES-1:0]              regs_eye_flip_arm;
+  logic       [NUM_EYES-1:0]              eye_regs_rollover;
   logic       [NUM_EYES-1:0][BAND_W-1:0]  eye_regs_flip_band;
   logic       [NUM_EYES-1:0]              eye_regs_flip_pending;
   eye_event_t [NUM_EYES-1:0]              eye_unit_event;
@@ -148,6 +149,7 @@ module vgm_lsr_top
     .irq                  (irq),
     .regs_eye_cfg         (regs_eye_cfg),
     .regs_eye_flip_arm    (regs_eye_flip_arm),
+    .eye_regs_rollover    (eye_regs_rollover),
     .eye_regs_flip_band   (eye_regs_flip_band),
     .eye_regs_flip_pending(eye_regs_flip_pending),
     .eye_regs_event       (eye_regs_event),
@@ -220,6 +222,7 @@ module vgm_lsr_top
       .rst_n                  (rst_sync_n),
       .regs_eye_cfg           (regs_eye_cfg[eye]),
       .regs_eye_flip_arm      (regs_eye_flip_arm[eye]),
+      .eye_regs_rollover      (eye_regs_rollover[eye]),
       .eye_regs_flip_band     (eye_regs_flip_band[eye]),
       .eye_regs_flip_pending  (eye_regs_flip_pending[eye]),
       .eye_regs_event         (eye_unit_event[eye]),

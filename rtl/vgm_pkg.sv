@@ -68,6 +68,7 @@ package vgm_pkg;
     logic [15:0]            mesh_pitch;    // bytes, multiple of 32
     logic [RGB_W-1:0]       border_color;
     logic [31:0]            w_min;         // unsigned 16.16
+    logic [EPOCH_TAG_W-1:0] epoch;         // low bits of the bank's epoch
   } eye_cfg_t;
 
   // ---------------------------------------------------------------------------

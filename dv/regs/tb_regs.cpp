@@ -16,10 +16,24 @@
 // -----------------------------------------------------------------------------
 static const unsigned NUM_EYES = 2;
 static const unsigned EYE_RW_NUM = 17;
-static const unsigned COUNTER_NUM = 5;
+static const unsigned COUNTER_NUM = 6;
 static const unsigned EVENT_NUM = 6;
 
+// Single-bit events of eye_event_t; poisoned_pixels is a count of 0 to 2
 enum EventIndex { EV_LINE_MISSED, EV_POSE, EV_FILL, EV_MESH, EV_FLIP_REPL, EV_FRAME_DONE };
+
+// Shadowed eye registers, taken through the pending bank at a commit
+static bool is_shadowed(uint32_t offset) {
+  switch (offset) {
+    case VGM_BUF_BASE_LO:
+    case VGM_BUF_BASE_HI:
+    case VGM_MESH_BASE_LO:
+    case VGM_MESH_BASE_HI:
+    case VGM_LIVE_CTRL:
+    case VGM_BORDER_COLOR: return false;
+    default: return true;
+  }
+}
 
 static const uint32_t EYE_RW_OFFSET[EYE_RW_NUM] = {
     VGM_EYE_CTRL,   VGM_H_TOTAL,      VGM_V_TOTAL_90,   VGM_V_TOTAL_72,   VGM_ACTIVE,  VGM_JOB_LEAD,
@@ -53,7 +67,7 @@ static const uint32_t EYE_RW_FIELDS[EYE_RW_NUM] = {
     VGM_LOOKAHEAD_MASK};
 
 static const uint32_t COUNTER_OFFSET[COUNTER_NUM] = {VGM_MISSED_LINES, VGM_POSE_REJECTS, VGM_FILL_ERRORS,
-                                                     VGM_MESH_ERRORS, VGM_FLIP_REPLACED};
+                                                     VGM_MESH_ERRORS, VGM_FLIP_REPLACED, VGM_POISONED_PIXELS};
 
 struct ResetEntry {
   uint32_t addr;
@@ -83,6 +97,7 @@ static std::vector<ResetEntry> reset_table() {
     table.push_back({base + VGM_FLIP_REPLACED, VGM_FLIP_REPLACED_RESET});
     table.push_back({base + VGM_FRAME_CRC, VGM_FRAME_CRC_RESET});
     table.push_back({base + VGM_FRAME_COUNT, VGM_FRAME_COUNT_RESET});
+    table.push_back({base + VGM_POISONED_PIXELS, VGM_POISONED_PIXELS_RESET});
   }
   return table;
 }
@@ -94,7 +109,16 @@ struct Inputs {
   uint32_t flip_band[NUM_EYES] = {0, 0};
   bool flip_pending[NUM_EYES] = {false, false};
   bool event[NUM_EYES][EVENT_NUM] = {};
+  uint32_t poisoned[NUM_EYES] = {0, 0};
+  bool rollover[NUM_EYES] = {false, false};
   uint32_t frame_crc[NUM_EYES] = {0, 0};
+};
+
+// One eye's shadowed registers as a bank; only the shadowed words are used
+struct Bank {
+  uint32_t rw[EYE_RW_NUM];
+  uint32_t w_min;
+  bool enable() const { return rw[0] & VGM_EYE_CTRL_ENABLE_MASK; }
 };
 
 struct Model {
@@ -102,8 +126,14 @@ struct Model {
   uint32_t counter[NUM_EYES][COUNTER_NUM];
   uint32_t frame_count[NUM_EYES];
   uint32_t frame_crc[NUM_EYES];
-  uint32_t irq_status, irq_enable, w_min, epoch;
-  bool commit_done;
+  uint64_t buf_base[NUM_EYES], mesh_base[NUM_EYES];
+  uint32_t irq_status, irq_enable, w_min, epoch, commit_errors;
+  bool commit_done, pending;
+  bool taken[NUM_EYES];
+  Bank pending_bank[NUM_EYES], active[NUM_EYES];
+  // Outcome of the last step, for directed checks
+  bool last_reject = false, last_applied = false;
+  long applied_count = 0, reject_count = 0, at_once_count = 0, at_rollover_count = 0;
 
   void reset() {
     for (unsigned e = 0; e < NUM_EYES; ++e) {
@@ -111,13 +141,33 @@ struct Model {
       for (unsigned c = 0; c < COUNTER_NUM; ++c) counter[e][c] = 0;
       frame_count[e] = 0;
       frame_crc[e] = 0;
+      buf_base[e] = 0;
+      mesh_base[e] = 0;
+      taken[e] = false;
     }
     irq_status = VGM_IRQ_STATUS_RESET;
     irq_enable = VGM_IRQ_ENABLE_RESET;
     w_min = VGM_W_MIN_RESET;
     epoch = VGM_EPOCH_RESET;
+    commit_errors = VGM_COMMIT_ERRORS_RESET;
     commit_done = false;
+    pending = false;
+    for (unsigned e = 0; e < NUM_EYES; ++e) {
+      pending_bank[e] = shadow(e);
+      active[e] = shadow(e);
+    }
   }
+
+  Bank shadow(unsigned e) const {
+    Bank bank;
+    for (unsigned i = 0; i < EYE_RW_NUM; ++i) bank.rw[i] = eye_rw[e][i];
+    bank.w_min = w_min;
+    return bank;
+  }
+
+  // The bank an eye takes at its next rollover
+  const Bank &next(unsigned e) const { return pending && !taken[e] ? pending_bank[e] : active[e]; }
+  uint32_t next_epoch() const { return (epoch + (pending ? 1 : 0)) & 0xFu; }
 
   // Decode: -1 unmapped, otherwise eye (0, 1) or 2 for global, with offset
   static bool decode(uint32_t addr, int &eye, uint32_t &offset) {
@@ -130,9 +180,24 @@ struct Model {
     if (addr < 0x300u) {
       eye = int(addr / 0x100u) - 1;
       offset = addr & 0xFFu;
-      return offset <= VGM_FRAME_COUNT;
+      return offset <= VGM_POISONED_PIXELS;
     }
     return false;
+  }
+
+  static bool is_commit(uint32_t addr, uint32_t data, uint8_t strb) {
+    int eye;
+    uint32_t offset;
+    return decode(addr, eye, offset) && eye == 2 && offset == VGM_CTRL && (strb & 1u) &&
+           (data & VGM_CTRL_COMMIT_MASK);
+  }
+
+  // Response of a write taking effect now
+  bool write_slverr(uint32_t addr, uint32_t data, uint8_t strb) const {
+    int eye;
+    uint32_t offset;
+    if (!decode(addr, eye, offset)) return true;
+    return is_commit(addr, data, strb) && pending;
   }
 
   uint32_t read(uint32_t addr, const Inputs &in, bool &slverr) const {
@@ -145,11 +210,12 @@ struct Model {
         case VGM_ID: return VGM_ID_RESET;
         case VGM_VERSION: return VGM_VERSION_RESET;
         case VGM_CTRL: return 0;
-        case VGM_STATUS: return commit_done ? VGM_STATUS_COMMIT_DONE_MASK : 0;
+        case VGM_STATUS:
+          return (commit_done ? VGM_STATUS_COMMIT_DONE_MASK : 0) | (pending ? VGM_STATUS_COMMIT_PENDING_MASK : 0);
         case VGM_IRQ_STATUS: return irq_status;
         case VGM_IRQ_ENABLE: return irq_enable;
         case VGM_EPOCH: return epoch;
-        case VGM_COMMIT_ERRORS: return 0;
+        case VGM_COMMIT_ERRORS: return commit_errors;
         case VGM_W_MIN: return w_min;
       }
       return 0xDEADBEEF;
@@ -169,6 +235,57 @@ struct Model {
     return 0xDEADBEEF;
   }
 
+  static uint32_t saturate(uint32_t count, uint32_t step) {
+    uint64_t sum = uint64_t(count) + step;
+    return sum > VGM_COUNTER_MAX ? VGM_COUNTER_MAX : uint32_t(sum);
+  }
+
+  // Commit sequencer: a COMMIT copies the shadow registers into the pending
+  // bank; a disabled eye takes it at once, an enabled one at its next
+  // rollover after the COMMIT's cycle; EPOCH counts commits both eyes took.
+  void step_commit(bool commit, const Inputs &in) {
+    last_reject = commit && pending;
+    last_applied = false;
+    bool all = true;
+    if (commit && !pending) {
+      for (unsigned e = 0; e < NUM_EYES; ++e) {
+        pending_bank[e] = shadow(e);
+        taken[e] = !active[e].enable();
+        if (taken[e]) {
+          active[e] = pending_bank[e];
+          ++at_once_count;
+        }
+        all = all && taken[e];
+      }
+      pending = !all;
+      last_applied = all;
+      commit_done = all;
+    } else if (pending) {
+      for (unsigned e = 0; e < NUM_EYES; ++e) {
+        if (!taken[e] && in.rollover[e]) {
+          taken[e] = true;
+          active[e] = pending_bank[e];
+          ++at_rollover_count;
+        }
+        all = all && taken[e];
+      }
+      if (all) {
+        pending = false;
+        last_applied = true;
+        commit_done = true;
+        for (unsigned e = 0; e < NUM_EYES; ++e) taken[e] = false;
+      }
+    }
+    if (last_applied) {
+      epoch += 1;
+      ++applied_count;
+    }
+    if (last_reject) {
+      commit_errors = saturate(commit_errors, 1);
+      ++reject_count;
+    }
+  }
+
   // One clock edge: an optional write and the cycle's events
   void step(bool wr, uint32_t addr, uint32_t data, uint8_t strb, const Inputs &in) {
     uint32_t byte_mask = 0;
@@ -179,7 +296,9 @@ struct Model {
     uint32_t offset = 0;
     bool mapped = wr && decode(addr, eye, offset);
 
-    bool commit = mapped && eye == 2 && offset == VGM_CTRL && (strb & 1u) && (data & VGM_CTRL_COMMIT_MASK);
+    bool commit = mapped && is_commit(addr, data, strb);
+    step_commit(commit, in);
+
     uint32_t set = 0;
     for (unsigned e = 0; e < NUM_EYES; ++e) {
       if (in.event[e][EV_LINE_MISSED]) set |= VGM_IRQ_LINE_MISSED_MASK(e);
@@ -187,7 +306,8 @@ struct Model {
       if (in.event[e][EV_FILL]) set |= VGM_IRQ_FILL_ERROR_MASK(e);
       if (in.event[e][EV_MESH]) set |= VGM_IRQ_MESH_ERROR_MASK(e);
     }
-    if (commit) set |= VGM_IRQ_COMMIT_DONE_MASK;
+    if (last_applied) set |= VGM_IRQ_COMMIT_DONE_MASK;
+    if (last_reject) set |= VGM_IRQ_COMMIT_ERROR_MASK;
     uint32_t clear = 0;
     if (mapped && eye == 2 && offset == VGM_IRQ_STATUS) clear = data & byte_mask & VGM_IRQ_ALL_MASK;
     irq_status = (irq_status & ~clear) | set;
@@ -196,19 +316,17 @@ struct Model {
       irq_enable = (irq_enable & ~byte_mask) | (data & byte_mask & VGM_IRQ_ALL_MASK);
     }
     if (mapped && eye == 2 && offset == VGM_W_MIN) w_min = (w_min & ~byte_mask) | (data & byte_mask);
-    if (commit) {
-      epoch += 1;
-      commit_done = true;
-    }
+    if (mapped && eye == 2 && offset == VGM_COMMIT_ERRORS) commit_errors = 0;
 
     for (unsigned e = 0; e < NUM_EYES; ++e) {
-      static const EventIndex counter_event[COUNTER_NUM] = {EV_LINE_MISSED, EV_POSE, EV_FILL, EV_MESH,
-                                                            EV_FLIP_REPL};
+      static const EventIndex counter_event[COUNTER_NUM - 1] = {EV_LINE_MISSED, EV_POSE, EV_FILL, EV_MESH,
+                                                                EV_FLIP_REPL};
       for (unsigned c = 0; c < COUNTER_NUM; ++c) {
+        uint32_t step = c + 1 < COUNTER_NUM ? uint32_t(in.event[e][counter_event[c]]) : in.poisoned[e];
         if (mapped && eye == int(e) && offset == COUNTER_OFFSET[c]) {
           counter[e][c] = 0;
-        } else if (in.event[e][counter_event[c]] && counter[e][c] != VGM_COUNTER_MAX) {
-          counter[e][c] += 1;
+        } else {
+          counter[e][c] = saturate(counter[e][c], step);
         }
       }
       if (in.event[e][EV_FRAME_DONE] && frame_count[e] != VGM_COUNTER_MAX) frame_count[e] += 1;
@@ -219,7 +337,23 @@ struct Model {
           eye_rw[e][i] = (eye_rw[e][i] & ~mask) | (data & mask);
         }
       }
+      // A 40-bit address takes effect whole at the write of its upper word
+      if (mapped && eye == int(e) && offset == VGM_BUF_BASE_HI) {
+        buf_base[e] = (uint64_t(rw(e, VGM_BUF_BASE_HI) & VGM_BUF_BASE_HI_ADDR_MASK) << 26) |
+                      ((rw(e, VGM_BUF_BASE_LO) & VGM_BUF_BASE_LO_ADDR_MASK) >> VGM_BUF_BASE_LO_ADDR_SHIFT);
+      }
+      if (mapped && eye == int(e) && offset == VGM_MESH_BASE_HI) {
+        mesh_base[e] = (uint64_t(rw(e, VGM_MESH_BASE_HI) & VGM_MESH_BASE_HI_ADDR_MASK) << 27) |
+                       ((rw(e, VGM_MESH_BASE_LO) & VGM_MESH_BASE_LO_ADDR_MASK) >> VGM_MESH_BASE_LO_ADDR_SHIFT);
+      }
     }
+  }
+
+  uint32_t rw(unsigned e, uint32_t offset) const {
+    for (unsigned i = 0; i < EYE_RW_NUM; ++i) {
+      if (EYE_RW_OFFSET[i] == offset) return eye_rw[e][i];
+    }
+    return 0;
   }
 
   bool flip_write(uint32_t addr, unsigned e) const {
@@ -238,25 +372,26 @@ static FieldLayout cfg_layout() {
                 {"h_total", 12},    {"v_total_90", 12},  {"v_total_72", 12}, {"h_active", 12},
                 {"v_active", 12},   {"job_lead", 16},    {"flip_lead", 24},  {"lookahead_lines", 4},
                 {"src_width", 12},  {"src_height", 12},  {"src_pitch", 16},  {"buf_base", 34},
-                {"mesh_base", 35},  {"mesh_pitch", 16},  {"border_color", 30}, {"w_min", 32}});
+                {"mesh_base", 35},  {"mesh_pitch", 16},  {"border_color", 30}, {"w_min", 32},
+                {"epoch", 4}});
   return layout;
 }
 
-static uint32_t rw(const Model &m, unsigned e, uint32_t offset) {
+static uint32_t bank_word(const Bank &bank, uint32_t offset) {
   for (unsigned i = 0; i < EYE_RW_NUM; ++i) {
-    if (EYE_RW_OFFSET[i] == offset) return m.eye_rw[e][i];
+    if (EYE_RW_OFFSET[i] == offset) return bank.rw[i];
   }
   return 0;
 }
 
+// Shadowed fields come from the bank of the eye's next frame, the live ones
+// from the registers and the held addresses.
 static std::vector<std::pair<std::string, uint64_t>> expected_cfg(const Model &m, unsigned e) {
+  const Bank &bank = m.next(e);
   auto field = [&](uint32_t offset, uint32_t mask, uint32_t shift) -> uint64_t {
-    return (rw(m, e, offset) & mask) >> shift;
+    uint32_t word = is_shadowed(offset) ? bank_word(bank, offset) : m.rw(e, offset);
+    return (word & mask) >> shift;
   };
-  uint64_t buf_base = (uint64_t(field(VGM_BUF_BASE_HI, VGM_BUF_BASE_HI_ADDR_MASK, 0)) << 26) |
-                      field(VGM_BUF_BASE_LO, VGM_BUF_BASE_LO_ADDR_MASK, VGM_BUF_BASE_LO_ADDR_SHIFT);
-  uint64_t mesh_base = (uint64_t(field(VGM_MESH_BASE_HI, VGM_MESH_BASE_HI_ADDR_MASK, 0)) << 27) |
-                       field(VGM_MESH_BASE_LO, VGM_MESH_BASE_LO_ADDR_MASK, VGM_MESH_BASE_LO_ADDR_SHIFT);
   return {
       {"enable", field(VGM_EYE_CTRL, VGM_EYE_CTRL_ENABLE_MASK, VGM_EYE_CTRL_ENABLE_SHIFT)},
       {"border_mode", field(VGM_EYE_CTRL, VGM_EYE_CTRL_BORDER_MODE_MASK, VGM_EYE_CTRL_BORDER_MODE_SHIFT)},
@@ -273,11 +408,12 @@ static std::vector<std::pair<std::string, uint64_t>> expected_cfg(const Model &m
       {"src_width", field(VGM_SRC_SIZE, VGM_SRC_SIZE_WIDTH_MASK, VGM_SRC_SIZE_WIDTH_SHIFT)},
       {"src_height", field(VGM_SRC_SIZE, VGM_SRC_SIZE_HEIGHT_MASK, VGM_SRC_SIZE_HEIGHT_SHIFT)},
       {"src_pitch", field(VGM_SRC_PITCH, VGM_SRC_PITCH_MASK, VGM_SRC_PITCH_SHIFT)},
-      {"buf_base", buf_base},
-      {"mesh_base", mesh_base},
-      {"mesh_pitch", rw(m, e, VGM_MESH_PITCH) & VGM_MESH_PITCH_MASK},
-      {"border_color", rw(m, e, VGM_BORDER_COLOR) & VGM_BORDER_COLOR_MASK},
-      {"w_min", m.w_min},
+      {"buf_base", m.buf_base[e]},
+      {"mesh_base", m.mesh_base[e]},
+      {"mesh_pitch", field(VGM_MESH_PITCH, VGM_MESH_PITCH_MASK, 0)},
+      {"border_color", field(VGM_BORDER_COLOR, VGM_BORDER_COLOR_MASK, 0)},
+      {"w_min", bank.w_min},
+      {"epoch", m.next_epoch()},
   };
 }
 
@@ -315,6 +451,31 @@ class RegsBench {
   int aw_wait = -1, w_wait = -1, ar_wait = -1;
   int bready_percent = 100, rready_percent = 100;
   int event_permille = 0;
+  int rollover_permille = 0;
+  bool force_rollover[NUM_EYES] = {false, false};
+  // Response of the last completed write, for directed checks
+  int last_bresp = -1;
+  long last_write_cycle = -1;
+  long last_rollover_cycle[NUM_EYES] = {-1, -1};
+
+  uint64_t cfg_field(unsigned e, const char *name) {
+    return get_bits(dut->regs_eye_cfg, e * layout.total + layout.lsb(name), layout.width(name));
+  }
+
+  // Read one register to completion and return its value
+  uint32_t read_now(uint32_t addr) {
+    read(addr);
+    size_t mark = read_log.size();
+    drain();
+    return read_log.size() > mark ? read_log[mark] : 0xBADBADBAu;
+  }
+
+  // Write one register to completion and return its response
+  int write_now(uint32_t addr, uint32_t data) {
+    write(addr, data);
+    drain();
+    return last_bresp;
+  }
   long last_progress = 0;
   long writes_done = 0, reads_done = 0;
   std::vector<uint32_t> read_log;
@@ -337,6 +498,7 @@ class RegsBench {
     dut->eye_regs_flip_band = 0;
     dut->eye_regs_flip_pending = 0;
     dut->eye_regs_event = 0;
+    dut->eye_regs_rollover = 0;
     dut->eye_regs_frame_crc = 0;
   }
 
@@ -398,21 +560,30 @@ class RegsBench {
       in.flip_pending[e] = rand32() & 1;
       in.frame_crc[e] = rand32();
       for (unsigned k = 0; k < EVENT_NUM; ++k) in.event[e][k] = int(rng() % 1000) < event_permille;
+      in.poisoned[e] = int(rng() % 1000) < event_permille ? 1 + uint32_t(rng() % 2) : 0;
+      in.rollover[e] = force_rollover[e] || int(rng() % 1000) < rollover_permille;
+      force_rollover[e] = false;
     }
   }
 
+  // eye_event_t per eye, most significant first: line_missed, pose_rejected,
+  // fill_error, poisoned_pixels[1:0], mesh_error, flip_replaced, frame_done
   void apply_inputs() {
-    uint32_t band = 0, pending = 0, events = 0;
+    uint32_t band = 0, pending = 0, events = 0, rollover = 0;
     for (unsigned e = 0; e < NUM_EYES; ++e) {
       band |= in.flip_band[e] << (8 * e);
       pending |= uint32_t(in.flip_pending[e]) << e;
-      uint32_t ev = 0;
-      for (unsigned k = 0; k < EVENT_NUM; ++k) ev |= uint32_t(in.event[e][k]) << (EVENT_NUM - 1 - k);
-      events |= ev << (EVENT_NUM * e);
+      rollover |= uint32_t(in.rollover[e]) << e;
+      uint32_t ev = (uint32_t(in.event[e][EV_LINE_MISSED]) << 7) | (uint32_t(in.event[e][EV_POSE]) << 6) |
+                    (uint32_t(in.event[e][EV_FILL]) << 5) | (in.poisoned[e] << 3) |
+                    (uint32_t(in.event[e][EV_MESH]) << 2) | (uint32_t(in.event[e][EV_FLIP_REPL]) << 1) |
+                    uint32_t(in.event[e][EV_FRAME_DONE]);
+      events |= ev << (8 * e);
     }
     dut->eye_regs_flip_band = band;
     dut->eye_regs_flip_pending = pending;
     dut->eye_regs_event = events;
+    dut->eye_regs_rollover = rollover;
     dut->eye_regs_frame_crc = (uint64_t(in.frame_crc[1]) << 32) | in.frame_crc[0];
   }
 
@@ -528,17 +699,21 @@ class RegsBench {
     bool new_b = dut->s_axil_bvalid && (!b_was || b_ready);
     bool new_r = dut->s_axil_rvalid && (!r_was || r_ready);
     WriteReq write{};
+    if (new_b) last_write_cycle = cycle - 1;
+    for (unsigned e = 0; e < NUM_EYES; ++e) {
+      if (in_now.rollover[e]) last_rollover_cycle[e] = cycle - 1;
+    }
     if (new_b) {
       if (writes_open.empty()) {
         errors.fail("cycle %ld: write response without a request", cycle);
       } else {
         write = writes_open.front();
         writes_open.pop_front();
-        int eye;
-        uint32_t offset;
-        bool mapped = Model::decode(write.addr, eye, offset);
-        if (dut->s_axil_bresp != (mapped ? 0 : 2)) {
-          errors.fail("cycle %ld: write 0x%03x bresp %d", cycle, write.addr, dut->s_axil_bresp);
+        bool slverr = before.write_slverr(write.addr, write.data, write.strb);
+        last_bresp = dut->s_axil_bresp;
+        if (dut->s_axil_bresp != (slverr ? 2 : 0)) {
+          errors.fail("cycle %ld: write 0x%03x bresp %d, expected %d", cycle, write.addr, dut->s_axil_bresp,
+                      slverr ? 2 : 0);
         }
       }
       last_progress = cycle;
@@ -771,7 +946,7 @@ static void case_saturate(RegsBench &tb, long rounds) {
       tb.model.frame_count[e] = frames;
     }
     tb.event_permille = 500;
-    for (int i = 0; i < 30; ++i) tb.step();
+    for (int i = 0; i < 60; ++i) tb.step();
     tb.event_permille = 0;
     for (unsigned e = 0; e < NUM_EYES; ++e) {
       for (unsigned c = 0; c < COUNTER_NUM; ++c) tb.read(VGM_EYE_BASE(e) + COUNTER_OFFSET[c]);
@@ -786,6 +961,173 @@ static void case_saturate(RegsBench &tb, long rounds) {
     tb.write(VGM_EYE_BASE(n % 2) + COUNTER_OFFSET[n % COUNTER_NUM], 0);
     tb.drain();
   }
+}
+
+// Directed commit sequence with expected values from the register map rules
+static void expect_value(RegsBench &tb, const char *what, uint64_t got, uint64_t want) {
+  if (got != want) {
+    tb.errors.fail("commit: %s = 0x%llx, expected 0x%llx", what, (unsigned long long)got, (unsigned long long)want);
+  }
+}
+
+static void case_commit(RegsBench &tb, long rounds) {
+  tb.event_permille = 0;
+  tb.rollover_permille = 0;
+  tb.bready_percent = 100;
+  tb.rready_percent = 100;
+  const uint32_t status_pending = VGM_STATUS_COMMIT_PENDING_MASK;
+  const uint32_t status_done = VGM_STATUS_COMMIT_DONE_MASK;
+  for (long n = 0; n < rounds; ++n) {
+    uint32_t epoch = tb.read_now(VGM_EPOCH);
+
+    // Disable both eyes; eye 0, enabled from the round before, takes that
+    // commit at its rollover
+    uint32_t h0 = 0x100 + uint32_t(tb.rng() % 0x800), h1 = 0x100 + uint32_t(tb.rng() % 0x800);
+    tb.write_now(VGM_EYE_BASE(0) + VGM_EYE_CTRL, 0);
+    tb.write_now(VGM_EYE_BASE(1) + VGM_EYE_CTRL, 0);
+    tb.write_now(VGM_CTRL, VGM_CTRL_COMMIT_MASK);
+    expect_value(tb, "STATUS after disabling", tb.read_now(VGM_STATUS), n == 0 ? status_done : status_pending);
+    tb.force_rollover[0] = true;
+    tb.step();
+    tb.drain();
+    expect_value(tb, "EPOCH after disabling", tb.read_now(VGM_EPOCH), epoch + 1);
+    epoch += 1;
+
+    // Both eyes disabled: each takes the bank at once
+    tb.write_now(VGM_EYE_BASE(0) + VGM_H_TOTAL, h0);
+    tb.write_now(VGM_EYE_BASE(1) + VGM_H_TOTAL, h1);
+    expect_value(tb, "bresp of a commit with both eyes disabled", tb.write_now(VGM_CTRL, VGM_CTRL_COMMIT_MASK), 0);
+    expect_value(tb, "STATUS after a commit to disabled eyes", tb.read_now(VGM_STATUS), status_done);
+    expect_value(tb, "EPOCH after a commit to disabled eyes", tb.read_now(VGM_EPOCH), epoch + 1);
+    expect_value(tb, "eye 0 h_total taken at once", tb.cfg_field(0, "h_total"), h0);
+    expect_value(tb, "eye 1 h_total taken at once", tb.cfg_field(1, "h_total"), h1);
+    epoch += 1;
+
+    // Enable eye 0; it is still disabled at the commit and takes it at once
+    tb.write_now(VGM_EYE_BASE(0) + VGM_EYE_CTRL, VGM_EYE_CTRL_ENABLE_MASK);
+    tb.write_now(VGM_CTRL, VGM_CTRL_COMMIT_MASK);
+    epoch += 1;
+    expect_value(tb, "EPOCH after enabling eye 0", tb.read_now(VGM_EPOCH), epoch);
+    expect_value(tb, "eye 0 enable", tb.cfg_field(0, "enable"), 1);
+
+    // An enabled eye waits for its rollover and shows the pending bank
+    uint32_t h0_next = 0x100 + uint32_t(tb.rng() % 0x800);
+    tb.write_now(VGM_EYE_BASE(0) + VGM_H_TOTAL, h0_next);
+    tb.write_now(VGM_CTRL, VGM_CTRL_COMMIT_MASK);
+    for (int i = 0; i < int(tb.rng() % 20); ++i) tb.step();
+    expect_value(tb, "STATUS while eye 0 waits", tb.read_now(VGM_STATUS), status_pending);
+    expect_value(tb, "EPOCH while eye 0 waits", tb.read_now(VGM_EPOCH), epoch);
+    expect_value(tb, "eye 0 next-frame h_total while pending", tb.cfg_field(0, "h_total"), h0_next);
+    expect_value(tb, "eye 0 epoch tag while pending", tb.cfg_field(0, "epoch"), (epoch + 1) & 15);
+
+    // COMMIT while pending: SLVERR, counted, nothing changes
+    uint32_t errors = tb.read_now(VGM_COMMIT_ERRORS);
+    tb.write_now(VGM_EYE_BASE(0) + VGM_H_TOTAL, 0x7FF);
+    expect_value(tb, "bresp of a commit while pending", tb.write_now(VGM_CTRL, VGM_CTRL_COMMIT_MASK), 2);
+    expect_value(tb, "COMMIT_ERRORS after a refused commit", tb.read_now(VGM_COMMIT_ERRORS), errors + 1);
+    expect_value(tb, "commit error interrupt bit", tb.read_now(VGM_IRQ_STATUS) & VGM_IRQ_COMMIT_ERROR_MASK,
+                 VGM_IRQ_COMMIT_ERROR_MASK);
+    expect_value(tb, "STATUS after a refused commit", tb.read_now(VGM_STATUS), status_pending);
+    expect_value(tb, "eye 0 pending h_total after a refused commit", tb.cfg_field(0, "h_total"), h0_next);
+    tb.write_now(VGM_IRQ_STATUS, VGM_IRQ_ALL_MASK);
+
+    // The rollover applies it
+    tb.force_rollover[0] = true;
+    tb.step();
+    tb.drain();
+    epoch += 1;
+    expect_value(tb, "EPOCH after the rollover", tb.read_now(VGM_EPOCH), epoch);
+    expect_value(tb, "STATUS after the rollover", tb.read_now(VGM_STATUS), status_done);
+    expect_value(tb, "commit done interrupt bit", tb.read_now(VGM_IRQ_STATUS) & VGM_IRQ_COMMIT_DONE_MASK,
+                 VGM_IRQ_COMMIT_DONE_MASK);
+
+    // COMMIT in the cycle of a rollover is taken at the next rollover
+    uint32_t h0_late = 0x100 + uint32_t(tb.rng() % 0x800);
+    tb.write_now(VGM_EYE_BASE(0) + VGM_H_TOTAL, h0_late);
+    tb.force_rollover[0] = true;
+    tb.write(VGM_CTRL, VGM_CTRL_COMMIT_MASK);
+    tb.drain();
+    expect_value(tb, "commit and rollover in one cycle", tb.last_write_cycle, tb.last_rollover_cycle[0]);
+    expect_value(tb, "STATUS after a commit in the rollover cycle", tb.read_now(VGM_STATUS), status_pending);
+    expect_value(tb, "EPOCH after a commit in the rollover cycle", tb.read_now(VGM_EPOCH), epoch);
+    tb.force_rollover[0] = true;
+    tb.step();
+    tb.drain();
+    epoch += 1;
+    expect_value(tb, "EPOCH at the following rollover", tb.read_now(VGM_EPOCH), epoch);
+    expect_value(tb, "eye 0 h_total at the following rollover", tb.cfg_field(0, "h_total"), h0_late);
+
+    // COMMIT_ERRORS saturates and clears
+    tb.dut->rootp->vgm_regs__DOT__commit_errors_q = VGM_COUNTER_MAX - 1;
+    tb.model.commit_errors = VGM_COUNTER_MAX - 1;
+    tb.write_now(VGM_CTRL, VGM_CTRL_COMMIT_MASK);
+    for (int i = 0; i < 3; ++i) tb.write_now(VGM_CTRL, VGM_CTRL_COMMIT_MASK);
+    expect_value(tb, "COMMIT_ERRORS saturated", tb.read_now(VGM_COMMIT_ERRORS), VGM_COUNTER_MAX);
+    tb.write_now(VGM_COMMIT_ERRORS, 0x12345678u);
+    expect_value(tb, "COMMIT_ERRORS cleared", tb.read_now(VGM_COMMIT_ERRORS), 0);
+    tb.force_rollover[0] = true;
+    tb.step();
+    tb.drain();
+    epoch += 1;
+
+    // A rollover between the two words of a 40-bit address sees the old one
+    for (unsigned e = 0; e < NUM_EYES; ++e) {
+      uint64_t mesh_old = tb.cfg_field(e, "mesh_base"), buf_old = tb.cfg_field(e, "buf_base");
+      uint32_t mesh_lo = tb.rand32() & VGM_MESH_BASE_LO_ADDR_MASK, mesh_hi = tb.rand32() & 0xFF;
+      uint32_t buf_lo = tb.rand32() & VGM_BUF_BASE_LO_ADDR_MASK, buf_hi = tb.rand32() & 0xFF;
+      tb.write_now(VGM_EYE_BASE(e) + VGM_MESH_BASE_LO, mesh_lo);
+      tb.write_now(VGM_EYE_BASE(e) + VGM_BUF_BASE_LO, buf_lo);
+      tb.force_rollover[e] = true;
+      tb.step();
+      expect_value(tb, "mesh base between its two words", tb.cfg_field(e, "mesh_base"), mesh_old);
+      expect_value(tb, "buffer base between its two words", tb.cfg_field(e, "buf_base"), buf_old);
+      tb.write_now(VGM_EYE_BASE(e) + VGM_MESH_BASE_HI, mesh_hi);
+      tb.write_now(VGM_EYE_BASE(e) + VGM_BUF_BASE_HI, buf_hi);
+      expect_value(tb, "mesh base after its upper word", tb.cfg_field(e, "mesh_base"),
+                   (uint64_t(mesh_hi) << 27) | (mesh_lo >> 5));
+      expect_value(tb, "buffer base after its upper word", tb.cfg_field(e, "buf_base"),
+                   (uint64_t(buf_hi) << 26) | (buf_lo >> 6));
+    }
+    expect_value(tb, "EPOCH at the end of the round", tb.read_now(VGM_EPOCH), epoch);
+  }
+}
+
+// Random traffic weighted to CTRL, enables and rollovers
+static void case_commit_traffic(RegsBench &tb, long count, int rollover_permille, int reset_percent) {
+  tb.event_permille = 20;
+  tb.rollover_permille = rollover_permille;
+  tb.bready_percent = 80;
+  tb.rready_percent = 80;
+  static const uint32_t targets[] = {VGM_CTRL, VGM_CTRL, VGM_STATUS, VGM_EPOCH, VGM_COMMIT_ERRORS, VGM_W_MIN};
+  for (long n = 0; n < count; ++n) {
+    if (tb.chance(reset_percent)) {
+      for (int i = int(tb.rng() % 4); i > 0; --i) tb.step();
+      tb.reset_now(1 + int(tb.rng() % 3));
+    }
+    int pick = int(tb.rng() % 10);
+    uint32_t addr;
+    uint32_t data = tb.rand32();
+    if (pick < 4) {
+      addr = targets[tb.rng() % (sizeof(targets) / sizeof(targets[0]))];
+    } else if (pick < 6) {
+      addr = VGM_EYE_BASE(tb.rng() % 2) + VGM_EYE_CTRL;
+    } else {
+      addr = tb.random_addr(2);
+    }
+    if (tb.chance(60)) {
+      tb.write(addr, data, 0xF, int(tb.rng() % 3), int(tb.rng() % 3));
+    } else {
+      tb.read(addr, int(tb.rng() % 3));
+    }
+    while (tb.aw_queue.size() + tb.ar_queue.size() > 2) {
+      tb.step();
+      if (tb.cycle - tb.last_progress > 200) {
+        tb.errors.fail("cycle %ld: watchdog in commit traffic", tb.cycle);
+        return;
+      }
+    }
+  }
+  tb.drain(100000);
 }
 
 // Reset in the middle of accesses, then an access in the first cycle after it
@@ -844,13 +1186,20 @@ int main(int argc, char **argv) {
       case_reset_first(tb, case_arg(tc, 1));
     } else if (tc.name == "clear_race") {
       case_clear_race(tb, case_arg(tc, 1));
+    } else if (tc.name == "commit") {
+      case_commit(tb, case_arg(tc, 1));
+    } else if (tc.name == "commit_traffic") {
+      case_commit_traffic(tb, case_arg(tc, 1), int(case_arg(tc, 2)), int(case_arg(tc, 3)));
     } else {
       std::fprintf(stderr, "unknown case %s\n", tc.name.c_str());
       return 2;
     }
     tb.dut->final();
-    std::printf("%-14s seed %-4ld cycles %-7ld writes %-6ld reads %-6ld %s\n", tc.name.c_str(), case_arg(tc, 0),
-                tb.cycle, tb.writes_done, tb.reads_done, tb.errors.count ? "FAIL" : "ok");
+    std::printf("%-14s seed %-4ld cycles %-7ld writes %-6ld reads %-6ld commits applied %-4ld refused %-4ld "
+                "taken at once %-4ld at a rollover %-4ld %s\n",
+                tc.name.c_str(), case_arg(tc, 0), tb.cycle, tb.writes_done, tb.reads_done, tb.model.applied_count,
+                tb.model.reject_count, tb.model.at_once_count, tb.model.at_rollover_count,
+                tb.errors.count ? "FAIL" : "ok");
     total_errors += tb.errors.count;
   }
   if (total_errors) {

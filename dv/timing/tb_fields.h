@@ -83,12 +83,12 @@ inline const FieldMap& eye_cfg_map() {
                              {"job_lead", 16},    {"flip_lead", 24},   {"lookahead_lines", 4},
                              {"src_width", 12},   {"src_height", 12},  {"src_pitch", 16},
                              {"buf_base", 34},    {"mesh_base", 35},   {"mesh_pitch", 16},
-                             {"border_color", 30}, {"w_min", 32}});
+                             {"border_color", 30}, {"w_min", 32},     {"epoch", 4}});
   return map;
 }
 
 inline const FieldMap& band_job_map() {
-  static const FieldMap map({{"band", 8},          {"last_band", 1},    {"frame_parity", 1},
+  static const FieldMap map({{"band", 8},          {"last_band", 1},    {"frame_tag", 2},
                              {"epoch", 4},         {"flip", 1},         {"h_active", 12},
                              {"v_active", 12},     {"w_min", 32},       {"base", 34},
                              {"pitch", 16},        {"width", 12},       {"height", 12},
@@ -97,15 +97,21 @@ inline const FieldMap& band_job_map() {
 }
 
 inline const FieldMap& frame_cfg_map() {
-  static const FieldMap map({{"frame_parity", 1}, {"epoch", 4},       {"h_active", 12},
+  static const FieldMap map({{"frame_tag", 2},    {"epoch", 4},       {"h_active", 12},
                              {"v_active", 12},    {"mesh_base", 35},  {"mesh_pitch", 16}});
   return map;
 }
 
 inline const FieldMap& encode_slot_map() {
   static const FieldMap map({{"line", 12},        {"first_line", 1},  {"last_line", 1},
-                             {"frame_parity", 1}, {"bpp10", 1},       {"epoch", 4},
+                             {"frame_tag", 2},    {"bpp10", 1},       {"epoch", 4},
                              {"h_active", 12}});
+  return map;
+}
+
+inline const FieldMap& src_desc_map() {
+  static const FieldMap map({{"base", 34},        {"pitch", 16},      {"width", 12},
+                             {"height", 12},      {"border_mode", 1}, {"border_color", 30}});
   return map;
 }
 

@@ -88,6 +88,7 @@ void pack_cfg(const EyeConfig& cfg, uint32_t* words) {
   map.set(words, "mesh_pitch", cfg.mesh_pitch);
   map.set(words, "border_color", cfg.border_color);
   map.set(words, "w_min", cfg.w_min);
+  map.set(words, "epoch", cfg.epoch);
 }
 
 // Randomize the fields that do not change the raster.
@@ -103,24 +104,26 @@ void scramble_live(EyeConfig& cfg, Rng& rng) {
   cfg.mesh_pitch = uint32_t(rng.below(65536)) & ~31u;
   cfg.border_color = uint32_t(rng.next()) & ((1u << 30) - 1);
   cfg.w_min = uint32_t(rng.next());
+  cfg.epoch = uint32_t(rng.below(16));
 }
 
 struct Counts {
   long jobs = 0, rollovers = 0, slots = 0, flips = 0, replaced = 0, issue_arms = 0;
-  long resets = 0, stops = 0;
+  long resets = 0, stops = 0, frames_72 = 0, frames_90 = 0, rollover_changes = 0;
+  long old_rate_slots = 0;
 };
 
 void compare(const Vvgm_timing& dut, const TimingOutputs& want, Checker& check, uint64_t cycle) {
   check.expect(dut.timing_slot_valid, want.slot_valid, "slot_valid", cycle);
   if (want.slot_valid) {
     const FieldMap& map = encode_slot_map();
-    uint32_t words[1] = {dut.timing_slot};
+    uint32_t words[2] = {uint32_t(dut.timing_slot), uint32_t(uint64_t(dut.timing_slot) >> 32)};
     check.expect(map.get(words, "line"), want.slot_line, "slot.line", cycle);
     check.expect(map.get(words, "first_line"), want.slot_first, "slot.first_line", cycle);
     check.expect(map.get(words, "last_line"), want.slot_last, "slot.last_line", cycle);
-    check.expect(map.get(words, "frame_parity"), want.slot_parity, "slot.frame_parity", cycle);
+    check.expect(map.get(words, "frame_tag"), want.slot_tag, "slot.frame_tag", cycle);
     check.expect(map.get(words, "bpp10"), want.slot_bpp10, "slot.bpp10", cycle);
-    check.expect(map.get(words, "epoch"), 0, "slot.epoch", cycle);
+    check.expect(map.get(words, "epoch"), want.slot_epoch, "slot.epoch", cycle);
     check.expect(map.get(words, "h_active"), want.slot_h_active, "slot.h_active", cycle);
   }
   check.expect(dut.timing_vblank_start, want.vblank_start, "vblank_start", cycle);
@@ -130,8 +133,8 @@ void compare(const Vvgm_timing& dut, const TimingOutputs& want, Checker& check, 
     const uint32_t* words = dut.timing_job.data();
     check.expect(map.get(words, "band"), want.job.band, "job.band", cycle);
     check.expect(map.get(words, "last_band"), want.job.last_band, "job.last_band", cycle);
-    check.expect(map.get(words, "frame_parity"), want.job.frame_parity, "job.frame_parity", cycle);
-    check.expect(map.get(words, "epoch"), 0, "job.epoch", cycle);
+    check.expect(map.get(words, "frame_tag"), want.job.frame_tag, "job.frame_tag", cycle);
+    check.expect(map.get(words, "epoch"), want.job.epoch, "job.epoch", cycle);
     check.expect(map.get(words, "flip"), want.job.flip, "job.flip", cycle);
     check.expect(map.get(words, "h_active"), want.job.h_active, "job.h_active", cycle);
     check.expect(map.get(words, "v_active"), want.job.v_active, "job.v_active", cycle);
@@ -150,8 +153,8 @@ void compare(const Vvgm_timing& dut, const TimingOutputs& want, Checker& check, 
   if (want.rollover) {
     const FieldMap& map = frame_cfg_map();
     const uint32_t* words = dut.timing_frame_cfg.data();
-    check.expect(map.get(words, "frame_parity"), want.frame_parity, "frame_cfg.parity", cycle);
-    check.expect(map.get(words, "epoch"), 0, "frame_cfg.epoch", cycle);
+    check.expect(map.get(words, "frame_tag"), want.frame_tag, "frame_cfg.frame_tag", cycle);
+    check.expect(map.get(words, "epoch"), want.frame_epoch, "frame_cfg.epoch", cycle);
     check.expect(map.get(words, "h_active"), want.frame_h_active, "frame_cfg.h_active", cycle);
     check.expect(map.get(words, "v_active"), want.frame_v_active, "frame_cfg.v_active", cycle);
     check.expect(map.get(words, "mesh_base"), want.frame_mesh_base, "frame_cfg.mesh_base", cycle);
@@ -159,8 +162,20 @@ void compare(const Vvgm_timing& dut, const TimingOutputs& want, Checker& check, 
                  cycle);
   }
   check.expect(dut.timing_regs_flip_pending, want.flip_pending, "flip_pending", cycle);
+  check.expect(dut.timing_flip_valid, want.flip_pending, "flip_valid", cycle);
   if (want.flip_pending) {
     check.expect(dut.timing_regs_flip_band, want.flip_band, "flip_band", cycle);
+    check.expect(dut.timing_flip_band, want.flip_band, "timing_flip_band", cycle);
+    const FieldMap& map = src_desc_map();
+    const uint32_t* words = dut.timing_flip_src.data();
+    check.expect(map.get(words, "base"), want.flip_src.base, "flip_src.base", cycle);
+    check.expect(map.get(words, "pitch"), want.flip_src.pitch, "flip_src.pitch", cycle);
+    check.expect(map.get(words, "width"), want.flip_src.width, "flip_src.width", cycle);
+    check.expect(map.get(words, "height"), want.flip_src.height, "flip_src.height", cycle);
+    check.expect(map.get(words, "border_mode"), want.flip_src.border_mode,
+                 "flip_src.border_mode", cycle);
+    check.expect(map.get(words, "border_color"), want.flip_src.border_color,
+                 "flip_src.border_color", cycle);
   }
   check.expect(dut.timing_regs_flip_replaced, want.flip_replaced, "flip_replaced", cycle);
   check.expect(dut.timing_axi_slack, want.slack, "axi_slack", cycle);
@@ -187,6 +202,9 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
   uint64_t next_change = 2000 + rng.below(4000);
   uint64_t enable_at = 0;
   int replace_burst = 0;
+  bool change_after_rollover = false;
+  uint32_t taken_tag = 0;
+  bool taken_bpp10 = false;
   uint64_t watchdog = scenario.cycles + 100000;
 
   dut->clk = 0;
@@ -204,7 +222,17 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
       ++counts.resets;
     }
 
-    // Configuration changes between and within frames
+    // Configuration changes between and within frames, some in the cycle of
+    // the rollover (sampled there) and some in the cycle after it (left for
+    // the next rollover)
+    int64_t issue_now = model.next_issue_time();
+    bool at_rollover = issue_now >= 0 && uint64_t(issue_now) == model.now() &&
+                       model.next_issue_last();
+    if (!in_reset && (at_rollover || change_after_rollover) && rng.chance(40)) {
+      next_change = cycle;
+      ++counts.rollover_changes;
+    }
+    change_after_rollover = at_rollover && !in_reset;
     if (!in_reset && cycle >= next_change) {
       config_index = (config_index + 1) % scenario.configs.size();
       bool enable = in.cfg.enable;
@@ -269,6 +297,17 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
       counts.slots += want.slot_valid;
       counts.flips += want.job_valid && want.job.flip;
       counts.replaced += want.flip_replaced;
+      if (want.rollover) {
+        counts.frames_72 += in.cfg.refresh72;
+        counts.frames_90 += !in.cfg.refresh72;
+      }
+      // Slots of the old frame after a rollover that took a new bit rate
+      if (want.rollover) {
+        taken_tag = want.frame_tag;
+        taken_bpp10 = in.cfg.bpp10;
+      }
+      counts.old_rate_slots += want.slot_valid && want.slot_tag != taken_tag &&
+                               want.slot_bpp10 != taken_bpp10;
       try {
         model.step(in);
       } catch (const std::exception& error) {
@@ -285,13 +324,18 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
   dut->final();
   std::printf(
       "tb_timing: %-10s %8llu cycles, %5ld slots, %4ld jobs, %3ld rollovers, %3ld flips taken, "
-      "%3ld replaced, %3ld arms in issue cycles, %ld stops, %ld resets\n",
+      "%3ld replaced, %3ld arms in issue cycles, %ld stops, %ld resets\n"
+      "tb_timing: %-10s frames taken at 90 Hz %ld, at 72 Hz %ld, changes at or right after a "
+      "rollover %ld, old-frame slots after a bit-rate change %ld\n",
       scenario.name.c_str(), (unsigned long long)cycle, counts.slots, counts.jobs,
       counts.rollovers, counts.flips, counts.replaced, counts.issue_arms, counts.stops,
-      counts.resets);
+      counts.resets, scenario.name.c_str(), counts.frames_90, counts.frames_72,
+      counts.rollover_changes, counts.old_rate_slots);
 
   // A scenario that never exercised its features is a failure too
-  bool exercised = counts.jobs > 0 && counts.rollovers > 1 && counts.flips > 0;
+  bool exercised = counts.jobs > 0 && counts.rollovers > 1 && counts.flips > 0 &&
+                   counts.frames_90 > 0 && counts.frames_72 > 0 && counts.rollover_changes > 0 &&
+                   counts.old_rate_slots > 0;
   if (!exercised) std::fprintf(stderr, "tb_timing: scenario %s exercised too little\n",
                                scenario.name.c_str());
   return exercised;

@@ -30,6 +30,7 @@ struct EyeConfig {
   uint32_t mesh_pitch = 0;
   uint32_t border_color = 0;
   uint32_t w_min = 0;
+  uint32_t epoch = 0;
   uint32_t v_total() const { return refresh72 ? v_total_72 : v_total_90; }
 };
 
@@ -43,7 +44,8 @@ struct TimingInputs {
 struct JobOut {
   uint32_t band = 0;
   bool last_band = false;
-  bool frame_parity = false;
+  uint32_t frame_tag = 0;
+  uint32_t epoch = 0;
   bool flip = false;
   uint32_t h_active = 0;
   uint32_t v_active = 0;
@@ -61,7 +63,8 @@ struct TimingOutputs {
   uint32_t slot_line = 0;
   bool slot_first = false;
   bool slot_last = false;
-  bool slot_parity = false;
+  uint32_t slot_tag = 0;
+  uint32_t slot_epoch = 0;
   bool slot_bpp10 = false;
   uint32_t slot_h_active = 0;
   bool vblank_start = false;
@@ -70,7 +73,8 @@ struct TimingOutputs {
   uint32_t next_band = 0;
   uint32_t num_bands = 0;
   bool rollover = false;
-  bool frame_parity = false;
+  uint32_t frame_tag = 0;
+  uint32_t frame_epoch = 0;
   uint32_t frame_h_active = 0;
   uint32_t frame_v_active = 0;
   uint64_t frame_mesh_base = 0;
@@ -78,6 +82,7 @@ struct TimingOutputs {
   bool flip_pending = false;
   uint32_t flip_band = 0;
   bool flip_replaced = false;
+  JobOut flip_src;
   uint32_t slack = 0;
 };
 
@@ -91,6 +96,9 @@ class TimingModel {
   int64_t next_issue_time() const {
     return issue_index_ < issues_.size() ? int64_t(issues_[issue_index_].time) : -1;
   }
+  bool next_issue_last() const {
+    return issue_index_ < issues_.size() && issues_[issue_index_].band + 1 == frame_.v_active / 16;
+  }
   bool running() const { return running_; }
   uint64_t now() const { return now_; }
 
@@ -101,7 +109,8 @@ class TimingModel {
     out.slot_line = v_;
     out.slot_first = v_ == 0;
     out.slot_last = v_ == raster_.v_active - 1;
-    out.slot_parity = raster_.parity;
+    out.slot_tag = raster_.tag;
+    out.slot_epoch = raster_.epoch;
     out.slot_bpp10 = raster_.bpp10;
     out.slot_h_active = raster_.h_active;
     out.vblank_start = line_start && v_ == raster_.v_active;
@@ -110,10 +119,11 @@ class TimingModel {
     out.job_valid = issue;
     if (issue) {
       const Issue& job = issues_[issue_index_];
-      bool take = flip_pending_ && job.band == flip_band_ && job.parity == flip_parity_;
+      bool take = flip_pending_ && job.band == flip_band_ && job.tag == flip_tag_;
       out.job.band = job.band;
       out.job.last_band = job.band == frame_.v_active / 16 - 1;
-      out.job.frame_parity = frame_.parity;
+      out.job.frame_tag = frame_.tag;
+      out.job.epoch = frame_.cfg.epoch;
       out.job.flip = take;
       out.job.h_active = frame_.cfg.h_active;
       out.job.v_active = frame_.v_active;
@@ -128,7 +138,8 @@ class TimingModel {
     out.next_band = next_band_;
     out.num_bands = (running_ ? frame_.v_active : in.cfg.v_active) / 16;
     out.rollover = starting_ || (issue && out.job.last_band);
-    out.frame_parity = !frame_.parity;
+    out.frame_tag = (frame_.tag + 1) % 4;
+    out.frame_epoch = in.cfg.epoch;
     out.frame_h_active = in.cfg.h_active;
     out.frame_v_active = in.cfg.v_active;
     out.frame_mesh_base = in.cfg.mesh_base;
@@ -136,6 +147,15 @@ class TimingModel {
     out.flip_pending = flip_pending_;
     out.flip_band = flip_band_;
     out.flip_replaced = flip_replaced_;
+    // The armed buffer with its flip band's frame configuration, or the one
+    // the next rollover would take while that frame is not prepared yet
+    const EyeConfig& flip_cfg = flip_tag_ == frame_.tag ? frame_.cfg : in.cfg;
+    out.flip_src.base = flip_base_;
+    out.flip_src.pitch = flip_cfg.src_pitch;
+    out.flip_src.width = flip_cfg.src_width;
+    out.flip_src.height = flip_cfg.src_height;
+    out.flip_src.border_mode = flip_cfg.border_mode;
+    out.flip_src.border_color = flip_cfg.border_color;
     const SlackSample& old = slack_history_.front();
     if (!old.valid) {
       out.slack = 0xFFFF;
@@ -174,7 +194,7 @@ class TimingModel {
         starting_ = true;
         h_ = 0;
         v_ = in.cfg.v_active;
-        load_raster(in.cfg, !frame_.parity);
+        load_raster(in.cfg, (frame_.tag + 1) % 4);
       }
       if (in.flip_arm) {
         flip_replaced_ = flip_pending_;
@@ -205,7 +225,7 @@ class TimingModel {
     // Rollover
     if (out.rollover) {
       frame_.cfg = in.cfg;
-      frame_.parity = !frame_.parity;
+      frame_.tag = (frame_.tag + 1) % 4;
       frame_.v_active = in.cfg.v_active;
       stopping_ = !in.cfg.enable;
     }
@@ -229,7 +249,7 @@ class TimingModel {
       h_ = 0;
       if (v_ + 1 == raster_.v_total) {
         v_ = 0;
-        load_raster(frame_.cfg, frame_.parity);
+        load_raster(frame_.cfg, frame_.tag);
       } else {
         ++v_;
       }
@@ -244,29 +264,32 @@ class TimingModel {
   struct Issue {
     uint64_t time;
     uint32_t band;
-    bool parity;
+    uint32_t tag;
   };
   struct Raster {
     uint32_t h_total = 0, v_total = 0, h_active = 0, v_active = 0;
-    bool bpp10 = false, parity = false;
+    uint32_t tag = 0, epoch = 0;
+    bool bpp10 = false;
   };
+  // The tag resets to 3 so that the first frame, started by a rollover, is 0.
   struct Frame {
     EyeConfig cfg;
     uint32_t v_active = 0;
-    bool parity = true;
+    uint32_t tag = 3;
   };
   struct SlackSample {
     bool valid = false;
     int64_t cycles = 0;
   };
 
-  void load_raster(const EyeConfig& cfg, bool parity) {
+  void load_raster(const EyeConfig& cfg, uint32_t tag) {
     raster_.h_total = cfg.h_total;
     raster_.v_total = cfg.v_total();
     raster_.h_active = cfg.h_active;
     raster_.v_active = cfg.v_active;
     raster_.bpp10 = cfg.bpp10;
-    raster_.parity = parity;
+    raster_.tag = tag;
+    raster_.epoch = cfg.epoch;
   }
 
   // Slot of line L of the next frame: vblank start + blanking + L x h_total.
@@ -288,9 +311,9 @@ class TimingModel {
     issue_index_ = 0;
     for (uint32_t band = 0; band < bands; ++band) {
       issues_.push_back({frame_start + 16ull * band * frame_.cfg.h_total - lead, band,
-                         frame_.parity});
+                         frame_.tag});
     }
-    planned_parity_ = frame_.parity;
+    planned_tag_ = frame_.tag;
   }
 
   // The flip band is the first band issued at least FLIP_LEAD cycles after
@@ -301,12 +324,12 @@ class TimingModel {
     flip_pending_ = true;
     flip_base_ = in.cfg.buf_base;
     flip_band_ = 0;
-    flip_parity_ = issue_index_ < issues_.size() ? !planned_parity_ : frame_.parity;
+    flip_tag_ = issue_index_ < issues_.size() ? (planned_tag_ + 1) % 4 : frame_.tag;
     if (!running) return;
     for (size_t index = issue_index_; index < issues_.size(); ++index) {
       if (issues_[index].time >= threshold) {
         flip_band_ = issues_[index].band;
-        flip_parity_ = issues_[index].parity;
+        flip_tag_ = issues_[index].tag;
         return;
       }
     }
@@ -321,12 +344,12 @@ class TimingModel {
   Frame frame_;
   std::vector<Issue> issues_;
   size_t issue_index_ = 0;
-  bool planned_parity_ = true;
+  uint32_t planned_tag_ = 3;
   uint32_t next_band_ = 0;
   uint64_t base_ = 0;
   bool flip_pending_ = false;
   uint32_t flip_band_ = 0;
-  bool flip_parity_ = false;
+  uint32_t flip_tag_ = 0;
   uint64_t flip_base_ = 0;
   bool flip_replaced_ = false;
   std::deque<SlackSample> slack_history_ = std::deque<SlackSample>(3);

@@ -1,35 +1,48 @@
 // =============================================================================
-// vgm_regs_checker.sv : AXI4-Lite handshake and interrupt assertions
+// vgm_regs_checker.sv : AXI4-Lite, interrupt and commit assertions
 // =============================================================================
 module vgm_regs_checker
   import vgm_pkg::*;
-(
-  input logic                clk,
-  input logic                rst_n,
-  input logic                s_axil_awvalid,
-  input logic                s_axil_awready,
-  input logic [        11:0] s_axil_awaddr,
-  input logic                s_axil_wvalid,
-  input logic [        31:0] s_axil_wdata,
-  input logic [         3:0] s_axil_wstrb,
-  input logic                s_axil_arvalid,
-  input logic [        11:0] s_axil_araddr,
-  input logic                s_axil_wready,
-  input logic                s_axil_bvalid,
-  input logic                s_axil_bready,
-  input logic [         1:0] s_axil_bresp,
-  input logic                s_axil_arready,
-  input logic                s_axil_rvalid,
-  input logic                s_axil_rready,
-  input logic [        31:0] s_axil_rdata,
-  input logic [         1:0] s_axil_rresp,
-  input logic                irq,
-  input logic [         9:0] irq_status,
-  input logic [         9:0] irq_enable,
-  input logic                aw_hold,
-  input logic                w_hold,
-  input logic                ar_hold,
-  input logic [NUM_EYES-1:0] regs_eye_flip_arm
+#(
+  parameter int unsigned                            BANK_W     = 8,
+  parameter int unsigned                            ENABLE_BIT = 0,
+  parameter logic        [NUM_EYES-1:0][BANK_W-1:0] BANK_RESET = '0
+) (
+  input logic                            clk,
+  input logic                            rst_n,
+  input logic                            s_axil_awvalid,
+  input logic                            s_axil_awready,
+  input logic [        11:0]             s_axil_awaddr,
+  input logic                            s_axil_wvalid,
+  input logic [        31:0]             s_axil_wdata,
+  input logic [         3:0]             s_axil_wstrb,
+  input logic                            s_axil_arvalid,
+  input logic [        11:0]             s_axil_araddr,
+  input logic                            s_axil_wready,
+  input logic                            s_axil_bvalid,
+  input logic                            s_axil_bready,
+  input logic [         1:0]             s_axil_bresp,
+  input logic                            s_axil_arready,
+  input logic                            s_axil_rvalid,
+  input logic                            s_axil_rready,
+  input logic [        31:0]             s_axil_rdata,
+  input logic [         1:0]             s_axil_rresp,
+  input logic                            irq,
+  input logic [         9:0]             irq_status,
+  input logic [         9:0]             irq_enable,
+  input logic                            aw_hold,
+  input logic                            w_hold,
+  input logic                            ar_hold,
+  input logic [NUM_EYES-1:0]             regs_eye_flip_arm,
+  input logic                            commit_fire,
+  input logic                            commit_reject,
+  input logic                            commit_pending,
+  input logic [NUM_EYES-1:0]             eye_regs_rollover,
+  input logic [NUM_EYES-1:0][BANK_W-1:0] bank_shadow,
+  input logic [NUM_EYES-1:0][BANK_W-1:0] bank_active,
+  input logic [NUM_EYES-1:0][BANK_W-1:0] bank_next,
+  input logic [NUM_EYES-1:0]             bank_taken,
+  input logic [        31:0]             epoch
 );
 
   // ---------------------------------------------------------------------------
@@ -112,9 +125,92 @@ module vgm_regs_checker
       |(irq_status & irq_enable)
   )));
 
+  // ---------------------------------------------------------------------------
+  // Commit atomicity
+  // ---------------------------------------------------------------------------
+  // A record of the commits kept apart from the sequencer: the bank of every
+  // accepted COMMIT, the eyes that took it and the commits both eyes took.
+  logic                            record_pending_q;
+  logic [NUM_EYES-1:0]             record_taken_q;
+  logic [NUM_EYES-1:0][BANK_W-1:0] record_bank_q;
+  logic [NUM_EYES-1:0][BANK_W-1:0] record_active_q;
+  logic [        31:0]             record_epoch_q;
+  logic [NUM_EYES-1:0]             record_take;
+  logic                            record_accept;
+
+  assign record_accept = commit_fire && !record_pending_q;
+
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      record_take[e] = record_accept ? !record_active_q[e][ENABLE_BIT] :
+                       (record_pending_q && !record_taken_q[e] && eye_regs_rollover[e]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_pending_q <= 1'b0;
+      record_taken_q   <= '0;
+      record_bank_q    <= BANK_RESET;
+      record_active_q  <= BANK_RESET;
+      record_epoch_q   <= '0;
+    end else begin
+      if (record_accept) begin
+        record_bank_q <= bank_shadow;
+      end
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (record_take[e]) begin
+          record_active_q[e] <= record_accept ? bank_shadow[e] : record_bank_q[e];
+        end
+      end
+      if (record_accept || record_pending_q) begin
+        if (&((record_accept ? '0 : record_taken_q) | record_take)) begin
+          record_pending_q <= 1'b0;
+          record_taken_q   <= '0;
+          record_epoch_q   <= record_epoch_q + 1'b1;
+        end else begin
+          record_pending_q <= 1'b1;
+          record_taken_q   <= (record_accept ? '0 : record_taken_q) | record_take;
+        end
+      end
+    end
+  end
+
+  // Every eye's active bank is the whole bank of one commit, and EPOCH counts
+  // the commits both eyes have taken.
+  for (genvar e = 0; e < NUM_EYES; e++) begin : g_eye_bank
+    a_active_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_active[e] == record_active_q[e]);
+
+    a_next_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bank_next[e] == ((record_pending_q && !record_taken_q[e]) ? record_bank_q[e] :
+                                                                   record_active_q[e]));
+
+    a_waiting_eye_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      commit_pending && !bank_taken[e] |-> bank_active[e][ENABLE_BIT]);
+  end
+
+  a_epoch_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch == record_epoch_q);
+
+  a_pending_record :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_pending == record_pending_q);
+
+  a_reject_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_reject == (commit_fire && commit_pending));
+
+  a_reject_slverr :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_reject |=> s_axil_bvalid && (s_axil_bresp == 2'b10));
+
 endmodule
 
-bind vgm_regs vgm_regs_checker u_regs_checker (
+bind vgm_regs vgm_regs_checker #(
+  .BANK_W    (BANK_W),
+  .ENABLE_BIT(BANK_ENABLE_BIT),
+  .BANK_RESET({NUM_EYES{BANK_RESET_EYE}})
+) u_regs_checker (
   .clk              (clk),
   .rst_n            (rst_n),
   .s_axil_awvalid   (s_axil_awvalid),
@@ -140,5 +236,14 @@ bind vgm_regs vgm_regs_checker u_regs_checker (
   .aw_hold          (aw_hold_q),
   .w_hold           (w_hold_q),
   .ar_hold          (ar_hold_q),
-  .regs_eye_flip_arm(regs_eye_flip_arm)
+  .regs_eye_flip_arm(regs_eye_flip_arm),
+  .commit_fire      (commit_fire),
+  .commit_reject    (commit_reject),
+  .commit_pending   (commit_pending),
+  .eye_regs_rollover(eye_regs_rollover),
+  .bank_shadow      (bank_shadow),
+  .bank_active      (u_bank.active_q),
+  .bank_next        (bank_next),
+  .bank_taken       (u_bank.taken_q),
+  .epoch            (epoch)
 );

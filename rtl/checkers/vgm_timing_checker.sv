@@ -4,23 +4,30 @@
 module vgm_timing_checker
   import vgm_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              regs_timing_flip_arm,
-    input logic              timing_regs_flip_pending,
-    input logic              timing_regs_flip_replaced,
-    input logic              timing_job_valid,
-    input logic [BAND_W-1:0] timing_job_band,
-    input logic              timing_job_last_band,
-    input logic              timing_job_flip,
-    input logic [BAND_W-1:0] timing_next_band,
-    input logic [BAND_W-1:0] timing_num_bands,
-    input logic              timing_rollover,
-    input logic              timing_slot_valid,
-    input logic [LINE_W-1:0] timing_slot_line,
-    input logic              timing_slot_first_line,
-    input logic              timing_vblank_start,
-    input logic              start_q
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   regs_timing_flip_arm,
+    input logic                   timing_regs_flip_pending,
+    input logic                   timing_regs_flip_replaced,
+    input logic                   timing_job_valid,
+    input logic [     BAND_W-1:0] timing_job_band,
+    input logic                   timing_job_last_band,
+    input logic                   timing_job_flip,
+    input logic [     BAND_W-1:0] timing_next_band,
+    input logic [     BAND_W-1:0] timing_num_bands,
+    input logic                   timing_rollover,
+    input logic                   timing_slot_valid,
+    input logic [     LINE_W-1:0] timing_slot_line,
+    input logic                   timing_slot_first_line,
+    input logic                   timing_vblank_start,
+    input logic                   start_q,
+    input logic                   timing_flip_valid,
+    input logic [     BAND_W-1:0] timing_flip_band,
+    input logic [     BAND_W-1:0] timing_regs_flip_band,
+    input logic [LINE_ADDR_W-1:0] timing_flip_base,
+    input logic [LINE_ADDR_W-1:0] timing_job_base,
+    input logic [FRAME_TAG_W-1:0] timing_job_frame_tag,
+    input logic [FRAME_TAG_W-1:0] timing_frame_tag
 );
 
   // Job issue
@@ -79,6 +86,42 @@ module vgm_timing_checker
       regs_timing_flip_arm
   ));
 
+  a_flip_ports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (timing_flip_valid == timing_regs_flip_pending) &&
+    (!timing_flip_valid || (timing_flip_band == timing_regs_flip_band)));
+
+  a_flip_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timing_flip_valid && !regs_timing_flip_arm && !start_q &&
+      !(timing_job_valid && timing_job_flip) |=>
+      timing_flip_valid && $stable(
+      timing_flip_band
+  ) && $stable(
+      timing_flip_base
+  ));
+
+  a_flip_job_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timing_job_valid && timing_job_flip |-> (timing_job_base == timing_flip_base) &&
+                                            (timing_job_band == timing_flip_band));
+
+  // Frame tags
+  a_job_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timing_job_valid |-> timing_job_frame_tag == timing_frame_tag);
+
+  a_tag_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timing_rollover |=> timing_frame_tag == $past(
+      timing_frame_tag
+  ) + 1'b1);
+
+  a_tag_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !timing_rollover |=> $stable(
+      timing_frame_tag
+  ));
+
   a_replaced_cause :
   assert property (@(posedge clk) disable iff (!rst_n) timing_regs_flip_replaced |-> $past(
       regs_timing_flip_arm
@@ -105,5 +148,12 @@ bind vgm_timing vgm_timing_checker u_timing_checker (
     .timing_slot_line         (timing_slot.line),
     .timing_slot_first_line   (timing_slot.first_line),
     .timing_vblank_start      (timing_vblank_start),
-    .start_q                  (start_q)
+    .start_q                  (start_q),
+    .timing_flip_valid        (timing_flip_valid),
+    .timing_flip_band         (timing_flip_band),
+    .timing_regs_flip_band    (timing_regs_flip_band),
+    .timing_flip_base         (timing_flip_src.base),
+    .timing_job_base          (timing_job.src.base),
+    .timing_job_frame_tag     (timing_job.frame_tag),
+    .timing_frame_tag         (frame_q.frame_tag)
 );

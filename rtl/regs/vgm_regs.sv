@@ -42,6 +42,7 @@ module vgm_regs
   output logic                                  irq,
   output eye_cfg_t   [NUM_EYES-1:0]             regs_eye_cfg,
   output logic       [NUM_EYES-1:0]             regs_eye_flip_arm,
+  input  logic       [NUM_EYES-1:0]             eye_regs_rollover,
   input  logic       [NUM_EYES-1:0][BAND_W-1:0] eye_regs_flip_band,
   input  logic       [NUM_EYES-1:0]             eye_regs_flip_pending,
   input  eye_event_t [NUM_EYES-1:0]             eye_regs_event,
@@ -92,17 +93,26 @@ module vgm_regs
   localparam logic [INDEX_W-1:0] E_FLIP_LEAD = 6'h0F;
   localparam logic [INDEX_W-1:0] E_LOOKAHEAD = 6'h10;
   localparam logic [INDEX_W-1:0] E_FLIP_STATUS = 6'h11;
-  localparam logic [INDEX_W-1:0] E_COUNTER_FIRST = 6'h12;
   localparam logic [INDEX_W-1:0] E_FRAME_CRC = 6'h17;
   localparam logic [INDEX_W-1:0] E_FRAME_COUNT = 6'h18;
+  localparam logic [INDEX_W-1:0] E_POISONED_PIXELS = 6'h19;
 
   // Eye counters in address order
-  localparam int unsigned COUNTER_NUM = 5;
+  localparam int unsigned COUNTER_NUM = 6;
   localparam int unsigned CNT_MISSED = 0;
   localparam int unsigned CNT_POSE = 1;
   localparam int unsigned CNT_FILL = 2;
   localparam int unsigned CNT_MESH = 3;
   localparam int unsigned CNT_FLIP_REPL = 4;
+  localparam int unsigned CNT_POISONED = 5;
+  localparam logic [INDEX_W-1:0] COUNTER_INDEX[COUNTER_NUM] = '{
+      6'h12,
+      6'h13,
+      6'h14,
+      6'h15,
+      6'h16,
+      6'h19
+  };
 
   localparam logic [31:0] EYE_RW_RESET[EYE_RW_NUM] = '{
       32'h0000_0000,
@@ -163,7 +173,7 @@ module vgm_regs
       result.eye_sel[e] = (word[11:8] == 4'(e + 1));
     end
     result.mapped = (result.global_sel && (result.index <= G_W_MIN)) ||
-                    ((|result.eye_sel) && (result.index <= E_FRAME_COUNT));
+                    ((|result.eye_sel) && (result.index <= E_POISONED_PIXELS));
     return result;
   endfunction
 
@@ -192,6 +202,7 @@ module vgm_regs
   logic      [            3:0] wr_strb;
   logic      [           31:0] wr_byte_mask;
   reg_addr_t                   wr_dec;
+  logic                        commit_reject;
 
   assign aw_take = s_axil_awvalid && awready_q;
   assign w_take = s_axil_wvalid && wready_q;
@@ -228,7 +239,7 @@ module vgm_regs
       wready_q  <= !w_hold_d;
       if (wr_fire) begin
         bvalid_q <= 1'b1;
-        bresp_q  <= wr_dec.mapped ? RESP_OKAY : RESP_SLVERR;
+        bresp_q  <= (wr_dec.mapped && !commit_reject) ? RESP_OKAY : RESP_SLVERR;
       end else if (s_axil_bready) begin
         bvalid_q <= 1'b0;
       end
@@ -251,19 +262,77 @@ module vgm_regs
   assign s_axil_bresp   = bresp_q;
 
   // Write strobes per register
-  logic wr_global;
-  logic wr_ctrl;
-  logic wr_irq_status;
-  logic wr_irq_enable;
-  logic wr_w_min;
+  logic                wr_global;
+  logic                wr_ctrl;
+  logic                wr_irq_status;
+  logic                wr_irq_enable;
+  logic                wr_commit_errors;
+  logic                wr_w_min;
   logic [NUM_EYES-1:0] wr_eye;
 
-  assign wr_global     = wr_fire && wr_dec.global_sel;
-  assign wr_ctrl       = wr_global && (wr_dec.index == G_CTRL);
-  assign wr_irq_status = wr_global && (wr_dec.index == G_IRQ_STATUS);
-  assign wr_irq_enable = wr_global && (wr_dec.index == G_IRQ_ENABLE);
-  assign wr_w_min      = wr_global && (wr_dec.index == G_W_MIN);
-  assign wr_eye        = {NUM_EYES{wr_fire}} & wr_dec.eye_sel;
+  assign wr_global        = wr_fire && wr_dec.global_sel;
+  assign wr_ctrl          = wr_global && (wr_dec.index == G_CTRL);
+  assign wr_irq_status    = wr_global && (wr_dec.index == G_IRQ_STATUS);
+  assign wr_irq_enable    = wr_global && (wr_dec.index == G_IRQ_ENABLE);
+  assign wr_commit_errors = wr_global && (wr_dec.index == G_COMMIT_ERRORS);
+  assign wr_w_min         = wr_global && (wr_dec.index == G_W_MIN);
+  assign wr_eye           = {NUM_EYES{wr_fire}} & wr_dec.eye_sel;
+
+  // ---------------------------------------------------------------------------
+  // Shadowed bank of one eye
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic              enable;
+    logic              border_mode;
+    logic [LINE_W-1:0] h_total;
+    logic [LINE_W-1:0] v_total_90;
+    logic [LINE_W-1:0] v_total_72;
+    logic [LINE_W-1:0] h_active;
+    logic [LINE_W-1:0] v_active;
+    logic [15:0]       job_lead;
+    logic [23:0]       flip_lead;
+    logic [3:0]        lookahead_lines;
+    logic [LINE_W-1:0] src_width;
+    logic [LINE_W-1:0] src_height;
+    logic [15:0]       src_pitch;
+    logic [15:5]       mesh_pitch;
+    logic [31:0]       w_min;
+  } bank_t;
+
+  localparam int unsigned BANK_W = $bits(bank_t);
+  localparam int unsigned BANK_ENABLE_BIT = BANK_W - 1;
+
+  typedef logic [EYE_RW_NUM-1:0][31:0] eye_words_t;
+
+  function automatic bank_t bank_of(input eye_words_t words, input logic [31:0] w_min);
+    bank_t bank;
+    bank.enable          = words[E_EYE_CTRL][0];
+    bank.border_mode     = words[E_EYE_CTRL][1];
+    bank.h_total         = words[E_H_TOTAL][LINE_W-1:0];
+    bank.v_total_90      = words[E_V_TOTAL_90][LINE_W-1:0];
+    bank.v_total_72      = words[E_V_TOTAL_72][LINE_W-1:0];
+    bank.h_active        = words[E_ACTIVE][LINE_W-1:0];
+    bank.v_active        = words[E_ACTIVE][16+:LINE_W];
+    bank.job_lead        = words[E_JOB_LEAD][15:0];
+    bank.flip_lead       = words[E_FLIP_LEAD][23:0];
+    bank.lookahead_lines = words[E_LOOKAHEAD][3:0];
+    bank.src_width       = words[E_SRC_SIZE][LINE_W-1:0];
+    bank.src_height      = words[E_SRC_SIZE][16+:LINE_W];
+    bank.src_pitch       = words[E_SRC_PITCH][15:0];
+    bank.mesh_pitch      = words[E_MESH_PITCH][15:5];
+    bank.w_min           = w_min;
+    return bank;
+  endfunction
+
+  function automatic eye_words_t eye_words_reset();
+    eye_words_t words;
+    for (int i = 0; i < EYE_RW_NUM; i++) begin
+      words[i] = EYE_RW_RESET[i];
+    end
+    return words;
+  endfunction
+
+  localparam bank_t BANK_RESET_EYE = bank_of(eye_words_reset(), W_MIN_RESET);
 
   // ---------------------------------------------------------------------------
   // Global registers
@@ -273,12 +342,14 @@ module vgm_regs
   logic [IRQ_W-1:0] irq_event;
   logic [IRQ_W-1:0] irq_clear;
   logic [     31:0] w_min_q;
-  logic [     31:0] epoch_q;
+  logic [     31:0] commit_errors_q;
   logic             commit_done_q;
   logic             commit_fire;
+  logic             commit_pending;
+  logic             commit_applied;
+  logic [     31:0] epoch;
   logic             irq_q;
 
-  // The shadow and pending banks are not built, so a commit completes at once.
   assign commit_fire = wr_ctrl && wr_strb[0] && wr_data[0];
 
   always_comb begin
@@ -289,20 +360,20 @@ module vgm_regs
       irq_event[4+e] = eye_regs_event[e].fill_error;
       irq_event[6+e] = eye_regs_event[e].mesh_error;
     end
-    irq_event[8] = commit_fire;
-    irq_event[9] = 1'b0;
+    irq_event[8] = commit_applied;
+    irq_event[9] = commit_reject;
   end
 
   assign irq_clear = wr_irq_status ? (wr_data[IRQ_W-1:0] & wr_byte_mask[IRQ_W-1:0]) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq_enable_q  <= '0;
-      irq_status_q  <= '0;
-      w_min_q       <= W_MIN_RESET;
-      epoch_q       <= '0;
-      commit_done_q <= 1'b0;
-      irq_q         <= 1'b0;
+      irq_enable_q    <= '0;
+      irq_status_q    <= '0;
+      w_min_q         <= W_MIN_RESET;
+      commit_errors_q <= '0;
+      commit_done_q   <= 1'b0;
+      irq_q           <= 1'b0;
     end else begin
       if (wr_irq_enable) begin
         irq_enable_q <= (irq_enable_q & ~wr_byte_mask[IRQ_W-1:0]) |
@@ -312,9 +383,15 @@ module vgm_regs
       if (wr_w_min) begin
         w_min_q <= (w_min_q & ~wr_byte_mask) | (wr_data & wr_byte_mask);
       end
-      if (commit_fire) begin
-        epoch_q       <= epoch_q + 1'b1;
+      if (wr_commit_errors) begin
+        commit_errors_q <= '0;
+      end else if (commit_reject && !(&commit_errors_q)) begin
+        commit_errors_q <= commit_errors_q + 1'b1;
+      end
+      if (commit_applied) begin
         commit_done_q <= 1'b1;
+      end else if (commit_fire && !commit_pending) begin
+        commit_done_q <= 1'b0;
       end
       irq_q <= |(irq_status_q & irq_enable_q);
     end
@@ -326,23 +403,40 @@ module vgm_regs
   // Eye registers
   // ---------------------------------------------------------------------------
   logic [NUM_EYES-1:0][ EYE_RW_NUM-1:0][31:0] eye_rw_q;
+  logic [NUM_EYES-1:0][           31:0]       wr_rw_merged;
   logic [NUM_EYES-1:0][COUNTER_NUM-1:0][31:0] eye_count_q;
-  logic [NUM_EYES-1:0][COUNTER_NUM-1:0]       eye_count_event;
+  logic [NUM_EYES-1:0][COUNTER_NUM-1:0][ 1:0] eye_count_step;
+  logic [NUM_EYES-1:0][COUNTER_NUM-1:0]       eye_count_clear;
   logic [NUM_EYES-1:0][           31:0]       frame_count_q;
   logic [NUM_EYES-1:0][           31:0]       frame_crc_q;
   logic [NUM_EYES-1:0]                        flip_arm_q;
-  logic [NUM_EYES-1:0]                        wr_count_clear;
+  logic [NUM_EYES-1:0][LINE_ADDR_W-1:0]       buf_base_q;
+  logic [NUM_EYES-1:0][     ADDR_W-6:0]       mesh_base_q;
+
+  // Addressed RW word after the write, byte strobes and field masks applied
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      wr_rw_merged[e] = '0;
+      for (int i = 0; i < EYE_RW_NUM; i++) begin
+        if (wr_dec.index == INDEX_W'(i)) begin
+          wr_rw_merged[e] = (eye_rw_q[e][i] & ~(wr_byte_mask & EYE_RW_MASK[i])) |
+                            (wr_data & wr_byte_mask & EYE_RW_MASK[i]);
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      eye_count_event[e][CNT_MISSED] = eye_regs_event[e].line_missed;
-      eye_count_event[e][CNT_POSE] = eye_regs_event[e].pose_rejected;
-      eye_count_event[e][CNT_FILL] = eye_regs_event[e].fill_error;
-      eye_count_event[e][CNT_MESH] = eye_regs_event[e].mesh_error;
-      eye_count_event[e][CNT_FLIP_REPL] = eye_regs_event[e].flip_replaced;
-      wr_count_clear[e] = wr_eye[e] &&
-                          (wr_dec.index >= E_COUNTER_FIRST) &&
-                          (wr_dec.index < E_COUNTER_FIRST + INDEX_W'(COUNTER_NUM));
+      eye_count_step[e][CNT_MISSED]    = {1'b0, eye_regs_event[e].line_missed};
+      eye_count_step[e][CNT_POSE]      = {1'b0, eye_regs_event[e].pose_rejected};
+      eye_count_step[e][CNT_FILL]      = {1'b0, eye_regs_event[e].fill_error};
+      eye_count_step[e][CNT_MESH]      = {1'b0, eye_regs_event[e].mesh_error};
+      eye_count_step[e][CNT_FLIP_REPL] = {1'b0, eye_regs_event[e].flip_replaced};
+      eye_count_step[e][CNT_POISONED]  = eye_regs_event[e].poisoned_pixels;
+      for (int c = 0; c < COUNTER_NUM; c++) begin
+        eye_count_clear[e][c] = wr_eye[e] && (wr_dec.index == COUNTER_INDEX[c]);
+      end
     end
   end
 
@@ -358,28 +452,47 @@ module vgm_regs
       for (int e = 0; e < NUM_EYES; e++) begin
         for (int i = 0; i < EYE_RW_NUM; i++) begin
           if (wr_eye[e] && (wr_dec.index == INDEX_W'(i))) begin
-            eye_rw_q[e][i] <= (eye_rw_q[e][i] & ~(wr_byte_mask & EYE_RW_MASK[i])) |
-                              (wr_data & wr_byte_mask & EYE_RW_MASK[i]);
+            eye_rw_q[e][i] <= wr_rw_merged[e];
           end
         end
       end
     end
   end
 
-  // Counters and flip arm
+  // Held 40-bit addresses
+  // A low word waits in its register until the upper word is written, so a
+  // rollover between the two writes still sees the previous whole address.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_base_q  <= '0;
+      mesh_base_q <= '0;
+      flip_arm_q  <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (wr_eye[e] && (wr_dec.index == E_BUF_BASE_HI)) begin
+          buf_base_q[e] <= {wr_rw_merged[e][7:0], eye_rw_q[e][E_BUF_BASE_LO][31:6]};
+        end
+        if (wr_eye[e] && (wr_dec.index == E_MESH_BASE_HI)) begin
+          mesh_base_q[e] <= {wr_rw_merged[e][7:0], eye_rw_q[e][E_MESH_BASE_LO][31:5]};
+        end
+        flip_arm_q[e] <= wr_eye[e] && (wr_dec.index == E_BUF_BASE_HI);
+      end
+    end
+  end
+
+  // Counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eye_count_q   <= '0;
       frame_count_q <= '0;
       frame_crc_q   <= '0;
-      flip_arm_q    <= '0;
     end else begin
       for (int e = 0; e < NUM_EYES; e++) begin
         for (int c = 0; c < COUNTER_NUM; c++) begin
-          if (wr_count_clear[e] && (wr_dec.index == E_COUNTER_FIRST + INDEX_W'(c))) begin
+          if (eye_count_clear[e][c]) begin
             eye_count_q[e][c] <= '0;
-          end else if (eye_count_event[e][c] && !(&eye_count_q[e][c])) begin
-            eye_count_q[e][c] <= eye_count_q[e][c] + 1'b1;
+          end else if (eye_count_step[e][c] != '0) begin
+            eye_count_q[e][c] <= saturating_add(eye_count_q[e][c], eye_count_step[e][c]);
           end
         end
         if (eye_regs_event[e].frame_done && !(&frame_count_q[e])) begin
@@ -388,40 +501,75 @@ module vgm_regs
         if (eye_regs_event[e].frame_done) begin
           frame_crc_q[e] <= eye_regs_frame_crc[e];
         end
-        flip_arm_q[e] <= wr_eye[e] && (wr_dec.index == E_BUF_BASE_HI);
       end
     end
   end
 
+  function automatic logic [31:0] saturating_add(input logic [31:0] count, input logic [1:0] step);
+    logic [32:0] sum;
+    sum = {1'b0, count} + 33'(step);
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
   assign regs_eye_flip_arm = flip_arm_q;
 
-  // Configuration to the eyes
+  // ---------------------------------------------------------------------------
+  // Commit and epoch sequencer
+  // ---------------------------------------------------------------------------
+  logic [   NUM_EYES-1:0][BANK_W-1:0] bank_shadow;
+  logic [   NUM_EYES-1:0][BANK_W-1:0] bank_next;
+  logic [EPOCH_TAG_W-1:0]             bank_epoch;
+
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      regs_eye_cfg[e].enable = eye_rw_q[e][E_EYE_CTRL][0];
-      regs_eye_cfg[e].border_mode = eye_rw_q[e][E_EYE_CTRL][1];
-      regs_eye_cfg[e].bpp10 = eye_rw_q[e][E_LIVE_CTRL][0];
-      regs_eye_cfg[e].refresh72 = eye_rw_q[e][E_LIVE_CTRL][1];
-      regs_eye_cfg[e].h_total = eye_rw_q[e][E_H_TOTAL][LINE_W-1:0];
-      regs_eye_cfg[e].v_total_90 = eye_rw_q[e][E_V_TOTAL_90][LINE_W-1:0];
-      regs_eye_cfg[e].v_total_72 = eye_rw_q[e][E_V_TOTAL_72][LINE_W-1:0];
-      regs_eye_cfg[e].h_active = eye_rw_q[e][E_ACTIVE][LINE_W-1:0];
-      regs_eye_cfg[e].v_active = eye_rw_q[e][E_ACTIVE][16+:LINE_W];
-      regs_eye_cfg[e].job_lead = eye_rw_q[e][E_JOB_LEAD][15:0];
-      regs_eye_cfg[e].flip_lead = eye_rw_q[e][E_FLIP_LEAD][23:0];
-      regs_eye_cfg[e].lookahead_lines = eye_rw_q[e][E_LOOKAHEAD][3:0];
-      regs_eye_cfg[e].src_width = eye_rw_q[e][E_SRC_SIZE][LINE_W-1:0];
-      regs_eye_cfg[e].src_height = eye_rw_q[e][E_SRC_SIZE][16+:LINE_W];
-      regs_eye_cfg[e].src_pitch = eye_rw_q[e][E_SRC_PITCH][15:0];
-      regs_eye_cfg[e].buf_base = {
-        eye_rw_q[e][E_BUF_BASE_HI][7:0], eye_rw_q[e][E_BUF_BASE_LO][31:6]
-      };
-      regs_eye_cfg[e].mesh_base = {
-        eye_rw_q[e][E_MESH_BASE_HI][7:0], eye_rw_q[e][E_MESH_BASE_LO][31:5]
-      };
-      regs_eye_cfg[e].mesh_pitch = {eye_rw_q[e][E_MESH_PITCH][15:5], 5'b0};
-      regs_eye_cfg[e].border_color = eye_rw_q[e][E_BORDER_COLOR][RGB_W-1:0];
-      regs_eye_cfg[e].w_min = w_min_q;
+      bank_shadow[e] = bank_of(eye_rw_q[e], w_min_q);
+    end
+  end
+
+  vgm_regs_bank #(
+    .BANK_W    (BANK_W),
+    .ENABLE_BIT(BANK_ENABLE_BIT),
+    .BANK_RESET({NUM_EYES{BANK_RESET_EYE}})
+  ) u_bank (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .regs_bank_shadow (bank_shadow),
+    .regs_bank_commit (commit_fire),
+    .eye_bank_rollover(eye_regs_rollover),
+    .bank_regs_reject (commit_reject),
+    .bank_regs_pending(commit_pending),
+    .bank_regs_done   (commit_applied),
+    .bank_regs_epoch  (epoch),
+    .bank_eye_next    (bank_next),
+    .bank_eye_epoch   (bank_epoch)
+  );
+
+  // Configuration to the eyes: the bank for the next frame and the live values
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      bank_t next;
+      next                            = bank_t'(bank_next[e]);
+      regs_eye_cfg[e].enable          = next.enable;
+      regs_eye_cfg[e].border_mode     = next.border_mode;
+      regs_eye_cfg[e].bpp10           = eye_rw_q[e][E_LIVE_CTRL][0];
+      regs_eye_cfg[e].refresh72       = eye_rw_q[e][E_LIVE_CTRL][1];
+      regs_eye_cfg[e].h_total         = next.h_total;
+      regs_eye_cfg[e].v_total_90      = next.v_total_90;
+      regs_eye_cfg[e].v_total_72      = next.v_total_72;
+      regs_eye_cfg[e].h_active        = next.h_active;
+      regs_eye_cfg[e].v_active        = next.v_active;
+      regs_eye_cfg[e].job_lead        = next.job_lead;
+      regs_eye_cfg[e].flip_lead       = next.flip_lead;
+      regs_eye_cfg[e].lookahead_lines = next.lookahead_lines;
+      regs_eye_cfg[e].src_width       = next.src_width;
+      regs_eye_cfg[e].src_height      = next.src_height;
+      regs_eye_cfg[e].src_pitch       = next.src_pitch;
+      regs_eye_cfg[e].buf_base        = buf_base_q[e];
+      regs_eye_cfg[e].mesh_base       = mesh_base_q[e];
+      regs_eye_cfg[e].mesh_pitch      = {next.mesh_pitch, 5'b0};
+      regs_eye_cfg[e].border_color    = eye_rw_q[e][E_BORDER_COLOR][RGB_W-1:0];
+      regs_eye_cfg[e].w_min           = next.w_min;
+      regs_eye_cfg[e].epoch           = bank_epoch;
     end
   end
 
@@ -442,7 +590,6 @@ module vgm_regs
   logic      [ADDR_W_AXIL-1:2] rd_addr;
   reg_addr_t                   rd_dec;
   logic      [           31:0] rd_value;
-  logic      [            2:0] rd_count_index;
 
   assign ar_take   = s_axil_arvalid && arready_q;
   assign ar_have   = ar_hold_q || ar_take;
@@ -451,8 +598,6 @@ module vgm_regs
   assign rd_addr   = ar_hold_q ? ar_addr_q : s_axil_araddr[ADDR_W_AXIL-1:2];
   assign rd_dec    = decode(rd_addr);
 
-  assign rd_count_index = 3'(rd_dec.index - E_COUNTER_FIRST);
-
   // Read mux
   always_comb begin
     rd_value = '0;
@@ -460,11 +605,11 @@ module vgm_regs
       unique case (rd_dec.index)
         G_ID:            rd_value = ID_VALUE;
         G_VERSION:       rd_value = VERSION_VALUE;
-        G_STATUS:        rd_value = {30'b0, commit_done_q, 1'b0};
+        G_STATUS:        rd_value = {30'b0, commit_done_q, commit_pending};
         G_IRQ_STATUS:    rd_value = {{(32 - IRQ_W) {1'b0}}, irq_status_q};
         G_IRQ_ENABLE:    rd_value = {{(32 - IRQ_W) {1'b0}}, irq_enable_q};
-        G_EPOCH:         rd_value = epoch_q;
-        G_COMMIT_ERRORS: rd_value = '0;
+        G_EPOCH:         rd_value = epoch;
+        G_COMMIT_ERRORS: rd_value = commit_errors_q;
         G_W_MIN:         rd_value = w_min_q;
         default:         rd_value = '0;
       endcase
@@ -475,12 +620,15 @@ module vgm_regs
           rd_value = eye_rw_q[e][rd_dec.index[4:0]];
         end else if (rd_dec.index == E_FLIP_STATUS) begin
           rd_value = {23'b0, eye_regs_flip_pending[e], eye_regs_flip_band[e]};
-        end else if (rd_dec.index < E_FRAME_CRC) begin
-          rd_value = eye_count_q[e][rd_count_index];
         end else if (rd_dec.index == E_FRAME_CRC) begin
           rd_value = frame_crc_q[e];
         end else if (rd_dec.index == E_FRAME_COUNT) begin
           rd_value = frame_count_q[e];
+        end
+        for (int c = 0; c < COUNTER_NUM; c++) begin
+          if (rd_dec.index == COUNTER_INDEX[c]) begin
+            rd_value = eye_count_q[e][c];
+          end
         end
       end
     end

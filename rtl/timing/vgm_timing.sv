@@ -11,6 +11,9 @@ module vgm_timing
     output logic         [ BAND_W-1:0] timing_regs_flip_band,
     output logic                       timing_regs_flip_pending,
     output logic                       timing_regs_flip_replaced,
+    output logic                       timing_flip_valid,
+    output logic         [ BAND_W-1:0] timing_flip_band,
+    output src_desc_t                  timing_flip_src,
     output logic                       timing_job_valid,
     output band_job_t                  timing_job,
     output logic         [ BAND_W-1:0] timing_next_band,
@@ -37,30 +40,32 @@ module vgm_timing
 
   // Frame configuration taken at a rollover
   typedef struct packed {
-    logic              frame_parity;
-    logic              bpp10;
-    logic              border_mode;
-    logic [LINE_W-1:0] h_total;
-    logic [LINE_W-1:0] v_total;
-    logic [LINE_W-1:0] h_active;
-    logic [LINE_W-1:0] v_active;
-    logic [15:0]       job_lead;
-    logic [23:0]       flip_lead;
-    logic [LINE_W-1:0] src_width;
-    logic [LINE_W-1:0] src_height;
-    logic [15:0]       src_pitch;
-    logic [RGB_W-1:0]  border_color;
-    logic [31:0]       w_min;
+    logic [FRAME_TAG_W-1:0] frame_tag;
+    logic [EPOCH_TAG_W-1:0] epoch;
+    logic                   bpp10;
+    logic                   border_mode;
+    logic [LINE_W-1:0]      h_total;
+    logic [LINE_W-1:0]      v_total;
+    logic [LINE_W-1:0]      h_active;
+    logic [LINE_W-1:0]      v_active;
+    logic [15:0]            job_lead;
+    logic [23:0]            flip_lead;
+    logic [LINE_W-1:0]      src_width;
+    logic [LINE_W-1:0]      src_height;
+    logic [15:0]            src_pitch;
+    logic [RGB_W-1:0]       border_color;
+    logic [31:0]            w_min;
   } frame_copy_t;
 
   // Raster configuration in use
   typedef struct packed {
-    logic              frame_parity;
-    logic              bpp10;
-    logic [LINE_W-1:0] h_total;
-    logic [LINE_W-1:0] v_total;
-    logic [LINE_W-1:0] h_active;
-    logic [LINE_W-1:0] v_active;
+    logic [FRAME_TAG_W-1:0] frame_tag;
+    logic [EPOCH_TAG_W-1:0] epoch;
+    logic                   bpp10;
+    logic [LINE_W-1:0]      h_total;
+    logic [LINE_W-1:0]      v_total;
+    logic [LINE_W-1:0]      h_active;
+    logic [LINE_W-1:0]      v_active;
   } raster_copy_t;
 
   // ---------------------------------------------------------------------------
@@ -103,12 +108,12 @@ module vgm_timing
   logic                           shadow_issue;
   logic         [     BAND_W-1:0] shadow_band;
   logic                           shadow_last;
-  logic                           shadow_parity_q;
+  logic         [FRAME_TAG_W-1:0] shadow_tag_q;
 
   logic         [LINE_ADDR_W-1:0] base_q;
   logic                           flip_pending_q;
   logic         [     BAND_W-1:0] flip_band_q;
-  logic                           flip_parity_q;
+  logic         [FRAME_TAG_W-1:0] flip_tag_q;
   logic         [LINE_ADDR_W-1:0] flip_base_q;
   logic                           flip_replaced_q;
   logic                           flip_take;
@@ -120,7 +125,8 @@ module vgm_timing
                                                    regs_timing_cfg.v_total_90;
 
   always_comb begin
-    frame_sampled.frame_parity = !frame_q.frame_parity;
+    frame_sampled.frame_tag    = frame_q.frame_tag + 1'b1;
+    frame_sampled.epoch        = regs_timing_cfg.epoch;
     frame_sampled.bpp10        = regs_timing_cfg.bpp10;
     frame_sampled.border_mode  = regs_timing_cfg.border_mode;
     frame_sampled.h_total      = regs_timing_cfg.h_total;
@@ -136,12 +142,12 @@ module vgm_timing
     frame_sampled.w_min        = regs_timing_cfg.w_min;
   end
 
-  // Frame parity resets to one so that the first frame has parity zero.
+  // The frame tag resets to all ones so that the first frame has tag zero.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_q              <= '0;
-      frame_q.frame_parity <= 1'b1;
-      stop_q               <= 1'b0;
+      frame_q           <= '0;
+      frame_q.frame_tag <= '1;
+      stop_q            <= 1'b0;
     end else begin
       if (rollover_now) begin
         frame_q <= frame_sampled;
@@ -175,29 +181,31 @@ module vgm_timing
     end else if (!run_q) begin
       start_q <= regs_timing_cfg.enable;
       if (regs_timing_cfg.enable) begin
-        run_q                 <= 1'b1;
-        h_q                   <= '0;
-        v_q                   <= regs_timing_cfg.v_active;
-        raster_q.frame_parity <= !frame_q.frame_parity;
-        raster_q.bpp10        <= regs_timing_cfg.bpp10;
-        raster_q.h_total      <= regs_timing_cfg.h_total;
-        raster_q.v_total      <= cfg_v_total;
-        raster_q.h_active     <= regs_timing_cfg.h_active;
-        raster_q.v_active     <= regs_timing_cfg.v_active;
+        run_q              <= 1'b1;
+        h_q                <= '0;
+        v_q                <= regs_timing_cfg.v_active;
+        raster_q.frame_tag <= frame_sampled.frame_tag;
+        raster_q.epoch     <= regs_timing_cfg.epoch;
+        raster_q.bpp10     <= regs_timing_cfg.bpp10;
+        raster_q.h_total   <= regs_timing_cfg.h_total;
+        raster_q.v_total   <= cfg_v_total;
+        raster_q.h_active  <= regs_timing_cfg.h_active;
+        raster_q.v_active  <= regs_timing_cfg.v_active;
       end
     end else begin
       start_q <= 1'b0;
       if (vblank_now && stop_q) begin
         run_q <= 1'b0;
       end else if (frame_end) begin
-        h_q                   <= '0;
-        v_q                   <= '0;
-        raster_q.frame_parity <= frame_q.frame_parity;
-        raster_q.bpp10        <= frame_q.bpp10;
-        raster_q.h_total      <= frame_q.h_total;
-        raster_q.v_total      <= frame_q.v_total;
-        raster_q.h_active     <= frame_q.h_active;
-        raster_q.v_active     <= frame_q.v_active;
+        h_q                <= '0;
+        v_q                <= '0;
+        raster_q.frame_tag <= frame_q.frame_tag;
+        raster_q.epoch     <= frame_q.epoch;
+        raster_q.bpp10     <= frame_q.bpp10;
+        raster_q.h_total   <= frame_q.h_total;
+        raster_q.v_total   <= frame_q.v_total;
+        raster_q.h_active  <= frame_q.h_active;
+        raster_q.v_active  <= frame_q.v_active;
       end else if (line_end) begin
         h_q <= '0;
         v_q <= v_q + 1'b1;
@@ -268,8 +276,7 @@ module vgm_timing
   assign band0_count = COUNT_W'(mul_acc_q) - job_offset_q;
   assign shadow_band0_count = COUNT_W'(mul_acc_q) - shadow_offset_q;
   // Before the first rollover the pose unit checks bands against the register
-  assign num_bands = run_q ? frame_q.v_active[LINE_W-1:4] :
-                             regs_timing_cfg.v_active[LINE_W-1:4];
+  assign num_bands = run_q ? frame_q.v_active[LINE_W-1:4] : regs_timing_cfg.v_active[LINE_W-1:4];
   assign band_interval = {frame_q.h_total, 4'b0000};
   assign sched_clear = !run_q;
 
@@ -303,14 +310,14 @@ module vgm_timing
       .sched_timing_last      (shadow_last)
   );
 
-  // Shadow frame parity, realigned at each rollover
+  // Shadow frame tag, realigned at each rollover
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_parity_q <= 1'b0;
+      shadow_tag_q <= '0;
     end else if (rollover_now) begin
-      shadow_parity_q <= frame_sampled.frame_parity;
+      shadow_tag_q <= frame_sampled.frame_tag;
     end else if (shadow_issue && shadow_last) begin
-      shadow_parity_q <= !shadow_parity_q;
+      shadow_tag_q <= shadow_tag_q + 1'b1;
     end
   end
 
@@ -318,14 +325,14 @@ module vgm_timing
   // Flips
   // ---------------------------------------------------------------------------
   assign flip_take = flip_pending_q && job_issue && (job_band == flip_band_q) &&
-      (frame_q.frame_parity == flip_parity_q);
+      (frame_q.frame_tag == flip_tag_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q          <= '0;
       flip_pending_q  <= 1'b0;
       flip_band_q     <= '0;
-      flip_parity_q   <= 1'b0;
+      flip_tag_q      <= '0;
       flip_base_q     <= '0;
       flip_replaced_q <= 1'b0;
     end else begin
@@ -340,7 +347,7 @@ module vgm_timing
       if (regs_timing_flip_arm) begin
         flip_pending_q <= 1'b1;
         flip_band_q    <= shadow_band;
-        flip_parity_q  <= rollover_now ? frame_sampled.frame_parity : shadow_parity_q;
+        flip_tag_q     <= rollover_now ? frame_sampled.frame_tag : shadow_tag_q;
         flip_base_q    <= regs_timing_cfg.buf_base;
       end else if (start_q || flip_take) begin
         flip_pending_q <= 1'b0;
@@ -351,19 +358,43 @@ module vgm_timing
   assign timing_regs_flip_band     = flip_band_q;
   assign timing_regs_flip_pending  = flip_pending_q;
   assign timing_regs_flip_replaced = flip_replaced_q;
+  assign timing_flip_valid         = flip_pending_q;
+  assign timing_flip_band          = flip_band_q;
+
+  // The armed buffer with the frame configuration its flip band will use. A
+  // flip band in a frame not yet prepared takes the configuration that the
+  // next rollover would sample.
+  always_comb begin
+    timing_flip_src      = '0;
+    timing_flip_src.base = flip_base_q;
+    if (flip_tag_q == frame_q.frame_tag) begin
+      timing_flip_src.pitch        = frame_q.src_pitch;
+      timing_flip_src.width        = frame_q.src_width;
+      timing_flip_src.height       = frame_q.src_height;
+      timing_flip_src.border_mode  = frame_q.border_mode;
+      timing_flip_src.border_color = frame_q.border_color;
+    end else begin
+      timing_flip_src.pitch        = regs_timing_cfg.src_pitch;
+      timing_flip_src.width        = regs_timing_cfg.src_width;
+      timing_flip_src.height       = regs_timing_cfg.src_height;
+      timing_flip_src.border_mode  = regs_timing_cfg.border_mode;
+      timing_flip_src.border_color = regs_timing_cfg.border_color;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Band job
   // ---------------------------------------------------------------------------
-  assign timing_job_valid          = job_issue;
-  assign timing_next_band          = job_band;
-  assign timing_num_bands          = num_bands;
+  assign timing_job_valid = job_issue;
+  assign timing_next_band = job_band;
+  assign timing_num_bands = num_bands;
 
   always_comb begin
     timing_job                  = '0;
     timing_job.band             = job_band;
     timing_job.last_band        = job_last;
-    timing_job.frame_parity     = frame_q.frame_parity;
+    timing_job.frame_tag        = frame_q.frame_tag;
+    timing_job.epoch            = frame_q.epoch;
     timing_job.flip             = flip_take;
     timing_job.h_active         = frame_q.h_active;
     timing_job.v_active         = frame_q.v_active;
@@ -382,12 +413,13 @@ module vgm_timing
   assign timing_rollover = rollover_now;
 
   always_comb begin
-    timing_frame_cfg              = '0;
-    timing_frame_cfg.frame_parity = frame_sampled.frame_parity;
-    timing_frame_cfg.h_active     = regs_timing_cfg.h_active;
-    timing_frame_cfg.v_active     = regs_timing_cfg.v_active;
-    timing_frame_cfg.mesh_base    = regs_timing_cfg.mesh_base;
-    timing_frame_cfg.mesh_pitch   = regs_timing_cfg.mesh_pitch;
+    timing_frame_cfg            = '0;
+    timing_frame_cfg.frame_tag  = frame_sampled.frame_tag;
+    timing_frame_cfg.epoch      = regs_timing_cfg.epoch;
+    timing_frame_cfg.h_active   = regs_timing_cfg.h_active;
+    timing_frame_cfg.v_active   = regs_timing_cfg.v_active;
+    timing_frame_cfg.mesh_base  = regs_timing_cfg.mesh_base;
+    timing_frame_cfg.mesh_pitch = regs_timing_cfg.mesh_pitch;
   end
 
   // ---------------------------------------------------------------------------
@@ -397,13 +429,14 @@ module vgm_timing
   assign timing_vblank_start = vblank_now;
 
   always_comb begin
-    timing_slot              = '0;
-    timing_slot.line         = v_q;
-    timing_slot.first_line   = (v_q == '0);
-    timing_slot.last_line    = (v_q == raster_q.v_active - 1'b1);
-    timing_slot.frame_parity = raster_q.frame_parity;
-    timing_slot.bpp10        = raster_q.bpp10;
-    timing_slot.h_active     = raster_q.h_active;
+    timing_slot            = '0;
+    timing_slot.line       = v_q;
+    timing_slot.first_line = (v_q == '0);
+    timing_slot.last_line  = (v_q == raster_q.v_active - 1'b1);
+    timing_slot.frame_tag  = raster_q.frame_tag;
+    timing_slot.epoch      = raster_q.epoch;
+    timing_slot.bpp10      = raster_q.bpp10;
+    timing_slot.h_active   = raster_q.h_active;
   end
 
   // The lookahead setting belongs to the coordinate generator.
