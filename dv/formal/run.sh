@@ -71,6 +71,8 @@ proofs=(
   "rate_buffer_8   rate_buffer prove8w"
   "rate_buffer_256 rate_buffer prove256"
   "regs_epoch      regs_epoch  prove"
+  "regs_commit_3   regs_commit prove3"
+  "regs_commit_189 regs_commit prove189"
   "axi_rd          axi_rd      prove"
 )
 

@@ -15,6 +15,7 @@ module vgm_regs_formal
   input logic                                  s_axil_arvalid,
   input logic       [        11:0]             s_axil_araddr,
   input logic                                  s_axil_rready,
+  input logic       [NUM_EYES-1:0]             eye_regs_rollover,
   input logic       [NUM_EYES-1:0][BAND_W-1:0] eye_regs_flip_band,
   input logic       [NUM_EYES-1:0]             eye_regs_flip_pending,
   input eye_event_t [NUM_EYES-1:0]             eye_regs_event,
@@ -30,6 +31,7 @@ module vgm_regs_formal
   logic        awready;
   logic        wready;
   logic        bvalid;
+  logic [ 1:0] bresp;
   logic        arready;
   logic        rvalid;
   logic [31:0] rdata;
@@ -47,7 +49,7 @@ module vgm_regs_formal
     .s_axil_wstrb         (s_axil_wstrb),
     .s_axil_bvalid        (bvalid),
     .s_axil_bready        (s_axil_bready),
-    .s_axil_bresp         (),
+    .s_axil_bresp         (bresp),
     .s_axil_arvalid       (s_axil_arvalid),
     .s_axil_arready       (arready),
     .s_axil_araddr        (s_axil_araddr),
@@ -59,6 +61,7 @@ module vgm_regs_formal
     .irq                  (),
     .regs_eye_cfg         (),
     .regs_eye_flip_arm    (),
+    .eye_regs_rollover    (eye_regs_rollover),
     .eye_regs_flip_band   (eye_regs_flip_band),
     .eye_regs_flip_pending(eye_regs_flip_pending),
     .eye_regs_event       (eye_regs_event),
@@ -96,6 +99,7 @@ module vgm_regs_formal
   logic [2:0] aw_num_pushed;
   logic [2:0] w_num_pushed;
   logic       pair_commit;
+  logic       commit_okay;
   logic [31:0] epoch_expect_q;
 
   assign aw_take    = s_axil_awvalid && awready;
@@ -120,6 +124,7 @@ module vgm_regs_formal
       w_num_pushed                 = w_num_q + 1'b1;
     end
     pair_commit = aw_flags_q[0] && w_flags_q[0];
+    commit_okay = b_issue && pair_commit && (bresp == 2'b00);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,7 +144,7 @@ module vgm_regs_formal
         w_flags_q      <= w_flags_pushed >> 1;
         aw_num_q       <= aw_num_pushed - 1'b1;
         w_num_q        <= w_num_pushed - 1'b1;
-        epoch_expect_q <= epoch_expect_q + 32'(pair_commit);
+        epoch_expect_q <= epoch_expect_q + 32'(commit_okay);
       end else begin
         aw_flags_q <= aw_flags_pushed;
         w_flags_q  <= w_flags_pushed;
@@ -160,8 +165,9 @@ module vgm_regs_formal
   // ---------------------------------------------------------------------------
   always_comb begin
     if (rst_n) begin
-      // EPOCH follows the accepted commits
-      assert (dut.epoch_q == epoch_expect_q + 32'(b_issue && pair_commit));
+      // A COMMIT answered OKAY is pending until both eyes take it and then
+      // counted in EPOCH; one answered SLVERR changes neither.
+      assert (dut.epoch + 32'(dut.commit_pending) == epoch_expect_q + 32'(commit_okay));
 
       // a response only for a write whose two phases were taken
       if (b_issue) assert ((aw_num_q != '0) && (w_num_q != '0));
@@ -182,12 +188,52 @@ module vgm_regs_formal
       epoch_seen_q <= '0;
     end else if (dut.rd_fire) begin
       epoch_read_q <= (dut.rd_addr == EPOCH_ADDR[11:2]);
-      epoch_seen_q <= dut.epoch_q;
+      epoch_seen_q <= dut.epoch;
     end
   end
 
   always_comb begin
     if (rst_n && rvalid && epoch_read_q) assert (rdata == epoch_seen_q);
   end
+
+`ifndef HEADLINE
+  // ---------------------------------------------------------------------------
+  // Induction invariants
+  // ---------------------------------------------------------------------------
+  // A write fires in the cycle before its response is issued, so the oldest
+  // record entry is the fired write while b_issue is high and otherwise the
+  // phase the unit holds.
+  logic fire_commit_q;
+  logic fire_reject_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fire_commit_q <= 1'b0;
+      fire_reject_q <= 1'b0;
+    end else begin
+      fire_commit_q <= dut.commit_fire;
+      fire_reject_q <= dut.commit_reject;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (aw_num_q == 3'(dut.aw_hold_q) + 3'(b_issue));
+      assert (w_num_q == 3'(dut.w_hold_q) + 3'(b_issue));
+      assert (bvalid_prev_q || !b_take_prev_q);
+      if (dut.aw_hold_q) begin
+        assert (aw_flags_q[b_issue] == (dut.aw_addr_q == CTRL_ADDR[11:2]));
+      end
+      if (dut.w_hold_q) begin
+        assert (w_flags_q[b_issue] == (dut.w_strb_q[0] && dut.w_data_q[0]));
+      end
+      if (b_issue) begin
+        assert (pair_commit == fire_commit_q);
+        assert (commit_okay == (fire_commit_q && !fire_reject_q));
+      end
+      if (epoch_read_q) assert (dut.rdata_q == epoch_seen_q);
+    end
+  end
+`endif
 
 endmodule

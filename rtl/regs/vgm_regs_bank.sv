@@ -68,7 +68,7 @@ module vgm_regs_bank
     end else begin
       if (commit_take) begin
         pending_q      <= !(&take_at_commit);
-        taken_q        <= take_at_commit;
+        taken_q        <= (&take_at_commit) ? '0 : take_at_commit;
         pending_bank_q <= regs_bank_shadow;
       end else if (pending_q) begin
         pending_q <= !(&taken_after);
