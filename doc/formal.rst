@@ -10,13 +10,18 @@ Vignemale-LSR Formal Proofs
 1. Description
 ==============
 
-Four units carry SymbiYosys proofs of the properties that simulation reaches
+Five units carry SymbiYosys proofs of the properties that simulation reaches
 least easily: the MSHR file of the texel cache (``vgm_cache_mshr``), the rate
 buffer of the slice encoder (``vgm_enc_rate_buffer``), the register block
-(``vgm_regs``) and the AXI read master (``vgm_axi_rd``). Each proof reads the
-unchanged unit under a harness in ``dv/formal``. The harness drives the unit's inputs from free variables, holds
+(``vgm_regs``), its commit sequencer (``vgm_regs_bank``) and the AXI read
+master (``vgm_axi_rd``). Each proof reads the unchanged unit under a harness in
+``dv/formal``. The harness drives the unit's inputs from free variables, holds
 the environment rules as assumptions, keeps its own record of what the unit
 was given and asserts the unit's state and outputs against that record.
+
+The commit sequencer takes the width of a bank as a parameter. Its proof runs
+at 3 bits, the small size, and at 189 bits, the width of the register block's
+shadowed bank.
 
 The MSHR file and the rate buffer take their sizes from the packages, not from
 parameters. A small proof therefore reads a copy of ``vgm_pkg``,
@@ -92,27 +97,62 @@ reads only complete chunks.
 2.3 Register Block
 ------------------
 
-The commit and epoch sequencer is not built in this release. A write of 1 to
-CTRL.COMMIT only increments EPOCH. Commit atomicity of the epochs is therefore
-not proved, because there is no shadow bank or sequencer to prove it on. What
-is proved is that EPOCH counts the accepted commits. The harness pairs write
-address and data phases in order, as AXI4-Lite requires, and counts a write as
-accepted when its response is raised. The properties are listed in the
-following table.
+The proof covers the whole register block at full size, with both eyes'
+rollovers free in every cycle. The harness pairs write address and data
+phases in order, as AXI4-Lite requires, counts a write as accepted when its
+response is raised and counts the COMMIT writes answered OKAY. The properties
+are listed in the following table.
 
 =====================  =====================================================================
 Property               Assertion
 =====================  =====================================================================
-Epoch count            EPOCH equals the number of accepted writes to CTRL (0x008) with ``wstrb[0]`` and ``wdata[0]`` set
+Epoch count            EPOCH plus COMMIT_PENDING equals the number of writes to CTRL (0x008) with ``wstrb[0]`` and ``wdata[0]`` set that were answered OKAY
 Response order         a response is raised only for a write whose two phases were both taken
 Phase lead             neither phase runs more than two writes ahead of the responses
 Epoch read             a read of EPOCH (0x018) returns the count at the cycle the read was taken
 =====================  =====================================================================
 
-Epoch count rules out both a missed and an extra increment, and a write to
-any other address or without the strobe leaves EPOCH unchanged.
+Epoch count rules out both a missed and an extra increment, shows that a
+COMMIT refused with SLVERR changes neither EPOCH nor the pending state, and
+shows that a write to any other address or without the strobe leaves both
+unchanged. The k-induction closes with invariants that tie the record to the
+unit's holding registers (the oldest record entry is the held phase or, in
+the response cycle, the write that fired) and to the commit decision of the
+firing cycle. They are left out of the broken-copy runs (section 6).
 
-2.4 AXI Read Master
+2.4 Commit Atomicity
+--------------------
+
+The harness drives the commit sequencer with a free shadow bank per eye, a free
+COMMIT request and free rollovers of both eyes. It keeps its own record of the
+commits written from the rules of the interface specification, section 8.5: the
+bank of the last accepted COMMIT, the eyes that have taken it, each eye's
+active bank and the number of commits both eyes have taken. A COMMIT is
+accepted when none is pending. A disabled eye takes it in its own cycle, and an
+enabled eye at its first rollover after that cycle. The properties are listed
+in the following table.
+
+=====================  =====================================================================
+Property               Assertion
+=====================  =====================================================================
+Active bank            every eye's active bank equals the recorded bank of the last commit it took
+Next bank              the bank offered to each eye for its next rollover is the pending bank while it has not taken it, and its active bank otherwise
+Epoch count            EPOCH equals the number of commits both eyes have taken
+Epoch tag              the epoch tag offered to the eyes is the low 4 bits of that count plus the pending commit
+Applied                the commit-done pulse is high exactly in the cycle the second eye takes the bank
+Pending                COMMIT_PENDING equals the record, and a COMMIT is refused exactly while one is pending
+=====================  =====================================================================
+
+Active bank is the atomicity property: no eye ever runs with a bank that mixes
+two commits, takes a bank twice or skips one, and no eye takes a commit in the
+cycle of the COMMIT itself unless it is disabled. Two induction invariants
+equal the unit's taken flags and pending bank to the record.
+
+The same record and the Active bank, Next bank, Epoch count and Pending
+properties are concurrent assertions of ``vgm_regs_checker``, run in every
+simulation of the register block.
+
+2.5 AXI Read Master
 -------------------
 
 The harness plays the two eyes' fill and mesh requesters and the
@@ -148,6 +188,7 @@ Rate buffer   chunks are written one at a time and all have the same size, at mo
 Rate buffer   a chunk starts only on room, and not in the cycle of a chunk done or the cycle after it
 Rate buffer   the packer starts a chunk on avail, reads its words in order and pops it after the last one
 Registers     no valid is raised in reset
+Commit        none; shadow banks, COMMIT requests and rollovers are free in every cycle
 AXI master    a requester reuses an MSHR or tag only after the last beat of its burst
 AXI master    the interconnect returns beats only for a sent ARID
 ============  ===============================================================================
@@ -163,12 +204,12 @@ simulation.
 
 The targets are listed in the following table.
 
-=====================  ==========================================================
-Target                 Runs
-=====================  ==========================================================
-``make formal``        every proof of section 5, summary in ``build/formal/summary.txt``
-``make formal-broken`` every broken copy of section 6, summary in ``build/formal/broken/summary.txt``
-=====================  ==========================================================
+======================  ==========================================================
+Target                  Runs
+======================  ==========================================================
+``make formal``         every proof of section 5, summary in ``build/formal/summary.txt``
+``make formal-broken``  every broken copy of section 6, summary in ``build/formal/broken/summary.txt``
+======================  ==========================================================
 
 SymbiYosys runs one task at a time. Each task directory and log is kept under
 ``build/formal``. The limit per proof can be changed with ``FORMAL_LIMIT``
@@ -180,20 +221,24 @@ SymbiYosys runs one task at a time. Each task directory and log is kept under
 Every proof below is unbounded. The times are wall clock on a shared 8-core
 host. They are listed in the following table.
 
-===============  ===========  ===============================  ====================  ======  ====
-Proof            Unit         Size                             Engine                Result  Time
-===============  ===========  ===============================  ====================  ======  ====
-cache_mshr_4     MSHR file    4 MSHRs, 4 banks                 smtbmc yices, k=4     proved  9 s
-cache_mshr_8     MSHR file    8 MSHRs, 4 banks                 smtbmc bitwuzla, k=5  proved  41 s
-rate_buffer_8    rate buffer  8 words, 4 chunks of 3 words     smtbmc yices, k=6     proved  2 s
-rate_buffer_256  rate buffer  256 words, 4 chunks of 85 words  smtbmc bitwuzla, k=6  proved  16 s
-regs_epoch       registers    full size, 2 eyes                abc pdr               proved  76 s
-axi_rd           AXI master   full size, 8-bit ARID            smtbmc yices, k=3     proved  3 s
-===============  ===========  ===============================  ====================  ======  ====
+===============  ================  ===============================  ====================  ======  ====
+Proof            Unit              Size                             Engine                Result  Time
+===============  ================  ===============================  ====================  ======  ====
+cache_mshr_4     MSHR file         4 MSHRs, 4 banks                 smtbmc yices, k=4     proved  8 s
+cache_mshr_8     MSHR file         8 MSHRs, 4 banks                 smtbmc bitwuzla, k=5  proved  55 s
+rate_buffer_8    rate buffer       8 words, 4 chunks of 3 words     smtbmc yices, k=6     proved  3 s
+rate_buffer_256  rate buffer       256 words, 4 chunks of 85 words  smtbmc bitwuzla, k=6  proved  18 s
+regs_epoch       registers         full size, 2 eyes                smtbmc yices, k=3     proved  3 s
+regs_commit_3    commit sequencer  2 eyes, 3-bit banks              smtbmc yices, k=2     proved  2 s
+regs_commit_189  commit sequencer  2 eyes, 189-bit banks            smtbmc yices, k=2     proved  16 s
+axi_rd           AXI master        full size, 8-bit ARID            smtbmc yices, k=3     proved  3 s
+===============  ================  ===============================  ====================  ======  ====
 
-The whole target took 2 min 27 s. The register proof is the closest to the
-limit per proof, and the 8-entry MSHR proof took between 41 s and 63 s over the
-runs made.
+The whole target took 1 min 50 s. The 8-entry MSHR proof is the closest to the
+limit per proof and took between 41 s and 63 s over earlier runs. The register
+proof ran with ``abc pdr`` in 76 s before the commit sequencer was added and
+reached the limit with it, so it now runs by k-induction with the invariants
+of section 2.3.
 
 6. Broken Copies
 ================
@@ -205,42 +250,48 @@ rate buffer and AXI copies run as bounded searches at the small sizes (depth
 its base case reaches the bug. These searches read the harness with
 ``HEADLINE`` defined, which leaves out the induction invariants, so that the
 assertion reported is a property of section 2 and not an invariant. The
-register copies run the proof itself. The copies and the first assertion each one failed are listed in the
-following table.
+register copies run the same way at depth 10, and the commit sequencer copies
+at depth 12 with 3-bit banks. The copies and the first assertion each one
+failed are listed in the following table.
 
-======================  ==================================================  ==================
-Copy                    Change                                              Failed property
-======================  ==================================================  ==================
-mshr_head_stuck         free list head does not advance on allocation       Offer idle
-mshr_one_beat           complete after the low beat alone                   Complete filled
-mshr_free_wrong_id      freed MSHR number plus one pushed to the free list  Offer idle
-mshr_issue_twice        request order head does not advance                 Fill once
-mshr_issue_dropped      address stage drops a request behind a busy stage   Fill kept
-mshr_fill_repeat        fill request stays valid after its handshake        Fill once
-rate_room_size          room ignores the chunk size                         Occupancy bound
-rate_room_count         room ignores a full end-pointer FIFO                Chunk bound
-rate_avail_early        avail also raised by a word write                   Avail
-rate_end_short          chunk end pointer one word short                    Complete read
-regs_commit_no_strobe   commit taken without ``wstrb[0]``                   Epoch count
-regs_commit_any_global  commit taken on any global register                 Epoch count
-regs_epoch_double       EPOCH steps by two                                  Epoch count
-regs_epoch_read         EPOCH reads back one high                           Epoch read
-axi_ar_repeat           AR valid held after its handshake                   One burst per ARID
-axi_id_no_eye           fill ARID loses its eye bit                         One burst per ARID
-======================  ==================================================  ==================
+==============================  ========================================================================  ==================
+Copy                            Change                                                                    Failed property
+==============================  ========================================================================  ==================
+mshr_head_stuck                 free list head does not advance on allocation                             Offer idle
+mshr_one_beat                   complete after the low beat alone                                         Complete filled
+mshr_free_wrong_id              freed MSHR number plus one pushed to the free list                        Offer idle
+mshr_issue_twice                request order head does not advance                                       Fill once
+mshr_issue_dropped              address stage drops a request behind a busy stage                         Fill kept
+mshr_fill_repeat                fill request stays valid after its handshake                              Fill once
+rate_room_size                  room ignores the chunk size                                               Occupancy bound
+rate_room_count                 room ignores a full end-pointer FIFO                                      Chunk bound
+rate_avail_early                avail also raised by a word write                                         Avail
+rate_end_short                  chunk end pointer one word short                                          Complete read
+regs_commit_no_strobe           commit taken without ``wstrb[0]``                                         Epoch count
+regs_commit_any_global          commit taken on any global register                                       Epoch count
+regs_epoch_double               EPOCH steps by two                                                        Epoch count
+regs_epoch_read                 EPOCH reads back one high                                                 Epoch read
+axi_ar_repeat                   AR valid held after its handshake                                         One burst per ARID
+axi_id_no_eye                   fill ARID loses its eye bit                                               One burst per ARID
+regs_bank_take_in_commit_cycle  an enabled eye takes a COMMIT at a rollover in the COMMIT's own cycle     Applied
+regs_bank_active_from_shadow    an eye takes the shadow bank at its rollover instead of the pending bank  Active bank
+regs_bank_epoch_first_eye       the commit counts as applied when the first eye takes it                  Applied
+regs_bank_accept_while_pending  a COMMIT is accepted while one is pending                                 Epoch tag
+==============================  ========================================================================  ==================
 
 Every broken copy failed. Offer distinct, Free list exact, Order exact, Beat
 state, Occupancy match, Room, End pointers, Response order, Phase lead, One
-grant and Sent granted have not been shown to fail on a broken copy of their
-own.
+grant, Sent granted, Next bank, Epoch count and Pending of the commit
+sequencer have not been shown to fail on a broken copy of their own.
 
 7. Limitations
 ==============
 
 The following are not proved.
 
-* Commit atomicity of the epochs, because the commit and epoch sequencer does
-  not exist in this release.
+* That the eyes' timing units use the bank they are offered at a rollover and
+  carry its epoch on their jobs and slots. The proofs end at the register
+  block's outputs, and the timing unit test covers the rest in simulation.
 * The MSHR file at its real 64 entries. A bounded run at 64 entries got no
   deeper than 9 cycles in five minutes, which is short of one pass around the
   free list, and a k-induction at 64 entries did not end within two minutes.

@@ -121,10 +121,19 @@ A reset discards all traffic in flight. The memory system must not return R
 beats for requests issued before the reset, so the environment resets the
 interconnect together with the block.
 
-Every register returns to its reset value. Both eyes are disabled, the epoch is
-zero, the pose tables are empty and every pose table's last sequence number is
-marked as absent, so the first transfer to each eye is in sequence. The current
-homography of each eye resets to the identity (section 5.2).
+Every register returns to its reset value, and so do the pending bank and both
+active banks (section 8.5), so the shadow, pending and active copies of every
+shadowed register agree. Both eyes are disabled, no commit is pending, the epoch
+is zero and each eye's frame tag restarts, so the first frame after ENABLE has
+tag 0. A flip armed before the reset is dropped, and a low address word written
+before it is lost. The pose tables are empty and every pose table's last
+sequence number is marked as absent, so the first transfer to each eye is in
+sequence. The current homography of each eye resets to the identity (section
+5.2).
+
+The first cycle after the reset ends accepts an access like any other. Its
+writes reach the shadow registers, and a COMMIT then finds both eyes disabled
+and is applied at once.
 
 3. Register Map
 ===============
@@ -137,6 +146,7 @@ issued back to back, and AW and W may arrive in the same cycle or in either
 order. A write with a byte strobe low leaves that byte unchanged. An access to
 an address not listed below completes with SLVERR, and a read of such an
 address returns zero. A write to a read-only register is ignored with OKAY. A
+COMMIT written while another is pending completes with SLVERR (section 8.5). A
 read issued in the same cycle as a write to the same register returns the value
 before the write. Access types are RW (read and write), RO (read only), W1C
 (write one to clear), WC (any write clears) and W1 (a one triggers an action,
@@ -145,14 +155,15 @@ reads as zero).
 3.2 Register Classes
 --------------------
 
-Registers belong to one of the classes below.
+Registers belong to one of the classes below. A read of a shadowed register
+returns the shadow copy that software wrote, which need not be the value in use.
 
 ================  ======================================================================
 Class             Takes effect
 ================  ======================================================================
-Shadowed          At the eye's next frame rollover after COMMIT (section 8.1)
-Live per band     Eye-buffer base, at the flip band (section 8.2)
-Live per frame    At the eye's next frame rollover, without COMMIT
+Shadowed          Through the pending bank at the eye's next frame rollover after COMMIT (section 8.5)
+Live per band     Eye-buffer base, at the flip band (section 8.4)
+Live per frame    At the eye's next frame rollover, without COMMIT (section 8.6)
 Status            Read only, updated by the hardware
 ================  ======================================================================
 
@@ -167,11 +178,11 @@ Offset   Name                Access  Reset         Class        Fields
 0x000    ID                  RO      0x56474D4C    Status       Block identifier
 0x004    VERSION             RO      0x00010000    Status       Major 31:16, minor 15:0
 0x008    CTRL                W1      0x00000000    n/a          0 COMMIT
-0x00C    STATUS              RO      0x00000000    Status       0 COMMIT_PENDING, 1 COMMIT_DONE
+0x00C    STATUS              RO      0x00000000    Status       0 COMMIT_PENDING, 1 COMMIT_DONE (section 8.5)
 0x010    IRQ_STATUS          W1C     0x00000000    Status       Bits in section 3.5
 0x014    IRQ_ENABLE          RW      0x00000000    Live         Same bits as IRQ_STATUS
-0x018    EPOCH               RO      0x00000000    Status       Applied commits
-0x01C    COMMIT_ERRORS       WC      0x00000000    Status       COMMIT written while pending
+0x018    EPOCH               RO      0x00000000    Status       Commits taken by both eyes
+0x01C    COMMIT_ERRORS       WC      0x00000000    Status       COMMIT refused while pending, saturating
 0x020    W_MIN               RW      0x00001000    Shadowed     Minimum w', unsigned 16.16
 =======  ==================  ======  ============  ===========  ==============================================
 
@@ -192,10 +203,10 @@ Offset   Name                Access  Reset         Class        Fields
 0x14     JOB_LEAD            RW      0x000009C4    Shadowed     15:0 cycles (2500)
 0x18     SRC_SIZE            RW      0x0A8C0A8C    Shadowed     11:0 width, 27:16 height (2700)
 0x1C     SRC_PITCH           RW      0x000002A3    Shadowed     15:0 tiles per tile row (675)
-0x20     BUF_BASE_LO         RW      0x00000000    Live band    31:6 address 31:6
+0x20     BUF_BASE_LO         RW      0x00000000    Live band    31:6 address 31:6, held until BUF_BASE_HI
 0x24     BUF_BASE_HI         RW      0x00000000    Live band    7:0 address 39:32, a write arms a flip
-0x28     MESH_BASE_LO        RW      0x00000000    Live frame   31:5 address 31:5
-0x2C     MESH_BASE_HI        RW      0x00000000    Live frame   7:0 address 39:32
+0x28     MESH_BASE_LO        RW      0x00000000    Live frame   31:5 address 31:5, held until MESH_BASE_HI
+0x2C     MESH_BASE_HI        RW      0x00000000    Live frame   7:0 address 39:32, a write takes both
 0x30     MESH_PITCH          RW      0x00000460    Shadowed     15:5 row pitch in bytes (1120)
 0x34     LIVE_CTRL           RW      0x00000000    Live frame   0 BPP10, 1 REFRESH72
 0x38     BORDER_COLOR        RW      0x00000000    Live frame   29:0 RGB, R in 9:0
@@ -209,7 +220,12 @@ Offset   Name                Access  Reset         Class        Fields
 0x58     FLIP_REPLACED       WC      0x00000000    Status       Flips replaced before taken
 0x5C     FRAME_CRC           RO      0x00000000    Status       CRC-32 of the last complete frame
 0x60     FRAME_COUNT         RO      0x00000000    Status       Frames completed on the stream
+0x64     POISONED_PIXELS     WC      0x00000000    Status       Pixels given the border color for a poisoned line
 =======  ==================  ======  ============  ===========  ==============================================
+
+POISONED_PIXELS counts every output pixel whose footprint read a poisoned cache
+line in any channel. It can grow by two in one cycle, one for each pixel of a
+pair. FRAME_COUNT saturates but is not cleared by a write.
 
 3.5 Interrupt Bits
 ------------------
@@ -230,8 +246,8 @@ Bit    Event
 5      Eye 1 fill error
 6      Eye 0 mesh error
 7      Eye 1 mesh error
-8      Commit done
-9      Commit error
+8      Commit taken by both eyes
+9      COMMIT refused while pending
 =====  ================================
 
 4. Data Formats
@@ -453,10 +469,11 @@ line L is the first cycle of raster line L. That slot is the deadline of line L.
 H_TOTAL must be at least 2W + 64 and JOB_LEAD at most the blanking time minus 16
 lines.
 
-When ENABLE is set, the eye's raster starts at the first line of vertical
-blanking with a frame rollover in its first cycle. When ENABLE is cleared, the
-eye issues no further band jobs after its next frame rollover, finishes the
-frame and stops at its first blanking line.
+ENABLE is shadowed, so it changes only through a COMMIT (section 8.5). When a
+disabled eye takes a bank with ENABLE set, its raster starts in the next cycle
+at the first line of vertical blanking, with a frame rollover in its first
+cycle. An enabled eye that takes a bank with ENABLE clear at a rollover issues
+no further band jobs, finishes the frame and stops at its first blanking line.
 
 8.2 Bands and Jobs
 ------------------
@@ -468,9 +485,12 @@ is the frame rollover: from that cycle the eye's next band to issue is band 0
 of the next frame, the live-per-frame registers and any pending commit are taken
 for the next frame, and the mesh fetcher starts on the next frame's rows.
 
-A raster configuration (H_TOTAL, V_TOTAL, ACTIVE, JOB_LEAD) taken at a rollover
-applies from the first active line of the next frame, and the blanking before it
-runs with the old one.
+A raster configuration (H_TOTAL, V_TOTAL_90, V_TOTAL_72, ACTIVE, JOB_LEAD and
+REFRESH72) taken at a rollover applies from the first active line of the next
+frame, and the blanking before it runs with the old one. A change of REFRESH72
+therefore changes the length of the next frame's blanking, not the current one,
+and the band jobs of the next frame are timed from the old blanking and the new
+JOB_LEAD and H_TOTAL.
 
 8.3 Mesh
 --------
@@ -478,32 +498,88 @@ runs with the old one.
 The rows needed by each line are read ahead of it into a buffer of three rows.
 The next frame's mesh is read from the mesh base taken at the frame rollover, so
 a MESH_BASE write while a band is in flight takes effect for the next frame as a
-whole.
+whole. The base taken is the last whole address (section 8.6).
 
 8.4 Flips
 ---------
 
 Writing BUF_BASE_HI arms a flip to the address {BUF_BASE_HI, BUF_BASE_LO}. The
+flip is armed in the cycle after the write takes effect, the arming cycle. The
 flip band is the first band whose job issues at least FLIP_LEAD cycles after the
-arming write. It is shown in FLIP_STATUS with FLIP_PENDING from the cycle after
-the write, and every band from it on reads the new buffer. A flip armed while
+arming cycle, with a FLIP_LEAD of zero taken as one. It is fixed in the arming
+cycle and shown in FLIP_STATUS with FLIP_PENDING from the next cycle, so every
+read accepted after the write's response has been taken sees it. Every band from
+the flip band on reads the new buffer. A flip band beyond the current frame's
+last band is band 0 or a later band of the next frame. A flip armed while
 another is pending replaces it with a new flip band and counts FLIP_REPLACED. A
-flip armed in the cycle of a band's job issue does not count that issue.
+flip armed in the cycle of a band's job issue does not count that issue, and a
+flip armed in the issue cycle of the pending flip band leaves that flip taken
+and is not counted.
+
+The eye-buffer base in use when an eye starts is the last whole address
+written. FLIP_PENDING clears when the eye starts.
 
 8.5 Commit and Epochs
 ---------------------
 
-Writing COMMIT copies every shadowed register into the pending bank and sets
-COMMIT_PENDING. Each enabled eye takes the pending bank at its next frame
-rollover, a disabled eye at once, and when both have taken it COMMIT_PENDING
-clears, COMMIT_DONE sets and EPOCH increments. A COMMIT written while one is
-pending completes with SLVERR, changes nothing and counts COMMIT_ERRORS. A
-COMMIT that lands in the cycle of a rollover is taken at the following one.
+The shadowed registers exist in three copies. Software reads and writes the
+shadow copy. A COMMIT accepted while no commit is pending copies the shadow
+registers of both eyes, with W_MIN, into the pending bank in its own cycle. Each
+eye then takes the pending bank into its active bank, the configuration of the
+frames it starts, as follows:
 
-In this release the shadow and pending banks are not built. The shadowed
-registers drive the eyes directly and are sampled at each frame rollover, a
-COMMIT write increments EPOCH and sets COMMIT_DONE at once, COMMIT_PENDING
-stays low, and the epoch field of every chunk is zero.
+* an eye whose active bank has ENABLE clear takes it at once, in the COMMIT's
+  cycle;
+* an enabled eye takes it at its first frame rollover after the COMMIT's cycle,
+  for the frame that rollover prepares, so a COMMIT in the cycle of a rollover
+  is taken at the following one.
+
+An eye that has not taken the pending bank yet runs with its active bank. When
+the second eye takes it, the commit is applied: EPOCH increments, COMMIT_PENDING
+clears, COMMIT_DONE sets and interrupt bit 8 sets. COMMIT_PENDING is set from
+the cycle after an accepted COMMIT until then, and an accepted COMMIT that is
+not applied in its own cycle clears COMMIT_DONE. With both eyes disabled a
+COMMIT is applied at once, and its write response already finds it done.
+
+A COMMIT written while COMMIT_PENDING is set, which includes the cycle in which
+the last eye takes the pending bank, completes with SLVERR. It changes no bank,
+counts one COMMIT_ERRORS and sets interrupt bit 9. Writes to the shadow
+registers are allowed at any time and reach only the next accepted COMMIT.
+
+Every frame carries the epoch of the bank it was started with, the number of
+commits its eye had taken at the frame's rollover. An eye that has taken a
+pending commit therefore runs with EPOCH + 1 until the other eye takes it too.
+The low 4 bits of a frame's epoch travel with each of its band jobs, pixel
+pairs, line commands and chunks, and appear in TUSER (section 7.4).
+
+8.6 Live Registers and Frame Tags
+---------------------------------
+
+MESH_BASE_LO and MESH_BASE_HI, LIVE_CTRL (BPP10 and REFRESH72) and BORDER_COLOR
+are live per frame. Each eye samples them at every frame rollover together with
+its active bank, without a COMMIT and without a new epoch. A 40-bit address
+(BUF_BASE or MESH_BASE) takes effect whole. A write of the low word is held in
+its register and joins the address only when the upper word is written, so a
+rollover or an eye start between the two writes uses the previous whole
+address.
+
+Each eye numbers its frames with a 2-bit frame tag that starts at 0 and
+advances at every rollover, whether or not a commit is taken there. Every
+per-frame value travels with the data of its frame rather than being kept once
+per frame tag. The rollover copies the active bank and the live registers into
+the eye's timing unit, which hands them on as follows:
+
+* every band job carries the frame tag, the epoch, the output size, W_MIN and
+  the source descriptor with pitch, size, border mode and border color;
+* the mesh fetcher takes the mesh base and pitch with the frame tag and epoch
+  at the rollover;
+* every encode slot carries the line's frame tag, epoch and bit rate from the
+  raster copy, which is replaced only at the first active line of the next
+  frame.
+
+A value taken at a rollover therefore never reaches the frame still being
+encoded. In particular the last band of the old frame, whose lines are slotted
+after the rollover, keeps the old bit rate, epoch and border color.
 
 9. Band Deadlines and Poses
 ===========================
@@ -636,6 +712,9 @@ Requests                                       Outcome
 Pose accepted in the issue cycle of its band   Rejected as late and counted
 Pose accepted in another band's issue cycle    Stored, not visible to that issue
 COMMIT in the rollover cycle                   Taken at the next rollover
+COMMIT while a commit is pending               SLVERR, no bank changes, counted in COMMIT_ERRORS
+COMMIT in the cycle the last eye takes a bank  SLVERR, as while pending
+Rollover between the two words of an address   Previous whole address used
 Flip armed in a band-issue cycle               That issue does not count toward FLIP_LEAD
 Register written and read in one cycle         Read returns the old value
 Event and W1C clear of its bit in one cycle    Bit stays set
