@@ -16,11 +16,12 @@ FRONTCTL_TIMING_BIN := $(FRONTCTL_BUILD)/timing/Vvgm_timing
 FRONTCTL_POSE_BIN   := $(FRONTCTL_BUILD)/pose/Vvgm_pose
 FRONTCTL_AXI_BIN    := $(FRONTCTL_BUILD)/axi/Vvgm_axi_rd
 FRONTCTL_REGS_BIN   := $(FRONTCTL_BUILD)/regs/Vvgm_regs
+FRONTCTL_CTRL_BIN   := $(FRONTCTL_BUILD)/ctrl/Vvgm_ctrl_harness
 
 TEST_TARGETS += test-frontctl
 
-.PHONY: test-frontctl test-timing test-regs-commit test-pose test-pose-dr1 test-axi-rd
-test-frontctl: test-timing test-regs-commit test-pose test-axi-rd
+.PHONY: test-frontctl test-timing test-regs-commit test-ctrl test-pose test-pose-dr1 test-axi-rd
+test-frontctl: test-timing test-regs-commit test-ctrl test-pose test-axi-rd
 
 $(FRONTCTL_TIMING_BIN): $(FRONTCTL_PKG) $(FRONTCTL_TIMING_RTL) $(wildcard dv/timing/*)
 	@mkdir -p $(dir $@)
@@ -47,12 +48,24 @@ $(FRONTCTL_REGS_BIN): $(FRONTCTL_PKG) $(FRONTCTL_REGS_RTL) dv/regs/tb_regs.cpp d
 	  -CFLAGS -I$(abspath dv/backend) -CFLAGS -I$(abspath sw/include) $(FRONTCTL_PKG) \
 	  $(FRONTCTL_REGS_RTL) $(abspath dv/regs/tb_regs.cpp)
 
+$(FRONTCTL_CTRL_BIN): $(FRONTCTL_PKG) $(FRONTCTL_REGS_RTL) $(FRONTCTL_TIMING_RTL) dv/timing/vgm_ctrl_harness.sv \
+                      dv/timing/tb_ctrl.cpp dv/timing/tb_fields.h sw/include/vgm_regs.h
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VSIM_FLAGS) --top-module vgm_ctrl_harness --Mdir $(dir $@) \
+	  -CFLAGS -I$(abspath dv/timing) -CFLAGS -I$(abspath sw/include) $(FRONTCTL_PKG) \
+	  $(FRONTCTL_REGS_RTL) $(FRONTCTL_TIMING_RTL) dv/timing/vgm_ctrl_harness.sv \
+	  $(abspath dv/timing/tb_ctrl.cpp)
+
 test-timing: $(FRONTCTL_TIMING_BIN)
 	$(FRONTCTL_TIMING_BIN) $(SIM_RUN) +cases=dv/tests/cases/timing_scenarios.txt
 
 # Commit sequencer and banks; the access cases run under test-regs
 test-regs-commit: $(FRONTCTL_REGS_BIN)
 	$(FRONTCTL_REGS_BIN) dv/tests/cases/regs_commit.txt $(SIM_RUN)
+
+# Register block driving both timing units
+test-ctrl: $(FRONTCTL_CTRL_BIN)
+	$(FRONTCTL_CTRL_BIN) $(SIM_RUN) +seed=7 +frames=60
 
 test-pose: $(FRONTCTL_POSE_BIN)
 	$(FRONTCTL_POSE_BIN) $(SIM_RUN) +cases=dv/tests/cases/pose_streams.txt

@@ -34,6 +34,12 @@ class FieldMap {
     return get_bits(words, offsets_[index], widths_[index]);
   }
 
+  // Field of element `element` of a packed array of this struct
+  uint64_t get(const uint32_t* words, int element, const char* name) const {
+    int index = find(name);
+    return get_bits(words, element * width_ + offsets_[index], widths_[index]);
+  }
+
   void set(uint32_t* words, const char* name, uint64_t value) const {
     int index = find(name);
     set_bits(words, offsets_[index], widths_[index], value);
