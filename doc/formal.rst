@@ -118,7 +118,9 @@ shows that a write to any other address or without the strobe leaves both
 unchanged. The k-induction closes with invariants that tie the record to the
 unit's holding registers (the oldest record entry is the held phase or, in
 the response cycle, the write that fired) and to the commit decision of the
-firing cycle. They are left out of the broken-copy runs (section 6).
+firing cycle. They are left out of the broken-copy runs (section 6). Epoch
+count is also the concurrent assertion ``a_epoch_accepted`` of
+``vgm_regs_checker``, which counts the accepted COMMIT writes.
 
 2.4 Commit Atomicity
 --------------------

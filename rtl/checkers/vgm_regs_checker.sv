@@ -135,6 +135,7 @@ module vgm_regs_checker
   logic [NUM_EYES-1:0][BANK_W-1:0] record_bank_q;
   logic [NUM_EYES-1:0][BANK_W-1:0] record_active_q;
   logic [        31:0]             record_epoch_q;
+  logic [        31:0]             record_accepted_q;
   logic [NUM_EYES-1:0]             record_take;
   logic                            record_accept;
 
@@ -154,9 +155,11 @@ module vgm_regs_checker
       record_bank_q    <= BANK_RESET;
       record_active_q  <= BANK_RESET;
       record_epoch_q   <= '0;
+      record_accepted_q <= '0;
     end else begin
       if (record_accept) begin
-        record_bank_q <= bank_shadow;
+        record_bank_q     <= bank_shadow;
+        record_accepted_q <= record_accepted_q + 1'b1;
       end
       for (int e = 0; e < NUM_EYES; e++) begin
         if (record_take[e]) begin
@@ -194,6 +197,11 @@ module vgm_regs_checker
 
   a_epoch_applied :
   assert property (@(posedge clk) disable iff (!rst_n) epoch == record_epoch_q);
+
+  // Every accepted COMMIT is pending or counted in EPOCH
+  a_epoch_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    epoch + 32'(commit_pending) == record_accepted_q);
 
   a_pending_record :
   assert property (@(posedge clk) disable iff (!rst_n) commit_pending == record_pending_q);
