@@ -6,6 +6,7 @@ rtl/common/vgm_reset_sync.sv
 rtl/common/vgm_ram_1p.sv
 rtl/common/vgm_ram_1r1w.sv
 rtl/common/vgm_fifo.sv
+rtl/regs/vgm_regs_bank.sv
 rtl/regs/vgm_regs.sv
 rtl/timing/vgm_band_sched.sv
 rtl/timing/vgm_timing_slack.sv
