@@ -221,6 +221,7 @@ Offset   Name                Access  Reset         Class        Fields
 0x5C     FRAME_CRC           RO      0x00000000    Status       CRC-32 of the last complete frame
 0x60     FRAME_COUNT         RO      0x00000000    Status       Frames completed on the stream
 0x64     POISONED_PIXELS     WC      0x00000000    Status       Pixels given the border color for a poisoned line
+0x68     DROPPED_FRAMES      WC      0x00000000    Status       Whole frames dropped by the packer past its stall bound
 =======  ==================  ======  ============  ===========  ==============================================
 
 POISONED_PIXELS counts every output pixel whose footprint read a poisoned cache

@@ -296,6 +296,7 @@ package vgm_pkg;
   // Status events from each eye to the register block
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic       frame_dropped;    // packer dropped a whole frame past its stall bound
     logic       line_missed;
     logic       pose_rejected;
     logic       fill_error;

@@ -16,11 +16,11 @@
 // -----------------------------------------------------------------------------
 static const unsigned NUM_EYES = 2;
 static const unsigned EYE_RW_NUM = 17;
-static const unsigned COUNTER_NUM = 6;
-static const unsigned EVENT_NUM = 6;
+static const unsigned COUNTER_NUM = 7;
+static const unsigned EVENT_NUM = 7;
 
 // Single-bit events of eye_event_t; poisoned_pixels is a count of 0 to 2
-enum EventIndex { EV_LINE_MISSED, EV_POSE, EV_FILL, EV_MESH, EV_FLIP_REPL, EV_FRAME_DONE };
+enum EventIndex { EV_LINE_MISSED, EV_POSE, EV_FILL, EV_MESH, EV_FLIP_REPL, EV_FRAME_DONE, EV_FRAME_DROPPED };
 
 // Shadowed eye registers, taken through the pending bank at a commit
 static bool is_shadowed(uint32_t offset) {
@@ -67,7 +67,8 @@ static const uint32_t EYE_RW_FIELDS[EYE_RW_NUM] = {
     VGM_LOOKAHEAD_MASK};
 
 static const uint32_t COUNTER_OFFSET[COUNTER_NUM] = {VGM_MISSED_LINES, VGM_POSE_REJECTS, VGM_FILL_ERRORS,
-                                                     VGM_MESH_ERRORS, VGM_FLIP_REPLACED, VGM_POISONED_PIXELS};
+                                                     VGM_MESH_ERRORS,  VGM_FLIP_REPLACED, VGM_POISONED_PIXELS,
+                                                     VGM_DROPPED_FRAMES};
 
 struct ResetEntry {
   uint32_t addr;
@@ -98,6 +99,7 @@ static std::vector<ResetEntry> reset_table() {
     table.push_back({base + VGM_FRAME_CRC, VGM_FRAME_CRC_RESET});
     table.push_back({base + VGM_FRAME_COUNT, VGM_FRAME_COUNT_RESET});
     table.push_back({base + VGM_POISONED_PIXELS, VGM_POISONED_PIXELS_RESET});
+    table.push_back({base + VGM_DROPPED_FRAMES, VGM_DROPPED_FRAMES_RESET});
   }
   return table;
 }
@@ -180,7 +182,7 @@ struct Model {
     if (addr < 0x300u) {
       eye = int(addr / 0x100u) - 1;
       offset = addr & 0xFFu;
-      return offset <= VGM_POISONED_PIXELS;
+      return offset <= VGM_DROPPED_FRAMES;
     }
     return false;
   }
@@ -319,10 +321,11 @@ struct Model {
     if (mapped && eye == 2 && offset == VGM_COMMIT_ERRORS) commit_errors = 0;
 
     for (unsigned e = 0; e < NUM_EYES; ++e) {
-      static const EventIndex counter_event[COUNTER_NUM - 1] = {EV_LINE_MISSED, EV_POSE, EV_FILL, EV_MESH,
-                                                                EV_FLIP_REPL};
+      // Counters in address order; POISONED_PIXELS (-1) steps by 0 to 2 a cycle
+      static const int counter_event[COUNTER_NUM] = {EV_LINE_MISSED, EV_POSE, EV_FILL,         EV_MESH,
+                                                     EV_FLIP_REPL,   -1,      EV_FRAME_DROPPED};
       for (unsigned c = 0; c < COUNTER_NUM; ++c) {
-        uint32_t step = c + 1 < COUNTER_NUM ? uint32_t(in.event[e][counter_event[c]]) : in.poisoned[e];
+        uint32_t step = counter_event[c] < 0 ? in.poisoned[e] : uint32_t(in.event[e][counter_event[c]]);
         if (mapped && eye == int(e) && offset == COUNTER_OFFSET[c]) {
           counter[e][c] = 0;
         } else {
@@ -566,19 +569,20 @@ class RegsBench {
     }
   }
 
-  // eye_event_t per eye, most significant first: line_missed, pose_rejected,
-  // fill_error, poisoned_pixels[1:0], mesh_error, flip_replaced, frame_done
+  // eye_event_t per eye, most significant first: frame_dropped, line_missed,
+  // pose_rejected, fill_error, poisoned_pixels[1:0], mesh_error, flip_replaced,
+  // frame_done
   void apply_inputs() {
     uint32_t band = 0, pending = 0, events = 0, rollover = 0;
     for (unsigned e = 0; e < NUM_EYES; ++e) {
       band |= in.flip_band[e] << (8 * e);
       pending |= uint32_t(in.flip_pending[e]) << e;
       rollover |= uint32_t(in.rollover[e]) << e;
-      uint32_t ev = (uint32_t(in.event[e][EV_LINE_MISSED]) << 7) | (uint32_t(in.event[e][EV_POSE]) << 6) |
+      uint32_t ev = (uint32_t(in.event[e][EV_FRAME_DROPPED]) << 8) | (uint32_t(in.event[e][EV_LINE_MISSED]) << 7) | (uint32_t(in.event[e][EV_POSE]) << 6) |
                     (uint32_t(in.event[e][EV_FILL]) << 5) | (in.poisoned[e] << 3) |
                     (uint32_t(in.event[e][EV_MESH]) << 2) | (uint32_t(in.event[e][EV_FLIP_REPL]) << 1) |
                     uint32_t(in.event[e][EV_FRAME_DONE]);
-      events |= ev << (8 * e);
+      events |= ev << (9 * e);
     }
     dut->eye_regs_flip_band = band;
     dut->eye_regs_flip_pending = pending;

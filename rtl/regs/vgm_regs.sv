@@ -96,22 +96,25 @@ module vgm_regs
   localparam logic [INDEX_W-1:0] E_FRAME_CRC = 6'h17;
   localparam logic [INDEX_W-1:0] E_FRAME_COUNT = 6'h18;
   localparam logic [INDEX_W-1:0] E_POISONED_PIXELS = 6'h19;
+  localparam logic [INDEX_W-1:0] E_DROPPED_FRAMES = 6'h1A;
 
   // Eye counters in address order
-  localparam int unsigned COUNTER_NUM = 6;
+  localparam int unsigned COUNTER_NUM = 7;
   localparam int unsigned CNT_MISSED = 0;
   localparam int unsigned CNT_POSE = 1;
   localparam int unsigned CNT_FILL = 2;
   localparam int unsigned CNT_MESH = 3;
   localparam int unsigned CNT_FLIP_REPL = 4;
   localparam int unsigned CNT_POISONED = 5;
+  localparam int unsigned CNT_DROPPED = 6;
   localparam logic [INDEX_W-1:0] COUNTER_INDEX[COUNTER_NUM] = '{
       6'h12,
       6'h13,
       6'h14,
       6'h15,
       6'h16,
-      6'h19
+      6'h19,
+      6'h1A
   };
 
   localparam logic [31:0] EYE_RW_RESET[EYE_RW_NUM] = '{
@@ -173,7 +176,7 @@ module vgm_regs
       result.eye_sel[e] = (word[11:8] == 4'(e + 1));
     end
     result.mapped = (result.global_sel && (result.index <= G_W_MIN)) ||
-                    ((|result.eye_sel) && (result.index <= E_POISONED_PIXELS));
+                    ((|result.eye_sel) && (result.index <= E_DROPPED_FRAMES));
     return result;
   endfunction
 
@@ -434,6 +437,7 @@ module vgm_regs
       eye_count_step[e][CNT_MESH]      = {1'b0, eye_regs_event[e].mesh_error};
       eye_count_step[e][CNT_FLIP_REPL] = {1'b0, eye_regs_event[e].flip_replaced};
       eye_count_step[e][CNT_POISONED]  = eye_regs_event[e].poisoned_pixels;
+      eye_count_step[e][CNT_DROPPED]   = {1'b0, eye_regs_event[e].frame_dropped};
       for (int c = 0; c < COUNTER_NUM; c++) begin
         eye_count_clear[e][c] = wr_eye[e] && (wr_dec.index == COUNTER_INDEX[c]);
       end

@@ -94,6 +94,7 @@
 #define VGM_FRAME_CRC                   0x5Cu
 #define VGM_FRAME_COUNT                 0x60u
 #define VGM_POISONED_PIXELS             0x64u
+#define VGM_DROPPED_FRAMES              0x68u
 
 #define VGM_EYE_CTRL_RESET              0x00000000u
 #define VGM_H_TOTAL_RESET               0x00000681u
@@ -121,6 +122,7 @@
 #define VGM_FRAME_CRC_RESET             0x00000000u
 #define VGM_FRAME_COUNT_RESET           0x00000000u
 #define VGM_POISONED_PIXELS_RESET       0x00000000u
+#define VGM_DROPPED_FRAMES_RESET        0x00000000u
 
 /* EYE_CTRL */
 #define VGM_EYE_CTRL_ENABLE_SHIFT       0u
@@ -202,8 +204,9 @@
 #define VGM_FLIP_STATUS_PENDING_MASK    0x00000100u
 
 /* Counters, 32 bits, saturating, cleared by any write: MISSED_LINES,
- * POSE_REJECTS, FILL_ERRORS, MESH_ERRORS, FLIP_REPLACED, POISONED_PIXELS and
- * the global COMMIT_ERRORS. FRAME_COUNT saturates and is read only. */
+ * POSE_REJECTS, FILL_ERRORS, MESH_ERRORS, FLIP_REPLACED, POISONED_PIXELS,
+ * DROPPED_FRAMES and the global COMMIT_ERRORS. FRAME_COUNT saturates and is
+ * read only. */
 #define VGM_COUNTER_MAX                 0xFFFFFFFFu
 
 #endif /* VGM_REGS_H */
