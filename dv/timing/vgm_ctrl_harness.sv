@@ -104,6 +104,7 @@ module vgm_ctrl_harness
       .timing_slot_valid        (timing_slot_valid[eye]),
       .timing_slot              (timing_slot[eye]),
       .timing_vblank_start      (timing_vblank_start[eye]),
+      .timing_vblank_tag        (),
       .coord_timing_line_valid  (1'b0),
       .coord_timing_line        ('0),
       .timing_axi_slack         (timing_axi_slack[eye])
