@@ -12,6 +12,7 @@ module vgm_eye
   // Register block
   input  eye_cfg_t                 regs_eye_cfg,
   input  logic                     regs_eye_flip_arm,
+  output logic                     eye_regs_rollover,
   output logic [BAND_W-1:0]        eye_regs_flip_band,
   output logic                     eye_regs_flip_pending,
   output eye_event_t               eye_regs_event,
@@ -22,8 +23,16 @@ module vgm_eye
   output band_job_t                eye_pose_job,
   output logic [BAND_W-1:0]        eye_pose_next_band,
   output logic [BAND_W-1:0]        eye_pose_num_bands,
-  input  logic                     pose_eye_job_valid,
-  input  coord_job_t               pose_eye_job,
+  output logic                     eye_pose_flip_valid,
+  output logic [BAND_W-1:0]        eye_pose_flip_band,
+  input  logic                     pose_eye_line_valid,
+  output logic                     eye_pose_line_ready,
+  input  coord_line_t              pose_eye_line,
+  input  logic                     pose_eye_peek_valid,
+  input  homography_t              pose_eye_peek_hom,
+  input  logic                     pose_eye_flip_valid,
+  input  homography_t              pose_eye_flip_hom,
+  input  logic                     pose_eye_flip_new,
 
   // AXI read master
   output logic                     eye_axi_fill_valid,
@@ -57,11 +66,15 @@ module vgm_eye
   logic                         timing_slot_valid;
   encode_slot_t                 timing_slot;
   logic                         timing_vblank_start;
+  logic [FRAME_TAG_W-1:0]       timing_vblank_tag;
   logic                         timing_flip_replaced;
+  logic                         timing_flip_valid;
+  logic [BAND_W-1:0]            timing_flip_band;
+  src_desc_t                    timing_flip_src;
 
   logic                         coord_mesh_line_valid;
   logic [LINE_W-1:0]            coord_mesh_line;
-  logic                         coord_mesh_frame_parity;
+  logic [FRAME_TAG_W-1:0]       coord_mesh_frame_tag;
   logic                         mesh_coord_ready;
   logic                         coord_mesh_rd_en;
   logic                         coord_mesh_rd_lower;
@@ -76,11 +89,15 @@ module vgm_eye
   logic                         coord_cache_valid;
   logic                         cache_coord_ready;
   coord_pair_t                  coord_cache_pair;
+  logic                         coord_cache_trace_valid;
+  logic                         cache_coord_trace_ready;
+  trace_seg_t                   coord_cache_trace;
 
   logic                         cache_filter_valid;
   logic                         filter_cache_ready;
   cache_window_t                cache_filter_window;
   logic                         cache_regs_fill_error;
+  logic [1:0]                   cache_regs_poisoned_pixels;
 
   logic                         filter_lb_valid;
   logic                         lb_filter_ready;
@@ -102,7 +119,9 @@ module vgm_eye
   logic [NUM_SLICES-1:0]        pack_enc_rd_en;
   logic [NUM_SLICES-1:0][AXIS_DATA_W-1:0] enc_pack_rd_data;
   logic [NUM_SLICES-1:0]        pack_enc_chunk_pop;
+  logic                         pack_lb_room;
   logic                         pack_regs_frame_done;
+  logic                         pack_regs_frame_dropped;
 
   // ---------------------------------------------------------------------------
   // Timing and band scheduler
@@ -115,6 +134,9 @@ module vgm_eye
     .timing_regs_flip_band   (eye_regs_flip_band),
     .timing_regs_flip_pending(eye_regs_flip_pending),
     .timing_regs_flip_replaced(timing_flip_replaced),
+    .timing_flip_valid       (timing_flip_valid),
+    .timing_flip_band        (timing_flip_band),
+    .timing_flip_src         (timing_flip_src),
     .timing_job_valid        (timing_job_valid),
     .timing_job              (timing_job),
     .timing_next_band        (eye_pose_next_band),
@@ -124,13 +146,17 @@ module vgm_eye
     .timing_slot_valid       (timing_slot_valid),
     .timing_slot             (timing_slot),
     .timing_vblank_start     (timing_vblank_start),
+    .timing_vblank_tag       (timing_vblank_tag),
     .coord_timing_line_valid (coord_timing_line_valid),
     .coord_timing_line       (coord_timing_line),
     .timing_axi_slack        (eye_axi_slack)
   );
 
-  assign eye_pose_job_valid = timing_job_valid;
-  assign eye_pose_job       = timing_job;
+  assign eye_pose_job_valid  = timing_job_valid;
+  assign eye_pose_job        = timing_job;
+  assign eye_pose_flip_valid = timing_flip_valid;
+  assign eye_pose_flip_band  = timing_flip_band;
+  assign eye_regs_rollover   = timing_rollover;
 
   // ---------------------------------------------------------------------------
   // Mesh fetcher
@@ -149,7 +175,7 @@ module vgm_eye
     .axi_mesh_beat          (axi_eye_mesh_beat),
     .coord_mesh_line_valid  (coord_mesh_line_valid),
     .coord_mesh_line        (coord_mesh_line),
-    .coord_mesh_frame_parity(coord_mesh_frame_parity),
+    .coord_mesh_frame_tag   (coord_mesh_frame_tag),
     .mesh_coord_ready       (mesh_coord_ready),
     .coord_mesh_rd_en       (coord_mesh_rd_en),
     .coord_mesh_rd_lower    (coord_mesh_rd_lower),
@@ -165,11 +191,20 @@ module vgm_eye
   vgm_coord_gen u_coord_gen (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .pose_coord_job_valid   (pose_eye_job_valid),
-    .pose_coord_job         (pose_eye_job),
+    .pose_coord_line_valid  (pose_eye_line_valid),
+    .coord_pose_line_ready  (eye_pose_line_ready),
+    .pose_coord_line        (pose_eye_line),
+    .pose_coord_peek_valid  (pose_eye_peek_valid),
+    .pose_coord_peek_hom    (pose_eye_peek_hom),
+    .pose_coord_flip_valid  (pose_eye_flip_valid),
+    .pose_coord_flip_hom    (pose_eye_flip_hom),
+    .pose_coord_flip_new    (pose_eye_flip_new),
+    .timing_flip_valid      (timing_flip_valid),
+    .timing_flip_band       (timing_flip_band),
+    .timing_flip_src        (timing_flip_src),
     .coord_mesh_line_valid  (coord_mesh_line_valid),
     .coord_mesh_line        (coord_mesh_line),
-    .coord_mesh_frame_parity(coord_mesh_frame_parity),
+    .coord_mesh_frame_tag   (coord_mesh_frame_tag),
     .mesh_coord_ready       (mesh_coord_ready),
     .coord_mesh_rd_en       (coord_mesh_rd_en),
     .coord_mesh_rd_lower    (coord_mesh_rd_lower),
@@ -179,6 +214,9 @@ module vgm_eye
     .coord_cache_valid      (coord_cache_valid),
     .cache_coord_ready      (cache_coord_ready),
     .coord_cache_pair       (coord_cache_pair),
+    .coord_cache_trace_valid(coord_cache_trace_valid),
+    .cache_coord_trace_ready(cache_coord_trace_ready),
+    .coord_cache_trace      (coord_cache_trace),
     .lb_coord_abort         (lb_coord_abort),
     .lb_coord_abort_line    (lb_coord_abort_line),
     .coord_timing_line_valid(coord_timing_line_valid),
@@ -194,6 +232,12 @@ module vgm_eye
     .coord_cache_valid    (coord_cache_valid),
     .cache_coord_ready    (cache_coord_ready),
     .coord_cache_pair     (coord_cache_pair),
+    .coord_cache_trace_valid(coord_cache_trace_valid),
+    .cache_coord_trace_ready(cache_coord_trace_ready),
+    .coord_cache_trace    (coord_cache_trace),
+    .timing_flip_valid    (timing_flip_valid),
+    .timing_flip_band     (timing_flip_band),
+    .timing_flip_src      (timing_flip_src),
     .cache_filter_valid   (cache_filter_valid),
     .filter_cache_ready   (filter_cache_ready),
     .cache_filter_window  (cache_filter_window),
@@ -202,7 +246,8 @@ module vgm_eye
     .cache_axi_fill       (eye_axi_fill),
     .axi_cache_beat_valid (axi_eye_fill_beat_valid),
     .axi_cache_beat       (axi_eye_fill_beat),
-    .cache_regs_fill_error(cache_regs_fill_error)
+    .cache_regs_fill_error(cache_regs_fill_error),
+    .cache_regs_poisoned_pixels(cache_regs_poisoned_pixels)
   );
 
   // ---------------------------------------------------------------------------
@@ -231,9 +276,11 @@ module vgm_eye
     .timing_lb_slot_valid(timing_slot_valid),
     .timing_lb_slot     (timing_slot),
     .timing_lb_vblank   (timing_vblank_start),
+    .timing_lb_vblank_tag(timing_vblank_tag),
     .lb_coord_abort     (lb_coord_abort),
     .lb_coord_abort_line(lb_coord_abort_line),
     .enc_lb_room        (enc_lb_room),
+    .pack_lb_room       (pack_lb_room),
     .lb_enc_line_valid  (lb_enc_line_valid),
     .lb_enc_line        (lb_enc_line),
     .lb_enc_pix_valid   (lb_enc_pix_valid),
@@ -270,6 +317,7 @@ module vgm_eye
     .rst_n               (rst_n),
     .lb_pack_line_valid  (lb_pack_line_valid),
     .lb_pack_line        (lb_pack_line),
+    .pack_lb_room        (pack_lb_room),
     .enc_pack_chunk_avail(enc_pack_chunk_avail),
     .pack_enc_rd_en      (pack_enc_rd_en),
     .enc_pack_rd_data    (enc_pack_rd_data),
@@ -281,15 +329,18 @@ module vgm_eye
     .m_axis_tlast        (m_axis_tlast),
     .m_axis_tuser        (m_axis_tuser),
     .pack_regs_frame_done(pack_regs_frame_done),
+    .pack_regs_frame_dropped(pack_regs_frame_dropped),
     .pack_regs_frame_crc (eye_regs_frame_crc)
   );
 
   // ---------------------------------------------------------------------------
   // Status events
   // ---------------------------------------------------------------------------
+  assign eye_regs_event.frame_dropped = pack_regs_frame_dropped;
   assign eye_regs_event.line_missed   = lb_regs_miss;
   assign eye_regs_event.pose_rejected = 1'b0;
   assign eye_regs_event.fill_error    = cache_regs_fill_error;
+  assign eye_regs_event.poisoned_pixels = cache_regs_poisoned_pixels;
   assign eye_regs_event.mesh_error    = mesh_regs_error;
   assign eye_regs_event.flip_replaced = timing_flip_replaced;
   assign eye_regs_event.frame_done    = pack_regs_frame_done;

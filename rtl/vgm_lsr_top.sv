@@ -98,8 +98,17 @@ module vgm_lsr_top
   band_job_t  [NUM_EYES-1:0]              eye_pose_job;
   logic       [NUM_EYES-1:0][BAND_W-1:0]  eye_pose_next_band;
   logic       [NUM_EYES-1:0][BAND_W-1:0]  eye_pose_num_bands;
-  logic       [NUM_EYES-1:0]              pose_eye_job_valid;
-  coord_job_t [NUM_EYES-1:0]              pose_eye_job;
+  logic       [NUM_EYES-1:0]              eye_pose_flip_valid;
+  logic       [NUM_EYES-1:0][BAND_W-1:0]  eye_pose_flip_band;
+  logic       [NUM_EYES-1:0]              regs_pose_enable;
+  logic       [NUM_EYES-1:0]              pose_eye_line_valid;
+  logic       [NUM_EYES-1:0]              eye_pose_line_ready;
+  coord_line_t [NUM_EYES-1:0]             pose_eye_line;
+  logic       [NUM_EYES-1:0]              pose_eye_peek_valid;
+  homography_t [NUM_EYES-1:0]             pose_eye_peek_hom;
+  logic       [NUM_EYES-1:0]              pose_eye_flip_valid;
+  homography_t [NUM_EYES-1:0]             pose_eye_flip_hom;
+  logic       [NUM_EYES-1:0]              pose_eye_flip_new;
   logic       [NUM_EYES-1:0]              pose_regs_reject;
 
   logic       [NUM_EYES-1:0]              eye_axi_fill_valid;
@@ -172,10 +181,25 @@ module vgm_lsr_top
     .timing_pose_job       (eye_pose_job),
     .timing_pose_next_band (eye_pose_next_band),
     .timing_pose_num_bands (eye_pose_num_bands),
-    .pose_coord_job_valid  (pose_eye_job_valid),
-    .pose_coord_job        (pose_eye_job),
+    .regs_pose_enable      (regs_pose_enable),
+    .timing_flip_valid     (eye_pose_flip_valid),
+    .timing_flip_band      (eye_pose_flip_band),
+    .pose_coord_line_valid (pose_eye_line_valid),
+    .coord_pose_line_ready (eye_pose_line_ready),
+    .pose_coord_line       (pose_eye_line),
+    .pose_coord_peek_valid (pose_eye_peek_valid),
+    .pose_coord_peek_hom   (pose_eye_peek_hom),
+    .pose_coord_flip_valid (pose_eye_flip_valid),
+    .pose_coord_flip_hom   (pose_eye_flip_hom),
+    .pose_coord_flip_new   (pose_eye_flip_new),
     .pose_regs_reject      (pose_regs_reject)
   );
+
+  // The pose unit follows the enable of the bank each eye runs next, so a
+  // disabled eye's transfers are dropped from the commit that disables it.
+  for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_pose_enable
+    assign regs_pose_enable[eye] = regs_eye_cfg[eye].enable;
+  end
 
   // ---------------------------------------------------------------------------
   // AXI read master
@@ -231,8 +255,16 @@ module vgm_lsr_top
       .eye_pose_job           (eye_pose_job[eye]),
       .eye_pose_next_band     (eye_pose_next_band[eye]),
       .eye_pose_num_bands     (eye_pose_num_bands[eye]),
-      .pose_eye_job_valid     (pose_eye_job_valid[eye]),
-      .pose_eye_job           (pose_eye_job[eye]),
+      .eye_pose_flip_valid    (eye_pose_flip_valid[eye]),
+      .eye_pose_flip_band     (eye_pose_flip_band[eye]),
+      .pose_eye_line_valid    (pose_eye_line_valid[eye]),
+      .eye_pose_line_ready    (eye_pose_line_ready[eye]),
+      .pose_eye_line          (pose_eye_line[eye]),
+      .pose_eye_peek_valid    (pose_eye_peek_valid[eye]),
+      .pose_eye_peek_hom      (pose_eye_peek_hom[eye]),
+      .pose_eye_flip_valid    (pose_eye_flip_valid[eye]),
+      .pose_eye_flip_hom      (pose_eye_flip_hom[eye]),
+      .pose_eye_flip_new      (pose_eye_flip_new[eye]),
       .eye_axi_fill_valid     (eye_axi_fill_valid[eye]),
       .axi_eye_fill_ready     (axi_eye_fill_ready[eye]),
       .eye_axi_fill           (eye_axi_fill[eye]),
