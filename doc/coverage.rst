@@ -24,9 +24,12 @@ cleared because they live in the model, which the testbench deletes next. One fi
 several testbenches build a new model for every case in one context and some
 run one binary several times in parallel.
 
-The files of all runs are merged by ``verilator_coverage`` into an lcov
-tracefile. ``dv/coverage/vgm_coverage_report.py`` then removes the excluded
-points and counts the rest per RTL folder.
+The data files of all runs are merged by ``verilator_coverage --write``, which
+also writes the lcov tracefile (``--write-info``) and the annotated sources
+(``--annotate``). ``dv/coverage/vgm_coverage_report.py`` adds only what
+``verilator_coverage`` does not give. It applies the exclusions of section 4,
+counts the remaining lines and branch arms per RTL folder and checks the cover
+points of section 5 per instance.
 
 1.1 Coverage Points
 -------------------
@@ -46,9 +49,7 @@ Cover point    One ``cover property`` of ``rtl/checkers/vgm_cover_points.sv``
 
 Verilator gives other continuous assignments and port connections no point.
 The packages, ``vgm_cache_fill_buffer.sv``, ``vgm_cache_prefetch_if.sv`` and
-``vgm_eye.sv`` hold nothing else, so they do not appear in the results. The
-report fails for any other file of ``rtl/vgm_lsr.f`` that is missing from the
-data.
+``vgm_eye.sv`` hold nothing else, so they do not appear in the results.
 
 2. Running
 ==========
@@ -56,7 +57,9 @@ data.
 ``make coverage`` builds and runs every coverage test into ``build/coverage``
 and prints the results. ``COVERAGE_JOBS`` (default ``JOBS``) sets both the
 number of tests run at once and the compile jobs of each build. The target is
-not part of ``make test``.
+not part of ``make test``. ``make coverage-report`` repeats the merge and the
+report on the data already in ``build/coverage``, for example after an
+exclusion is changed.
 
 The runs that contribute are listed in the following table. Each reuses the
 test target of its own make fragment, with ``BUILD``, ``VSIM_FLAGS`` and
@@ -83,11 +86,20 @@ Test target             Simulated top               Models
 ``test-model`` runs the C++ reference model alone and holds no RTL, so it
 contributes nothing.
 
-The target fails when a test fails, when a run leaves no data file, when
-``verilator_coverage`` fails, when a record of its output cannot be parsed,
-when an exclusion has no reason or no longer matches its source line, or when a
-cover point is missing from the data. A percentage below the target does not
-fail it.
+The target fails when any of the following holds. A percentage below the
+target of section 3 is reported and does not fail it.
+
+* A test fails, or a run leaves no data file.
+* A data file holds a record that is not a coverage record. The check is made
+  before the merge because ``verilator_coverage`` skips such a record and still
+  succeeds.
+* ``verilator_coverage`` fails, or a record of its lcov output cannot be
+  parsed.
+* A file of ``rtl/vgm_lsr.f`` with a procedural block is missing from the
+  data.
+* An exclusion has no reason, a line exclusion no longer reads its quoted
+  text, or a line exclusion matches no point.
+* A cover point is missing from the data or is not hit.
 
 The outputs in ``build/coverage`` are listed in the following table.
 
@@ -95,11 +107,13 @@ The outputs in ``build/coverage`` are listed in the following table.
 File                   Content
 =====================  ========================================================
 ``summary.txt``        The printed tables
-``uncovered.txt``      Every point not hit, after exclusions
-``coverage.info``      Merged lcov tracefile of all runs
 ``coverage.dat``       Merged Verilator coverage data
-``annotated/``         Sources annotated by ``verilator_coverage --annotate``
-``logs/``              Build and test log of every run
+``coverage.info``      Merged lcov tracefile, before exclusions
+``annotated/``         Every source with a point not hit, annotated with
+                       ``--annotate-min 1`` so that such lines are marked ``%``
+                       (no point hit) or ``~`` (some points not hit)
+``logs/``              Build and test log of every run, and the point summary
+                       printed by ``verilator_coverage --annotate``
 =====================  ========================================================
 
 3. Results
@@ -120,12 +134,12 @@ enc          261 / 261        100.0%    267 / 272        98.2%
 filter       109 / 109        100.0%    62 / 62          100.0%
 linebuf      113 / 113        100.0%    107 / 107        100.0%
 mesh         134 / 134        100.0%    130 / 130        100.0%
-packer       105 / 105        100.0%    89 / 89          100.0%
+packer       102 / 102        100.0%    85 / 85          100.0%
 pose         82 / 82          100.0%    63 / 63          100.0%
 regs         173 / 173        100.0%    135 / 135        100.0%
 timing       215 / 215        100.0%    187 / 187        100.0%
 top          4 / 4            100.0%    0 / 0            n/a
-**Total**    2342 / 2346      99.8%     2012 / 2031      99.1%
+**Total**    2339 / 2343      99.8%     2008 / 2027      99.1%
 ===========  ===============  ========  ===============  ========
 
 Both targets are met in every unit, so there is no gap to the 90% target.
@@ -134,7 +148,8 @@ Both targets are met in every unit, so there is no gap to the 90% target.
 ------------------
 
 The 23 points not hit (4 lines and 19 branch arms) all lie in an ``if`` arm
-of a function whose body ends in a ``return``. The points are listed in the following table.
+of a function whose body ends in a ``return``. They are marked in the annotated
+sources and listed in the following table.
 
 ==================================  =================================================
 Source                              Points
@@ -199,7 +214,7 @@ Instance                    Unit                     Event                      
 ``u_cover_mshr_exhausted``  ``vgm_cache_mshr``       No MSHR free                                     89499
 ``u_cover_queue_full``      ``vgm_cache_queue``      Request queue holding 512 entries               930842
 ``u_cover_copy_above``      ``vgm_line_buffer``      Slot issued as a copy-above line                    57
-``u_cover_rate_no_room``    ``vgm_enc_rate_buffer``  Rate buffer without room for a chunk            103380
+``u_cover_rate_no_room``    ``vgm_enc_rate_buffer``  Rate buffer without room for a chunk            119573
 ==========================  =======================  ==============================================  =======
 
 All eight cover points are hit. A hit is a cycle in which the event holds.
@@ -210,12 +225,14 @@ does.
 6. Limitations
 ==============
 
-The figures are statement and branch coverage as Verilator defines them.
-Expression, toggle and FSM-arc coverage are not measured. Two arms of the same
-name on one source line are counted as one, because the lcov output of
-``verilator_coverage`` tells them apart by line and name only.
+The figures are statement and branch coverage as Verilator defines them. They
+are not the point counts of ``verilator_coverage --report summary``, which
+counts every statement block and hierarchy instance separately and applies no
+exclusion. Expression, toggle and FSM-arc coverage are not measured. Two arms
+of the same name on one source line are counted as one, because the lcov output
+of ``verilator_coverage`` tells them apart by line and name only.
 
-``make coverage JOBS=3`` took 5 min 42 s on a shared 8-core host and 7 min
-15 s when the same host was under a load of about 16. The top-level run takes
-most of it (350 s to 430 s), mainly in the C++ compile of the instrumented
-model, while the unit runs finish alongside it.
+``make coverage COVERAGE_JOBS=2`` took 12 min 13 s on a shared 8-core host
+under a load of about 13. The top-level run took 655 s of it, mainly in the
+C++ compile of the instrumented model, while the unit runs finished alongside
+it. The merge and report take about 5 s.

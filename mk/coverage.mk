@@ -6,6 +6,9 @@ COVERAGE_DIR     := dv/coverage
 COVERAGE_SOURCES := $(COVERAGE_DIR)/vgm_coverage_dump.sv $(abspath $(COVERAGE_DIR)/vgm_coverage_dump.cpp)
 COVERAGE_POINTS  := rtl/checkers/vgm_cover_points.sv
 COVERAGE_JOBS    ?= $(JOBS)
+COVERAGE_MERGED  := $(COVERAGE_BUILD)/coverage.dat
+COVERAGE_INFO    := $(COVERAGE_BUILD)/coverage.info
+COVERAGE_DATA     = $(foreach name,$(COVERAGE_NAMES),$(COVERAGE_BUILD)/data/$(name)/*.dat)
 
 # Test target and simulated top of every contributing run
 COVERAGE_RUNS := top:vgm_lsr_top               \
@@ -31,7 +34,7 @@ coverage_flags  = +define+VGM_COVERAGE_TOP=$(call coverage_top,$(1)) \
 
 COVERAGE_VSIM_FLAGS := $(VSIM_FLAGS) --coverage-line --coverage-user $(COVERAGE_SOURCES)
 
-.PHONY: coverage coverage-runs
+.PHONY: coverage coverage-runs coverage-report
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -59,9 +62,29 @@ coverage-run-%: $(COVERAGE_BUILD)/sources.stamp
 coverage-runs: $(addprefix coverage-run-,$(COVERAGE_NAMES))
 
 # -----------------------------------------------------------------------------
-# Merge and summary
+# Merge and report
 # -----------------------------------------------------------------------------
 coverage:
 	@$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) coverage-runs
-	python3 $(COVERAGE_DIR)/vgm_coverage_report.py --build $(COVERAGE_BUILD) \
-	  --exclusions $(COVERAGE_DIR)/vgm_coverage_exclusions.txt $(COVERAGE_NAMES)
+	@$(MAKE) --no-print-directory coverage-report
+
+# The merge is rewritten from the data of every run, never added to the
+# output of an earlier report. verilator_coverage skips a data record that it
+# cannot read and still succeeds, so every record is checked first.
+coverage-report:
+	@for name in $(COVERAGE_NAMES); do \
+	  ls $(COVERAGE_BUILD)/data/$$name/*.dat > /dev/null 2>&1 || { echo "coverage: no data from test-$$name"; exit 1; }; \
+	done
+
+	@if grep -aLx "# SystemC::Coverage-3" $(COVERAGE_DATA) | grep . || \
+	    grep -avxE "# SystemC::Coverage-3|C '.*' [0-9]+" $(COVERAGE_DATA) | cut -c1-160 | grep .; then \
+	  echo "coverage: unreadable coverage data above"; exit 1; \
+	fi
+
+	@rm -rf $(COVERAGE_MERGED) $(COVERAGE_INFO) $(COVERAGE_BUILD)/annotated $(COVERAGE_BUILD)/summary.txt
+	@mkdir -p $(COVERAGE_BUILD)/logs
+	verilator_coverage --write $(COVERAGE_MERGED) $(COVERAGE_DATA)
+	verilator_coverage --write-info $(COVERAGE_INFO) $(COVERAGE_MERGED)
+	verilator_coverage --annotate $(COVERAGE_BUILD)/annotated --annotate-min 1 $(COVERAGE_MERGED) \
+	  > $(COVERAGE_BUILD)/logs/annotate.log
+	python3 $(COVERAGE_DIR)/vgm_coverage_report.py $(COVERAGE_BUILD) $(COVERAGE_DIR)/vgm_coverage_exclusions.txt

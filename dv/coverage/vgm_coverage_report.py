@@ -1,23 +1,19 @@
 #!/usr/bin/env python3
 # =============================================================================
-# vgm_coverage_report.py : merge coverage data and summarize per unit
+# vgm_coverage_report.py : exclusions, unit figures and cover points
 # =============================================================================
-"""Exits non-zero whenever the coverage cannot be measured. A percentage
-below target is reported but is not an error."""
-import argparse
 import fnmatch
 import pathlib
 import re
-import shutil
-import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 COVER_FILE = "rtl/checkers/vgm_cover_points.sv"
+FILE_LIST = "rtl/vgm_lsr.f"
 TARGET = 90.0
 
-# verilator_coverage writes every point as a BRDA record. Only the decision
-# arms are branches, a "block" record is the statement point of its line.
+# verilator_coverage writes the statement point of a line as a BRDA record of
+# arm "block" as well, so only the decision arms below are counted as branches.
 BRANCH_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 
@@ -30,47 +26,31 @@ def fail(message):
 # Exclusions
 # -----------------------------------------------------------------------------
 def read_exclusions(path):
-    """Blocks of 'exclude PATH[:LINE] ["TEXT"]' followed by a 'reason' line."""
     exclusions = []
-    current = None
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        where = f"{path}:{number}"
-        match = re.fullmatch(r'exclude\s+(\S+?)(?::(\d+))?(?:\s+"(.*)")?', line)
-        if match:
-            if current and not current["reason"]:
-                fail(f"{current['where']}: exclusion without a reason")
-            current = {
-                "where": where,
-                "pattern": match.group(1),
-                "line": int(match.group(2)) if match.group(2) else None,
-                "text": match.group(3),
-                "reason": "",
-                "points": 0,
-            }
-            if current["line"] is not None and current["text"] is None:
-                fail(f"{where}: a line exclusion must quote the text of its line")
-            exclusions.append(current)
-            continue
-        match = re.fullmatch(r"reason\s+(.+)", line)
-        if match and current:
-            current["reason"] = (current["reason"] + " " + match.group(1)).strip()
-            continue
-        fail(f"{where}: cannot parse '{line}'")
-    if current and not current["reason"]:
-        fail(f"{current['where']}: exclusion without a reason")
+        exclude = re.fullmatch(r'exclude\s+([^\s:"]+)(?::(\d+)\s+"(.+)")?', line)
+        reason = re.fullmatch(r"reason\s+(.+)", line)
+        if exclude:
+            exclusions.append({"where": f"{path.name}:{number}", "pattern": exclude[1],
+                               "line": int(exclude[2]) if exclude[2] else None,
+                               "text": exclude[3], "reason": "", "points": 0})
+        elif reason and exclusions:
+            exclusions[-1]["reason"] += reason[1] + " "
+        else:
+            fail(f"{path.name}:{number}: cannot parse '{line}'")
 
-    # A line exclusion must still point at its text, so that an edit above it
-    # cannot move it silently onto other code.
+    # A line exclusion must still read its quoted text, so that an edit above
+    # it cannot move it onto other code.
     for item in exclusions:
+        if not item["reason"]:
+            fail(f"{item['where']}: exclusion without a reason")
         if item["line"] is None:
             continue
         source = ROOT / item["pattern"]
-        if not source.is_file():
-            fail(f"{item['where']}: {item['pattern']} does not exist")
-        lines = source.read_text().splitlines()
+        lines = source.read_text().splitlines() if source.is_file() else []
         if item["line"] > len(lines) or item["text"] not in lines[item["line"] - 1]:
             fail(f"{item['where']}: {item['pattern']}:{item['line']} no longer reads '{item['text']}'")
     return exclusions
@@ -78,221 +58,141 @@ def read_exclusions(path):
 
 def excluded(exclusions, path, line):
     for item in exclusions:
-        if not fnmatch.fnmatch(path, item["pattern"]):
-            continue
-        if item["line"] is None or item["line"] == line:
-            return item
-    return None
+        if fnmatch.fnmatch(path, item["pattern"]) and item["line"] in (None, line):
+            item["points"] += 1
+            return True
+    return False
 
 
 # -----------------------------------------------------------------------------
-# lcov records from verilator_coverage
+# Merged lcov tracefile
 # -----------------------------------------------------------------------------
 def read_info(path):
     files = {}
-    current = None
-    for number, raw in enumerate(path.read_text().splitlines(), 1):
-        line = raw.strip()
-        if line.startswith("TN:") or line.startswith(("BRF:", "BRH:", "LF:", "LH:")):
-            continue
+    records = None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line_point = re.fullmatch(r"DA:(\d+),(\d+)", line)
+        branch_point = re.fullmatch(r"BRDA:(\d+),(\d+),(\w+),(\d+|-)", line)
         if line.startswith("SF:"):
-            current = files.setdefault(line[3:], {"lines": {}, "branches": {}})
-            continue
-        if line == "end_of_record":
-            current = None
-            continue
-        if current is None:
-            fail(f"{path}:{number}: record outside a source file: '{line}'")
-        match = re.fullmatch(r"DA:(\d+),(\d+)", line)
-        if match:
-            key = int(match.group(1))
-            current["lines"][key] = current["lines"].get(key, 0) + int(match.group(2))
-            continue
-        match = re.fullmatch(r"BRDA:(\d+),(\d+),([^,]+),(\d+|-)", line)
-        if match:
-            key = (int(match.group(1)), match.group(2), match.group(3))
-            count = 0 if match.group(4) == "-" else int(match.group(4))
-            current["branches"][key] = current["branches"].get(key, 0) + count
-            continue
-        fail(f"{path}:{number}: cannot parse '{line}'")
+            records = files.setdefault(line[3:], {"lines": {}, "branches": {}})
+        elif line == "end_of_record":
+            records = None
+        elif line_point and records is not None:
+            key = int(line_point[1])
+            records["lines"][key] = records["lines"].get(key, 0) + int(line_point[2])
+        elif branch_point and records is not None:
+            key = (int(branch_point[1]), branch_point[2], branch_point[3])
+            count = 0 if branch_point[4] == "-" else int(branch_point[4])
+            records["branches"][key] = records["branches"].get(key, 0) + count
+        elif not re.fullmatch(r"(TN|BRF|BRH|LF|LH):.*", line):
+            fail(f"{path.name}:{number}: cannot parse '{line}'")
     return files
 
 
 # -----------------------------------------------------------------------------
 # Cover points
 # -----------------------------------------------------------------------------
-def expected_cover_points():
-    text = (ROOT / COVER_FILE).read_text()
-    return re.findall(r"^bind\s+(\w+)\s+vgm_cover_points\s+(\w+)", text, re.M)
-
-
 def read_cover_points(path):
-    """Hit counts of the vgm_cover_points instances, summed over hierarchies."""
     counts = {}
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
-    for number, raw in enumerate(path.read_text(errors="replace").splitlines(), 1):
-        if raw.startswith("#") or not raw.strip():
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if line.startswith("#") or not line.strip():
             continue
-        match = pattern.match(raw)
-        if not match:
-            fail(f"{path}:{number}: cannot parse coverage record")
-        fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part)
+        record = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not record:
+            fail(f"{path.name}:{number}: cannot parse coverage record")
+        fields = dict(part.split("\x02", 1) for part in record[1].split("\x01") if "\x02" in part)
         if fields.get("t") != "user" or fields.get("f") != COVER_FILE:
             continue
-        hierarchy = fields.get("h", "")
-        instance = next((part for part in hierarchy.split(".") if part.startswith("u_cover_")), None)
+
+        # The same instance runs under several tops, so hits are summed by name
+        instance = next((part for part in fields.get("h", "").split(".") if part.startswith("u_cover_")), None)
         if instance is None:
-            fail(f"{path}:{number}: cover point without a u_cover_ instance ({hierarchy})")
-        counts[instance] = counts.get(instance, 0) + int(match.group(2))
+            fail(f"{path.name}:{number}: cover point outside a u_cover_ instance")
+        counts[instance] = counts.get(instance, 0) + int(record[2])
     return counts
 
 
 # -----------------------------------------------------------------------------
-# Summary
+# Report
 # -----------------------------------------------------------------------------
-def unit_of(path):
-    parts = pathlib.PurePosixPath(path).parts
-    return parts[1] if len(parts) > 2 else "top"
-
-
-def percent(hit, total):
-    return 100.0 * hit / total if total else 0.0
-
-
 def column(hit, total):
-    share = f"{percent(hit, total):6.1f}" if total else f"{'-':>6}"
+    share = f"{100.0 * hit / total:6.1f}" if total else f"{'-':>6}"
     return f"{hit:>6}/{total:<6} {share}"
 
 
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--build", required=True)
-    parser.add_argument("--exclusions", required=True)
-    parser.add_argument("runs", nargs="+")
-    args = parser.parse_args()
+    if len(sys.argv) != 3:
+        fail("usage: vgm_coverage_report.py BUILD_DIR EXCLUSIONS")
+    build = pathlib.Path(sys.argv[1])
+    exclusions = read_exclusions(pathlib.Path(sys.argv[2]))
+    for name in ("coverage.info", "coverage.dat"):
+        if not (build / name).is_file():
+            fail(f"{build / name} not found")
+    files = read_info(build / "coverage.info")
 
-    build = pathlib.Path(args.build)
-    exclusions = read_exclusions(pathlib.Path(args.exclusions))
-
-    # Data from every run
-    data = []
-    for run in args.runs:
-        found = sorted((build / "data" / run).glob("*.dat"))
-        if not found:
-            fail(f"test-{run} wrote no coverage data")
-        data += found
-
-    # Merge, never onto the output of an earlier run
-    merged = build / "coverage.dat"
-    info = build / "coverage.info"
-    annotated = build / "annotated"
-    for stale in (merged, info):
-        stale.unlink(missing_ok=True)
-    shutil.rmtree(annotated, ignore_errors=True)
-    if shutil.which("verilator_coverage") is None:
-        fail("verilator_coverage not found")
-    for arguments, output in ((["--write", str(merged)] + [str(d) for d in data], merged),
-                              (["--write-info", str(info)] + [str(d) for d in data], info),
-                              (["--annotate", str(annotated), str(merged)], annotated)):
-        result = subprocess.run(["verilator_coverage"] + arguments, capture_output=True, text=True)
-        if result.returncode != 0 or not output.exists():
-            fail(f"verilator_coverage {arguments[0]} failed: {result.stderr.strip()[-400:]}")
-
-    files = read_info(info)
-
-    # A shipped file with procedural code must have been compiled by some run.
-    # Packages and files of continuous assignments and instances alone carry
-    # no line or branch point.
-    shipped = [line.strip() for line in (ROOT / "rtl/vgm_lsr.f").read_text().splitlines() if line.strip()]
+    # A shipped file with procedural code must have been compiled by some run
     structural = []
-    for path in shipped:
+    for path in (ROOT / FILE_LIST).read_text().split():
         if path in files:
             continue
         if re.search(r"^\s*(always\w*|initial|final)\b", (ROOT / path).read_text(), re.M):
             fail(f"no coverage data for {path}")
         structural.append(path)
 
-    # Per unit, after exclusions
+    # Hit and total lines and branches per RTL folder
     units = {}
-    uncovered = []
     for path, records in sorted(files.items()):
         if not path.startswith("rtl/"):
             continue
-        unit = units.setdefault(unit_of(path), [0, 0, 0, 0])
-        source = (ROOT / path).read_text().splitlines()
-        for line, count in sorted(records["lines"].items()):
-            item = excluded(exclusions, path, line)
-            if item:
-                item["points"] += 1
-                continue
-            unit[0] += count > 0
-            unit[1] += 1
-            if count == 0:
-                uncovered.append(f"{path}:{line} line      {source[line - 1].strip()}")
-        for (line, _, arm), count in sorted(records["branches"].items()):
-            if arm == "block":
-                continue
-            item = excluded(exclusions, path, line)
-            if item:
-                item["points"] += 1
+        parts = pathlib.PurePosixPath(path).parts
+        unit = units.setdefault(parts[1] if len(parts) > 2 else "top", [0, 0, 0, 0])
+        for line, count in records["lines"].items():
+            if not excluded(exclusions, path, line):
+                unit[0] += count > 0
+                unit[1] += 1
+        for (line, _, arm), count in records["branches"].items():
+            if arm == "block" or excluded(exclusions, path, line):
                 continue
             if arm not in BRANCH_ARMS:
                 fail(f"{path}:{line}: unknown branch arm '{arm}'")
             unit[2] += count > 0
             unit[3] += 1
-            if count == 0:
-                uncovered.append(f"{path}:{line} {arm:<9} {source[line - 1].strip()}")
-    (build / "uncovered.txt").write_text("".join(entry + "\n" for entry in uncovered))
     units = {name: value for name, value in units.items() if value[1] or value[3]}
 
-    # Cover points
-    expected = expected_cover_points()
+    expected = re.findall(r"^bind\s+(\w+)\s+vgm_cover_points\s+(\w+)", (ROOT / COVER_FILE).read_text(), re.M)
     if not expected:
         fail(f"no cover point found in {COVER_FILE}")
-    counts = read_cover_points(merged)
+    counts = read_cover_points(build / "coverage.dat")
 
-    # Report
-    out = []
-    out.append(f"{'unit':<10} {'lines':>13} {'%':>6}   {'branches':>13} {'%':>6}")
+    out = [f"{'unit':<10} {'lines':>13} {'%':>6}   {'branches':>13} {'%':>6}"]
     total = [0, 0, 0, 0]
-    for name in sorted(units):
-        hit_lines, all_lines, hit_branches, all_branches = units[name]
-        total = [a + b for a, b in zip(total, units[name])]
-        out.append(f"{name:<10} {column(hit_lines, all_lines)}   {column(hit_branches, all_branches)}")
+    for name, value in sorted(units.items()):
+        total = [a + b for a, b in zip(total, value)]
+        out.append(f"{name:<10} {column(value[0], value[1])}   {column(value[2], value[3])}")
     out.append(f"{'total':<10} {column(total[0], total[1])}   {column(total[2], total[3])}")
-    out.append("")
-    out.append(f"{'cover point':<28} {'unit':<22} {'hits':>10}")
-    missing = []
+    for label, hit, points in (("lines", total[0], total[1]), ("branches", total[2], total[3])):
+        gap = TARGET - (100.0 * hit / points if points else 0.0)
+        out.append(f"{label} target {TARGET:.0f}%: " + ("met" if gap <= 0 else f"missed by {gap:.1f} points"))
+
+    out += ["", f"{'cover point':<28} {'unit':<22} {'hits':>10}"]
     for module, instance in expected:
-        if instance not in counts:
-            missing.append(instance)
-            out.append(f"{instance:<28} {module:<22} {'no data':>10}")
-        else:
-            out.append(f"{instance:<28} {module:<22} {counts[instance]:>10}")
-    out.append("")
-    out.append("files without line or branch points: " + ", ".join(structural))
-    out.append("")
-    out.append(f"{'exclusion':<48} {'points':>6}")
+        out.append(f"{instance:<28} {module:<22} {counts.get(instance, 'no data'):>10}")
+
+    out += ["", f"{'exclusion':<48} {'points':>6}"]
     for item in exclusions:
         where = item["pattern"] + (f":{item['line']}" if item["line"] else "")
         out.append(f"{where:<48} {item['points']:>6}")
-    out.append(f"points not hit: {len(uncovered)}, listed in {build / 'uncovered.txt'}")
-    out.append("")
-    for label, hit, all_points in (("lines", total[0], total[1]), ("branches", total[2], total[3])):
-        gap = TARGET - percent(hit, all_points)
-        state = "met" if gap <= 0 else f"missed by {gap:.1f} points"
-        out.append(f"{label} target {TARGET:.0f}%: {state}")
-    not_hit = [instance for instance, count in counts.items() if count == 0]
-    out.append(f"cover points hit: {sum(1 for count in counts.values() if count)} of {len(expected)}"
-               + (f" (not hit: {', '.join(sorted(not_hit))})" if not_hit else ""))
+    out += ["", "files without line or branch points: " + ", ".join(structural)]
 
     text = "\n".join(out) + "\n"
     (build / "summary.txt").write_text(text)
     print(text, end="")
 
-    if missing:
-        fail(f"cover points without data: {', '.join(missing)}")
-    unused = [item["where"] for item in exclusions if item["points"] == 0 and item["line"] is not None]
+    # Failures, after the tables so that they can be read
+    not_hit = [instance for _, instance in expected if not counts.get(instance)]
+    if not_hit:
+        fail(f"cover points not hit: {', '.join(not_hit)}")
+    unused = [item["where"] for item in exclusions if item["line"] is not None and not item["points"]]
     if unused:
         fail(f"line exclusions that match no coverage point: {', '.join(unused)}")
 
