@@ -116,6 +116,29 @@ Mesh barrel_mesh(int h_active, int v_active, int src_width, int src_height,
   return mesh;
 }
 
+Mesh chromatic_mesh(int h_active, int v_active, int src_width, int src_height,
+                    double min_separation) {
+  BarrelParams params;
+  double       edge = std::min(src_width, src_height) / 2.0;
+  double       spread = params.chroma_blue - params.chroma_red;
+  if (spread * edge < min_separation) {
+    double scale = min_separation / (spread * edge) * 1.05;
+    params.chroma_red *= scale;
+    params.chroma_blue *= scale;
+  }
+  return barrel_mesh(h_active, v_active, src_width, src_height, params);
+}
+
+double chromatic_separation(const Mesh& mesh) {
+  double widest = 0.0;
+  for (const MeshVertex& vertex : mesh.v) {
+    double dx = (int(vertex.du_b) - int(vertex.du_r)) / 256.0;
+    double dy = (int(vertex.dv_b) - int(vertex.dv_r)) / 256.0;
+    widest = std::max(widest, std::sqrt(dx * dx + dy * dy));
+  }
+  return widest;
+}
+
 Mesh random_mesh(std::mt19937_64& random, int h_active, int v_active, double range) {
   Mesh mesh;
   mesh.rows = mesh_rows(v_active);

@@ -50,6 +50,14 @@ struct BarrelParams {
 Mesh barrel_mesh(int h_active, int v_active, int src_width, int src_height,
                  const BarrelParams& params = BarrelParams());
 
+// Mesh with at least min_separation texels between red and blue at the
+// middle of each edge, a stronger lens than the default where needed
+Mesh chromatic_mesh(int h_active, int v_active, int src_width, int src_height,
+                    double min_separation);
+
+// Largest red-to-blue distance over the vertices, in texels
+double chromatic_separation(const Mesh& mesh);
+
 // Any vertex values, u and v in [-range, range] texels and offsets in full s7.8
 Mesh random_mesh(std::mt19937_64& random, int h_active, int v_active, double range);
 

@@ -21,6 +21,23 @@ bool Homography::operator==(const Homography& other) const {
   return std::memcmp(h, other.h, sizeof(h)) == 0;
 }
 
+LineHomography LineHomography::from(const Homography& hom) {
+  LineHomography line;
+  for (int i = 0; i < 9; ++i) line.h[i] = int64_t(hom.h[i]) * 16;
+  return line;
+}
+
+bool LineHomography::operator==(const LineHomography& other) const {
+  return std::memcmp(h, other.h, sizeof(h)) == 0;
+}
+
+LineHomography interpolate_line(const Homography& previous, const Homography& band, int line_in_band) {
+  LineHomography line;
+  for (int i = 0; i < 9; ++i)
+    line.h[i] = int64_t(previous.h[i]) * 16 + (int64_t(band.h[i]) - int64_t(previous.h[i])) * (line_in_band + 1);
+  return line;
+}
+
 int mesh_columns(int h_active) { return (h_active + 31) / 32 + 1; }
 int mesh_rows(int v_active) { return (v_active + 31) / 32 + 1; }
 
@@ -144,7 +161,7 @@ void channel_position(const MeshVertex& vertex, int channel, int64_t& px, int64_
 }
 
 // Transformed column c at vertical weight a
-void column_transform(const Mesh& mesh, const Homography& hom, int r, int c, int a, int channel,
+void column_transform(const Mesh& mesh, const int64_t* h, int r, int c, int a, int channel,
                       Wide& u, Wide& v, Wide& w) {
   int64_t x0, y0, x1, y1;
   channel_position(mesh.at(r, c), channel, x0, y0);
@@ -152,7 +169,6 @@ void column_transform(const Mesh& mesh, const Homography& hom, int r, int c, int
   Wide qx = Wide(32 - a) * x0 + Wide(a) * x1;
   Wide qy = Wide(32 - a) * y0 + Wide(a) * y1;
 
-  const int32_t* h = hom.h;
   u = Wide(h[0]) * qx + Wide(h[1]) * qy + Wide(h[2]) * (Wide(1) << 33);
   v = Wide(h[3]) * qx + Wide(h[4]) * qy + Wide(h[5]) * (Wide(1) << 33);
   w = Wide(h[6]) * qx + Wide(h[7]) * qy + Wide(h[8]) * (Wide(1) << 33);
@@ -172,14 +188,16 @@ int32_t round_code(Wide numerator, Wide w) {
 
 }  // namespace
 
-Homogeneous warp_homogeneous(const Mesh& mesh, const Homography& hom, int x, int y, int channel) {
+namespace {
+
+Homogeneous homogeneous(const Mesh& mesh, const int64_t* h, int x, int y, int channel) {
   int r = y / 32, a = y % 32, c = x / 32, b = x % 32;
   if (r + 1 >= mesh.rows || c + 1 >= mesh.cols)
     throw std::out_of_range("warp_homogeneous: pixel outside the mesh");
 
   Wide u0, v0, w0, u1, v1, w1;
-  column_transform(mesh, hom, r, c, a, channel, u0, v0, w0);
-  column_transform(mesh, hom, r, c + 1, a, channel, u1, v1, w1);
+  column_transform(mesh, h, r, c, a, channel, u0, v0, w0);
+  column_transform(mesh, h, r, c + 1, a, channel, u1, v1, w1);
 
   Homogeneous result;
   result.u = Wide(32 - b) * u0 + Wide(b) * u1;
@@ -188,21 +206,50 @@ Homogeneous warp_homogeneous(const Mesh& mesh, const Homography& hom, int x, int
   return result;
 }
 
-Coord warp_coord(const Mesh& mesh, const Homography& hom, int x, int y, int channel,
+// extra_bits is 4 for a line homography, whose W is 16 times larger
+Coord coordinate(const Mesh& mesh, const int64_t* h, int extra_bits, int x, int y, int channel,
                  uint32_t w_min) {
-  Homogeneous point = warp_homogeneous(mesh, hom, x, y, channel);
+  Homogeneous point = homogeneous(mesh, h, x, y, channel);
 
-  // Validity, W >= w_min 2^-16 in units of 2^-66
+  // Validity, W >= w_min 2^-16 in units of 2^-66 (2^-70 with the extra bits)
   Coord coord{false, 0, 0};
   int   r = y / 32;
   bool  mesh_error = !mesh.row_error.empty() && (mesh.row_error[r] || mesh.row_error[r + 1]);
-  if (point.w <= 0 || point.w < (Wide(w_min) << 50) || mesh_error) return coord;
+  if (point.w <= 0 || point.w < (Wide(w_min) << (50 + extra_bits)) || mesh_error) return coord;
 
   // 256 U / W = U 2^20 / W, so floor(256 U / W + 1/2) = floor((U 2^21 + W) / 2W)
   coord.valid = true;
   coord.cu = round_code(point.u, point.w);
   coord.cv = round_code(point.v, point.w);
   return coord;
+}
+
+void widen(const Homography& hom, int64_t* h) {
+  for (int i = 0; i < 9; ++i) h[i] = hom.h[i];
+}
+
+}  // namespace
+
+Homogeneous warp_homogeneous(const Mesh& mesh, const Homography& hom, int x, int y, int channel) {
+  int64_t h[9];
+  widen(hom, h);
+  return homogeneous(mesh, h, x, y, channel);
+}
+
+Homogeneous warp_homogeneous(const Mesh& mesh, const LineHomography& hom, int x, int y, int channel) {
+  return homogeneous(mesh, hom.h, x, y, channel);
+}
+
+Coord warp_coord(const Mesh& mesh, const Homography& hom, int x, int y, int channel,
+                 uint32_t w_min) {
+  int64_t h[9];
+  widen(hom, h);
+  return coordinate(mesh, h, 0, x, y, channel, w_min);
+}
+
+Coord warp_coord(const Mesh& mesh, const LineHomography& hom, int x, int y, int channel,
+                 uint32_t w_min) {
+  return coordinate(mesh, hom.h, 4, x, y, channel, w_min);
 }
 
 // -----------------------------------------------------------------------------
@@ -218,12 +265,19 @@ int filter_channel(int t00, int t01, int t10, int t11, int fx, int fy) {
 
 int sample_channel(const SrcImage& image, int channel, const Coord& coord, bool border_mode,
                    uint32_t border_rgb30) {
+  return sample_channel(image, channel, coord, border_mode, border_rgb30, nullptr, nullptr);
+}
+
+int sample_channel(const SrcImage& image, int channel, const Coord& coord, bool border_mode,
+                   uint32_t border_rgb30, const PoisonMap* poison, bool* poisoned) {
   int border = component(border_rgb30, channel);
   if (!coord.valid) return border;
 
-  int x0 = coord.cu >> 8, fx = coord.cu & 255;
-  int y0 = coord.cv >> 8, fy = coord.cv & 255;
+  int  x0 = coord.cu >> 8, fx = coord.cu & 255;
+  int  y0 = coord.cv >> 8, fy = coord.cv & 255;
+  bool hit = false;
 
+  // Every texel of the footprint is read, whatever its weight
   auto texel = [&](int x, int y) {
     if (border_mode) {
       if (x < 0 || y < 0 || x >= image.width || y >= image.height) return border;
@@ -231,11 +285,14 @@ int sample_channel(const SrcImage& image, int channel, const Coord& coord, bool 
       x = std::min(image.width - 1, std::max(0, x));
       y = std::min(image.height - 1, std::max(0, y));
     }
+    if (poison && poison->at(x, y)) hit = true;
     return component(image.at(x, y), channel);
   };
 
-  return filter_channel(texel(x0, y0), texel(x0 + 1, y0), texel(x0, y0 + 1), texel(x0 + 1, y0 + 1),
-                        fx, fy);
+  int value = filter_channel(texel(x0, y0), texel(x0 + 1, y0), texel(x0, y0 + 1),
+                             texel(x0 + 1, y0 + 1), fx, fy);
+  if (poisoned) *poisoned = hit;
+  return hit ? border : value;
 }
 
 uint32_t warp_pixel(const SrcImage& image, const Mesh& mesh, const Homography& hom, int x, int y,
@@ -254,11 +311,46 @@ uint32_t warp_pixel(const SrcImage& image, const Mesh& mesh, const Homography& h
 // -----------------------------------------------------------------------------
 std::vector<uint32_t> warp_line(const SrcImage& image, const Mesh& mesh, const Homography& hom,
                                 int y, const WarpConfig& config) {
+  return warp_line(image, mesh, LineHomography::from(hom), y, config);
+}
+
+std::vector<uint32_t> warp_line(const SrcImage& image, const Mesh& mesh, const LineHomography& hom,
+                                int y, const WarpConfig& config, int* poisoned_pixels) {
   std::vector<uint32_t> line(config.h_active);
-  for (int x = 0; x < config.h_active; ++x)
-    line[x] = warp_pixel(image, mesh, hom, x, y, config.w_min, config.border_mode,
-                         config.border_rgb30);
+  int                   count = 0;
+  for (int x = 0; x < config.h_active; ++x) {
+    uint32_t pixel = 0;
+    bool     any = false;
+    for (int channel = kRed; channel <= kBlue; ++channel) {
+      Coord coord = warp_coord(mesh, hom, x, y, channel, config.w_min);
+      bool  poisoned = false;
+      int   value = sample_channel(image, channel, coord, config.border_mode, config.border_rgb30,
+                                   config.poison, &poisoned);
+      any |= poisoned;
+      pixel |= uint32_t(value) << (10 * channel);
+    }
+    line[x] = pixel;
+    count += any;
+  }
+  if (poisoned_pixels) *poisoned_pixels = count;
   return line;
+}
+
+std::vector<uint32_t> warp_frame_lines(const SrcImage& image, const Mesh& mesh,
+                                       const std::vector<Homography>& per_band,
+                                       const std::vector<uint8_t>& restart, const WarpConfig& config) {
+  if (per_band.size() < size_t(config.v_active / kBandLines))
+    throw std::invalid_argument("warp_frame_lines: one homography per band needed");
+  std::vector<uint32_t> frame(size_t(config.h_active) * config.v_active);
+  for (int y = 0; y < config.v_active; ++y) {
+    int  band = y / kBandLines;
+    bool fresh = band == 0 || (size_t(band) < restart.size() && restart[size_t(band)]);
+    const Homography& previous = fresh ? per_band[size_t(band)] : per_band[size_t(band) - 1];
+    LineHomography    hom = interpolate_line(previous, per_band[size_t(band)], y % kBandLines);
+    std::vector<uint32_t> line = warp_line(image, mesh, hom, y, config);
+    std::copy(line.begin(), line.end(), frame.begin() + size_t(y) * config.h_active);
+  }
+  return frame;
 }
 
 std::vector<uint32_t> warp_frame(const SrcImage& image, const Mesh& mesh,

@@ -16,6 +16,7 @@ void PoseDriver::drive(TopPins& pins, const CycleInfo& info) {
   if (!current_ && !pending_.empty() && pending_.front()->not_before <= info.cycle) {
     current_ = pending_.front();
     pending_.pop_front();
+    current_->present_cycle = info.cycle;
   }
 
   // Idle cycles carry random payload so that nothing relies on it
@@ -38,7 +39,7 @@ void PoseDriver::sample(const TopPins& pins, const CycleInfo& info) {
   if (info.in_reset) return;
 
   if (pose.valid && expect_ready) {
-    bool expected = expect_ready(pose.eye, info.cycle);
+    bool expected = expect_ready(pose.eye, pose.band, info.cycle);
     if (expected != pose.ready)
       TB_ERROR(info.cycle, "pose: pose_ready %d for eye %d, expected %d", pose.ready, pose.eye, expected);
   }

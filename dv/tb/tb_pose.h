@@ -22,8 +22,9 @@ struct PoseXfer {
   uint64_t                not_before = 0;
 
   // Results
-  bool     done         = false;
-  uint64_t accept_cycle = 0;
+  bool     done          = false;
+  uint64_t present_cycle = 0;  // first cycle with pose_valid
+  uint64_t accept_cycle  = 0;
 };
 
 using PoseXferPtr = std::shared_ptr<PoseXfer>;
@@ -42,7 +43,7 @@ class PoseDriver : public Component {
   // Called for every transfer taken, in the cycle of its edge
   std::function<void(const PoseXfer&, uint64_t cycle)> on_accept;
   // Expected pose_ready for the eye named on the port, checked when set
-  std::function<bool(int eye, uint64_t cycle)>         expect_ready;
+  std::function<bool(int eye, int band, uint64_t cycle)> expect_ready;
 
  private:
   Rng&                    rng_;

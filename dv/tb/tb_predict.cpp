@@ -41,7 +41,19 @@ bool serial_newer(uint16_t seq, uint16_t last) {
   return distance >= 1 && distance <= 32767;
 }
 
+const uint32_t kEyeShadowed[] = {reg::kEyeCtrl,  reg::kHTotal,    reg::kVTotal90,  reg::kVTotal72,
+                                 reg::kActive,   reg::kJobLead,   reg::kSrcSize,   reg::kSrcPitch,
+                                 reg::kMeshPitch, reg::kFlipLead, reg::kLookahead};
+
 }  // namespace
+
+bool reg::shadowed(uint32_t address) {
+  if (address == kWMin) return true;
+  if (address < 0x100 || address >= 0x300) return false;
+  for (uint32_t offset : kEyeShadowed)
+    if ((address & 0xFF) == offset) return true;
+  return false;
+}
 
 Predictor::Predictor(Env& env) : env_(env) {
   env_.axil.on_write_accept = [this](const AxiLiteOp& op, uint64_t cycle) {
@@ -52,20 +64,22 @@ Predictor::Predictor(Env& env) : env_(env) {
     for (int i = 0; i < 9; ++i) hom.h[i] = xfer.coeff[i];
     on_pose(xfer.eye, xfer.band, xfer.seq, hom, cycle);
   };
-  env_.pose.expect_ready = [this](int eye, uint64_t cycle) {
+  env_.pose.expect_ready = [this](int eye, int band, uint64_t cycle) {
     if (!check_pose_ready) return env_.pins().pose.ready;
-    advance(eye, cycle);
-    return eyes_[eye].table.size() < 8;
+    return pose_ready(eye, band, cycle);
   };
   for (int eye = 0; eye < 2; ++eye) env_.sink(eye).on_chunk = [this](const Chunk& chunk) { on_chunk(chunk); };
 }
 
 void Predictor::reset() {
   for (EyeState& eye : eyes_) eye = EyeState();
+  commit_ = Commit();
   writes_.clear();
+  mesh_pairs_[0].clear();
+  mesh_pairs_[1].clear();
   images_.clear();
   meshes_.clear();
-  enable_write_[0] = enable_write_[1] = 0;
+  poisons_.clear();
 }
 
 // -----------------------------------------------------------------------------
@@ -80,24 +94,37 @@ uint32_t Predictor::register_at(uint32_t address, uint64_t cycle) const {
   return value;
 }
 
-bool Predictor::written_near(uint32_t low, uint32_t high, uint64_t cycle, uint64_t after) const {
-  for (auto it = writes_.lower_bound(low); it != writes_.end() && it->first <= high; ++it)
-    for (const auto& [effect, data] : it->second) {
-      if (effect <= after) continue;
-      int64_t distance = int64_t(effect) - int64_t(cycle);
-      if (distance > -timing_margin && distance < timing_margin) return true;
-    }
-  return false;
+uint64_t Predictor::mesh_base_at(int eye, uint64_t cycle) const {
+  uint64_t base = 0;
+  for (const auto& [effect, value] : mesh_pairs_[eye])
+    if (effect <= cycle) base = value;
+  return base;
 }
 
-FrameConfig Predictor::sample_config(int eye, uint64_t cycle) const {
-  auto at = [&](uint32_t offset) { return register_at(reg::eye(eye, offset), cycle); };
+Predictor::Bank Predictor::shadow_bank(uint64_t cycle) const {
+  Bank bank;
+  bank[reg::kWMin] = register_at(reg::kWMin, cycle);
+  for (int eye = 0; eye < 2; ++eye)
+    for (uint32_t offset : kEyeShadowed) bank[reg::eye(eye, offset)] = register_at(reg::eye(eye, offset), cycle);
+  return bank;
+}
+
+FrameConfig Predictor::build_config(int eye, const Bank& bank, uint64_t live_cycle) const {
+  auto shadow = [&](uint32_t address) {
+    auto found = bank.find(address);
+    return found == bank.end() ? reset_value(address) : found->second;
+  };
+  auto at = [&](uint32_t offset) { return shadow(reg::eye(eye, offset)); };
+  // Live-per-frame values are those written before the rollover cycle
+  uint64_t live_at = rules.live_write_in_rollover_waits ? live_cycle : live_cycle + 1;
+  auto     live = [&](uint32_t offset) { return register_at(reg::eye(eye, offset), live_at); };
+
   FrameConfig config;
-  uint32_t control = at(reg::kEyeCtrl), live = at(reg::kLiveCtrl);
+  uint32_t control = at(reg::kEyeCtrl), live_control = live(reg::kLiveCtrl);
   config.enable       = control & 1;
   config.border_mode  = (control >> 1) & 1;
-  config.bpp10        = live & 1;
-  config.refresh72    = (live >> 1) & 1;
+  config.bpp10        = live_control & 1;
+  config.refresh72    = (live_control >> 1) & 1;
   config.h_total      = int(at(reg::kHTotal) & 0xFFF);
   config.v_total      = int((config.refresh72 ? at(reg::kVTotal72) : at(reg::kVTotal90)) & 0xFFF);
   config.h_active     = int(at(reg::kActive) & 0xFFF);
@@ -106,47 +133,121 @@ FrameConfig Predictor::sample_config(int eye, uint64_t cycle) const {
   config.src_width    = int(at(reg::kSrcSize) & 0xFFF);
   config.src_height   = int((at(reg::kSrcSize) >> 16) & 0xFFF);
   config.src_pitch    = int(at(reg::kSrcPitch) & 0xFFFF);
-  config.mesh_base    = (uint64_t(at(reg::kMeshBaseHi) & 0xFF) << 32) | (at(reg::kMeshBaseLo) & 0xFFFFFFE0u);
+  config.mesh_base    = mesh_base_at(eye, live_at);
   config.mesh_pitch   = at(reg::kMeshPitch) & 0xFFE0;
-  config.border_rgb30 = at(reg::kBorderColor) & 0x3FFFFFFF;
-  config.w_min        = register_at(reg::kWMin, cycle);
+  config.border_rgb30 = live(reg::kBorderColor) & 0x3FFFFFFF;
+  config.w_min        = shadow(reg::kWMin);
+  config.flip_lead    = at(reg::kFlipLead) & 0xFFFFFF;
+  config.epoch        = eyes_[eye].epoch;
   return config;
+}
+
+// -----------------------------------------------------------------------------
+// Commits, rollovers and eye start
+// -----------------------------------------------------------------------------
+int Predictor::commit_response(uint64_t cycle) const {
+  auto found = commit_.responses.find(cycle);
+  return found == commit_.responses.end() ? -1 : found->second;
+}
+
+void Predictor::take_commit(int eye, uint64_t cycle) {
+  EyeState& state = eyes_[eye];
+  state.bank  = commit_.bank;
+  state.epoch = commit_.applied + 1;
+  commit_.taken[eye] = true;
+  if (commit_.taken[0] && commit_.taken[1]) {
+    ++commit_.applied;
+    commit_.pending  = false;
+    commit_.taken[0] = commit_.taken[1] = false;
+    TB_INFO("predictor: commit %u applied at cycle %llu", commit_.applied, (unsigned long long)cycle);
+  }
+}
+
+void Predictor::start_eye(int eye, uint64_t cycle) {
+  EyeState& state   = eyes_[eye];
+  state.started     = true;
+  state.start_cycle = cycle + uint64_t(std::max<int64_t>(enable_offset, 0));
+  state.raster      = build_config(eye, state.bank, state.start_cycle);
+  state.raster_v90  = state.bank.count(reg::eye(eye, reg::kVTotal90)) ? state.bank[reg::eye(eye, reg::kVTotal90)]
+                                                                       : reset_value(reg::eye(eye, reg::kVTotal90));
+  state.raster_v72  = state.bank.count(reg::eye(eye, reg::kVTotal72)) ? state.bank[reg::eye(eye, reg::kVTotal72)]
+                                                                       : reset_value(reg::eye(eye, reg::kVTotal72));
+  state.has_last    = false;
+  state.table.clear();
+  env_.sink(eye).slice_width = state.raster.h_active / 4;
+  roll(eye, 0, state.start_cycle);
+}
+
+void Predictor::roll(int eye, int frame, uint64_t cycle) {
+  EyeState& state = eyes_[eye];
+  if (commit_.pending && !commit_.taken[eye] && commit_.cycle < cycle) take_commit(eye, cycle);
+  FrameConfig config = build_config(eye, state.bank, cycle);
+
+  // Raster registers other than the refresh select stay as the eye started
+  const FrameConfig& raster = state.raster;
+  auto v_total = [&](const Bank& bank, uint32_t offset) {
+    auto found = bank.find(reg::eye(eye, offset));
+    return found == bank.end() ? reset_value(reg::eye(eye, offset)) : found->second;
+  };
+  bool moved = config.h_total != raster.h_total || config.h_active != raster.h_active ||
+               config.v_active != raster.v_active || config.job_lead != raster.job_lead ||
+               v_total(state.bank, reg::kVTotal90) != state.raster_v90 ||
+               v_total(state.bank, reg::kVTotal72) != state.raster_v72;
+  if (moved)
+    TB_ERROR(cycle, "predictor: raster change of a running eye %d at frame %d is not modeled", eye, frame);
+  if (!config.enable)
+    TB_ERROR(cycle, "predictor: clearing ENABLE of eye %d is not modeled", eye);
+  state.configs[frame] = config;
 }
 
 void Predictor::on_write(uint32_t address, uint32_t data, uint64_t cycle) {
   writes_[address].push_back({cycle + 1, data});
+
+  // COMMIT copies the shadow bank; disabled eyes take it at once
+  if (address == reg::kCtrl && (data & 1)) {
+    advance(0, cycle);
+    advance(1, cycle);
+    if (commit_.pending) {
+      ++commit_.errors;
+      commit_.responses[cycle] = 2;
+      return;
+    }
+    commit_.pending  = true;
+    commit_.cycle    = cycle;
+    commit_.bank     = shadow_bank(cycle + 1);
+    commit_.taken[0] = commit_.taken[1] = false;
+    commit_.responses[cycle] = 0;
+    bool starting[2] = {false, false};
+    for (int eye = 0; eye < 2; ++eye)
+      if (!eyes_[eye].started) {
+        take_commit(eye, cycle);
+        starting[eye] = eyes_[eye].bank[reg::eye(eye, reg::kEyeCtrl)] & 1;
+      }
+    for (int eye = 0; eye < 2; ++eye)
+      if (starting[eye]) start_eye(eye, cycle);
+    return;
+  }
   if (address < 0x100 || address >= 0x300) return;
 
-  int      eye    = int((address - 0x100) >> 8);
-  uint32_t offset = address & 0xFF;
-  EyeState& state = eyes_[eye];
+  int       eye    = int((address - 0x100) >> 8);
+  uint32_t  offset = address & 0xFF;
+  EyeState& state  = eyes_[eye];
 
-  if (offset == reg::kEyeCtrl) {
-    if ((data & 1) && !state.started) {
-      state.started     = true;
-      state.start_cycle = cycle + uint64_t(std::max<int64_t>(enable_offset, 1));
-      enable_write_[eye] = cycle + 1;
-      state.raster      = sample_config(eye, state.start_cycle);
-      env_.sink(eye).slice_width = state.raster.h_active / 4;
-    } else if (!(data & 1) && state.started) {
-      TB_ERROR(cycle, "predictor: clearing ENABLE of eye %d is not modeled", eye);
-    }
-  }
-
-  bool raster = offset == reg::kHTotal || offset == reg::kVTotal90 || offset == reg::kVTotal72 ||
-                offset == reg::kActive || offset == reg::kJobLead ||
-                (offset == reg::kLiveCtrl && ((data >> 1) & 1) != uint32_t(state.raster.refresh72));
-  if (raster && state.started)
-    TB_ERROR(cycle, "predictor: raster change of a running eye %d is not modeled", eye);
+  // The low word waits for the upper one
+  if (offset == reg::kMeshBaseHi)
+    mesh_pairs_[eye].push_back(
+        {cycle + 1, (uint64_t(data & 0xFF) << 32) | (register_at(reg::eye(eye, reg::kMeshBaseLo), cycle + 1) & 0xFFFFFFE0u)});
 
   // Arming a flip
   if (offset == reg::kBufBaseHi) {
     advance(eye, cycle);
     if (state.flip.pending) ++state.flips_replaced;
+    auto lead = state.bank.find(reg::eye(eye, reg::kFlipLead));
     state.flip.pending   = true;
     state.flip.arm_cycle = cycle;
-    state.flip.lead      = register_at(reg::eye(eye, reg::kFlipLead), cycle) & 0xFFFFFF;
-    state.flip.address   = (uint64_t(data & 0xFF) << 32) |
+    state.flip.lead      = (lead == state.bank.end() ? reset_value(reg::eye(eye, reg::kFlipLead)) : lead->second) &
+                      0xFFFFFF;
+    state.flip.address = (uint64_t(data & 0xFF) << 32) |
                          (register_at(reg::eye(eye, reg::kBufBaseLo), cycle + 1) & 0xFFFFFFC0u);
   }
 }
@@ -156,26 +257,57 @@ void Predictor::on_write(uint32_t address, uint32_t data, uint64_t cycle) {
 // -----------------------------------------------------------------------------
 int Predictor::bands(int eye) const { return eyes_[eye].raster.v_active / vgm::kBandLines; }
 
-uint64_t Predictor::slot_cycle(int eye, int frame, int line) const {
-  const EyeState&    state  = eyes_[eye];
-  const FrameConfig& raster = state.raster;
-  int64_t lines = int64_t(raster.v_total - raster.v_active) + int64_t(frame) * raster.v_total + line;
-  return state.start_cycle + uint64_t(lines * raster.h_total);
+const FrameConfig& Predictor::frame_config(int eye, int frame) {
+  EyeState& state = eyes_[eye];
+  auto found = state.configs.find(frame);
+  if (found != state.configs.end()) return found->second;
+  // Not rolled yet: what the registers give now
+  state.provisional = build_config(eye, state.bank, env_.cycle() + 1);
+  return state.provisional;
 }
 
-uint64_t Predictor::issue_cycle(int eye, int frame, int band) const {
+uint64_t Predictor::slot_cycle(int eye, int frame, int line) {
+  EyeState&          state  = eyes_[eye];
+  const FrameConfig& raster = state.raster;
+  uint64_t           ht     = uint64_t(raster.h_total);
+
+  // Each frame's trailing blanking runs with that frame's refresh select
+  auto cached = state.active_start.find(frame);
+  uint64_t start;
+  if (cached != state.active_start.end()) {
+    start = cached->second;
+  } else {
+    start = state.start_cycle + uint64_t(frame_config(eye, 0).v_total - raster.v_active) * ht;
+    for (int f = 1; f <= frame; ++f) {
+      auto known = state.active_start.find(f);
+      if (known != state.active_start.end()) {
+        start = known->second;
+        continue;
+      }
+      bool rolled = state.configs.count(f - 1) != 0;
+      start += uint64_t(frame_config(eye, f - 1).v_total) * ht;
+      if (rolled) state.active_start[f] = start;
+    }
+    if (frame == 0 && state.configs.count(0)) state.active_start[0] = start;
+  }
+  return start + uint64_t(line) * ht;
+}
+
+uint64_t Predictor::issue_cycle(int eye, int frame, int band) {
   return slot_cycle(eye, frame, band * vgm::kBandLines) - uint64_t(eyes_[eye].raster.job_lead);
 }
 
-uint64_t Predictor::rollover_cycle(int eye, int frame) const {
+uint64_t Predictor::rollover_cycle(int eye, int frame) {
   if (frame == 0) return eyes_[eye].start_cycle;
   return issue_cycle(eye, frame - 1, bands(eye) - 1);
 }
 
-std::pair<int, int> Predictor::flip_band(int eye, uint64_t cycle) const {
-  const EyeState& state = eyes_[eye];
-  uint64_t        lead  = register_at(reg::eye(eye, reg::kFlipLead), cycle) & 0xFFFFFF;
-  int             frame = state.next_frame, band = state.next_band;
+std::pair<int, int> Predictor::flip_band(int eye, uint64_t cycle) {
+  EyeState& state = eyes_[eye];
+  advance(eye, cycle);
+  uint64_t lead  = state.flip.pending && state.flip.arm_cycle == cycle ? state.flip.lead
+                                                                       : state.configs.rbegin()->second.flip_lead;
+  int      frame = state.next_frame, band = state.next_band;
   while (issue_cycle(eye, frame, band) < cycle + lead) {
     if (++band == bands(eye)) {
       band = 0;
@@ -188,34 +320,22 @@ std::pair<int, int> Predictor::flip_band(int eye, uint64_t cycle) const {
 bool Predictor::band_buffer(int eye, int frame, int band, uint64_t* base) const {
   auto found = eyes_[eye].band_buffer.find({frame, band});
   if (found == eyes_[eye].band_buffer.end()) return false;
-  *base = found->second;
+  if (base) *base = found->second;
   return true;
 }
 
 void Predictor::calibrate_issue(int eye, int frame, int band, uint64_t cycle) {
-  EyeState& state  = eyes_[eye];
-  int64_t   offset = int64_t(cycle) - int64_t(issue_cycle(eye, frame, band));
+  EyeState& state = eyes_[eye];
+  if (std::make_pair(state.next_frame, state.next_band) > std::make_pair(frame, band))
+    TB_ERROR(cycle, "predictor: eye %d calibrated on band %d of frame %d after it was processed", eye, band, frame);
+  int64_t offset = int64_t(cycle) - int64_t(issue_cycle(eye, frame, band));
   TB_INFO("predictor: eye %d band %d of frame %d issues at %llu, %+lld cycles from the nominal raster", eye, band,
           frame, (unsigned long long)cycle, (long long)offset);
-  if (std::llabs(offset) > 8)
-    TB_ERROR(cycle, "predictor: eye %d raster starts %+lld cycles from its enabling write, beyond 8", eye,
+  if (std::llabs(offset) > 64)
+    TB_ERROR(cycle, "predictor: eye %d raster starts %+lld cycles from its enabling commit, beyond 64", eye,
              (long long)offset);
   state.start_cycle = uint64_t(int64_t(state.start_cycle) + offset);
-}
-
-const FrameConfig& Predictor::frame_config(int eye, int frame) {
-  EyeState& state = eyes_[eye];
-  auto found = state.configs.find(frame);
-  if (found != state.configs.end()) return found->second;
-
-  uint64_t rollover = rollover_cycle(eye, frame);
-  // Frame 0 starts with the enabling write, so only later writes can be ambiguous
-  uint32_t low = reg::eye(eye, 0), high = reg::eye(eye, 0xFC);
-  uint64_t after = frame == 0 ? enable_write_[eye] : 0;
-  if (written_near(low, high, rollover, after) || written_near(reg::kWMin, reg::kWMin, rollover, after))
-    TB_ERROR(rollover, "predictor: eye %d register write within %lld cycles of the rollover of frame %d", eye,
-             (long long)timing_margin, frame);
-  return state.configs[frame] = sample_config(eye, rollover);
+  state.active_start.clear();
 }
 
 // -----------------------------------------------------------------------------
@@ -229,6 +349,7 @@ void Predictor::issue(int eye) {
   if (state.flip.pending && cycle >= state.flip.arm_cycle + state.flip.lead) {
     state.buffer       = state.flip.address;
     state.flip.pending = false;
+    state.restart.insert({frame, band});
   }
   state.band_buffer[{frame, band}] = state.buffer;
 
@@ -240,9 +361,11 @@ void Predictor::issue(int eye) {
                     state.table.end());
   state.selected[{frame, band}] = state.current;
 
+  // The last band's issue is the frame rollover
   if (++state.next_band == bands(eye)) {
     state.next_band = 0;
     ++state.next_frame;
+    roll(eye, state.next_frame, cycle);
   }
 }
 
@@ -259,26 +382,66 @@ bool Predictor::selected(int eye, int frame, int band, vgm::Homography* hom) con
   return true;
 }
 
+bool Predictor::restarts(int eye, int frame, int band) const {
+  return band == 0 || eyes_[eye].restart.count({frame, band}) != 0;
+}
+
+bool Predictor::line_homography(int eye, int frame, int line, vgm::LineHomography* hom) const {
+  int             band = line / vgm::kBandLines;
+  vgm::Homography now, previous;
+  if (!selected(eye, frame, band, &now)) return false;
+  previous = now;
+  if (!restarts(eye, frame, band) && !selected(eye, frame, band - 1, &previous)) return false;
+  if (hom) *hom = vgm::interpolate_line(previous, now, line % vgm::kBandLines);
+  return true;
+}
+
+bool Predictor::pose_ready(int eye, int band, uint64_t cycle) {
+  EyeState& state = eyes_[eye];
+  advance(eye, cycle);
+  if (!state.started || state.table.size() < 8) return true;
+  bool removes = std::any_of(state.table.begin(), state.table.end(),
+                             [band](const PoseEntry& entry) { return entry.band >= band; });
+  if (rules.pose_ready_ignores_checks) return removes;
+  bool late = band < state.next_band || issue_cycle(eye, state.next_frame, state.next_band) == cycle;
+  return removes && !late && band < bands(eye);
+}
+
 void Predictor::on_pose(int eye, int band, uint16_t seq, const vgm::Homography& hom, uint64_t cycle) {
   EyeState& state = eyes_[eye];
   advance(eye, cycle);
 
+  // A disabled eye's transfers are taken and dropped
+  if (!state.started) {
+    ++state.dropped_poses;
+    if (!rules.dropped_pose_keeps_sequence) {
+      state.has_last = true;
+      state.last_seq = seq;
+    }
+    return;
+  }
+
   // An issue in this cycle goes first and does not see this transfer
-  bool issuing      = state.started && issue_cycle(eye, state.next_frame, state.next_band) == cycle;
+  bool issuing      = issue_cycle(eye, state.next_frame, state.next_band) == cycle;
   int  issuing_band = state.next_band;
+  bool full         = state.table.size() >= 8;
   if (issuing) issue(eye);
 
-  int band_count = state.started ? bands(eye)
-                                 : int((register_at(reg::eye(eye, reg::kActive), cycle) >> 16) & 0xFFF) /
-                                       vgm::kBandLines;
-  bool late     = (issuing && band == issuing_band) || band < state.next_band;
-  bool stale    = state.has_last && !serial_newer(seq, state.last_seq);
-  bool range    = band >= band_count;
+  bool late  = (issuing && band == issuing_band) || band < state.next_band;
+  bool stale = state.has_last && !serial_newer(seq, state.last_seq);
+  bool range = band >= bands(eye);
   if (late || stale || range) {
     ++state.rejects;
     return;
   }
-  if (state.table.size() >= 8) TB_ERROR(cycle, "predictor: pose taken by eye %d with a full table", eye);
+
+  // A new entry replaces every entry aimed at its band or later
+  size_t before = state.table.size();
+  state.table.erase(std::remove_if(state.table.begin(), state.table.end(),
+                                   [band](const PoseEntry& entry) { return entry.band >= band; }),
+                    state.table.end());
+  if (full && state.table.size() == before)
+    TB_ERROR(cycle, "predictor: pose taken by eye %d with a full table and nothing to replace", eye);
   state.table.push_back({band, seq, hom});
   state.has_last = true;
   state.last_seq = seq;
@@ -297,6 +460,31 @@ const vgm::SrcImage& Predictor::image(uint64_t base, const FrameConfig& config) 
   for (size_t i = 0; i < bytes; ++i) buffer[i] = env_.memory.read8(base + i);
   return images_[key] =
              vgm::untile_image(buffer.data(), bytes, config.src_width, config.src_height, uint32_t(config.src_pitch));
+}
+
+const vgm::PoisonMap* Predictor::poison(uint64_t base, const FrameConfig& config) {
+  auto key   = std::make_tuple(base, config.src_width, config.src_height, config.src_pitch);
+  auto found = poisons_.find(key);
+  if (found == poisons_.end()) {
+    // A tile is poisoned when its fill meets an error range, on every fetch
+    vgm::PoisonMap map;
+    map.columns = (config.src_width + 3) / 4;
+    map.rows    = (config.src_height + 3) / 4;
+    map.tile.assign(size_t(map.columns) * map.rows, 0);
+    bool any = false;
+    for (int ty = 0; ty < map.rows; ++ty)
+      for (int tx = 0; tx < map.columns; ++tx) {
+        uint64_t low = base + 64ull * (uint64_t(ty) * uint64_t(config.src_pitch) + uint64_t(tx));
+        for (const ErrorRange& range : env_.axi.errors())
+          if (low < range.high && low + 64 > range.low) {
+            map.tile[size_t(ty) * map.columns + tx] = 1;
+            any = true;
+          }
+      }
+    if (!any) map.tile.clear();
+    found = poisons_.emplace(key, map).first;
+  }
+  return found->second.empty() ? nullptr : &found->second;
 }
 
 const vgm::Mesh& Predictor::mesh(const FrameConfig& config) {
@@ -324,10 +512,10 @@ const std::vector<uint32_t>& Predictor::expected_line(int eye, int frame, int li
   EyeState& state = eyes_[eye];
   if (state.cached_line == std::make_pair(frame, line)) return state.line_pixels;
 
-  const FrameConfig& config = frame_config(eye, frame);
-  int                band   = line / vgm::kBandLines;
-  vgm::Homography    hom    = vgm::Homography::identity();
-  if (!selected(eye, frame, band, &hom))
+  const FrameConfig&  config = frame_config(eye, frame);
+  int                 band   = line / vgm::kBandLines;
+  vgm::LineHomography hom    = vgm::LineHomography::from(vgm::Homography::identity());
+  if (!line_homography(eye, frame, line, &hom))
     TB_ERROR(env_.cycle(), "predictor: eye %d line %d of frame %d arrived before its band issued", eye, line, frame);
   uint64_t base = state.band_buffer.count({frame, band}) ? state.band_buffer[{frame, band}] : 0;
 
@@ -337,7 +525,8 @@ const std::vector<uint32_t>& Predictor::expected_line(int eye, int frame, int li
   warp.w_min        = config.w_min;
   warp.border_mode  = config.border_mode;
   warp.border_rgb30 = config.border_rgb30;
-  state.line_pixels = vgm::warp_line(image(base, config), mesh(config), hom, line, warp);
+  warp.poison       = poison(base, config);
+  state.line_pixels = vgm::warp_line(image(base, config), mesh(config), hom, line, warp, &state.line_poisoned);
   state.cached_line = {frame, line};
   return state.line_pixels;
 }
@@ -345,6 +534,33 @@ const std::vector<uint32_t>& Predictor::expected_line(int eye, int frame, int li
 // -----------------------------------------------------------------------------
 // Scoreboard
 // -----------------------------------------------------------------------------
+// After a stall past the bound the stream resumes at a start of frame. The
+// frame is found by its epoch and bit rate among those whose rollover passed.
+bool Predictor::resync_frame(int eye, const Chunk& chunk) {
+  EyeState& state = eyes_[eye];
+  int       first = state.frame;
+  if (state.line != 0 || state.slice != 0) {
+    ++state.stats.cut_frames;
+    TB_ERROR(chunk.first_cycle, "stream %d: frame %d cut off at line %d slice %d by a start of frame", eye,
+             state.frame, state.line, state.slice);
+    ++first;
+  }
+  for (int frame = first; frame < state.next_frame; ++frame) {
+    const FrameConfig& config = frame_config(eye, frame);
+    if (int(config.epoch & 15) != chunk.user.epoch || config.bpp10 != chunk.user.bpp10) continue;
+    if (frame == state.frame && state.line == 0 && state.slice == 0) return true;
+    int skipped = frame - state.frame;
+    state.stats.dropped_frames += uint64_t(skipped);
+    TB_INFO("stream %d: resumes at frame %d, %d whole frames dropped before it", eye, frame, skipped);
+    state.frame = frame;
+    state.line = state.slice = 0;
+    return true;
+  }
+  TB_ERROR(chunk.first_cycle, "stream %d: start of frame with epoch %d and bpp10 %d matches no frame from %d on", eye,
+           chunk.user.epoch, chunk.user.bpp10, first);
+  return false;
+}
+
 void Predictor::on_chunk(const Chunk& chunk) {
   int       eye   = chunk.eye;
   EyeState& state = eyes_[eye];
@@ -357,6 +573,14 @@ void Predictor::on_chunk(const Chunk& chunk) {
     return;
   }
   advance(eye, cycle + 1);
+
+  // Frames dropped whole after a long stall
+  if (allow_frame_drops && user.start_of_frame && user.line == 0 && user.slice == 0) {
+    const FrameConfig& here = frame_config(eye, state.frame);
+    bool expected = state.line == 0 && state.slice == 0 && int(here.epoch & 15) == user.epoch &&
+                    here.bpp10 == user.bpp10;
+    if (!expected) resync_frame(eye, chunk);
+  }
 
   // Position and markers
   if (user.line != state.line || user.slice != state.slice) {
@@ -374,16 +598,32 @@ void Predictor::on_chunk(const Chunk& chunk) {
   if (user.start_of_frame != (first && slice == 0) || user.start_of_line != (slice == 0))
     TB_ERROR(cycle, "stream %d: line %d slice %d start_of_frame %d start_of_line %d", eye, line, slice,
              user.start_of_frame, user.start_of_line);
-  if (user.epoch != 0) TB_ERROR(cycle, "stream %d: line %d epoch %d, expected 0 with no COMMIT", eye, line, user.epoch);
 
   const FrameConfig& config = frame_config(eye, frame);
+  int epoch = int(config.epoch & 15);
   int width = config.h_active / 4;
   if (user.bpp10 != config.bpp10)
     TB_ERROR(cycle, "stream %d: frame %d line %d bpp10 %d, expected %d", eye, frame, line, user.bpp10, config.bpp10);
-  uint32_t tuser = vgm::chunk_user(line, slice, user.copy_above, config.bpp10, 0).pack();
-  if (chunk.tuser != tuser)
-    TB_ERROR(cycle, "stream %d: frame %d line %d slice %d TUSER 0x%06x, expected 0x%06x", eye, frame, line, slice,
-             chunk.tuser, tuser);
+  if (user.epoch != epoch)
+    TB_ERROR_QUIET(cycle, state.stats.torn_frames.size() > 4, "stream %d: frame %d line %d slice %d epoch %d, expected %d",
+                   eye, frame, line, slice, user.epoch, epoch);
+
+  // One epoch per frame on the stream, whatever the model says
+  if (first && slice == 0)
+    state.frame_epoch_seen = user.epoch;
+  else if (user.epoch != state.frame_epoch_seen && state.frame_epoch_seen >= 0) {
+    ++state.stats.epoch_splits;
+    TB_ERROR(cycle, "stream %d: frame %d line %d carries epoch %d after epoch %d", eye, frame, line, user.epoch,
+             state.frame_epoch_seen);
+    state.frame_epoch_seen = user.epoch;
+  }
+
+  uint32_t tuser = vgm::chunk_user(line, slice, user.copy_above, config.bpp10, epoch).pack();
+  if (chunk.tuser != tuser) {
+    state.stats.torn_frames.insert(frame);
+    TB_ERROR_QUIET(cycle, state.stats.torn_frames.size() > 4, "stream %d: frame %d line %d slice %d TUSER 0x%06x, expected 0x%06x",
+                   eye, frame, line, slice, chunk.tuser, tuser);
+  }
 
   // Codec state per slice, rate taken from the frame
   if (state.encoders.size() != 4 || state.encoders[0].slice_width() != width) {
@@ -434,13 +674,18 @@ void Predictor::on_chunk(const Chunk& chunk) {
     if (cycle + 8 < slot + 2 * uint64_t(width))
       TB_ERROR(cycle, "stream %d: line %d slice %d presented at %llu, before slot %llu + 2W", eye, line, slice,
                (unsigned long long)cycle, (unsigned long long)slot);
-    if (slice == 3 && chunk.last_cycle > slot) state.stats.max_latency = std::max(state.stats.max_latency, chunk.last_cycle - slot);
+    if (slice == 3) {
+      if (chunk.last_cycle > slot) state.stats.max_latency = std::max(state.stats.max_latency, chunk.last_cycle - slot);
+      state.stats.poisoned_pixels += uint64_t(state.line_poisoned);
+    }
   }
+  if (slice == 3) state.stats.line_done[{frame, line}] = chunk.last_cycle;
 
   if (chunk.bytes == expected) {
     ++state.stats.matched;
   } else {
     ++state.stats.mismatched;
+    state.stats.torn_frames.insert(frame);
     size_t at = 0;
     while (at < chunk.bytes.size() && at < expected.size() && chunk.bytes[at] == expected[at]) ++at;
     int got  = at < chunk.bytes.size() ? chunk.bytes[at] : -1;
@@ -462,9 +707,9 @@ void Predictor::on_chunk(const Chunk& chunk) {
         }
     }
     TB_ERROR_QUIET(cycle, state.stats.mismatched > 12,
-             "stream %d: frame %d line %d slice %d%s differs from the model at byte %zu (0x%02x, expected 0x%02x), "
-             "decoded pixels differ by up to %d LSB at slice x %d",
-             eye, frame, line, slice, user.copy_above ? " (copy-above)" : "", at, got, want, worst, worst_x);
+                   "stream %d: frame %d line %d slice %d%s differs from the model at byte %zu (0x%02x, expected "
+                   "0x%02x), decoded pixels differ by up to %d LSB at slice x %d",
+                   eye, frame, line, slice, user.copy_above ? " (copy-above)" : "", at, got, want, worst, worst_x);
   }
 
   // The model decoder on the design's stream must land on the encoder's reconstruction
@@ -473,8 +718,9 @@ void Predictor::on_chunk(const Chunk& chunk) {
     ++state.stats.decode_checks;
     if (decoder.recon() != encoder.recon() || decoder.has_above() != encoder.has_above()) {
       ++state.stats.decode_mismatches;
-      TB_ERROR_QUIET(cycle, state.stats.decode_mismatches > 4, "stream %d: frame %d line %d slice %d decodes to a reconstruction other than the model's", eye,
-               frame, line, slice);
+      TB_ERROR_QUIET(cycle, state.stats.decode_mismatches > 4,
+                     "stream %d: frame %d line %d slice %d decodes to a reconstruction other than the model's", eye,
+                     frame, line, slice);
       static_cast<vgm::SliceState&>(decoder) = encoder;
     }
   }
@@ -488,8 +734,9 @@ void Predictor::on_chunk(const Chunk& chunk) {
     state.slice = 0;
     if (++state.line == config.v_active) {
       state.stats.last_frame_crc = vgm::crc32_end(state.stats.frame_crc);
-      TB_INFO("eye %d frame %d complete at cycle %llu, %s, model CRC-32 0x%08x", eye, frame,
-              (unsigned long long)chunk.last_cycle, config.bpp10 ? "10 bpp" : "8 bpp", state.stats.last_frame_crc);
+      TB_INFO("eye %d frame %d complete at cycle %llu, %s, epoch %u, model CRC-32 0x%08x", eye, frame,
+              (unsigned long long)chunk.last_cycle, config.bpp10 ? "10 bpp" : "8 bpp", config.epoch,
+              state.stats.last_frame_crc);
       state.line = 0;
       ++state.frame;
       ++state.stats.frames_done;
@@ -503,16 +750,21 @@ void Predictor::final_checks(int frames_expected) {
     if (!state.started) continue;
     const PredictorStats& stats = state.stats;
     TB_INFO("eye %d: %d frames, %llu chunks, %llu matched, %llu differ, %llu copy-above lines, "
-            "%llu decoder checks, %llu pose rejects predicted, slot to last chunk %llu cycles",
+            "%llu decoder checks, %llu decoder mismatches, %zu torn frames, %llu frames with two epochs, "
+            "%llu frames dropped, %llu pose rejects predicted, %llu poisoned pixels predicted, "
+            "slot to last chunk %llu cycles",
             eye, stats.frames_done, (unsigned long long)stats.chunks, (unsigned long long)stats.matched,
             (unsigned long long)stats.mismatched, (unsigned long long)stats.copy_above_lines,
-            (unsigned long long)stats.decode_checks, (unsigned long long)state.rejects,
-            (unsigned long long)stats.max_latency);
+            (unsigned long long)stats.decode_checks, (unsigned long long)stats.decode_mismatches,
+            stats.torn_frames.size(), (unsigned long long)stats.epoch_splits,
+            (unsigned long long)stats.dropped_frames, (unsigned long long)state.rejects,
+            (unsigned long long)stats.poisoned_pixels, (unsigned long long)stats.max_latency);
     if (stats.frames_done < frames_expected)
       TB_ERROR(env_.cycle(), "eye %d: %d complete frames on the stream, expected %d", eye, stats.frames_done,
                frames_expected);
     if (stats.chunks == 0) TB_ERROR(env_.cycle(), "eye %d: no chunk received", eye);
   }
+  TB_INFO("commits: %u applied, %llu refused while pending", commit_.applied, (unsigned long long)commit_.errors);
 }
 
 }  // namespace tb

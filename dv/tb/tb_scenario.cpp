@@ -32,6 +32,8 @@ EyeSetup eye_setup(const CaseFile& cases, int eye) {
   setup.src_pitch    = int(number("src_pitch", (setup.src_width + 3) / 4));
   setup.mesh_pitch   = uint32_t(number("mesh_pitch", (vgm::mesh_columns(setup.h_active) * 16 + 31) / 32 * 32));
   setup.bpp10        = number("bpp", 8) == 10;
+  setup.refresh72    = number("refresh", 90) == 72;
+  setup.flip_lead    = uint32_t(number("flip_lead", setup.flip_lead));
   setup.border_mode  = text("edge", "clamp") == "border";
   setup.border_rgb30 = uint32_t(number("border_color", 0)) & 0x3FFFFFFF;
   setup.w_min        = uint32_t(cases.number("w_min", setup.w_min));
@@ -69,6 +71,9 @@ vgm::Mesh load_mesh(TestContext& context, const EyeSetup& setup, uint64_t base, 
     mesh = vgm::identity_mesh(setup.h_active, setup.v_active, double(setup.src_width) / setup.h_active);
   else if (kind == "barrel")
     mesh = vgm::barrel_mesh(setup.h_active, setup.v_active, setup.src_width, setup.src_height);
+  else if (kind == "chromatic")
+    mesh = vgm::chromatic_mesh(setup.h_active, setup.v_active, setup.src_width, setup.src_height,
+                               chromatic_target(setup));
   else if (kind == "barrel_strong") {
     vgm::BarrelParams params;
     params.k1          = 0.35;
@@ -79,6 +84,12 @@ vgm::Mesh load_mesh(TestContext& context, const EyeSetup& setup, uint64_t base, 
   } else
     throw std::runtime_error("unknown mesh kind " + kind);
 
+  // Every lens mesh carries real red and blue offsets
+  double separation = vgm::chromatic_separation(mesh);
+  if (kind != "identity" && separation < chromatic_target(setup))
+    TB_ERROR(context.env.cycle(), "mesh %s has %.2f texels of red-to-blue separation, below %.2f", kind.c_str(),
+             separation, chromatic_target(setup));
+
   std::vector<uint8_t> bytes = vgm::serialize_mesh(mesh, setup.mesh_pitch);
   context.env.memory.write(base, bytes.data(), bytes.size());
   context.env.axi.legal().push_back({setup.eye, true, base, base + bytes.size()});
@@ -88,7 +99,9 @@ vgm::Mesh load_mesh(TestContext& context, const EyeSetup& setup, uint64_t base, 
 // -----------------------------------------------------------------------------
 // Registers
 // -----------------------------------------------------------------------------
-void program_eye(Env& env, int eye, const EyeSetup& setup) {
+double chromatic_target(const EyeSetup& setup) { return 16.0 * setup.src_width / 2700.0; }
+
+void program_eye(Env& env, Predictor& predictor, int eye, const EyeSetup& setup) {
   auto write = [&](uint32_t offset, uint32_t value) { env.write(reg::eye(eye, offset), value); };
   write(reg::kHTotal, uint32_t(setup.h_total));
   write(reg::kVTotal90, uint32_t(setup.v_total_90));
@@ -100,16 +113,76 @@ void program_eye(Env& env, int eye, const EyeSetup& setup) {
   write(reg::kMeshBaseLo, uint32_t(setup.mesh_base));
   write(reg::kMeshBaseHi, uint32_t(setup.mesh_base >> 32));
   write(reg::kMeshPitch, setup.mesh_pitch);
-  write(reg::kLiveCtrl, setup.bpp10 ? 1u : 0u);
+  write(reg::kLiveCtrl, (setup.bpp10 ? 1u : 0u) | (setup.refresh72 ? 2u : 0u));
   write(reg::kBorderColor, setup.border_rgb30);
   write(reg::kFlipLead, setup.flip_lead);
+  write(reg::kEyeCtrl, setup.border_mode ? 2u : 0u);
+  env.write(reg::kWMin, setup.w_min);
+
+  // FLIP_LEAD is shadowed, so it is committed before the first flip is armed
+  commit(env, predictor);
+  wait_commit_clear(env, predictor, 4000000);
   write(reg::kBufBaseLo, uint32_t(setup.buffer_base));
   write(reg::kBufBaseHi, uint32_t(setup.buffer_base >> 32));
-  env.write(reg::kWMin, setup.w_min);
 }
 
-void enable_eye(Env& env, int eye, const EyeSetup& setup) {
+void enable_eye(Env& env, Predictor& predictor, int eye, const EyeSetup& setup) {
   env.write(reg::eye(eye, reg::kEyeCtrl), 1u | (setup.border_mode ? 2u : 0u));
+  commit(env, predictor);
+}
+
+bool wait_commit_clear(Env& env, Predictor& predictor, uint64_t limit) {
+  return env.run_until(
+      [&] {
+        predictor.advance(0, env.cycle());
+        predictor.advance(1, env.cycle());
+        return !predictor.commit_pending();
+      },
+      limit, "the pending commit to be taken");
+}
+
+AxiLiteOpPtr commit(Env& env, Predictor& predictor, uint64_t not_before) {
+  wait_commit_clear(env, predictor, 4000000);
+  AxiLiteOpPtr op = env.axil.queue_write(reg::kCtrl, 1, 0xF, -1, not_before);
+  env.run_until([&] { return op->done; }, 4000000, "COMMIT write");
+  int expected = predictor.commit_response(op->accept_cycle);
+  if (op->done && expected >= 0 && op->resp != expected)
+    TB_ERROR(env.cycle(), "COMMIT accepted at %llu answered %u, expected %d", (unsigned long long)op->accept_cycle,
+             op->resp, expected);
+  return op;
+}
+
+bool calibrate(Env& env, Predictor& predictor, const std::vector<int>& eyes,
+               const std::vector<vgm::Homography> homs[2], uint16_t seq[2]) {
+  predictor.check_pose_ready = false;
+  uint64_t now = env.cycle();
+  for (int eye : eyes)
+    for (int band = 0; band < 8; ++band) env.pose.queue(make_pose(eye, band, ++seq[eye], homs[eye][size_t(band)], now));
+
+  // The eye whose band 0 issues first sends its ninth transfer first
+  std::vector<int> order = eyes;
+  std::sort(order.begin(), order.end(),
+            [&](int a, int b) { return predictor.issue_cycle(a, 0, 0) < predictor.issue_cycle(b, 0, 0); });
+  std::vector<PoseXferPtr> ninth;
+  for (int eye : order) ninth.push_back(env.pose.queue(make_pose(eye, 8, ++seq[eye], homs[eye][8], now)));
+
+  auto forward = env.pose.on_accept;
+  bool waited  = true;
+  env.pose.on_accept = [&](const PoseXfer& xfer, uint64_t cycle) {
+    if (xfer.band == 8 && xfer.seq == seq[xfer.eye]) {
+      if (xfer.present_cycle + 1 >= cycle) waited = false;
+      predictor.calibrate_issue(xfer.eye, 0, 0, cycle - 1);
+    }
+    forward(xfer, cycle);
+  };
+  bool done = env.run_until(
+      [&] { return std::all_of(ninth.begin(), ninth.end(), [](const PoseXferPtr& xfer) { return xfer->done; }); },
+      4000000, "band 0 issue for calibration");
+  env.pose.on_accept = forward;
+  predictor.check_pose_ready = true;
+  if (!waited)
+    TB_ERROR(env.cycle(), "calibration: a ninth pose was taken at once, so band 0 had issued before the table filled");
+  return done && waited;
 }
 
 void reset_block(Env& env, Predictor& predictor, int cycles) {
@@ -133,8 +206,13 @@ PoseXfer make_pose(int eye, int band, uint16_t seq, const vgm::Homography& hom, 
   return xfer;
 }
 
+vgm::Homography plan_homography(const PosePlan& plan, const EyeSetup& setup, std::mt19937_64& random) {
+  return vgm::random_homography(random, plan.max_degrees, plan.max_shift, plan.max_perspective,
+                                setup.src_width / 2.0, setup.src_height / 2.0);
+}
+
 std::vector<PoseXfer> plan_poses(Predictor& predictor, int eye, int first, int last, const PosePlan& plan,
-                                 const EyeSetup& setup, std::mt19937_64& random, uint16_t& seq) {
+                                 const EyeSetup& setup, std::mt19937_64& random, uint16_t& seq, uint64_t now) {
   std::vector<PoseXfer> poses;
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   double cx = setup.src_width / 2.0, cy = setup.src_height / 2.0;
@@ -145,12 +223,13 @@ std::vector<PoseXfer> plan_poses(Predictor& predictor, int eye, int first, int l
       if (unit(random) >= plan.fraction) continue;
       uint64_t open  = band == 0 ? predictor.rollover_cycle(eye, frame) : predictor.issue_cycle(eye, frame, band - 1);
       uint64_t close = predictor.issue_cycle(eye, frame, band);
+      if (close <= now + 64) continue;
       vgm::Homography hom;
       if (frame == plan.near90_from_frame && band >= bands / 2)
         hom = vgm::rotation_homography(88.0 + unit(random), cx, cy);
       else
         hom = vgm::random_homography(random, plan.max_degrees, plan.max_shift, plan.max_perspective, cx, cy);
-      poses.push_back(make_pose(eye, band, ++seq, hom, open + (close - open) / 2));
+      poses.push_back(make_pose(eye, band, ++seq, hom, std::max(now, open + (close - open) / 2)));
     }
   return poses;
 }

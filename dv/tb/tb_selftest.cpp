@@ -41,6 +41,9 @@ struct Faults {
   bool skip_line     = false;  // a line left out of the stream
   bool copy_above    = false;  // a copy-above line without forced misses
   bool early_chunk   = false;  // a line sent before its slot
+  bool epoch_split   = false;  // epoch bits change inside a frame
+  bool stale_epoch   = false;  // chunks carry the epoch before the enabling commit
+  bool pose_blocked  = false;  // pose_ready low for a disabled eye
 };
 
 class MockDevice : public Device {
@@ -50,6 +53,7 @@ class MockDevice : public Device {
   // Image and mesh that the stream source warps, with the identity homography
   const vgm::SrcImage* image = nullptr;
   const vgm::Mesh*     mesh  = nullptr;
+  const vgm::PoisonMap* poison = nullptr;
   SparseMemory*        memory = nullptr;
   uint64_t             data_errors = 0, beats_checked = 0;
 
@@ -59,7 +63,7 @@ class MockDevice : public Device {
       reset_state();
       in_reset_ = true;
     }
-    out_.pose.ready = !reset_active();
+    out_.pose.ready = !reset_active() && !(faults_.pose_blocked && pins.pose.eye);
   }
 
   void capture(TopPins& pins) override {
@@ -157,12 +161,17 @@ class MockDevice : public Device {
     o.arready = !o.rvalid && !(i.arvalid && o.arready);
   }
 
+  // COMMIT starts every disabled eye whose ENABLE is written, with the new epoch
   void on_register(uint32_t address, uint32_t data) {
-    if (address >= 0x100 && address < 0x300 && (address & 0xFF) == reg::kEyeCtrl && (data & 1)) {
-      StreamState& stream = streams_[(address - 0x100) >> 8];
+    if (address != reg::kCtrl || !(data & 1)) return;
+    ++commits_;
+    for (int eye = 0; eye < 2; ++eye) {
+      StreamState& stream = streams_[eye];
+      if (stream.enabled || !(registers_[reg::eye(eye, reg::kEyeCtrl)] & 1)) continue;
       stream.enabled = true;
       stream.start   = cycle_;
-      stream.bpp10   = registers_[address - reg::kEyeCtrl + reg::kLiveCtrl] & 1;
+      stream.bpp10   = registers_[reg::eye(eye, reg::kLiveCtrl)] & 1;
+      stream.epoch   = faults_.stale_epoch && eye == 1 ? commits_ - 1 : commits_;
     }
   }
 
@@ -236,6 +245,7 @@ class MockDevice : public Device {
     std::vector<vgm::SliceEncoder>    encoders;
     int                  beat = 0;
     bool                 dropped = false;
+    int                  epoch = 0;
   };
 
   void edge_stream(int eye) {
@@ -273,6 +283,7 @@ class MockDevice : public Device {
       s.chunk = s.offset = 0;
       if (!skip) {
         vgm::WarpConfig config;
+        config.poison = poison;
         std::vector<uint32_t> pixels =
             vgm::warp_line(*image, *mesh, vgm::Homography::identity(), s.line, config);
         for (int slice = 0; slice < 4; ++slice) {
@@ -280,9 +291,10 @@ class MockDevice : public Device {
                                             : s.encoders[slice].encode_line(&pixels[slice * width], s.line == 0);
           if (faults_.corrupt_byte && eye == 0 && s.line == 9 && slice == 2) bytes[17] ^= 0x10;
           s.chunks.push_back(bytes);
+          int epoch = faults_.epoch_split && eye == 0 && s.line >= 10 ? s.epoch + 1 : s.epoch;
           s.users.push_back(uint32_t(s.line == 0 && slice == 0) | (uint32_t(slice == 0) << 1) |
                             (uint32_t(slice) << 2) | (uint32_t(copy) << 4) | (uint32_t(s.bpp10) << 5) |
-                            (uint32_t(s.line) << 10));
+                            (uint32_t(epoch & 15) << 6) | (uint32_t(s.line) << 10));
         }
       }
       if (++s.line == active) {
@@ -318,6 +330,7 @@ class MockDevice : public Device {
   std::map<uint8_t, std::pair<uint64_t, int>> outstanding_;
   std::map<uint8_t, int>                      beat_count_;
   int      requests_ = 0;
+  int      commits_  = 0;
   bool     crossed_  = false;
   std::map<uint32_t, uint32_t> registers_;
   bool     aw_ = false, w_ = false;
@@ -360,6 +373,13 @@ RunResult run_mock(const Faults& faults) {
   device.image = &image;
   device.mesh  = &mesh;
 
+  // Tile 16 of row 0 is answered with SLVERR, so it reads as the border color
+  vgm::PoisonMap poison;
+  poison.columns = poison.rows = 80;
+  poison.tile.assign(80 * 80, 0);
+  poison.tile[16] = 1;
+  device.poison = &poison;
+
   env.axi.config().latency_min = 5;
   env.axi.config().latency_max = 120;
   env.axi.errors().push_back({0x10000400, 0x10000440, 2});
@@ -371,10 +391,21 @@ RunResult run_mock(const Faults& faults) {
   env.set_watchdog(200000);
 
   reset_block(env, predictor);
-  for (int eye = 0; eye < 2; ++eye) program_eye(env, eye, setup);
+  for (int eye = 0; eye < 2; ++eye) program_eye(env, predictor, eye, setup);
   uint32_t id = env.read(reg::kId);
   if (id != 0x56474D4C) TB_ERROR(env.cycle(), "selftest: mock ID 0x%08x", id);
-  for (int eye = 0; eye < 2; ++eye) enable_eye(env, eye, setup);
+  for (int eye = 0; eye < 2; ++eye) enable_eye(env, predictor, eye, setup);
+
+  // Poses for a disabled eye are taken and dropped: eye 1 is addressed before
+  // its enabling commit
+  if (faults.pose_blocked) {
+    predictor.reset();
+    reset_block(env, predictor);
+    program_eye(env, predictor, 0, setup);
+    enable_eye(env, predictor, 0, setup);
+    for (int k = 0; k < 4; ++k) env.pose.queue(make_pose(1, k, uint16_t(0x9000 + k), vgm::Homography::identity(), 0));
+    env.pose.queue(make_pose(0, 2, 5, vgm::Homography::identity(), 0));
+  }
   uint64_t until = predictor.slot_cycle(0, 0, 24);
   env.run_until([&] { return env.cycle() >= until; }, 100000, "mock lines");
 
@@ -423,6 +454,9 @@ int main() {
   add("skip_line", &Faults::skip_line, "chunk of line 6 slice 0, expected line 5");
   add("copy_above", &Faults::copy_above, "line 7 is copy-above in a test without forced misses");
   add("early_chunk", &Faults::early_chunk, "line 3 slice 0 presented");
+  add("epoch_split", &Faults::epoch_split, "line 10 carries epoch");
+  add("stale_epoch", &Faults::stale_epoch, "epoch 3, expected 4");
+  add("pose_blocked", &Faults::pose_blocked, "pose: pose_ready 0 for eye 1, expected 1");
 
   int failures = 0;
   for (const Case& item : cases) {

@@ -57,11 +57,19 @@ struct Bench {
   }
 
   void start(const std::vector<int>& eyes, uint64_t stagger) {
-    for (int eye : eyes) program_eye(env, eye, setup[eye]);
+    for (int eye : eyes) program_eye(env, predictor, eye, setup[eye]);
     for (int eye : eyes) {
-      enable_eye(env, eye, setup[eye]);
+      enable_eye(env, predictor, eye, setup[eye]);
       env.run(stagger);
     }
+  }
+
+  // Exact raster of each eye from its band-0 issue, with planned homographies
+  bool calibrate(const std::vector<int>& eyes) {
+    std::vector<vgm::Homography> homs[2];
+    for (int eye : eyes)
+      for (int band = 0; band < 9; ++band) homs[eye].push_back(plan_homography(pose_plan(eye), setup[eye], random));
+    return tb::calibrate(env, predictor, eyes, homs, seq);
   }
 
   PosePlan pose_plan(int eye) const {
@@ -75,11 +83,13 @@ struct Bench {
     return plan;
   }
 
-  // Planned poses of both eyes over frames 0 to frames - 1
+  // Planned poses of the running eyes over frames 0 to frames - 1
   void queue_poses(int frames) {
     std::vector<PoseXfer> poses;
     for (int eye = 0; eye < 2; ++eye) {
-      auto plan = plan_poses(predictor, eye, 0, frames - 1, pose_plan(eye), setup[eye], random, seq[eye]);
+      if (!predictor.enabled(eye)) continue;
+      auto plan =
+          plan_poses(predictor, eye, 0, frames - 1, pose_plan(eye), setup[eye], random, seq[eye], env.cycle());
       poses.insert(poses.end(), plan.begin(), plan.end());
     }
     queue_sorted(env, poses);
@@ -505,29 +515,34 @@ TB_TEST(pose) {
   reset_block(env, predictor);
   bench.load(0);
   bench.load(1);
-  for (int eye = 0; eye < 2; ++eye) program_eye(env, eye, bench.setup[eye]);
-  enable_eye(env, 0, bench.setup[0]);
+  for (int eye = 0; eye < 2; ++eye) program_eye(env, predictor, eye, bench.setup[eye]);
+  enable_eye(env, predictor, 0, bench.setup[0]);
 
-  // Eight poses for band 0 in blanking fill the table, the ninth waits for
-  // band 0's issue to retire them and so marks the issue cycle
+  // Eight poses for bands 0 to 7 in blanking fill the table. A ninth for band
+  // 7 replaces an entry, so it is taken at once although the table is full.
+  // A tenth for band 8 replaces none and waits for band 0's issue, which
+  // marks the issue cycle.
   predictor.check_pose_ready = false;
   uint64_t now = env.cycle() + 20;
   for (int k = 1; k <= 8; ++k)
-    env.pose.queue(make_pose(0, 0, uint16_t(k), vgm::rotation_homography(double(k), cx, cy), now));
-  PoseXferPtr ninth = env.pose.queue(make_pose(0, 1, 9, vgm::rotation_homography(-3.0, cx, cy), now));
-  bench.seq[0] = 9;
+    env.pose.queue(make_pose(0, k - 1, uint16_t(k), vgm::rotation_homography(double(k), cx, cy), now));
+  PoseXferPtr replace = env.pose.queue(make_pose(0, 7, 9, vgm::rotation_homography(-3.0, cx, cy), now));
+  PoseXferPtr tenth   = env.pose.queue(make_pose(0, 8, 10, vgm::rotation_homography(11.0, cx, cy), now));
+  bench.seq[0] = 10;
   auto forward = env.pose.on_accept;
   env.pose.on_accept = [&, forward](const PoseXfer& xfer, uint64_t cycle) {
-    if (xfer.eye == 0 && xfer.seq == 9) {
+    if (xfer.eye == 0 && xfer.seq == 10) {
       predictor.calibrate_issue(0, 0, 0, cycle - 1);
       predictor.check_pose_ready = true;
     }
     forward(xfer, cycle);
   };
   env.run(2000);
-  if (ninth->done) TB_ERROR(env.cycle(), "pose: ninth transfer taken while eight entries were pending");
-  enable_eye(env, 1, bench.setup[1]);
-  env.run_until([&] { return ninth->done; }, bench.frame_cycles(0), "band 0 issue of eye 0");
+  if (!replace->done || replace->accept_cycle > replace->present_cycle + 1)
+    TB_ERROR(env.cycle(), "pose: a transfer replacing an entry of a full table was not taken at once");
+  if (tenth->done) TB_ERROR(env.cycle(), "pose: a transfer replacing nothing taken while eight entries were pending");
+  enable_eye(env, predictor, 1, bench.setup[1]);
+  env.run_until([&] { return tenth->done; }, bench.frame_cycles(0), "band 0 issue of eye 0");
 
   // Rollover of eye 0 at the issue of its last band
   int      last     = predictor.bands(0) - 1;
@@ -576,13 +591,15 @@ TB_TEST(pose) {
   uint32_t status = env.read(reg::kIrqStatus);
   if ((status & 0xC) != 0xC) TB_ERROR(env.cycle(), "pose: IRQ_STATUS 0x%03x, pose-rejected bits 2 and 3 expected", status);
 
-  // Band 0 of frame 0 took seq 8, band 15 of frame 0 seq 20, frame 1 band 0 seq 23
+  // The band-0 pose of frame 1 (seq 23) replaced seq 22, aimed at a later band,
+  // so frame 1 keeps 4 degrees to its last band
   vgm::Homography hom;
   struct Pick {
     int    frame, band;
     double degrees;
   };
-  const Pick picks[] = {{0, 0, 8.0}, {0, 1, -3.0}, {0, last, 12.0}, {1, 0, 4.0}, {1, last, -7.0}};
+  const Pick picks[] = {{0, 0, 1.0}, {0, 6, 7.0},  {0, 7, -3.0},   {0, 8, 11.0},
+                        {0, last, 12.0}, {1, 0, 4.0}, {1, last, 4.0}};
   for (const Pick& pick : picks)
     if (!predictor.selected(0, pick.frame, pick.band, &hom) ||
         !(hom == vgm::rotation_homography(pick.degrees, cx, cy)))
@@ -613,8 +630,12 @@ TB_TEST(mesh_swap) {
   // rollover at the issue of frame 0's last band, while that band is in flight
   uint64_t swap0 = predictor.issue_cycle(0, 0, 7) + 300;
   uint64_t swap1 = predictor.rollover_cycle(1, 1) + 40;
-  env.axil.queue_write(reg::eye(0, reg::kMeshBaseLo), uint32_t(other[0]), 0xF, 0, swap0);
-  env.axil.queue_write(reg::eye(1, reg::kMeshBaseLo), uint32_t(other[1]), 0xF, 0, swap1);
+  // The new base takes effect with its upper word
+  for (int eye = 0; eye < 2; ++eye) {
+    uint64_t when = eye ? swap1 : swap0;
+    env.axil.queue_write(reg::eye(eye, reg::kMeshBaseLo), uint32_t(other[eye]), 0xF, 0, when);
+    env.axil.queue_write(reg::eye(eye, reg::kMeshBaseHi), uint32_t(other[eye] >> 32), 0xF, 0, when);
+  }
 
   // Eye 1 needs only the first bands of frame 2 to show the new mesh
   int tail = int(context.cases.number("tail_lines", 32));

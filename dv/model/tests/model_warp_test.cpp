@@ -2,6 +2,7 @@
 // model_warp_test.cpp : warp model checks and accuracy against double
 // =============================================================================
 #include <cstdio>
+#include <cmath>
 #include <cstring>
 #include <exception>
 #include <random>
@@ -145,6 +146,113 @@ void check_formats(CheckLog& log, std::mt19937_64& random) {
   log.check(rows_ok, "mesh row error gives the border color in both cells that use the row");
 }
 
+// -----------------------------------------------------------------------------
+// Per-line homography, poisoned tiles and chromatic meshes
+// -----------------------------------------------------------------------------
+void check_lines(CheckLog& log, std::mt19937_64& random) {
+  double     center = kSource / 2.0;
+  Homography first = random_homography(random, 20.0, 8.0, 1e-4, center, center);
+  Homography second = random_homography(random, 20.0, 8.0, 1e-4, center, center);
+
+  // End points and exact steps
+  bool ends = interpolate_line(first, second, 15) == LineHomography::from(second);
+  bool flat = true, steps = true;
+  for (int line = 0; line < kBandLines; ++line) {
+    flat &= interpolate_line(first, first, line) == LineHomography::from(first);
+    LineHomography hom = interpolate_line(first, second, line);
+    for (int i = 0; i < 9; ++i)
+      steps &= hom.h[i] - int64_t(first.h[i]) * 16 == (int64_t(second.h[i]) - first.h[i]) * (line + 1);
+  }
+  log.check(ends && flat && steps, "line homography steps by (H_b - H_prev) / 16 and ends at H_b");
+
+  // Four extra fraction bits leave the coordinates of a band homography alone
+  Mesh     mesh = chromatic_mesh(kOutput, kOutput, kSource, kSource, 16.0 * kSource / 2700.0);
+  SrcImage source = random_image(random, kSource, kSource);
+  bool     same = true;
+  for (int trial = 0; trial < 4; ++trial) {
+    Homography hom = random_homography(random, 20.0, 8.0, 1e-4, center, center);
+    if (trial == 3) hom.h[8] = (0x1000 << 12) + 7;
+    for (int y = 0; y < kOutput; y += 37)
+      for (int x = 0; x < kOutput; x += 3)
+        for (int channel = 0; channel < 3; ++channel) {
+          Coord a = warp_coord(mesh, hom, x, y, channel, 0x1000);
+          Coord b = warp_coord(mesh, LineHomography::from(hom), x, y, channel, 0x1000);
+          same &= a.valid == b.valid && (!a.valid || (a.cu == b.cu && a.cv == b.cv));
+        }
+  }
+  log.check(same, "a line homography equal to H_b gives the coordinates of H_b");
+
+  // Mid-band line against the real interpolated matrix in double precision
+  double m1[9], m2[9], mid[9];
+  homography_to_real(first, m1);
+  homography_to_real(second, m2);
+  for (int i = 0; i < 9; ++i) mid[i] = m1[i] + (m2[i] - m1[i]) * 8.0 / 16.0;
+  LineHomography line7 = interpolate_line(first, second, 7);
+  int            near = 0, total = 0;
+  for (int y = 0; y < kOutput; y += 29)
+    for (int x = 0; x < kOutput; x += 5) {
+      // U / W carries a factor 2^-12 from the units of U and W
+      Homogeneous point = warp_homogeneous(mesh, line7, x, y, kGreen);
+      double px = 4096.0 * double(point.u) / double(point.w), py = 4096.0 * double(point.v) / double(point.w);
+      Homogeneous flat_point = warp_homogeneous(mesh, Homography::identity(), x, y, kGreen);
+      double qx = 4096.0 * double(flat_point.u) / double(flat_point.w);
+      double qy = 4096.0 * double(flat_point.v) / double(flat_point.w);
+      double w = mid[6] * qx + mid[7] * qy + mid[8];
+      double ux = (mid[0] * qx + mid[1] * qy + mid[2]) / w, vy = (mid[3] * qx + mid[4] * qy + mid[5]) / w;
+      ++total;
+      if (std::fabs(px - ux) < 1e-6 && std::fabs(py - vy) < 1e-6) ++near;
+    }
+  log.check(near == total, "line 7 transforms as H_prev + (H_b - H_prev) 8 / 16 in double",
+            std::to_string(near) + " of " + std::to_string(total));
+
+  // Restart at band 0 and at a flip band
+  std::vector<Homography> bands(kBands);
+  for (auto& hom : bands) hom = random_homography(random, 10.0, 4.0, 0.0, center, center);
+  std::vector<uint8_t> restart(kBands, 0);
+  restart[5] = 1;
+  WarpConfig config;
+  std::vector<uint32_t> frame = warp_frame_lines(source, mesh, bands, restart, config);
+  auto line_of = [&](int y) {
+    return std::vector<uint32_t>(frame.begin() + size_t(y) * kOutput, frame.begin() + size_t(y + 1) * kOutput);
+  };
+  log.check(line_of(80) == warp_line(source, mesh, bands[5], 80, config) &&
+                line_of(3) == warp_line(source, mesh, bands[0], 3, config) &&
+                line_of(81) == warp_line(source, mesh, LineHomography::from(bands[5]), 81, config) &&
+                line_of(97) == warp_line(source, mesh, interpolate_line(bands[5], bands[6], 1), 97, config),
+            "interpolation restarts at band 0 and at the flip band");
+
+  // Poisoned tile: border color on the channels whose footprint reads it
+  PoisonMap poison;
+  poison.columns = kSource / 4;
+  poison.rows = kSource / 4;
+  poison.tile.assign(size_t(poison.columns) * poison.rows, 0);
+  poison.tile[size_t(10) * poison.columns + 12] = 1;
+  WarpConfig poisoned = config;
+  poisoned.border_rgb30 = 0x2aa55a5a & 0x3fffffff;
+  poisoned.poison = &poison;
+  Mesh     unit = identity_mesh(kOutput, kOutput, 1.0);
+  int      count = 0;
+  bool     exact = true;
+  for (int y = 30; y < 50; ++y) {
+    int                   row = 0;
+    std::vector<uint32_t> got = warp_line(source, unit, LineHomography::from(Homography::identity()), y, poisoned, &row);
+    count += row;
+    for (int x = 0; x < kOutput; ++x) {
+      // Identity at fraction zero: the footprint is (x, y) to (x + 1, y + 1)
+      bool hit = (x >= 47 && x <= 51) && (y >= 39 && y <= 43);
+      exact &= hit ? got[x] == poisoned.border_rgb30 : got[x] == (source.at(x, y) & 0x3fffffffu);
+    }
+  }
+  log.check(exact && count == 25, "footprints that read a poisoned tile give the border color and count",
+            std::to_string(count) + " pixels");
+
+  // Chromatic meshes used by the top-level tests
+  double full = chromatic_separation(chromatic_mesh(2160, 2160, 2700, 2700, 16.0));
+  double ci = chromatic_separation(mesh);
+  log.check(full >= 16.0 && ci >= 16.0 * kSource / 2700.0, "red-to-blue separation of the chromatic mesh",
+            std::to_string(full) + " texels at full size, " + std::to_string(ci) + " at 256x256");
+}
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
@@ -163,6 +271,7 @@ int main(int argc, char** argv) {
 
   try {
     check_formats(log, random);
+    check_lines(log, random);
 
     // -------------------------------------------------------------------------
     // Accuracy against the double-precision model
