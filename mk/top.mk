@@ -5,9 +5,12 @@ TOP_BUILD    := $(BUILD)/top
 TOP_BIN      := $(TOP_BUILD)/obj/Vtop
 TOP_SELFTEST := $(TOP_BUILD)/tb_selftest
 TOP_CASES    := dv/tests/cases
-TOP_TESTS    := e2e decode misses backpressure outside reset pose mesh_swap flip frame_crc mesh_error
+TOP_TESTS    := e2e decode misses backpressure outside reset pose mesh_swap flip frame_crc mesh_error \
+                flip_random poison column_walk live_rate disabled_pose blanking72 mesh_tear reset_seq \
+                stall_queue stall_bound corner_commit reconfig
 
 TOP_TB_SRC    := $(filter-out dv/tb/tb_selftest.cpp,$(wildcard dv/tb/*.cpp))
+TOP_HARNESS   := $(filter-out dv/tb/tb_main.cpp dv/tb/tb_tests%.cpp,$(TOP_TB_SRC))
 TOP_MODEL_SRC := $(wildcard dv/model/*.cpp)
 TOP_HEADERS   := $(wildcard dv/tb/*.h dv/model/*.h)
 
@@ -25,11 +28,9 @@ $(TOP_BIN): $(RTL_FILES) $(CHECKERS) $(TOP_TB_SRC) $(TOP_MODEL_SRC) $(TOP_HEADER
 	  || { tail -n 40 $(TOP_BUILD)/build.log; exit 1; }
 
 # Components against a behavioral device, without the RTL
-$(TOP_SELFTEST): dv/tb/tb_selftest.cpp $(filter-out dv/tb/tb_main.cpp dv/tb/tb_tests.cpp,$(TOP_TB_SRC)) \
-                 $(TOP_MODEL_SRC) $(TOP_HEADERS)
+$(TOP_SELFTEST): dv/tb/tb_selftest.cpp $(TOP_HARNESS) $(TOP_MODEL_SRC) $(TOP_HEADERS)
 	@mkdir -p $(TOP_BUILD)
-	g++ -std=c++17 -O1 -Wall -Idv/tb -Idv/model -o $@ dv/tb/tb_selftest.cpp \
-	  $(filter-out dv/tb/tb_main.cpp dv/tb/tb_tests.cpp,$(TOP_TB_SRC)) $(TOP_MODEL_SRC)
+	g++ -std=c++17 -O1 -Wall -Idv/tb -Idv/model -o $@ dv/tb/tb_selftest.cpp $(TOP_HARNESS) $(TOP_MODEL_SRC)
 
 top-build: $(TOP_BIN)
 
@@ -40,9 +41,12 @@ top-selftest: $(TOP_SELFTEST)
 # -----------------------------------------------------------------------------
 # Tests at programmed 256x256 timing
 # -----------------------------------------------------------------------------
+# The CI case of reconfig runs fewer reconfigurations; RECONFIGS=500 runs the full count
+RECONFIGS ?= 0
+
 top-run-%: $(TOP_BIN)
 	@mkdir -p $(TOP_BUILD)/logs
-	@$(TOP_BIN) +test=$* +case=$(TOP_CASES)/top_$*.txt +work=$(TOP_BUILD)/work/$* $(SIM_RUN) \
+	@$(TOP_BIN) +test=$* +case=$(TOP_CASES)/top_$*.txt +work=$(TOP_BUILD)/work/$* +count=$(RECONFIGS) $(SIM_RUN) \
 	  > $(TOP_BUILD)/logs/$*.log 2>&1; \
 	  status=$$?; grep -E '^(PASS|FAIL)' $(TOP_BUILD)/logs/$*.log || echo "FAIL $* (no result line, status $$status)"; \
 	  exit $$status
@@ -54,10 +58,21 @@ test-top: top-selftest $(TOP_BIN)
 # -----------------------------------------------------------------------------
 # Full-size run, outside CI
 # -----------------------------------------------------------------------------
-PERF_LINES ?= 32
+# PERF_LINES limits the run to its first lines. PERF_STATS=1 builds with the
+# statistics port (VGM_STATS), which clocks per pair needs.
+PERF_LINES ?= 0
+PERF_STATS ?= 0
+PERF_BIN   := $(if $(filter 1,$(PERF_STATS)),$(TOP_BUILD)/stats/Vtop,$(TOP_BIN))
 
-perf: $(TOP_BIN)
+$(TOP_BUILD)/stats/Vtop: $(RTL_FILES) $(CHECKERS) $(TOP_TB_SRC) $(TOP_MODEL_SRC) $(TOP_HEADERS)
+	@mkdir -p $(TOP_BUILD)/stats
+	$(VERILATOR) $(VSIM_FLAGS) +define+VGM_STATS --top-module vgm_lsr_top -Mdir $(TOP_BUILD)/stats -o Vtop \
+	  -CFLAGS -DVGM_TOP_STATS -CFLAGS -I$(CURDIR)/dv/tb -CFLAGS -I$(CURDIR)/dv/model \
+	  -f $(RTL_F) $(CHECKERS) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) > $(TOP_BUILD)/stats/build.log 2>&1 \
+	  || { tail -n 40 $(TOP_BUILD)/stats/build.log; exit 1; }
+
+perf: $(PERF_BIN)
 	@mkdir -p $(TOP_BUILD)/logs
-	set -o pipefail; $(TOP_BIN) +test=perf +case=$(TOP_CASES)/top_perf.txt +lines=$(PERF_LINES) \
+	set -o pipefail; $(PERF_BIN) +test=perf +case=$(TOP_CASES)/top_perf.txt +lines=$(PERF_LINES) \
 	  +work=$(TOP_BUILD)/work/perf $(SIM_RUN) \
 	  | tee $(TOP_BUILD)/logs/perf.log

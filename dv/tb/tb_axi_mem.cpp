@@ -3,6 +3,8 @@
 // =============================================================================
 #include "tb_axi_mem.h"
 
+#include <algorithm>
+
 #include <cstring>
 
 namespace tb {
@@ -171,10 +173,12 @@ void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
     burst.order       = accepted_++;
     burst.accept_cycle = info.cycle;
     bool eye          = axi.arid & 0x40;
-    if (axi.arid & 0x80)
+    if (axi.arid & 0x80) {
       ++stats_.mesh_bursts[eye];
-    else
+    } else {
       ++stats_.fills[eye];
+      stats_.max_fills[eye] = std::max(stats_.max_fills[eye], ++fills_out_[eye]);
+    }
     bursts_[axi.arid] = burst;
     if (bursts_.size() > stats_.max_outstanding) stats_.max_outstanding = bursts_.size();
   }
@@ -208,6 +212,7 @@ void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
           ++stats_.reordered;
           break;
         }
+      if (!(burst.id & 0x80)) --fills_out_[(burst.id >> 6) & 1];
       bursts_.erase(burst.id);
     } else if (config_.beat_gap_max > 0) {
       burst.ready_cycle = info.cycle + 1 + uint64_t(rng_.range(0, config_.beat_gap_max));
@@ -218,6 +223,7 @@ void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
 
 void AxiMemory::reset() {
   bursts_.clear();
+  fills_out_[0] = fills_out_[1] = 0;
   current_         = -1;
   request_stalled_ = false;
 }

@@ -66,6 +66,7 @@ struct AxiMemStats {
   uint64_t interleaved      = 0;  // beats of a burst taken while another was part done
   uint64_t reordered        = 0;  // bursts finished ahead of an older one
   size_t   max_outstanding  = 0;
+  size_t   max_fills[2]     = {};  // peak fills outstanding per eye
   uint64_t mesh_beats       = 0;
   uint64_t burst_cycles     = 0;   // AR to last beat, summed over finished bursts
   uint64_t bursts_done      = 0;
@@ -115,6 +116,7 @@ class AxiMemory : public Component {
 
   std::map<uint8_t, Burst> bursts_;  // by ID, one outstanding each
   uint64_t                 accepted_ = 0;
+  size_t                   fills_out_[2] = {};
   int                      current_  = -1;  // ID of the offered beat, -1 none
   AxiReadPins              offered_;
   AxiReadPins              last_request_;

@@ -92,6 +92,16 @@ class VerilatedDevice : public Device {
     pins.stream[1].tkeep  = t.m_axis_eye1_tkeep;
     pins.stream[1].tlast  = t.m_axis_eye1_tlast;
     pins.stream[1].tuser  = t.m_axis_eye1_tuser;
+
+#ifdef VGM_TOP_STATS
+    pins.stats.available       = true;
+    pins.stats.pair_offered[0] = t.stat_eye0_pair_offered;
+    pins.stats.pair_taken[0]   = t.stat_eye0_pair_taken;
+    pins.stats.lb_blocked[0]   = t.stat_eye0_lb_blocked;
+    pins.stats.pair_offered[1] = t.stat_eye1_pair_offered;
+    pins.stats.pair_taken[1]   = t.stat_eye1_pair_taken;
+    pins.stats.lb_blocked[1]   = t.stat_eye1_lb_blocked;
+#endif
   }
 
   void clock_edge() override {

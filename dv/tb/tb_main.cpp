@@ -53,7 +53,8 @@ int main(int argc, char** argv) {
   VerilatedDevice device(context.get());
   Env             env(device, seed);
   env.set_watchdog(watchdog);
-  TestContext test{env, cases, work_dir, ".", std::atoi(plusarg(argc, argv, "lines", "0").c_str()), seed};
+  TestContext test{env,  cases, work_dir, ".", std::atoi(plusarg(argc, argv, "lines", "0").c_str()), seed,
+                   std::atoi(plusarg(argc, argv, "count", "0").c_str())};
 
   TB_INFO("test %s, case %s, seed %llu, watchdog %llu cycles", name.c_str(),
           case_path.empty() ? "none" : case_path.c_str(), (unsigned long long)seed, (unsigned long long)watchdog);

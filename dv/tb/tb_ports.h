@@ -54,8 +54,16 @@ struct StreamPins {
   uint32_t tuser  = 0;
 };
 
+// Statistics port of a build with VGM_STATS, per eye: a pair offered to the
+// cache, a pair taken by it, and the cache held by the line buffer
+struct StatsPins {
+  bool available = false;
+  bool pair_offered[2] = {}, pair_taken[2] = {}, lb_blocked[2] = {};
+};
+
 struct TopPins {
   bool        rst_n = false;
+  StatsPins   stats;
   AxiLitePins axil;
   AxiReadPins axi;
   PosePins    pose;

@@ -19,6 +19,7 @@ struct TestContext {
   std::string     root_dir;   // repository root, for relative case paths
   int             lines = 0;  // line count of a partial run, 0 for the case file's
   uint64_t        seed  = 1;  // +seed, else the case file's
+  int             count = 0;  // +count, repetitions of a random test, 0 for the case file's
 };
 
 using TestFunction = std::function<void(TestContext&)>;

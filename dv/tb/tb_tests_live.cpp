@@ -1,0 +1,946 @@
+// =============================================================================
+// tb_tests_live.cpp : top-level tests of changes in operation
+// =============================================================================
+#include <algorithm>
+#include <cmath>
+#include <random>
+
+#include "tb_bench.h"
+
+namespace tb {
+
+namespace {
+
+std::vector<int> both() { return {0, 1}; }
+
+// Buffers of one eye with distinct content and render pose
+struct Buffers {
+  uint64_t base[3]    = {};
+  double   degrees[3] = {};
+  int      count      = 0;
+};
+
+Buffers load_buffers(Bench& bench, int eye, const std::vector<std::string>& contents, double spread) {
+  Buffers buffers;
+  buffers.count = int(contents.size());
+  for (int k = 0; k < buffers.count; ++k) {
+    EyeSetup buffer       = bench.setup[eye];
+    buffer.buffer_base    = bench.setup[eye].buffer_base + 0x2000000ull * uint64_t(k);
+    buffer.content        = contents[size_t(k)];
+    buffers.base[k]       = buffer.buffer_base;
+    buffers.degrees[k]    = spread * (k % 2 ? -1.0 : 1.0) * (1 + k / 2);
+    load_content(bench.context, buffer);
+  }
+  return buffers;
+}
+
+// Arms a flip and checks FLIP_STATUS against the predicted flip band
+std::pair<int, int> arm_flip(Bench& bench, int eye, uint64_t address) {
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  env.write(reg::eye(eye, reg::kBufBaseLo), uint32_t(address));
+  AxiLiteOpPtr op;
+  env.write(reg::eye(eye, reg::kBufBaseHi), uint32_t(address >> 32), 0, &op);
+  if (env.aborted()) return {-1, -1};
+  auto     target = predictor.flip_band(eye, op->accept_cycle);
+  uint32_t status = env.read(reg::eye(eye, reg::kFlipStatus));
+  if ((status & 0xFF) != uint32_t(target.second) || !(status & 0x100))
+    TB_ERROR(env.cycle(), "flip: eye %d FLIP_STATUS 0x%03x after arming at %llu, expected band %d with FLIP_PENDING",
+             eye, status, (unsigned long long)op->accept_cycle, target.second);
+  return target;
+}
+
+}  // namespace
+
+// -----------------------------------------------------------------------------
+// One flip per frame per eye at a random time, distinct poses per buffer
+// -----------------------------------------------------------------------------
+TB_TEST(flip_random) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        frames    = int(context.cases.number("frames", 4));
+  double     spread    = context.cases.real("buffer_degrees", 3.0);
+
+  reset_block(env, predictor);
+  Buffers buffers[2];
+  for (int eye = 0; eye < 2; ++eye) {
+    load_mesh(context, bench.setup[eye], bench.setup[eye].mesh_base, bench.setup[eye].mesh);
+    buffers[eye] = load_buffers(bench, eye, {context.cases.text("content_a", "ramp"), context.cases.text("content_b", "zoneplate")},
+                                spread);
+  }
+  bench.start(both(), uint64_t(context.cases.number("stagger", 1100)));
+  bench.calibrate(both());
+
+  // Each band's pose is rendered for the buffer that band will read
+  int current[2] = {0, 0};
+  std::map<std::pair<int, int>, int> flip_at[2];  // flip band to buffer index
+  auto buffer_of = [&](int eye, int frame, int band) {
+    int index = 0;
+    for (const auto& [at, buffer] : flip_at[eye])
+      if (at <= std::make_pair(frame, band)) index = buffer;
+    return index;
+  };
+  PoseFeeder feeder(bench);
+  feeder.fraction   = 1.0;
+  feeder.last_frame = frames;
+  feeder.make = [&](int eye, int frame, int band) {
+    double jitter = std::uniform_real_distribution<double>(-0.5, 0.5)(bench.random);
+    return vgm::rotation_homography(buffers[eye].degrees[buffer_of(eye, frame, band)] + jitter,
+                                    bench.setup[eye].src_width / 2.0, bench.setup[eye].src_height / 2.0);
+  };
+  feeder.attach(both());
+
+  // One arming per frame and eye, anywhere in the frame
+  std::vector<std::tuple<uint64_t, int>> arms;
+  for (int frame = 0; frame < frames - 1; ++frame)
+    for (int eye = 0; eye < 2; ++eye) {
+      uint64_t low  = std::max(env.cycle() + 100, predictor.rollover_cycle(eye, frame) + 50);
+      uint64_t high = predictor.rollover_cycle(eye, frame + 1) - 50;
+      arms.push_back({low + bench.random() % (high - low), eye});
+    }
+  std::sort(arms.begin(), arms.end());
+  std::vector<std::tuple<int, int, int>> flips;  // eye, frame, band
+  for (const auto& [cycle, eye] : arms) {
+    env.run_until([&] { return env.cycle() >= cycle; }, bench.frame_cycles(0) * 3, "flip time");
+    current[eye] = 1 - current[eye];
+    auto target  = arm_flip(bench, eye, buffers[eye].base[current[eye]]);
+    flip_at[eye][target] = current[eye];
+    flips.push_back({eye, target.first, target.second});
+    TB_INFO("flip_random: eye %d to buffer %d, flip band %d of frame %d", eye, current[eye], target.second,
+            target.first);
+  }
+
+  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  predictor.final_checks(frames);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  if (env.aborted()) return;
+
+  // Every flip band restarted its interpolation between different homographies
+  int checked = 0;
+  for (const auto& [eye, frame, band] : flips) {
+    vgm::Homography before, after;
+    if (frame >= frames || band == 0) continue;
+    bool restart = predictor.restarts(eye, frame, band);
+    bool differ  = predictor.selected(eye, frame, band - 1, &before) && predictor.selected(eye, frame, band, &after) &&
+                  !(before == after);
+    if (!restart || !differ)
+      TB_ERROR(env.cycle(), "flip_random: eye %d flip band %d of frame %d: restart %d, homographies differ %d", eye,
+               band, frame, restart, differ);
+    else
+      ++checked;
+  }
+  TB_INFO("flip_random: %zu flips, %d flip bands compared with a restarted interpolation", flips.size(), checked);
+  if (checked == 0) TB_ERROR(env.cycle(), "flip_random: no flip band inside the frames compared");
+}
+
+// -----------------------------------------------------------------------------
+// Fill errors over whole tile rows: poisoned tiles read as the border color
+// -----------------------------------------------------------------------------
+TB_TEST(poison) {
+  Bench bench(context);
+  Env&  env    = bench.env;
+  int   frames = int(context.cases.number("frames", 2));
+  bench.irq_allowed = false;
+
+  reset_block(env, bench.predictor);
+  bench.load(0);
+  bench.load(1);
+
+  // Every fill of tile rows [first, last) answers with an error, so the
+  // result does not depend on when a poisoned tile is evicted
+  for (int eye = 0; eye < 2; ++eye) {
+    std::vector<double> rows = context.cases.list("error_rows" + std::to_string(eye));
+    if (rows.size() != 3) continue;
+    uint64_t row_bytes = 64ull * uint64_t(bench.setup[eye].src_pitch);
+    env.axi.errors().push_back({bench.setup[eye].buffer_base + uint64_t(rows[0]) * row_bytes,
+                                bench.setup[eye].buffer_base + uint64_t(rows[1]) * row_bytes, uint8_t(rows[2])});
+  }
+  bench.start(both(), 700);
+  bench.queue_poses(frames);
+
+  run_frames(env, bench.predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  bench.predictor.final_checks(frames);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  bench.check_poisoned(both());
+  if (env.aborted()) return;
+
+  uint32_t status = env.read(reg::kIrqStatus);
+  for (int eye = 0; eye < 2; ++eye) {
+    uint64_t bursts  = env.axi.stats().error_fills[eye];
+    uint32_t counted = env.read(reg::eye(eye, reg::kFillErrors));
+    TB_INFO("poison eye %d: %llu fill bursts with an error, FILL_ERRORS %u, %llu poisoned pixels predicted", eye,
+            (unsigned long long)bursts, counted, (unsigned long long)bench.predictor.stats(eye).poisoned_pixels);
+    if (bench.predictor.stats(eye).poisoned_pixels == 0)
+      TB_ERROR(env.cycle(), "poison: eye %d has no poisoned pixel in the model, the test proves nothing", eye);
+    if (counted != bursts)
+      TB_ERROR(env.cycle(), "eye %d FILL_ERRORS %u, fill bursts answered with an error %llu", eye, counted,
+               (unsigned long long)bursts);
+    if (!(status & (0x10u << eye))) TB_ERROR(env.cycle(), "IRQ_STATUS 0x%03x, eye %d fill-error bit not set", status, eye);
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Near-90-degree column walk: misses allowed, no hang, decoder in step
+// -----------------------------------------------------------------------------
+TB_TEST(column_walk) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        frames    = int(context.cases.number("frames", 2));
+  predictor.allow_copy_above = true;
+  bench.irq_allowed          = true;
+
+  reset_block(env, predictor);
+  bench.load(0);
+  bench.load(1);
+  env.write(reg::kIrqEnable, 0x3);
+  bench.start(both(), 900);
+
+  PoseFeeder feeder(bench);
+  feeder.fraction   = 1.0;
+  feeder.last_frame = frames;
+  feeder.make = [&](int eye, int, int) {
+    double degrees = context.cases.real("degrees", 89.0) + std::uniform_real_distribution<double>(-1.5, 1.5)(bench.random);
+    return vgm::rotation_homography(degrees, bench.setup[eye].src_width / 2.0, bench.setup[eye].src_height / 2.0);
+  };
+  feeder.attach(both());
+
+  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  predictor.final_checks(frames);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  bench.report_memory();
+  for (int eye = 0; eye < 2; ++eye)
+    TB_INFO("column_walk eye %d: %llu lines missed of %d", eye,
+            (unsigned long long)predictor.stats(eye).copy_above_lines, frames * bench.setup[eye].v_active);
+}
+
+// -----------------------------------------------------------------------------
+// Bit rate and border color changed at a rollover while the old frame is coded
+// -----------------------------------------------------------------------------
+TB_TEST(live_rate) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        frames    = int(context.cases.number("frames", 4));
+
+  reset_block(env, predictor);
+  bench.load(0);
+  bench.load(1);
+  bench.start(both(), 1700);
+  bench.calibrate(both());
+  PoseFeeder feeder(bench);
+  feeder.last_frame = frames;
+  feeder.attach(both());
+
+  // Writes land one cycle before, in and one cycle after a rollover
+  struct Change {
+    int     eye, frame, offset;
+    uint32_t offset_register;
+  };
+  const Change changes[] = {
+      {0, 1, -1, reg::kLiveCtrl}, {1, 1, 0, reg::kLiveCtrl},  {0, 2, 0, reg::kBorderColor},
+      {1, 2, 1, reg::kLiveCtrl},  {0, 3, -1, reg::kBorderColor}, {1, 3, -1, reg::kBorderColor},
+  };
+  bool     bpp10[2]  = {bench.setup[0].bpp10, bench.setup[1].bpp10};
+  int      on_time   = 0;
+  uint64_t written[2][8] = {};
+  for (const Change& change : changes) {
+    uint64_t rollover = predictor.rollover_cycle(change.eye, change.frame);
+    uint64_t when     = uint64_t(int64_t(rollover) + change.offset);
+    uint32_t value;
+    if (change.offset_register == reg::kLiveCtrl) {
+      bpp10[change.eye] = !bpp10[change.eye];
+      value             = bpp10[change.eye] ? 1u : 0u;
+    } else {
+      value = uint32_t(bench.random()) & 0x3FFFFFFF;
+    }
+    bool hit = false;
+    bench.write_at(reg::eye(change.eye, change.offset_register), value, when, &hit);
+    on_time += hit;
+    written[change.eye][change.frame] = when;
+    if (!hit) TB_ERROR(env.cycle(), "live_rate: write meant for cycle %llu missed it", (unsigned long long)when);
+  }
+
+  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  predictor.final_checks(frames);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  if (env.aborted()) return;
+
+  // The frame before each change was still being coded when it was written
+  for (int eye = 0; eye < 2; ++eye)
+    for (int frame = 1; frame < frames; ++frame) {
+      if (!written[eye][frame]) continue;
+      auto done = predictor.stats(eye).line_done.find({frame - 1, bench.setup[eye].v_active - 1});
+      if (done == predictor.stats(eye).line_done.end() || done->second <= written[eye][frame])
+        TB_ERROR(env.cycle(), "live_rate: eye %d frame %d was not still coded when the change at %llu landed", eye,
+                 frame - 1, (unsigned long long)written[eye][frame]);
+      TB_INFO("live_rate: eye %d frame %d %s, frame %d %s", eye, frame - 1,
+              predictor.frame_config(eye, frame - 1).bpp10 ? "10 bpp" : "8 bpp", frame,
+              predictor.frame_config(eye, frame).bpp10 ? "10 bpp" : "8 bpp");
+    }
+  TB_INFO("live_rate: %d of %zu writes landed on their planned cycle", on_time, sizeof(changes) / sizeof(changes[0]));
+}
+
+// -----------------------------------------------------------------------------
+// Poses for a disabled eye with the other eye running
+// -----------------------------------------------------------------------------
+TB_TEST(disabled_pose) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        frames    = int(context.cases.number("frames", 2));
+
+  reset_block(env, predictor);
+  bench.load(0);
+  bench.load(1);
+  program_eye(env, predictor, 1, bench.setup[1]);
+  bench.start({0}, 0);
+  bench.calibrate({0});
+
+  // Bursts for eye 1, longer than its table, between eye 0's poses
+  PoseFeeder feeder(bench);
+  feeder.fraction   = 1.0;
+  feeder.last_frame = frames - 1;
+  feeder.attach({0});
+  std::vector<PoseXferPtr> disabled, running;
+  uint64_t stride = uint64_t(context.cases.number("burst_spacing", 1500));
+  uint64_t end    = predictor.rollover_cycle(0, frames - 1);
+  uint16_t other  = uint16_t(context.cases.number("disabled_seq", 0x7000));
+  for (uint64_t at = env.cycle() + 100; at < end; at += stride) {
+    env.run_until([&] { return env.cycle() >= at; }, stride * 4, "burst time");
+    for (int k = 0; k < 12; ++k)
+      disabled.push_back(env.pose.queue(make_pose(1, int(bench.random() % 16), other--, vgm::Homography::identity(), at)));
+  }
+
+  // Eye 1 then starts, and its first pose is taken whatever its number
+  run_frames(env, predictor, {0}, frames - 1, bench.frame_cycles(0) * uint64_t(frames + 1));
+  auto at_once = [](const PoseXferPtr& xfer) { return xfer->done && xfer->accept_cycle == xfer->present_cycle; };
+  uint64_t taken_before = uint64_t(std::count_if(disabled.begin(), disabled.end(), at_once));
+  enable_eye(env, predictor, 1, bench.setup[1]);
+  bench.seq[1] = uint16_t(other + 5);
+  PoseXferPtr first = env.pose.queue(make_pose(1, 0, bench.seq[1], vgm::rotation_homography(5.0, 160.0, 160.0), env.cycle()));
+  env.run_until([&] { return predictor.stats(1).frames_done >= 1 && predictor.stats(0).frames_done >= frames; },
+                bench.frame_cycles(0) * uint64_t(frames + 3), "frames of both eyes");
+  predictor.final_checks(1);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  if (env.aborted()) return;
+
+  TB_INFO("disabled_pose: %zu transfers for the disabled eye, %llu taken in the cycle presented, %llu dropped by the model",
+          disabled.size(),
+          (unsigned long long)taken_before, (unsigned long long)predictor.poses_dropped(1));
+  if (taken_before != disabled.size())
+    TB_ERROR(env.cycle(), "disabled_pose: only %llu of %zu transfers for the disabled eye were taken at once",
+             (unsigned long long)taken_before,
+             disabled.size());
+  vgm::Homography hom;
+  if (!first->done || !predictor.selected(1, 0, 0, &hom) || !(hom == vgm::rotation_homography(5.0, 160.0, 160.0)))
+    TB_ERROR(env.cycle(), "disabled_pose: eye 1's first pose after enable was not used by its band 0");
+  if (predictor.pose_rejects(1) != 0) TB_ERROR(env.cycle(), "disabled_pose: predictor rejected an eye 1 pose");
+}
+
+// -----------------------------------------------------------------------------
+// Band-0 poses all through blanking at 72 Hz
+// -----------------------------------------------------------------------------
+TB_TEST(blanking72) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        frames    = int(context.cases.number("frames", 3));
+  uint64_t   spacing   = uint64_t(context.cases.number("spacing", 400));
+
+  reset_block(env, predictor);
+  bench.load(0);
+  bench.load(1);
+  bench.start(both(), 2300);
+  bench.calibrate(both());
+
+  // From each rollover to just past band 0's issue, a band-0 pose every spacing cycles
+  std::vector<PoseXfer> poses;
+  std::uniform_real_distribution<double> angle(-15.0, 15.0);
+  for (int eye = 0; eye < 2; ++eye)
+    for (int frame = 1; frame < frames; ++frame) {
+      uint64_t open  = predictor.rollover_cycle(eye, frame);
+      uint64_t close = predictor.issue_cycle(eye, frame, 0) + 3 * spacing;
+      for (uint64_t at = open; at < close; at += spacing)
+        poses.push_back(make_pose(eye, 0, ++bench.seq[eye], vgm::rotation_homography(angle(bench.random), 160.0, 160.0), at));
+    }
+  queue_sorted(env, poses);
+
+  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 3));
+  predictor.final_checks(frames);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  if (env.aborted()) return;
+  for (int eye = 0; eye < 2; ++eye) {
+    uint64_t slot0 = predictor.slot_cycle(eye, 1, 0), slot1 = predictor.slot_cycle(eye, 2, 0);
+    TB_INFO("blanking72: eye %d frame time %llu cycles, %llu late band-0 poses rejected", eye,
+            (unsigned long long)(slot1 - slot0), (unsigned long long)predictor.pose_rejects(eye));
+    if (slot1 - slot0 != uint64_t(bench.setup[eye].h_total) * uint64_t(bench.setup[eye].v_total_72))
+      TB_ERROR(env.cycle(), "blanking72: eye %d does not run at the 72 Hz frame length", eye);
+    if (predictor.pose_rejects(eye) == 0) TB_ERROR(env.cycle(), "blanking72: no pose reached band 0's issue");
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Rollover between the two words of a mesh-base write
+// -----------------------------------------------------------------------------
+TB_TEST(mesh_tear) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        frames    = 4;
+
+  reset_block(env, predictor);
+  bench.load(0);
+  bench.load(1);
+  uint64_t meshes[2][2];
+  for (int eye = 0; eye < 2; ++eye) {
+    meshes[eye][0] = bench.setup[eye].mesh_base;
+    meshes[eye][1] = bench.setup[eye].mesh_base + 0x100000000ull + 0x8000;  // other upper word
+    load_mesh(context, bench.setup[eye], meshes[eye][1], context.cases.text("swap_mesh", "barrel_strong"));
+  }
+  bench.start(both(), 1300);
+  bench.calibrate(both());
+  PoseFeeder feeder(bench);
+  feeder.last_frame = frames;
+  feeder.attach(both());
+
+  // Eye 0: low word before the rollover of frame 1, upper word after it.
+  // Eye 1: low word one cycle before the rollover of frame 1, upper word in
+  // its cycle. Both then take the new mesh at frame 2. In frame 3 eye 0 writes
+  // only a low word, which must change nothing.
+  uint64_t r0 = predictor.rollover_cycle(0, 1), r1 = predictor.rollover_cycle(1, 1);
+  bool     hits[4] = {};
+  bench.write_at(reg::eye(0, reg::kMeshBaseLo), uint32_t(meshes[0][1]), r0 - 300, &hits[0]);
+  bench.write_at(reg::eye(0, reg::kMeshBaseHi), uint32_t(meshes[0][1] >> 32), r0 + 300, &hits[1]);
+  if (r1 < r0 + 400) TB_ERROR(env.cycle(), "mesh_tear: eye rollovers too close for the planned writes");
+  bench.write_at(reg::eye(1, reg::kMeshBaseLo), uint32_t(meshes[1][1]), r1 - 1, &hits[2]);
+  bench.write_at(reg::eye(1, reg::kMeshBaseHi), uint32_t(meshes[1][1] >> 32), r1, &hits[3]);
+  uint64_t r3 = predictor.rollover_cycle(0, 3);
+  env.axil.queue_write(reg::eye(0, reg::kMeshBaseLo), uint32_t(meshes[0][0]), 0xF, 0, r3 - 2000);
+  for (bool hit : hits)
+    if (!hit) TB_ERROR(env.cycle(), "mesh_tear: a write missed its planned cycle");
+
+  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  predictor.final_checks(frames);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  if (env.aborted()) return;
+
+  const int expected[4] = {0, 0, 1, 1};
+  for (int eye = 0; eye < 2; ++eye)
+    for (int frame = 0; frame < frames; ++frame) {
+      uint64_t base = predictor.frame_config(eye, frame).mesh_base;
+      if (base != meshes[eye][expected[frame]])
+        TB_ERROR(env.cycle(), "mesh_tear: predictor put eye %d frame %d on mesh 0x%llx, planned 0x%llx", eye, frame,
+                 (unsigned long long)base, (unsigned long long)meshes[eye][expected[frame]]);
+    }
+}
+
+// -----------------------------------------------------------------------------
+// Reset while the pose source is at sequence 0x9000
+// -----------------------------------------------------------------------------
+TB_TEST(reset_seq) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        frames    = int(context.cases.number("frames", 2));
+  uint16_t   at_reset  = uint16_t(context.cases.number("reset_seq", 0x9000));
+
+  reset_block(env, predictor);
+  bench.load(0);
+  bench.load(1);
+  bench.start(both(), 800);
+  for (int eye = 0; eye < 2; ++eye) bench.seq[eye] = uint16_t(at_reset - 8);
+  bench.queue_poses(1);
+  uint64_t stop = predictor.slot_cycle(0, 0, int(context.cases.number("reset_line", 120)));
+  env.run_until([&] { return env.cycle() >= stop; }, bench.frame_cycles(0) * 2, "reset point");
+
+  env.assert_reset();
+  predictor.reset();
+  env.run(10);
+  env.release_reset();
+  env.run(4);
+
+  // The source carries on from where it stood
+  for (int eye = 0; eye < 2; ++eye) bench.seq[eye] = uint16_t(at_reset - 1);
+  bench.start(both(), 1500);
+  std::vector<vgm::Homography> homs[2];
+  for (int eye = 0; eye < 2; ++eye)
+    for (int band = 0; band < 9; ++band) homs[eye].push_back(vgm::rotation_homography(2.0 * band - 7.0, 160.0, 160.0));
+  calibrate(env, predictor, both(), homs, bench.seq);
+  bench.queue_poses(frames);
+
+  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  predictor.final_checks(frames);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  if (env.aborted()) return;
+  for (int eye = 0; eye < 2; ++eye) {
+    vgm::Homography hom;
+    if (!predictor.selected(eye, 0, 0, &hom) || !(hom == homs[eye][0]))
+      TB_ERROR(env.cycle(), "reset_seq: eye %d band 0 did not take the first pose after reset, sequence 0x%04x", eye,
+               at_reset);
+    if (predictor.pose_rejects(eye) != 0)
+      TB_ERROR(env.cycle(), "reset_seq: eye %d had %llu poses rejected after reset", eye,
+               (unsigned long long)predictor.pose_rejects(eye));
+  }
+}
+
+// -----------------------------------------------------------------------------
+// TREADY low longer than the packer's queue, across a rate-changing rollover
+// -----------------------------------------------------------------------------
+TB_TEST(stall_queue) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        frames    = int(context.cases.number("frames", 3));
+  int        lines     = int(context.cases.number("stall_lines", 80));
+  predictor.allow_copy_above = true;
+  bench.irq_allowed          = true;
+
+  reset_block(env, predictor);
+  bench.load(0);
+  bench.load(1);
+  bench.start(both(), 1000);
+  bench.calibrate(both());
+  PoseFeeder feeder(bench);
+  feeder.last_frame = frames;
+  feeder.attach(both());
+
+  // Rate change taken at the rollover of frame 2, stall from 24 lines before frame 1 ends
+  int      active = bench.setup[0].v_active;
+  uint64_t rate   = predictor.rollover_cycle(0, 2) - 3000;
+  env.axil.queue_write(reg::eye(0, reg::kLiveCtrl), bench.setup[0].bpp10 ? 0u : 1u, 0xF, 0, rate);
+  uint64_t begin = predictor.slot_cycle(0, 1, active - 24);
+  uint64_t end   = begin + uint64_t(lines) * uint64_t(bench.setup[0].h_total);
+  env.run_until([&] { return env.cycle() >= begin; }, bench.frame_cycles(0) * 3, "stall start");
+  double ready = env.sink0.ready_chance;
+  env.sink0.ready_chance = 0.0;
+  env.run_until([&] { return env.cycle() >= end; }, uint64_t(lines + 2) * uint64_t(bench.setup[0].h_total), "stall end");
+  env.sink0.ready_chance = ready;
+  TB_INFO("stall_queue: TREADY of eye 0 low from %llu to %llu, %d line times", (unsigned long long)begin,
+          (unsigned long long)end, lines);
+
+  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  predictor.final_checks(frames);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  bench.check_dropped(both());
+  if (env.aborted()) return;
+
+  // Misses only while the stream was held, and none on the other eye
+  uint64_t window_end = end + 16ull * uint64_t(bench.setup[0].h_total);
+  for (const auto& [frame, line] : predictor.stats(0).copy_above) {
+    uint64_t slot = predictor.slot_cycle(0, frame, line);
+    if (slot + 8 < begin || slot > window_end)
+      TB_ERROR(env.cycle(), "stall_queue: eye 0 frame %d line %d missed outside the stall", frame, line);
+  }
+  if (predictor.stats(1).copy_above_lines)
+    TB_ERROR(env.cycle(), "stall_queue: eye 1 missed %llu lines while only eye 0 was stalled",
+             (unsigned long long)predictor.stats(1).copy_above_lines);
+  if (predictor.frame_config(0, 1).bpp10 == predictor.frame_config(0, 2).bpp10)
+    TB_ERROR(env.cycle(), "stall_queue: the rollover in the stall did not change the bit rate");
+  TB_INFO("stall_queue: eye 0 %llu lines missed, none dropped", (unsigned long long)predictor.stats(0).copy_above_lines);
+}
+
+// -----------------------------------------------------------------------------
+// TREADY low past the stall bound: whole frames dropped, stream resumes
+// -----------------------------------------------------------------------------
+TB_TEST(stall_bound) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        after     = int(context.cases.number("frames_after", 2));
+  double     length    = context.cases.real("stall_frames", 3.5);
+  predictor.allow_copy_above  = true;
+  predictor.allow_frame_drops = true;
+  bench.irq_allowed           = true;
+
+  reset_block(env, predictor);
+  bench.load(0);
+  bench.load(1);
+  bench.start(both(), 1000);
+  bench.calibrate(both());
+  int total = 1 + int(std::ceil(length)) + after + 1;
+  PoseFeeder feeder(bench);
+  feeder.last_frame = total;
+  feeder.attach(both());
+
+  // A commit per frame from frame 1 on gives every frame its own epoch on the stream
+  auto commit_each_frame = [&](int frame) {
+    uint64_t later = std::max(predictor.rollover_cycle(0, frame), predictor.rollover_cycle(1, frame)) + 200;
+    env.run_until([&] { return env.cycle() >= later; }, bench.frame_cycles(0) * 3, "commit time");
+    commit(env, predictor);
+  };
+
+  // Stall from the end of eye 0's frame 0
+  env.run_until([&] { return predictor.stats(0).frames_done >= 1; }, bench.frame_cycles(0) * 3, "frame 0");
+  uint64_t begin = env.cycle();
+  uint64_t end   = begin + uint64_t(length * double(bench.frame_cycles(0)));
+  double   ready = env.sink0.ready_chance;
+  bool     held  = true;
+  env.sink0.ready_chance = 0.0;
+  env.monitors.push_back([&](const TopPins&, const CycleInfo& info) {
+    if (held && info.cycle >= end) {
+      held = false;
+      env.sink0.ready_chance = ready;
+    }
+  });
+  for (int frame = 1; frame < total && !env.aborted(); ++frame) commit_each_frame(frame);
+  TB_INFO("stall_bound: TREADY of eye 0 low from %llu to %llu", (unsigned long long)begin, (unsigned long long)end);
+
+  int frames_seen = predictor.stats(0).frames_done;
+  env.run_until([&] { return predictor.stats(0).frames_done >= frames_seen + after; },
+                bench.frame_cycles(0) * uint64_t(after + 6), "frames after the stall");
+  predictor.final_checks(1);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  bench.check_dropped(both());
+  bench.check_commits();
+  if (env.aborted()) return;
+
+  uint64_t dropped = predictor.stats(0).dropped_frames;
+  TB_INFO("stall_bound: %.1f frame times stalled, %llu frames dropped, %d delivered, bound taken as %d frames", length,
+          (unsigned long long)dropped, predictor.stats(0).frames_done, predictor.rules.stall_bound_frames);
+  if (length > predictor.rules.stall_bound_frames + 1.0 && dropped == 0)
+    TB_ERROR(env.cycle(), "stall_bound: a stall of %.1f frame times dropped no frame", length);
+  if (predictor.stats(0).cut_frames) TB_ERROR(env.cycle(), "stall_bound: a frame was cut instead of dropped whole");
+  if (predictor.stats(1).copy_above_lines || predictor.stats(1).dropped_frames)
+    TB_ERROR(env.cycle(), "stall_bound: eye 1 lost lines or frames while only eye 0 was stalled");
+}
+
+// -----------------------------------------------------------------------------
+// Homography commit on the last band in the cycles of a blanking commit
+// -----------------------------------------------------------------------------
+TB_TEST(corner_commit) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        frames    = 6;
+  double     cx        = 160.0;
+
+  reset_block(env, predictor);
+  bench.load(0);
+  bench.load(1);
+  bench.start_together();
+  bench.calibrate(both());
+  if (predictor.commit_pending()) TB_ERROR(env.cycle(), "corner_commit: the enabling commit is still pending");
+
+  // At each rollover of eye 0: a pose for the last band and a COMMIT of a
+  // border-mode change, both one cycle before, both in the cycle, and the
+  // pose two cycles before with the COMMIT one cycle after
+  struct Corner {
+    int frame, pose_offset, commit_offset;
+  };
+  const Corner corners[] = {{1, -1, -1}, {2, 0, 0}, {4, -2, 1}};
+  int last = predictor.bands(0) - 1;
+  int hits = 0;
+  bool border = bench.setup[0].border_mode;
+  PoseFeeder feeder(bench);
+  feeder.fraction   = 0.5;
+  feeder.point      = 0.3;
+  feeder.last_frame = frames;
+  feeder.attach(both());
+  for (const Corner& corner : corners) {
+    uint64_t rollover = predictor.rollover_cycle(0, corner.frame);
+    wait_commit_clear(env, predictor, bench.frame_cycles(0) * 2);
+    border = !border;
+    env.write(reg::eye(0, reg::kEyeCtrl), 1u | (border ? 2u : 0u));
+    env.run_until([&] { return env.cycle() + 400 >= rollover && env.pose.idle(); }, bench.frame_cycles(0), "corner");
+    PoseXferPtr pose = env.pose.queue(make_pose(0, last, ++bench.seq[0],
+                                                vgm::rotation_homography(9.0 * corner.frame, cx, cx),
+                                                uint64_t(int64_t(rollover) + corner.pose_offset)));
+    bool on_time = false;
+    AxiLiteOpPtr op = bench.write_at(reg::kCtrl, 1, uint64_t(int64_t(rollover) + corner.commit_offset), &on_time);
+    env.run_until([&] { return pose->done; }, 1000, "corner pose");
+    bool pose_on_time = pose->accept_cycle == uint64_t(int64_t(rollover) + corner.pose_offset);
+    hits += on_time && pose_on_time;
+    int expected = predictor.commit_response(op->accept_cycle);
+    if (op->resp != expected)
+      TB_ERROR(env.cycle(), "corner_commit: COMMIT at %llu answered %u, expected %d", (unsigned long long)op->accept_cycle,
+               op->resp, expected);
+    TB_INFO("corner_commit: rollover %llu, pose taken at %+lld, COMMIT at %+lld", (unsigned long long)rollover,
+            (long long)(int64_t(pose->accept_cycle) - int64_t(rollover)),
+            (long long)(int64_t(op->accept_cycle) - int64_t(rollover)));
+    if (!on_time || !pose_on_time) TB_ERROR(env.cycle(), "corner_commit: the corner at frame %d was not hit", corner.frame);
+  }
+
+  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  predictor.final_checks(frames);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  bench.check_commits();
+  if (env.aborted()) return;
+
+  // Epochs as the rules give them: commit before the rollover taken there, in or after it taken one frame later
+  for (int frame = 0; frame < frames; ++frame)
+    TB_INFO("corner_commit: eye 0 frame %d epoch %u border mode %d", frame, predictor.frame_config(0, frame).epoch,
+            predictor.frame_config(0, frame).border_mode);
+  uint32_t epoch[6];
+  for (int frame = 0; frame < frames; ++frame) epoch[frame] = predictor.frame_config(0, frame).epoch;
+  bool rules = epoch[1] == epoch[0] + 1 && epoch[2] == epoch[1] && epoch[3] == epoch[2] + 1 &&
+               epoch[4] == epoch[3] && epoch[5] == epoch[4] + 1;
+  if (!rules)
+    TB_ERROR(env.cycle(), "corner_commit: predicted epochs %u %u %u %u %u %u for frames 0 to 5 break the commit rules",
+             epoch[0], epoch[1], epoch[2], epoch[3], epoch[4], epoch[5]);
+  vgm::Homography hom;
+  if (!predictor.selected(0, 0, last, &hom) || !(hom == vgm::rotation_homography(9.0, cx, cx)))
+    TB_ERROR(env.cycle(), "corner_commit: the pose one cycle before the rollover was not used by the last band");
+  TB_INFO("corner_commit: %d of 3 corners hit on their cycles", hits);
+}
+
+// -----------------------------------------------------------------------------
+// Random reconfigurations in operation
+// -----------------------------------------------------------------------------
+TB_TEST(reconfig) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        count     = context.count > 0 ? context.count : int(context.cases.number("reconfigs", 60));
+  predictor.allow_copy_above = false;
+
+  reset_block(env, predictor);
+  Buffers buffers[2];
+  uint64_t meshes[2][2];
+  for (int eye = 0; eye < 2; ++eye) {
+    buffers[eye] = load_buffers(bench, eye, {"ramp", "zoneplate", "testsrc2"}, 2.0);
+    meshes[eye][0] = bench.setup[eye].mesh_base;
+    meshes[eye][1] = bench.setup[eye].mesh_base + 0x100000000ull + 0x10000;
+    load_mesh(context, bench.setup[eye], meshes[eye][0], "barrel");
+    load_mesh(context, bench.setup[eye], meshes[eye][1], "barrel_strong");
+  }
+  bench.start(both(), uint64_t(context.cases.number("stagger", 2100)));
+  bench.calibrate(both());
+  PoseFeeder feeder(bench);
+  feeder.fraction = 0.6;
+  feeder.attach(both());
+
+  std::uniform_int_distribution<int> pick(0, 99);
+  auto commit_at = [&](uint64_t when) {
+    AxiLiteOpPtr op = bench.write_at(reg::kCtrl, 1, std::max(when, env.cycle() + 2));
+    int expected    = predictor.commit_response(op->accept_cycle);
+    if (op->done && op->resp != expected)
+      TB_ERROR(env.cycle(), "reconfig: COMMIT at %llu answered %u, expected %d", (unsigned long long)op->accept_cycle,
+               op->resp, expected);
+  };
+  uint64_t gap_min = uint64_t(context.cases.number("gap_min", 1500));
+  uint64_t gap_max = uint64_t(context.cases.number("gap_max", 14000));
+  int      kinds[7] = {};
+  int      exact    = 0;
+  bool     bpp10[2] = {bench.setup[0].bpp10, bench.setup[1].bpp10}, refresh[2] = {false, false};
+  int      buffer[2] = {0, 0}, mesh[2] = {0, 0};
+  for (int k = 0; k < count && !env.aborted(); ++k) {
+    int eye  = int(bench.random() % 2);
+    int kind = pick(bench.random) % 7;
+
+    // Time: an exact rollover or band-issue cycle of either eye, or anywhere
+    uint64_t when = env.cycle() + gap_min + bench.random() % (gap_max - gap_min);
+    if (pick(bench.random) < 35) {
+      auto [frame, band] = predictor.next_band(eye);
+      if (pick(bench.random) < 50) band = predictor.bands(eye) - 1;  // the rollover
+      if (predictor.issue_cycle(eye, frame, band) < env.cycle() + 200 + gap_min) ++band;
+      if (band >= predictor.bands(eye)) {
+        band = band == predictor.bands(eye) ? 0 : predictor.bands(eye) - 1;
+        ++frame;
+      }
+      when = uint64_t(int64_t(predictor.issue_cycle(eye, frame, band)) + int64_t(bench.random() % 3) - 1);
+      if (when < env.cycle() + 100) when = env.cycle() + gap_min;
+      else ++exact;
+    }
+    ++kinds[kind];
+    uint32_t base = reg::eye(eye, 0);
+    switch (kind) {
+      case 0: {  // commit of random shadow registers
+        // W_MIN near 1 turns part of a perspective warp to the border color
+        uint32_t wmin = pick(bench.random) < 50 ? 0x1000u : 0xFF80u + uint32_t(bench.random() % 0x100);
+        env.write(reg::kWMin, wmin);
+        env.write(base + reg::kEyeCtrl, 1u | (pick(bench.random) < 50 ? 2u : 0u));
+        env.write(base + reg::kLookahead, uint32_t(1 + bench.random() % 4));
+        env.write(base + reg::kFlipLead, uint32_t(6400 + bench.random() % 20000));
+        commit_at(when);
+        break;
+      }
+      case 1: {  // flip, the low word well ahead
+        buffer[eye] = (buffer[eye] + 1 + int(bench.random() % 2)) % 3;
+        env.write(base + reg::kBufBaseLo, uint32_t(buffers[eye].base[buffer[eye]]));
+        bench.write_at(base + reg::kBufBaseHi, uint32_t(buffers[eye].base[buffer[eye]] >> 32), std::max(when, env.cycle() + 2));
+        break;
+      }
+      case 2: {  // mesh swap, the upper word at the chosen time
+        mesh[eye] = 1 - mesh[eye];
+        env.write(base + reg::kMeshBaseLo, uint32_t(meshes[eye][mesh[eye]]));
+        bench.write_at(base + reg::kMeshBaseHi, uint32_t(meshes[eye][mesh[eye]] >> 32), std::max(when, env.cycle() + 2));
+        break;
+      }
+      case 3:  // bit rate
+      case 5: {  // refresh select
+        if (kind == 3) bpp10[eye] = !bpp10[eye];
+        else refresh[eye] = !refresh[eye];
+        bench.write_at(base + reg::kLiveCtrl, (bpp10[eye] ? 1u : 0u) | (refresh[eye] ? 2u : 0u), when);
+        break;
+      }
+      case 4:  // border color
+        bench.write_at(base + reg::kBorderColor, uint32_t(bench.random()) & 0x3FFFFFFF, when);
+        break;
+      default: {  // border mode, committed at once
+        env.write(base + reg::kEyeCtrl, 1u | (pick(bench.random) < 50 ? 2u : 0u));
+        commit_at(when);
+        break;
+      }
+    }
+  }
+  int frames_now[2] = {predictor.stats(0).frames_done, predictor.stats(1).frames_done};
+  run_frames(env, predictor, both(), std::max(frames_now[0], frames_now[1]) + 2, bench.frame_cycles(0) * 6);
+  predictor.final_checks(1);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  bench.check_commits();
+  if (env.aborted()) return;
+  for (int eye = 0; eye < 2; ++eye) {
+    uint32_t replaced = env.read(reg::eye(eye, reg::kFlipReplaced));
+    if (replaced != predictor.flips_replaced(eye))
+      TB_ERROR(env.cycle(), "reconfig: eye %d FLIP_REPLACED %u, predicted %llu", eye, replaced,
+               (unsigned long long)predictor.flips_replaced(eye));
+  }
+  TB_INFO("reconfig: %d reconfigurations (%d commits of shadow registers, %d flips, %d mesh swaps, %d bit-rate, "
+          "%d border-color, %d refresh, %d border-mode commits), %d at a rollover or band-issue cycle, "
+          "%d and %d frames checked, %llu commits refused while pending",
+          count, kinds[0], kinds[1], kinds[2], kinds[3], kinds[4], kinds[5], kinds[6], exact,
+          predictor.stats(0).frames_done, predictor.stats(1).frames_done,
+          (unsigned long long)predictor.commit_errors());
+}
+
+// -----------------------------------------------------------------------------
+// Full-size run for the performance targets
+// -----------------------------------------------------------------------------
+TB_TEST(perf) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        frames    = int(context.cases.number("frames", 2));
+  int        lines     = context.lines > 0 ? context.lines : frames * bench.setup[0].v_active;
+  int        late      = int(context.cases.number("late_every", 8));
+
+  reset_block(env, predictor);
+  Buffers buffers[2];
+  for (int eye = 0; eye < 2; ++eye) {
+    load_mesh(context, bench.setup[eye], bench.setup[eye].mesh_base, bench.setup[eye].mesh);
+    std::string suffix = std::to_string(eye);
+    buffers[eye] = load_buffers(bench, eye, {context.cases.text("content_a" + suffix, "zoneplate"),
+                                             context.cases.text("content_b" + suffix, "ramp")}, 2.0);
+  }
+  bench.start(both(), uint64_t(context.cases.number("stagger", 1000)));
+  bench.calibrate(both());
+
+  // Poses on every band, every late_every-th band at the last cycle it can take
+  PoseFeeder feeder(bench);
+  feeder.fraction   = 1.0;
+  feeder.last_frame = frames;
+  feeder.attach(both());
+  std::map<std::tuple<int, int, int>, uint64_t> late_pose;
+  auto forward = env.pose.on_accept;
+  env.pose.on_accept = [&](const PoseXfer& xfer, uint64_t cycle) {
+    predictor.advance(xfer.eye, cycle);
+    auto [frame, band] = predictor.next_band(xfer.eye);
+    if (xfer.band % late == late - 1 && cycle + 1 == predictor.issue_cycle(xfer.eye, frame, xfer.band))
+      late_pose[{xfer.eye, frame, xfer.band}] = cycle;
+    forward(xfer, cycle);
+  };
+  env.monitors.push_back([&](const TopPins&, const CycleInfo& info) {
+    for (int eye = 0; eye < 2; ++eye) {
+      predictor.advance(eye, info.cycle);
+      auto [frame, band] = predictor.next_band(eye);
+      if (band % late == late - 1 && predictor.issue_cycle(eye, frame, band) == info.cycle + 2)
+        env.pose.queue(make_pose(eye, band, ++bench.seq[eye],
+                                 plan_homography(bench.pose_plan(eye), bench.setup[eye], bench.random), info.cycle + 1));
+    }
+  });
+
+  // One flip per frame per eye at a random time
+  std::vector<std::tuple<uint64_t, int>> arms;
+  for (int frame = 0; frame < frames; ++frame)
+    for (int eye = 0; eye < 2; ++eye) {
+      uint64_t low  = std::max(env.cycle() + 100, predictor.rollover_cycle(eye, frame) + 100);
+      uint64_t high = predictor.rollover_cycle(eye, frame + 1) - 100;
+      arms.push_back({low + bench.random() % (high - low), eye});
+    }
+  std::sort(arms.begin(), arms.end());
+
+  // Clocks per pair at the cache input, from the statistics port
+  uint64_t offered[2] = {}, taken[2] = {};
+  bool     stats_port = false;
+  env.monitors.push_back([&](const TopPins& pins, const CycleInfo&) {
+    stats_port = pins.stats.available;
+    for (int eye = 0; eye < 2; ++eye) {
+      offered[eye] += pins.stats.pair_offered[eye] && !pins.stats.lb_blocked[eye];
+      taken[eye] += pins.stats.pair_taken[eye];
+    }
+  });
+
+  uint64_t band0 = predictor.issue_cycle(0, 0, 0);
+  env.run_until([&] { return env.cycle() >= band0; }, band0 + 1000, "band 0 of the full-size run");
+  env.axi.clear_stats();
+  uint64_t chunks = uint64_t(lines) * 4;
+  int      current[2] = {0, 0};
+  for (const auto& [cycle, eye] : arms) {
+    if (predictor.stats(0).chunks >= chunks) break;
+    env.run_until([&] { return env.cycle() >= cycle || predictor.stats(0).chunks >= chunks; },
+                  bench.frame_cycles(0) * 3, "flip time");
+    if (predictor.stats(0).chunks >= chunks) break;
+    current[eye] = 1 - current[eye];
+    auto target  = arm_flip(bench, eye, buffers[eye].base[current[eye]]);
+    TB_INFO("perf: eye %d flips to buffer %d at band %d of frame %d", eye, current[eye], target.second, target.first);
+  }
+  env.run_until([&] { return predictor.stats(0).chunks >= chunks && predictor.stats(1).chunks >= chunks; },
+                bench.frame_cycles(0) * uint64_t(frames + 2), "lines of the full-size run");
+  bench.check_integrity(both());
+
+  // Figures
+  const AxiMemStats& memory = env.axi.stats();
+  double cycles = double(memory.cycles ? memory.cycles : 1);
+  TB_INFO("perf memory: %.0f cycles mean from AR to last beat, R channel busy %.1f%% of cycles, "
+          "peak fills outstanding %zu and %zu",
+          memory.bursts_done ? double(memory.burst_cycles) / double(memory.bursts_done) : 0.0,
+          100.0 * double(memory.beats) / cycles, memory.max_fills[0], memory.max_fills[1]);
+  for (int eye = 0; eye < 2; ++eye) {
+    const PredictorStats& stats = predictor.stats(eye);
+    uint64_t worst = 0;
+    int      measured = 0;
+    for (const auto& [key, accepted] : late_pose) {
+      if (std::get<0>(key) != eye) continue;
+      auto done = stats.line_done.find({std::get<1>(key), std::get<2>(key) * vgm::kBandLines});
+      if (done == stats.line_done.end()) continue;
+      worst = std::max(worst, done->second - accepted);
+      ++measured;
+    }
+    double per_pair = taken[eye] ? double(offered[eye]) / double(taken[eye]) : 0.0;
+    TB_INFO("perf eye %d: %llu lines, %llu missed, %llu chunks differ, %.1f fills per line, clocks per pair %s%.3f, "
+            "commit to last chunk of the band's first line %llu cycles worst over %d late poses",
+            eye, (unsigned long long)(stats.chunks / 4), (unsigned long long)stats.copy_above_lines,
+            (unsigned long long)stats.mismatched, double(memory.fills[eye]) / double(stats.chunks / 4 + 1),
+            stats_port ? "" : "not measured ", per_pair, (unsigned long long)worst, measured);
+
+    // Targets of the requirements
+    if (stats.copy_above_lines)
+      TB_ERROR(env.cycle(), "perf: eye %d missed %llu lines, target none", eye, (unsigned long long)stats.copy_above_lines);
+    if (!stats_port)
+      TB_ERROR(env.cycle(), "perf: clocks per pair not measured, the build has no statistics port");
+    else if (per_pair > 1.15)
+      TB_ERROR(env.cycle(), "perf: eye %d %.3f clocks per pair, target at most 1.15", eye, per_pair);
+    if (measured == 0)
+      TB_ERROR(env.cycle(), "perf: eye %d has no late pose whose band's first line completed", eye);
+    else if (worst > 5000)
+      TB_ERROR(env.cycle(), "perf: eye %d %llu cycles from commit to the band's first line, target 5,000", eye,
+               (unsigned long long)worst);
+  }
+  bench.report_memory();
+}
+
+}  // namespace tb
