@@ -277,20 +277,20 @@ int sample_channel(const SrcImage& image, int channel, const Coord& coord, bool 
   int  y0 = coord.cv >> 8, fy = coord.cv & 255;
   bool hit = false;
 
-  // Every texel of the footprint is read, whatever its weight
-  auto texel = [&](int x, int y) {
+  // Every texel of the footprint is read, by default whatever its weight
+  auto texel = [&](int x, int y, int weight) {
     if (border_mode) {
       if (x < 0 || y < 0 || x >= image.width || y >= image.height) return border;
     } else {
       x = std::min(image.width - 1, std::max(0, x));
       y = std::min(image.height - 1, std::max(0, y));
     }
-    if (poison && poison->at(x, y)) hit = true;
+    if (poison && poison->at(x, y) && (weight > 0 || poison->zero_weight_reads)) hit = true;
     return component(image.at(x, y), channel);
   };
 
-  int value = filter_channel(texel(x0, y0), texel(x0 + 1, y0), texel(x0, y0 + 1),
-                             texel(x0 + 1, y0 + 1), fx, fy);
+  int value = filter_channel(texel(x0, y0, (256 - fx) * (256 - fy)), texel(x0 + 1, y0, fx * (256 - fy)),
+                             texel(x0, y0 + 1, (256 - fx) * fy), texel(x0 + 1, y0 + 1, fx * fy), fx, fy);
   if (poisoned) *poisoned = hit;
   return hit ? border : value;
 }
@@ -327,10 +327,11 @@ std::vector<uint32_t> warp_line(const SrcImage& image, const Mesh& mesh, const L
       int   value = sample_channel(image, channel, coord, config.border_mode, config.border_rgb30,
                                    config.poison, &poisoned);
       any |= poisoned;
+      if (poisoned && config.poison->count_channels) ++count;
       pixel |= uint32_t(value) << (10 * channel);
     }
     line[x] = pixel;
-    count += any;
+    if (any && !config.poison->count_channels) ++count;
   }
   if (poisoned_pixels) *poisoned_pixels = count;
   return line;

@@ -63,6 +63,8 @@ struct SrcImage {
 struct PoisonMap {
   int                  columns = 0, rows = 0;
   std::vector<uint8_t> tile;
+  bool                 zero_weight_reads = true;  // a texel of weight zero still poisons
+  bool                 count_channels = false;    // count channels instead of pixels
   bool empty() const { return tile.empty(); }
   bool at(int x, int y) const {
     int tx = x >> 2, ty = y >> 2;
@@ -146,7 +148,7 @@ constexpr int kBandLines = 16;
 std::vector<uint32_t> warp_line(const SrcImage& image, const Mesh& mesh, const Homography& hom,
                                 int y, const WarpConfig& config);
 // Line y with a line homography; *poisoned_pixels counts the pixels with a
-// poisoned channel
+// poisoned channel, or the channels where the map says so
 std::vector<uint32_t> warp_line(const SrcImage& image, const Mesh& mesh, const LineHomography& hom,
                                 int y, const WarpConfig& config, int* poisoned_pixels = nullptr);
 // Whole frame with per-line interpolation, restarting at band 0 and at every

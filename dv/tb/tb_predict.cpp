@@ -431,6 +431,7 @@ void Predictor::on_pose(int eye, int band, uint16_t seq, const vgm::Homography& 
   bool stale = state.has_last && !serial_newer(seq, state.last_seq);
   bool range = band >= bands(eye);
   if (late || stale || range) {
+    ++state.reject_kinds[late ? 0 : stale ? 1 : 2];
     ++state.rejects;
     return;
   }
@@ -471,6 +472,8 @@ const vgm::PoisonMap* Predictor::poison(uint64_t base, const FrameConfig& config
     map.columns = (config.src_width + 3) / 4;
     map.rows    = (config.src_height + 3) / 4;
     map.tile.assign(size_t(map.columns) * map.rows, 0);
+    map.zero_weight_reads = rules.poison_zero_weight;
+    map.count_channels    = rules.poison_counts_channels;
     bool any = false;
     for (int ty = 0; ty < map.rows; ++ty)
       for (int tx = 0; tx < map.columns; ++tx) {
@@ -751,14 +754,16 @@ void Predictor::final_checks(int frames_expected) {
     const PredictorStats& stats = state.stats;
     TB_INFO("eye %d: %d frames, %llu chunks, %llu matched, %llu differ, %llu copy-above lines, "
             "%llu decoder checks, %llu decoder mismatches, %zu torn frames, %llu frames with two epochs, "
-            "%llu frames dropped, %llu pose rejects predicted, %llu poisoned pixels predicted, "
-            "slot to last chunk %llu cycles",
+            "%llu frames dropped, %llu pose rejects predicted (%llu late, %llu stale, %llu out of range), "
+            "%llu poisoned pixels predicted, slot to last chunk %llu cycles",
             eye, stats.frames_done, (unsigned long long)stats.chunks, (unsigned long long)stats.matched,
             (unsigned long long)stats.mismatched, (unsigned long long)stats.copy_above_lines,
             (unsigned long long)stats.decode_checks, (unsigned long long)stats.decode_mismatches,
             stats.torn_frames.size(), (unsigned long long)stats.epoch_splits,
             (unsigned long long)stats.dropped_frames, (unsigned long long)state.rejects,
-            (unsigned long long)stats.poisoned_pixels, (unsigned long long)stats.max_latency);
+            (unsigned long long)state.reject_kinds[0], (unsigned long long)state.reject_kinds[1],
+            (unsigned long long)state.reject_kinds[2], (unsigned long long)stats.poisoned_pixels,
+            (unsigned long long)stats.max_latency);
     if (stats.frames_done < frames_expected)
       TB_ERROR(env_.cycle(), "eye %d: %d complete frames on the stream, expected %d", eye, stats.frames_done,
                frames_expected);

@@ -78,6 +78,10 @@ struct PredictRules {
   bool dropped_pose_keeps_sequence = true;
   // Frames a stream stall may delay before the packer drops whole frames
   int  stall_bound_frames = 2;
+  // A footprint texel of weight zero still reads its tile and so poisons the channel
+  bool poison_zero_weight = true;
+  // POISONED_PIXELS counts pixels with a poisoned channel, not channels
+  bool poison_counts_channels = false;
 };
 
 // Configuration of one eye for one frame, as taken at its rollover
@@ -204,6 +208,7 @@ class Predictor {
     vgm::Homography current = vgm::Homography::identity();
     int             next_frame = 0, next_band = 0;
     uint64_t        rejects = 0, dropped_poses = 0;
+    uint64_t        reject_kinds[3] = {};  // late, stale, out of range
     std::map<std::pair<int, int>, vgm::Homography> selected;
     // Buffer flips
     Flip                                    flip;

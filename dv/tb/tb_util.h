@@ -33,6 +33,9 @@ class Log {
     std::vsnprintf(text, sizeof(text), format, args);
     va_end(args);
     if (kept_.size() < 10000) kept_.push_back(text);
+    // Only the first few of each message are printed, so that one flood
+    // does not hide the other kinds
+    if (++per_format_[format] > kPerFormat) quiet = true;
     if (quiet) {
       ++quiet_;
       return;
@@ -52,6 +55,7 @@ class Log {
   void clear() {
     errors_ = quiet_ = printed_ = 0;
     kept_.clear();
+    per_format_.clear();
   }
 
   void info(const char* format, ...) __attribute__((format(printf, 2, 3))) {
@@ -73,6 +77,8 @@ class Log {
   uint64_t                 printed_     = 0;
   uint64_t                 max_printed_ = 100;
   std::vector<std::string> kept_;
+  static constexpr int     kPerFormat = 8;
+  std::map<const char*, int> per_format_;
 };
 
 #define TB_ERROR(cycle, ...)              ::tb::Log::get().error((cycle), false, __VA_ARGS__)
