@@ -74,6 +74,9 @@ struct PredictRules {
   bool live_write_in_rollover_waits = true;
   // pose_ready looks at table room and the band only, not at the sequence or late checks
   bool pose_ready_ignores_checks = true;
+  // A transfer waiting on a full table is taken this many cycles after the
+  // band issue that retires an entry (the table is full in the issue cycle)
+  int  pose_retire_delay = 1;
   // A transfer for a disabled eye leaves the eye's last sequence number alone
   bool dropped_pose_keeps_sequence = true;
   // Frames a stream stall may delay before the packer drops whole frames

@@ -171,7 +171,7 @@ bool calibrate(Env& env, Predictor& predictor, const std::vector<int>& eyes,
   env.pose.on_accept = [&](const PoseXfer& xfer, uint64_t cycle) {
     if (xfer.band == 8 && xfer.seq == seq[xfer.eye]) {
       if (xfer.present_cycle + 1 >= cycle) waited = false;
-      predictor.calibrate_issue(xfer.eye, 0, 0, cycle - 1);
+      predictor.calibrate_issue(xfer.eye, 0, 0, cycle - uint64_t(predictor.rules.pose_retire_delay));
     }
     forward(xfer, cycle);
   };

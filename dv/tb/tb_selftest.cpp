@@ -421,6 +421,106 @@ RunResult run_mock(const Faults& faults) {
   return result;
 }
 
+// -----------------------------------------------------------------------------
+// Predictor rules against hand-worked expectations
+// -----------------------------------------------------------------------------
+// The mock takes every pose, so the predictor's table, selection, epochs and
+// line homographies can be driven directly and compared with values worked
+// out from the specification's rules.
+int check_predictor_rules() {
+  int      wrong = 0;
+  auto     expect = [&](bool ok, const char* what) {
+    std::printf("selftest rules %-52s %s\n", what, ok ? "ok" : "WRONG");
+    if (!ok) ++wrong;
+  };
+  Faults     faults;
+  Rng        rng(3);
+  MockDevice device(faults, rng);
+  Env        env(device, 5);
+  Predictor  predictor(env);
+  device.memory = &env.memory;
+  predictor.check_pose_ready = false;
+  env.set_watchdog(400000);
+
+  // The mock's stream ignores poses, so it is not scored here
+  vgm::SrcImage image;
+  image.width = image.height = 320;
+  image.texel.assign(320 * 320, 0);
+  vgm::Mesh mesh = vgm::barrel_mesh(256, 256, 320, 320);
+  device.image   = &image;
+  device.mesh    = &mesh;
+  env.sink0.on_chunk = env.sink1.on_chunk = nullptr;
+
+  EyeSetup setup;
+  setup.buffer_base = 0x10000000;
+  setup.mesh_base   = 0x20000000;
+  reset_block(env, predictor);
+  program_eye(env, predictor, 0, setup);
+  program_eye(env, predictor, 1, setup);
+  uint32_t epoch_before = predictor.epoch_count();
+  env.write(reg::eye(0, reg::kEyeCtrl), 1);
+  commit(env, predictor);
+  expect(predictor.enabled(0) && !predictor.enabled(1) && !predictor.commit_pending() &&
+             predictor.epoch_count() == epoch_before + 1,
+         "commit with both eyes disabled applies at once");
+
+  // Table: bands 3, 5, then 4 removes 5; a stale and a late transfer
+  vgm::Homography h[6];
+  for (int k = 0; k < 6; ++k) h[k] = vgm::rotation_homography(3.0 * k + 1.0, 160.0, 160.0);
+  uint64_t now = env.cycle() + 10;
+  env.pose.queue(make_pose(0, 3, 100, h[0], now));
+  env.pose.queue(make_pose(0, 5, 101, h[1], now));
+  env.pose.queue(make_pose(0, 4, 102, h[2], now));
+  env.pose.queue(make_pose(0, 6, 102, h[3], now));       // stale
+  env.pose.queue(make_pose(1, 2, 7, h[4], now));         // disabled eye, dropped
+  uint64_t issue2 = predictor.issue_cycle(0, 0, 2);
+  env.pose.queue(make_pose(0, 2, 103, h[5], issue2));    // late, in band 2's issue cycle
+  env.run_until([&] { return env.pose.idle(); }, 100000, "rule poses");
+  env.run_until([&] { return env.cycle() > predictor.issue_cycle(0, 0, 6) + 2; }, 100000, "band 6");
+  predictor.advance(0, env.cycle());
+  vgm::Homography got[7];
+  bool selected = true;
+  for (int band = 0; band <= 6; ++band) selected &= predictor.selected(0, 0, band, &got[band]);
+  expect(selected && got[0] == vgm::Homography::identity() && got[2] == vgm::Homography::identity() &&
+             got[3] == h[0] && got[4] == h[2] && got[5] == h[2] && got[6] == h[2],
+         "selection with replacement of later targets");
+  expect(predictor.pose_rejects(0) == 2 && predictor.poses_dropped(1) == 1, "stale and late rejected, disabled dropped");
+
+  // Line homographies: band 3 steps from band 2, band 0 and unchanged bands are flat
+  vgm::LineHomography line;
+  bool lines = predictor.line_homography(0, 0, 3 * 16 + 7, &line) &&
+               line == vgm::interpolate_line(got[2], got[3], 7);
+  lines &= predictor.line_homography(0, 0, 5, &line) && line == vgm::LineHomography::from(got[0]);
+  lines &= predictor.line_homography(0, 0, 6 * 16, &line) && line == vgm::LineHomography::from(h[2]);
+  expect(lines, "line homography from the previous band's selection");
+
+  // A commit with eye 0 running waits for its rollover; a second one is refused
+  env.write(reg::eye(0, reg::kEyeCtrl), 3);
+  AxiLiteOpPtr first = env.axil.queue_write(reg::kCtrl, 1, 0xF, -1, 0);
+  env.run_until([&] { return first->done; }, 1000, "commit");
+  AxiLiteOpPtr second = env.axil.queue_write(reg::kCtrl, 1, 0xF, -1, 0);
+  env.run_until([&] { return second->done; }, 1000, "commit");
+  uint64_t rollover = predictor.rollover_cycle(0, 1);
+  expect(predictor.commit_pending() && predictor.commit_response(first->accept_cycle) == 0 &&
+             predictor.commit_response(second->accept_cycle) == 2 && predictor.commit_errors() == 1,
+         "commit pending on a running eye, second commit refused");
+  env.run_until([&] { return env.cycle() > rollover + 1; }, 400000, "rollover");
+  predictor.advance(0, env.cycle());
+  expect(!predictor.commit_pending() && predictor.frame_config(0, 1).border_mode &&
+             !predictor.frame_config(0, 0).border_mode &&
+             predictor.frame_config(0, 1).epoch == predictor.frame_config(0, 0).epoch + 1,
+         "commit taken at the rollover with the next epoch");
+
+  // pose_ready: full table of bands 1 to 8 of frame 1 refuses band 9, takes band 8
+  now = env.cycle() + 4;
+  for (int band = 1; band <= 8; ++band) env.pose.queue(make_pose(0, band, uint16_t(200 + band), h[1], now));
+  env.run_until([&] { return env.pose.idle(); }, 1000, "table fill");
+  expect(!predictor.pose_ready(0, 9, env.cycle()) && predictor.pose_ready(0, 8, env.cycle()) &&
+             predictor.pose_ready(1, 9, env.cycle()),
+         "pose_ready low only for a full table and nothing replaced");
+  return wrong;
+}
+
 }  // namespace
 }  // namespace tb
 
@@ -476,6 +576,11 @@ int main() {
                 (unsigned long long)result.data_errors, (unsigned long long)result.beats_checked);
     if (!ok) ++failures;
   }
-  std::printf("%s tb_selftest (%d of %zu cases wrong)\n", failures ? "FAIL" : "PASS", failures, cases.size());
+  std::printf("---- selftest rules\n");
+  Log::get().clear();
+  int rules = check_predictor_rules();
+  if (Log::get().errors()) std::printf("selftest rules WRONG: %llu harness errors\n", (unsigned long long)Log::get().errors());
+  failures += rules + (Log::get().errors() ? 1 : 0);
+  std::printf("%s tb_selftest (%d of %zu cases wrong)\n", failures ? "FAIL" : "PASS", failures, cases.size() + 1);
   return failures ? 1 : 0;
 }

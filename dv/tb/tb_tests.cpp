@@ -398,7 +398,7 @@ TB_TEST(pose) {
   auto forward = env.pose.on_accept;
   env.pose.on_accept = [&, forward](const PoseXfer& xfer, uint64_t cycle) {
     if (xfer.eye == 0 && xfer.seq == 10) {
-      predictor.calibrate_issue(0, 0, 0, cycle - 1);
+      predictor.calibrate_issue(0, 0, 0, cycle - uint64_t(predictor.rules.pose_retire_delay));
       predictor.check_pose_ready = true;
     }
     forward(xfer, cycle);
