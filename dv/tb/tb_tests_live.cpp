@@ -740,19 +740,25 @@ TB_TEST(reconfig) {
     int eye  = int(bench.random() % 2);
     int kind = pick(bench.random) % 7;
 
-    // Time: an exact rollover or band-issue cycle of either eye, or anywhere
+    // Time: one of the next band issues of either eye, the rollover among
+    // them, to the cycle or one off, or anywhere in the next band times
     uint64_t when = env.cycle() + gap_min + bench.random() % (gap_max - gap_min);
     if (pick(bench.random) < 35) {
+      predictor.advance(eye, env.cycle());
       auto [frame, band] = predictor.next_band(eye);
-      if (pick(bench.random) < 50) band = predictor.bands(eye) - 1;  // the rollover
-      if (predictor.issue_cycle(eye, frame, band) < env.cycle() + 200 + gap_min) ++band;
-      if (band >= predictor.bands(eye)) {
-        band = band == predictor.bands(eye) ? 0 : predictor.bands(eye) - 1;
+      band += 1 + int(bench.random() % 3);
+      int last = predictor.bands(eye) - 1;
+      if (band >= last && pick(bench.random) < 70) band = last;
+      if (band > last) {
+        band -= predictor.bands(eye);
         ++frame;
       }
-      when = uint64_t(int64_t(predictor.issue_cycle(eye, frame, band)) + int64_t(bench.random() % 3) - 1);
-      if (when < env.cycle() + 100) when = env.cycle() + gap_min;
-      else ++exact;
+      uint64_t target = predictor.issue_cycle(eye, frame, band);
+      when = uint64_t(int64_t(target) + int64_t(bench.random() % 3) - 1);
+      if (when < env.cycle() + 100)
+        when = env.cycle() + gap_min;
+      else
+        ++exact;
     }
     ++kinds[kind];
     uint32_t base = reg::eye(eye, 0);
@@ -827,6 +833,7 @@ TB_TEST(perf) {
   int        frames    = int(context.cases.number("frames", 2));
   int        lines     = context.lines > 0 ? context.lines : frames * bench.setup[0].v_active;
   int        late      = int(context.cases.number("late_every", 8));
+  predictor.allow_copy_above = true;  // misses are counted against the target below
 
   reset_block(env, predictor);
   Buffers buffers[2];
@@ -924,7 +931,7 @@ TB_TEST(perf) {
     TB_INFO("perf eye %d: %llu lines, %llu missed, %llu chunks differ, %.1f fills per line, clocks per pair %s%.3f, "
             "commit to last chunk of the band's first line %llu cycles worst over %d late poses",
             eye, (unsigned long long)(stats.chunks / 4), (unsigned long long)stats.copy_above_lines,
-            (unsigned long long)stats.mismatched, double(memory.fills[eye]) / double(stats.chunks / 4 + 1),
+            (unsigned long long)stats.mismatched, double(memory.fills[eye]) / double(std::max<uint64_t>(1, stats.chunks / 4)),
             stats_port ? "" : "not measured ", per_pair, (unsigned long long)worst, measured);
 
     // Targets of the requirements
