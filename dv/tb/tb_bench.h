@@ -127,6 +127,19 @@ struct Bench {
   // EPOCH and COMMIT_ERRORS against the commits the predictor applied
   void check_commits() {
     if (env.aborted()) return;
+
+    // Read away from a rollover, where a commit could apply between the read and the prediction
+    env.run_until(
+        [&] {
+          for (int eye = 0; eye < 2; ++eye) {
+            if (!predictor.enabled(eye)) continue;
+            predictor.advance(eye, env.cycle());
+            int frame = predictor.next_band(eye).first;
+            if (predictor.rollover_cycle(eye, frame + 1) < env.cycle() + 64) return false;
+          }
+          return true;
+        },
+        100000, "a cycle away from the rollovers");
     uint32_t errors = env.read(reg::kCommitErrors);
     uint32_t epoch  = env.read(reg::kEpoch);
     predictor.advance(0, env.cycle());
