@@ -103,6 +103,16 @@ TB_TEST(flip_random) {
   std::vector<std::tuple<int, int, int>> flips;  // eye, frame, band
   for (const auto& [cycle, eye] : arms) {
     env.run_until([&] { return env.cycle() >= cycle; }, bench.frame_cycles(0) * 3, "flip time");
+    predictor.advance(eye, env.cycle());
+    if (predictor.flip_pending(eye)) {
+      // This arming replaces a flip not yet taken
+      for (auto it = flips.rbegin(); it != flips.rend(); ++it)
+        if (std::get<0>(*it) == eye) {
+          flip_at[eye].erase({std::get<1>(*it), std::get<2>(*it)});
+          flips.erase(std::next(it).base());
+          break;
+        }
+    }
     current[eye] = 1 - current[eye];
     auto target  = arm_flip(bench, eye, buffers[eye].base[current[eye]]);
     flip_at[eye][target] = current[eye];
