@@ -179,7 +179,7 @@ TB_TEST(backpressure) {
   bench.load(0);
   bench.load(1);
 
-  // Error responses on a few tiles of each buffer; their data is still used
+  // Error responses on a few tiles of each buffer, on every fetch, so those tiles read as the border color
   for (int eye = 0; eye < 2; ++eye) {
     std::vector<double> range = context.cases.list("fill_error" + std::to_string(eye));
     if (range.size() == 3)
@@ -192,6 +192,7 @@ TB_TEST(backpressure) {
   run_frames(env, bench.predictor, {0, 1}, frames, bench.frame_cycles(0) * uint64_t(frames + 2));
   bench.predictor.final_checks(frames);
   bench.check_counters({0, 1});
+  bench.check_poisoned({0, 1});
   for (int eye = 0; eye < 2; ++eye) {
     TB_INFO("stream %d: %llu beats, %llu cycles stalled by TREADY", eye, (unsigned long long)env.sink(eye).beats(),
             (unsigned long long)env.sink(eye).stalled_cycles());
