@@ -184,14 +184,25 @@ struct Bench {
     }
   }
 
-  // Write presented at an exact cycle with AW and W together; false if it
-  // was not taken in that cycle
+  // Write accepted at an exact cycle with AW and W together; false if it
+  // was not. The cycles from presenting a write to its acceptance are
+  // measured once on IRQ_STATUS, where writing zero changes nothing.
+  int write_delay = -1;
+
   AxiLiteOpPtr write_at(uint32_t address, uint32_t data, uint64_t cycle, bool* on_time = nullptr) {
-    int skew = env.axil.channel_skew_max;
+    int    skew  = env.axil.channel_skew_max;
     double ready = env.axil.ready_chance;
     env.axil.channel_skew_max = 0;
     env.axil.ready_chance     = 1.0;
-    AxiLiteOpPtr op = env.axil.queue_write(address, data, 0xF, -1, cycle);
+    if (write_delay < 0) {
+      uint64_t     at    = env.cycle() + 2;
+      AxiLiteOpPtr probe = env.axil.queue_write(reg::kIrqStatus, 0, 0xF, 0, at);
+      env.run_until([&] { return probe->done; }, 2000, "write delay probe");
+      write_delay = probe->done ? int(probe->accept_cycle - at) : 0;
+      TB_INFO("bench: writes are taken %d cycles after they are presented", write_delay);
+    }
+    uint64_t     present = cycle > uint64_t(write_delay) ? cycle - uint64_t(write_delay) : cycle;
+    AxiLiteOpPtr op      = env.axil.queue_write(address, data, 0xF, -1, present);
     env.run_until([&] { return op->done; }, cycle > env.cycle() ? cycle - env.cycle() + 2000 : 2000, "timed write");
     env.axil.channel_skew_max = skew;
     env.axil.ready_chance     = ready;

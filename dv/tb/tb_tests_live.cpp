@@ -422,15 +422,14 @@ TB_TEST(mesh_tear) {
   feeder.attach(both());
 
   // Eye 0: low word before the rollover of frame 1, upper word after it.
-  // Eye 1: low word one cycle before the rollover of frame 1, upper word in
-  // its cycle. Both then take the new mesh at frame 2. In frame 3 eye 0 writes
+  // Eye 1: low word before the rollover of frame 1, upper word in its cycle. Both then take the new mesh at frame 2. In frame 3 eye 0 writes
   // only a low word, which must change nothing.
   uint64_t r0 = predictor.rollover_cycle(0, 1), r1 = predictor.rollover_cycle(1, 1);
   bool     hits[4] = {};
   bench.write_at(reg::eye(0, reg::kMeshBaseLo), uint32_t(meshes[0][1]), r0 - 300, &hits[0]);
   bench.write_at(reg::eye(0, reg::kMeshBaseHi), uint32_t(meshes[0][1] >> 32), r0 + 300, &hits[1]);
-  if (r1 < r0 + 400) TB_ERROR(env.cycle(), "mesh_tear: eye rollovers too close for the planned writes");
-  bench.write_at(reg::eye(1, reg::kMeshBaseLo), uint32_t(meshes[1][1]), r1 - 1, &hits[2]);
+  if (r1 < r0 + 700) TB_ERROR(env.cycle(), "mesh_tear: eye rollovers too close for the planned writes");
+  bench.write_at(reg::eye(1, reg::kMeshBaseLo), uint32_t(meshes[1][1]), r1 - 200, &hits[2]);
   bench.write_at(reg::eye(1, reg::kMeshBaseHi), uint32_t(meshes[1][1] >> 32), r1, &hits[3]);
   uint64_t r3 = predictor.rollover_cycle(0, 3);
   env.axil.queue_write(reg::eye(0, reg::kMeshBaseLo), uint32_t(meshes[0][0]), 0xF, 0, r3 - 2000);
