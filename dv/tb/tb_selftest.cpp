@@ -54,6 +54,7 @@ class MockDevice : public Device {
   const vgm::SrcImage* image = nullptr;
   const vgm::Mesh*     mesh  = nullptr;
   const vgm::PoisonMap* poison = nullptr;
+  bool                  streams = true;
   SparseMemory*        memory = nullptr;
   uint64_t             data_errors = 0, beats_checked = 0;
 
@@ -111,7 +112,7 @@ class MockDevice : public Device {
     }
     edge_axil();
     edge_axi();
-    for (int eye = 0; eye < 2; ++eye) edge_stream(eye);
+    for (int eye = 0; eye < 2 && streams; ++eye) edge_stream(eye);
   }
 
  private:
@@ -440,7 +441,9 @@ int check_predictor_rules() {
   Predictor  predictor(env);
   device.memory = &env.memory;
   predictor.check_pose_ready = false;
-  env.set_watchdog(400000);
+  env.set_watchdog(1000000);
+  env.axil.channel_skew_max = 0;
+  env.axil.ready_chance     = 1.0;
 
   // The mock's stream ignores poses, so it is not scored here
   vgm::SrcImage image;
@@ -449,6 +452,7 @@ int check_predictor_rules() {
   vgm::Mesh mesh = vgm::barrel_mesh(256, 256, 320, 320);
   device.image   = &image;
   device.mesh    = &mesh;
+  device.streams = false;
   env.sink0.on_chunk = env.sink1.on_chunk = nullptr;
 
   EyeSetup setup;
@@ -518,6 +522,28 @@ int check_predictor_rules() {
   expect(!predictor.pose_ready(0, 9, env.cycle()) && predictor.pose_ready(0, 8, env.cycle()) &&
              predictor.pose_ready(1, 9, env.cycle()),
          "pose_ready low only for a full table and nothing replaced");
+
+  // Live registers: refresh select from frame 2, a low mesh word alone
+  // changes nothing, an upper word in the rollover cycle waits a frame
+  env.write(reg::eye(0, reg::kLiveCtrl), 2);
+  env.write(reg::eye(0, reg::kMeshBaseLo), 0x40000000);
+  uint64_t     rollover2 = predictor.rollover_cycle(0, 2);
+  AxiLiteOpPtr border    = env.axil.queue_write(reg::eye(0, reg::kBorderColor), 0x155, 0xF, 0, rollover2);
+  env.run_until([&] { return env.cycle() > rollover2 + 10; }, 400000, "rollover 2");
+  uint64_t     rollover3 = predictor.rollover_cycle(0, 3);
+  AxiLiteOpPtr high      = env.axil.queue_write(reg::eye(0, reg::kMeshBaseHi), 0, 0xF, 0, rollover3);
+  env.run_until([&] { return env.cycle() > predictor.rollover_cycle(0, 4) + 10; }, 600000, "rollover 4");
+  predictor.advance(0, env.cycle());
+  uint64_t frame1 = predictor.slot_cycle(0, 2, 0) - predictor.slot_cycle(0, 1, 0);
+  uint64_t frame2 = predictor.slot_cycle(0, 3, 0) - predictor.slot_cycle(0, 2, 0);
+  expect(frame1 == 300ull * 400 && frame2 == 330ull * 400 && predictor.frame_config(0, 2).refresh72 &&
+             !predictor.frame_config(0, 1).refresh72,
+         "refresh select from the next frame, its blanking after it");
+  bool timed = border->accept_cycle == rollover2 && high->accept_cycle == rollover3;
+  expect(timed && predictor.frame_config(0, 3).mesh_base == setup.mesh_base &&
+             predictor.frame_config(0, 4).mesh_base == 0x40000000 && predictor.frame_config(0, 2).border_rgb30 == 0 &&
+             predictor.frame_config(0, 3).border_rgb30 == 0x155,
+         "low mesh word held, live writes in the rollover cycle taken a frame later");
   return wrong;
 }
 
