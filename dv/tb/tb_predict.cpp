@@ -548,7 +548,7 @@ bool Predictor::resync_frame(int eye, const Chunk& chunk) {
              state.frame, state.line, state.slice);
     ++first;
   }
-  for (int frame = first; frame < state.next_frame; ++frame) {
+  for (int frame = first; frame <= state.next_frame; ++frame) {
     const FrameConfig& config = frame_config(eye, frame);
     if (int(config.epoch & 15) != chunk.user.epoch || config.bpp10 != chunk.user.bpp10) continue;
     if (frame == state.frame && state.line == 0 && state.slice == 0) return true;

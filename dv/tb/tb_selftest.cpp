@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_selftest.cpp : harness components against a behavioral device
 // =============================================================================
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <map>
@@ -44,6 +45,7 @@ struct Faults {
   bool epoch_split   = false;  // epoch bits change inside a frame
   bool stale_epoch   = false;  // chunks carry the epoch before the enabling commit
   bool pose_blocked  = false;  // pose_ready low for a disabled eye
+  bool drop_frames   = false;  // eye 0 leaves out frames 1 and 2 whole, as after a long stall
 };
 
 class MockDevice : public Device {
@@ -123,6 +125,8 @@ class MockDevice : public Device {
     reset_edges_ = 0;
     outstanding_.clear();
     registers_.clear();
+    commit_cycles_.clear();
+    commits_ = 0;
     aw_ = w_ = false;
     for (auto& stream : streams_) stream = StreamState();
   }
@@ -166,6 +170,7 @@ class MockDevice : public Device {
   void on_register(uint32_t address, uint32_t data) {
     if (address != reg::kCtrl || !(data & 1)) return;
     ++commits_;
+    commit_cycles_.push_back(cycle_);
     for (int eye = 0; eye < 2; ++eye) {
       StreamState& stream = streams_[eye];
       if (stream.enabled || !(registers_[reg::eye(eye, reg::kEyeCtrl)] & 1)) continue;
@@ -277,7 +282,14 @@ class MockDevice : public Device {
       uint64_t due  = faults_.early_chunk && eye == 0 && s.line == 3 ? slot : slot + 2 * width + 30;
       if (cycle_ < due) return;
       if (s.encoders.empty()) s.encoders.assign(4, vgm::SliceEncoder(width, s.bpp10));
-      bool skip = faults_.skip_line && eye == 1 && s.line == 5;
+      // A running eye takes the commits made before its rollover, the job issue of the last band
+      if (s.line == 0 && s.frame > 0) {
+        uint64_t rollover = s.start + uint64_t((lead + (s.frame - 1) * v_total + active - 16) * h_total) - 2500;
+        s.epoch = int(std::count_if(commit_cycles_.begin(), commit_cycles_.end(),
+                                    [&](uint64_t at) { return at <= rollover; }));
+      }
+      bool skip = (faults_.skip_line && eye == 1 && s.line == 5) ||
+                  (faults_.drop_frames && eye == 0 && (s.frame == 1 || s.frame == 2));
       bool copy = faults_.copy_above && eye == 0 && s.line == 7;
       s.chunks.clear();
       s.users.clear();
@@ -332,6 +344,7 @@ class MockDevice : public Device {
   std::map<uint8_t, int>                      beat_count_;
   int      requests_ = 0;
   int      commits_  = 0;
+  std::vector<uint64_t> commit_cycles_;
   bool     crossed_  = false;
   std::map<uint32_t, uint32_t> registers_;
   bool     aw_ = false, w_ = false;
@@ -344,6 +357,7 @@ class MockDevice : public Device {
 // -----------------------------------------------------------------------------
 struct RunResult {
   uint64_t errors, chunks, beats, matched, reordered, interleaved, data_errors, beats_checked;
+  uint64_t dropped;
 };
 
 RunResult run_mock(const Faults& faults) {
@@ -407,8 +421,20 @@ RunResult run_mock(const Faults& faults) {
     for (int k = 0; k < 4; ++k) env.pose.queue(make_pose(1, k, uint16_t(0x9000 + k), vgm::Homography::identity(), 0));
     env.pose.queue(make_pose(0, 2, 5, vgm::Homography::identity(), 0));
   }
-  uint64_t until = predictor.slot_cycle(0, 0, 24);
-  env.run_until([&] { return env.cycle() >= until; }, 100000, "mock lines");
+  // Frames dropped whole need an epoch per frame: a commit in the middle of frames 1 and 2
+  int frames = 0;
+  if (faults.drop_frames) {
+    predictor.allow_frame_drops = true;
+    frames = 3;
+    env.set_watchdog(600000);
+    for (int frame = 1; frame <= 2; ++frame) {
+      uint64_t middle = predictor.slot_cycle(0, frame, 100);
+      env.run_until([&] { return env.cycle() >= middle; }, 400000, "middle of the frame");
+      commit(env, predictor);
+    }
+  }
+  uint64_t until = predictor.slot_cycle(0, frames, 24);
+  env.run_until([&] { return env.cycle() >= until; }, 500000, "mock lines");
 
   RunResult result;
   result.errors        = Log::get().errors() - errors_before;
@@ -419,6 +445,7 @@ RunResult run_mock(const Faults& faults) {
   result.interleaved   = env.axi.stats().interleaved;
   result.data_errors   = device.data_errors;
   result.beats_checked = device.beats_checked;
+  result.dropped       = predictor.stats(0).dropped_frames + predictor.stats(1).dropped_frames;
   return result;
 }
 
@@ -583,6 +610,7 @@ int main() {
   add("epoch_split", &Faults::epoch_split, "line 10 carries epoch");
   add("stale_epoch", &Faults::stale_epoch, "epoch 3, expected 4");
   add("pose_blocked", &Faults::pose_blocked, "pose: pose_ready 0 for eye 1, expected 1");
+  add("drop_frames", &Faults::drop_frames, "");
 
   int failures = 0;
   for (const Case& item : cases) {
@@ -590,14 +618,16 @@ int main() {
     Log::get().clear();
     RunResult result = run_mock(item.faults);
     bool clean = std::string(item.name) == "clean";
-    bool ok    = clean ? result.errors == 0 && result.chunks >= 2 * 24 * 4 && result.matched == result.chunks &&
-                          result.reordered > 0 && result.interleaved > 0 && result.data_errors == 0 &&
-                          result.beats_checked > 100
-                       : Log::get().count(item.expected) > 0;
-    std::printf("selftest %-13s %s: %llu harness errors, %llu chunks (%llu matched), %llu beats, "
+    bool drop  = std::string(item.name) == "drop_frames";
+    bool ok    = clean  ? result.errors == 0 && result.chunks >= 2 * 24 * 4 && result.matched == result.chunks &&
+                           result.reordered > 0 && result.interleaved > 0 && result.data_errors == 0 &&
+                           result.beats_checked > 100 && result.dropped == 0
+                 : drop ? result.errors == 0 && result.dropped == 2 && result.matched == result.chunks
+                        : Log::get().count(item.expected) > 0;
+    std::printf("selftest %-13s %s: %llu harness errors, %llu chunks (%llu matched), %llu frames dropped, %llu beats, "
                 "%llu reordered, %llu interleaved, %llu data errors in %llu beats\n",
                 item.name, ok ? "ok" : "WRONG", (unsigned long long)result.errors, (unsigned long long)result.chunks,
-                (unsigned long long)result.matched, (unsigned long long)result.beats,
+                (unsigned long long)result.matched, (unsigned long long)result.dropped, (unsigned long long)result.beats,
                 (unsigned long long)result.reordered, (unsigned long long)result.interleaved,
                 (unsigned long long)result.data_errors, (unsigned long long)result.beats_checked);
     if (!ok) ++failures;
