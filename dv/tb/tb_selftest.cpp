@@ -46,6 +46,7 @@ struct Faults {
   bool stale_epoch   = false;  // chunks carry the epoch before the enabling commit
   bool pose_blocked  = false;  // pose_ready low for a disabled eye
   bool drop_frames   = false;  // eye 0 leaves out frames 1 and 2 whole, as after a long stall
+  bool no_poison     = false;  // data of the tile answered with SLVERR is used
 };
 
 class MockDevice : public Device {
@@ -296,7 +297,7 @@ class MockDevice : public Device {
       s.chunk = s.offset = 0;
       if (!skip) {
         vgm::WarpConfig config;
-        config.poison = poison;
+        config.poison = faults_.no_poison ? nullptr : poison;
         std::vector<uint32_t> pixels =
             vgm::warp_line(*image, *mesh, vgm::Homography::identity(), s.line, config);
         for (int slice = 0; slice < 4; ++slice) {
@@ -611,6 +612,7 @@ int main() {
   add("stale_epoch", &Faults::stale_epoch, "epoch 3, expected 4");
   add("pose_blocked", &Faults::pose_blocked, "pose: pose_ready 0 for eye 1, expected 1");
   add("drop_frames", &Faults::drop_frames, "");
+  add("no_poison", &Faults::no_poison, "line 0 slice 0 differs from the model");
 
   int failures = 0;
   for (const Case& item : cases) {
