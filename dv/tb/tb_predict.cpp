@@ -47,14 +47,6 @@ const uint32_t kEyeShadowed[] = {reg::kEyeCtrl,  reg::kHTotal,    reg::kVTotal90
 
 }  // namespace
 
-bool reg::shadowed(uint32_t address) {
-  if (address == kWMin) return true;
-  if (address < 0x100 || address >= 0x300) return false;
-  for (uint32_t offset : kEyeShadowed)
-    if ((address & 0xFF) == offset) return true;
-  return false;
-}
-
 Predictor::Predictor(Env& env) : env_(env) {
   env_.axil.on_write_accept = [this](const AxiLiteOp& op, uint64_t cycle) {
     on_write(op.address & 0xFFC, op.data, cycle);

@@ -63,7 +63,6 @@ constexpr uint32_t kPoisonedPixels = 0x64;
 constexpr uint32_t kDroppedFrames  = 0x68;
 
 constexpr uint32_t eye(int index, uint32_t offset) { return 0x100 + 0x100 * uint32_t(index) + offset; }
-bool               shadowed(uint32_t address);
 }  // namespace reg
 
 // -----------------------------------------------------------------------------
@@ -176,8 +175,6 @@ class Predictor {
   const FrameConfig&    frame_config(int eye, int frame);
   // Warped pixels of one line, valid once its band has issued
   const std::vector<uint32_t>& expected_line(int eye, int frame, int line);
-  // Frames whose last band has issued, so that their rollover has passed
-  int frames_started(int eye) const { return eyes_[eye].next_frame; }
 
   // Checks after the run: frames received and decoder agreement
   void final_checks(int frames_expected);
