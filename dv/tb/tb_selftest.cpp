@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_selftest.cpp : harness components against a behavioral device
 // =============================================================================
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <map>
@@ -41,6 +42,11 @@ struct Faults {
   bool skip_line     = false;  // a line left out of the stream
   bool copy_above    = false;  // a copy-above line without forced misses
   bool early_chunk   = false;  // a line sent before its slot
+  bool epoch_split   = false;  // epoch bits change inside a frame
+  bool stale_epoch   = false;  // chunks carry the epoch before the enabling commit
+  bool pose_blocked  = false;  // pose_ready low for a disabled eye
+  bool drop_frames   = false;  // eye 0 leaves out frames 1 and 2 whole, as after a long stall
+  bool no_poison     = false;  // data of the tile answered with SLVERR is used
 };
 
 class MockDevice : public Device {
@@ -50,6 +56,8 @@ class MockDevice : public Device {
   // Image and mesh that the stream source warps, with the identity homography
   const vgm::SrcImage* image = nullptr;
   const vgm::Mesh*     mesh  = nullptr;
+  const vgm::PoisonMap* poison = nullptr;
+  bool                  streams = true;
   SparseMemory*        memory = nullptr;
   uint64_t             data_errors = 0, beats_checked = 0;
 
@@ -59,7 +67,7 @@ class MockDevice : public Device {
       reset_state();
       in_reset_ = true;
     }
-    out_.pose.ready = !reset_active();
+    out_.pose.ready = !reset_active() && !(faults_.pose_blocked && pins.pose.eye);
   }
 
   void capture(TopPins& pins) override {
@@ -107,7 +115,7 @@ class MockDevice : public Device {
     }
     edge_axil();
     edge_axi();
-    for (int eye = 0; eye < 2; ++eye) edge_stream(eye);
+    for (int eye = 0; eye < 2 && streams; ++eye) edge_stream(eye);
   }
 
  private:
@@ -118,6 +126,8 @@ class MockDevice : public Device {
     reset_edges_ = 0;
     outstanding_.clear();
     registers_.clear();
+    commit_cycles_.clear();
+    commits_ = 0;
     aw_ = w_ = false;
     for (auto& stream : streams_) stream = StreamState();
   }
@@ -157,12 +167,18 @@ class MockDevice : public Device {
     o.arready = !o.rvalid && !(i.arvalid && o.arready);
   }
 
+  // COMMIT starts every disabled eye whose ENABLE is written, with the new epoch
   void on_register(uint32_t address, uint32_t data) {
-    if (address >= 0x100 && address < 0x300 && (address & 0xFF) == reg::kEyeCtrl && (data & 1)) {
-      StreamState& stream = streams_[(address - 0x100) >> 8];
+    if (address != reg::kCtrl || !(data & 1)) return;
+    ++commits_;
+    commit_cycles_.push_back(cycle_);
+    for (int eye = 0; eye < 2; ++eye) {
+      StreamState& stream = streams_[eye];
+      if (stream.enabled || !(registers_[reg::eye(eye, reg::kEyeCtrl)] & 1)) continue;
       stream.enabled = true;
       stream.start   = cycle_;
-      stream.bpp10   = registers_[address - reg::kEyeCtrl + reg::kLiveCtrl] & 1;
+      stream.bpp10   = registers_[reg::eye(eye, reg::kLiveCtrl)] & 1;
+      stream.epoch   = faults_.stale_epoch && eye == 1 ? commits_ - 1 : commits_;
     }
   }
 
@@ -236,6 +252,7 @@ class MockDevice : public Device {
     std::vector<vgm::SliceEncoder>    encoders;
     int                  beat = 0;
     bool                 dropped = false;
+    int                  epoch = 0;
   };
 
   void edge_stream(int eye) {
@@ -266,13 +283,21 @@ class MockDevice : public Device {
       uint64_t due  = faults_.early_chunk && eye == 0 && s.line == 3 ? slot : slot + 2 * width + 30;
       if (cycle_ < due) return;
       if (s.encoders.empty()) s.encoders.assign(4, vgm::SliceEncoder(width, s.bpp10));
-      bool skip = faults_.skip_line && eye == 1 && s.line == 5;
+      // A running eye takes the commits made before its rollover, the job issue of the last band
+      if (s.line == 0 && s.frame > 0) {
+        uint64_t rollover = s.start + uint64_t((lead + (s.frame - 1) * v_total + active - 16) * h_total) - 2500;
+        s.epoch = int(std::count_if(commit_cycles_.begin(), commit_cycles_.end(),
+                                    [&](uint64_t at) { return at <= rollover; }));
+      }
+      bool skip = (faults_.skip_line && eye == 1 && s.line == 5) ||
+                  (faults_.drop_frames && eye == 0 && (s.frame == 1 || s.frame == 2));
       bool copy = faults_.copy_above && eye == 0 && s.line == 7;
       s.chunks.clear();
       s.users.clear();
       s.chunk = s.offset = 0;
       if (!skip) {
         vgm::WarpConfig config;
+        config.poison = faults_.no_poison ? nullptr : poison;
         std::vector<uint32_t> pixels =
             vgm::warp_line(*image, *mesh, vgm::Homography::identity(), s.line, config);
         for (int slice = 0; slice < 4; ++slice) {
@@ -280,9 +305,10 @@ class MockDevice : public Device {
                                             : s.encoders[slice].encode_line(&pixels[slice * width], s.line == 0);
           if (faults_.corrupt_byte && eye == 0 && s.line == 9 && slice == 2) bytes[17] ^= 0x10;
           s.chunks.push_back(bytes);
+          int epoch = faults_.epoch_split && eye == 0 && s.line >= 10 ? s.epoch + 1 : s.epoch;
           s.users.push_back(uint32_t(s.line == 0 && slice == 0) | (uint32_t(slice == 0) << 1) |
                             (uint32_t(slice) << 2) | (uint32_t(copy) << 4) | (uint32_t(s.bpp10) << 5) |
-                            (uint32_t(s.line) << 10));
+                            (uint32_t(epoch & 15) << 6) | (uint32_t(s.line) << 10));
         }
       }
       if (++s.line == active) {
@@ -318,6 +344,8 @@ class MockDevice : public Device {
   std::map<uint8_t, std::pair<uint64_t, int>> outstanding_;
   std::map<uint8_t, int>                      beat_count_;
   int      requests_ = 0;
+  int      commits_  = 0;
+  std::vector<uint64_t> commit_cycles_;
   bool     crossed_  = false;
   std::map<uint32_t, uint32_t> registers_;
   bool     aw_ = false, w_ = false;
@@ -330,6 +358,7 @@ class MockDevice : public Device {
 // -----------------------------------------------------------------------------
 struct RunResult {
   uint64_t errors, chunks, beats, matched, reordered, interleaved, data_errors, beats_checked;
+  uint64_t dropped;
 };
 
 RunResult run_mock(const Faults& faults) {
@@ -360,6 +389,13 @@ RunResult run_mock(const Faults& faults) {
   device.image = &image;
   device.mesh  = &mesh;
 
+  // Tile 16 of row 0 is answered with SLVERR, so it reads as the border color
+  vgm::PoisonMap poison;
+  poison.columns = poison.rows = 80;
+  poison.tile.assign(80 * 80, 0);
+  poison.tile[16] = 1;
+  device.poison = &poison;
+
   env.axi.config().latency_min = 5;
   env.axi.config().latency_max = 120;
   env.axi.errors().push_back({0x10000400, 0x10000440, 2});
@@ -371,12 +407,35 @@ RunResult run_mock(const Faults& faults) {
   env.set_watchdog(200000);
 
   reset_block(env, predictor);
-  for (int eye = 0; eye < 2; ++eye) program_eye(env, eye, setup);
+  for (int eye = 0; eye < 2; ++eye) program_eye(env, predictor, eye, setup);
   uint32_t id = env.read(reg::kId);
   if (id != 0x56474D4C) TB_ERROR(env.cycle(), "selftest: mock ID 0x%08x", id);
-  for (int eye = 0; eye < 2; ++eye) enable_eye(env, eye, setup);
-  uint64_t until = predictor.slot_cycle(0, 0, 24);
-  env.run_until([&] { return env.cycle() >= until; }, 100000, "mock lines");
+  for (int eye = 0; eye < 2; ++eye) enable_eye(env, predictor, eye, setup);
+
+  // Poses for a disabled eye are taken and dropped: eye 1 is addressed before
+  // its enabling commit
+  if (faults.pose_blocked) {
+    predictor.reset();
+    reset_block(env, predictor);
+    program_eye(env, predictor, 0, setup);
+    enable_eye(env, predictor, 0, setup);
+    for (int k = 0; k < 4; ++k) env.pose.queue(make_pose(1, k, uint16_t(0x9000 + k), vgm::Homography::identity(), 0));
+    env.pose.queue(make_pose(0, 2, 5, vgm::Homography::identity(), 0));
+  }
+  // Frames dropped whole need an epoch per frame: a commit in the middle of frames 1 and 2
+  int frames = 0;
+  if (faults.drop_frames) {
+    predictor.allow_frame_drops = true;
+    frames = 3;
+    env.set_watchdog(600000);
+    for (int frame = 1; frame <= 2; ++frame) {
+      uint64_t middle = predictor.slot_cycle(0, frame, 100);
+      env.run_until([&] { return env.cycle() >= middle; }, 400000, "middle of the frame");
+      commit(env, predictor);
+    }
+  }
+  uint64_t until = predictor.slot_cycle(0, frames, 24);
+  env.run_until([&] { return env.cycle() >= until; }, 500000, "mock lines");
 
   RunResult result;
   result.errors        = Log::get().errors() - errors_before;
@@ -387,7 +446,133 @@ RunResult run_mock(const Faults& faults) {
   result.interleaved   = env.axi.stats().interleaved;
   result.data_errors   = device.data_errors;
   result.beats_checked = device.beats_checked;
+  result.dropped       = predictor.stats(0).dropped_frames + predictor.stats(1).dropped_frames;
   return result;
+}
+
+// -----------------------------------------------------------------------------
+// Predictor rules against hand-worked expectations
+// -----------------------------------------------------------------------------
+// The mock takes every pose, so the predictor's table, selection, epochs and
+// line homographies can be driven directly and compared with values worked
+// out from the specification's rules.
+int check_predictor_rules() {
+  int      wrong = 0;
+  auto     expect = [&](bool ok, const char* what) {
+    std::printf("selftest rules %-52s %s\n", what, ok ? "ok" : "WRONG");
+    if (!ok) ++wrong;
+  };
+  Faults     faults;
+  Rng        rng(3);
+  MockDevice device(faults, rng);
+  Env        env(device, 5);
+  Predictor  predictor(env);
+  device.memory = &env.memory;
+  predictor.check_pose_ready = false;
+  env.set_watchdog(1000000);
+  env.axil.channel_skew_max = 0;
+  env.axil.ready_chance     = 1.0;
+
+  // The mock's stream ignores poses, so it is not scored here
+  vgm::SrcImage image;
+  image.width = image.height = 320;
+  image.texel.assign(320 * 320, 0);
+  vgm::Mesh mesh = vgm::barrel_mesh(256, 256, 320, 320);
+  device.image   = &image;
+  device.mesh    = &mesh;
+  device.streams = false;
+  env.sink0.on_chunk = env.sink1.on_chunk = nullptr;
+
+  EyeSetup setup;
+  setup.buffer_base = 0x10000000;
+  setup.mesh_base   = 0x20000000;
+  reset_block(env, predictor);
+  program_eye(env, predictor, 0, setup);
+  program_eye(env, predictor, 1, setup);
+  uint32_t epoch_before = predictor.epoch_count();
+  env.write(reg::eye(0, reg::kEyeCtrl), 1);
+  commit(env, predictor);
+  expect(predictor.enabled(0) && !predictor.enabled(1) && !predictor.commit_pending() &&
+             predictor.epoch_count() == epoch_before + 1,
+         "commit with both eyes disabled applies at once");
+
+  // Table: bands 3, 5, then 4 removes 5; a stale and a late transfer
+  vgm::Homography h[6];
+  for (int k = 0; k < 6; ++k) h[k] = vgm::rotation_homography(3.0 * k + 1.0, 160.0, 160.0);
+  uint64_t now = env.cycle() + 10;
+  env.pose.queue(make_pose(0, 3, 100, h[0], now));
+  env.pose.queue(make_pose(0, 5, 101, h[1], now));
+  env.pose.queue(make_pose(0, 4, 102, h[2], now));
+  env.pose.queue(make_pose(0, 6, 102, h[3], now));       // stale
+  env.pose.queue(make_pose(1, 2, 7, h[4], now));         // disabled eye, dropped
+  uint64_t issue2 = predictor.issue_cycle(0, 0, 2);
+  env.pose.queue(make_pose(0, 2, 103, h[5], issue2));    // late, in band 2's issue cycle
+  env.run_until([&] { return env.pose.idle(); }, 100000, "rule poses");
+  env.run_until([&] { return env.cycle() > predictor.issue_cycle(0, 0, 6) + 2; }, 100000, "band 6");
+  predictor.advance(0, env.cycle());
+  vgm::Homography got[7];
+  bool selected = true;
+  for (int band = 0; band <= 6; ++band) selected &= predictor.selected(0, 0, band, &got[band]);
+  expect(selected && got[0] == vgm::Homography::identity() && got[2] == vgm::Homography::identity() &&
+             got[3] == h[0] && got[4] == h[2] && got[5] == h[2] && got[6] == h[2],
+         "selection with replacement of later targets");
+  expect(predictor.pose_rejects(0) == 2 && predictor.poses_dropped(1) == 1, "stale and late rejected, disabled dropped");
+
+  // Line homographies: band 3 steps from band 2, band 0 and unchanged bands are flat
+  vgm::LineHomography line;
+  bool lines = predictor.line_homography(0, 0, 3 * 16 + 7, &line) &&
+               line == vgm::interpolate_line(got[2], got[3], 7);
+  lines &= predictor.line_homography(0, 0, 5, &line) && line == vgm::LineHomography::from(got[0]);
+  lines &= predictor.line_homography(0, 0, 6 * 16, &line) && line == vgm::LineHomography::from(h[2]);
+  expect(lines, "line homography from the previous band's selection");
+
+  // A commit with eye 0 running waits for its rollover; a second one is refused
+  env.write(reg::eye(0, reg::kEyeCtrl), 3);
+  AxiLiteOpPtr first = env.axil.queue_write(reg::kCtrl, 1, 0xF, -1, 0);
+  env.run_until([&] { return first->done; }, 1000, "commit");
+  AxiLiteOpPtr second = env.axil.queue_write(reg::kCtrl, 1, 0xF, -1, 0);
+  env.run_until([&] { return second->done; }, 1000, "commit");
+  uint64_t rollover = predictor.rollover_cycle(0, 1);
+  expect(predictor.commit_pending() && predictor.commit_response(first->accept_cycle) == 0 &&
+             predictor.commit_response(second->accept_cycle) == 2 && predictor.commit_errors() == 1,
+         "commit pending on a running eye, second commit refused");
+  env.run_until([&] { return env.cycle() > rollover + 1; }, 400000, "rollover");
+  predictor.advance(0, env.cycle());
+  expect(!predictor.commit_pending() && predictor.frame_config(0, 1).border_mode &&
+             !predictor.frame_config(0, 0).border_mode &&
+             predictor.frame_config(0, 1).epoch == predictor.frame_config(0, 0).epoch + 1,
+         "commit taken at the rollover with the next epoch");
+
+  // pose_ready: full table of bands 1 to 8 of frame 1 refuses band 9, takes band 8
+  now = env.cycle() + 4;
+  for (int band = 1; band <= 8; ++band) env.pose.queue(make_pose(0, band, uint16_t(200 + band), h[1], now));
+  env.run_until([&] { return env.pose.idle(); }, 1000, "table fill");
+  expect(!predictor.pose_ready(0, 9, env.cycle()) && predictor.pose_ready(0, 8, env.cycle()) &&
+             predictor.pose_ready(1, 9, env.cycle()),
+         "pose_ready low only for a full table and nothing replaced");
+
+  // Live registers: refresh select from frame 2, a low mesh word alone
+  // changes nothing, an upper word in the rollover cycle waits a frame
+  env.write(reg::eye(0, reg::kLiveCtrl), 2);
+  env.write(reg::eye(0, reg::kMeshBaseLo), 0x40000000);
+  uint64_t     rollover2 = predictor.rollover_cycle(0, 2);
+  AxiLiteOpPtr border    = env.axil.queue_write(reg::eye(0, reg::kBorderColor), 0x155, 0xF, 0, rollover2);
+  env.run_until([&] { return env.cycle() > rollover2 + 10; }, 400000, "rollover 2");
+  uint64_t     rollover3 = predictor.rollover_cycle(0, 3);
+  AxiLiteOpPtr high      = env.axil.queue_write(reg::eye(0, reg::kMeshBaseHi), 0, 0xF, 0, rollover3);
+  env.run_until([&] { return env.cycle() > predictor.rollover_cycle(0, 4) + 10; }, 600000, "rollover 4");
+  predictor.advance(0, env.cycle());
+  uint64_t frame1 = predictor.slot_cycle(0, 2, 0) - predictor.slot_cycle(0, 1, 0);
+  uint64_t frame2 = predictor.slot_cycle(0, 3, 0) - predictor.slot_cycle(0, 2, 0);
+  expect(frame1 == 300ull * 400 && frame2 == 330ull * 400 && predictor.frame_config(0, 2).refresh72 &&
+             !predictor.frame_config(0, 1).refresh72,
+         "refresh select from the next frame, its blanking after it");
+  bool timed = border->accept_cycle == rollover2 && high->accept_cycle == rollover3;
+  expect(timed && predictor.frame_config(0, 3).mesh_base == setup.mesh_base &&
+             predictor.frame_config(0, 4).mesh_base == 0x40000000 && predictor.frame_config(0, 2).border_rgb30 == 0 &&
+             predictor.frame_config(0, 3).border_rgb30 == 0x155,
+         "low mesh word held, live writes in the rollover cycle taken a frame later");
+  return wrong;
 }
 
 }  // namespace
@@ -423,6 +608,11 @@ int main() {
   add("skip_line", &Faults::skip_line, "chunk of line 6 slice 0, expected line 5");
   add("copy_above", &Faults::copy_above, "line 7 is copy-above in a test without forced misses");
   add("early_chunk", &Faults::early_chunk, "line 3 slice 0 presented");
+  add("epoch_split", &Faults::epoch_split, "line 10 carries epoch");
+  add("stale_epoch", &Faults::stale_epoch, "epoch 3, expected 4");
+  add("pose_blocked", &Faults::pose_blocked, "pose: pose_ready 0 for eye 1, expected 1");
+  add("drop_frames", &Faults::drop_frames, "");
+  add("no_poison", &Faults::no_poison, "line 0 slice 0 differs from the model");
 
   int failures = 0;
   for (const Case& item : cases) {
@@ -430,18 +620,25 @@ int main() {
     Log::get().clear();
     RunResult result = run_mock(item.faults);
     bool clean = std::string(item.name) == "clean";
-    bool ok    = clean ? result.errors == 0 && result.chunks >= 2 * 24 * 4 && result.matched == result.chunks &&
-                          result.reordered > 0 && result.interleaved > 0 && result.data_errors == 0 &&
-                          result.beats_checked > 100
-                       : Log::get().count(item.expected) > 0;
-    std::printf("selftest %-13s %s: %llu harness errors, %llu chunks (%llu matched), %llu beats, "
+    bool drop  = std::string(item.name) == "drop_frames";
+    bool ok    = clean  ? result.errors == 0 && result.chunks >= 2 * 24 * 4 && result.matched == result.chunks &&
+                           result.reordered > 0 && result.interleaved > 0 && result.data_errors == 0 &&
+                           result.beats_checked > 100 && result.dropped == 0
+                 : drop ? result.errors == 0 && result.dropped == 2 && result.matched == result.chunks
+                        : Log::get().count(item.expected) > 0;
+    std::printf("selftest %-13s %s: %llu harness errors, %llu chunks (%llu matched), %llu frames dropped, %llu beats, "
                 "%llu reordered, %llu interleaved, %llu data errors in %llu beats\n",
                 item.name, ok ? "ok" : "WRONG", (unsigned long long)result.errors, (unsigned long long)result.chunks,
-                (unsigned long long)result.matched, (unsigned long long)result.beats,
+                (unsigned long long)result.matched, (unsigned long long)result.dropped, (unsigned long long)result.beats,
                 (unsigned long long)result.reordered, (unsigned long long)result.interleaved,
                 (unsigned long long)result.data_errors, (unsigned long long)result.beats_checked);
     if (!ok) ++failures;
   }
-  std::printf("%s tb_selftest (%d of %zu cases wrong)\n", failures ? "FAIL" : "PASS", failures, cases.size());
+  std::printf("---- selftest rules\n");
+  Log::get().clear();
+  int rules = check_predictor_rules();
+  if (Log::get().errors()) std::printf("selftest rules WRONG: %llu harness errors\n", (unsigned long long)Log::get().errors());
+  failures += rules + (Log::get().errors() ? 1 : 0);
+  std::printf("%s tb_selftest (%d of %zu cases wrong)\n", failures ? "FAIL" : "PASS", failures, cases.size() + 1);
   return failures ? 1 : 0;
 }

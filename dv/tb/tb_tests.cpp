@@ -4,133 +4,9 @@
 #include <algorithm>
 #include <random>
 
-#include "tb_predict.h"
-#include "tb_scenario.h"
-#include "tb_tests.h"
+#include "tb_bench.h"
 
 namespace tb {
-
-namespace {
-
-// -----------------------------------------------------------------------------
-// Common setup
-// -----------------------------------------------------------------------------
-struct Bench {
-  TestContext&     context;
-  Env&             env;
-  Predictor        predictor;
-  std::mt19937_64  random;
-  EyeSetup         setup[2];
-  uint16_t         seq[2] = {0, 0};
-  bool             irq_allowed = false;  // set where a test enables interrupts
-  bool             irq_seen    = false;
-
-  explicit Bench(TestContext& test)
-      : context(test), env(test.env), predictor(test.env), random(test.seed * 7919) {
-    AxiMemConfig& memory = env.axi.config();
-    std::vector<double> latency = test.cases.list("latency");
-    if (latency.size() == 2) {
-      memory.latency_min = int(latency[0]);
-      memory.latency_max = int(latency[1]);
-    }
-    memory.arready_chance = test.cases.real("arready", memory.arready_chance);
-    memory.rvalid_chance  = test.cases.real("rvalid", memory.rvalid_chance);
-    for (int eye = 0; eye < 2; ++eye) {
-      env.sink(eye).ready_chance = test.cases.real("tready", 1.0);
-      env.sink(eye).stall_chance = test.cases.real("stall_chance", 0.0);
-      env.sink(eye).stall_max    = int(test.cases.number("stall_max", 0));
-      setup[eye]                 = eye_setup(test.cases, eye);
-    }
-
-    // IRQ_ENABLE stays zero unless a test sets it, so irq must stay low
-    env.monitors.push_back([this](const TopPins& pins, const CycleInfo& info) {
-      if (pins.axil.irq && !irq_allowed && !irq_seen) {
-        irq_seen = true;
-        TB_ERROR(info.cycle, "irq high with every interrupt disabled");
-      }
-    });
-  }
-
-  void load(int eye) {
-    load_content(context, setup[eye]);
-    load_mesh(context, setup[eye], setup[eye].mesh_base, setup[eye].mesh);
-  }
-
-  void start(const std::vector<int>& eyes, uint64_t stagger) {
-    for (int eye : eyes) program_eye(env, eye, setup[eye]);
-    for (int eye : eyes) {
-      enable_eye(env, eye, setup[eye]);
-      env.run(stagger);
-    }
-  }
-
-  PosePlan pose_plan(int eye) const {
-    PosePlan plan;
-    plan.fraction          = context.cases.real("pose_fraction", plan.fraction);
-    plan.max_degrees       = context.cases.real("max_degrees", plan.max_degrees);
-    plan.max_shift         = context.cases.real("max_shift", plan.max_shift);
-    plan.max_perspective   = context.cases.real("max_perspective", plan.max_perspective);
-    plan.near90_from_frame =
-        int(context.cases.number("near90_frame" + std::to_string(eye), context.cases.number("near90_frame", -1)));
-    return plan;
-  }
-
-  // Planned poses of both eyes over frames 0 to frames - 1
-  void queue_poses(int frames) {
-    std::vector<PoseXfer> poses;
-    for (int eye = 0; eye < 2; ++eye) {
-      auto plan = plan_poses(predictor, eye, 0, frames - 1, pose_plan(eye), setup[eye], random, seq[eye]);
-      poses.insert(poses.end(), plan.begin(), plan.end());
-    }
-    queue_sorted(env, poses);
-  }
-
-  uint64_t frame_cycles(int eye) const { return uint64_t(setup[eye].h_total) * setup[eye].v_total_90; }
-
-  // Counter and interrupt summary against the predictor
-  void check_counters(const std::vector<int>& eyes) {
-    if (env.aborted()) return;
-    for (int eye : eyes) {
-      uint32_t missed  = env.read(reg::eye(eye, reg::kMissedLines));
-      uint32_t rejects = env.read(reg::eye(eye, reg::kPoseRejects));
-      if (missed != predictor.stats(eye).copy_above_lines)
-        TB_ERROR(env.cycle(), "eye %d MISSED_LINES %u, copy-above lines on the stream %llu", eye, missed,
-                 (unsigned long long)predictor.stats(eye).copy_above_lines);
-      if (rejects != predictor.pose_rejects(eye))
-        TB_ERROR(env.cycle(), "eye %d POSE_REJECTS %u, expected %llu", eye, rejects,
-                 (unsigned long long)predictor.pose_rejects(eye));
-    }
-  }
-
-  void report_memory() {
-    const AxiMemStats& stats = env.axi.stats();
-    TB_INFO("memory: fills %llu/%llu, mesh bursts %llu/%llu, beats %llu, interleaved %llu, reordered %llu, "
-            "peak outstanding %zu, unmapped beats %llu",
-            (unsigned long long)stats.fills[0], (unsigned long long)stats.fills[1],
-            (unsigned long long)stats.mesh_bursts[0], (unsigned long long)stats.mesh_bursts[1],
-            (unsigned long long)stats.beats, (unsigned long long)stats.interleaved,
-            (unsigned long long)stats.reordered, stats.max_outstanding, (unsigned long long)stats.unmapped_beats);
-  }
-};
-
-// FRAME_COUNT and, where asked, FRAME_CRC of the last complete frame
-void check_frame_registers(Bench& bench, bool crc) {
-  Env& env = bench.env;
-  env.run(50);
-  for (int eye = 0; eye < 2 && !env.aborted(); ++eye) {
-    const PredictorStats& stats = bench.predictor.stats(eye);
-    uint32_t count = env.read(reg::eye(eye, reg::kFrameCount));
-    if (count != uint32_t(stats.frames_done))
-      TB_ERROR(env.cycle(), "eye %d FRAME_COUNT %u, frames on the stream %d", eye, count, stats.frames_done);
-    if (!crc) continue;
-    uint32_t value = env.read(reg::eye(eye, reg::kFrameCrc));
-    if (value != stats.last_frame_crc)
-      TB_ERROR(env.cycle(), "eye %d FRAME_CRC 0x%08x, CRC-32 of the model's last frame 0x%08x", eye, value,
-               stats.last_frame_crc);
-  }
-}
-
-}  // namespace
 
 // -----------------------------------------------------------------------------
 // End to end, both eyes, both rates, new poses per band
@@ -303,7 +179,7 @@ TB_TEST(backpressure) {
   bench.load(0);
   bench.load(1);
 
-  // Error responses on a few tiles of each buffer; their data is still used
+  // Error responses on a few tiles of each buffer, on every fetch, so those tiles read as the border color
   for (int eye = 0; eye < 2; ++eye) {
     std::vector<double> range = context.cases.list("fill_error" + std::to_string(eye));
     if (range.size() == 3)
@@ -316,6 +192,7 @@ TB_TEST(backpressure) {
   run_frames(env, bench.predictor, {0, 1}, frames, bench.frame_cycles(0) * uint64_t(frames + 2));
   bench.predictor.final_checks(frames);
   bench.check_counters({0, 1});
+  bench.check_poisoned({0, 1});
   for (int eye = 0; eye < 2; ++eye) {
     TB_INFO("stream %d: %llu beats, %llu cycles stalled by TREADY", eye, (unsigned long long)env.sink(eye).beats(),
             (unsigned long long)env.sink(eye).stalled_cycles());
@@ -505,29 +382,34 @@ TB_TEST(pose) {
   reset_block(env, predictor);
   bench.load(0);
   bench.load(1);
-  for (int eye = 0; eye < 2; ++eye) program_eye(env, eye, bench.setup[eye]);
-  enable_eye(env, 0, bench.setup[0]);
+  for (int eye = 0; eye < 2; ++eye) program_eye(env, predictor, eye, bench.setup[eye]);
+  enable_eye(env, predictor, 0, bench.setup[0]);
 
-  // Eight poses for band 0 in blanking fill the table, the ninth waits for
-  // band 0's issue to retire them and so marks the issue cycle
+  // Eight poses for bands 0 to 7 in blanking fill the table. A ninth for band
+  // 7 replaces an entry, so it is taken at once although the table is full.
+  // A tenth for band 8 replaces none and waits for band 0's issue, which
+  // marks the issue cycle.
   predictor.check_pose_ready = false;
   uint64_t now = env.cycle() + 20;
   for (int k = 1; k <= 8; ++k)
-    env.pose.queue(make_pose(0, 0, uint16_t(k), vgm::rotation_homography(double(k), cx, cy), now));
-  PoseXferPtr ninth = env.pose.queue(make_pose(0, 1, 9, vgm::rotation_homography(-3.0, cx, cy), now));
-  bench.seq[0] = 9;
+    env.pose.queue(make_pose(0, k - 1, uint16_t(k), vgm::rotation_homography(double(k), cx, cy), now));
+  PoseXferPtr replace = env.pose.queue(make_pose(0, 7, 9, vgm::rotation_homography(-3.0, cx, cy), now));
+  PoseXferPtr tenth   = env.pose.queue(make_pose(0, 8, 10, vgm::rotation_homography(11.0, cx, cy), now));
+  bench.seq[0] = 10;
   auto forward = env.pose.on_accept;
   env.pose.on_accept = [&, forward](const PoseXfer& xfer, uint64_t cycle) {
-    if (xfer.eye == 0 && xfer.seq == 9) {
-      predictor.calibrate_issue(0, 0, 0, cycle - 1);
+    if (xfer.eye == 0 && xfer.seq == 10) {
+      predictor.calibrate_issue(0, 0, 0, cycle - uint64_t(predictor.rules.pose_retire_delay));
       predictor.check_pose_ready = true;
     }
     forward(xfer, cycle);
   };
   env.run(2000);
-  if (ninth->done) TB_ERROR(env.cycle(), "pose: ninth transfer taken while eight entries were pending");
-  enable_eye(env, 1, bench.setup[1]);
-  env.run_until([&] { return ninth->done; }, bench.frame_cycles(0), "band 0 issue of eye 0");
+  if (!replace->done || replace->accept_cycle > replace->present_cycle + 1)
+    TB_ERROR(env.cycle(), "pose: a transfer replacing an entry of a full table was not taken at once");
+  if (tenth->done) TB_ERROR(env.cycle(), "pose: a transfer replacing nothing taken while eight entries were pending");
+  enable_eye(env, predictor, 1, bench.setup[1]);
+  env.run_until([&] { return tenth->done; }, bench.frame_cycles(0), "band 0 issue of eye 0");
 
   // Rollover of eye 0 at the issue of its last band
   int      last     = predictor.bands(0) - 1;
@@ -576,13 +458,15 @@ TB_TEST(pose) {
   uint32_t status = env.read(reg::kIrqStatus);
   if ((status & 0xC) != 0xC) TB_ERROR(env.cycle(), "pose: IRQ_STATUS 0x%03x, pose-rejected bits 2 and 3 expected", status);
 
-  // Band 0 of frame 0 took seq 8, band 15 of frame 0 seq 20, frame 1 band 0 seq 23
+  // The band-0 pose of frame 1 (seq 23) replaced seq 22, aimed at a later band,
+  // so frame 1 keeps 4 degrees to its last band
   vgm::Homography hom;
   struct Pick {
     int    frame, band;
     double degrees;
   };
-  const Pick picks[] = {{0, 0, 8.0}, {0, 1, -3.0}, {0, last, 12.0}, {1, 0, 4.0}, {1, last, -7.0}};
+  const Pick picks[] = {{0, 0, 1.0}, {0, 6, 7.0},  {0, 7, -3.0},   {0, 8, 11.0},
+                        {0, last, 12.0}, {1, 0, 4.0}, {1, last, 4.0}};
   for (const Pick& pick : picks)
     if (!predictor.selected(0, pick.frame, pick.band, &hom) ||
         !(hom == vgm::rotation_homography(pick.degrees, cx, cy)))
@@ -613,8 +497,12 @@ TB_TEST(mesh_swap) {
   // rollover at the issue of frame 0's last band, while that band is in flight
   uint64_t swap0 = predictor.issue_cycle(0, 0, 7) + 300;
   uint64_t swap1 = predictor.rollover_cycle(1, 1) + 40;
-  env.axil.queue_write(reg::eye(0, reg::kMeshBaseLo), uint32_t(other[0]), 0xF, 0, swap0);
-  env.axil.queue_write(reg::eye(1, reg::kMeshBaseLo), uint32_t(other[1]), 0xF, 0, swap1);
+  // The new base takes effect with its upper word
+  for (int eye = 0; eye < 2; ++eye) {
+    uint64_t when = eye ? swap1 : swap0;
+    env.axil.queue_write(reg::eye(eye, reg::kMeshBaseLo), uint32_t(other[eye]), 0xF, 0, when);
+    env.axil.queue_write(reg::eye(eye, reg::kMeshBaseHi), uint32_t(other[eye] >> 32), 0xF, 0, when);
+  }
 
   // Eye 1 needs only the first bands of frame 2 to show the new mesh
   int tail = int(context.cases.number("tail_lines", 32));
@@ -775,51 +663,6 @@ TB_TEST(mesh_error) {
     if (pixels[pixels.size() / 2] != bench.setup[eye].border_rgb30)
       TB_ERROR(env.cycle(), "mesh_error: predicted eye %d line %d is not border color", eye, line);
   }
-}
-
-// -----------------------------------------------------------------------------
-// Full-size run for the performance targets
-// -----------------------------------------------------------------------------
-TB_TEST(perf) {
-  Bench bench(context);
-  Env&  env       = bench.env;
-  Predictor& predictor = bench.predictor;
-  int   lines     = int(context.cases.number("lines", 32));
-  if (context.lines > 0) lines = context.lines;
-
-  reset_block(env, predictor);
-  bench.load(0);
-  bench.load(1);
-  bench.start({0, 1}, 0);
-  bench.queue_poses(1);
-
-  // Memory figures cover the lines from band 0's issue on
-  uint64_t band0 = predictor.issue_cycle(0, 0, 0);
-  env.run_until([&] { return env.cycle() >= band0; }, band0 + 1000, "band 0 of the full-size run");
-  uint64_t warm[2] = {env.axi.stats().fills[0], env.axi.stats().fills[1]};
-  TB_INFO("perf: %llu and %llu fills before band 0 issued", (unsigned long long)warm[0], (unsigned long long)warm[1]);
-  env.axi.clear_stats();
-
-  uint64_t chunks = uint64_t(lines) * 4;
-  uint64_t limit  = predictor.slot_cycle(0, 0, lines + 4) + 100000 - env.cycle();
-  env.run_until([&] { return predictor.stats(0).chunks >= chunks && predictor.stats(1).chunks >= chunks; }, limit,
-                "lines of the full-size run");
-
-  const AxiMemStats& memory = env.axi.stats();
-  TB_INFO("perf memory: %.0f cycles mean from AR to last beat, %.1f bursts outstanding on average, "
-          "R channel busy %.0f%% of cycles",
-          memory.bursts_done ? double(memory.burst_cycles) / double(memory.bursts_done) : 0.0,
-          memory.cycles ? double(memory.outstanding_sum) / double(memory.cycles) : 0.0,
-          memory.cycles ? 100.0 * double(memory.beats) / double(memory.cycles) : 0.0);
-  for (int eye = 0; eye < 2; ++eye) {
-    const PredictorStats& stats = predictor.stats(eye);
-    TB_INFO("perf eye %d: %llu lines checked, %llu chunks differ, %llu missed lines, %.1f fills per line, "
-            "slot to last chunk %llu cycles",
-            eye, (unsigned long long)(stats.chunks / 4), (unsigned long long)stats.mismatched,
-            (unsigned long long)stats.copy_above_lines, double(memory.fills[eye]) / double(lines),
-            (unsigned long long)stats.max_latency);
-  }
-  bench.report_memory();
 }
 
 }  // namespace tb
