@@ -8,6 +8,8 @@ CACHE_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_ram_1p.sv rtl/common/vgm_ram_1r1
                   rtl/cache/vgm_cache_mshr.sv rtl/cache/vgm_cache_fill_buffer.sv \
                   rtl/cache/vgm_cache_queue.sv rtl/cache/vgm_cache_data.sv \
                   rtl/cache/vgm_cache_prefetch_if.sv rtl/cache/vgm_texel_cache.sv
+# The unit testbench drives probes through a stand-in for the prefetch engine
+CACHE_PREFETCH := dv/cache/vgm_cache_prefetch_standin.sv
 CACHE_CHECKERS := rtl/checkers/vgm_fifo_checker.sv $(wildcard rtl/checkers/vgm_cache_*_checker.sv)
 CACHE_TB       := dv/cache/tb_cache.cpp
 CACHE_TB_VLT   := dv/cache/tb_cache.vlt
@@ -18,10 +20,10 @@ TEST_TARGETS += test-cache
 
 .PHONY: test-cache lint-cache
 
-$(CACHE_BIN): $(CACHE_RTL) $(CACHE_CHECKERS) $(CACHE_TB) $(CACHE_TB_VLT)
+$(CACHE_BIN): $(CACHE_RTL) $(CACHE_PREFETCH) $(CACHE_CHECKERS) $(CACHE_TB) $(CACHE_TB_VLT)
 	@mkdir -p $(CACHE_BUILD)
 	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(CACHE_BUILD)/obj --top-module vgm_texel_cache \
-	  $(CACHE_TB_VLT) $(CACHE_RTL) $(CACHE_CHECKERS) $(abspath $(CACHE_TB)) > $(CACHE_BUILD)/build.log 2>&1 || \
+	  $(CACHE_TB_VLT) $(CACHE_RTL) $(CACHE_PREFETCH) $(CACHE_CHECKERS) $(abspath $(CACHE_TB)) > $(CACHE_BUILD)/build.log 2>&1 || \
 	  (tail -40 $(CACHE_BUILD)/build.log; exit 1)
 
 # Every case runs even after a failure, and the target fails if any did
@@ -39,4 +41,4 @@ test-cache: $(CACHE_BIN)
 
 lint-cache:
 	$(VERILATOR) --lint-only -Wall -Irtl --top-module vgm_texel_cache rtl/cache/vgm_cache_lint.vlt \
-	  $(CACHE_RTL) $(CACHE_CHECKERS)
+	  $(CACHE_RTL) $(CACHE_PREFETCH) $(CACHE_CHECKERS)

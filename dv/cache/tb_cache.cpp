@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_cache.cpp : texel cache unit testbench
 // =============================================================================
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -22,7 +23,7 @@
 // Bit fields of the packed structures, least significant first
 // -----------------------------------------------------------------------------
 namespace layout {
-// coord_pair_t, 429 bits
+// coord_pair_t, 430 bits
 constexpr int kCoordW = 48;  // texel_coord_t, u above v
 constexpr int kPairChanValid = 288;
 constexpr int kPairBorderColor = 294;
@@ -32,7 +33,7 @@ constexpr int kPairWidth = 337;
 constexpr int kPairPitch = 349;
 constexpr int kPairBase = 365;
 constexpr int kPairTag = 399;
-// cache_window_t, 2191 bits
+// cache_window_t, 2192 bits, channel c window at 640 c
 constexpr int kWinSel = 1920;
 constexpr int kSelW = 33;
 constexpr int kWinBorderColor = 2118;
@@ -40,6 +41,13 @@ constexpr int kWinPoison = 2148;
 constexpr int kWinChanValid = 2154;
 constexpr int kWinLast = 2160;
 constexpr int kWinTag = 2161;
+constexpr int kTagW = 31;
+constexpr int kChanWindowW = 640;
+// probe_t, 22 bits
+constexpr int kProbePin = 0;
+constexpr int kProbeNext = 1;
+constexpr int kProbeTy = 2;
+constexpr int kProbeTx = 12;
 // fill_beat_t, 264 bits
 constexpr int kBeatError = 256;
 constexpr int kBeatHalf = 257;
@@ -148,7 +156,7 @@ struct Pair {
   uint32_t line = 0;
   uint32_t x = 0;
   uint32_t epoch = 0;
-  bool parity = false;
+  uint32_t frame_tag = 0;
   bool last_in_line = false;
   Source src;
   uint32_t chan_valid = 0;
@@ -156,8 +164,8 @@ struct Pair {
   int32_t cv[6] = {};
 
   uint32_t tag() const {
-    return ((line & 0xfff) << 18) | ((x & 0xfff) << 6) | ((epoch & 0xf) << 2) |
-           (static_cast<uint32_t>(parity) << 1) | static_cast<uint32_t>(last_in_line);
+    return ((line & 0xfff) << 19) | ((x & 0xfff) << 7) | ((epoch & 0xf) << 3) | ((frame_tag & 3) << 1) |
+           static_cast<uint32_t>(last_in_line);
   }
 };
 
@@ -208,14 +216,96 @@ static Footprint reference_footprint(const Pair& p, int f) {
 }
 
 // -----------------------------------------------------------------------------
+// Reference window plan: requests per pair, the request that serves each
+// footprint and each channel window's origin, from the window rule alone
+// -----------------------------------------------------------------------------
+struct Plan {
+  int requests = 1;
+  int serve_in[6];  // request index, or -1 for a footprint that is never served
+  bool lookup[6];
+  int origin_x[2][3];  // [request][channel], tiles
+  int origin_y[2][3];
+};
+
+static Plan window_plan(const Pair& p) {
+  Plan plan;
+  Footprint fp[6];
+  for (int f = 0; f < 6; f++) {
+    fp[f] = reference_footprint(p, f);
+    const bool valid = (p.chan_valid >> f) & 1;
+    plan.lookup[f] = valid && fp[f].outside != 15;
+  }
+  bool split[3];
+  bool any_split = false;
+  for (int c = 0; c < 3; c++) {
+    const Footprint& a = fp[c];
+    const Footprint& b = fp[c + 3];
+    split[c] = false;
+    for (int r = 0; r < 2; r++) {
+      plan.origin_x[r][c] = -1;
+      plan.origin_y[r][c] = -1;
+    }
+    if (plan.lookup[c] && plan.lookup[c + 3]) {
+      const int mx = std::min(a.x[0], b.x[0]) >> 2;
+      const int my = std::min(a.y[0], b.y[0]) >> 2;
+      const bool fit = (std::max(a.x[1], b.x[1]) >> 2) <= mx + 1 && (std::max(a.y[1], b.y[1]) >> 2) <= my + 1;
+      if (fit) {
+        plan.origin_x[0][c] = mx;
+        plan.origin_y[0][c] = my;
+      } else {
+        split[c] = true;
+        plan.origin_x[0][c] = a.x[0] >> 2;
+        plan.origin_y[0][c] = a.y[0] >> 2;
+        plan.origin_x[1][c] = b.x[0] >> 2;
+        plan.origin_y[1][c] = b.y[0] >> 2;
+      }
+    } else if (plan.lookup[c]) {
+      plan.origin_x[0][c] = a.x[0] >> 2;
+      plan.origin_y[0][c] = a.y[0] >> 2;
+    } else if (plan.lookup[c + 3]) {
+      plan.origin_x[0][c] = b.x[0] >> 2;
+      plan.origin_y[0][c] = b.y[0] >> 2;
+    }
+    any_split = any_split || split[c];
+  }
+  plan.requests = any_split ? 2 : 1;
+  for (int f = 0; f < 6; f++) {
+    const int c = f % 3;
+    const bool valid = (p.chan_valid >> f) & 1;
+    if (plan.lookup[f]) {
+      plan.serve_in[f] = (f >= 3 && split[c]) ? 1 : 0;
+    } else if (valid) {
+      plan.serve_in[f] = plan.requests - 1;  // entirely outside in border mode
+    } else {
+      plan.serve_in[f] = -1;
+    }
+  }
+  return plan;
+}
+
+// Lines whose fills always answer with an error response, chosen by address
+static bool error_line(uint64_t line_addr, double rate) {
+  if (rate <= 0.0) return false;
+  const double u = static_cast<double>(mem_word(line_addr ^ 0x5a5a5a5aULL, 17) & 0xffffff) / 16777216.0;
+  return u < rate;
+}
+
+// -----------------------------------------------------------------------------
 // Testbench
 // -----------------------------------------------------------------------------
+struct Probe {
+  int tx;
+  int ty;
+  bool next_buffer;
+  bool pin;
+};
+
 struct Fill {
   int mshr;
   uint64_t line_addr;
   uint64_t due;
   int next_beat;
-  bool error;
+  int error_beats;  // bit k: beat k answers with an error
 };
 
 class Bench {
@@ -226,7 +316,7 @@ class Bench {
     lat_max_ = static_cast<int>(cfg.num("lat_max", 80));
     fill_ready_prob_ = cfg.num("fill_ready_prob", 1.0);
     beat_prob_ = cfg.num("beat_prob", 1.0);
-    error_prob_ = cfg.num("error_prob", 0.0);
+    error_lines_ = cfg.num("error_lines", 0.0);
     filter_ready_prob_ = cfg.num("filter_ready_prob", 1.0);
     watchdog_ = static_cast<uint64_t>(cfg.num("watchdog", 20000));
   }
@@ -249,10 +339,7 @@ class Bench {
     for (int i = 0; i < 5; i++) {
       top_->clk = 0;
       top_->eval();
-      if (top_->cache_coord_ready || top_->cache_filter_valid || top_->cache_axi_fill_valid ||
-          top_->cache_regs_fill_error) {
-        fail("ready or valid high in reset");
-      }
+      check_quiet_in_reset();
       top_->clk = 1;
       top_->eval();
     }
@@ -260,6 +347,14 @@ class Bench {
     top_->eval();
     top_->rst_n = 1;
     top_->eval();
+  }
+
+  void check_quiet_in_reset() {
+    if (top_->cache_coord_ready || top_->cache_filter_valid || top_->cache_axi_fill_valid ||
+        top_->cache_regs_fill_error || top_->cache_coord_trace_ready || top_->cache_regs_poisoned_pixels ||
+        top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready) {
+      fail("ready or valid high in reset");
+    }
   }
 
   // Reset in mid-traffic: everything in flight is dropped on both sides,
@@ -273,10 +368,7 @@ class Bench {
     for (int i = 0; i < cycles; i++) {
       top_->clk = 0;
       top_->eval();
-      if (top_->cache_coord_ready || top_->cache_filter_valid || top_->cache_axi_fill_valid ||
-          top_->cache_regs_fill_error) {
-        fail("ready or valid high in reset");
-      }
+      check_quiet_in_reset();
       top_->clk = 1;
       top_->eval();
       cycle_++;
@@ -287,12 +379,30 @@ class Bench {
     pending_.clear();
     expected_.clear();
     fills_.clear();
+    probes_.clear();
     served_ = 0;
+    window_index_ = 0;
+    pair_poisoned_ = 0;
+    // A pulse due in the first reset cycle is lost with the reset
+    poisoned_pixels_expected_ -= static_cast<uint64_t>(__builtin_popcount(poison_due_));
+    poison_due_ = 0;
     last_progress_ = cycle_;
     resets_++;
   }
 
   void offer(const Pair& p) { pending_.push_back(p); }
+  void probe(const Probe& p) { probes_.push_back(p); }
+  void unpin() { unpin_ = true; }
+  void arm_flip(const Source& s) {
+    flip_valid_ = true;
+    flip_src_ = s;
+  }
+  void disarm_flip() { flip_valid_ = false; }
+  size_t probes_pending() const { return probes_.size(); }
+  uint64_t fills_of(uint64_t line_addr) const {
+    auto it = fill_count_.find(line_addr);
+    return it == fill_count_.end() ? 0 : it->second;
+  }
 
   // Request queue occupancy, read for coverage of the occupancy sweep only
   int queue_occupancy() const { return top_->rootp->vgm_texel_cache__DOT__u_queue__DOT__count_q; }
@@ -322,7 +432,17 @@ class Bench {
     top_->filter_cache_ready = filter_ready;
     top_->axi_cache_fill_ready = uniform() < fill_ready_prob_;
     drive_beat();
+    drive_probe();
+    drive_flip();
     top_->eval();
+
+    // Poisoned pixels of the pair whose last window left in the cycle before
+    const uint32_t poisoned = top_->cache_regs_poisoned_pixels;
+    if (poisoned != poison_due_) {
+      mismatch("poisoned pixels " + std::to_string(poisoned) + " expected " + std::to_string(poison_due_));
+    }
+    poisoned_pixels_ += static_cast<uint64_t>(__builtin_popcount(poisoned));
+    poison_due_ = 0;
 
     // Sample handshakes before the edge
     const bool in_fire = in_valid && top_->cache_coord_ready;
@@ -330,6 +450,20 @@ class Bench {
     const bool req_fire = top_->cache_axi_fill_valid && top_->axi_cache_fill_ready;
     const bool blocked = top_->cache_filter_valid && !filter_ready;
     if (in_valid && !blocked) offered_cycles_++;
+    if (top_->cache_stats_pair_offered != static_cast<uint8_t>(in_valid && !blocked)) fail("pair-offered statistic");
+    if (top_->cache_stats_pair_accepted != static_cast<uint8_t>(in_valid && top_->cache_coord_ready)) {
+      fail("pair-accepted statistic");
+    }
+    if (top_->cache_stats_fill_issued) stat_fills_++;
+    if (top_->cache_stats_probe_fill) probe_fills_++;
+    if (top_->cache_stats_mshr_busy > peak_mshr_busy_) peak_mshr_busy_ = top_->cache_stats_mshr_busy;
+    const bool probe_fire = top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid &&
+                            top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready;
+    if (top_->cache_stats_probe_issued != static_cast<uint8_t>(probe_fire)) fail("probe-issued statistic");
+    if (probe_fire) {
+      probes_.pop_front();
+      probes_accepted_++;
+    }
     if (beat_sent_ && top_->cache_filter_valid) beats_while_output_++;
     if (out_fire) check_window();
     if (req_fire) take_request();
@@ -365,6 +499,8 @@ class Bench {
     if (error_pulses_ != expected_errors_) {
       fail("fill error pulses " + std::to_string(error_pulses_) + " expected " + std::to_string(expected_errors_));
     }
+    if (poisoned_pixels_ != poisoned_pixels_expected_) fail("poisoned pixel count");
+    if (stat_fills_ != fills_requested_) fail("fill statistic does not match the fills seen");
     if (mismatches_ != 0) fail(std::to_string(mismatches_) + " mismatches");
   }
 
@@ -380,6 +516,15 @@ class Bench {
   uint64_t texels_checked_ = 0;
   uint64_t mismatches_ = 0;
   uint64_t resets_ = 0;
+  uint64_t poisoned_pixels_ = 0;
+  uint64_t poisoned_pixels_expected_ = 0;
+  uint64_t poisoned_footprints_ = 0;
+  uint64_t stat_fills_ = 0;
+  uint64_t probe_fills_ = 0;
+  uint64_t probes_accepted_ = 0;
+  uint64_t split_pairs_ = 0;
+  uint64_t expected_windows_ = 0;
+  uint32_t peak_mshr_busy_ = 0;
   uint64_t outside_footprints_ = 0;
   uint64_t pairs_without_lookup_ = 0;
   size_t peak_fills_ = 0;
@@ -390,6 +535,37 @@ class Bench {
     top_->filter_cache_ready = 0;
     top_->axi_cache_fill_ready = 0;
     top_->axi_cache_beat_valid = 0;
+    top_->coord_cache_trace_valid = 0;
+    top_->timing_flip_valid = 0;
+    top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid = 0;
+    top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = 0;
+  }
+
+  void drive_probe() {
+    auto* root = top_->rootp;
+    root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = unpin_;
+    unpin_ = false;
+    root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid = !probes_.empty();
+    if (probes_.empty()) return;
+    const Probe& p = probes_.front();
+    uint32_t word = 0;
+    word |= static_cast<uint32_t>(p.pin) << layout::kProbePin;
+    word |= static_cast<uint32_t>(p.next_buffer) << layout::kProbeNext;
+    word |= static_cast<uint32_t>(p.ty & 1023) << layout::kProbeTy;
+    word |= static_cast<uint32_t>(p.tx & 1023) << layout::kProbeTx;
+    root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe = word;
+  }
+
+  void drive_flip() {
+    top_->timing_flip_valid = flip_valid_;
+    top_->timing_flip_band = 0;
+    auto& w = top_->timing_flip_src;
+    put_bits(w, 0, 30, flip_src_.border_color);
+    put_bits(w, 30, 1, flip_src_.border);
+    put_bits(w, 31, 12, flip_src_.height);
+    put_bits(w, 43, 12, flip_src_.width);
+    put_bits(w, 55, 16, flip_src_.pitch);
+    put_bits(w, 71, 34, flip_src_.base);
   }
 
   void pack_pair(const Pair& p) {
@@ -405,7 +581,7 @@ class Bench {
     put_bits(w, layout::kPairWidth, 12, p.src.width);
     put_bits(w, layout::kPairPitch, 16, p.src.pitch);
     put_bits(w, layout::kPairBase, 34, p.src.base);
-    put_bits(w, layout::kPairTag, 30, p.tag());
+    put_bits(w, layout::kPairTag, layout::kTagW, p.tag());
   }
 
   // Memory side: requests queue up with a random latency, and each cycle one
@@ -418,8 +594,11 @@ class Bench {
       if (f.mshr == mshr) fail("fill request for an MSHR with a fill outstanding");
       if (f.line_addr == line_addr) fail("second fill of a line already in flight");
     }
-    fills_.push_back(Fill{mshr, line_addr, cycle_ + static_cast<uint64_t>(irange(lat_min_, lat_max_)), 0, false});
+    int error_beats = 0;
+    if (error_line(line_addr, error_lines_)) error_beats = irange(1, 3);
+    fills_.push_back(Fill{mshr, line_addr, cycle_ + static_cast<uint64_t>(irange(lat_min_, lat_max_)), 0, error_beats});
     fills_requested_++;
+    fill_count_[line_addr]++;
     if (fills_.size() > peak_fills_) peak_fills_ = fills_.size();
   }
 
@@ -433,7 +612,7 @@ class Bench {
     if (due.empty() || uniform() >= beat_prob_) return;
     const size_t pick = due[static_cast<size_t>(irange(0, static_cast<int>(due.size()) - 1))];
     Fill& f = fills_[pick];
-    const bool error = uniform() < error_prob_;
+    const bool error = (f.error_beats >> f.next_beat) & 1;
     auto& w = top_->axi_cache_beat;
     for (int k = 0; k < 8; k++) put_bits(w, 32 * k, 32, mem_word(f.line_addr, 8 * f.next_beat + k));
     put_bits(w, layout::kBeatError, 1, error);
@@ -441,18 +620,18 @@ class Bench {
     put_bits(w, layout::kBeatMshr, 6, static_cast<uint64_t>(f.mshr));
     top_->axi_cache_beat_valid = 1;
     beat_sent_ = true;
-    f.error = f.error || error;
     f.next_beat++;
     if (f.next_beat == 2) {
-      if (f.error) expected_errors_++;
+      if (f.error_beats != 0) expected_errors_++;
       fills_.erase(fills_.begin() + static_cast<long>(pick));
     }
   }
 
-  uint32_t window_texel(int ox, int oy) const {
+  uint32_t window_texel(int channel, int ox, int oy) const {
     const int tile = (oy / 4) * 2 + (ox / 4);
     const int word = 4 * (oy % 4) + (ox % 4);
-    return static_cast<uint32_t>(get_bits(top_->cache_filter_window, (tile * 16 + word) * 30, 30));
+    return static_cast<uint32_t>(
+        get_bits(top_->cache_filter_window, layout::kChanWindowW * channel + (tile * 16 + word) * 10, 10));
   }
 
   void mismatch(const std::string& what) {
@@ -462,19 +641,46 @@ class Bench {
     }
   }
 
+  // A footprint is poisoned when one of its texels that is read from memory
+  // lies in a line whose fills answer with an error
+  bool footprint_poisoned(const Pair& p, const Footprint& r) const {
+    if (error_lines_ <= 0.0) return false;
+    for (int t = 0; t < 4; t++) {
+      if ((r.outside >> t) & 1) continue;
+      const uint64_t line = p.src.base + static_cast<uint64_t>(r.y[t >> 1] >> 2) * p.src.pitch +
+                            static_cast<uint64_t>(r.x[t & 1] >> 2);
+      if (error_line(line, error_lines_)) return true;
+    }
+    return false;
+  }
+
   void check_window() {
     windows_++;
     if (expected_.empty()) fail("window with no pair outstanding");
     const Pair& p = expected_.front();
+    const Plan plan = window_plan(p);
     const auto& w = top_->cache_filter_window;
-    if (get_bits(w, layout::kWinTag, 30) != p.tag()) fail("window out of pair order (tag)");
+    if (get_bits(w, layout::kWinTag, layout::kTagW) != p.tag()) fail("window out of pair order (tag)");
     if (get_bits(w, layout::kWinChanValid, 6) != p.chan_valid) mismatch("chan_valid");
     if (get_bits(w, layout::kWinBorderColor, 30) != p.src.border_color) mismatch("border_color");
-    if (get_bits(w, layout::kWinPoison, 6) != 0) mismatch("poison set");
     const bool last = get_bits(w, layout::kWinLast, 1);
+    if (last != (window_index_ == plan.requests - 1)) {
+      mismatch("pair line " + std::to_string(p.line) + " x " + std::to_string(p.x) + " window " +
+               std::to_string(window_index_) + " of " + std::to_string(plan.requests) + " has last " +
+               std::to_string(last));
+    }
+    const uint32_t poison = static_cast<uint32_t>(get_bits(w, layout::kWinPoison, 6));
     for (int f = 0; f < 6; f++) {
       const uint64_t sel = get_bits(w, layout::kWinSel + layout::kSelW * f, layout::kSelW);
-      if (!((sel >> 32) & 1)) continue;
+      const bool serve = (sel >> 32) & 1;
+      if (serve != (plan.serve_in[f] == window_index_)) {
+        mismatch("footprint f" + std::to_string(f) + " serve bit in window " + std::to_string(window_index_));
+      }
+      if (!serve) {
+        if ((poison >> f) & 1) mismatch("poison on a footprint not served");
+        continue;
+      }
+      const int c = f % 3;
       const int fy = static_cast<int>(sel & 255);
       const int fx = static_cast<int>((sel >> 8) & 255);
       const int outside = static_cast<int>((sel >> 16) & 15);
@@ -491,32 +697,53 @@ class Bench {
       const Footprint r = reference_footprint(p, f);
       if (fx != r.fx || fy != r.fy) mismatch("fraction f" + std::to_string(f));
       if (outside != r.outside) mismatch("outside flags f" + std::to_string(f));
-      if (r.outside == 15 && !last) mismatch("outside footprint served before the last window");
       if (r.outside == 15) {
         outside_footprints_++;
-      } else {
-        pair_lookups_++;
+        if ((poison >> f) & 1) mismatch("poison on a footprint entirely outside");
+        continue;
+      }
+      pair_lookups_++;
+      // Selections follow from the specified channel window origin
+      const int ox = plan.origin_x[window_index_][c];
+      const int oy = plan.origin_y[window_index_][c];
+      if (sx0 != r.x[0] - 4 * ox || sx1 != r.x[1] - 4 * ox || sy0 != r.y[0] - 4 * oy || sy1 != r.y[1] - 4 * oy) {
+        mismatch("selection of f" + std::to_string(f) + " does not follow the window origin");
+      }
+      const bool want_poison = footprint_poisoned(p, r);
+      if (((poison >> f) & 1) != static_cast<uint32_t>(want_poison)) {
+        mismatch("poison of f" + std::to_string(f) + " is " + std::to_string((poison >> f) & 1));
+      }
+      if (want_poison) {
+        poisoned_footprints_++;
+        pair_poisoned_ |= 1u << (f / 3);
       }
       for (int t = 0; t < 4; t++) {
         if ((r.outside >> t) & 1) continue;
-        const int ox = (t & 1) ? sx1 : sx0;
-        const int oy = (t & 2) ? sy1 : sy0;
-        const uint32_t got = window_texel(ox, oy);
-        const uint32_t want = texel_at(p.src, r.x[t & 1], r.y[t >> 1]);
+        const int sx = (t & 1) ? sx1 : sx0;
+        const int sy = (t & 2) ? sy1 : sy0;
+        const uint32_t got = window_texel(c, sx, sy);
+        const uint32_t want = (texel_at(p.src, r.x[t & 1], r.y[t >> 1]) >> (10 * c)) & 1023;
         texels_checked_++;
         if (got != want) {
           char buf[200];
-          std::snprintf(buf, sizeof buf, "pair line %u x %u f%d t%d texel (%d,%d) got %08x want %08x", p.line, p.x, f,
+          std::snprintf(buf, sizeof buf, "pair line %u x %u f%d t%d texel (%d,%d) got %03x want %03x", p.line, p.x, f,
                         t, r.x[t & 1], r.y[t >> 1], got, want);
           mismatch(buf);
         }
       }
     }
+    window_index_++;
     if (last) {
       if (served_ != p.chan_valid) mismatch("pair finished with footprints unserved");
       if (pair_lookups_ == 0) pairs_without_lookup_++;
+      if (plan.requests > 1) split_pairs_++;
+      expected_windows_ += static_cast<uint64_t>(plan.requests);
+      poison_due_ = pair_poisoned_;
+      poisoned_pixels_expected_ += static_cast<uint64_t>(__builtin_popcount(pair_poisoned_));
+      pair_poisoned_ = 0;
       pair_lookups_ = 0;
       served_ = 0;
+      window_index_ = 0;
       expected_.pop_front();
     }
   }
@@ -528,13 +755,21 @@ class Bench {
   std::deque<Pair> pending_;
   std::deque<Pair> expected_;
   std::vector<Fill> fills_;
+  std::deque<Probe> probes_;
+  std::map<uint64_t, uint64_t> fill_count_;
+  bool unpin_ = false;
+  bool flip_valid_ = false;
+  Source flip_src_;
+  int window_index_ = 0;
+  uint32_t pair_poisoned_ = 0;
+  uint32_t poison_due_ = 0;
   uint32_t served_ = 0;
   int pair_lookups_ = 0;
   int lat_min_;
   int lat_max_;
   double fill_ready_prob_;
   double beat_prob_;
-  double error_prob_;
+  double error_lines_;
   double filter_ready_prob_;
   int filter_mode_ = 0;
   bool input_enable_ = true;
@@ -561,7 +796,7 @@ static Pair walk_pair(Bench& bench, const Walk& walk, const Source& src, int lin
   p.line = static_cast<uint32_t>(line);
   p.x = static_cast<uint32_t>(x);
   p.epoch = static_cast<uint32_t>(line / 16);
-  p.parity = (line / 64) & 1;
+  p.frame_tag = static_cast<uint32_t>(line / 64) & 3;
   p.last_in_line = (x + 2 >= walk.out_width);
   p.src = src;
   const double a = walk.angle * M_PI / 180.0;
@@ -632,14 +867,14 @@ static Source make_source(const Config& cfg, uint64_t base) {
 }
 
 static void report(const Bench& b, const std::string& name, double clocks_per_pair) {
+  auto u = [](uint64_t v) { return static_cast<unsigned long long>(v); };
   std::printf(
-      "%s: pairs %llu windows %llu texels %llu fills %llu peak_fills %zu error_pulses %llu "
-      "beats_during_output %llu cycles %llu clocks_per_pair %.3f\n",
-      name.c_str(), static_cast<unsigned long long>(b.accepted_), static_cast<unsigned long long>(b.windows_),
-      static_cast<unsigned long long>(b.texels_checked_), static_cast<unsigned long long>(b.fills_requested_),
-      b.peak_fills_, static_cast<unsigned long long>(b.error_pulses_),
-      static_cast<unsigned long long>(b.beats_while_output_), static_cast<unsigned long long>(b.cycle_),
-      clocks_per_pair);
+      "%s: pairs %llu windows %llu split_pairs %llu texels %llu fills %llu peak_fills %zu peak_mshr %u "
+      "error_pulses %llu poisoned_pixels %llu probes %llu probe_fills %llu beats_during_output %llu cycles %llu "
+      "clocks_per_pair %.3f\n",
+      name.c_str(), u(b.accepted_), u(b.windows_), u(b.split_pairs_), u(b.texels_checked_), u(b.fills_requested_),
+      b.peak_fills_, b.peak_mshr_busy_, u(b.error_pulses_), u(b.poisoned_pixels_), u(b.probes_accepted_),
+      u(b.probe_fills_), u(b.beats_while_output_), u(b.cycle_), clocks_per_pair);
 }
 
 // -----------------------------------------------------------------------------

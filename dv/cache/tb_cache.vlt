@@ -1,6 +1,10 @@
 // =============================================================================
-// tb_cache.vlt : queue occupancy visible to the testbench
+// tb_cache.vlt : testbench access to queue occupancy and the probe source
 // =============================================================================
 `verilator_config
 
 public_flat_rd -module "vgm_cache_queue" -var "count_q"
+public_flat_rw -module "vgm_cache_prefetch" -var "tb_probe_valid"
+public_flat_rw -module "vgm_cache_prefetch" -var "tb_probe"
+public_flat_rw -module "vgm_cache_prefetch" -var "tb_unpin"
+public_flat_rd -module "vgm_cache_prefetch" -var "tb_probe_ready"

@@ -31,6 +31,7 @@ module vgm_cache_mshr
     // completed fills and release
     output logic       [  MSHR_NUM-1:0]                  mshr_data_complete,
     output mshr_info_t [  MSHR_NUM-1:0]                  mshr_data_info,
+    output logic       [  MSHR_NUM-1:0]                  mshr_data_error,
     input  logic                                         data_mshr_free,
     input  logic       [    MSHR_W-1:0]                  data_mshr_free_id
 );
@@ -128,6 +129,7 @@ module vgm_cache_mshr
   end
 
   assign mshr_data_info        = mshr_info_q;
+  assign mshr_data_error       = mshr_error_q;
   assign cache_regs_fill_error = fill_error_q;
 
   // Every beat has its slot, so it is written without any condition

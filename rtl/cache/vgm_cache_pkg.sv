@@ -22,6 +22,11 @@ package vgm_cache_pkg;
   localparam int unsigned QCOUNT_W = 10;
   localparam int unsigned MCOUNT_W = 7;  // 0..64 MSHRs
   localparam int unsigned PITCH_W = 16;
+  localparam int unsigned GEN_W = 3;  // last-reference generation, QSEQ_W-GEN_W entries each
+  localparam int unsigned DATA_LINES = SET_NUM * WAY_NUM;  // lines per channel array
+  localparam int unsigned DATA_AW = SET_W + WAY_W;
+  localparam int unsigned PIN_MAX = 2;  // pinned ways per set
+  localparam int unsigned MSHR_RESERVE = 8;  // MSHRs kept free of probes
 
   // ---------------------------------------------------------------------------
   // Structures
@@ -33,16 +38,21 @@ package vgm_cache_pkg;
     logic [FOOTPRINTS-1:0]           chan_valid;
     logic [RGB_W-1:0]                border_color;
     footprint_sel_t [FOOTPRINTS-1:0] sel;
-    logic                            origin_x0;     // tx0[0]
-    logic                            origin_y0;     // ty0[0]
+    logic [NUM_CHANNELS-1:0]         origin_x0;     // tx0[0] per channel window
+    logic [NUM_CHANNELS-1:0]         origin_y0;     // ty0[0] per channel window
   } win_meta_t;
 
-  // Window request, window stage to tag stage, per bank tile
+  // Tiles of one channel window, one per bank
   typedef struct packed {
-    win_meta_t            meta;
-    logic [BUFNUM_W-1:0]  num;
     logic [BANK_NUM-1:0]  need;
     tile_t [BANK_NUM-1:0] tile;
+  } chan_tiles_t;
+
+  // Window request, window stage to tag stage
+  typedef struct packed {
+    win_meta_t                      meta;
+    logic [BUFNUM_W-1:0]            num;
+    chan_tiles_t [NUM_CHANNELS-1:0] chan;
   } win_req_t;
 
   typedef struct packed {
@@ -53,18 +63,27 @@ package vgm_cache_pkg;
 
   // Request queue entry, tag stage to data stage
   typedef struct packed {
-    win_meta_t                meta;
-    logic [BANK_NUM-1:0]      need;
-    line_ref_t [BANK_NUM-1:0] line;
+    win_meta_t                                  meta;
+    logic [NUM_CHANNELS-1:0][BANK_NUM-1:0]      need;
+    line_ref_t [NUM_CHANNELS-1:0][BANK_NUM-1:0] line;
   } queue_entry_t;
 
-  // One tag RAM row holds a whole set
+  // One tag RAM row holds the tags of a whole set
   typedef struct packed {
     logic [WAY_NUM-1:0][LTAG_W-1:0] ltag;
     logic [WAY_NUM-1:0][MSHR_W-1:0] mshr;
-    logic [WAY_NUM-1:0][QSEQ_W-1:0] lastref;
-    logic [2:0]                     plru;
   } tag_row_t;
+
+  // Line and replacement state of one set, kept in flops
+  typedef struct packed {
+    logic [WAY_NUM-1:0]               valid;
+    logic [WAY_NUM-1:0]               busy;     // fill outstanding or not yet moved
+    logic [WAY_NUM-1:0]               pin;
+    logic [WAY_NUM-1:0]               refd;     // lastgen names a generation in use
+    logic [WAY_NUM-1:0][GEN_W-1:0]    lastgen;
+    logic [WAY_NUM-1:0][BUFNUM_W-1:0] num;
+    logic [2:0]                       plru;
+  } set_state_t;
 
   typedef struct packed {
     logic [BANK_W-1:0]   bank;
@@ -74,7 +93,12 @@ package vgm_cache_pkg;
     logic [BUFNUM_W-1:0] num;
   } mshr_info_t;
 
-  // Prefetch probe, prefetch engine to tag stage
+  // One channel of a line in a data array, with the poison bit of its fill
+  typedef struct packed {
+    logic                              poison;
+    logic [WIN_TEXELS-1:0][COMP_W-1:0] texel;
+  } chan_line_t;
+
   // Prefetch probe, prefetch engine to tag stage. The tag side maps the buffer
   // to its number: the armed flip buffer when next_buffer is set, otherwise the
   // buffer of the newest demand request.

@@ -1,34 +1,38 @@
 // =============================================================================
-// vgm_cache_prefetch_if.sv : prefetch probe slot and MSHR reserve
+// vgm_cache_prefetch_if.sv : probe slot and MSHR reserve
 // =============================================================================
 module vgm_cache_prefetch_if
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
-#(
-    parameter int unsigned MSHR_RESERVE = 8
-) (
+(
+    input  logic                clk,
+    input  logic                rst_n,
     // tag stage activity
-    input  logic                 tag_demand_accept,
-    input  logic  [MCOUNT_W-1:0] mshr_tag_free_count,
-    // probe port of the prefetch engine
-    input  logic                 prefetch_probe_valid,
-    output logic                 prefetch_probe_ready,
-    input  tile_t                prefetch_probe_tile,
-    input  logic  [BUFNUM_W-1:0] prefetch_probe_num,
-    // slot state for the engine
-    output logic                 prefetch_slot_free,
-    output logic                 prefetch_mshr_ok
+    input  logic                tag_demand_accept,
+    input  logic                tag_probe_slot_free,
+    input  logic [MCOUNT_W-1:0] mshr_tag_free_count,
+    // probe handshake
+    input  logic                prefetch_tag_probe_valid,
+    output logic                tag_prefetch_probe_ready,
+    output logic                tag_probe_accept
 );
 
-  // A probe may use a tag-stage cycle that carries no accepted demand window
-  // and only while a reserve of MSHRs is left for demand misses.
-  assign prefetch_slot_free = !tag_demand_accept;
-  assign prefetch_mshr_ok = mshr_tag_free_count > MCOUNT_W'(MSHR_RESERVE);
+  logic running_q;
 
-  // Probes are not taken in this release, so the port never accepts
-  assign prefetch_probe_ready = 1'b0;
+  // Ready stays low until the first cycle out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
 
-  logic unused_probe;
-  assign unused_probe = ^{prefetch_probe_valid, prefetch_probe_tile, prefetch_probe_num};
+  // A probe may use a tag-stage cycle that carries no accepted demand request,
+  // stalled cycles included, and only while more than the reserve of MSHRs is
+  // free for demand misses.
+  assign tag_prefetch_probe_ready = running_q && !tag_demand_accept && tag_probe_slot_free &&
+                                    (mshr_tag_free_count > MCOUNT_W'(MSHR_RESERVE));
+  assign tag_probe_accept = prefetch_tag_probe_valid && tag_prefetch_probe_ready;
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// vgm_cache_window.sv : footprint clamp, buffer numbers, window split
+// vgm_cache_window.sv : footprint clamp, buffer numbers, channel windows
 // =============================================================================
 module vgm_cache_window
   import vgm_pkg::*;
@@ -11,12 +11,22 @@ module vgm_cache_window
     input  logic                                          pair_valid,
     output logic                                          pair_ready,
     input  coord_pair_t                                   pair,
+    // armed flip
+    input  logic                                          timing_flip_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A buffer is named by its base and pitch, the other fields are not needed
+    input  src_desc_t                                     timing_flip_src,
+    /* verilator lint_on UNUSEDSIGNAL */
     // buffer numbers
     input  logic        [BUFNUM_NUM-1:0]                  tag_window_num_busy,
     output logic                                          window_tag_num_claim,
     output logic        [  BUFNUM_W-1:0]                  window_tag_claim_num,
     output logic        [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_mshr_num_base,
     output logic        [BUFNUM_NUM-1:0][    PITCH_W-1:0] window_mshr_num_pitch,
+    output logic                                          window_tag_newest_valid,
+    output logic        [  BUFNUM_W-1:0]                  window_tag_newest_num,
+    output logic                                          window_tag_flip_valid,
+    output logic        [  BUFNUM_W-1:0]                  window_tag_flip_num,
     // window requests
     output logic                                          win_valid,
     input  logic                                          win_ready,
@@ -97,32 +107,50 @@ module vgm_cache_window
   // ---------------------------------------------------------------------------
   // Buffer number table
   // ---------------------------------------------------------------------------
+  // The number of the armed flip buffer is claimed as soon as the flip is
+  // armed, so flip probes can allocate before its first pair arrives.
   logic [BUFNUM_NUM-1:0]                  num_valid_q;
   logic [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] num_base_q;
   logic [BUFNUM_NUM-1:0][    PITCH_W-1:0] num_pitch_q;
   logic [BUFNUM_NUM-1:0]                  num_match;
+  logic [BUFNUM_NUM-1:0]                  flip_match;
   logic [BUFNUM_NUM-1:0]                  num_free;
   logic                                   num_hit;
+  logic                                   flip_hit;
   logic                                   num_any_free;
   logic [  BUFNUM_W-1:0]                  num_hit_index;
+  logic [  BUFNUM_W-1:0]                  flip_hit_index;
   logic [  BUFNUM_W-1:0]                  num_free_index;
   logic [  BUFNUM_W-1:0]                  num_pick;
+  logic                                   flip_claim;
+  logic                                   newest_valid_q;
+  logic [  BUFNUM_W-1:0]                  newest_num_q;
 
   logic                                   s_valid_q;
   logic [  BUFNUM_W-1:0]                  s_num_q;
 
   always_comb begin
     num_hit        = 1'b0;
+    flip_hit       = 1'b0;
     num_any_free   = 1'b0;
     num_hit_index  = '0;
+    flip_hit_index = '0;
     num_free_index = '0;
     for (int n = BUFNUM_NUM - 1; n >= 0; n--) begin
       num_match[n] = num_valid_q[n] && (num_base_q[n] == pair.src.base) &&
                      (num_pitch_q[n] == pair.src.pitch);
-      num_free[n] = !tag_window_num_busy[n] && !(s_valid_q && (s_num_q == BUFNUM_W'(n)));
+      flip_match[n] = timing_flip_valid && num_valid_q[n] &&
+                      (num_base_q[n] == timing_flip_src.base) &&
+                      (num_pitch_q[n] == timing_flip_src.pitch);
+      num_free[n] = !tag_window_num_busy[n] && !(s_valid_q && (s_num_q == BUFNUM_W'(n))) &&
+                    !flip_match[n];
       if (num_match[n]) begin
         num_hit       = 1'b1;
         num_hit_index = BUFNUM_W'(n);
+      end
+      if (flip_match[n]) begin
+        flip_hit       = 1'b1;
+        flip_hit_index = BUFNUM_W'(n);
       end
       if (num_free[n]) begin
         num_any_free   = 1'b1;
@@ -132,8 +160,12 @@ module vgm_cache_window
     num_pick = num_hit ? num_hit_index : num_free_index;
   end
 
-  assign window_mshr_num_base  = num_base_q;
-  assign window_mshr_num_pitch = num_pitch_q;
+  assign window_mshr_num_base    = num_base_q;
+  assign window_mshr_num_pitch   = num_pitch_q;
+  assign window_tag_newest_valid = newest_valid_q;
+  assign window_tag_newest_num   = newest_num_q;
+  assign window_tag_flip_valid   = flip_hit;
+  assign window_tag_flip_num     = flip_hit_index;
 
   // ---------------------------------------------------------------------------
   // Pair register and split state
@@ -142,44 +174,50 @@ module vgm_cache_window
   pair_tag_t                   s_tag_q;
   logic       [FOOTPRINTS-1:0] s_chan_valid_q;
   logic       [     RGB_W-1:0] s_border_color_q;
-  logic       [FOOTPRINTS-1:0] s_unserved_q;
+  logic                        s_second_q;
   logic                        s_load;
   logic                        s_done;
   logic                        win_last;
-  logic       [FOOTPRINTS-1:0] served;
 
-  assign s_done               = win_valid && win_ready && win_last;
-  assign s_load               = pair_valid && (num_hit || num_any_free) && (!s_valid_q || s_done);
-  assign pair_ready           = s_load;
+  assign s_done = win_valid && win_ready && win_last;
+  assign s_load = pair_valid && (num_hit || num_any_free) && (!s_valid_q || s_done);
+  assign pair_ready = s_load;
 
-  assign window_tag_num_claim = s_load && !num_hit;
+  assign window_tag_num_claim = (s_load && !num_hit) || flip_claim;
   assign window_tag_claim_num = num_free_index;
+  assign flip_claim = timing_flip_valid && !flip_hit && num_any_free && !(s_load && !num_hit);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_valid_q    <= 1'b0;
-      s_num_q      <= '0;
-      s_unserved_q <= '0;
-      num_valid_q  <= '0;
-      num_base_q   <= '0;
-      num_pitch_q  <= '0;
+      s_valid_q      <= 1'b0;
+      s_num_q        <= '0;
+      s_second_q     <= 1'b0;
+      num_valid_q    <= '0;
+      num_base_q     <= '0;
+      num_pitch_q    <= '0;
+      newest_valid_q <= 1'b0;
+      newest_num_q   <= '0;
     end else begin
       if (s_load) begin
-        s_valid_q <= 1'b1;
-        s_num_q   <= num_pick;
-        for (int f = 0; f < FOOTPRINTS; f++) begin
-          s_unserved_q[f] <= fp_in[f].lookup;
-        end
+        s_valid_q      <= 1'b1;
+        s_num_q        <= num_pick;
+        s_second_q     <= 1'b0;
+        newest_valid_q <= 1'b1;
+        newest_num_q   <= num_pick;
       end else if (s_done) begin
         s_valid_q <= 1'b0;
       end else if (win_valid && win_ready) begin
-        s_unserved_q <= s_unserved_q & ~served;
+        s_second_q <= 1'b1;
       end
 
-      if (window_tag_num_claim) begin
+      if (s_load && !num_hit) begin
         num_valid_q[num_free_index] <= 1'b1;
         num_base_q[num_free_index]  <= pair.src.base;
         num_pitch_q[num_free_index] <= pair.src.pitch;
+      end else if (flip_claim) begin
+        num_valid_q[num_free_index] <= 1'b1;
+        num_base_q[num_free_index]  <= timing_flip_src.base;
+        num_pitch_q[num_free_index] <= timing_flip_src.pitch;
       end
     end
   end
@@ -194,25 +232,19 @@ module vgm_cache_window
   end
 
   // ---------------------------------------------------------------------------
-  // Window origin
+  // Channel window origins
   // ---------------------------------------------------------------------------
-  // The origin is the lowest tile of the unserved footprints when the first
-  // of them fits there, else that footprint's own lowest tile, so every
-  // window serves at least one footprint.
-  logic [FOOTPRINTS-1:0][TILE_W-1:0] txa;
-  logic [FOOTPRINTS-1:0][TILE_W-1:0] txb;
-  logic [FOOTPRINTS-1:0][TILE_W-1:0] tya;
-  logic [FOOTPRINTS-1:0][TILE_W-1:0] tyb;
-  logic [    TILE_W-1:0]             min_x;
-  logic [    TILE_W-1:0]             min_y;
-  logic [    TILE_W-1:0]             first_x;
-  logic [    TILE_W-1:0]             first_y;
-  logic [FOOTPRINTS-1:0]             first_onehot;
-  logic [FOOTPRINTS-1:0]             fit_min;
-  logic [FOOTPRINTS-1:0]             fit_first;
-  logic                              use_min;
-  logic [    TILE_W-1:0]             origin_x;
-  logic [    TILE_W-1:0]             origin_y;
+  // A channel whose two footprints fit one window at their lowest tile is
+  // served there in the first request. Otherwise pixel 0 is served from its
+  // own lowest tile in the first request and pixel 1 in the second.
+  logic [  FOOTPRINTS-1:0][TILE_W-1:0] txa;
+  logic [  FOOTPRINTS-1:0][TILE_W-1:0] txb;
+  logic [  FOOTPRINTS-1:0][TILE_W-1:0] tya;
+  logic [  FOOTPRINTS-1:0][TILE_W-1:0] tyb;
+  logic [NUM_CHANNELS-1:0]             split;
+  logic [NUM_CHANNELS-1:0][TILE_W-1:0] origin_x;
+  logic [NUM_CHANNELS-1:0][TILE_W-1:0] origin_y;
+  logic [  FOOTPRINTS-1:0]             served;
 
   function automatic logic fits(input logic [TILE_W-1:0] lo_x, input logic [TILE_W-1:0] hi_x,
                                 input logic [TILE_W-1:0] lo_y, input logic [TILE_W-1:0] hi_y,
@@ -229,51 +261,57 @@ module vgm_cache_window
       tyb[f] = s_fp_q[f].cy1[CW-1:2];
     end
 
-    min_x        = '1;
-    min_y        = '1;
-    first_x      = '0;
-    first_y      = '0;
-    first_onehot = '0;
-    for (int f = FOOTPRINTS - 1; f >= 0; f--) begin
-      if (s_unserved_q[f]) begin
-        first_x      = txa[f];
-        first_y      = tya[f];
-        first_onehot = FOOTPRINTS'(1) << f;
-      end
-    end
-    for (int f = 0; f < FOOTPRINTS; f++) begin
-      if (s_unserved_q[f] && (txa[f] < min_x)) begin
-        min_x = txa[f];
-      end
-      if (s_unserved_q[f] && (tya[f] < min_y)) begin
-        min_y = tya[f];
-      end
-    end
+    served = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      logic              look_a;
+      logic              look_b;
+      logic [TILE_W-1:0] min_x;
+      logic [TILE_W-1:0] min_y;
+      logic              fit;
+      look_a = s_fp_q[c].lookup;
+      look_b = s_fp_q[c+3].lookup;
+      min_x = (txa[c] < txa[c+3]) ? txa[c] : txa[c+3];
+      min_y = (tya[c] < tya[c+3]) ? tya[c] : tya[c+3];
+      fit = fits(txa[c], txb[c], tya[c], tyb[c], min_x, min_y) &&
+          fits(txa[c+3], txb[c+3], tya[c+3], tyb[c+3], min_x, min_y);
+      split[c] = look_a && look_b && !fit;
 
-    for (int f = 0; f < FOOTPRINTS; f++) begin
-      fit_min[f]   = fits(txa[f], txb[f], tya[f], tyb[f], min_x, min_y);
-      fit_first[f] = fits(txa[f], txb[f], tya[f], tyb[f], first_x, first_y);
+      if (s_second_q || (look_b && !look_a)) begin
+        origin_x[c] = txa[c+3];
+        origin_y[c] = tya[c+3];
+      end else if (look_a && look_b && fit) begin
+        origin_x[c] = min_x;
+        origin_y[c] = min_y;
+      end else begin
+        origin_x[c] = txa[c];
+        origin_y[c] = tya[c];
+      end
+
+      if (s_second_q) begin
+        served[c+3] = split[c];
+      end else begin
+        served[c]   = look_a;
+        served[c+3] = look_b && !split[c];
+      end
     end
-    use_min  = |(fit_min & first_onehot);
-    origin_x = use_min ? min_x : first_x;
-    origin_y = use_min ? min_y : first_y;
-    served   = s_unserved_q & (use_min ? fit_min : fit_first);
-    win_last = ((s_unserved_q & ~served) == '0);
+    win_last = s_second_q || (split == '0);
   end
 
   // ---------------------------------------------------------------------------
   // Selections and banks
   // ---------------------------------------------------------------------------
-  logic [1:0][1:0] need_tile;  // [j][i], tile (origin_x + i, origin_y + j)
+  logic [NUM_CHANNELS-1:0][1:0][1:0] need_tile;  // [c][j][i], tile (origin_x + i, origin_y + j)
 
   always_comb begin
     need_tile = '0;
     for (int f = 0; f < FOOTPRINTS; f++) begin
+      int c;
+      c = f % 3;
       if (served[f]) begin
-        need_tile[1'(tya[f]-origin_y)][1'(txa[f]-origin_x)] = 1'b1;
-        need_tile[1'(tya[f]-origin_y)][1'(txb[f]-origin_x)] = 1'b1;
-        need_tile[1'(tyb[f]-origin_y)][1'(txa[f]-origin_x)] = 1'b1;
-        need_tile[1'(tyb[f]-origin_y)][1'(txb[f]-origin_x)] = 1'b1;
+        need_tile[c][1'(tya[f]-origin_y[c])][1'(txa[f]-origin_x[c])] = 1'b1;
+        need_tile[c][1'(tya[f]-origin_y[c])][1'(txb[f]-origin_x[c])] = 1'b1;
+        need_tile[c][1'(tyb[f]-origin_y[c])][1'(txa[f]-origin_x[c])] = 1'b1;
+        need_tile[c][1'(tyb[f]-origin_y[c])][1'(txb[f]-origin_x[c])] = 1'b1;
       end
     end
   end
@@ -283,13 +321,17 @@ module vgm_cache_window
     win.meta.chan_valid   = s_chan_valid_q;
     win.meta.border_color = s_border_color_q;
     win.meta.last         = win_last;
-    win.meta.origin_x0    = origin_x[0];
-    win.meta.origin_y0    = origin_y[0];
     win.num               = s_num_q;
-    win.need              = '0;
-    win.tile              = '0;
+    win.chan              = '0;
+
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      win.meta.origin_x0[c] = origin_x[c][0];
+      win.meta.origin_y0[c] = origin_y[c][0];
+    end
 
     for (int f = 0; f < FOOTPRINTS; f++) begin
+      int c;
+      c = f % 3;
       win.meta.sel[f] = '0;
       if (served[f] || (win_last && s_fp_q[f].skip)) begin
         win.meta.sel[f].serve   = 1'b1;
@@ -298,20 +340,22 @@ module vgm_cache_window
         win.meta.sel[f].fy      = s_fp_q[f].fy;
       end
       if (served[f]) begin
-        win.meta.sel[f].x0 = 3'(s_fp_q[f].cx0 - {origin_x, 2'b00});
-        win.meta.sel[f].x1 = 3'(s_fp_q[f].cx1 - {origin_x, 2'b00});
-        win.meta.sel[f].y0 = 3'(s_fp_q[f].cy0 - {origin_y, 2'b00});
-        win.meta.sel[f].y1 = 3'(s_fp_q[f].cy1 - {origin_y, 2'b00});
+        win.meta.sel[f].x0 = 3'(s_fp_q[f].cx0 - {origin_x[c], 2'b00});
+        win.meta.sel[f].x1 = 3'(s_fp_q[f].cx1 - {origin_x[c], 2'b00});
+        win.meta.sel[f].y0 = 3'(s_fp_q[f].cy0 - {origin_y[c], 2'b00});
+        win.meta.sel[f].y1 = 3'(s_fp_q[f].cy1 - {origin_y[c], 2'b00});
       end
     end
 
-    for (int j = 0; j < 2; j++) begin
-      for (int i = 0; i < 2; i++) begin
-        logic [BANK_W-1:0] bank;
-        bank              = {origin_y[0] ^ j[0], origin_x[0] ^ i[0]};
-        win.need[bank]    = need_tile[j][i];
-        win.tile[bank].tx = origin_x + TILE_W'(i);
-        win.tile[bank].ty = origin_y + TILE_W'(j);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int j = 0; j < 2; j++) begin
+        for (int i = 0; i < 2; i++) begin
+          logic [BANK_W-1:0] bank;
+          bank                      = {origin_y[c][0] ^ j[0], origin_x[c][0] ^ i[0]};
+          win.chan[c].need[bank]    = need_tile[c][j][i];
+          win.chan[c].tile[bank].tx = origin_x[c] + TILE_W'(i);
+          win.chan[c].tile[bank].ty = origin_y[c] + TILE_W'(j);
+        end
       end
     end
   end

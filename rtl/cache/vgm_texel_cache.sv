@@ -5,20 +5,39 @@ module vgm_texel_cache
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          coord_cache_valid,
-    output logic          cache_coord_ready,
-    input  coord_pair_t   coord_cache_pair,
-    output logic          cache_filter_valid,
-    input  logic          filter_cache_ready,
-    output cache_window_t cache_filter_window,
-    output logic          cache_axi_fill_valid,
-    input  logic          axi_cache_fill_ready,
-    output fill_req_t     cache_axi_fill,
-    input  logic          axi_cache_beat_valid,
-    input  fill_beat_t    axi_cache_beat,
-    output logic          cache_regs_fill_error
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // pixel pairs
+    input  logic                         coord_cache_valid,
+    output logic                         cache_coord_ready,
+    input  coord_pair_t                  coord_cache_pair,
+    // prefetch trace
+    input  logic                         coord_cache_trace_valid,
+    output logic                         cache_coord_trace_ready,
+    input  trace_seg_t                   coord_cache_trace,
+    // armed flip
+    input  logic                         timing_flip_valid,
+    input  logic          [  BAND_W-1:0] timing_flip_band,
+    input  src_desc_t                    timing_flip_src,
+    // windows to the filter
+    output logic                         cache_filter_valid,
+    input  logic                         filter_cache_ready,
+    output cache_window_t                cache_filter_window,
+    // fills
+    output logic                         cache_axi_fill_valid,
+    input  logic                         axi_cache_fill_ready,
+    output fill_req_t                    cache_axi_fill,
+    input  logic                         axi_cache_beat_valid,
+    input  fill_beat_t                   axi_cache_beat,
+    // events and statistics
+    output logic                         cache_regs_fill_error,
+    output logic          [         1:0] cache_regs_poisoned_pixels,
+    output logic                         cache_stats_fill_issued,
+    output logic                         cache_stats_probe_issued,
+    output logic                         cache_stats_probe_fill,
+    output logic          [MCOUNT_W-1:0] cache_stats_mshr_busy,
+    output logic                         cache_stats_pair_offered,
+    output logic                         cache_stats_pair_accepted
 );
 
   // ---------------------------------------------------------------------------
@@ -72,20 +91,31 @@ module vgm_texel_cache
   logic     [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_mshr_num_base;
   logic     [BUFNUM_NUM-1:0][    PITCH_W-1:0] window_mshr_num_pitch;
 
+  logic                                       window_tag_newest_valid;
+  logic     [  BUFNUM_W-1:0]                  window_tag_newest_num;
+  logic                                       window_tag_flip_valid;
+  logic     [  BUFNUM_W-1:0]                  window_tag_flip_num;
+
   vgm_cache_window u_window (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .pair_valid           (in_valid),
-      .pair_ready           (in_ready),
-      .pair                 (in_pair),
-      .tag_window_num_busy  (tag_window_num_busy),
-      .window_tag_num_claim (window_tag_num_claim),
-      .window_tag_claim_num (window_tag_claim_num),
-      .window_mshr_num_base (window_mshr_num_base),
-      .window_mshr_num_pitch(window_mshr_num_pitch),
-      .win_valid            (win_valid),
-      .win_ready            (win_ready),
-      .win                  (win)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pair_valid             (in_valid),
+      .pair_ready             (in_ready),
+      .pair                   (in_pair),
+      .timing_flip_valid      (timing_flip_valid),
+      .timing_flip_src        (timing_flip_src),
+      .tag_window_num_busy    (tag_window_num_busy),
+      .window_tag_num_claim   (window_tag_num_claim),
+      .window_tag_claim_num   (window_tag_claim_num),
+      .window_mshr_num_base   (window_mshr_num_base),
+      .window_mshr_num_pitch  (window_mshr_num_pitch),
+      .window_tag_newest_valid(window_tag_newest_valid),
+      .window_tag_newest_num  (window_tag_newest_num),
+      .window_tag_flip_valid  (window_tag_flip_valid),
+      .window_tag_flip_num    (window_tag_flip_num),
+      .win_valid              (win_valid),
+      .win_ready              (win_ready),
+      .win                    (win)
   );
 
   // Window buffer in front of the tag stage
@@ -115,75 +145,90 @@ module vgm_texel_cache
   // ---------------------------------------------------------------------------
   // Tag stage
   // ---------------------------------------------------------------------------
-  logic         [MCOUNT_W-1:0]             mshr_tag_free_count;
-  logic         [BANK_NUM-1:0][MSHR_W-1:0] mshr_tag_free_id;
-  logic         [BANK_NUM-1:0]             tag_mshr_alloc;
-  logic         [BANK_NUM-1:0][MSHR_W-1:0] tag_mshr_alloc_id;
-  mshr_info_t   [BANK_NUM-1:0]             tag_mshr_alloc_info;
-  logic                                    tag_queue_valid;
-  logic                                    queue_tag_ready;
-  queue_entry_t                            tag_queue_entry;
-  logic         [  QSEQ_W-1:0]             queue_tag_tail_seq;
-  logic         [  QSEQ_W-1:0]             queue_tag_head_seq;
-  logic         [QCOUNT_W-1:0]             queue_tag_count;
-  logic         [BANK_NUM-1:0][ SET_W-1:0] data_tag_query_set;
-  logic         [BANK_NUM-1:0][ WAY_W-1:0] data_tag_query_way;
-  logic         [BANK_NUM-1:0]             tag_data_query_busy;
-  logic                                    data_tag_filled;
-  logic         [  BANK_W-1:0]             data_tag_filled_bank;
-  logic         [   SET_W-1:0]             data_tag_filled_set;
-  logic         [   WAY_W-1:0]             data_tag_filled_way;
+  logic         [    MCOUNT_W-1:0]                          mshr_tag_free_count;
+  logic         [    BANK_NUM-1:0][  MSHR_W-1:0]            mshr_tag_free_id;
+  logic         [    BANK_NUM-1:0]                          tag_mshr_alloc;
+  logic         [    BANK_NUM-1:0][  MSHR_W-1:0]            tag_mshr_alloc_id;
+  mshr_info_t   [    BANK_NUM-1:0]                          tag_mshr_alloc_info;
+  logic                                                     tag_queue_valid;
+  logic                                                     queue_tag_ready;
+  queue_entry_t                                             tag_queue_entry;
+  logic         [      QSEQ_W-1:0]                          queue_tag_tail_seq;
+  logic         [      QSEQ_W-1:0]                          queue_tag_head_seq;
+  logic         [    QCOUNT_W-1:0]                          queue_tag_count;
+  logic         [NUM_CHANNELS-1:0][BANK_NUM-1:0][SET_W-1:0] data_tag_query_set;
+  logic         [NUM_CHANNELS-1:0][BANK_NUM-1:0][WAY_W-1:0] data_tag_query_way;
+  logic         [NUM_CHANNELS-1:0][BANK_NUM-1:0]            tag_data_query_busy;
+  logic                                                     prefetch_tag_probe_valid;
+  logic                                                     tag_prefetch_probe_ready;
+  probe_t                                                   prefetch_tag_probe;
+  logic                                                     prefetch_tag_unpin;
+  logic                                                     tag_stats_probe_fill;
+  logic                                                     data_tag_filled;
+  logic         [      BANK_W-1:0]                          data_tag_filled_bank;
+  logic         [       SET_W-1:0]                          data_tag_filled_set;
+  logic         [       WAY_W-1:0]                          data_tag_filled_way;
 
   vgm_cache_tag u_tag (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .win_valid           (tag_win_valid),
-      .win_ready           (tag_win_ready),
-      .win                 (tag_win),
-      .window_tag_issue    (win_valid && win_ready),
-      .window_tag_issue_num(win.num),
-      .window_tag_num_claim(window_tag_num_claim),
-      .window_tag_claim_num(window_tag_claim_num),
-      .tag_window_num_busy (tag_window_num_busy),
-      .mshr_tag_free_count (mshr_tag_free_count),
-      .mshr_tag_free_id    (mshr_tag_free_id),
-      .tag_mshr_alloc      (tag_mshr_alloc),
-      .tag_mshr_alloc_id   (tag_mshr_alloc_id),
-      .tag_mshr_alloc_info (tag_mshr_alloc_info),
-      .tag_queue_valid     (tag_queue_valid),
-      .queue_tag_ready     (queue_tag_ready),
-      .tag_queue_entry     (tag_queue_entry),
-      .queue_tag_tail_seq  (queue_tag_tail_seq),
-      .queue_tag_head_seq  (queue_tag_head_seq),
-      .queue_tag_count     (queue_tag_count),
-      .data_tag_query_set  (data_tag_query_set),
-      .data_tag_query_way  (data_tag_query_way),
-      .tag_data_query_busy (tag_data_query_busy),
-      .data_tag_filled     (data_tag_filled),
-      .data_tag_filled_bank(data_tag_filled_bank),
-      .data_tag_filled_set (data_tag_filled_set),
-      .data_tag_filled_way (data_tag_filled_way)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .win_valid               (tag_win_valid),
+      .win_ready               (tag_win_ready),
+      .win                     (tag_win),
+      .window_tag_issue        (win_valid && win_ready),
+      .window_tag_issue_num    (win.num),
+      .window_tag_num_claim    (window_tag_num_claim),
+      .window_tag_claim_num    (window_tag_claim_num),
+      .tag_window_num_busy     (tag_window_num_busy),
+      .window_tag_newest_valid (window_tag_newest_valid),
+      .window_tag_newest_num   (window_tag_newest_num),
+      .window_tag_flip_valid   (window_tag_flip_valid),
+      .window_tag_flip_num     (window_tag_flip_num),
+      .prefetch_tag_probe_valid(prefetch_tag_probe_valid),
+      .tag_prefetch_probe_ready(tag_prefetch_probe_ready),
+      .prefetch_tag_probe      (prefetch_tag_probe),
+      .prefetch_tag_unpin      (prefetch_tag_unpin),
+      .tag_stats_probe_fill    (tag_stats_probe_fill),
+      .mshr_tag_free_count     (mshr_tag_free_count),
+      .mshr_tag_free_id        (mshr_tag_free_id),
+      .tag_mshr_alloc          (tag_mshr_alloc),
+      .tag_mshr_alloc_id       (tag_mshr_alloc_id),
+      .tag_mshr_alloc_info     (tag_mshr_alloc_info),
+      .tag_queue_valid         (tag_queue_valid),
+      .queue_tag_ready         (queue_tag_ready),
+      .tag_queue_entry         (tag_queue_entry),
+      .queue_tag_tail_seq      (queue_tag_tail_seq),
+      .queue_tag_head_seq      (queue_tag_head_seq),
+      .queue_tag_count         (queue_tag_count),
+      .data_tag_query_set      (data_tag_query_set),
+      .data_tag_query_way      (data_tag_query_way),
+      .tag_data_query_busy     (tag_data_query_busy),
+      .data_tag_filled         (data_tag_filled),
+      .data_tag_filled_bank    (data_tag_filled_bank),
+      .data_tag_filled_set     (data_tag_filled_set),
+      .data_tag_filled_way     (data_tag_filled_way)
   );
 
   // ---------------------------------------------------------------------------
-  // Prefetch probe port, no engine in this release
+  // Prefetch engine
   // ---------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the prefetch engine, which this release does not contain
-  logic prefetch_probe_ready;
-  logic prefetch_slot_free;
-  logic prefetch_mshr_ok;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic      data_prefetch_pair_valid;
+  pair_tag_t data_prefetch_pair_tag;
 
-  vgm_cache_prefetch_if u_prefetch_if (
-      .tag_demand_accept   (tag_win_valid && tag_win_ready),
-      .mshr_tag_free_count (mshr_tag_free_count),
-      .prefetch_probe_valid(1'b0),
-      .prefetch_probe_ready(prefetch_probe_ready),
-      .prefetch_probe_tile ('0),
-      .prefetch_probe_num  ('0),
-      .prefetch_slot_free  (prefetch_slot_free),
-      .prefetch_mshr_ok    (prefetch_mshr_ok)
+  vgm_cache_prefetch u_prefetch (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .coord_cache_trace_valid (coord_cache_trace_valid),
+      .cache_coord_trace_ready (cache_coord_trace_ready),
+      .coord_cache_trace       (coord_cache_trace),
+      .timing_flip_valid       (timing_flip_valid),
+      .timing_flip_band        (timing_flip_band),
+      .prefetch_tag_probe_valid(prefetch_tag_probe_valid),
+      .tag_prefetch_probe_ready(tag_prefetch_probe_ready),
+      .prefetch_tag_probe      (prefetch_tag_probe),
+      .prefetch_tag_unpin      (prefetch_tag_unpin),
+      .data_prefetch_pair_valid(data_prefetch_pair_valid),
+      .data_prefetch_pair_tag  (data_prefetch_pair_tag)
   );
 
   // ---------------------------------------------------------------------------
@@ -195,6 +240,7 @@ module vgm_texel_cache
   logic       [BEAT_BITS-1:0] mshr_fill_wdata;
   logic       [ MSHR_NUM-1:0] mshr_data_complete;
   mshr_info_t [ MSHR_NUM-1:0] mshr_data_info;
+  logic       [ MSHR_NUM-1:0] mshr_data_error;
   logic                       data_mshr_free;
   logic       [   MSHR_W-1:0] data_mshr_free_id;
   logic                       data_fill_re;
@@ -223,6 +269,7 @@ module vgm_texel_cache
       .mshr_fill_wdata      (mshr_fill_wdata),
       .mshr_data_complete   (mshr_data_complete),
       .mshr_data_info       (mshr_data_info),
+      .mshr_data_error      (mshr_data_error),
       .data_mshr_free       (data_mshr_free),
       .data_mshr_free_id    (data_mshr_free_id)
   );
@@ -263,28 +310,44 @@ module vgm_texel_cache
   // Data stage
   // ---------------------------------------------------------------------------
   vgm_cache_data u_data (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .queue_data_valid    (queue_data_valid),
-      .data_queue_pop      (data_queue_pop),
-      .queue_data_entry    (queue_data_entry),
-      .data_tag_query_set  (data_tag_query_set),
-      .data_tag_query_way  (data_tag_query_way),
-      .tag_data_query_busy (tag_data_query_busy),
-      .data_tag_filled     (data_tag_filled),
-      .data_tag_filled_bank(data_tag_filled_bank),
-      .data_tag_filled_set (data_tag_filled_set),
-      .data_tag_filled_way (data_tag_filled_way),
-      .mshr_data_complete  (mshr_data_complete),
-      .mshr_data_info      (mshr_data_info),
-      .data_mshr_free      (data_mshr_free),
-      .data_mshr_free_id   (data_mshr_free_id),
-      .data_fill_re        (data_fill_re),
-      .data_fill_raddr     (data_fill_raddr),
-      .fill_data_rdata     (fill_data_rdata),
-      .cache_filter_valid  (cache_filter_valid),
-      .filter_cache_ready  (filter_cache_ready),
-      .cache_filter_window (cache_filter_window)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .queue_data_valid          (queue_data_valid),
+      .data_queue_pop            (data_queue_pop),
+      .queue_data_entry          (queue_data_entry),
+      .data_tag_query_set        (data_tag_query_set),
+      .data_tag_query_way        (data_tag_query_way),
+      .tag_data_query_busy       (tag_data_query_busy),
+      .data_tag_filled           (data_tag_filled),
+      .data_tag_filled_bank      (data_tag_filled_bank),
+      .data_tag_filled_set       (data_tag_filled_set),
+      .data_tag_filled_way       (data_tag_filled_way),
+      .mshr_data_complete        (mshr_data_complete),
+      .mshr_data_info            (mshr_data_info),
+      .mshr_data_error           (mshr_data_error),
+      .data_mshr_free            (data_mshr_free),
+      .data_mshr_free_id         (data_mshr_free_id),
+      .data_fill_re              (data_fill_re),
+      .data_fill_raddr           (data_fill_raddr),
+      .fill_data_rdata           (fill_data_rdata),
+      .cache_filter_valid        (cache_filter_valid),
+      .filter_cache_ready        (filter_cache_ready),
+      .cache_filter_window       (cache_filter_window),
+      .cache_regs_poisoned_pixels(cache_regs_poisoned_pixels),
+      .data_prefetch_pair_valid  (data_prefetch_pair_valid),
+      .data_prefetch_pair_tag    (data_prefetch_pair_tag)
   );
+
+  // ---------------------------------------------------------------------------
+  // Statistics
+  // ---------------------------------------------------------------------------
+  // A pair counts as offered in every cycle the line buffer does not hold the
+  // cache's output back, which is the clocks-per-pair measurement point.
+  assign cache_stats_fill_issued = cache_axi_fill_valid && axi_cache_fill_ready;
+  assign cache_stats_probe_issued = prefetch_tag_probe_valid && tag_prefetch_probe_ready;
+  assign cache_stats_probe_fill = tag_stats_probe_fill;
+  assign cache_stats_mshr_busy = MCOUNT_W'(MSHR_NUM) - mshr_tag_free_count;
+  assign cache_stats_pair_offered  = coord_cache_valid && !(cache_filter_valid && !filter_cache_ready);
+  assign cache_stats_pair_accepted = coord_cache_valid && cache_coord_ready;
 
 endmodule

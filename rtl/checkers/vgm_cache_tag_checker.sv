@@ -1,5 +1,5 @@
 // =============================================================================
-// vgm_cache_tag_checker.sv : victim legality against queued references
+// vgm_cache_tag_checker.sv : victim legality, merging and pin limits
 // =============================================================================
 module vgm_cache_tag_checker
   import vgm_pkg::*;
@@ -19,15 +19,32 @@ module vgm_cache_tag_checker
     input logic         [  BANK_W-1:0] data_tag_filled_bank,
     input logic         [   SET_W-1:0] data_tag_filled_set,
     input logic         [   WAY_W-1:0] data_tag_filled_way
-
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ---------------------------------------------------------------------------
   // Shadow of queued references and outstanding fills per line
   // ---------------------------------------------------------------------------
-  logic [BANK_NUM-1:0][SET_NUM-1:0][WAY_NUM-1:0][QCOUNT_W-1:0] refs_q;
+  logic [BANK_NUM-1:0][SET_NUM-1:0][WAY_NUM-1:0][QCOUNT_W+1:0] refs_q;
+  logic [BANK_NUM-1:0][SET_NUM-1:0][WAY_NUM-1:0][QCOUNT_W+1:0] refs_next;
   logic [BANK_NUM-1:0][SET_NUM-1:0][WAY_NUM-1:0]               pending_q;
+
+  // Every channel that names a line counts, so merged tiles count twice
+  always_comb begin
+    refs_next = refs_q;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int b = 0; b < BANK_NUM; b++) begin
+        if (tag_queue_valid && tag_queue_entry.need[c][b]) begin
+          refs_next[b][tag_queue_entry.line[c][b].set][tag_queue_entry.line[c][b].way] =
+              refs_next[b][tag_queue_entry.line[c][b].set][tag_queue_entry.line[c][b].way] + 1'b1;
+        end
+        if (data_queue_pop && queue_data_entry.need[c][b]) begin
+          refs_next[b][queue_data_entry.line[c][b].set][queue_data_entry.line[c][b].way] =
+              refs_next[b][queue_data_entry.line[c][b].set][queue_data_entry.line[c][b].way] - 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -40,27 +57,8 @@ module vgm_cache_tag_checker
         end
       end
     end else begin
+      refs_q <= refs_next;
       for (int b = 0; b < BANK_NUM; b++) begin
-        logic inc;
-        logic dec;
-        logic same;
-        inc = tag_queue_valid && tag_queue_entry.need[b];
-        dec = data_queue_pop && queue_data_entry.need[b];
-        same = (tag_queue_entry.line[b].set == queue_data_entry.line[b].set) &&
-               (tag_queue_entry.line[b].way == queue_data_entry.line[b].way);
-        if (inc && dec && same) begin
-          refs_q[b][tag_queue_entry.line[b].set][tag_queue_entry.line[b].way] <=
-            refs_q[b][tag_queue_entry.line[b].set][tag_queue_entry.line[b].way];
-        end else begin
-          if (inc) begin
-            refs_q[b][tag_queue_entry.line[b].set][tag_queue_entry.line[b].way] <=
-              refs_q[b][tag_queue_entry.line[b].set][tag_queue_entry.line[b].way] + 1'b1;
-          end
-          if (dec) begin
-            refs_q[b][queue_data_entry.line[b].set][queue_data_entry.line[b].way] <=
-              refs_q[b][queue_data_entry.line[b].set][queue_data_entry.line[b].way] - 1'b1;
-          end
-        end
         if (tag_mshr_alloc[b]) begin
           pending_q[b][tag_mshr_alloc_info[b].set][tag_mshr_alloc_info[b].way] <= 1'b1;
         end
@@ -87,6 +85,7 @@ module vgm_cache_tag_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       (data_tag_filled && (data_tag_filled_bank == BANK_W'(b))) |->
         pending_q[b][data_tag_filled_set][data_tag_filled_way]);
+
   end
 
 endmodule
