@@ -483,8 +483,11 @@ class Bench {
     if (!idle() && cycle_ - last_progress_ > watchdog_) fail("watchdog: no progress");
   }
 
+  // Probe fills have no pair waiting for them, so their return is awaited too
   void run_until_idle() {
-    while (!idle()) step();
+    while (!idle() || !probes_.empty()) step();
+    const uint64_t limit = cycle_ + static_cast<uint64_t>(lat_max_) + 2000;
+    while (!fills_.empty() && cycle_ < limit) step();
     for (int i = 0; i < 200; i++) step();
     if (!fills_.empty()) fail("fills left outstanding with no pair waiting");
   }
@@ -787,6 +790,7 @@ struct Walk {
   double cx = 0.0;
   double cy = 0.0;
   double chroma = 0.3;  // red and blue offset from green, texels
+  double chroma_y = 0.5;  // vertical offset per unit of horizontal offset
   int out_width = 128;
   double invalid_prob = 0.02;
 };
@@ -808,7 +812,7 @@ static Pair walk_pair(Bench& bench, const Walk& walk, const Source& src, int lin
     for (int c = 0; c < 3; c++) {
       const int f = 3 * pixel + c;
       p.cu[f] = to_code(u + (c - 1) * walk.chroma);
-      p.cv[f] = to_code(v + (c - 1) * walk.chroma * 0.5);
+      p.cv[f] = to_code(v + (c - 1) * walk.chroma * walk.chroma_y);
       if (bench.uniform() >= walk.invalid_prob) p.chan_valid |= 1u << f;
     }
   }
@@ -855,6 +859,43 @@ static Pair set_conflict_pair(Bench& bench, const Source& src, int index) {
   return p;
 }
 
+// Pair whose channels each read inside one given tile, pixel 1 next to pixel 0
+static Pair tile_pair(Bench& bench, const Source& src, const int tx[3], const int ty[3], int index) {
+  Pair p;
+  p.line = static_cast<uint32_t>(index / 64);
+  p.x = static_cast<uint32_t>((index % 64) * 2);
+  p.epoch = static_cast<uint32_t>(index & 15);
+  p.last_in_line = (index % 64) == 63;
+  p.src = src;
+  for (int c = 0; c < 3; c++) {
+    const int x = 4 * tx[c] + bench.irange(0, 1);
+    const int y = 4 * ty[c] + bench.irange(0, 2);
+    for (int pixel = 0; pixel < 2; pixel++) {
+      const int f = 3 * pixel + c;
+      p.cu[f] = (x + pixel) * 256 + bench.irange(0, 255);
+      p.cv[f] = y * 256 + bench.irange(0, 255);
+      p.chan_valid |= 1u << f;
+    }
+  }
+  return p;
+}
+
+static Pair one_tile_pair(Bench& bench, const Source& src, int tx, int ty, int index) {
+  const int txs[3] = {tx, tx, tx};
+  const int tys[3] = {ty, ty, ty};
+  return tile_pair(bench, src, txs, tys, index);
+}
+
+// Tile k of the eight tiles that share the set and bank of tile (tx, ty)
+static void same_set_tile(int tx, int ty, int k, int* out_x, int* out_y) {
+  *out_x = tx ^ (k << 5);
+  *out_y = ty ^ (k << 1);
+}
+
+static uint64_t tile_line(const Source& src, int tx, int ty) {
+  return src.base + static_cast<uint64_t>(ty) * src.pitch + static_cast<uint64_t>(tx);
+}
+
 static Source make_source(const Config& cfg, uint64_t base) {
   Source s;
   s.base = base;
@@ -897,6 +938,11 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   walk.out_width = static_cast<int>(cfg.num("out_width", 128));
   const double margin = cfg.num("margin", 8.0);
   const double spread = cfg.num("spread", 1.0);
+  const int set_tx = static_cast<int>(cfg.num("set_tx", 6));
+  const int set_ty = static_cast<int>(cfg.num("set_ty", 5));
+  const double probe_prob = cfg.num("probe_prob", 0.0);
+  const double probe_pin_prob = cfg.num("probe_pin_prob", 0.0);
+  const int unpin_every = static_cast<int>(cfg.num("unpin_every", 0));
 
   std::vector<Source> sources;
   for (int i = 0; i < base_count; i++) {
@@ -920,10 +966,35 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
       p = random_pair(bench, src, i, margin, spread);
     } else if (kind == "set_conflict") {
       p = set_conflict_pair(bench, src, i);
+    } else if (kind == "channel_set") {
+      // Each channel reads one of eight tiles of one set and bank
+      int tx[3];
+      int ty[3];
+      for (int c = 0; c < 3; c++) same_set_tile(set_tx, set_ty, bench.irange(0, 7), &tx[c], &ty[c]);
+      p = tile_pair(bench, src, tx, ty, i);
     } else {
       p = walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line));
     }
     bench.offer(p);
+    // Probes to tiles of the same set, and of the set's neighbours
+    if (bench.uniform() < probe_prob) {
+      int tx;
+      int ty;
+      same_set_tile(set_tx, set_ty, bench.irange(0, 7), &tx, &ty);
+      tx ^= bench.irange(0, 1);
+      bench.probe(Probe{tx, ty, false, bench.uniform() < probe_pin_prob});
+    }
+  }
+  if (probe_prob > 0.0) {
+    // Probes enter while the pairs stream, and the stream paces itself
+    int since_unpin = 0;
+    while (!bench.idle() || bench.probes_pending() != 0) {
+      bench.step();
+      if (unpin_every > 0 && ++since_unpin >= unpin_every) {
+        bench.unpin();
+        since_unpin = 0;
+      }
+    }
   }
   bench.run_until_idle();
   bench.finish_checks();
@@ -934,6 +1005,11 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   const double min_peak = cfg.num("min_peak_fills", 0.0);
   if (static_cast<double>(bench.peak_fills_) < min_peak) bench.fail("MSHR pool never filled");
   if (cfg.num("min_error_pulses", 0) > static_cast<double>(bench.error_pulses_)) bench.fail("too few error pulses");
+  if (cfg.num("min_probe_fills", 0) > static_cast<double>(bench.probe_fills_)) bench.fail("too few probe fills");
+  if (cfg.num("min_poisoned_pixels", 0) > static_cast<double>(bench.poisoned_pixels_)) {
+    bench.fail("too few poisoned pixels");
+  }
+  if (cfg.num("min_split_pairs", 0) > static_cast<double>(bench.split_pairs_)) bench.fail("too few split pairs");
   std::printf("%s: footprints entirely outside %llu, pairs without a lookup %llu\n", name.c_str(),
               static_cast<unsigned long long>(bench.outside_footprints_),
               static_cast<unsigned long long>(bench.pairs_without_lookup_));
@@ -1134,6 +1210,243 @@ static int run_reset(const Config& cfg, Bench& bench, const std::string& name) {
   return 0;
 }
 
+// Hit streams at several red-to-blue separations: a region is warmed, then
+// streamed again, and the clocks per pair must match one request per pair as
+// the window rule gives it
+static int run_separation(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x600000ULL);
+  std::vector<double> separations;
+  {
+    std::istringstream list(cfg.str("separations", "0 4 16 32"));
+    double v;
+    while (list >> v) separations.push_back(v);
+  }
+  const int lines = static_cast<int>(cfg.num("lines", 6));
+  const double tolerance = cfg.num("tolerance", 0.02);
+  Walk walk;
+  walk.angle = cfg.num("angle", 0.0);
+  walk.scale = cfg.num("scale", 1.25);
+  walk.out_width = static_cast<int>(cfg.num("out_width", 512));
+  walk.cx = cfg.num("cx", 500.0);
+  walk.cy = cfg.num("cy", 300.0);
+  walk.chroma_y = 0.0;
+  walk.invalid_prob = 0.0;
+  const int per_line = walk.out_width / 2;
+  bench.set_filter_mode(1);
+  bool failed = false;
+  for (size_t n = 0; n < separations.size(); n++) {
+    walk.chroma = separations[n] / 2.0;
+    walk.cy += 40.0;
+    auto offer_region = [&]() {
+      for (int i = 0; i < lines * per_line; i++) bench.offer(walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line)));
+    };
+    offer_region();
+    bench.run_until_idle();
+
+    const uint64_t offered0 = bench.offered_cycles_;
+    const uint64_t accepted0 = bench.accepted_;
+    const uint64_t fills0 = bench.fills_requested_;
+    const uint64_t windows0 = bench.expected_windows_;
+    offer_region();
+    bench.run_until_idle();
+    const double pairs = static_cast<double>(bench.accepted_ - accepted0);
+    const double cpp = static_cast<double>(bench.offered_cycles_ - offered0) / pairs;
+    const double expect = static_cast<double>(bench.expected_windows_ - windows0) / pairs;
+    const uint64_t fills = bench.fills_requested_ - fills0;
+    std::printf("%s: separation %.0f texels angle %.0f: clocks per pair %.3f, one request per pair gives %.3f, "
+                "fills %llu\n",
+                name.c_str(), separations[n], walk.angle, cpp, expect, static_cast<unsigned long long>(fills));
+    if (fills != 0) {
+      std::printf("FAIL: hit stream at separation %.0f missed\n", separations[n]);
+      failed = true;
+    }
+    if (cpp > expect + tolerance) {
+      std::printf("FAIL: clocks per pair %.3f above %.3f at separation %.0f\n", cpp, expect + tolerance,
+                  separations[n]);
+      failed = true;
+    }
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
+// A request that hits a set's least recently used line with one channel and
+// misses in the same set with another: the miss must take another way
+static int run_hit_miss_set(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x700000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 16));
+  bench.set_filter_mode(1);
+  int index = 0;
+  bool failed = false;
+  for (int r = 0; r < rounds; r++) {
+    const int base_x = 2 + 2 * (r % 8);
+    const int base_y = 3 + 2 * (r / 8);
+    int tx[5];
+    int ty[5];
+    for (int k = 0; k < 5; k++) same_set_tile(base_x, base_y, k, &tx[k], &ty[k]);
+    // Tiles 0 to 3 fill the set in order, so tile 0 is the replacement choice
+    for (int k = 0; k < 4; k++) {
+      bench.offer(one_tile_pair(bench, src, tx[k], ty[k], index++));
+      bench.run_until_idle();
+    }
+    const uint64_t fills0 = bench.fills_requested_;
+    const uint64_t tile0 = bench.fills_of(tile_line(src, tx[0], ty[0]));
+    // Even rounds: red and green hit tile 0 and blue misses on tile 4. Odd
+    // rounds: red misses and green and blue hit.
+    const bool red_misses = (r & 1) != 0;
+    const int rx[3] = {red_misses ? tx[4] : tx[0], tx[0], red_misses ? tx[0] : tx[4]};
+    const int ry[3] = {red_misses ? ty[4] : ty[0], ty[0], red_misses ? ty[0] : ty[4]};
+    bench.offer(tile_pair(bench, src, rx, ry, index++));
+    bench.run_until_idle();
+    bench.offer(one_tile_pair(bench, src, tx[0], ty[0], index++));
+    bench.run_until_idle();
+    const uint64_t fills = bench.fills_requested_ - fills0;
+    if (fills != 1 || bench.fills_of(tile_line(src, tx[4], ty[4])) != 1 ||
+        bench.fills_of(tile_line(src, tx[0], ty[0])) != tile0) {
+      std::printf("FAIL: round %d made %llu fills, expected one for tile 4 and none for tile 0\n", r,
+                  static_cast<unsigned long long>(fills));
+      failed = true;
+    }
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
+// Pins at the limit of two ways per set: pinned lines survive demand
+// thrashing, a third pin is not kept, a request that needs more ways than are
+// unpinned takes a pinned one, and unpin releases them
+static int run_pins(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x800000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 8));
+  bench.set_filter_mode(0);
+  int index = 0;
+  bool failed = false;
+  auto expect = [&](bool ok, const std::string& what) {
+    if (!ok) {
+      std::printf("FAIL: %s\n", what.c_str());
+      failed = true;
+    }
+  };
+  // Demand pairs need a number for the buffer before probes can name it
+  bench.offer(one_tile_pair(bench, src, 0, 0, index++));
+  bench.run_until_idle();
+  for (int r = 0; r < rounds; r++) {
+    const int base_x = 4 + 2 * r;
+    const int base_y = 7;
+    int tx[8];
+    int ty[8];
+    for (int k = 0; k < 8; k++) same_set_tile(base_x, base_y, k, &tx[k], &ty[k]);
+    auto fills_of = [&](int k) { return bench.fills_of(tile_line(src, tx[k], ty[k])); };
+    auto request = [&](int k) {
+      bench.offer(one_tile_pair(bench, src, tx[k], ty[k], index++));
+      bench.run_until_idle();
+    };
+
+    // Pin tiles 0 and 1, then try a third pin on tile 2
+    const uint64_t before0 = fills_of(0);
+    const uint64_t before1 = fills_of(1);
+    bench.probe(Probe{tx[0], ty[0], false, true});
+    bench.probe(Probe{tx[1], ty[1], false, true});
+    bench.run_until_idle();
+    bench.probe(Probe{tx[2], ty[2], false, true});
+    bench.run_until_idle();
+    expect(fills_of(0) == before0 + 1 && fills_of(1) == before1 + 1, "pin probes did not fill tiles 0 and 1");
+
+    // Demand thrashes the two unpinned ways with tiles 3 to 6
+    for (int pass = 0; pass < 2; pass++) {
+      for (int k = 3; k < 7; k++) request(k);
+    }
+    const uint64_t pinned0 = fills_of(0);
+    const uint64_t pinned1 = fills_of(1);
+    const uint64_t third = fills_of(2);
+    request(0);
+    request(1);
+    request(2);
+    expect(fills_of(0) == pinned0 && fills_of(1) == pinned1, "a pinned line was evicted by demand");
+    expect(fills_of(2) == third + 1, "the third pin of a set was kept");
+
+    // Three misses in one set with two unpinned ways: one takes a pinned way
+    const int mx[3] = {tx[3], tx[4], tx[7]};
+    const int my[3] = {ty[3], ty[4], ty[7]};
+    for (int k = 3; k < 7; k++) request(k);
+    bench.offer(tile_pair(bench, src, mx, my, index++));
+    bench.run_until_idle();
+
+    // After unpin, four new misses replace every way
+    bench.unpin();
+    bench.run_until_idle();
+    for (int k = 3; k < 7; k++) request(k);
+    for (int k = 3; k < 7; k++) request(k);
+    const uint64_t released0 = fills_of(0);
+    const uint64_t released1 = fills_of(1);
+    request(0);
+    request(1);
+    expect(fills_of(0) == released0 + 1 && fills_of(1) == released1 + 1, "unpin did not release the pins");
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
+// Probes into the armed flip buffer: the flip's tiles are fetched ahead and
+// the flip band's pairs hit them. A flip replaced before it is taken recycles
+// the number while its probe fills are still outstanding, and the new
+// buffer's pairs must read the new buffer.
+static int run_flip_probe(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 6));
+  const int tiles = static_cast<int>(cfg.num("tiles", 24));
+  bench.set_filter_mode(0);
+  int index = 0;
+  bool failed = false;
+  Source current = make_source(cfg, 0x900000ULL);
+  for (int i = 0; i < 64; i++) bench.offer(one_tile_pair(bench, current, i % 16, i / 16, index++));
+  bench.run_until_idle();
+  for (int r = 0; r < rounds; r++) {
+    Source next = make_source(cfg, 0xa00000ULL + 0x40000ULL * static_cast<uint64_t>(r));
+    Source replaced = make_source(cfg, 0xf00000ULL + 0x40000ULL * static_cast<uint64_t>(r));
+    const bool replace = (r & 1) != 0;
+    std::vector<std::pair<int, int>> set;
+    for (int k = 0; k < tiles; k++) set.push_back({bench.irange(0, 60), bench.irange(0, 60)});
+    // The flip's number is claimed in the cycle after the flip is armed, and a
+    // probe into a buffer without a number is dropped
+    if (replace) {
+      // Probes into a flip that is replaced before its fills return
+      bench.arm_flip(replaced);
+      for (int i = 0; i < 4; i++) bench.step();
+      for (auto& t : set) bench.probe(Probe{t.first, t.second, true, true});
+      for (int i = 0; i < 20; i++) bench.step();
+    }
+    // A replaced flip's pins are released with it
+    bench.arm_flip(next);
+    if (replace) bench.unpin();
+    for (int i = 0; i < 4; i++) bench.step();
+    const uint64_t probe_fills0 = bench.probe_fills_;
+    for (auto& t : set) bench.probe(Probe{t.first, t.second, true, true});
+    // The old buffer keeps streaming meanwhile
+    for (int i = 0; i < 64; i++) bench.offer(one_tile_pair(bench, current, i % 16, i / 16, index++));
+    bench.run_until_idle();
+    const uint64_t fills0 = bench.fills_requested_;
+    for (auto& t : set) bench.offer(one_tile_pair(bench, next, t.first, t.second, index++));
+    bench.run_until_idle();
+    bench.disarm_flip();
+    bench.unpin();
+    const uint64_t fills = bench.fills_requested_ - fills0;
+    std::printf("%s: round %d%s: %llu probe fills, then %llu fills for the flip band's %d tiles\n", name.c_str(), r,
+                replace ? " (replaced flip)" : "", static_cast<unsigned long long>(bench.probe_fills_ - probe_fills0),
+                static_cast<unsigned long long>(fills), tiles);
+    if (fills != 0) {
+      std::printf("FAIL: flip-prefetched tiles missed\n");
+      failed = true;
+    }
+    current = next;
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
@@ -1161,6 +1474,14 @@ int main(int argc, char** argv) {
     rc = run_reset(cfg, bench, name);
   } else if (test == "queue_full") {
     rc = run_queue_full(cfg, bench, name);
+  } else if (test == "separation") {
+    rc = run_separation(cfg, bench, name);
+  } else if (test == "hit_miss_set") {
+    rc = run_hit_miss_set(cfg, bench, name);
+  } else if (test == "pins") {
+    rc = run_pins(cfg, bench, name);
+  } else if (test == "flip_probe") {
+    rc = run_flip_probe(cfg, bench, name);
   } else {
     std::printf("FAIL: unknown test '%s'\n", test.c_str());
     return 1;

@@ -32,6 +32,7 @@ module vgm_cache_mshr
     output logic       [  MSHR_NUM-1:0]                  mshr_data_complete,
     output mshr_info_t [  MSHR_NUM-1:0]                  mshr_data_info,
     output logic       [  MSHR_NUM-1:0]                  mshr_data_error,
+    output logic       [BUFNUM_NUM-1:0]                  mshr_window_num_busy,
     input  logic                                         data_mshr_free,
     input  logic       [    MSHR_W-1:0]                  data_mshr_free_id
 );
@@ -128,8 +129,19 @@ module vgm_cache_mshr
     end
   end
 
-  assign mshr_data_info        = mshr_info_q;
-  assign mshr_data_error       = mshr_error_q;
+  assign mshr_data_info  = mshr_info_q;
+  assign mshr_data_error = mshr_error_q;
+
+  // A buffer number stays in use while a fill for it is outstanding, because
+  // the fill address is formed from the number's base when the fill issues.
+  always_comb begin
+    mshr_window_num_busy = '0;
+    for (int m = 0; m < MSHR_NUM; m++) begin
+      if (mshr_busy_q[m]) begin
+        mshr_window_num_busy[mshr_info_q[m].num] = 1'b1;
+      end
+    end
+  end
   assign cache_regs_fill_error = fill_error_q;
 
   // Every beat has its slot, so it is written without any condition

@@ -489,7 +489,8 @@ module vgm_cache_tag
     end
 
     // Probe: drop on a hit, on a tile the demand request also names, or with
-    // no legal unpinned way; wait while demand uses the bank's write port.
+    // no legal unpinned way. Wait while demand uses the bank's write port or
+    // would leave no more than the reserve of MSHRs free.
     probe_duplicate = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       int unsigned other;
@@ -499,10 +500,10 @@ module vgm_cache_tag
         probe_duplicate = 1'b1;
       end
     end
-    probe_miss  = p1_valid_q && !hit[PSLOT] && !probe_duplicate && (candidate[PSLOT] != '0) &&
-                  (mshr_tag_free_count > MCOUNT_W'(MSHR_RESERVE) + demand_count);
-    probe_wait = probe_miss && demand_alloc[p1_bank_q];
-    probe_alloc = probe_miss && !demand_alloc[p1_bank_q];
+    probe_miss = p1_valid_q && !hit[PSLOT] && !probe_duplicate && (candidate[PSLOT] != '0);
+    probe_wait = probe_miss && (demand_alloc[p1_bank_q] ||
+                                (mshr_tag_free_count <= MCOUNT_W'(MSHR_RESERVE) + demand_count));
+    probe_alloc = probe_miss && !probe_wait;
     probe_pin = p1_pin_q && ($countones(slot_state_q[PSLOT].pin) < PIN_MAX);
   end
 

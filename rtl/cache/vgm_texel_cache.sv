@@ -104,7 +104,7 @@ module vgm_texel_cache
       .pair                   (in_pair),
       .timing_flip_valid      (timing_flip_valid),
       .timing_flip_src        (timing_flip_src),
-      .tag_window_num_busy    (tag_window_num_busy),
+      .tag_window_num_busy    (tag_window_num_busy | mshr_window_num_busy),
       .window_tag_num_claim   (window_tag_num_claim),
       .window_tag_claim_num   (window_tag_claim_num),
       .window_mshr_num_base   (window_mshr_num_base),
@@ -234,18 +234,19 @@ module vgm_texel_cache
   // ---------------------------------------------------------------------------
   // MSHR file and fill buffer
   // ---------------------------------------------------------------------------
-  logic                       mshr_fill_we;
-  logic                       mshr_fill_half;
-  logic       [   MSHR_W-1:0] mshr_fill_addr;
-  logic       [BEAT_BITS-1:0] mshr_fill_wdata;
-  logic       [ MSHR_NUM-1:0] mshr_data_complete;
-  mshr_info_t [ MSHR_NUM-1:0] mshr_data_info;
-  logic       [ MSHR_NUM-1:0] mshr_data_error;
-  logic                       data_mshr_free;
-  logic       [   MSHR_W-1:0] data_mshr_free_id;
-  logic                       data_fill_re;
-  logic       [   MSHR_W-1:0] data_fill_raddr;
-  logic       [LINE_BITS-1:0] fill_data_rdata;
+  logic                        mshr_fill_we;
+  logic                        mshr_fill_half;
+  logic       [    MSHR_W-1:0] mshr_fill_addr;
+  logic       [ BEAT_BITS-1:0] mshr_fill_wdata;
+  logic       [  MSHR_NUM-1:0] mshr_data_complete;
+  mshr_info_t [  MSHR_NUM-1:0] mshr_data_info;
+  logic       [  MSHR_NUM-1:0] mshr_data_error;
+  logic       [BUFNUM_NUM-1:0] mshr_window_num_busy;
+  logic                        data_mshr_free;
+  logic       [    MSHR_W-1:0] data_mshr_free_id;
+  logic                        data_fill_re;
+  logic       [    MSHR_W-1:0] data_fill_raddr;
+  logic       [ LINE_BITS-1:0] fill_data_rdata;
 
   vgm_cache_mshr u_mshr (
       .clk                  (clk),
@@ -270,6 +271,7 @@ module vgm_texel_cache
       .mshr_data_complete   (mshr_data_complete),
       .mshr_data_info       (mshr_data_info),
       .mshr_data_error      (mshr_data_error),
+      .mshr_window_num_busy (mshr_window_num_busy),
       .data_mshr_free       (data_mshr_free),
       .data_mshr_free_id    (data_mshr_free_id)
   );
