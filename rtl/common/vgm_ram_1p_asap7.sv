@@ -4,7 +4,9 @@
 // The file name differs from the module name because the synthesis file list
 // swaps this file for the behavioral one.
 /* verilator lint_off DECLFILENAME */
-module vgm_ram_1p #(
+module vgm_ram_1p
+  import vgm_ram_asap7_pkg::*;
+#(
   parameter int unsigned DEPTH = 256,
   parameter int unsigned WIDTH = 64,
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -16,62 +18,6 @@ module vgm_ram_1p #(
   input  logic [WIDTH-1:0] ram_wdata,
   output logic [WIDTH-1:0] ram_rdata
 );
-
-  // ---------------------------------------------------------------------------
-  // Macro table
-  // ---------------------------------------------------------------------------
-  // Arrays up to the flow's memory limit stay in flops. Larger ones take the
-  // macro with the smallest placed footprint (LEF outline plus the placement
-  // halo), listed largest first so that ties go to fewer macros.
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam int unsigned HALO_NM = 2000;
-  localparam int unsigned MACRO_NUM = 15;
-
-  typedef struct packed {
-    logic [31:0] depth;
-    logic [31:0] width;
-    logic [31:0] x_nm;
-    logic [31:0] y_nm;
-  } macro_t;
-
-  localparam macro_t MACROS[MACRO_NUM] = '{
-      '{depth: 2048, width: 39, x_nm: 20330, y_nm: 166600},  // fakeram7_2048x39
-      '{depth: 256, width: 256, x_nm: 33250, y_nm: 84000},  // fakeram7_256x256
-      '{depth: 64, width: 256, x_nm: 33250, y_nm: 46800},  // fakeram7_64x256
-      '{depth: 256, width: 128, x_nm: 16720, y_nm: 84000},  // fakeram_256x128
-      '{depth: 256, width: 64, x_nm: 16720, y_nm: 42000},  // fakeram_256x64
-      '{depth: 128, width: 64, x_nm: 16720, y_nm: 21600},  // fakeram7_128x64
-      '{depth: 256, width: 34, x_nm: 8930, y_nm: 42000},  // fakeram7_256x34
-      '{depth: 256, width: 32, x_nm: 8360, y_nm: 42000},  // fakeram7_256x32
-      '{depth: 512, width: 8, x_nm: 4180, y_nm: 42000},  // fakeram_512x8
-      '{depth: 32, width: 46, x_nm: 6080, y_nm: 11200},  // fakeram_32x46
-      '{depth: 64, width: 28, x_nm: 14630, y_nm: 6000},  // fakeram7_64x28
-      '{depth: 64, width: 25, x_nm: 13110, y_nm: 6000},  // fakeram7_64x25
-      '{depth: 64, width: 22, x_nm: 5890, y_nm: 11200},  // fakeram_64x22
-      '{depth: 64, width: 21, x_nm: 5510, y_nm: 11200},  // fakeram7_64x21
-      '{depth: 64, width: 20, x_nm: 5320, y_nm: 11200}  // fakeram_64x20
-  };
-
-  function automatic int unsigned ceil_div(input int unsigned num, input int unsigned den);
-    return (num + den - 1) / den;
-  endfunction
-
-  function automatic int unsigned macro_pick();
-    longint unsigned best_cost;
-    longint unsigned cost;
-    int unsigned     best;
-    best      = 0;
-    best_cost = '1;
-    for (int unsigned i = 0; i < MACRO_NUM; i++) begin
-      cost = longint'(ceil_div(DEPTH, MACROS[i].depth)) * longint'(ceil_div(WIDTH, MACROS[i].width))
-          * (longint'(MACROS[i].x_nm) + 2 * HALO_NM) * (longint'(MACROS[i].y_nm) + 2 * HALO_NM);
-      if (cost < best_cost) begin
-        best_cost = cost;
-        best      = i;
-      end
-    end
-    return best;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Small arrays in flops
@@ -93,9 +39,9 @@ module vgm_ram_1p #(
     // Macro tiles
     // ---------------------------------------------------------------------------
   end else begin : g_macro
-    localparam int unsigned SEL = macro_pick();
-    localparam int unsigned MACRO_DEPTH = MACROS[SEL].depth;
-    localparam int unsigned MACRO_WIDTH = MACROS[SEL].width;
+    localparam int unsigned SEL = macro_pick(DEPTH, WIDTH, 1'b0);
+    localparam int unsigned MACRO_DEPTH = MACROS_1P[SEL].depth;
+    localparam int unsigned MACRO_WIDTH = MACROS_1P[SEL].width;
     localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
     localparam int unsigned BANKS = ceil_div(DEPTH, MACRO_DEPTH);
     localparam int unsigned COLUMNS = ceil_div(WIDTH, MACRO_WIDTH);

@@ -4,7 +4,9 @@
 // The file name differs from the module name because the synthesis file list
 // swaps this file for the behavioral one.
 /* verilator lint_off DECLFILENAME */
-module vgm_ram_1r1w #(
+module vgm_ram_1r1w
+  import vgm_ram_asap7_pkg::*;
+#(
   parameter int unsigned DEPTH = 64,
   parameter int unsigned WIDTH = 64,
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -17,48 +19,6 @@ module vgm_ram_1r1w #(
   input  logic [   AW-1:0] ram_raddr,
   output logic [WIDTH-1:0] ram_rdata
 );
-
-  // ---------------------------------------------------------------------------
-  // Macro table
-  // ---------------------------------------------------------------------------
-  // Same choice as the one-port wrapper, over the register-file macros.
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam int unsigned HALO_NM = 2000;
-  localparam int unsigned MACRO_NUM = 3;
-
-  typedef struct packed {
-    logic [31:0] depth;
-    logic [31:0] width;
-    logic [31:0] x_nm;
-    logic [31:0] y_nm;
-  } macro_t;
-
-  localparam macro_t MACROS[MACRO_NUM] = '{
-      '{depth: 128, width: 64, x_nm: 8360, y_nm: 33600},  // fakeregfile_128x64
-      '{depth: 64, width: 64, x_nm: 8360, y_nm: 28000},  // fakeregfile_64x64
-      '{depth: 32, width: 46, x_nm: 6080, y_nm: 16800}  // fakeregfile_32x46
-  };
-
-  function automatic int unsigned ceil_div(input int unsigned num, input int unsigned den);
-    return (num + den - 1) / den;
-  endfunction
-
-  function automatic int unsigned macro_pick();
-    longint unsigned best_cost;
-    longint unsigned cost;
-    int unsigned     best;
-    best      = 0;
-    best_cost = '1;
-    for (int unsigned i = 0; i < MACRO_NUM; i++) begin
-      cost = longint'(ceil_div(DEPTH, MACROS[i].depth)) * longint'(ceil_div(WIDTH, MACROS[i].width))
-          * (longint'(MACROS[i].x_nm) + 2 * HALO_NM) * (longint'(MACROS[i].y_nm) + 2 * HALO_NM);
-      if (cost < best_cost) begin
-        best_cost = cost;
-        best      = i;
-      end
-    end
-    return best;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Small arrays in flops
@@ -82,9 +42,9 @@ module vgm_ram_1r1w #(
     // Macro tiles
     // ---------------------------------------------------------------------------
   end else begin : g_macro
-    localparam int unsigned SEL = macro_pick();
-    localparam int unsigned MACRO_DEPTH = MACROS[SEL].depth;
-    localparam int unsigned MACRO_WIDTH = MACROS[SEL].width;
+    localparam int unsigned SEL = macro_pick(DEPTH, WIDTH, 1'b1);
+    localparam int unsigned MACRO_DEPTH = MACROS_1R1W[SEL].depth;
+    localparam int unsigned MACRO_WIDTH = MACROS_1R1W[SEL].width;
     localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
     localparam int unsigned BANKS = ceil_div(DEPTH, MACRO_DEPTH);
     localparam int unsigned COLUMNS = ceil_div(WIDTH, MACRO_WIDTH);
