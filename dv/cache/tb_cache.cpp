@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_cache.cpp : texel cache unit testbench
 // =============================================================================
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -22,7 +23,7 @@
 // Bit fields of the packed structures, least significant first
 // -----------------------------------------------------------------------------
 namespace layout {
-// coord_pair_t, 429 bits
+// coord_pair_t, 430 bits
 constexpr int kCoordW = 48;  // texel_coord_t, u above v
 constexpr int kPairChanValid = 288;
 constexpr int kPairBorderColor = 294;
@@ -32,7 +33,7 @@ constexpr int kPairWidth = 337;
 constexpr int kPairPitch = 349;
 constexpr int kPairBase = 365;
 constexpr int kPairTag = 399;
-// cache_window_t, 2191 bits
+// cache_window_t, 2192 bits, channel c window at 640 c
 constexpr int kWinSel = 1920;
 constexpr int kSelW = 33;
 constexpr int kWinBorderColor = 2118;
@@ -40,6 +41,13 @@ constexpr int kWinPoison = 2148;
 constexpr int kWinChanValid = 2154;
 constexpr int kWinLast = 2160;
 constexpr int kWinTag = 2161;
+constexpr int kTagW = 31;
+constexpr int kChanWindowW = 640;
+// probe_t, 22 bits
+constexpr int kProbePin = 0;
+constexpr int kProbeNext = 1;
+constexpr int kProbeTy = 2;
+constexpr int kProbeTx = 12;
 // fill_beat_t, 264 bits
 constexpr int kBeatError = 256;
 constexpr int kBeatHalf = 257;
@@ -148,7 +156,7 @@ struct Pair {
   uint32_t line = 0;
   uint32_t x = 0;
   uint32_t epoch = 0;
-  bool parity = false;
+  uint32_t frame_tag = 0;
   bool last_in_line = false;
   Source src;
   uint32_t chan_valid = 0;
@@ -156,8 +164,8 @@ struct Pair {
   int32_t cv[6] = {};
 
   uint32_t tag() const {
-    return ((line & 0xfff) << 18) | ((x & 0xfff) << 6) | ((epoch & 0xf) << 2) |
-           (static_cast<uint32_t>(parity) << 1) | static_cast<uint32_t>(last_in_line);
+    return ((line & 0xfff) << 19) | ((x & 0xfff) << 7) | ((epoch & 0xf) << 3) | ((frame_tag & 3) << 1) |
+           static_cast<uint32_t>(last_in_line);
   }
 };
 
@@ -208,14 +216,96 @@ static Footprint reference_footprint(const Pair& p, int f) {
 }
 
 // -----------------------------------------------------------------------------
+// Reference window plan: requests per pair, the request that serves each
+// footprint and each channel window's origin, from the window rule alone
+// -----------------------------------------------------------------------------
+struct Plan {
+  int requests = 1;
+  int serve_in[6];  // request index, or -1 for a footprint that is never served
+  bool lookup[6];
+  int origin_x[2][3];  // [request][channel], tiles
+  int origin_y[2][3];
+};
+
+static Plan window_plan(const Pair& p) {
+  Plan plan;
+  Footprint fp[6];
+  for (int f = 0; f < 6; f++) {
+    fp[f] = reference_footprint(p, f);
+    const bool valid = (p.chan_valid >> f) & 1;
+    plan.lookup[f] = valid && fp[f].outside != 15;
+  }
+  bool split[3];
+  bool any_split = false;
+  for (int c = 0; c < 3; c++) {
+    const Footprint& a = fp[c];
+    const Footprint& b = fp[c + 3];
+    split[c] = false;
+    for (int r = 0; r < 2; r++) {
+      plan.origin_x[r][c] = -1;
+      plan.origin_y[r][c] = -1;
+    }
+    if (plan.lookup[c] && plan.lookup[c + 3]) {
+      const int mx = std::min(a.x[0], b.x[0]) >> 2;
+      const int my = std::min(a.y[0], b.y[0]) >> 2;
+      const bool fit = (std::max(a.x[1], b.x[1]) >> 2) <= mx + 1 && (std::max(a.y[1], b.y[1]) >> 2) <= my + 1;
+      if (fit) {
+        plan.origin_x[0][c] = mx;
+        plan.origin_y[0][c] = my;
+      } else {
+        split[c] = true;
+        plan.origin_x[0][c] = a.x[0] >> 2;
+        plan.origin_y[0][c] = a.y[0] >> 2;
+        plan.origin_x[1][c] = b.x[0] >> 2;
+        plan.origin_y[1][c] = b.y[0] >> 2;
+      }
+    } else if (plan.lookup[c]) {
+      plan.origin_x[0][c] = a.x[0] >> 2;
+      plan.origin_y[0][c] = a.y[0] >> 2;
+    } else if (plan.lookup[c + 3]) {
+      plan.origin_x[0][c] = b.x[0] >> 2;
+      plan.origin_y[0][c] = b.y[0] >> 2;
+    }
+    any_split = any_split || split[c];
+  }
+  plan.requests = any_split ? 2 : 1;
+  for (int f = 0; f < 6; f++) {
+    const int c = f % 3;
+    const bool valid = (p.chan_valid >> f) & 1;
+    if (plan.lookup[f]) {
+      plan.serve_in[f] = (f >= 3 && split[c]) ? 1 : 0;
+    } else if (valid) {
+      plan.serve_in[f] = plan.requests - 1;  // entirely outside in border mode
+    } else {
+      plan.serve_in[f] = -1;
+    }
+  }
+  return plan;
+}
+
+// Lines whose fills always answer with an error response, chosen by address
+static bool error_line(uint64_t line_addr, double rate) {
+  if (rate <= 0.0) return false;
+  const double u = static_cast<double>(mem_word(line_addr ^ 0x5a5a5a5aULL, 17) & 0xffffff) / 16777216.0;
+  return u < rate;
+}
+
+// -----------------------------------------------------------------------------
 // Testbench
 // -----------------------------------------------------------------------------
+struct Probe {
+  int tx;
+  int ty;
+  bool next_buffer;
+  bool pin;
+};
+
 struct Fill {
   int mshr;
   uint64_t line_addr;
   uint64_t due;
   int next_beat;
-  bool error;
+  int error_beats;  // bit k: beat k answers with an error
 };
 
 class Bench {
@@ -226,7 +316,7 @@ class Bench {
     lat_max_ = static_cast<int>(cfg.num("lat_max", 80));
     fill_ready_prob_ = cfg.num("fill_ready_prob", 1.0);
     beat_prob_ = cfg.num("beat_prob", 1.0);
-    error_prob_ = cfg.num("error_prob", 0.0);
+    error_lines_ = cfg.num("error_lines", 0.0);
     filter_ready_prob_ = cfg.num("filter_ready_prob", 1.0);
     watchdog_ = static_cast<uint64_t>(cfg.num("watchdog", 20000));
   }
@@ -249,10 +339,7 @@ class Bench {
     for (int i = 0; i < 5; i++) {
       top_->clk = 0;
       top_->eval();
-      if (top_->cache_coord_ready || top_->cache_filter_valid || top_->cache_axi_fill_valid ||
-          top_->cache_regs_fill_error) {
-        fail("ready or valid high in reset");
-      }
+      check_quiet_in_reset();
       top_->clk = 1;
       top_->eval();
     }
@@ -260,6 +347,14 @@ class Bench {
     top_->eval();
     top_->rst_n = 1;
     top_->eval();
+  }
+
+  void check_quiet_in_reset() {
+    if (top_->cache_coord_ready || top_->cache_filter_valid || top_->cache_axi_fill_valid ||
+        top_->cache_regs_fill_error || top_->cache_coord_trace_ready || top_->cache_regs_poisoned_pixels ||
+        top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready) {
+      fail("ready or valid high in reset");
+    }
   }
 
   // Reset in mid-traffic: everything in flight is dropped on both sides,
@@ -273,10 +368,7 @@ class Bench {
     for (int i = 0; i < cycles; i++) {
       top_->clk = 0;
       top_->eval();
-      if (top_->cache_coord_ready || top_->cache_filter_valid || top_->cache_axi_fill_valid ||
-          top_->cache_regs_fill_error) {
-        fail("ready or valid high in reset");
-      }
+      check_quiet_in_reset();
       top_->clk = 1;
       top_->eval();
       cycle_++;
@@ -287,12 +379,30 @@ class Bench {
     pending_.clear();
     expected_.clear();
     fills_.clear();
+    probes_.clear();
     served_ = 0;
+    window_index_ = 0;
+    pair_poisoned_ = 0;
+    // A pulse due in the first reset cycle is lost with the reset
+    poisoned_pixels_expected_ -= static_cast<uint64_t>(__builtin_popcount(poison_due_));
+    poison_due_ = 0;
     last_progress_ = cycle_;
     resets_++;
   }
 
   void offer(const Pair& p) { pending_.push_back(p); }
+  void probe(const Probe& p) { probes_.push_back(p); }
+  void unpin() { unpin_ = true; }
+  void arm_flip(const Source& s) {
+    flip_valid_ = true;
+    flip_src_ = s;
+  }
+  void disarm_flip() { flip_valid_ = false; }
+  size_t probes_pending() const { return probes_.size(); }
+  uint64_t fills_of(uint64_t line_addr) const {
+    auto it = fill_count_.find(line_addr);
+    return it == fill_count_.end() ? 0 : it->second;
+  }
 
   // Request queue occupancy, read for coverage of the occupancy sweep only
   int queue_occupancy() const { return top_->rootp->vgm_texel_cache__DOT__u_queue__DOT__count_q; }
@@ -322,7 +432,17 @@ class Bench {
     top_->filter_cache_ready = filter_ready;
     top_->axi_cache_fill_ready = uniform() < fill_ready_prob_;
     drive_beat();
+    drive_probe();
+    drive_flip();
     top_->eval();
+
+    // Poisoned pixels of the pair whose last window left in the cycle before
+    const uint32_t poisoned = top_->cache_regs_poisoned_pixels;
+    if (poisoned != poison_due_) {
+      mismatch("poisoned pixels " + std::to_string(poisoned) + " expected " + std::to_string(poison_due_));
+    }
+    poisoned_pixels_ += static_cast<uint64_t>(__builtin_popcount(poisoned));
+    poison_due_ = 0;
 
     // Sample handshakes before the edge
     const bool in_fire = in_valid && top_->cache_coord_ready;
@@ -330,6 +450,20 @@ class Bench {
     const bool req_fire = top_->cache_axi_fill_valid && top_->axi_cache_fill_ready;
     const bool blocked = top_->cache_filter_valid && !filter_ready;
     if (in_valid && !blocked) offered_cycles_++;
+    if (top_->cache_stats_pair_offered != static_cast<uint8_t>(in_valid && !blocked)) fail("pair-offered statistic");
+    if (top_->cache_stats_pair_accepted != static_cast<uint8_t>(in_valid && top_->cache_coord_ready)) {
+      fail("pair-accepted statistic");
+    }
+    if (top_->cache_stats_fill_issued) stat_fills_++;
+    if (top_->cache_stats_probe_fill) probe_fills_++;
+    if (top_->cache_stats_mshr_busy > peak_mshr_busy_) peak_mshr_busy_ = top_->cache_stats_mshr_busy;
+    const bool probe_fire = top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid &&
+                            top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready;
+    if (top_->cache_stats_probe_issued != static_cast<uint8_t>(probe_fire)) fail("probe-issued statistic");
+    if (probe_fire) {
+      probes_.pop_front();
+      probes_accepted_++;
+    }
     if (beat_sent_ && top_->cache_filter_valid) beats_while_output_++;
     if (out_fire) check_window();
     if (req_fire) take_request();
@@ -349,8 +483,11 @@ class Bench {
     if (!idle() && cycle_ - last_progress_ > watchdog_) fail("watchdog: no progress");
   }
 
+  // Probe fills have no pair waiting for them, so their return is awaited too
   void run_until_idle() {
-    while (!idle()) step();
+    while (!idle() || !probes_.empty()) step();
+    const uint64_t limit = cycle_ + static_cast<uint64_t>(lat_max_) + 2000;
+    while (!fills_.empty() && cycle_ < limit) step();
     for (int i = 0; i < 200; i++) step();
     if (!fills_.empty()) fail("fills left outstanding with no pair waiting");
   }
@@ -365,6 +502,8 @@ class Bench {
     if (error_pulses_ != expected_errors_) {
       fail("fill error pulses " + std::to_string(error_pulses_) + " expected " + std::to_string(expected_errors_));
     }
+    if (poisoned_pixels_ != poisoned_pixels_expected_) fail("poisoned pixel count");
+    if (stat_fills_ != fills_requested_) fail("fill statistic does not match the fills seen");
     if (mismatches_ != 0) fail(std::to_string(mismatches_) + " mismatches");
   }
 
@@ -380,6 +519,15 @@ class Bench {
   uint64_t texels_checked_ = 0;
   uint64_t mismatches_ = 0;
   uint64_t resets_ = 0;
+  uint64_t poisoned_pixels_ = 0;
+  uint64_t poisoned_pixels_expected_ = 0;
+  uint64_t poisoned_footprints_ = 0;
+  uint64_t stat_fills_ = 0;
+  uint64_t probe_fills_ = 0;
+  uint64_t probes_accepted_ = 0;
+  uint64_t split_pairs_ = 0;
+  uint64_t expected_windows_ = 0;
+  uint32_t peak_mshr_busy_ = 0;
   uint64_t outside_footprints_ = 0;
   uint64_t pairs_without_lookup_ = 0;
   size_t peak_fills_ = 0;
@@ -390,6 +538,37 @@ class Bench {
     top_->filter_cache_ready = 0;
     top_->axi_cache_fill_ready = 0;
     top_->axi_cache_beat_valid = 0;
+    top_->coord_cache_trace_valid = 0;
+    top_->timing_flip_valid = 0;
+    top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid = 0;
+    top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = 0;
+  }
+
+  void drive_probe() {
+    auto* root = top_->rootp;
+    root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = unpin_;
+    unpin_ = false;
+    root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid = !probes_.empty();
+    if (probes_.empty()) return;
+    const Probe& p = probes_.front();
+    uint32_t word = 0;
+    word |= static_cast<uint32_t>(p.pin) << layout::kProbePin;
+    word |= static_cast<uint32_t>(p.next_buffer) << layout::kProbeNext;
+    word |= static_cast<uint32_t>(p.ty & 1023) << layout::kProbeTy;
+    word |= static_cast<uint32_t>(p.tx & 1023) << layout::kProbeTx;
+    root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe = word;
+  }
+
+  void drive_flip() {
+    top_->timing_flip_valid = flip_valid_;
+    top_->timing_flip_band = 0;
+    auto& w = top_->timing_flip_src;
+    put_bits(w, 0, 30, flip_src_.border_color);
+    put_bits(w, 30, 1, flip_src_.border);
+    put_bits(w, 31, 12, flip_src_.height);
+    put_bits(w, 43, 12, flip_src_.width);
+    put_bits(w, 55, 16, flip_src_.pitch);
+    put_bits(w, 71, 34, flip_src_.base);
   }
 
   void pack_pair(const Pair& p) {
@@ -405,7 +584,7 @@ class Bench {
     put_bits(w, layout::kPairWidth, 12, p.src.width);
     put_bits(w, layout::kPairPitch, 16, p.src.pitch);
     put_bits(w, layout::kPairBase, 34, p.src.base);
-    put_bits(w, layout::kPairTag, 30, p.tag());
+    put_bits(w, layout::kPairTag, layout::kTagW, p.tag());
   }
 
   // Memory side: requests queue up with a random latency, and each cycle one
@@ -418,8 +597,11 @@ class Bench {
       if (f.mshr == mshr) fail("fill request for an MSHR with a fill outstanding");
       if (f.line_addr == line_addr) fail("second fill of a line already in flight");
     }
-    fills_.push_back(Fill{mshr, line_addr, cycle_ + static_cast<uint64_t>(irange(lat_min_, lat_max_)), 0, false});
+    int error_beats = 0;
+    if (error_line(line_addr, error_lines_)) error_beats = irange(1, 3);
+    fills_.push_back(Fill{mshr, line_addr, cycle_ + static_cast<uint64_t>(irange(lat_min_, lat_max_)), 0, error_beats});
     fills_requested_++;
+    fill_count_[line_addr]++;
     if (fills_.size() > peak_fills_) peak_fills_ = fills_.size();
   }
 
@@ -433,7 +615,7 @@ class Bench {
     if (due.empty() || uniform() >= beat_prob_) return;
     const size_t pick = due[static_cast<size_t>(irange(0, static_cast<int>(due.size()) - 1))];
     Fill& f = fills_[pick];
-    const bool error = uniform() < error_prob_;
+    const bool error = (f.error_beats >> f.next_beat) & 1;
     auto& w = top_->axi_cache_beat;
     for (int k = 0; k < 8; k++) put_bits(w, 32 * k, 32, mem_word(f.line_addr, 8 * f.next_beat + k));
     put_bits(w, layout::kBeatError, 1, error);
@@ -441,18 +623,18 @@ class Bench {
     put_bits(w, layout::kBeatMshr, 6, static_cast<uint64_t>(f.mshr));
     top_->axi_cache_beat_valid = 1;
     beat_sent_ = true;
-    f.error = f.error || error;
     f.next_beat++;
     if (f.next_beat == 2) {
-      if (f.error) expected_errors_++;
+      if (f.error_beats != 0) expected_errors_++;
       fills_.erase(fills_.begin() + static_cast<long>(pick));
     }
   }
 
-  uint32_t window_texel(int ox, int oy) const {
+  uint32_t window_texel(int channel, int ox, int oy) const {
     const int tile = (oy / 4) * 2 + (ox / 4);
     const int word = 4 * (oy % 4) + (ox % 4);
-    return static_cast<uint32_t>(get_bits(top_->cache_filter_window, (tile * 16 + word) * 30, 30));
+    return static_cast<uint32_t>(
+        get_bits(top_->cache_filter_window, layout::kChanWindowW * channel + (tile * 16 + word) * 10, 10));
   }
 
   void mismatch(const std::string& what) {
@@ -462,19 +644,46 @@ class Bench {
     }
   }
 
+  // A footprint is poisoned when one of its texels that is read from memory
+  // lies in a line whose fills answer with an error
+  bool footprint_poisoned(const Pair& p, const Footprint& r) const {
+    if (error_lines_ <= 0.0) return false;
+    for (int t = 0; t < 4; t++) {
+      if ((r.outside >> t) & 1) continue;
+      const uint64_t line = p.src.base + static_cast<uint64_t>(r.y[t >> 1] >> 2) * p.src.pitch +
+                            static_cast<uint64_t>(r.x[t & 1] >> 2);
+      if (error_line(line, error_lines_)) return true;
+    }
+    return false;
+  }
+
   void check_window() {
     windows_++;
     if (expected_.empty()) fail("window with no pair outstanding");
     const Pair& p = expected_.front();
+    const Plan plan = window_plan(p);
     const auto& w = top_->cache_filter_window;
-    if (get_bits(w, layout::kWinTag, 30) != p.tag()) fail("window out of pair order (tag)");
+    if (get_bits(w, layout::kWinTag, layout::kTagW) != p.tag()) fail("window out of pair order (tag)");
     if (get_bits(w, layout::kWinChanValid, 6) != p.chan_valid) mismatch("chan_valid");
     if (get_bits(w, layout::kWinBorderColor, 30) != p.src.border_color) mismatch("border_color");
-    if (get_bits(w, layout::kWinPoison, 6) != 0) mismatch("poison set");
     const bool last = get_bits(w, layout::kWinLast, 1);
+    if (last != (window_index_ == plan.requests - 1)) {
+      mismatch("pair line " + std::to_string(p.line) + " x " + std::to_string(p.x) + " window " +
+               std::to_string(window_index_) + " of " + std::to_string(plan.requests) + " has last " +
+               std::to_string(last));
+    }
+    const uint32_t poison = static_cast<uint32_t>(get_bits(w, layout::kWinPoison, 6));
     for (int f = 0; f < 6; f++) {
       const uint64_t sel = get_bits(w, layout::kWinSel + layout::kSelW * f, layout::kSelW);
-      if (!((sel >> 32) & 1)) continue;
+      const bool serve = (sel >> 32) & 1;
+      if (serve != (plan.serve_in[f] == window_index_)) {
+        mismatch("footprint f" + std::to_string(f) + " serve bit in window " + std::to_string(window_index_));
+      }
+      if (!serve) {
+        if ((poison >> f) & 1) mismatch("poison on a footprint not served");
+        continue;
+      }
+      const int c = f % 3;
       const int fy = static_cast<int>(sel & 255);
       const int fx = static_cast<int>((sel >> 8) & 255);
       const int outside = static_cast<int>((sel >> 16) & 15);
@@ -491,32 +700,53 @@ class Bench {
       const Footprint r = reference_footprint(p, f);
       if (fx != r.fx || fy != r.fy) mismatch("fraction f" + std::to_string(f));
       if (outside != r.outside) mismatch("outside flags f" + std::to_string(f));
-      if (r.outside == 15 && !last) mismatch("outside footprint served before the last window");
       if (r.outside == 15) {
         outside_footprints_++;
-      } else {
-        pair_lookups_++;
+        if ((poison >> f) & 1) mismatch("poison on a footprint entirely outside");
+        continue;
+      }
+      pair_lookups_++;
+      // Selections follow from the specified channel window origin
+      const int ox = plan.origin_x[window_index_][c];
+      const int oy = plan.origin_y[window_index_][c];
+      if (sx0 != r.x[0] - 4 * ox || sx1 != r.x[1] - 4 * ox || sy0 != r.y[0] - 4 * oy || sy1 != r.y[1] - 4 * oy) {
+        mismatch("selection of f" + std::to_string(f) + " does not follow the window origin");
+      }
+      const bool want_poison = footprint_poisoned(p, r);
+      if (((poison >> f) & 1) != static_cast<uint32_t>(want_poison)) {
+        mismatch("poison of f" + std::to_string(f) + " is " + std::to_string((poison >> f) & 1));
+      }
+      if (want_poison) {
+        poisoned_footprints_++;
+        pair_poisoned_ |= 1u << (f / 3);
       }
       for (int t = 0; t < 4; t++) {
         if ((r.outside >> t) & 1) continue;
-        const int ox = (t & 1) ? sx1 : sx0;
-        const int oy = (t & 2) ? sy1 : sy0;
-        const uint32_t got = window_texel(ox, oy);
-        const uint32_t want = texel_at(p.src, r.x[t & 1], r.y[t >> 1]);
+        const int sx = (t & 1) ? sx1 : sx0;
+        const int sy = (t & 2) ? sy1 : sy0;
+        const uint32_t got = window_texel(c, sx, sy);
+        const uint32_t want = (texel_at(p.src, r.x[t & 1], r.y[t >> 1]) >> (10 * c)) & 1023;
         texels_checked_++;
         if (got != want) {
           char buf[200];
-          std::snprintf(buf, sizeof buf, "pair line %u x %u f%d t%d texel (%d,%d) got %08x want %08x", p.line, p.x, f,
+          std::snprintf(buf, sizeof buf, "pair line %u x %u f%d t%d texel (%d,%d) got %03x want %03x", p.line, p.x, f,
                         t, r.x[t & 1], r.y[t >> 1], got, want);
           mismatch(buf);
         }
       }
     }
+    window_index_++;
     if (last) {
       if (served_ != p.chan_valid) mismatch("pair finished with footprints unserved");
       if (pair_lookups_ == 0) pairs_without_lookup_++;
+      if (plan.requests > 1) split_pairs_++;
+      expected_windows_ += static_cast<uint64_t>(plan.requests);
+      poison_due_ = pair_poisoned_;
+      poisoned_pixels_expected_ += static_cast<uint64_t>(__builtin_popcount(pair_poisoned_));
+      pair_poisoned_ = 0;
       pair_lookups_ = 0;
       served_ = 0;
+      window_index_ = 0;
       expected_.pop_front();
     }
   }
@@ -528,13 +758,21 @@ class Bench {
   std::deque<Pair> pending_;
   std::deque<Pair> expected_;
   std::vector<Fill> fills_;
+  std::deque<Probe> probes_;
+  std::map<uint64_t, uint64_t> fill_count_;
+  bool unpin_ = false;
+  bool flip_valid_ = false;
+  Source flip_src_;
+  int window_index_ = 0;
+  uint32_t pair_poisoned_ = 0;
+  uint32_t poison_due_ = 0;
   uint32_t served_ = 0;
   int pair_lookups_ = 0;
   int lat_min_;
   int lat_max_;
   double fill_ready_prob_;
   double beat_prob_;
-  double error_prob_;
+  double error_lines_;
   double filter_ready_prob_;
   int filter_mode_ = 0;
   bool input_enable_ = true;
@@ -552,6 +790,7 @@ struct Walk {
   double cx = 0.0;
   double cy = 0.0;
   double chroma = 0.3;  // red and blue offset from green, texels
+  double chroma_y = 0.5;  // vertical offset per unit of horizontal offset
   int out_width = 128;
   double invalid_prob = 0.02;
 };
@@ -561,7 +800,7 @@ static Pair walk_pair(Bench& bench, const Walk& walk, const Source& src, int lin
   p.line = static_cast<uint32_t>(line);
   p.x = static_cast<uint32_t>(x);
   p.epoch = static_cast<uint32_t>(line / 16);
-  p.parity = (line / 64) & 1;
+  p.frame_tag = static_cast<uint32_t>(line / 64) & 3;
   p.last_in_line = (x + 2 >= walk.out_width);
   p.src = src;
   const double a = walk.angle * M_PI / 180.0;
@@ -573,7 +812,7 @@ static Pair walk_pair(Bench& bench, const Walk& walk, const Source& src, int lin
     for (int c = 0; c < 3; c++) {
       const int f = 3 * pixel + c;
       p.cu[f] = to_code(u + (c - 1) * walk.chroma);
-      p.cv[f] = to_code(v + (c - 1) * walk.chroma * 0.5);
+      p.cv[f] = to_code(v + (c - 1) * walk.chroma * walk.chroma_y);
       if (bench.uniform() >= walk.invalid_prob) p.chan_valid |= 1u << f;
     }
   }
@@ -620,6 +859,43 @@ static Pair set_conflict_pair(Bench& bench, const Source& src, int index) {
   return p;
 }
 
+// Pair whose channels each read inside one given tile, pixel 1 next to pixel 0
+static Pair tile_pair(Bench& bench, const Source& src, const int tx[3], const int ty[3], int index) {
+  Pair p;
+  p.line = static_cast<uint32_t>(index / 64);
+  p.x = static_cast<uint32_t>((index % 64) * 2);
+  p.epoch = static_cast<uint32_t>(index & 15);
+  p.last_in_line = (index % 64) == 63;
+  p.src = src;
+  for (int c = 0; c < 3; c++) {
+    const int x = 4 * tx[c] + bench.irange(0, 1);
+    const int y = 4 * ty[c] + bench.irange(0, 2);
+    for (int pixel = 0; pixel < 2; pixel++) {
+      const int f = 3 * pixel + c;
+      p.cu[f] = (x + pixel) * 256 + bench.irange(0, 255);
+      p.cv[f] = y * 256 + bench.irange(0, 255);
+      p.chan_valid |= 1u << f;
+    }
+  }
+  return p;
+}
+
+static Pair one_tile_pair(Bench& bench, const Source& src, int tx, int ty, int index) {
+  const int txs[3] = {tx, tx, tx};
+  const int tys[3] = {ty, ty, ty};
+  return tile_pair(bench, src, txs, tys, index);
+}
+
+// Tile k of the eight tiles that share the set and bank of tile (tx, ty)
+static void same_set_tile(int tx, int ty, int k, int* out_x, int* out_y) {
+  *out_x = tx ^ (k << 5);
+  *out_y = ty ^ (k << 1);
+}
+
+static uint64_t tile_line(const Source& src, int tx, int ty) {
+  return src.base + static_cast<uint64_t>(ty) * src.pitch + static_cast<uint64_t>(tx);
+}
+
 static Source make_source(const Config& cfg, uint64_t base) {
   Source s;
   s.base = base;
@@ -632,14 +908,14 @@ static Source make_source(const Config& cfg, uint64_t base) {
 }
 
 static void report(const Bench& b, const std::string& name, double clocks_per_pair) {
+  auto u = [](uint64_t v) { return static_cast<unsigned long long>(v); };
   std::printf(
-      "%s: pairs %llu windows %llu texels %llu fills %llu peak_fills %zu error_pulses %llu "
-      "beats_during_output %llu cycles %llu clocks_per_pair %.3f\n",
-      name.c_str(), static_cast<unsigned long long>(b.accepted_), static_cast<unsigned long long>(b.windows_),
-      static_cast<unsigned long long>(b.texels_checked_), static_cast<unsigned long long>(b.fills_requested_),
-      b.peak_fills_, static_cast<unsigned long long>(b.error_pulses_),
-      static_cast<unsigned long long>(b.beats_while_output_), static_cast<unsigned long long>(b.cycle_),
-      clocks_per_pair);
+      "%s: pairs %llu windows %llu split_pairs %llu texels %llu fills %llu peak_fills %zu peak_mshr %u "
+      "error_pulses %llu poisoned_pixels %llu probes %llu probe_fills %llu beats_during_output %llu cycles %llu "
+      "clocks_per_pair %.3f\n",
+      name.c_str(), u(b.accepted_), u(b.windows_), u(b.split_pairs_), u(b.texels_checked_), u(b.fills_requested_),
+      b.peak_fills_, b.peak_mshr_busy_, u(b.error_pulses_), u(b.poisoned_pixels_), u(b.probes_accepted_),
+      u(b.probe_fills_), u(b.beats_while_output_), u(b.cycle_), clocks_per_pair);
 }
 
 // -----------------------------------------------------------------------------
@@ -662,6 +938,11 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   walk.out_width = static_cast<int>(cfg.num("out_width", 128));
   const double margin = cfg.num("margin", 8.0);
   const double spread = cfg.num("spread", 1.0);
+  const int set_tx = static_cast<int>(cfg.num("set_tx", 6));
+  const int set_ty = static_cast<int>(cfg.num("set_ty", 5));
+  const double probe_prob = cfg.num("probe_prob", 0.0);
+  const double probe_pin_prob = cfg.num("probe_pin_prob", 0.0);
+  const int unpin_every = static_cast<int>(cfg.num("unpin_every", 0));
 
   std::vector<Source> sources;
   for (int i = 0; i < base_count; i++) {
@@ -685,10 +966,35 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
       p = random_pair(bench, src, i, margin, spread);
     } else if (kind == "set_conflict") {
       p = set_conflict_pair(bench, src, i);
+    } else if (kind == "channel_set") {
+      // Each channel reads one of eight tiles of one set and bank
+      int tx[3];
+      int ty[3];
+      for (int c = 0; c < 3; c++) same_set_tile(set_tx, set_ty, bench.irange(0, 7), &tx[c], &ty[c]);
+      p = tile_pair(bench, src, tx, ty, i);
     } else {
       p = walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line));
     }
     bench.offer(p);
+    // Probes to tiles of the same set, and of the set's neighbours
+    if (bench.uniform() < probe_prob) {
+      int tx;
+      int ty;
+      same_set_tile(set_tx, set_ty, bench.irange(0, 7), &tx, &ty);
+      tx ^= bench.irange(0, 1);
+      bench.probe(Probe{tx, ty, false, bench.uniform() < probe_pin_prob});
+    }
+  }
+  if (probe_prob > 0.0) {
+    // Probes enter while the pairs stream, and the stream paces itself
+    int since_unpin = 0;
+    while (!bench.idle() || bench.probes_pending() != 0) {
+      bench.step();
+      if (unpin_every > 0 && ++since_unpin >= unpin_every) {
+        bench.unpin();
+        since_unpin = 0;
+      }
+    }
   }
   bench.run_until_idle();
   bench.finish_checks();
@@ -699,6 +1005,11 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   const double min_peak = cfg.num("min_peak_fills", 0.0);
   if (static_cast<double>(bench.peak_fills_) < min_peak) bench.fail("MSHR pool never filled");
   if (cfg.num("min_error_pulses", 0) > static_cast<double>(bench.error_pulses_)) bench.fail("too few error pulses");
+  if (cfg.num("min_probe_fills", 0) > static_cast<double>(bench.probe_fills_)) bench.fail("too few probe fills");
+  if (cfg.num("min_poisoned_pixels", 0) > static_cast<double>(bench.poisoned_pixels_)) {
+    bench.fail("too few poisoned pixels");
+  }
+  if (cfg.num("min_split_pairs", 0) > static_cast<double>(bench.split_pairs_)) bench.fail("too few split pairs");
   std::printf("%s: footprints entirely outside %llu, pairs without a lookup %llu\n", name.c_str(),
               static_cast<unsigned long long>(bench.outside_footprints_),
               static_cast<unsigned long long>(bench.pairs_without_lookup_));
@@ -899,6 +1210,243 @@ static int run_reset(const Config& cfg, Bench& bench, const std::string& name) {
   return 0;
 }
 
+// Hit streams at several red-to-blue separations: a region is warmed, then
+// streamed again, and the clocks per pair must match one request per pair as
+// the window rule gives it
+static int run_separation(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x600000ULL);
+  std::vector<double> separations;
+  {
+    std::istringstream list(cfg.str("separations", "0 4 16 32"));
+    double v;
+    while (list >> v) separations.push_back(v);
+  }
+  const int lines = static_cast<int>(cfg.num("lines", 6));
+  const double tolerance = cfg.num("tolerance", 0.02);
+  Walk walk;
+  walk.angle = cfg.num("angle", 0.0);
+  walk.scale = cfg.num("scale", 1.25);
+  walk.out_width = static_cast<int>(cfg.num("out_width", 512));
+  walk.cx = cfg.num("cx", 500.0);
+  walk.cy = cfg.num("cy", 300.0);
+  walk.chroma_y = 0.0;
+  walk.invalid_prob = 0.0;
+  const int per_line = walk.out_width / 2;
+  bench.set_filter_mode(1);
+  bool failed = false;
+  for (size_t n = 0; n < separations.size(); n++) {
+    walk.chroma = separations[n] / 2.0;
+    walk.cy += 40.0;
+    auto offer_region = [&]() {
+      for (int i = 0; i < lines * per_line; i++) bench.offer(walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line)));
+    };
+    offer_region();
+    bench.run_until_idle();
+
+    const uint64_t offered0 = bench.offered_cycles_;
+    const uint64_t accepted0 = bench.accepted_;
+    const uint64_t fills0 = bench.fills_requested_;
+    const uint64_t windows0 = bench.expected_windows_;
+    offer_region();
+    bench.run_until_idle();
+    const double pairs = static_cast<double>(bench.accepted_ - accepted0);
+    const double cpp = static_cast<double>(bench.offered_cycles_ - offered0) / pairs;
+    const double expect = static_cast<double>(bench.expected_windows_ - windows0) / pairs;
+    const uint64_t fills = bench.fills_requested_ - fills0;
+    std::printf("%s: separation %.0f texels angle %.0f: clocks per pair %.3f, one request per pair gives %.3f, "
+                "fills %llu\n",
+                name.c_str(), separations[n], walk.angle, cpp, expect, static_cast<unsigned long long>(fills));
+    if (fills != 0) {
+      std::printf("FAIL: hit stream at separation %.0f missed\n", separations[n]);
+      failed = true;
+    }
+    if (cpp > expect + tolerance) {
+      std::printf("FAIL: clocks per pair %.3f above %.3f at separation %.0f\n", cpp, expect + tolerance,
+                  separations[n]);
+      failed = true;
+    }
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
+// A request that hits a set's least recently used line with one channel and
+// misses in the same set with another: the miss must take another way
+static int run_hit_miss_set(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x700000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 16));
+  bench.set_filter_mode(1);
+  int index = 0;
+  bool failed = false;
+  for (int r = 0; r < rounds; r++) {
+    const int base_x = 2 + 2 * (r % 8);
+    const int base_y = 3 + 2 * (r / 8);
+    int tx[5];
+    int ty[5];
+    for (int k = 0; k < 5; k++) same_set_tile(base_x, base_y, k, &tx[k], &ty[k]);
+    // Tiles 0 to 3 fill the set in order, so tile 0 is the replacement choice
+    for (int k = 0; k < 4; k++) {
+      bench.offer(one_tile_pair(bench, src, tx[k], ty[k], index++));
+      bench.run_until_idle();
+    }
+    const uint64_t fills0 = bench.fills_requested_;
+    const uint64_t tile0 = bench.fills_of(tile_line(src, tx[0], ty[0]));
+    // Even rounds: red and green hit tile 0 and blue misses on tile 4. Odd
+    // rounds: red misses and green and blue hit.
+    const bool red_misses = (r & 1) != 0;
+    const int rx[3] = {red_misses ? tx[4] : tx[0], tx[0], red_misses ? tx[0] : tx[4]};
+    const int ry[3] = {red_misses ? ty[4] : ty[0], ty[0], red_misses ? ty[0] : ty[4]};
+    bench.offer(tile_pair(bench, src, rx, ry, index++));
+    bench.run_until_idle();
+    bench.offer(one_tile_pair(bench, src, tx[0], ty[0], index++));
+    bench.run_until_idle();
+    const uint64_t fills = bench.fills_requested_ - fills0;
+    if (fills != 1 || bench.fills_of(tile_line(src, tx[4], ty[4])) != 1 ||
+        bench.fills_of(tile_line(src, tx[0], ty[0])) != tile0) {
+      std::printf("FAIL: round %d made %llu fills, expected one for tile 4 and none for tile 0\n", r,
+                  static_cast<unsigned long long>(fills));
+      failed = true;
+    }
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
+// Pins at the limit of two ways per set: pinned lines survive demand
+// thrashing, a third pin is not kept, a request that needs more ways than are
+// unpinned takes a pinned one, and unpin releases them
+static int run_pins(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x800000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 8));
+  bench.set_filter_mode(0);
+  int index = 0;
+  bool failed = false;
+  auto expect = [&](bool ok, const std::string& what) {
+    if (!ok) {
+      std::printf("FAIL: %s\n", what.c_str());
+      failed = true;
+    }
+  };
+  // Demand pairs need a number for the buffer before probes can name it
+  bench.offer(one_tile_pair(bench, src, 0, 0, index++));
+  bench.run_until_idle();
+  for (int r = 0; r < rounds; r++) {
+    const int base_x = 4 + 2 * r;
+    const int base_y = 7;
+    int tx[8];
+    int ty[8];
+    for (int k = 0; k < 8; k++) same_set_tile(base_x, base_y, k, &tx[k], &ty[k]);
+    auto fills_of = [&](int k) { return bench.fills_of(tile_line(src, tx[k], ty[k])); };
+    auto request = [&](int k) {
+      bench.offer(one_tile_pair(bench, src, tx[k], ty[k], index++));
+      bench.run_until_idle();
+    };
+
+    // Pin tiles 0 and 1, then try a third pin on tile 2
+    const uint64_t before0 = fills_of(0);
+    const uint64_t before1 = fills_of(1);
+    bench.probe(Probe{tx[0], ty[0], false, true});
+    bench.probe(Probe{tx[1], ty[1], false, true});
+    bench.run_until_idle();
+    bench.probe(Probe{tx[2], ty[2], false, true});
+    bench.run_until_idle();
+    expect(fills_of(0) == before0 + 1 && fills_of(1) == before1 + 1, "pin probes did not fill tiles 0 and 1");
+
+    // Demand thrashes the two unpinned ways with tiles 3 to 6
+    for (int pass = 0; pass < 2; pass++) {
+      for (int k = 3; k < 7; k++) request(k);
+    }
+    const uint64_t pinned0 = fills_of(0);
+    const uint64_t pinned1 = fills_of(1);
+    const uint64_t third = fills_of(2);
+    request(0);
+    request(1);
+    request(2);
+    expect(fills_of(0) == pinned0 && fills_of(1) == pinned1, "a pinned line was evicted by demand");
+    expect(fills_of(2) == third + 1, "the third pin of a set was kept");
+
+    // Three misses in one set with two unpinned ways: one takes a pinned way
+    const int mx[3] = {tx[3], tx[4], tx[7]};
+    const int my[3] = {ty[3], ty[4], ty[7]};
+    for (int k = 3; k < 7; k++) request(k);
+    bench.offer(tile_pair(bench, src, mx, my, index++));
+    bench.run_until_idle();
+
+    // After unpin, four new misses replace every way
+    bench.unpin();
+    bench.run_until_idle();
+    for (int k = 3; k < 7; k++) request(k);
+    for (int k = 3; k < 7; k++) request(k);
+    const uint64_t released0 = fills_of(0);
+    const uint64_t released1 = fills_of(1);
+    request(0);
+    request(1);
+    expect(fills_of(0) == released0 + 1 && fills_of(1) == released1 + 1, "unpin did not release the pins");
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
+// Probes into the armed flip buffer: the flip's tiles are fetched ahead and
+// the flip band's pairs hit them. A flip replaced before it is taken recycles
+// the number while its probe fills are still outstanding, and the new
+// buffer's pairs must read the new buffer.
+static int run_flip_probe(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 6));
+  const int tiles = static_cast<int>(cfg.num("tiles", 24));
+  bench.set_filter_mode(0);
+  int index = 0;
+  bool failed = false;
+  Source current = make_source(cfg, 0x900000ULL);
+  for (int i = 0; i < 64; i++) bench.offer(one_tile_pair(bench, current, i % 16, i / 16, index++));
+  bench.run_until_idle();
+  for (int r = 0; r < rounds; r++) {
+    Source next = make_source(cfg, 0xa00000ULL + 0x40000ULL * static_cast<uint64_t>(r));
+    Source replaced = make_source(cfg, 0xf00000ULL + 0x40000ULL * static_cast<uint64_t>(r));
+    const bool replace = (r & 1) != 0;
+    std::vector<std::pair<int, int>> set;
+    for (int k = 0; k < tiles; k++) set.push_back({bench.irange(0, 60), bench.irange(0, 60)});
+    // The flip's number is claimed in the cycle after the flip is armed, and a
+    // probe into a buffer without a number is dropped
+    if (replace) {
+      // Probes into a flip that is replaced before its fills return
+      bench.arm_flip(replaced);
+      for (int i = 0; i < 4; i++) bench.step();
+      for (auto& t : set) bench.probe(Probe{t.first, t.second, true, true});
+      for (int i = 0; i < 20; i++) bench.step();
+    }
+    // A replaced flip's pins are released with it
+    bench.arm_flip(next);
+    if (replace) bench.unpin();
+    for (int i = 0; i < 4; i++) bench.step();
+    const uint64_t probe_fills0 = bench.probe_fills_;
+    for (auto& t : set) bench.probe(Probe{t.first, t.second, true, true});
+    // The old buffer keeps streaming meanwhile
+    for (int i = 0; i < 64; i++) bench.offer(one_tile_pair(bench, current, i % 16, i / 16, index++));
+    bench.run_until_idle();
+    const uint64_t fills0 = bench.fills_requested_;
+    for (auto& t : set) bench.offer(one_tile_pair(bench, next, t.first, t.second, index++));
+    bench.run_until_idle();
+    bench.disarm_flip();
+    bench.unpin();
+    const uint64_t fills = bench.fills_requested_ - fills0;
+    std::printf("%s: round %d%s: %llu probe fills, then %llu fills for the flip band's %d tiles\n", name.c_str(), r,
+                replace ? " (replaced flip)" : "", static_cast<unsigned long long>(bench.probe_fills_ - probe_fills0),
+                static_cast<unsigned long long>(fills), tiles);
+    if (fills != 0) {
+      std::printf("FAIL: flip-prefetched tiles missed\n");
+      failed = true;
+    }
+    current = next;
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
@@ -926,6 +1474,14 @@ int main(int argc, char** argv) {
     rc = run_reset(cfg, bench, name);
   } else if (test == "queue_full") {
     rc = run_queue_full(cfg, bench, name);
+  } else if (test == "separation") {
+    rc = run_separation(cfg, bench, name);
+  } else if (test == "hit_miss_set") {
+    rc = run_hit_miss_set(cfg, bench, name);
+  } else if (test == "pins") {
+    rc = run_pins(cfg, bench, name);
+  } else if (test == "flip_probe") {
+    rc = run_flip_probe(cfg, bench, name);
   } else {
     std::printf("FAIL: unknown test '%s'\n", test.c_str());
     return 1;
