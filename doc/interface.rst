@@ -308,8 +308,8 @@ c = floor(x / 32) and b = x mod 32.
 1. The channel position of vertex (r, c) is P = (u, v) 2^-16 for green, plus
    (du, dv) 2^-8 of the red or blue offsets for red or blue.
 2. The vertical interpolation is Q(c) = ((32 − a) P(r, c) + a P(r + 1, c)) / 32.
-3. The transform is (U, V, W)(c) = H (Qx(c), Qy(c), 1), with H the band's
-   homography.
+3. The transform is (U, V, W)(c) = H (Qx(c), Qy(c), 1), with H the line's
+   homography H_line of section 5.3.
 4. The horizontal interpolation is (U, V, W) = ((32 − b) (U, V, W)(c) +
    b (U, V, W)(c + 1)) / 32.
 5. The channel is valid when W ≥ W_MIN × 2^-16 and W > 0. Otherwise it is
@@ -319,13 +319,27 @@ c = floor(x / 32) and b = x mod 32.
 
 The result is exact, so any correct implementation gives the same codes. The
 hardware computes steps 1 to 4 in wide fixed point without loss and decides
-the rounding of step 6 by the sign test at the midpoint.
+the rounding of step 6 by the sign test at the midpoint. It transforms with
+16 H_line, whose coefficients carry four more fraction bits than the pose
+format, so its U, V and W are 16 times the values above. The quotients are
+unchanged, and the validity test compares 16 W with 16 W_MIN × 2^-16.
 
 5.3 Homography Selection
 ------------------------
 
-Every line of band b uses H_b, the homography selected at the band's job issue
-(section 9.2). Per-line interpolation between H_{b−1} and H_b is not built yet.
+Line l (0 to 15) of band b uses
+
+    H_line = H_prev + (H_b − H_prev) (l + 1) / 16
+
+where H_b is the homography selected at the band's job issue (section 9.2) and
+H_prev the one selected for band b − 1. For band 0 and for the flip band
+(section 8.4) H_prev is H_b, so every line of those bands uses H_b and
+homographies of two different eye buffers are never blended. Line 15 of every
+band uses H_b.
+
+Each coefficient of 16 H_line is a 36-bit two's complement integer with the
+fraction bits of section 4.3 plus four, so the division by 16 is exact. The pose
+unit delivers the sixteen lines of a band in order, each with its 16 H_line.
 
 5.4 Texel Sampling
 ------------------

@@ -17,7 +17,7 @@ TEST_TARGETS   += test-coord
 
 .PHONY: test-coord test-coord-gen test-mesh-fetch test-coord-mesh coord-table
 
-$(COORD_GEN_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/coord/tb_bits.h \
+$(COORD_GEN_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/coord/tb_bits.h dv/coord/tb_coord_ref.h \
                   dv/model/vgm_warp.cpp dv/model/vgm_warp.h
 	@mkdir -p $(COORD_BUILD)/gen
 	$(VERILATOR) $(COORD_VFLAGS) --top-module vgm_coord_gen -Mdir $(COORD_BUILD)/gen \
@@ -32,7 +32,7 @@ $(MESH_FETCH_BIN): $(MESH_RTL) $(MESH_CHECKERS) dv/mesh/tb_mesh_fetch.cpp dv/coo
 
 $(COORD_MESH_BIN): $(COORD_RTL) $(COORD_CHECKERS) rtl/common/vgm_ram_1r1w.sv rtl/mesh/vgm_mesh_fetch.sv \
                    $(MESH_CHECKERS) dv/coord/vgm_coord_mesh_harness.sv dv/coord/tb_coord_mesh.cpp \
-                   dv/coord/tb_bits.h dv/model/vgm_warp.cpp dv/model/vgm_warp.h
+                   dv/coord/tb_bits.h dv/coord/tb_coord_ref.h dv/model/vgm_warp.cpp dv/model/vgm_warp.h
 	@mkdir -p $(COORD_BUILD)/pair
 	$(VERILATOR) $(COORD_VFLAGS) --top-module vgm_coord_mesh_harness -Mdir $(COORD_BUILD)/pair \
 	  $(COORD_RTL) rtl/common/vgm_ram_1r1w.sv rtl/mesh/vgm_mesh_fetch.sv $(COORD_CHECKERS) \
@@ -59,3 +59,13 @@ COORD_FORMAT   := --port_declarations_indentation=indent --named_port_indentatio
 coord-table:
 	python3 syn/gen/vgm_coord_recip_table.py rtl/coord/vgm_coord_recip_table.sv
 	verible-verilog-format $(COORD_FORMAT) --inplace rtl/coord/vgm_coord_recip_table.sv
+
+# Unit lint, the same rules as the top-level lint on this unit's files alone
+.PHONY: lint-coord
+lint-coord:
+	$(VERILATOR) --lint-only -Wall rtl/vgm_lint.vlt $(COORD_RTL) $(COORD_CHECKERS) \
+	  --top-module vgm_coord_gen --assert
+	$(VERILATOR) --lint-only -Wall rtl/vgm_lint.vlt $(MESH_RTL) $(MESH_CHECKERS) \
+	  --top-module vgm_mesh_fetch --assert
+	slang --top vgm_coord_gen $(COORD_RTL) $(COORD_CHECKERS) --error-limit=50
+	slang --top vgm_mesh_fetch $(MESH_RTL) $(MESH_CHECKERS) --error-limit=50

@@ -12,82 +12,20 @@
 
 #include "Vvgm_coord_gen.h"
 #include "tb_bits.h"
+#include "tb_coord_ref.h"
 #include "verilated.h"
 #include "vgm_warp.h"
 
 namespace {
 
-using Wide = __int128;
-
 // -----------------------------------------------------------------------------
 // Port layouts, bit 0 first
 // -----------------------------------------------------------------------------
-constexpr int kJobHom = 0, kJobSrc = 288, kJobWMin = 393, kJobVActive = 425, kJobHActive = 437;
-constexpr int kJobEpoch = 450, kJobParity = 454, kJobLastBand = 455, kJobBand = 456;
-constexpr int kSrcW = 105, kJobWords = (464 + 31) / 32;
-constexpr int kPairValid = 288, kPairSrc = 294, kPairLast = 399, kPairParity = 400;
-constexpr int kPairEpoch = 401, kPairX = 405, kPairLine = 417, kPairWords = (429 + 31) / 32;
-
-// -----------------------------------------------------------------------------
-// Independent exact reference
-// -----------------------------------------------------------------------------
-// Bilinear position first, then one transform: by linearity this equals the
-// specified order. Units 2^-26 texel for the position, 2^-54 for U and V and
-// 2^-66 for W, as in the specified form.
-struct RefCoord {
-  bool    valid;
-  int32_t cu, cv;
-};
-
-void ref_position(const vgm::MeshVertex& vertex, int channel, Wide& px, Wide& py) {
-  px = vertex.u;
-  py = vertex.v;
-  if (channel == 0) {
-    px += Wide(vertex.du_r) * 256;
-    py += Wide(vertex.dv_r) * 256;
-  } else if (channel == 2) {
-    px += Wide(vertex.du_b) * 256;
-    py += Wide(vertex.dv_b) * 256;
-  }
-}
-
-int32_t ref_round(Wide u, Wide w) {
-  Wide num = u * (Wide(1) << 21) + w, den = 2 * w, code;
-  if (num >= 0)
-    code = num / den;
-  else
-    code = -((-num + den - 1) / den);
-  const Wide high = (Wide(1) << 23) - 1, low = -(Wide(1) << 23);
-  if (code > high) code = high;
-  if (code < low) code = low;
-  return int32_t(code);
-}
-
-RefCoord ref_coord(const vgm::Mesh& mesh, const vgm::Homography& hom, int x, int y, int channel,
-                   uint32_t w_min) {
-  int  r = y >> 5, a = y & 31, c = x >> 5, b = x & 31;
-  Wide px[2][2], py[2][2];
-  for (int i = 0; i < 2; i++)
-    for (int j = 0; j < 2; j++) ref_position(mesh.at(r + i, c + j), channel, px[i][j], py[i][j]);
-  Wide wx[2] = {Wide(32 - a), Wide(a)}, wy[2] = {Wide(32 - b), Wide(b)};
-  Wide sx = 0, sy = 0;
-  for (int i = 0; i < 2; i++)
-    for (int j = 0; j < 2; j++) {
-      sx += wx[i] * wy[j] * px[i][j];
-      sy += wx[i] * wy[j] * py[i][j];
-    }
-  const int32_t* h = hom.h;
-  Wide u = Wide(h[0]) * sx + Wide(h[1]) * sy + (Wide(h[2]) << 38);
-  Wide v = Wide(h[3]) * sx + Wide(h[4]) * sy + (Wide(h[5]) << 38);
-  Wide w = Wide(h[6]) * sx + Wide(h[7]) * sy + (Wide(h[8]) << 38);
-  bool err = !mesh.row_error.empty() && (mesh.row_error[r] || mesh.row_error[r + 1]);
-  RefCoord out{false, 0, 0};
-  if (w <= 0 || w < (Wide(w_min) << 50) || err) return out;
-  out.valid = true;
-  out.cu = ref_round(u, w);
-  out.cv = ref_round(v, w);
-  return out;
-}
+constexpr int kLineHom = 0, kLineIndex = 324, kJobSrc = 328, kJobWMin = 433, kJobVActive = 465;
+constexpr int kJobHActive = 477, kJobFlip = 489, kJobEpoch = 490, kJobTag = 494, kJobLastBand = 496;
+constexpr int kJobBand = 497, kSrcW = 105, kLineWords = (505 + 31) / 32;
+constexpr int kPairValid = 288, kPairSrc = 294, kPairLast = 399, kPairTag = 400;
+constexpr int kPairEpoch = 402, kPairX = 406, kPairLine = 418, kPairWords = (430 + 31) / 32;
 
 // -----------------------------------------------------------------------------
 // Scenarios
@@ -105,6 +43,15 @@ struct Scenario {
   int                          ties = 0;          // pixels expected to be exact ties
   int                          saturated = 0;     // coordinates expected to saturate
   uint64_t                     reset_after = 0;   // pairs before a reset in mid-traffic
+  std::set<int>                flip_bands;        // H_prev = H_b, as at band 0
+  int                          line_gap_pct = 0;  // cycles without a line offered
+
+  // Homography of output line y
+  LineHom hom_of_line(int y) const {
+    int band = y / 16;
+    bool restart = band == 0 || flip_bands.count(band);
+    return line_hom(restart ? hom[band] : hom[band - 1], hom[band], y % 16);
+  }
 };
 
 std::mt19937_64 rng(0x5eed0c00d);
@@ -253,6 +200,7 @@ std::vector<Scenario> build_scenarios() {
     shifted.h[2] = 128 * 3;
     shifted.h[5] = -128;
     s.hom = {vgm::Homography::identity(), doubled, shifted, doubled};
+    s.flip_bands = {1, 2, 3};
     s.ties = 1;
     list.push_back(s);
   }
@@ -276,6 +224,7 @@ std::vector<Scenario> build_scenarios() {
     small_w.h[8] = 1 << 25;
     small_w.h[6] = 3;
     s.hom = {vgm::Homography::identity(), scale8, small_w, vgm::Homography::identity()};
+    s.flip_bands = {2};
     s.saturated = 1;
     list.push_back(s);
   }
@@ -373,6 +322,29 @@ std::vector<Scenario> build_scenarios() {
     list.push_back(s);
   }
   {
+    // Large changes between bands, with a flip band that restarts the blend
+    Scenario s;
+    s.name = "interp_flip";
+    s.h = 192;
+    s.v = 96;
+    s.mesh = make_mesh(s.h, s.v);
+    fill_grid(s.mesh, 0.0625);
+    for (auto& vertex : s.mesh.v) vertex.du_r = int16_t(rand_int(-900, 900)), vertex.dv_b = 300;
+    for (int b = 0; b < s.v / 16; b++) {
+      vgm::Homography hom = rotation(rand_real(-25, 25), 96, 48, rand_real(0.8, 1.25));
+      hom.h[6] = fix(rand_real(-1.5e-3, 1.5e-3), 40) ^ rand_int(0, 4095);
+      hom.h[7] = fix(rand_real(-1.5e-3, 1.5e-3), 40) ^ rand_int(0, 4095);
+      hom.h[8] = fix(rand_real(0.7, 1.4), 28) ^ rand_int(0, 4095);
+      hom.h[2] ^= rand_int(0, 65535);
+      s.hom.push_back(hom);
+    }
+    s.flip_bands = {3};
+    s.ready_pct = 75;
+    s.mesh_delay_max = 6;
+    s.line_gap_pct = 30;
+    list.push_back(s);
+  }
+  {
     Scenario s;
     s.name = "rate_rotated";
     s.h = 128;
@@ -397,10 +369,10 @@ struct Bench {
   // Mesh row buffer model
   bool     mesh_ready = false;
   int      mesh_delay = 0;
-  int      mesh_line = -1, mesh_parity = -1;
+  int      mesh_line = -1, mesh_tag = -1;
   bool     read_pending = false;
   int      read_row = 0, read_col = 0;
-  const vgm::Mesh* mesh_by_parity[2] = {nullptr, nullptr};
+  const vgm::Mesh* mesh_by_tag[4] = {nullptr, nullptr, nullptr, nullptr};
 
   void error(const char* what) {
     if (errors < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what);
@@ -408,7 +380,7 @@ struct Bench {
   }
 
   void drive_vertex() {
-    const vgm::Mesh* mesh = mesh_by_parity[mesh_parity & 1];
+    const vgm::Mesh* mesh = mesh_by_tag[mesh_tag & 3];
     for (int i = 0; i < 4; i++) top->mesh_coord_rd_vertex[i] = 0;
     top->mesh_coord_rd_error = 0;
     if (!read_pending || !mesh) return;
@@ -428,7 +400,7 @@ struct Bench {
     if (issued) {
       if (!mesh_ready) error("vertex read without mesh ready");
       int row = (mesh_line >> 5) + (top->coord_mesh_rd_lower ? 1 : 0);
-      const vgm::Mesh* mesh = mesh_by_parity[mesh_parity & 1];
+      const vgm::Mesh* mesh = mesh_by_tag[mesh_tag & 3];
       if (!mesh || row >= mesh->rows || int(top->coord_mesh_rd_col) >= mesh->cols)
         error("vertex read outside the mesh");
       else
@@ -436,10 +408,10 @@ struct Bench {
     }
     read_pending = issued;
     int line = top->coord_mesh_line_valid ? int(top->coord_mesh_line) : -1;
-    int parity = top->coord_mesh_frame_parity;
-    if (line != mesh_line || parity != mesh_parity) {
+    int tag = top->coord_mesh_frame_tag;
+    if (line != mesh_line || tag != mesh_tag) {
       mesh_line = line;
-      mesh_parity = parity;
+      mesh_tag = tag;
       mesh_ready = false;
       mesh_delay = delay_max ? rand_int(0, delay_max) : 0;
     } else if (mesh_delay > 0) {
@@ -449,19 +421,23 @@ struct Bench {
     }
   }
 
-  void set_job(const Scenario& s, int band, int parity, int epoch) {
-    auto& job = top->pose_coord_job;
-    for (int i = 0; i < kJobWords; i++) job[i] = 0;
-    for (int i = 0; i < 9; i++) put_bits(job, kJobHom + 32 * i, 32, uint32_t(s.hom[band].h[i]));
-    put_bits(job, kJobSrc, 64, 0x0123456789abcdefull ^ uint64_t(band) << 40);
-    put_bits(job, kJobSrc + 64, kSrcW - 64, 0x5a5a5a5a5ull + band);
-    put_bits(job, kJobWMin, 32, s.w_min);
-    put_bits(job, kJobVActive, 12, s.v);
-    put_bits(job, kJobHActive, 12, s.h);
-    put_bits(job, kJobEpoch, 4, epoch);
-    put_bits(job, kJobParity, 1, parity);
-    put_bits(job, kJobLastBand, 1, band == s.v / 16 - 1);
-    put_bits(job, kJobBand, 8, band);
+  void set_line(const Scenario& s, int band, int index, int tag, int epoch) {
+    auto& line = top->pose_coord_line;
+    for (int i = 0; i < kLineWords; i++) line[i] = 0;
+    LineHom hom = s.hom_of_line(16 * band + index);
+    for (int i = 0; i < 9; i++)
+      put_bits(line, kLineHom + 36 * i, 36, uint64_t(hom.l[i]) & ((uint64_t(1) << 36) - 1));
+    put_bits(line, kLineIndex, 4, index);
+    put_bits(line, kJobSrc, 64, 0x0123456789abcdefull ^ uint64_t(band) << 40);
+    put_bits(line, kJobSrc + 64, kSrcW - 64, 0x5a5a5a5a5ull + band);
+    put_bits(line, kJobWMin, 32, s.w_min);
+    put_bits(line, kJobVActive, 12, s.v);
+    put_bits(line, kJobHActive, 12, s.h);
+    put_bits(line, kJobFlip, 1, s.flip_bands.count(band) ? 1 : 0);
+    put_bits(line, kJobEpoch, 4, epoch);
+    put_bits(line, kJobTag, 2, tag);
+    put_bits(line, kJobLastBand, 1, band == s.v / 16 - 1);
+    put_bits(line, kJobBand, 8, band);
   }
 
   void clock() {
@@ -479,11 +455,13 @@ struct Tally {
 
 bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
   Vvgm_coord_gen* top = tb.top;
-  const int parity = index & 1, epoch = index & 15;
+  const int tag = index & 3, epoch = index & 15;
   const int bands = s.v / 16, pairs_per_line = s.h / 2;
-  tb.mesh_by_parity[parity] = &s.mesh;
+  tb.mesh_by_tag[tag] = &s.mesh;
 
   int      sent = 0, cur_band = 0, cur_line = 0, cur_x = 0;
+  bool     offering = false;
+  uint64_t cross_checked = 0;
   uint64_t pairs = 0, first_cycle = 0, last_cycle = 0, stalled = 0;
   std::set<int> aborted;
   int      abort_step = 0;
@@ -515,12 +493,12 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
     // Inputs for this cycle
     bool ready = rand_int(0, 99) < s.ready_pct;
     top->cache_coord_ready = ready;
-    top->pose_coord_job_valid = 0;
-    if (sent < bands && sent - cur_band < 4 && (sent == 0 || rand_int(0, 3) == 0)) {
-      tb.set_job(s, sent, parity, epoch);
-      top->pose_coord_job_valid = 1;
-      sent++;
+    // Line stream, held until taken
+    if (!offering && sent < 16 * bands && rand_int(0, 99) >= s.line_gap_pct) {
+      tb.set_line(s, sent / 16, sent % 16, tag, epoch);
+      offering = true;
     }
+    top->pose_coord_line_valid = offering;
     top->mesh_coord_ready = tb.mesh_ready;
     top->lb_coord_abort = 0;
     int line_now = 16 * cur_band + cur_line;
@@ -542,6 +520,7 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
     }
     tb.drive_vertex();
     top->eval();
+    bool line_taken = offering && top->coord_pose_line_ready;
 
     // Output stability under backpressure
     std::vector<uint32_t> words;
@@ -587,7 +566,7 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
 
       bool last = x == s.h - 2;
       if (int(get_bits(pw, kPairLast, 1)) != last) tb.error("last_in_line");
-      if (int(get_bits(pw, kPairParity, 1)) != parity) tb.error("frame_parity");
+      if (int(get_bits(pw, kPairTag, 2)) != tag) tb.error("frame_tag");
       if (int(get_bits(pw, kPairEpoch, 4)) != epoch) tb.error("epoch");
       for (int lsb = 0; lsb < kSrcW; lsb += 32) {
         int width = std::min(32, kSrcW - lsb);
@@ -595,16 +574,24 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
           tb.error("src descriptor");
       }
 
-      const vgm::Homography& hom = s.hom[cur_band];
+      const LineHom   hom = s.hom_of_line(line);
+      vgm::Homography plain;
+      const bool      plain_line = as_homography(hom, plain);
       for (int f = 0; f < 6; f++) {
         int      px = x + f / 3, channel = f % 3;
         RefCoord ref = ref_coord(s.mesh, hom, px, line, channel, s.w_min);
-        vgm::Coord model = vgm::warp_coord(s.mesh, hom, px, line, channel, s.w_min);
-        if (model.valid != ref.valid || (ref.valid && (model.cu != ref.cu || model.cv != ref.cv))) {
-          char text[200];
-          std::snprintf(text, sizeof text, "%s: references disagree at (%d, %d) ch %d", s.name.c_str(),
-                        px, line, channel);
-          tb.error(text);
+        // Lines whose homography is a pose-port one are also checked against
+        // the fixed-point warp model
+        if (plain_line) {
+          vgm::Coord model = vgm::warp_coord(s.mesh, plain, px, line, channel, s.w_min);
+          if (model.valid != ref.valid ||
+              (ref.valid && (model.cu != ref.cu || model.cv != ref.cv))) {
+            char text[200];
+            std::snprintf(text, sizeof text, "%s: references disagree at (%d, %d) ch %d",
+                          s.name.c_str(), px, line, channel);
+            tb.error(text);
+          }
+          cross_checked++;
         }
         bool    valid = (get_bits(pw, kPairValid + f, 1) != 0);
         int32_t cu = int32_t(sign_extend(get_bits(pw, 48 * f + 24, 24), 24));
@@ -620,9 +607,8 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
         tally.checked++;
         if (!ref.valid) tally.invalid++;
         if (ref.valid) {
-          vgm::Homogeneous hp = vgm::warp_homogeneous(s.mesh, hom, px, line, channel);
-          Wide num = hp.u * (Wide(1) << 21) + hp.w;
-          if (num % (2 * hp.w) == 0) tally.ties++;
+          Wide num = ref.u * (Wide(1) << 21) + ref.w;
+          if (num % (2 * ref.w) == 0) tally.ties++;
           const int32_t top_code = (1 << 23) - 1, low_code = -(1 << 23);
           if (ref.cu == top_code || ref.cu == low_code || ref.cv == top_code || ref.cv == low_code)
             tally.saturated++;
@@ -639,15 +625,19 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
 
     tb.mesh_edge(s.mesh_delay_max);
     tb.clock();
+    if (line_taken) {
+      offering = false;
+      sent++;
+    }
 
     if (s.reset_after && pairs >= s.reset_after) {
       top->rst_n = 0;
-      top->pose_coord_job_valid = 0;
+      top->pose_coord_line_valid = 0;
       top->lb_coord_abort = 0;
       top->eval();
       for (int i = 0; i < 4; i++) {
         if (top->coord_cache_valid || top->coord_mesh_rd_en || top->coord_mesh_line_valid ||
-            top->coord_timing_line_valid)
+            top->coord_timing_line_valid || top->coord_pose_line_ready)
           tb.error("output active in reset");
         tb.mesh_edge(0);
         tb.clock();
@@ -662,11 +652,12 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
   uint64_t span = last_cycle - first_cycle + 1;
   double   rate = double(pairs) / double(span);
   std::printf("%-14s pairs %6llu  cycles %6llu  pairs/clock %.4f  stalled %6llu  checked %7llu  "
-              "invalid %6llu  ties %5llu  saturated %5llu  dropped %4llu\n",
+              "invalid %6llu  ties %5llu  saturated %5llu  dropped %4llu  model %7llu\n",
               s.name.c_str(), (unsigned long long)pairs, (unsigned long long)span, rate,
               (unsigned long long)stalled, (unsigned long long)tally.checked,
               (unsigned long long)tally.invalid, (unsigned long long)tally.ties,
-              (unsigned long long)tally.saturated, (unsigned long long)tally.dropped);
+              (unsigned long long)tally.saturated, (unsigned long long)tally.dropped,
+              (unsigned long long)cross_checked);
   if (s.measure_rate && span != pairs) tb.error("generator did not sustain one pair per clock");
   if (s.ties && tally.ties == 0) tb.error("no exact ties exercised");
   if (s.saturated && tally.saturated == 0) tb.error("no saturation exercised");
@@ -694,7 +685,7 @@ int main(int argc, char** argv) {
   // Reset
   top->clk = 0;
   top->rst_n = 0;
-  top->pose_coord_job_valid = 0;
+  top->pose_coord_line_valid = 0;
   top->cache_coord_ready = 0;
   top->lb_coord_abort = 0;
   top->mesh_coord_ready = 0;

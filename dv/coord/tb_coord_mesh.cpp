@@ -8,17 +8,18 @@
 
 #include "Vvgm_coord_mesh_harness.h"
 #include "tb_bits.h"
+#include "tb_coord_ref.h"
 #include "verilated.h"
 #include "vgm_warp.h"
 
 namespace {
 
-constexpr int kJobHom = 0, kJobSrc = 288, kJobWMin = 393, kJobVActive = 425, kJobHActive = 437;
-constexpr int kJobEpoch = 450, kJobParity = 454, kJobLastBand = 455, kJobBand = 456;
-constexpr int kJobWords = (464 + 31) / 32;
-constexpr int kCfgPitch = 0, kCfgBase = 16, kCfgV = 51, kCfgH = 63, kCfgParity = 79;
+constexpr int kLineHom = 0, kLineIndex = 324, kJobSrc = 328, kJobWMin = 433, kJobVActive = 465;
+constexpr int kJobHActive = 477, kJobEpoch = 490, kJobTag = 494, kJobLastBand = 496, kJobBand = 497;
+constexpr int kLineWords = (505 + 31) / 32;
+constexpr int kCfgPitch = 0, kCfgBase = 16, kCfgV = 51, kCfgH = 63, kCfgTag = 79;
 constexpr int kBeatError = 256, kBeatLast = 257, kBeatTag = 258, kBeatWords = 9;
-constexpr int kPairValid = 288, kPairLast = 399, kPairParity = 400, kPairX = 405, kPairLine = 417;
+constexpr int kPairValid = 288, kPairLast = 399, kPairTag = 400, kPairX = 406, kPairLine = 418;
 constexpr uint32_t kWMin = 0x1000;
 
 std::mt19937_64 rng(0xc0de5a7e);
@@ -27,12 +28,16 @@ double rand_real(double lo, double hi) { return std::uniform_real_distribution<d
 int32_t fix(double value, int frac) { return int32_t(std::llround(std::ldexp(value, frac))); }
 
 struct Frame {
-  int                          parity, h, v;
+  int                          tag, h, v;
   uint64_t                     base;
   uint32_t                     pitch;
   int                          error_row;
   vgm::Mesh                    mesh;
   std::vector<vgm::Homography> hom;
+  LineHom hom_of_line(int y) const {
+    int band = y / 16;
+    return line_hom(band == 0 ? hom[0] : hom[band - 1], hom[band], y % 16);
+  }
 };
 
 struct Burst {
@@ -65,7 +70,7 @@ int main(int argc, char** argv) {
   std::vector<Frame>   frames;
   for (int f = 0; f < 3; f++) {
     Frame fr;
-    fr.parity = f & 1;
+    fr.tag = f;
     fr.h = 128 + 32 * f;
     fr.v = 64;
     fr.base = 0x10000 * uint64_t(f + 1) + 0xfc0 - 32 * f;
@@ -112,19 +117,23 @@ int main(int argc, char** argv) {
     put_bits(top->timing_mesh_frame, kCfgBase, 35, fr.base >> 5);
     put_bits(top->timing_mesh_frame, kCfgV, 12, fr.v);
     put_bits(top->timing_mesh_frame, kCfgH, 12, fr.h);
-    put_bits(top->timing_mesh_frame, kCfgParity, 1, fr.parity);
+    put_bits(top->timing_mesh_frame, kCfgTag, 2, fr.tag);
   };
-  auto set_job = [&](const Frame& fr, int band) {
-    for (int i = 0; i < kJobWords; i++) top->pose_coord_job[i] = 0;
-    for (int i = 0; i < 9; i++) put_bits(top->pose_coord_job, kJobHom + 32 * i, 32, uint32_t(fr.hom[band].h[i]));
-    put_bits(top->pose_coord_job, kJobSrc, 32, 0x1234567);
-    put_bits(top->pose_coord_job, kJobWMin, 32, kWMin);
-    put_bits(top->pose_coord_job, kJobVActive, 12, fr.v);
-    put_bits(top->pose_coord_job, kJobHActive, 12, fr.h);
-    put_bits(top->pose_coord_job, kJobEpoch, 4, 0);
-    put_bits(top->pose_coord_job, kJobParity, 1, fr.parity);
-    put_bits(top->pose_coord_job, kJobLastBand, 1, band == fr.v / 16 - 1);
-    put_bits(top->pose_coord_job, kJobBand, 8, band);
+  auto set_line = [&](const Frame& fr, int band, int index) {
+    for (int i = 0; i < kLineWords; i++) top->pose_coord_line[i] = 0;
+    LineHom hom = fr.hom_of_line(16 * band + index);
+    for (int i = 0; i < 9; i++)
+      put_bits(top->pose_coord_line, kLineHom + 36 * i, 36,
+               uint64_t(hom.l[i]) & ((uint64_t(1) << 36) - 1));
+    put_bits(top->pose_coord_line, kLineIndex, 4, index);
+    put_bits(top->pose_coord_line, kJobSrc, 32, 0x1234567);
+    put_bits(top->pose_coord_line, kJobWMin, 32, kWMin);
+    put_bits(top->pose_coord_line, kJobVActive, 12, fr.v);
+    put_bits(top->pose_coord_line, kJobHActive, 12, fr.h);
+    put_bits(top->pose_coord_line, kJobEpoch, 4, 0);
+    put_bits(top->pose_coord_line, kJobTag, 2, fr.tag);
+    put_bits(top->pose_coord_line, kJobLastBand, 1, band == fr.v / 16 - 1);
+    put_bits(top->pose_coord_line, kJobBand, 8, band);
   };
 
   // Reset
@@ -139,6 +148,8 @@ int main(int argc, char** argv) {
   int      bands_done = 0, jobs_sent = 0, error_pulses = 0;
   uint64_t pairs = 0, checked = 0, invalid = 0;
   bool     first = true;
+  int      issued_frame = 0, issued_band = 0, line_index = 16;
+  top->pose_coord_line_valid = 0;
 
   while (out_frame < int(frames.size())) {
     if (cycle > 600000) {
@@ -147,23 +158,29 @@ int main(int argc, char** argv) {
       break;
     }
 
-    // Frame rollover with the first job and with every frame's last band job
+    // Frame rollover with the first job and with every frame's last band
+    // job, then the band's sixteen lines
     top->timing_mesh_rollover = 0;
-    top->pose_coord_job_valid = 0;
     if (first) {
       set_cfg(frames[0]);
       top->timing_mesh_rollover = 1;
       first = false;
-    } else if (job_frame < int(frames.size()) && jobs_sent - bands_done < 4 && rand_int(0, 7) == 0) {
+    } else if (line_index == 16 && job_frame < int(frames.size()) && jobs_sent - bands_done < 4 &&
+               rand_int(0, 7) == 0) {
       const Frame& fr = frames[job_frame];
-      set_job(fr, job_band);
-      top->pose_coord_job_valid = 1;
+      issued_frame = job_frame;
+      issued_band = job_band;
+      line_index = 0;
       jobs_sent++;
       if (job_band == fr.v / 16 - 1 && job_frame + 1 < int(frames.size())) {
         set_cfg(frames[job_frame + 1]);
         top->timing_mesh_rollover = 1;
       }
       if (++job_band == fr.v / 16) job_band = 0, job_frame++;
+    }
+    if (line_index < 16 && !top->pose_coord_line_valid) {
+      set_line(frames[issued_frame], issued_band, line_index);
+      top->pose_coord_line_valid = 1;
     }
 
     // Memory
@@ -195,6 +212,7 @@ int main(int argc, char** argv) {
     bool ready = rand_int(0, 99) < 80;
     top->cache_coord_ready = ready;
     top->eval();
+    bool line_taken = top->pose_coord_line_valid && top->coord_pose_line_ready;
 
     if (top->mesh_axi_req_valid && top->axi_mesh_req_ready) {
       uint64_t req = top->mesh_axi_req;
@@ -211,7 +229,7 @@ int main(int argc, char** argv) {
       const Frame& fr = frames[out_frame];
       const auto&  pw = top->coord_cache_pair;
       int          line = int(get_bits(pw, kPairLine, 12)), x = int(get_bits(pw, kPairX, 12));
-      if (line != out_line || x != out_x || int(get_bits(pw, kPairParity, 1)) != fr.parity) {
+      if (line != out_line || x != out_x || int(get_bits(pw, kPairTag, 2)) != fr.tag) {
         char text[120];
         std::snprintf(text, sizeof text, "pair (%d, %d) expected (%d, %d) of frame %d", line, x,
                       out_line, out_x, out_frame);
@@ -220,7 +238,7 @@ int main(int argc, char** argv) {
       }
       if (bool(get_bits(pw, kPairLast, 1)) != (x == fr.h - 2)) error("last_in_line");
       for (int f = 0; f < 6; f++) {
-        vgm::Coord model = vgm::warp_coord(fr.mesh, fr.hom[line / 16], x + f / 3, line, f % 3, kWMin);
+        RefCoord   model = ref_coord(fr.mesh, fr.hom_of_line(line), x + f / 3, line, f % 3, kWMin);
         bool       valid = get_bits(pw, kPairValid + f, 1) != 0;
         int32_t    cu = int32_t(sign_extend(get_bits(pw, 48 * f + 24, 24), 24));
         int32_t    cv = int32_t(sign_extend(get_bits(pw, 48 * f, 24), 24));
@@ -242,6 +260,10 @@ int main(int argc, char** argv) {
       }
     }
     clock();
+    if (line_taken) {
+      top->pose_coord_line_valid = 0;
+      line_index++;
+    }
   }
 
   top->final();

@@ -8,8 +8,9 @@ module vgm_coord_mesh_harness
   input  logic        rst_n,
   input  logic        timing_mesh_rollover,
   input  frame_cfg_t  timing_mesh_frame,
-  input  logic        pose_coord_job_valid,
-  input  coord_job_t  pose_coord_job,
+  input  logic        pose_coord_line_valid,
+  output logic        coord_pose_line_ready,
+  input  coord_line_t pose_coord_line,
   output logic        mesh_axi_req_valid,
   input  logic        axi_mesh_req_ready,
   output mesh_req_t   mesh_axi_req,
@@ -21,51 +22,52 @@ module vgm_coord_mesh_harness
   output logic        mesh_regs_error
 );
 
-  logic                          coord_mesh_line_valid;
-  logic         [    LINE_W-1:0] coord_mesh_line;
-  logic                          coord_mesh_frame_parity;
-  logic                          mesh_coord_ready;
-  logic                          coord_mesh_rd_en;
-  logic                          coord_mesh_rd_lower;
-  logic         [MESH_COL_W-1:0] coord_mesh_rd_col;
-  mesh_vertex_t                  mesh_coord_rd_vertex;
-  logic                          mesh_coord_rd_error;
+  logic                           coord_mesh_line_valid;
+  logic         [     LINE_W-1:0] coord_mesh_line;
+  logic         [FRAME_TAG_W-1:0] coord_mesh_frame_tag;
+  logic                           mesh_coord_ready;
+  logic                           coord_mesh_rd_en;
+  logic                           coord_mesh_rd_lower;
+  logic         [ MESH_COL_W-1:0] coord_mesh_rd_col;
+  mesh_vertex_t                   mesh_coord_rd_vertex;
+  logic                           mesh_coord_rd_error;
   // The deadline slack is not modeled here.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          coord_timing_line_valid;
-  logic         [    LINE_W-1:0] coord_timing_line;
+  logic                           coord_timing_line_valid;
+  logic         [     LINE_W-1:0] coord_timing_line;
   /* verilator lint_on UNUSEDSIGNAL */
 
   vgm_mesh_fetch u_mesh_fetch (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .timing_mesh_rollover   (timing_mesh_rollover),
-    .timing_mesh_frame      (timing_mesh_frame),
-    .mesh_axi_req_valid     (mesh_axi_req_valid),
-    .axi_mesh_req_ready     (axi_mesh_req_ready),
-    .mesh_axi_req           (mesh_axi_req),
-    .axi_mesh_beat_valid    (axi_mesh_beat_valid),
-    .axi_mesh_beat          (axi_mesh_beat),
-    .coord_mesh_line_valid  (coord_mesh_line_valid),
-    .coord_mesh_line        (coord_mesh_line),
-    .coord_mesh_frame_parity(coord_mesh_frame_parity),
-    .mesh_coord_ready       (mesh_coord_ready),
-    .coord_mesh_rd_en       (coord_mesh_rd_en),
-    .coord_mesh_rd_lower    (coord_mesh_rd_lower),
-    .coord_mesh_rd_col      (coord_mesh_rd_col),
-    .mesh_coord_rd_vertex   (mesh_coord_rd_vertex),
-    .mesh_coord_rd_error    (mesh_coord_rd_error),
-    .mesh_regs_error        (mesh_regs_error)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .timing_mesh_rollover (timing_mesh_rollover),
+    .timing_mesh_frame    (timing_mesh_frame),
+    .mesh_axi_req_valid   (mesh_axi_req_valid),
+    .axi_mesh_req_ready   (axi_mesh_req_ready),
+    .mesh_axi_req         (mesh_axi_req),
+    .axi_mesh_beat_valid  (axi_mesh_beat_valid),
+    .axi_mesh_beat        (axi_mesh_beat),
+    .coord_mesh_line_valid(coord_mesh_line_valid),
+    .coord_mesh_line      (coord_mesh_line),
+    .coord_mesh_frame_tag (coord_mesh_frame_tag),
+    .mesh_coord_ready     (mesh_coord_ready),
+    .coord_mesh_rd_en     (coord_mesh_rd_en),
+    .coord_mesh_rd_lower  (coord_mesh_rd_lower),
+    .coord_mesh_rd_col    (coord_mesh_rd_col),
+    .mesh_coord_rd_vertex (mesh_coord_rd_vertex),
+    .mesh_coord_rd_error  (mesh_coord_rd_error),
+    .mesh_regs_error      (mesh_regs_error)
   );
 
   vgm_coord_gen u_coord_gen (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .pose_coord_job_valid   (pose_coord_job_valid),
-    .pose_coord_job         (pose_coord_job),
+    .pose_coord_line_valid  (pose_coord_line_valid),
+    .coord_pose_line_ready  (coord_pose_line_ready),
+    .pose_coord_line        (pose_coord_line),
     .coord_mesh_line_valid  (coord_mesh_line_valid),
     .coord_mesh_line        (coord_mesh_line),
-    .coord_mesh_frame_parity(coord_mesh_frame_parity),
+    .coord_mesh_frame_tag   (coord_mesh_frame_tag),
     .mesh_coord_ready       (mesh_coord_ready),
     .coord_mesh_rd_en       (coord_mesh_rd_en),
     .coord_mesh_rd_lower    (coord_mesh_rd_lower),

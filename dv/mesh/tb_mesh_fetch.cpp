@@ -17,7 +17,7 @@ namespace {
 // -----------------------------------------------------------------------------
 // Port layouts, bit 0 first
 // -----------------------------------------------------------------------------
-constexpr int kCfgPitch = 0, kCfgBase = 16, kCfgV = 51, kCfgH = 63, kCfgEpoch = 75, kCfgParity = 79;
+constexpr int kCfgPitch = 0, kCfgBase = 16, kCfgV = 51, kCfgH = 63, kCfgEpoch = 75, kCfgTag = 79;
 constexpr int kBeatError = 256, kBeatLast = 257, kBeatTag = 258, kBeatWords = 9;
 constexpr uint64_t kMemBytes = 1 << 22;
 
@@ -25,7 +25,7 @@ std::mt19937_64 rng(0x3e5bf37c4);
 int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
 
 struct Frame {
-  int      parity, h, v;
+  int      tag, h, v;
   uint64_t base;    // bytes, 32-byte aligned
   uint32_t pitch;   // bytes
   int      error_row;   // -1 for none
@@ -100,8 +100,8 @@ int main(int argc, char** argv) {
   tb.frames = {
       {0, 256, 128, 0x001000 - 0x120, 1120, -1},
       {1, 256, 128, 0x040000 + 0xfa0, 320, 2},
-      {0, 2160, 96, 0x080000 - 0x40, 1120, -1},
-      {1, 208, 160, 0x100000 + 0x7e0, 4096 + 32, 5},
+      {2, 2160, 96, 0x080000 - 0x40, 1120, -1},
+      {3, 208, 160, 0x100000 + 0x7e0, 4096 + 32, 5},
       {0, 256, 64, 0x200000 - 0x20, 1120, -1},
   };
   for (const Frame& f : tb.frames)
@@ -114,7 +114,7 @@ int main(int argc, char** argv) {
     put_bits(top->timing_mesh_frame, kCfgV, 12, f.v);
     put_bits(top->timing_mesh_frame, kCfgH, 12, f.h);
     put_bits(top->timing_mesh_frame, kCfgEpoch, 4, 0);
-    put_bits(top->timing_mesh_frame, kCfgParity, 1, f.parity);
+    put_bits(top->timing_mesh_frame, kCfgTag, 2, f.tag);
   };
 
   // Reset
@@ -201,7 +201,7 @@ int main(int argc, char** argv) {
     top->coord_mesh_rd_en = 0;
     top->coord_mesh_line_valid = started;
     top->coord_mesh_line = line;
-    top->coord_mesh_frame_parity = fr.parity;
+    top->coord_mesh_frame_tag = fr.tag;
     if (settle > 0) {
       settle--;
     } else if (!reading && top->mesh_coord_ready) {

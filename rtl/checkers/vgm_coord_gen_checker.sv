@@ -3,24 +3,29 @@
 // =============================================================================
 module vgm_coord_gen_checker
   import vgm_pkg::*;
+  import vgm_coord_pkg::*;
 (
-  input logic                     clk,
-  input logic                     rst_n,
-  input logic                     pose_coord_job_valid,
-  input logic                     job_push_ready,
-  input logic        [       2:0] job_count,
-  input logic                     setup_cell_push,
-  input logic                     cell_push_ready,
-  input logic                     coord_mesh_line_valid,
-  input logic        [LINE_W-1:0] coord_mesh_line,
-  input logic                     coord_mesh_frame_parity,
-  input logic                     mesh_coord_ready,
-  input logic                     coord_mesh_rd_en,
-  input logic                     coord_cache_valid,
-  input logic                     cache_coord_ready,
-  input coord_pair_t              coord_cache_pair,
-  input logic                     xform_start,
-  input logic                     xform_running
+  input logic                          clk,
+  input logic                          rst_n,
+  input logic                          pose_coord_line_valid,
+  input logic                          coord_pose_line_ready,
+  input coord_line_t                   pose_coord_line,
+  input logic                          line_receive_open,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input band_entry_t                   line_receive_entry,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic                          setup_cell_push,
+  input logic                          cell_push_ready,
+  input logic                          coord_mesh_line_valid,
+  input logic        [     LINE_W-1:0] coord_mesh_line,
+  input logic        [FRAME_TAG_W-1:0] coord_mesh_frame_tag,
+  input logic                          mesh_coord_ready,
+  input logic                          coord_mesh_rd_en,
+  input logic                          coord_cache_valid,
+  input logic                          cache_coord_ready,
+  input coord_pair_t                   coord_cache_pair,
+  input logic                          xform_start,
+  input logic                          xform_running
 );
 
   // ---------------------------------------------------------------------------
@@ -41,14 +46,53 @@ module vgm_coord_gen_checker
     coord_cache_valid |-> !coord_cache_pair.tag.x[0]);
 
   // ---------------------------------------------------------------------------
+  // Line stream
+  // ---------------------------------------------------------------------------
+  logic line_linear;
+
+  always_comb begin
+    line_linear = 1'b1;
+    for (int i = 0; i < NUM_COEFFS; i++) begin
+      if ($signed(
+              pose_coord_line.hom[i]
+          ) != $signed(
+              line_receive_entry.first[i]
+          ) + $signed(
+              LCOEFF_W'(pose_coord_line.line_in_band)
+          ) * $signed(
+              LCOEFF_W'($signed(line_receive_entry.diff[i]))
+          )) begin
+        line_linear = 1'b0;
+      end
+    end
+  end
+
+  a_line_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pose_coord_line_valid && !coord_pose_line_ready |=> pose_coord_line_valid);
+
+  a_line_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pose_coord_line_valid && !coord_pose_line_ready |=> pose_coord_line == $past(
+      pose_coord_line
+  ));
+
+  a_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pose_coord_line_valid |-> (line_receive_open ?
+      (5'(pose_coord_line.line_in_band) == line_receive_entry.received) &&
+      (pose_coord_line.job == line_receive_entry.job) :
+      (pose_coord_line.line_in_band == '0)));
+
+  // Lines 2 to 15 are rebuilt from line 0 and the step, so they must lie on it
+  a_line_linear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pose_coord_line_valid && line_receive_open && (line_receive_entry.received >= 5'd2) |->
+      line_linear);
+
+  // ---------------------------------------------------------------------------
   // Queues
   // ---------------------------------------------------------------------------
-  a_job_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pose_coord_job_valid |-> job_push_ready);
-
-  a_job_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) job_count <= 3'd4);
-
   a_cell_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) setup_cell_push |-> cell_push_ready);
 
@@ -66,12 +110,12 @@ module vgm_coord_gen_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     coord_mesh_rd_en |-> (coord_mesh_line == $past(
       coord_mesh_line
-  )) && (coord_mesh_frame_parity == $past(
-      coord_mesh_frame_parity
+  )) && (coord_mesh_frame_tag == $past(
+      coord_mesh_frame_tag
   )) && (coord_mesh_line == $past(
       coord_mesh_line, 2
-  )) && (coord_mesh_frame_parity == $past(
-      coord_mesh_frame_parity, 2
+  )) && (coord_mesh_frame_tag == $past(
+      coord_mesh_frame_tag, 2
   )));
 
   a_line_valid_kept :
@@ -81,21 +125,23 @@ module vgm_coord_gen_checker
 endmodule
 
 bind vgm_coord_gen vgm_coord_gen_checker u_coord_gen_checker (
-  .clk                    (clk),
-  .rst_n                  (rst_n),
-  .pose_coord_job_valid   (pose_coord_job_valid),
-  .job_push_ready         (job_push_ready),
-  .job_count              (job_count),
-  .setup_cell_push        (setup_cell_push),
-  .cell_push_ready        (cell_push_ready),
-  .coord_mesh_line_valid  (coord_mesh_line_valid),
-  .coord_mesh_line        (coord_mesh_line),
-  .coord_mesh_frame_parity(coord_mesh_frame_parity),
-  .mesh_coord_ready       (mesh_coord_ready),
-  .coord_mesh_rd_en       (coord_mesh_rd_en),
-  .coord_cache_valid      (coord_cache_valid),
-  .cache_coord_ready      (cache_coord_ready),
-  .coord_cache_pair       (coord_cache_pair),
-  .xform_start            (u_setup.qpos_valid_q),
-  .xform_running          (u_setup.xform_running_q)
+  .clk                  (clk),
+  .rst_n                (rst_n),
+  .pose_coord_line_valid(pose_coord_line_valid),
+  .coord_pose_line_ready(coord_pose_line_ready),
+  .pose_coord_line      (pose_coord_line),
+  .line_receive_open    (u_lines.receive_open_q),
+  .line_receive_entry   (u_lines.entry[u_lines.receive_q]),
+  .setup_cell_push      (setup_cell_push),
+  .cell_push_ready      (cell_push_ready),
+  .coord_mesh_line_valid(coord_mesh_line_valid),
+  .coord_mesh_line      (coord_mesh_line),
+  .coord_mesh_frame_tag (coord_mesh_frame_tag),
+  .mesh_coord_ready     (mesh_coord_ready),
+  .coord_mesh_rd_en     (coord_mesh_rd_en),
+  .coord_cache_valid    (coord_cache_valid),
+  .cache_coord_ready    (cache_coord_ready),
+  .coord_cache_pair     (coord_cache_pair),
+  .xform_start          (u_setup.qpos_valid_q),
+  .xform_running        (u_setup.xform_running_q)
 );

@@ -7,9 +7,9 @@ module vgm_coord_divide
 (
   input  logic                     clk,
   input  logic                     div_en,
-  input  logic signed  [PIX_W-1:0] div_u,      // 2^-54 texel
+  input  logic signed  [PIX_W-1:0] div_u,      // 2^-58 texel
   input  logic signed  [PIX_W-1:0] div_v,
-  input  logic signed  [PIX_W-1:0] div_w,      // 2^-66
+  input  logic signed  [PIX_W-1:0] div_w,      // 2^-70
   input  logic         [     31:0] div_w_min,  // unsigned 16.16
   input  logic                     div_error,
   output logic                     div_valid,
@@ -19,14 +19,15 @@ module vgm_coord_divide
   // The code is floor(2^20 U / W + 1/2). U and W are shifted together until W
   // is normalized, the reciprocal gives k = floor(estimate) with an error
   // below 1/2, and the sign of 2^21 U - (2k + 1) W picks k or k + 1. That
-  // difference is below 2W < 2^76 in magnitude, so 78 bits of it suffice.
+  // difference is below 2W < 2^(PIX_W) in magnitude, so PIX_W + 2 bits of it
+  // suffice.
   localparam int unsigned WMAG_W = PIX_W - 1;  // W magnitude when positive
-  localparam int unsigned NORM_W = 80;  // shifted U and V
+  localparam int unsigned NORM_W = PIX_W + 4;  // shifted U and V
   localparam int unsigned SHIFT_W = 7;
-  localparam int unsigned TOP_W = 34;  // NORM_W bits 79:46
+  localparam int unsigned TOP_W = 34;  // top bits of the shifted U and V
   localparam int unsigned EST_W = TOP_W + 33;
   localparam int unsigned K_W = EST_W - 38;
-  localparam int unsigned LOW_U_W = 78 - 21;
+  localparam int unsigned LOW_U_W = PIX_W + 2 - 21;
 
   typedef struct packed {
     logic               valid;
@@ -35,11 +36,11 @@ module vgm_coord_divide
     logic [LOW_U_W-1:0] low;
   } numer_t;
 
-  function automatic logic [SHIFT_W-1:0] lead_zeros75(input logic [WMAG_W-1:0] value);
-    lead_zeros75 = SHIFT_W'(WMAG_W);
+  function automatic logic [SHIFT_W-1:0] lead_zeros(input logic [WMAG_W-1:0] value);
+    lead_zeros = SHIFT_W'(WMAG_W);
     for (int i = 0; i < WMAG_W; i++) begin
       if (value[i]) begin
-        lead_zeros75 = SHIFT_W'(WMAG_W - 1 - i);
+        lead_zeros = SHIFT_W'(WMAG_W - 1 - i);
       end
     end
   endfunction
@@ -69,12 +70,12 @@ module vgm_coord_divide
   logic                      w_above_min;
 
   assign w_positive  = !div_w[PIX_W-1] && (div_w != '0);
-  assign w_above_min = {7'b0, div_w[WMAG_W-1:50]} >= div_w_min;
+  assign w_above_min = 32'(div_w[WMAG_W-1:W_MIN_SHIFT]) >= div_w_min;
 
   always_ff @(posedge clk) begin
     if (div_en) begin
       valid1_q <= w_positive && w_above_min && !div_error;
-      shift1_q <= lead_zeros75(div_w[WMAG_W-1:0]);
+      shift1_q <= lead_zeros(div_w[WMAG_W-1:0]);
       run_u1_q <= sign_run(div_u);
       run_v1_q <= sign_run(div_v);
       u1_q     <= div_u;

@@ -5,57 +5,59 @@ module vgm_coord_gen
   import vgm_pkg::*;
   import vgm_coord_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          pose_coord_job_valid,
-  input  coord_job_t                    pose_coord_job,
-  output logic                          coord_mesh_line_valid,
-  output logic         [    LINE_W-1:0] coord_mesh_line,
-  output logic                          coord_mesh_frame_parity,
-  input  logic                          mesh_coord_ready,
-  output logic                          coord_mesh_rd_en,
-  output logic                          coord_mesh_rd_lower,
-  output logic         [MESH_COL_W-1:0] coord_mesh_rd_col,
-  input  mesh_vertex_t                  mesh_coord_rd_vertex,
-  input  logic                          mesh_coord_rd_error,
-  output logic                          coord_cache_valid,
-  input  logic                          cache_coord_ready,
-  output coord_pair_t                   coord_cache_pair,
-  input  logic                          lb_coord_abort,
-  input  logic         [    LINE_W-1:0] lb_coord_abort_line,
-  output logic                          coord_timing_line_valid,
-  output logic         [    LINE_W-1:0] coord_timing_line
+  input  logic                           clk,
+  input  logic                           rst_n,
+  input  logic                           pose_coord_line_valid,
+  output logic                           coord_pose_line_ready,
+  input  coord_line_t                    pose_coord_line,
+  output logic                           coord_mesh_line_valid,
+  output logic         [     LINE_W-1:0] coord_mesh_line,
+  output logic         [FRAME_TAG_W-1:0] coord_mesh_frame_tag,
+  input  logic                           mesh_coord_ready,
+  output logic                           coord_mesh_rd_en,
+  output logic                           coord_mesh_rd_lower,
+  output logic         [ MESH_COL_W-1:0] coord_mesh_rd_col,
+  input  mesh_vertex_t                   mesh_coord_rd_vertex,
+  input  logic                           mesh_coord_rd_error,
+  output logic                           coord_cache_valid,
+  input  logic                           cache_coord_ready,
+  output coord_pair_t                    coord_cache_pair,
+  input  logic                           lb_coord_abort,
+  input  logic         [     LINE_W-1:0] lb_coord_abort_line,
+  output logic                           coord_timing_line_valid,
+  output logic         [     LINE_W-1:0] coord_timing_line
 );
 
-  localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned PIPE_LEN = STEP_LAT + DIV_LAT;
   localparam int unsigned HALF_LINE = 1 << (LINE_W - 1);
 
   // ---------------------------------------------------------------------------
-  // Job queue
+  // Line homographies
   // ---------------------------------------------------------------------------
-  // Queue status is read only by the bound checker.
+  logic                             lines_setup_valid;
+  band_job_t                        lines_setup_job;
+  logic        [LINE_IN_BAND_W-1:0] lines_setup_index;
+  line_hom_t                        lines_setup_first;
+  hom_diff_t                        lines_setup_diff;
+  logic                             setup_lines_take;
+  // The trace reads the held bands.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [2:0] job_count;
-  logic             job_push_ready;
+  band_entry_t [  BAND_ENTRIES-1:0] lines_trace_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             job_setup_valid;
-  coord_job_t       job_setup_job;
-  logic             setup_job_pop;
 
-  vgm_fifo #(
-    .WIDTH($bits(coord_job_t)),
-    .DEPTH(JOB_DEPTH)
-  ) u_job_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(pose_coord_job_valid),
-    .push_ready(job_push_ready),
-    .push_data (pose_coord_job),
-    .pop_valid (job_setup_valid),
-    .pop_ready (setup_job_pop),
-    .pop_data  (job_setup_job),
-    .fifo_count(job_count)
+  vgm_coord_lines u_lines (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .pose_coord_line_valid(pose_coord_line_valid),
+    .coord_pose_line_ready(coord_pose_line_ready),
+    .pose_coord_line      (pose_coord_line),
+    .lines_setup_valid    (lines_setup_valid),
+    .lines_setup_job      (lines_setup_job),
+    .lines_setup_index    (lines_setup_index),
+    .lines_setup_first    (lines_setup_first),
+    .lines_setup_diff     (lines_setup_diff),
+    .setup_lines_take     (setup_lines_take),
+    .lines_trace_entry    (lines_trace_entry)
   );
 
   // ---------------------------------------------------------------------------
@@ -71,25 +73,28 @@ module vgm_coord_gen
   cell_t              setup_cell;
 
   vgm_coord_setup u_setup (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .job_setup_valid        (job_setup_valid),
-    .job_setup_job          (job_setup_job),
-    .setup_job_pop          (setup_job_pop),
-    .abort_setup_valid      (abort_valid_q),
-    .abort_setup_line       (abort_line_q),
-    .coord_mesh_line_valid  (coord_mesh_line_valid),
-    .coord_mesh_line        (coord_mesh_line),
-    .coord_mesh_frame_parity(coord_mesh_frame_parity),
-    .mesh_coord_ready       (mesh_coord_ready),
-    .coord_mesh_rd_en       (coord_mesh_rd_en),
-    .coord_mesh_rd_lower    (coord_mesh_rd_lower),
-    .coord_mesh_rd_col      (coord_mesh_rd_col),
-    .mesh_coord_rd_vertex   (mesh_coord_rd_vertex),
-    .mesh_coord_rd_error    (mesh_coord_rd_error),
-    .cell_setup_count       (cell_count),
-    .setup_cell_push        (setup_cell_push),
-    .setup_cell             (setup_cell)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .lines_setup_valid    (lines_setup_valid),
+    .lines_setup_job      (lines_setup_job),
+    .lines_setup_index    (lines_setup_index),
+    .lines_setup_first    (lines_setup_first),
+    .lines_setup_diff     (lines_setup_diff),
+    .setup_lines_take     (setup_lines_take),
+    .abort_setup_valid    (abort_valid_q),
+    .abort_setup_line     (abort_line_q),
+    .coord_mesh_line_valid(coord_mesh_line_valid),
+    .coord_mesh_line      (coord_mesh_line),
+    .coord_mesh_frame_tag (coord_mesh_frame_tag),
+    .mesh_coord_ready     (mesh_coord_ready),
+    .coord_mesh_rd_en     (coord_mesh_rd_en),
+    .coord_mesh_rd_lower  (coord_mesh_rd_lower),
+    .coord_mesh_rd_col    (coord_mesh_rd_col),
+    .mesh_coord_rd_vertex (mesh_coord_rd_vertex),
+    .mesh_coord_rd_error  (mesh_coord_rd_error),
+    .cell_setup_count     (cell_count),
+    .setup_cell_push      (setup_cell_push),
+    .setup_cell           (setup_cell)
   );
 
   // ---------------------------------------------------------------------------
@@ -144,7 +149,7 @@ module vgm_coord_gen
     issue_ctx.tag.line         = head_cell.head.line;
     issue_ctx.tag.x            = head_cell.head.x + LINE_W'({pair_index_q, 1'b0});
     issue_ctx.tag.epoch        = head_cell.head.epoch;
-    issue_ctx.tag.frame_parity = head_cell.head.frame_parity;
+    issue_ctx.tag.frame_tag    = head_cell.head.frame_tag;
     issue_ctx.tag.last_in_line = head_cell.head.last_in_line && last_pair;
     issue_ctx.src              = head_cell.head.src;
     issue_ctx.w_min            = head_cell.head.w_min;

@@ -9,17 +9,21 @@ package vgm_coord_pkg;
   // Fixed-point widths
   // ---------------------------------------------------------------------------
   // Channel position P in units of 2^-16 texel, 32 x interpolated position
-  // in 2^-21, transformed vertex (U, V in 2^-49, W in 2^-61) and the per-pixel
-  // values 32 x (32 - b) weighted (U, V in 2^-54, W in 2^-66).
+  // in 2^-21, transformed vertex (U, V in 2^-53, W in 2^-65) and the per-pixel
+  // values 32 x (32 - b) weighted (U, V in 2^-58, W in 2^-70). The line
+  // homography is 16 H_line, so every value is 16 times the true one and the
+  // ratios U / W and V / W are unchanged.
   localparam int unsigned POS_W = 33;
   localparam int unsigned WEIGHT_W = 6;
   localparam int unsigned QPOS_W = 38;
-  localparam int unsigned PROD_W = 70;
-  localparam int unsigned VTX_W = 71;
-  localparam int unsigned DELTA_W = 72;
-  localparam int unsigned INC_W = 73;
-  localparam int unsigned PIX_W = 76;
+  localparam int unsigned PROD_W = LCOEFF_W + QPOS_W;
+  localparam int unsigned VTX_W = PROD_W + 1;
+  localparam int unsigned DELTA_W = VTX_W + 1;
+  localparam int unsigned INC_W = DELTA_W + 1;
+  localparam int unsigned PIX_W = VTX_W + 5;
   localparam int unsigned CONST_SHIFT = 33;  // h02, h12, h22 to the product scale
+  localparam int unsigned W_MIN_SHIFT = 50 + HOM_EXTRA_W;  // W_MIN 16.16 to the W scale
+  localparam int unsigned DIFF_W = COEFF_W + 1;  // line-to-line homography step
 
   localparam int unsigned NUM_CHAN = 3;
   localparam int unsigned NUM_QTY = 9;  // 3 * channel + {0 U, 1 V, 2 W}
@@ -47,7 +51,7 @@ package vgm_coord_pkg;
     logic [PAIRS_W-1:0]     pairs;
     logic                   last_in_line;
     logic [EPOCH_TAG_W-1:0] epoch;
-    logic                   frame_parity;
+    logic [FRAME_TAG_W-1:0] frame_tag;
     logic                   error;         // a vertex of the cell had a read error
     logic [31:0]            w_min;
     src_desc_t              src;
@@ -57,6 +61,29 @@ package vgm_coord_pkg;
     cell_head_t               head;
     cell_step_t [NUM_QTY-1:0] step;
   } cell_t;
+
+  // Per-line homography step of one band, H_b - H_prev
+  typedef logic [NUM_COEFFS-1:0][DIFF_W-1:0] hom_diff_t;
+
+  // One band of line homographies
+  localparam int unsigned BAND_ENTRIES = 2;
+
+  typedef struct packed {
+    logic       valid;
+    logic [4:0] received;  // lines of the band taken from the stream
+    band_job_t  job;
+    line_hom_t  first;     // line 0
+    hom_diff_t  diff;      // line l is first + l diff
+  } band_entry_t;
+
+  // Line context held by the setup while the line's columns are in flight
+  typedef struct packed {
+    logic [FRAME_TAG_W-1:0] frame_tag;
+    logic [EPOCH_TAG_W-1:0] epoch;
+    logic [LINE_W-1:0]      h_active;
+    logic [31:0]            w_min;
+    src_desc_t              src;
+  } line_info_t;
 
   // Pair context carried beside the pixel arithmetic
   typedef struct packed {

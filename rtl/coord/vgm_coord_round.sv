@@ -7,8 +7,8 @@ module vgm_coord_round
 #(
   parameter int unsigned K_W     = 29,
   parameter int unsigned EST_W   = 67,
-  parameter int unsigned WMAG_W  = 75,
-  parameter int unsigned LOW_U_W = 57
+  parameter int unsigned WMAG_W  = 79,
+  parameter int unsigned LOW_U_W = 61
 ) (
   input  logic                      clk,
   input  logic                      round_en,
@@ -72,7 +72,7 @@ module vgm_coord_round
     .A_W    (ODD_W),
     .B_W    (WMAG_W + 1),
     .P_W    (TEST_W),
-    .CHUNK_W(19)
+    .CHUNK_W(20)
   ) u_mul_odd (
     .clk   (clk),
     .mul_en(round_en),

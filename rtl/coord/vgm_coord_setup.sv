@@ -8,25 +8,31 @@ module vgm_coord_setup
   input logic clk,
   input logic rst_n,
 
-  // Job queue head
-  input  logic       job_setup_valid,
-  input  coord_job_t job_setup_job,
-  output logic       setup_job_pop,
+  // Next line from the band store
+  input  logic                           lines_setup_valid,
+  // The last-band, flip and v_active fields are for other units.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  band_job_t                      lines_setup_job,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic      [LINE_IN_BAND_W-1:0] lines_setup_index,
+  input  line_hom_t                      lines_setup_first,
+  input  hom_diff_t                      lines_setup_diff,
+  output logic                           setup_lines_take,
 
   // Dropped line
   input logic              abort_setup_valid,
   input logic [LINE_W-1:0] abort_setup_line,
 
   // Mesh row buffer
-  output logic                          coord_mesh_line_valid,
-  output logic         [    LINE_W-1:0] coord_mesh_line,
-  output logic                          coord_mesh_frame_parity,
-  input  logic                          mesh_coord_ready,
-  output logic                          coord_mesh_rd_en,
-  output logic                          coord_mesh_rd_lower,
-  output logic         [MESH_COL_W-1:0] coord_mesh_rd_col,
-  input  mesh_vertex_t                  mesh_coord_rd_vertex,
-  input  logic                          mesh_coord_rd_error,
+  output logic                           coord_mesh_line_valid,
+  output logic         [     LINE_W-1:0] coord_mesh_line,
+  output logic         [FRAME_TAG_W-1:0] coord_mesh_frame_tag,
+  input  logic                           mesh_coord_ready,
+  output logic                           coord_mesh_rd_en,
+  output logic                           coord_mesh_rd_lower,
+  output logic         [ MESH_COL_W-1:0] coord_mesh_rd_col,
+  input  mesh_vertex_t                   mesh_coord_rd_vertex,
+  input  logic                           mesh_coord_rd_error,
 
   // Cell queue
   input  logic  [2:0] cell_setup_count,
@@ -37,6 +43,7 @@ module vgm_coord_setup
   localparam int unsigned COL_PERIOD = NUM_QTY;
   localparam int unsigned TIMER_W = 4;
   localparam int unsigned WPROD_W = POS_W + WEIGHT_W + 1;
+  localparam int unsigned FLIGHT_W = 3;
 
   typedef enum logic [2:0] {
     SETUP_IDLE,
@@ -62,23 +69,29 @@ module vgm_coord_setup
   // ---------------------------------------------------------------------------
   // Line and column sequencing
   // ---------------------------------------------------------------------------
-  setup_state_e                  state_q;
-  coord_job_t                    job_q;
-  logic         [    LINE_W-1:0] line_q;
-  logic         [           3:0] band_line_q;
-  logic         [MESH_COL_W-1:0] col_q;
-  logic                          second_read_q;
-  logic         [   TIMER_W-1:0] col_timer_q;
-  logic         [           2:0] reserved_q;
-  logic         [MESH_COL_W-1:0] last_col;
-  logic                          abort_hit;
-  logic                          col_ready;
-  logic                          col_start;
-  logic                          line_done;
-  logic                          pipe_busy;
-  logic                          cell_push_q;
+  setup_state_e                   state_q;
+  line_info_t                     info_q        [2];
+  line_hom_t                      hom_q         [2];
+  logic         [     LINE_W-1:0] line_q;
+  logic         [ MESH_COL_W-1:0] col_q;
+  logic                           second_read_q;
+  logic         [    TIMER_W-1:0] col_timer_q;
+  logic         [            2:0] reserved_q;
+  logic         [   FLIGHT_W-1:0] flight_q      [2];
+  logic         [ MESH_COL_W-1:0] last_col;
+  logic                           new_slot;
+  logic                           abort_hit;
+  logic                           col_ready;
+  logic                           col_start;
+  logic                           line_done;
+  logic                           col_retire;
+  logic                           cell_push_q;
+  logic         [     LINE_W-1:0] cur_h_active;
+  logic         [FRAME_TAG_W-1:0] cur_frame_tag;
 
-  assign last_col = MESH_COL_W'((job_q.job.h_active + LINE_W'(31)) >> 5);
+  assign cur_h_active = info_q[line_q[0]].h_active;
+  assign cur_frame_tag = info_q[line_q[0]].frame_tag;
+  assign last_col = MESH_COL_W'((cur_h_active + LINE_W'(31)) >> 5);
   assign abort_hit = abort_setup_valid && (abort_setup_line == line_q);
   assign col_ready = (col_timer_q == TIMER_W'(COL_PERIOD - 1)) &&
                      ((col_q == '0) || (4'(cell_setup_count) + 4'(reserved_q) < 4'(CELL_DEPTH)));
@@ -87,15 +100,17 @@ module vgm_coord_setup
                      ((state_q == SETUP_COLUMNS) && !second_read_q && abort_hit) ||
                      ((state_q == SETUP_REQUEST || state_q == SETUP_WAIT) && abort_hit);
 
-  // A new band waits until the pipeline is empty, because the transform and
-  // the cell build read the homography and band fields from job_q.
-  assign setup_job_pop = (state_q == SETUP_IDLE) && job_setup_valid && !pipe_busy;
+  // Lines alternate between two context slots. A slot is rewritten only when
+  // no column of the line it held is still between its start and the cell
+  // build, the last stage that reads the context.
+  assign new_slot = lines_setup_index[0];
+  assign setup_lines_take = (state_q == SETUP_IDLE) && lines_setup_valid &&
+                            (flight_q[new_slot] == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q       <= SETUP_IDLE;
       line_q        <= '0;
-      band_line_q   <= '0;
       col_q         <= '0;
       second_read_q <= 1'b0;
       col_timer_q   <= TIMER_W'(COL_PERIOD - 1);
@@ -108,10 +123,9 @@ module vgm_coord_setup
 
       unique case (state_q)
         SETUP_IDLE: begin
-          if (setup_job_pop) begin
-            line_q      <= LINE_W'({job_setup_job.job.band, 4'b0});
-            band_line_q <= '0;
-            state_q     <= SETUP_REQUEST;
+          if (setup_lines_take) begin
+            line_q  <= LINE_W'({lines_setup_job.band, lines_setup_index});
+            state_q <= SETUP_REQUEST;
           end
         end
         SETUP_REQUEST: begin
@@ -143,22 +157,30 @@ module vgm_coord_setup
 
       if (line_done) begin
         second_read_q <= 1'b0;
-        if (band_line_q == 4'd15) begin
-          state_q <= SETUP_IDLE;
+        state_q       <= SETUP_IDLE;
+      end
+    end
+  end
+
+  // Line context: line 0 takes the band's first homography and every later
+  // line adds the band's step to the line before it, held in the other slot.
+  always_ff @(posedge clk) begin
+    if (setup_lines_take) begin
+      info_q[new_slot].frame_tag <= lines_setup_job.frame_tag;
+      info_q[new_slot].epoch     <= lines_setup_job.epoch;
+      info_q[new_slot].h_active  <= lines_setup_job.h_active;
+      info_q[new_slot].w_min     <= lines_setup_job.w_min;
+      info_q[new_slot].src       <= lines_setup_job.src;
+      for (int i = 0; i < NUM_COEFFS; i++) begin
+        if (lines_setup_index == '0) begin
+          hom_q[new_slot][i] <= lines_setup_first[i];
         end else begin
-          line_q      <= line_q + 1'b1;
-          band_line_q <= band_line_q + 1'b1;
-          state_q     <= SETUP_REQUEST;
+          hom_q[new_slot][i] <= hom_q[!new_slot][i] + LCOEFF_W'($signed(lines_setup_diff[i]));
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (setup_job_pop) begin
-      job_q <= job_setup_job;
-    end
-  end
 
   // Cells promised to the queue by started columns
   always_ff @(posedge clk or negedge rst_n) begin
@@ -174,13 +196,13 @@ module vgm_coord_setup
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      coord_mesh_line_valid   <= 1'b0;
-      coord_mesh_line         <= '0;
-      coord_mesh_frame_parity <= 1'b0;
+      coord_mesh_line_valid <= 1'b0;
+      coord_mesh_line       <= '0;
+      coord_mesh_frame_tag  <= '0;
     end else if (state_q == SETUP_REQUEST) begin
-      coord_mesh_line_valid   <= 1'b1;
-      coord_mesh_line         <= line_q;
-      coord_mesh_frame_parity <= job_q.job.frame_parity;
+      coord_mesh_line_valid <= 1'b1;
+      coord_mesh_line       <= line_q;
+      coord_mesh_frame_tag  <= cur_frame_tag;
     end
   end
 
@@ -298,26 +320,26 @@ module vgm_coord_setup
   // ---------------------------------------------------------------------------
   // Transform, one of the nine (channel, row) sums per cycle
   // ---------------------------------------------------------------------------
-  logic                      xform_running_q;
-  logic        [  QTY_W-1:0] xform_step_q;
-  logic                      xform_valid;
-  logic        [  QTY_W-1:0] xform_step;
-  logic        [        1:0] xform_chan;
-  logic        [        1:0] xform_row;
-  logic signed [ PROD_W-1:0] prod_x;
-  logic signed [ PROD_W-1:0] prod_y;
-  logic        [MUL_LAT-1:0] mul_valid_q;
-  logic                      operand_valid_q;
-  logic        [  QTY_W-1:0] operand_qty_q;
-  col_tok_t                  operand_tok_q;
-  logic signed [COEFF_W-1:0] coeff_x_q;
-  logic signed [COEFF_W-1:0] coeff_y_q;
-  logic signed [COEFF_W-1:0] coeff_const_q;
-  logic signed [ QPOS_W-1:0] operand_x_q;
-  logic signed [ QPOS_W-1:0] operand_y_q;
-  logic        [  QTY_W-1:0] mul_qty;
-  logic signed [COEFF_W-1:0] mul_const;
-  col_tok_t                  mul_tok;
+  logic                       xform_running_q;
+  logic        [   QTY_W-1:0] xform_step_q;
+  logic                       xform_valid;
+  logic        [   QTY_W-1:0] xform_step;
+  logic        [         1:0] xform_chan;
+  logic        [         1:0] xform_row;
+  logic signed [  PROD_W-1:0] prod_x;
+  logic signed [  PROD_W-1:0] prod_y;
+  logic        [ MUL_LAT-1:0] mul_valid_q;
+  logic                       operand_valid_q;
+  logic        [   QTY_W-1:0] operand_qty_q;
+  col_tok_t                   operand_tok_q;
+  logic signed [LCOEFF_W-1:0] coeff_x_q;
+  logic signed [LCOEFF_W-1:0] coeff_y_q;
+  logic signed [LCOEFF_W-1:0] coeff_const_q;
+  logic signed [  QPOS_W-1:0] operand_x_q;
+  logic signed [  QPOS_W-1:0] operand_y_q;
+  logic        [   QTY_W-1:0] mul_qty;
+  logic signed [LCOEFF_W-1:0] mul_const;
+  col_tok_t                   mul_tok;
 
   assign xform_valid = qpos_valid_q || xform_running_q;
   assign xform_step  = qpos_valid_q ? '0 : xform_step_q;
@@ -357,16 +379,16 @@ module vgm_coord_setup
     if (xform_valid) begin
       operand_qty_q <= xform_step;
       operand_tok_q <= qpos_tok_q;
-      coeff_x_q     <= job_q.hom[3*xform_row];
-      coeff_y_q     <= job_q.hom[3*xform_row+1];
-      coeff_const_q <= job_q.hom[3*xform_row+2];
+      coeff_x_q     <= hom_q[qpos_tok_q.line[0]][3*xform_row];
+      coeff_y_q     <= hom_q[qpos_tok_q.line[0]][3*xform_row+1];
+      coeff_const_q <= hom_q[qpos_tok_q.line[0]][3*xform_row+2];
       operand_x_q   <= qpos_q[xform_chan].x;
       operand_y_q   <= qpos_q[xform_chan].y;
     end
   end
 
   vgm_coord_mul #(
-    .A_W    (COEFF_W),
+    .A_W    (LCOEFF_W),
     .B_W    (QPOS_W),
     .P_W    (PROD_W),
     .CHUNK_W(13)
@@ -379,7 +401,7 @@ module vgm_coord_setup
   );
 
   vgm_coord_mul #(
-    .A_W    (COEFF_W),
+    .A_W    (LCOEFF_W),
     .B_W    (QPOS_W),
     .P_W    (PROD_W),
     .CHUNK_W(13)
@@ -392,7 +414,7 @@ module vgm_coord_setup
   );
 
   vgm_coord_delay #(
-    .WIDTH(QTY_W + COEFF_W + $bits(col_tok_t)),
+    .WIDTH(QTY_W + LCOEFF_W + $bits(col_tok_t)),
     .DEPTH(MUL_LAT)
   ) u_delay_mul (
     .clk      (clk),
@@ -447,6 +469,10 @@ module vgm_coord_setup
   logic                      prev_col_err_q;
   cell_step_t  [NUM_QTY-1:0] cell_step_q;
   cell_head_t                cell_head_q;
+  line_info_t                delta_ctx;
+
+  assign delta_ctx  = info_q[delta_tok_q.line[0]];
+  assign col_retire = delta_valid_q && (delta_qty_q == QTY_W'(NUM_QTY - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -475,14 +501,14 @@ module vgm_coord_setup
         prev_col_err_q <= delta_tok_q.error;
         cell_head_q.line <= delta_tok_q.line;
         cell_head_q.x <= LINE_W'({delta_tok_q.col - 1'b1, 5'b0});
-        cell_head_q.pairs         <= (delta_tok_q.last_col && job_q.job.h_active[4]) ?
-                                     PAIRS_W'(CELL_PAIRS / 2) : PAIRS_W'(CELL_PAIRS);
+        cell_head_q.pairs <= (delta_tok_q.last_col && delta_ctx.h_active[4]) ?
+                             PAIRS_W'(CELL_PAIRS / 2) : PAIRS_W'(CELL_PAIRS);
         cell_head_q.last_in_line <= delta_tok_q.last_col;
-        cell_head_q.epoch <= job_q.job.epoch;
-        cell_head_q.frame_parity <= job_q.job.frame_parity;
+        cell_head_q.epoch <= delta_ctx.epoch;
+        cell_head_q.frame_tag <= delta_ctx.frame_tag;
         cell_head_q.error <= delta_tok_q.error || prev_col_err_q;
-        cell_head_q.w_min <= job_q.job.w_min;
-        cell_head_q.src <= job_q.job.src;
+        cell_head_q.w_min <= delta_ctx.w_min;
+        cell_head_q.src <= delta_ctx.src;
       end
     end
   end
@@ -490,8 +516,20 @@ module vgm_coord_setup
   assign setup_cell_push = cell_push_q;
   assign setup_cell = {cell_head_q, cell_step_q};
 
-  assign pipe_busy = rd_row0_q || rd_row1_q || pos_valid_q || wprod_valid_q ||
-                     qpos_valid_q || xform_running_q || operand_valid_q || (mul_valid_q != '0) ||
-                     sum1_valid_q || vtx_valid_q || delta_valid_q || cell_push_q;
+  // Columns in flight per context slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q[0] <= '0;
+      flight_q[1] <= '0;
+    end else begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if ((col_start && (line_q[0] == 1'(slot))) !=
+            (col_retire && (delta_tok_q.line[0] == 1'(slot)))) begin
+          flight_q[slot] <= (col_start && (line_q[0] == 1'(slot))) ? flight_q[slot] + 1'b1 :
+                                                                     flight_q[slot] - 1'b1;
+        end
+      end
+    end
+  end
 
 endmodule

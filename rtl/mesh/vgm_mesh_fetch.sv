@@ -9,25 +9,25 @@ module vgm_mesh_fetch
   parameter logic EYE = 1'b0
   /* verilator lint_on UNUSEDPARAM */
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          timing_mesh_rollover,
-  input  frame_cfg_t                    timing_mesh_frame,
-  output logic                          mesh_axi_req_valid,
-  input  logic                          axi_mesh_req_ready,
-  output mesh_req_t                     mesh_axi_req,
-  input  logic                          axi_mesh_beat_valid,
-  input  mesh_beat_t                    axi_mesh_beat,
-  input  logic                          coord_mesh_line_valid,
-  input  logic         [    LINE_W-1:0] coord_mesh_line,
-  input  logic                          coord_mesh_frame_parity,
-  output logic                          mesh_coord_ready,
-  input  logic                          coord_mesh_rd_en,
-  input  logic                          coord_mesh_rd_lower,
-  input  logic         [MESH_COL_W-1:0] coord_mesh_rd_col,
-  output mesh_vertex_t                  mesh_coord_rd_vertex,
-  output logic                          mesh_coord_rd_error,
-  output logic                          mesh_regs_error
+  input  logic                           clk,
+  input  logic                           rst_n,
+  input  logic                           timing_mesh_rollover,
+  input  frame_cfg_t                     timing_mesh_frame,
+  output logic                           mesh_axi_req_valid,
+  input  logic                           axi_mesh_req_ready,
+  output mesh_req_t                      mesh_axi_req,
+  input  logic                           axi_mesh_beat_valid,
+  input  mesh_beat_t                     axi_mesh_beat,
+  input  logic                           coord_mesh_line_valid,
+  input  logic         [     LINE_W-1:0] coord_mesh_line,
+  input  logic         [FRAME_TAG_W-1:0] coord_mesh_frame_tag,
+  output logic                           mesh_coord_ready,
+  input  logic                           coord_mesh_rd_en,
+  input  logic                           coord_mesh_rd_lower,
+  input  logic         [ MESH_COL_W-1:0] coord_mesh_rd_col,
+  output mesh_vertex_t                   mesh_coord_rd_vertex,
+  output logic                           mesh_coord_rd_error,
+  output logic                           mesh_regs_error
 );
 
   localparam int unsigned NUM_SLOTS = 3;
@@ -48,11 +48,11 @@ module vgm_mesh_fetch
   } slot_state_e;
 
   typedef struct packed {
-    slot_state_e           state;
-    logic                  parity;
-    logic [MESH_ROW_W-1:0] row;
-    logic                  error;
-    logic [WORD_W-1:0]     beats_left;
+    slot_state_e            state;
+    logic [FRAME_TAG_W-1:0] frame_tag;
+    logic [MESH_ROW_W-1:0]  row;
+    logic                   error;
+    logic [WORD_W-1:0]      beats_left;
   } slot_t;
 
   // ---------------------------------------------------------------------------
@@ -61,22 +61,22 @@ module vgm_mesh_fetch
   // The fetch frame is the one whose rows are being requested from memory. A
   // rollover's configuration waits in next_cfg_q until every row of the fetch
   // frame has been started.
-  logic                        fetch_parity_q;
-  logic       [    LINE_W-1:0] fetch_h_active_q;
-  logic       [    LINE_W-1:0] fetch_v_active_q;
-  logic       [          15:0] fetch_pitch_q;
+  logic       [FRAME_TAG_W-1:0] fetch_tag_q;
+  logic       [     LINE_W-1:0] fetch_h_active_q;
+  logic       [     LINE_W-1:0] fetch_v_active_q;
+  logic       [           15:0] fetch_pitch_q;
   // The epoch tag is not needed for mesh rows.
   /* verilator lint_off UNUSEDSIGNAL */
-  frame_cfg_t                  next_cfg_q;
-  frame_cfg_t                  load_cfg;
+  frame_cfg_t                   next_cfg_q;
+  frame_cfg_t                   load_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        next_pending_q;
-  logic                        fetch_active_q;
-  logic       [MESH_ROW_W-1:0] fetch_row_q;
-  logic       [    ADDR_W-1:0] row_addr_q;
-  logic       [MESH_ROW_W-1:0] fetch_last_row;
-  logic       [    WORD_W-1:0] fetch_row_beats;
-  logic       [MESH_COL_W-1:0] fetch_cols;
+  logic                         next_pending_q;
+  logic                         fetch_active_q;
+  logic       [ MESH_ROW_W-1:0] fetch_row_q;
+  logic       [     ADDR_W-1:0] row_addr_q;
+  logic       [ MESH_ROW_W-1:0] fetch_last_row;
+  logic       [     WORD_W-1:0] fetch_row_beats;
+  logic       [ MESH_COL_W-1:0] fetch_cols;
 
   assign fetch_last_row  = MESH_ROW_W'((fetch_v_active_q + LINE_W'(31)) >> 5);
   assign fetch_cols      = MESH_COL_W'((fetch_h_active_q + LINE_W'(31)) >> 5) + 1'b1;
@@ -109,9 +109,9 @@ module vgm_mesh_fetch
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_release[s] = coord_mesh_line_valid && (slot_q[s].state == SLOT_VALID) &&
-          (((slot_q[s].parity == coord_mesh_frame_parity) && (slot_q[s].row < want_row)) ||
-           ((slot_q[s].parity != coord_mesh_frame_parity) &&
-            (fetch_parity_q == coord_mesh_frame_parity)));
+          (((slot_q[s].frame_tag == coord_mesh_frame_tag) && (slot_q[s].row < want_row)) ||
+           ((slot_q[s].frame_tag != coord_mesh_frame_tag) &&
+            (fetch_tag_q == coord_mesh_frame_tag)));
     end
   end
 
@@ -149,7 +149,7 @@ module vgm_mesh_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_parity_q   <= 1'b0;
+      fetch_tag_q      <= '0;
       fetch_h_active_q <= '0;
       fetch_v_active_q <= '0;
       fetch_pitch_q    <= '0;
@@ -172,7 +172,7 @@ module vgm_mesh_fetch
       end
       if ((alloc && (fetch_row_q == fetch_last_row)) || !fetch_active_q) begin
         if (timing_mesh_rollover || next_pending_q) begin
-          fetch_parity_q   <= load_cfg.frame_parity;
+          fetch_tag_q      <= load_cfg.frame_tag;
           fetch_h_active_q <= load_cfg.h_active;
           fetch_v_active_q <= load_cfg.v_active;
           fetch_pitch_q    <= load_cfg.mesh_pitch;
@@ -263,7 +263,7 @@ module vgm_mesh_fetch
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (alloc && (alloc_slot == SLOT_W'(s))) begin
           slot_q[s].state      <= SLOT_FILL;
-          slot_q[s].parity     <= fetch_parity_q;
+          slot_q[s].frame_tag  <= fetch_tag_q;
           slot_q[s].row        <= fetch_row_q;
           slot_q[s].error      <= 1'b0;
           slot_q[s].beats_left <= fetch_row_beats;
@@ -296,7 +296,7 @@ module vgm_mesh_fetch
     read_slot = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       read_hit[s] = (slot_q[s].state == SLOT_VALID) &&
-                    (slot_q[s].parity == coord_mesh_frame_parity) && (slot_q[s].row == read_row);
+                    (slot_q[s].frame_tag == coord_mesh_frame_tag) && (slot_q[s].row == read_row);
       if (read_hit[s]) begin
         read_slot = SLOT_W'(s);
       end
@@ -335,9 +335,9 @@ module vgm_mesh_fetch
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       have_first[s] = (slot_q[s].state == SLOT_VALID) &&
-                      (slot_q[s].parity == coord_mesh_frame_parity) && (slot_q[s].row == want_row);
+                      (slot_q[s].frame_tag == coord_mesh_frame_tag) && (slot_q[s].row == want_row);
       have_second[s] = (slot_q[s].state == SLOT_VALID) &&
-                      (slot_q[s].parity == coord_mesh_frame_parity) &&
+                      (slot_q[s].frame_tag == coord_mesh_frame_tag) &&
                       (slot_q[s].row == want_row + 1'b1);
     end
   end
