@@ -363,6 +363,81 @@ The output component is
 
 which is exact in 27-bit unsigned arithmetic and is always in [0, 1023].
 
+5.6 Prefetch Trace
+------------------
+
+The coordinate generator sends each eye's texel cache a trace of the source
+tiles that the coming output lines will read, so that the cache can fetch them
+before the pixels arrive. A trace line is cut into segments of 16 output
+pixels, and segment k covers pixels 16k to 16k + 15. For each segment and
+channel the trace gives an inclusive tile range, lo to hi in both tile
+coordinates, that contains the tiles of every footprint of the segment's
+pixels (section 5.4).
+
+The range is computed from the homogeneous values at the segment's end points
+x = 16k and x = min(16k + 16, h_active) with a short reciprocal. With u the
+estimated source column of an end point, the end point contributes texels
+floor(u) − 1 to floor(u) + 2, which is the footprint widened by one texel, and
+likewise in v. The segment's range is the union over both end points, in
+tiles, limited to the buffer's tiles 0 to ceil(width / 4) − 1 and 0 to
+ceil(height / 4) − 1. Because u / W is monotonic between the end points, which
+lie in one mesh cell, the range contains every footprint of the segment
+whenever W ≥ 1/4 at both end points. A range one tile too wide costs an early
+fill, while one too narrow costs a demand miss. The widening covers the error
+of the short divide.
+
+A channel's chan_valid bit is cleared when W is below W_MIN × 2^-16 at either
+end point, when a mesh row of the segment's cell was read with an error, or in
+border mode when the unlimited range lies entirely outside the buffer. Near
+W_MIN the short divide may clear a channel whose end points are just valid. In
+clamp mode the limited range is always inside the buffer.
+
+Trace segments leave on ``coord_cache_trace_valid``, ``cache_coord_trace_ready``
+and ``coord_cache_trace`` (trace_seg_t), whose fields are listed in the
+following table. A line's segments are sent in order, and one line is finished
+before the next begins.
+
+============  =====  ==================================================================
+Field         Bits   Meaning
+============  =====  ==================================================================
+frame_tag     2      Frame of the traced line
+flip          1      Traced in the armed next buffer
+restart       1      First line of a trace run, probed in full
+line          12     Output line
+segment       8      Segment index k
+last_segment  1      Last segment of the line, k = h_active / 16 − 1
+chan_valid    3      Channel has a range
+range         3×40   Per channel lo.tx, lo.ty, hi.tx, hi.ty, 10 bits each
+============  =====  ==================================================================
+
+5.7 Lookahead and Flip Trace
+----------------------------
+
+The lookahead trace runs LOOKAHEAD lines ahead of the line that the pixel path
+is setting up, one line at a time in raster order, across the frame boundary
+into the next frame's first lines. It keeps running while the pixel output is
+blocked, and a line that the pixel path has already reached is skipped. Line l
+of an issued band is traced with that line's homography (section 5.3). A line
+of a band that has not been issued is traced with the pose unit's newest
+accepted homography (``pose_coord_peek_hom``) when ``pose_coord_peek_valid`` is
+high, and otherwise with the newest line homography received. Such a line uses
+the newest band's output size, W_MIN and buffer. A line of the armed flip band
+is not traced ahead of its band's issue, because the flip trace covers it. The
+first lookahead line traced after reset, the first traced in band 0 of a frame
+and the first traced in the band at which a flip takes effect set restart.
+
+While ``timing_flip_valid`` is high and ``pose_coord_flip_valid`` is high, the
+flip trace traces lines 16 fb to 16 fb + LOOKAHEAD of the flip band fb
+(``timing_flip_band``) in the buffer ``timing_flip_src`` with
+``pose_coord_flip_hom``, each segment with flip set and the first line with
+restart set. It starts when ``pose_coord_flip_valid`` rises and again from the
+first line at every ``pose_coord_flip_new``, and it stops when either input
+falls. The flip band belongs to the newest band's frame when it lies after that
+band and to the next frame otherwise. A flip line waits until the mesh row
+buffer holds its rows, so with the default FLIP_LEAD of two band times it can
+start as soon as the flip pose is accepted. The lookahead trace has priority
+over the flip trace.
+
 6. Memory Interface
 ===================
 
@@ -489,10 +564,14 @@ runs with the old one.
 8.3 Mesh
 --------
 
-The rows needed by each line are read ahead of it into a buffer of three rows.
-The next frame's mesh is read from the mesh base taken at the frame rollover, so
-a MESH_BASE write while a band is in flight takes effect for the next frame as a
-whole.
+The rows needed by each line are read ahead of it into a buffer of four rows.
+Two rows serve the line that the pixel path is setting up, and the others hold
+the rows ahead of it, so the prefetch trace (section 5.7) can read the rows of
+lines up to LOOKAHEAD lines ahead, including the next frame's rows 0 and 1
+during a frame's last band. A row is released once the pixel path has moved past
+it and the trace no longer reads it. The next frame's mesh is read from the mesh
+base taken at the frame rollover, so a MESH_BASE write while a band is in flight
+takes effect for the next frame as a whole.
 
 8.4 Flips
 ---------

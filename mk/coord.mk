@@ -17,7 +17,7 @@ TEST_TARGETS   += test-coord
 
 .PHONY: test-coord test-coord-gen test-mesh-fetch test-coord-mesh coord-table
 
-$(COORD_GEN_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/coord/tb_bits.h dv/coord/tb_coord_ref.h \
+$(COORD_GEN_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/coord/tb_bits.h dv/coord/tb_coord_ref.h dv/coord/tb_trace_check.h \
                   dv/model/vgm_warp.cpp dv/model/vgm_warp.h
 	@mkdir -p $(COORD_BUILD)/gen
 	$(VERILATOR) $(COORD_VFLAGS) --top-module vgm_coord_gen -Mdir $(COORD_BUILD)/gen \
@@ -69,3 +69,19 @@ lint-coord:
 	  --top-module vgm_mesh_fetch --assert
 	slang --top vgm_coord_gen $(COORD_RTL) $(COORD_CHECKERS) --error-limit=50
 	slang --top vgm_mesh_fetch $(MESH_RTL) $(MESH_CHECKERS) --error-limit=50
+
+# The trace with 8-pixel segments, for comparison with the shipped 16
+COORD_SEG8_BIN := $(COORD_BUILD)/seg8/Vvgm_coord_gen
+
+.PHONY: coord-trace-seg8
+$(COORD_SEG8_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/coord/tb_bits.h \
+                   dv/coord/tb_coord_ref.h dv/coord/tb_trace_check.h dv/model/vgm_warp.cpp \
+                   dv/model/vgm_warp.h
+	@mkdir -p $(COORD_BUILD)/seg8
+	$(VERILATOR) $(COORD_VFLAGS) -GSEG_PIXELS=8 -CFLAGS -DSEG_PIXELS=8 --top-module vgm_coord_gen \
+	  -Mdir $(COORD_BUILD)/seg8 $(COORD_RTL) $(COORD_CHECKERS) \
+	  $(abspath dv/coord/tb_coord_gen.cpp dv/model/vgm_warp.cpp) \
+	  > $(COORD_BUILD)/seg8.log 2>&1 || { tail -n 40 $(COORD_BUILD)/seg8.log; exit 1; }
+
+coord-trace-seg8: $(COORD_SEG8_BIN)
+	$(COORD_SEG8_BIN) $(SIM_RUN)

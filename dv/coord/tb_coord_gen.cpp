@@ -13,10 +13,16 @@
 #include "Vvgm_coord_gen.h"
 #include "tb_bits.h"
 #include "tb_coord_ref.h"
+#include "tb_trace_check.h"
 #include "verilated.h"
 #include "vgm_warp.h"
 
 namespace {
+
+#ifndef SEG_PIXELS
+#define SEG_PIXELS 16
+#endif
+constexpr int kSegPixels = SEG_PIXELS;
 
 // -----------------------------------------------------------------------------
 // Port layouts, bit 0 first
@@ -45,6 +51,21 @@ struct Scenario {
   uint64_t                     reset_after = 0;   // pairs before a reset in mid-traffic
   std::set<int>                flip_bands;        // H_prev = H_b, as at band 0
   int                          line_gap_pct = 0;  // cycles without a line offered
+
+  // Prefetch trace
+  int                          lookahead = 3;
+  int                          src_w = 0, src_h = 0;  // zero: output size plus 40
+  bool                         border = false;
+  int                          trace_ready_pct = 70;
+  int                          flip_band = -1;       // armed flip with two poses
+  vgm::Homography              flip_hom[2];
+  TraceBuffer                  flip_buffer{0, 0, false};
+  uint64_t                     block_from = 0;       // pairs before the output blocks
+  int                          block_cycles = 0;
+
+  TraceBuffer buffer() const {
+    return TraceBuffer{src_w ? src_w : h + 40, src_h ? src_h : v + 40, border};
+  }
 
   // Homography of output line y
   LineHom hom_of_line(int y) const {
@@ -130,6 +151,8 @@ std::vector<Scenario> build_scenarios() {
     s.name = "rotation_20";
     s.mesh = make_mesh(s.h, s.v);
     fill_grid(s.mesh, 0.25);
+    s.block_from = 20 * 128;
+    s.block_cycles = 6000;
     for (int b = 0; b < s.v / 16; b++)
       s.hom.push_back(rotation((b % 2 ? 1 : -1) * rand_real(10, 20), 128, 32));
     s.ready_pct = 85;
@@ -149,6 +172,9 @@ std::vector<Scenario> build_scenarios() {
   {
     Scenario s;
     s.name = "perspective";
+    s.lookahead = 6;
+    s.border = true;
+    s.src_w = 200;
     s.mesh = make_mesh(s.h, s.v);
     fill_grid(s.mesh, 0.125);
     for (int b = 0; b < s.v / 16; b++) {
@@ -338,7 +364,12 @@ std::vector<Scenario> build_scenarios() {
       hom.h[2] ^= rand_int(0, 65535);
       s.hom.push_back(hom);
     }
-    s.flip_bands = {3};
+    s.flip_bands = {4};
+    s.flip_band = 4;
+    s.flip_hom[0] = rotation(rand_real(-25, 25), 150, 90, rand_real(0.8, 1.25));
+    s.flip_hom[1] = rotation(rand_real(-25, 25), 150, 90, rand_real(0.8, 1.25));
+    s.flip_hom[1].h[6] = fix(1.2e-3, 40);
+    s.flip_buffer = TraceBuffer{300, 180, true};
     s.ready_pct = 75;
     s.mesh_delay_max = 6;
     s.line_gap_pct = 30;
@@ -366,12 +397,25 @@ struct Bench {
   uint64_t        cycle = 0;
   int             errors = 0;
 
-  // Mesh row buffer model
-  bool     mesh_ready = false;
-  int      mesh_delay = 0;
-  int      mesh_line = -1, mesh_tag = -1;
-  bool     read_pending = false;
-  int      read_row = 0, read_col = 0;
+  // Mesh row buffer model, one requester for the pixel path and one for the
+  // trace
+  struct MeshPort {
+    bool ready = false;
+    int  delay = 0, line = -1, tag = -1;
+  };
+  MeshPort         setup_port, trace_port;
+  bool             read_pending = false;
+  int              read_row = 0, read_col = 0, read_tag = 0;
+  uint64_t         trace_reads = 0;
+
+  // Prefetch trace bookkeeping across scenarios
+  TraceTally trace;
+  uint64_t   line_first_cycle = 0, prev_line_first_cycle = 0;
+  int        expect_segment = 0, line_tag = -1, line_number = -1;
+  bool       line_flip = false, look_any = false;
+  int        look_tag = -1, look_line = -1, look_band = -1;
+  uint64_t   look_lines = 0, flip_lines = 0, unchecked = 0, strict_lines = 0;
+  std::vector<TraceLineRef> line_refs;
   const vgm::Mesh* mesh_by_tag[4] = {nullptr, nullptr, nullptr, nullptr};
 
   void error(const char* what) {
@@ -380,10 +424,10 @@ struct Bench {
   }
 
   void drive_vertex() {
-    const vgm::Mesh* mesh = mesh_by_tag[mesh_tag & 3];
+    const vgm::Mesh* mesh = mesh_by_tag[read_tag & 3];
     for (int i = 0; i < 4; i++) top->mesh_coord_rd_vertex[i] = 0;
     top->mesh_coord_rd_error = 0;
-    if (!read_pending || !mesh) return;
+    if (!read_pending || !mesh || read_row >= mesh->rows || read_col >= mesh->cols) return;
     const vgm::MeshVertex& vx = mesh->at(read_row, read_col);
     put_bits(top->mesh_coord_rd_vertex, 0, 32, uint32_t(vx.u));
     put_bits(top->mesh_coord_rd_vertex, 32, 32, uint32_t(vx.v));
@@ -394,31 +438,57 @@ struct Bench {
     top->mesh_coord_rd_error = !mesh->row_error.empty() && mesh->row_error[read_row];
   }
 
-  // Samples the request at the clock edge, as a registered ready would
+  void port_edge(MeshPort& port, bool valid, int line, int tag, int delay_max) {
+    line = valid ? line : -1;
+    if (line != port.line || tag != port.tag) {
+      port.line = line;
+      port.tag = tag;
+      port.ready = false;
+      port.delay = delay_max ? rand_int(0, delay_max) : 0;
+    } else if (port.delay > 0) {
+      port.delay--;
+    } else {
+      port.ready = line >= 0;
+    }
+  }
+
+  // Samples the requests at the clock edge, as a registered ready would
   void mesh_edge(int delay_max) {
     bool issued = top->coord_mesh_rd_en;
     if (issued) {
-      if (!mesh_ready) error("vertex read without mesh ready");
-      int row = (mesh_line >> 5) + (top->coord_mesh_rd_lower ? 1 : 0);
-      const vgm::Mesh* mesh = mesh_by_tag[mesh_tag & 3];
-      if (!mesh || row >= mesh->rows || int(top->coord_mesh_rd_col) >= mesh->cols)
+      bool      trace = top->coord_mesh_rd_trace;
+      MeshPort& port = trace ? trace_port : setup_port;
+      if (!port.ready) error("vertex read without mesh ready");
+      int row = (port.line >> 5) + (top->coord_mesh_rd_lower ? 1 : 0);
+      const vgm::Mesh* mesh = mesh_by_tag[port.tag & 3];
+      // A trace of the next frame may read past a smaller mesh, as it would
+      // read stale rows in the row buffer
+      if (!trace && (!mesh || row >= mesh->rows || int(top->coord_mesh_rd_col) >= mesh->cols))
         error("vertex read outside the mesh");
-      else
-        read_row = row, read_col = top->coord_mesh_rd_col;
+      read_row = row, read_col = top->coord_mesh_rd_col, read_tag = port.tag;
+      if (trace) trace_reads++;
     }
     read_pending = issued;
-    int line = top->coord_mesh_line_valid ? int(top->coord_mesh_line) : -1;
-    int tag = top->coord_mesh_frame_tag;
-    if (line != mesh_line || tag != mesh_tag) {
-      mesh_line = line;
-      mesh_tag = tag;
-      mesh_ready = false;
-      mesh_delay = delay_max ? rand_int(0, delay_max) : 0;
-    } else if (mesh_delay > 0) {
-      mesh_delay--;
-    } else {
-      mesh_ready = line >= 0;
-    }
+    port_edge(setup_port, top->coord_mesh_line_valid, top->coord_mesh_line,
+              top->coord_mesh_frame_tag, delay_max);
+    port_edge(trace_port, top->coord_mesh_trace_line_valid, top->coord_mesh_trace_line,
+              top->coord_mesh_trace_frame_tag, delay_max);
+  }
+
+  // Source descriptor of a band: base, pitch and border color vary with the
+  // band, size and border mode come from the scenario
+  static uint64_t src_bits(const Scenario& s, int band, int lsb, int width) {
+    TraceBuffer buf = s.buffer();
+    uint32_t    words[4] = {0, 0, 0, 0};
+    put_bits(words, 0, 30, 0x2aaaaaaau ^ uint32_t(band));
+    put_bits(words, 30, 1, buf.border);
+    put_bits(words, 31, 12, uint32_t(buf.height));
+    put_bits(words, 43, 12, uint32_t(buf.width));
+    put_bits(words, 55, 16, 0x2a0u + uint32_t(band));
+    put_bits(words, 71, 34, 0x123456789ull ^ uint64_t(band) << 20);
+    uint64_t value = 0;
+    for (int i = 0; i < width; i++) value |= get_bits(words, lsb + i, 1) << i;
+    return value;
   }
 
   void set_line(const Scenario& s, int band, int index, int tag, int epoch) {
@@ -428,8 +498,10 @@ struct Bench {
     for (int i = 0; i < 9; i++)
       put_bits(line, kLineHom + 36 * i, 36, uint64_t(hom.l[i]) & ((uint64_t(1) << 36) - 1));
     put_bits(line, kLineIndex, 4, index);
-    put_bits(line, kJobSrc, 64, 0x0123456789abcdefull ^ uint64_t(band) << 40);
-    put_bits(line, kJobSrc + 64, kSrcW - 64, 0x5a5a5a5a5ull + band);
+    for (int lsb = 0; lsb < kSrcW; lsb += 32) {
+      int width = std::min(32, kSrcW - lsb);
+      put_bits(line, kJobSrc + lsb, width, src_bits(s, band, lsb, width));
+    }
     put_bits(line, kJobWMin, 32, s.w_min);
     put_bits(line, kJobVActive, 12, s.v);
     put_bits(line, kJobHActive, 12, s.h);
@@ -453,11 +525,25 @@ struct Tally {
   uint64_t checked = 0, invalid = 0, ties = 0, saturated = 0, dropped = 0;
 };
 
-bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
+int seg_of(Vvgm_coord_gen* top) { return decode_trace(top->coord_cache_trace).segment; }
+
+bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index, Tally& total) {
   Vvgm_coord_gen* top = tb.top;
   const int tag = index & 3, epoch = index & 15;
   const int bands = s.v / 16, pairs_per_line = s.h / 2;
+  const int next_tag = (tag + 1) & 3;
   tb.mesh_by_tag[tag] = &s.mesh;
+  tb.mesh_by_tag[next_tag] = next ? &next->mesh : nullptr;
+  const vgm::Homography peek = next ? next->hom[0] : s.hom[0];
+
+  // Trace of this scenario
+  std::vector<uint64_t> band_accept(bands, ~uint64_t(0));
+  uint64_t block_until = 0, blocked_segments = 0;
+  bool     block_done = false;
+  int      flip_runs = 0, flip_next_line = 0;
+  bool     flip_pose = false, flip_pulsed = false, flip_armed = s.flip_band >= 0;
+  int      flip_done_lines[2] = {0, 0};
+  const int segments = s.h / kSegPixels;
 
   int      sent = 0, cur_band = 0, cur_line = 0, cur_x = 0;
   bool     offering = false;
@@ -471,16 +557,6 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
   std::vector<uint32_t> held_words;
   uint64_t limit = tb.cycle + uint64_t(s.h) * s.v * 40 + 20000;
 
-  auto src_word = [&](int band, int lsb, int width) {
-    uint64_t lo = 0x0123456789abcdefull ^ uint64_t(band) << 40, hi = 0x5a5a5a5a5ull + band;
-    uint64_t value = 0;
-    for (int i = 0; i < width; i++) {
-      int      bit = lsb + i;
-      uint64_t b = bit < 64 ? (lo >> bit) & 1 : (hi >> (bit - 64)) & 1;
-      value |= b << i;
-    }
-    return value;
-  };
 
   while (cur_band < bands) {
     if (tb.cycle > limit) {
@@ -492,14 +568,46 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
 
     // Inputs for this cycle
     bool ready = rand_int(0, 99) < s.ready_pct;
+    if (s.block_from && pairs >= s.block_from && !block_done) {
+      if (!block_until) block_until = tb.cycle + s.block_cycles;
+      ready = false;
+    }
     top->cache_coord_ready = ready;
+    bool trace_ready = rand_int(0, 99) < s.trace_ready_pct;
+    top->cache_coord_trace_ready = trace_ready;
+    top->regs_coord_lookahead = s.lookahead;
+    top->pose_coord_peek_valid = 1;
+    for (int i = 0; i < 9; i++) top->pose_coord_peek_hom[i] = uint32_t(peek.h[i]);
+
+    // Armed flip: the first pose after eight lines, a newer one once the first
+    // run is traced, and the flip band's issue ends it
+    top->pose_coord_flip_new = 0;
+    if (flip_armed && !flip_pose && pairs >= uint64_t(8 * pairs_per_line)) flip_pose = true;
+    if (flip_armed && flip_pose && !flip_pulsed && flip_done_lines[0] == s.lookahead + 1) {
+      flip_pulsed = true;
+      top->pose_coord_flip_new = 1;
+    }
+    top->timing_flip_valid = flip_armed;
+    top->timing_flip_band = s.flip_band < 0 ? 0 : s.flip_band;
+    {
+      TraceBuffer fb = s.flip_buffer;
+      for (int i = 0; i < 4; i++) top->timing_flip_src[i] = 0;
+      put_bits(top->timing_flip_src, 30, 1, fb.border);
+      put_bits(top->timing_flip_src, 31, 12, uint32_t(fb.height));
+      put_bits(top->timing_flip_src, 43, 12, uint32_t(fb.width));
+      put_bits(top->timing_flip_src, 71, 34, 0x3c0ffeeull);
+    }
+    top->pose_coord_flip_valid = flip_armed && flip_pose;
+    const vgm::Homography& flip_now = s.flip_hom[flip_pulsed ? 1 : 0];
+    for (int i = 0; i < 9; i++) top->pose_coord_flip_hom[i] = uint32_t(flip_now.h[i]);
     // Line stream, held until taken
     if (!offering && sent < 16 * bands && rand_int(0, 99) >= s.line_gap_pct) {
       tb.set_line(s, sent / 16, sent % 16, tag, epoch);
       offering = true;
     }
     top->pose_coord_line_valid = offering;
-    top->mesh_coord_ready = tb.mesh_ready;
+    top->mesh_coord_ready = tb.setup_port.ready;
+    top->mesh_coord_trace_ready = tb.trace_port.ready;
     top->lb_coord_abort = 0;
     int line_now = 16 * cur_band + cur_line;
     if (s.with_abort && abort_step == 0 && line_now == 21 && cur_x >= 40) {
@@ -521,6 +629,119 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
     tb.drive_vertex();
     top->eval();
     bool line_taken = offering && top->coord_pose_line_ready;
+    if (line_taken && sent % 16 == 0) band_accept[sent / 16] = tb.cycle;
+
+    // Prefetch trace segments
+    // A line of more than 256 segments does not fit the segment field, so
+    // such a scenario's trace is not checked
+    if (top->coord_cache_trace_valid && trace_ready && segments > 256) {
+      TraceSeg seg = decode_trace(top->coord_cache_trace);
+      tb.expect_segment = seg.last ? 0 : -1;
+      tb.line_refs.clear();
+      tb.unchecked++;
+    } else if (top->coord_cache_trace_valid && trace_ready && tb.expect_segment < 0 &&
+               seg_of(top) != 0) {
+      // The rest of a line begun in a scenario that was not checked
+      tb.expect_segment = decode_trace(top->coord_cache_trace).last ? 0 : -1;
+      tb.unchecked++;
+    } else if (top->coord_cache_trace_valid && trace_ready) {
+      TraceSeg seg = decode_trace(top->coord_cache_trace);
+      if (tb.expect_segment < 0) tb.expect_segment = 0;
+      if (block_until && !block_done) blocked_segments++;
+      const int y = seg.line;
+      auto make_ref = [&](const Scenario& sc, const LineHom& hom, TraceBuffer buf) {
+        return TraceLineRef{&sc.mesh, hom, y, s.h, kSegPixels, s.w_min, buf};
+      };
+      if (seg.segment == 0) {
+        if (tb.expect_segment != 0) tb.error("trace line ended early");
+        tb.prev_line_first_cycle = tb.line_first_cycle;
+        tb.line_first_cycle = tb.cycle;
+        tb.line_tag = seg.tag, tb.line_number = seg.line, tb.line_flip = seg.flip;
+        tb.line_refs.clear();
+        if (seg.flip) {
+          if (seg.restart) flip_runs++, flip_next_line = 16 * s.flip_band;
+          if (seg.line != flip_next_line) tb.error("flip trace line out of order");
+          if (seg.restart != (seg.line == 16 * s.flip_band)) tb.error("flip trace restart");
+          flip_next_line++;
+          tb.flip_lines++;
+          if (flip_runs < 1 || flip_runs > 2 || s.flip_band < 0) {
+            tb.error("flip trace without a pose");
+          } else {
+            const vgm::Homography& hf = s.flip_hom[flip_runs - 1];
+            tb.line_refs.push_back(make_ref(s, line_hom(hf, hf, 15), s.flip_buffer));
+          }
+        } else {
+          // Band 0 and the first line after reset start a new run
+          int  band = y / 16;
+          bool new_band = band != tb.look_band || seg.tag != tb.look_tag;
+          bool expect = !tb.look_any || (new_band && band == 0);
+          bool either = new_band && s.flip_bands.count(band);
+          if (!either && seg.restart != expect) tb.error("lookahead trace restart");
+          // Never further ahead of the pixel path than the lookahead
+          int mesh_line = int(top->coord_mesh_line), mesh_tag = int(top->coord_mesh_frame_tag);
+          if (mesh_tag == tag && (seg.tag == tag || seg.tag == next_tag)) {
+            int ahead = seg.tag == tag ? y - mesh_line : y + s.v - mesh_line;
+            if (ahead > s.lookahead) tb.error("lookahead trace too far ahead");
+          }
+          tb.look_any = true, tb.look_tag = seg.tag, tb.look_line = y, tb.look_band = band;
+          tb.look_lines++;
+          if (seg.tag == tag && y < s.v) {
+            if (band_accept[band] < tb.prev_line_first_cycle) {
+              tb.line_refs.push_back(make_ref(s, s.hom_of_line(y), s.buffer()));
+              tb.strict_lines++;
+            } else if (band_accept[0] < tb.prev_line_first_cycle) {
+              // Possibly not issued when the line started, so possibly the peek
+              tb.line_refs.push_back(make_ref(s, s.hom_of_line(y), s.buffer()));
+              tb.line_refs.push_back(make_ref(s, line_hom(peek, peek, 15), s.buffer()));
+            }
+            // Otherwise the line may have been traced with the previous
+            // frame's sizes and is left unchecked
+          } else if (seg.tag == next_tag && next && next->h == s.h && y < 16) {
+            // The next frame's first lines, traced with the peek, its H_0
+            tb.line_refs.push_back(make_ref(*next, next->hom_of_line(y), s.buffer()));
+            tb.strict_lines++;
+          }
+        }
+      } else if (seg.segment != tb.expect_segment || seg.line != tb.line_number ||
+                 seg.tag != tb.line_tag || seg.flip != tb.line_flip) {
+        tb.error("trace segment out of order");
+      }
+      tb.expect_segment = seg.last ? 0 : seg.segment + 1;
+      if (seg.flip && seg.last && flip_runs >= 1 && flip_runs <= 2) flip_done_lines[flip_runs - 1]++;
+      if (tb.line_refs.empty()) {
+        tb.unchecked++;
+      } else {
+        if (seg.last != (seg.segment == segments - 1)) tb.error("trace last segment");
+        if (check_segment(tb.line_refs, seg, tb.trace) == TraceVerdict::kFail) {
+          char text[200];
+          std::snprintf(text, sizeof text, "%s: trace %s line %d segment %d misses a footprint",
+                        s.name.c_str(), seg.flip ? "flip" : "lookahead", seg.line, seg.segment);
+          tb.error(text);
+          if (tb.errors < 4) {
+            for (int c = 0; c < 3; c++) {
+              ChannelNeed need = channel_need(tb.line_refs[0], seg.segment, c);
+              std::printf("  ch %d valid %d range x %d..%d y %d..%d  need any %d x %d..%d y %d..%d "
+                          "ends_valid %d accurate %d refs %zu\n",
+                          c, seg.valid[c], seg.lo_x[c], seg.hi_x[c], seg.lo_y[c], seg.hi_y[c],
+                          need.any, need.lo_x, need.hi_x, need.lo_y, need.hi_y, need.ends_valid,
+                          need.accurate, tb.line_refs.size());
+            }
+          }
+        }
+      }
+    }
+    if (block_until && !block_done && tb.cycle >= block_until) {
+      // The trace has kept running up to the lookahead while the output was
+      // blocked
+      block_done = true;
+      int mesh_line = int(top->coord_mesh_line);
+      int ahead = tb.look_tag == tag ? tb.look_line - mesh_line : tb.look_line + s.v - mesh_line;
+      std::printf("%-14s output blocked %d cycles at line %d: %llu trace segments, trace %d lines "
+                  "ahead\n", s.name.c_str(), s.block_cycles, mesh_line,
+                  (unsigned long long)blocked_segments, ahead);
+      if (ahead != s.lookahead) tb.error("trace did not reach the lookahead while blocked");
+      if (blocked_segments == 0) tb.error("no trace while the output was blocked");
+    }
 
     // Output stability under backpressure
     std::vector<uint32_t> words;
@@ -570,7 +791,7 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
       if (int(get_bits(pw, kPairEpoch, 4)) != epoch) tb.error("epoch");
       for (int lsb = 0; lsb < kSrcW; lsb += 32) {
         int width = std::min(32, kSrcW - lsb);
-        if (get_bits(pw, kPairSrc + lsb, width) != src_word(cur_band, lsb, width))
+        if (get_bits(pw, kPairSrc + lsb, width) != Bench::src_bits(s, cur_band, lsb, width))
           tb.error("src descriptor");
       }
 
@@ -628,16 +849,22 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
     if (line_taken) {
       offering = false;
       sent++;
+      if (flip_armed && sent == 16 * s.flip_band + 1) flip_armed = false;
     }
 
     if (s.reset_after && pairs >= s.reset_after) {
       top->rst_n = 0;
       top->pose_coord_line_valid = 0;
       top->lb_coord_abort = 0;
+      top->pose_coord_flip_valid = 0;
+      top->timing_flip_valid = 0;
       top->eval();
+      tb.expect_segment = 0;
+      tb.look_any = false;
       for (int i = 0; i < 4; i++) {
         if (top->coord_cache_valid || top->coord_mesh_rd_en || top->coord_mesh_line_valid ||
-            top->coord_timing_line_valid || top->coord_pose_line_ready)
+            top->coord_timing_line_valid || top->coord_pose_line_ready ||
+            top->coord_cache_trace_valid || top->coord_mesh_trace_line_valid)
           tb.error("output active in reset");
         tb.mesh_edge(0);
         tb.clock();
@@ -663,6 +890,14 @@ bool run_scenario(Bench& tb, const Scenario& s, int index, Tally& total) {
   if (s.saturated && tally.saturated == 0) tb.error("no saturation exercised");
   if (s.with_abort && tally.dropped < uint64_t(pairs_per_line)) tb.error("abort dropped too few pairs");
   if (tally.checked == 0) tb.error("nothing checked");
+  if (s.block_from && !block_done) tb.error("output block not reached");
+  if (s.flip_band >= 0) {
+    std::printf("%-14s flip band %d: runs %d, lines traced per run %d and %d\n", s.name.c_str(),
+                s.flip_band, flip_runs, flip_done_lines[0], flip_done_lines[1]);
+    if (flip_runs != 2 || flip_done_lines[0] != s.lookahead + 1 ||
+        flip_done_lines[1] != s.lookahead + 1)
+      tb.error("flip trace runs incomplete");
+  }
   total.checked += tally.checked;
   total.invalid += tally.invalid;
   total.ties += tally.ties;
@@ -687,6 +922,12 @@ int main(int argc, char** argv) {
   top->rst_n = 0;
   top->pose_coord_line_valid = 0;
   top->cache_coord_ready = 0;
+  top->cache_coord_trace_ready = 0;
+  top->pose_coord_flip_valid = 0;
+  top->pose_coord_flip_new = 0;
+  top->timing_flip_valid = 0;
+  top->pose_coord_peek_valid = 0;
+  top->regs_coord_lookahead = 3;
   top->lb_coord_abort = 0;
   top->mesh_coord_ready = 0;
   top->eval();
@@ -701,10 +942,25 @@ int main(int argc, char** argv) {
   std::vector<Scenario> scenarios = build_scenarios();
   Tally total;
   for (size_t i = 0; i < scenarios.size(); i++) {
-    bool ok = run_scenario(tb, scenarios[i], int(i), total);
+    const Scenario* next = i + 1 < scenarios.size() ? &scenarios[i + 1] : nullptr;
+    bool            ok = run_scenario(tb, scenarios[i], next, int(i), total);
     if (!ok) break;
   }
   top->final();
+  const TraceTally& tt = tb.trace;
+  std::printf("trace: %d-pixel segments %llu, lookahead lines %llu (%llu with the line's own "
+              "homography fixed), flip lines %llu, unchecked segments %llu, outside the accuracy "
+              "precondition %llu, failures %llu\n",
+              kSegPixels, (unsigned long long)tt.segments, (unsigned long long)tb.look_lines,
+              (unsigned long long)tb.strict_lines, (unsigned long long)tb.flip_lines,
+              (unsigned long long)tb.unchecked, (unsigned long long)tt.outside_accuracy,
+              (unsigned long long)tt.failures);
+  std::printf("trace: channel ranges %llu, dropped channels %llu, mean tiles reported %.3f, "
+              "exact %.3f\n",
+              (unsigned long long)tt.ranges, (unsigned long long)tt.dropped_channels,
+              tt.ranges ? tt.reported_tiles / double(tt.ranges) : 0.0,
+              tt.ranges ? tt.exact_tiles / double(tt.ranges) : 0.0);
+  if (tt.segments == 0 || tb.look_lines == 0) tb.error("no trace checked");
   std::printf("coordinates checked %llu, invalid %llu, exact ties %llu, saturated %llu\n",
               (unsigned long long)total.checked, (unsigned long long)total.invalid,
               (unsigned long long)total.ties, (unsigned long long)total.saturated);

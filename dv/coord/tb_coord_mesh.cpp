@@ -149,6 +149,8 @@ int main(int argc, char** argv) {
   uint64_t pairs = 0, checked = 0, invalid = 0;
   bool     first = true;
   int      issued_frame = 0, issued_band = 0, line_index = 16;
+  int      trace_next_segment = 0;
+  uint64_t trace_segments = 0, trace_lines = 0;
   top->pose_coord_line_valid = 0;
 
   while (out_frame < int(frames.size())) {
@@ -211,7 +213,18 @@ int main(int argc, char** argv) {
 
     bool ready = rand_int(0, 99) < 80;
     top->cache_coord_ready = ready;
+    bool trace_ready = rand_int(0, 99) < 60;
+    top->cache_coord_trace_ready = trace_ready;
     top->eval();
+    if (top->coord_cache_trace_valid && trace_ready) {
+      // Whole lines of segments, in order; the unit test checks the ranges
+      int segment = int(get_bits(top->coord_cache_trace, 124, 8));
+      bool last = get_bits(top->coord_cache_trace, 123, 1) != 0;
+      if (segment != trace_next_segment) error("trace segment out of order");
+      trace_next_segment = last ? 0 : segment + 1;
+      trace_segments++;
+      if (last) trace_lines++;
+    }
     bool line_taken = top->pose_coord_line_valid && top->coord_pose_line_ready;
 
     if (top->mesh_axi_req_valid && top->axi_mesh_req_ready) {
@@ -271,6 +284,9 @@ int main(int argc, char** argv) {
               "mesh error pulses %d\n",
               int(frames.size()), (unsigned long long)pairs, (unsigned long long)checked,
               (unsigned long long)invalid, error_pulses);
+  std::printf("coord and mesh: trace lines %llu, trace segments %llu\n",
+              (unsigned long long)trace_lines, (unsigned long long)trace_segments);
+  if (trace_lines < 100) error("too few trace lines through the row buffer");
   if (error_pulses != 1) error("expected one mesh error pulse");
   if (invalid == 0) error("no channel invalidated by the mesh error");
   if (errors) {

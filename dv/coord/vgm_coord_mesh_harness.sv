@@ -19,6 +19,9 @@ module vgm_coord_mesh_harness
   output logic        coord_cache_valid,
   input  logic        cache_coord_ready,
   output coord_pair_t coord_cache_pair,
+  output logic        coord_cache_trace_valid,
+  input  logic        cache_coord_trace_ready,
+  output trace_seg_t  coord_cache_trace,
   output logic        mesh_regs_error
 );
 
@@ -26,7 +29,12 @@ module vgm_coord_mesh_harness
   logic         [     LINE_W-1:0] coord_mesh_line;
   logic         [FRAME_TAG_W-1:0] coord_mesh_frame_tag;
   logic                           mesh_coord_ready;
+  logic                           coord_mesh_trace_line_valid;
+  logic         [     LINE_W-1:0] coord_mesh_trace_line;
+  logic         [FRAME_TAG_W-1:0] coord_mesh_trace_frame_tag;
+  logic                           mesh_coord_trace_ready;
   logic                           coord_mesh_rd_en;
+  logic                           coord_mesh_rd_trace;
   logic                           coord_mesh_rd_lower;
   logic         [ MESH_COL_W-1:0] coord_mesh_rd_col;
   mesh_vertex_t                   mesh_coord_rd_vertex;
@@ -38,49 +46,71 @@ module vgm_coord_mesh_harness
   /* verilator lint_on UNUSEDSIGNAL */
 
   vgm_mesh_fetch u_mesh_fetch (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .timing_mesh_rollover (timing_mesh_rollover),
-    .timing_mesh_frame    (timing_mesh_frame),
-    .mesh_axi_req_valid   (mesh_axi_req_valid),
-    .axi_mesh_req_ready   (axi_mesh_req_ready),
-    .mesh_axi_req         (mesh_axi_req),
-    .axi_mesh_beat_valid  (axi_mesh_beat_valid),
-    .axi_mesh_beat        (axi_mesh_beat),
-    .coord_mesh_line_valid(coord_mesh_line_valid),
-    .coord_mesh_line      (coord_mesh_line),
-    .coord_mesh_frame_tag (coord_mesh_frame_tag),
-    .mesh_coord_ready     (mesh_coord_ready),
-    .coord_mesh_rd_en     (coord_mesh_rd_en),
-    .coord_mesh_rd_lower  (coord_mesh_rd_lower),
-    .coord_mesh_rd_col    (coord_mesh_rd_col),
-    .mesh_coord_rd_vertex (mesh_coord_rd_vertex),
-    .mesh_coord_rd_error  (mesh_coord_rd_error),
-    .mesh_regs_error      (mesh_regs_error)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .timing_mesh_rollover       (timing_mesh_rollover),
+    .timing_mesh_frame          (timing_mesh_frame),
+    .mesh_axi_req_valid         (mesh_axi_req_valid),
+    .axi_mesh_req_ready         (axi_mesh_req_ready),
+    .mesh_axi_req               (mesh_axi_req),
+    .axi_mesh_beat_valid        (axi_mesh_beat_valid),
+    .axi_mesh_beat              (axi_mesh_beat),
+    .coord_mesh_line_valid      (coord_mesh_line_valid),
+    .coord_mesh_line            (coord_mesh_line),
+    .coord_mesh_frame_tag       (coord_mesh_frame_tag),
+    .mesh_coord_ready           (mesh_coord_ready),
+    .coord_mesh_trace_line_valid(coord_mesh_trace_line_valid),
+    .coord_mesh_trace_line      (coord_mesh_trace_line),
+    .coord_mesh_trace_frame_tag (coord_mesh_trace_frame_tag),
+    .mesh_coord_trace_ready     (mesh_coord_trace_ready),
+    .coord_mesh_rd_en           (coord_mesh_rd_en),
+    .coord_mesh_rd_trace        (coord_mesh_rd_trace),
+    .coord_mesh_rd_lower        (coord_mesh_rd_lower),
+    .coord_mesh_rd_col          (coord_mesh_rd_col),
+    .mesh_coord_rd_vertex       (mesh_coord_rd_vertex),
+    .mesh_coord_rd_error        (mesh_coord_rd_error),
+    .mesh_regs_error            (mesh_regs_error)
   );
 
   vgm_coord_gen u_coord_gen (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .pose_coord_line_valid  (pose_coord_line_valid),
-    .coord_pose_line_ready  (coord_pose_line_ready),
-    .pose_coord_line        (pose_coord_line),
-    .coord_mesh_line_valid  (coord_mesh_line_valid),
-    .coord_mesh_line        (coord_mesh_line),
-    .coord_mesh_frame_tag   (coord_mesh_frame_tag),
-    .mesh_coord_ready       (mesh_coord_ready),
-    .coord_mesh_rd_en       (coord_mesh_rd_en),
-    .coord_mesh_rd_lower    (coord_mesh_rd_lower),
-    .coord_mesh_rd_col      (coord_mesh_rd_col),
-    .mesh_coord_rd_vertex   (mesh_coord_rd_vertex),
-    .mesh_coord_rd_error    (mesh_coord_rd_error),
-    .coord_cache_valid      (coord_cache_valid),
-    .cache_coord_ready      (cache_coord_ready),
-    .coord_cache_pair       (coord_cache_pair),
-    .lb_coord_abort         (1'b0),
-    .lb_coord_abort_line    ('0),
-    .coord_timing_line_valid(coord_timing_line_valid),
-    .coord_timing_line      (coord_timing_line)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .regs_coord_lookahead       (4'd3),
+    .pose_coord_peek_valid      (1'b0),
+    .pose_coord_peek_hom        ('0),
+    .pose_coord_flip_valid      (1'b0),
+    .pose_coord_flip_hom        ('0),
+    .pose_coord_flip_new        (1'b0),
+    .timing_flip_valid          (1'b0),
+    .timing_flip_band           ('0),
+    .timing_flip_src            ('0),
+    .pose_coord_line_valid      (pose_coord_line_valid),
+    .coord_pose_line_ready      (coord_pose_line_ready),
+    .pose_coord_line            (pose_coord_line),
+    .coord_mesh_line_valid      (coord_mesh_line_valid),
+    .coord_mesh_line            (coord_mesh_line),
+    .coord_mesh_frame_tag       (coord_mesh_frame_tag),
+    .mesh_coord_ready           (mesh_coord_ready),
+    .coord_mesh_trace_line_valid(coord_mesh_trace_line_valid),
+    .coord_mesh_trace_line      (coord_mesh_trace_line),
+    .coord_mesh_trace_frame_tag (coord_mesh_trace_frame_tag),
+    .mesh_coord_trace_ready     (mesh_coord_trace_ready),
+    .coord_mesh_rd_en           (coord_mesh_rd_en),
+    .coord_mesh_rd_trace        (coord_mesh_rd_trace),
+    .coord_mesh_rd_lower        (coord_mesh_rd_lower),
+    .coord_mesh_rd_col          (coord_mesh_rd_col),
+    .mesh_coord_rd_vertex       (mesh_coord_rd_vertex),
+    .mesh_coord_rd_error        (mesh_coord_rd_error),
+    .coord_cache_valid          (coord_cache_valid),
+    .cache_coord_ready          (cache_coord_ready),
+    .coord_cache_pair           (coord_cache_pair),
+    .coord_cache_trace_valid    (coord_cache_trace_valid),
+    .cache_coord_trace_ready    (cache_coord_trace_ready),
+    .coord_cache_trace          (coord_cache_trace),
+    .lb_coord_abort             (1'b0),
+    .lb_coord_abort_line        ('0),
+    .coord_timing_line_valid    (coord_timing_line_valid),
+    .coord_timing_line          (coord_timing_line)
   );
 
 endmodule

@@ -50,6 +50,7 @@ struct Bench {
   int                  error_bursts = 0, error_pulses = 0, requests = 0, max_interleave = 0;
   uint64_t             beats = 0;
   int                  last_beat_tag = -1, tag_switches = 0, early_rows = 0;
+  uint64_t             trace_reads = 0, trace_timeouts = 0;
 
   void error(const char* what) {
     if (errors < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what);
@@ -124,6 +125,8 @@ int main(int argc, char** argv) {
   top->axi_mesh_req_ready = 0;
   top->axi_mesh_beat_valid = 0;
   top->coord_mesh_line_valid = 0;
+  top->coord_mesh_trace_line_valid = 0;
+  top->coord_mesh_rd_trace = 0;
   top->coord_mesh_rd_en = 0;
   top->eval();
   for (int i = 0; i < 5; i++) tb.clock();
@@ -144,6 +147,9 @@ int main(int argc, char** argv) {
   bool read_pending = false, reading = false;
   int  pend_frame = 0, pend_row = 0, pend_col = 0;
   bool started = false;
+  // Trace requester: a line ahead of the consumer, or of the next frame
+  bool t_active = false, t_reading = false;
+  int  t_frame = 0, t_line = 0, t_settle = 0, t_left = 0, t_wait = 0;
   reads = error_reads = 0;
   tb.error_pulses = tb.early_rows = 0;
 
@@ -209,13 +215,49 @@ int main(int argc, char** argv) {
       col = 0;
       lower = 0;
     }
-    int issue_row = -1, issue_col = 0;
+    int issue_row = -1, issue_col = 0, issue_frame = frame;
     if (reading && started) {
       top->coord_mesh_rd_en = 1;
       top->coord_mesh_rd_lower = lower;
       top->coord_mesh_rd_col = col;
       issue_row = line / 32 + lower;
       issue_col = col;
+    }
+
+    // The trace reads a few vertices of its line in cycles the consumer
+    // leaves free
+    top->coord_mesh_rd_trace = 0;
+    if (!t_active && started && rand_int(0, 3) == 0) {
+      t_line = line + rand_int(1, 15);
+      t_frame = frame;
+      if (t_line >= fr.v) t_line -= fr.v, t_frame++;
+      if (t_frame < int(tb.frames.size()) && t_frame <= rollovers - 1) {
+        t_active = true, t_reading = false, t_settle = 1, t_left = rand_int(2, 8), t_wait = 0;
+      }
+    }
+    top->coord_mesh_trace_line_valid = t_active;
+    top->coord_mesh_trace_line = t_line;
+    top->coord_mesh_trace_frame_tag = tb.frames[t_frame].tag;
+    if (t_active) {
+      if (t_settle > 0) {
+        t_settle--;
+      } else if (!t_reading && top->mesh_coord_trace_ready) {
+        t_reading = true;
+      } else if (!t_reading && ++t_wait > 2000) {
+        t_active = false;
+        tb.trace_timeouts++;
+      }
+      if (t_reading && !top->coord_mesh_rd_en) {
+        int lower_row = rand_int(0, 1);
+        int c = rand_int(0, tb.frames[t_frame].cols() - 1);
+        top->coord_mesh_rd_en = 1;
+        top->coord_mesh_rd_trace = 1;
+        top->coord_mesh_rd_lower = lower_row;
+        top->coord_mesh_rd_col = c;
+        issue_row = t_line / 32 + lower_row, issue_col = c, issue_frame = t_frame;
+        tb.trace_reads++;
+        if (--t_left == 0) t_active = false;
+      }
     }
     top->eval();
 
@@ -238,7 +280,7 @@ int main(int argc, char** argv) {
       reads++;
     }
     read_pending = issue_row >= 0;
-    pend_frame = frame, pend_row = issue_row, pend_col = issue_col;
+    pend_frame = issue_frame, pend_row = issue_row, pend_col = issue_col;
     if (top->mesh_regs_error) tb.error_pulses++;
 
     // Address handshake
@@ -293,10 +335,12 @@ int main(int argc, char** argv) {
     top->timing_mesh_rollover = 0;
     top->axi_mesh_beat_valid = 0;
     top->coord_mesh_rd_en = 0;
+    top->coord_mesh_trace_line_valid = 0;
     top->eval();
     tb.bursts.clear();
     for (int i = 0; i < 4; i++) {
-      if (top->mesh_axi_req_valid || top->mesh_coord_ready || top->mesh_regs_error)
+      if (top->mesh_axi_req_valid || top->mesh_coord_ready || top->mesh_regs_error ||
+          top->mesh_coord_trace_ready)
         tb.error("output active in reset");
       tb.clock();
     }
@@ -318,6 +362,9 @@ int main(int argc, char** argv) {
   if (tb.max_interleave < 2) tb.error("responses never interleaved");
   if (reads == 0) tb.error("nothing read");
   if (tb.early_rows == 0) tb.error("next frame never fetched during the last band");
+  std::printf("mesh fetch: trace reads %llu, trace lines given up %llu\n",
+              (unsigned long long)tb.trace_reads, (unsigned long long)tb.trace_timeouts);
+  if (tb.trace_reads == 0) tb.error("no trace read");
   if (tb.errors) {
     std::printf("FAIL tb_mesh_fetch: %d errors\n", tb.errors);
     return 1;

@@ -21,6 +21,14 @@ module vgm_coord_gen_checker
   input logic        [FRAME_TAG_W-1:0] coord_mesh_frame_tag,
   input logic                          mesh_coord_ready,
   input logic                          coord_mesh_rd_en,
+  input logic                          coord_mesh_rd_trace,
+  input logic                          coord_mesh_trace_line_valid,
+  input logic                          mesh_coord_trace_ready,
+  input logic                          coord_cache_trace_valid,
+  input logic                          cache_coord_trace_ready,
+  input trace_seg_t                    coord_cache_trace,
+  input logic                          trace_push,
+  input logic                          trace_push_ready,
   input logic                          coord_cache_valid,
   input logic                          cache_coord_ready,
   input coord_pair_t                   coord_cache_pair,
@@ -44,6 +52,31 @@ module vgm_coord_gen_checker
   a_pair_even :
   assert property (@(posedge clk) disable iff (!rst_n)
     coord_cache_valid |-> !coord_cache_pair.tag.x[0]);
+
+  // ---------------------------------------------------------------------------
+  // Trace output
+  // ---------------------------------------------------------------------------
+  a_trace_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coord_cache_trace_valid && !cache_coord_trace_ready |=> coord_cache_trace_valid);
+
+  a_trace_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coord_cache_trace_valid && !cache_coord_trace_ready |=> coord_cache_trace == $past(
+      coord_cache_trace
+  ));
+
+  // Column starts reserve room for their segments
+  a_trace_room :
+  assert property (@(posedge clk) disable iff (!rst_n) trace_push |-> trace_push_ready);
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_trace_range
+    a_trace_ordered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      coord_cache_trace_valid && coord_cache_trace.chan_valid[c] |->
+        (coord_cache_trace.range[c].lo.tx <= coord_cache_trace.range[c].hi.tx) &&
+        (coord_cache_trace.range[c].lo.ty <= coord_cache_trace.range[c].hi.ty));
+  end
 
   // ---------------------------------------------------------------------------
   // Line stream
@@ -104,11 +137,16 @@ module vgm_coord_gen_checker
   // ---------------------------------------------------------------------------
   a_read_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    coord_mesh_rd_en |-> coord_mesh_line_valid && mesh_coord_ready);
+    coord_mesh_rd_en && !coord_mesh_rd_trace |-> coord_mesh_line_valid && mesh_coord_ready);
+
+  a_trace_read_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coord_mesh_rd_en && coord_mesh_rd_trace |->
+      coord_mesh_trace_line_valid && mesh_coord_trace_ready);
 
   a_read_after_settle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    coord_mesh_rd_en |-> (coord_mesh_line == $past(
+    coord_mesh_rd_en && !coord_mesh_rd_trace |-> (coord_mesh_line == $past(
       coord_mesh_line
   )) && (coord_mesh_frame_tag == $past(
       coord_mesh_frame_tag
@@ -125,23 +163,31 @@ module vgm_coord_gen_checker
 endmodule
 
 bind vgm_coord_gen vgm_coord_gen_checker u_coord_gen_checker (
-  .clk                  (clk),
-  .rst_n                (rst_n),
-  .pose_coord_line_valid(pose_coord_line_valid),
-  .coord_pose_line_ready(coord_pose_line_ready),
-  .pose_coord_line      (pose_coord_line),
-  .line_receive_open    (u_lines.receive_open_q),
-  .line_receive_entry   (u_lines.entry[u_lines.receive_q]),
-  .setup_cell_push      (setup_cell_push),
-  .cell_push_ready      (cell_push_ready),
-  .coord_mesh_line_valid(coord_mesh_line_valid),
-  .coord_mesh_line      (coord_mesh_line),
-  .coord_mesh_frame_tag (coord_mesh_frame_tag),
-  .mesh_coord_ready     (mesh_coord_ready),
-  .coord_mesh_rd_en     (coord_mesh_rd_en),
-  .coord_cache_valid    (coord_cache_valid),
-  .cache_coord_ready    (cache_coord_ready),
-  .coord_cache_pair     (coord_cache_pair),
-  .xform_start          (u_setup.qpos_valid_q),
-  .xform_running        (u_setup.xform_running_q)
+  .clk                        (clk),
+  .rst_n                      (rst_n),
+  .pose_coord_line_valid      (pose_coord_line_valid),
+  .coord_pose_line_ready      (coord_pose_line_ready),
+  .pose_coord_line            (pose_coord_line),
+  .line_receive_open          (u_lines.receive_open_q),
+  .line_receive_entry         (u_lines.entry[u_lines.receive_q]),
+  .setup_cell_push            (setup_cell_push),
+  .cell_push_ready            (cell_push_ready),
+  .coord_mesh_line_valid      (coord_mesh_line_valid),
+  .coord_mesh_line            (coord_mesh_line),
+  .coord_mesh_frame_tag       (coord_mesh_frame_tag),
+  .mesh_coord_ready           (mesh_coord_ready),
+  .coord_mesh_rd_en           (coord_mesh_rd_en),
+  .coord_mesh_rd_trace        (coord_mesh_rd_trace),
+  .coord_mesh_trace_line_valid(coord_mesh_trace_line_valid),
+  .mesh_coord_trace_ready     (mesh_coord_trace_ready),
+  .coord_cache_trace_valid    (coord_cache_trace_valid),
+  .cache_coord_trace_ready    (cache_coord_trace_ready),
+  .coord_cache_trace          (coord_cache_trace),
+  .trace_push                 (u_trace.push),
+  .trace_push_ready           (u_trace.out_push_ready),
+  .coord_cache_valid          (coord_cache_valid),
+  .cache_coord_ready          (cache_coord_ready),
+  .coord_cache_pair           (coord_cache_pair),
+  .xform_start                (u_setup.qpos_valid_q),
+  .xform_running              (u_setup.xform_running_q)
 );

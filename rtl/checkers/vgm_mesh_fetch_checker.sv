@@ -15,7 +15,10 @@ module vgm_mesh_fetch_checker
   input logic      [       3:0] axi_mesh_beat_tag,
   input logic                   axi_mesh_beat_last,
   input logic                   coord_mesh_rd_en,
-  input logic      [       2:0] read_hit
+  input logic                   coord_mesh_rd_trace,
+  input logic                   mesh_coord_ready,
+  input logic                   mesh_coord_trace_ready,
+  input logic      [       3:0] read_hit
 );
 
   logic [15:0] outstanding_q;
@@ -76,19 +79,27 @@ module vgm_mesh_fetch_checker
   a_read_resident :
   assert property (@(posedge clk) disable iff (!rst_n) coord_mesh_rd_en |-> $onehot(read_hit));
 
+  // A read names a line whose rows were reported resident
+  a_read_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coord_mesh_rd_en |-> (coord_mesh_rd_trace ? mesh_coord_trace_ready : mesh_coord_ready));
+
 endmodule
 
 bind vgm_mesh_fetch vgm_mesh_fetch_checker u_mesh_fetch_checker (
-  .clk                 (clk),
-  .rst_n               (rst_n),
-  .timing_mesh_rollover(timing_mesh_rollover),
-  .timing_mesh_h_active(timing_mesh_frame.h_active),
-  .mesh_axi_req_valid  (mesh_axi_req_valid),
-  .axi_mesh_req_ready  (axi_mesh_req_ready),
-  .mesh_axi_req        (mesh_axi_req),
-  .axi_mesh_beat_valid (axi_mesh_beat_valid),
-  .axi_mesh_beat_tag   (axi_mesh_beat.tag),
-  .axi_mesh_beat_last  (axi_mesh_beat.last),
-  .coord_mesh_rd_en    (coord_mesh_rd_en),
-  .read_hit            (read_hit)
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .timing_mesh_rollover  (timing_mesh_rollover),
+  .timing_mesh_h_active  (timing_mesh_frame.h_active),
+  .mesh_axi_req_valid    (mesh_axi_req_valid),
+  .axi_mesh_req_ready    (axi_mesh_req_ready),
+  .mesh_axi_req          (mesh_axi_req),
+  .axi_mesh_beat_valid   (axi_mesh_beat_valid),
+  .axi_mesh_beat_tag     (axi_mesh_beat.tag),
+  .axi_mesh_beat_last    (axi_mesh_beat.last),
+  .coord_mesh_rd_en      (coord_mesh_rd_en),
+  .coord_mesh_rd_trace   (coord_mesh_rd_trace),
+  .mesh_coord_ready      (mesh_coord_ready),
+  .mesh_coord_trace_ready(mesh_coord_trace_ready),
+  .read_hit              (read_hit)
 );

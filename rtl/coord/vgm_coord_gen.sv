@@ -4,17 +4,33 @@
 module vgm_coord_gen
   import vgm_pkg::*;
   import vgm_coord_pkg::*;
-(
+#(
+  parameter int unsigned SEG_PIXELS = 16
+) (
   input  logic                           clk,
   input  logic                           rst_n,
+  input  logic         [            3:0] regs_coord_lookahead,
   input  logic                           pose_coord_line_valid,
   output logic                           coord_pose_line_ready,
   input  coord_line_t                    pose_coord_line,
+  input  logic                           pose_coord_peek_valid,
+  input  homography_t                    pose_coord_peek_hom,
+  input  logic                           pose_coord_flip_valid,
+  input  homography_t                    pose_coord_flip_hom,
+  input  logic                           pose_coord_flip_new,
+  input  logic                           timing_flip_valid,
+  input  logic         [     BAND_W-1:0] timing_flip_band,
+  input  src_desc_t                      timing_flip_src,
   output logic                           coord_mesh_line_valid,
   output logic         [     LINE_W-1:0] coord_mesh_line,
   output logic         [FRAME_TAG_W-1:0] coord_mesh_frame_tag,
   input  logic                           mesh_coord_ready,
+  output logic                           coord_mesh_trace_line_valid,
+  output logic         [     LINE_W-1:0] coord_mesh_trace_line,
+  output logic         [FRAME_TAG_W-1:0] coord_mesh_trace_frame_tag,
+  input  logic                           mesh_coord_trace_ready,
   output logic                           coord_mesh_rd_en,
+  output logic                           coord_mesh_rd_trace,
   output logic                           coord_mesh_rd_lower,
   output logic         [ MESH_COL_W-1:0] coord_mesh_rd_col,
   input  mesh_vertex_t                   mesh_coord_rd_vertex,
@@ -22,6 +38,9 @@ module vgm_coord_gen
   output logic                           coord_cache_valid,
   input  logic                           cache_coord_ready,
   output coord_pair_t                    coord_cache_pair,
+  output logic                           coord_cache_trace_valid,
+  input  logic                           cache_coord_trace_ready,
+  output trace_seg_t                     coord_cache_trace,
   input  logic                           lb_coord_abort,
   input  logic         [     LINE_W-1:0] lb_coord_abort_line,
   output logic                           coord_timing_line_valid,
@@ -40,10 +59,8 @@ module vgm_coord_gen
   line_hom_t                        lines_setup_first;
   hom_diff_t                        lines_setup_diff;
   logic                             setup_lines_take;
-  // The trace reads the held bands.
-  /* verilator lint_off UNUSEDSIGNAL */
   band_entry_t [  BAND_ENTRIES-1:0] lines_trace_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             lines_trace_accept;
 
   vgm_coord_lines u_lines (
     .clk                  (clk),
@@ -57,20 +74,27 @@ module vgm_coord_gen
     .lines_setup_first    (lines_setup_first),
     .lines_setup_diff     (lines_setup_diff),
     .setup_lines_take     (setup_lines_take),
-    .lines_trace_entry    (lines_trace_entry)
+    .lines_trace_entry    (lines_trace_entry),
+    .lines_trace_accept   (lines_trace_accept)
   );
 
   // ---------------------------------------------------------------------------
   // Setup
   // ---------------------------------------------------------------------------
-  logic               abort_valid_q;
-  logic  [LINE_W-1:0] abort_line_q;
-  logic  [       2:0] cell_count;
-  logic               setup_cell_push;
+  logic                    setup_rd_en;
+  logic                    setup_rd_lower;
+  logic  [ MESH_COL_W-1:0] setup_rd_col;
+  logic                    setup_trace_valid;
+  logic  [     LINE_W-1:0] setup_trace_line;
+  logic  [FRAME_TAG_W-1:0] setup_trace_tag;
+  logic                    abort_valid_q;
+  logic  [     LINE_W-1:0] abort_line_q;
+  logic  [            2:0] cell_count;
+  logic                    setup_cell_push;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               cell_push_ready;
+  logic                    cell_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  cell_t              setup_cell;
+  cell_t                   setup_cell;
 
   vgm_coord_setup u_setup (
     .clk                  (clk),
@@ -87,15 +111,66 @@ module vgm_coord_gen
     .coord_mesh_line      (coord_mesh_line),
     .coord_mesh_frame_tag (coord_mesh_frame_tag),
     .mesh_coord_ready     (mesh_coord_ready),
-    .coord_mesh_rd_en     (coord_mesh_rd_en),
-    .coord_mesh_rd_lower  (coord_mesh_rd_lower),
-    .coord_mesh_rd_col    (coord_mesh_rd_col),
+    .coord_mesh_rd_en     (setup_rd_en),
+    .coord_mesh_rd_lower  (setup_rd_lower),
+    .coord_mesh_rd_col    (setup_rd_col),
+    .setup_trace_valid    (setup_trace_valid),
+    .setup_trace_line     (setup_trace_line),
+    .setup_trace_tag      (setup_trace_tag),
     .mesh_coord_rd_vertex (mesh_coord_rd_vertex),
     .mesh_coord_rd_error  (mesh_coord_rd_error),
     .cell_setup_count     (cell_count),
     .setup_cell_push      (setup_cell_push),
     .setup_cell           (setup_cell)
   );
+
+  // ---------------------------------------------------------------------------
+  // Prefetch trace
+  // ---------------------------------------------------------------------------
+  // The trace reads the row buffer in cycles the setup leaves free.
+  logic                  trace_read_req;
+  logic                  trace_read_lower;
+  logic [MESH_COL_W-1:0] trace_read_col;
+
+  vgm_coord_trace #(
+    .SEG_PIXELS(SEG_PIXELS)
+  ) u_trace (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .regs_coord_lookahead       (regs_coord_lookahead),
+    .lines_trace_entry          (lines_trace_entry),
+    .lines_trace_accept         (lines_trace_accept),
+    .pose_coord_line            (pose_coord_line),
+    .setup_trace_valid          (setup_trace_valid),
+    .setup_trace_line           (setup_trace_line),
+    .setup_trace_tag            (setup_trace_tag),
+    .pose_coord_peek_valid      (pose_coord_peek_valid),
+    .pose_coord_peek_hom        (pose_coord_peek_hom),
+    .pose_coord_flip_valid      (pose_coord_flip_valid),
+    .pose_coord_flip_hom        (pose_coord_flip_hom),
+    .pose_coord_flip_new        (pose_coord_flip_new),
+    .timing_flip_valid          (timing_flip_valid),
+    .timing_flip_band           (timing_flip_band),
+    .timing_flip_src            (timing_flip_src),
+    .coord_mesh_trace_line_valid(coord_mesh_trace_line_valid),
+    .coord_mesh_trace_line      (coord_mesh_trace_line),
+    .coord_mesh_trace_frame_tag (coord_mesh_trace_frame_tag),
+    .mesh_coord_trace_ready     (mesh_coord_trace_ready),
+    .trace_read_req             (trace_read_req),
+    .trace_read_lower           (trace_read_lower),
+    .trace_read_col             (trace_read_col),
+    .trace_read_grant           (!setup_rd_en),
+    .mesh_coord_rd_vertex       (mesh_coord_rd_vertex),
+    .mesh_coord_rd_error        (mesh_coord_rd_error),
+    .coord_cache_trace_valid    (coord_cache_trace_valid),
+    .cache_coord_trace_ready    (cache_coord_trace_ready),
+    .coord_cache_trace          (coord_cache_trace)
+  );
+
+  assign coord_mesh_rd_en    = setup_rd_en || trace_read_req;
+  assign coord_mesh_rd_trace = !setup_rd_en;
+  assign coord_mesh_rd_lower = setup_rd_en ? setup_rd_lower : trace_read_lower;
+  assign coord_mesh_rd_col   = setup_rd_en ? setup_rd_col : trace_read_col;
 
   // ---------------------------------------------------------------------------
   // Cell queue

@@ -25,7 +25,8 @@ module vgm_coord_lines
   input  logic                           setup_lines_take,
 
   // Bands held, for the trace
-  output band_entry_t [BAND_ENTRIES-1:0] lines_trace_entry
+  output band_entry_t [BAND_ENTRIES-1:0] lines_trace_entry,
+  output logic                           lines_trace_accept
 );
 
   // Line l of a band carries 16 H_prev + (l + 1) (H_b - H_prev), so line 0
@@ -122,10 +123,11 @@ module vgm_coord_lines
   // Setup side
   // ---------------------------------------------------------------------------
   assign lines_setup_valid = valid_q[read_q] && (received_q[read_q] > 5'(read_index_q));
-  assign lines_setup_job   = entry[read_q].job;
+  assign lines_setup_job = entry[read_q].job;
   assign lines_setup_index = read_index_q;
   assign lines_setup_first = entry[read_q].first;
-  assign lines_setup_diff  = entry[read_q].diff;
+  assign lines_setup_diff = entry[read_q].diff;
   assign lines_trace_entry = entry;
+  assign lines_trace_accept = accept;
 
 endmodule

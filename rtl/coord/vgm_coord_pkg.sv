@@ -85,6 +85,22 @@ package vgm_coord_pkg;
     src_desc_t              src;
   } line_info_t;
 
+  // Prefetch trace arithmetic: coefficients 16 H_line >> 11, positions in
+  // 2^-8 texel, U and V in 2^-29 texel and W in 2^-41.
+  localparam int unsigned CT_W = LCOEFF_W - 11;
+  localparam int unsigned QT_W = 26;
+  localparam int unsigned TPROD_W = CT_W + QT_W;
+  localparam int unsigned TSUM_W = TPROD_W + 1;
+  localparam int unsigned TSPAN_W = 14;  // signed tile index before clipping
+  localparam int unsigned TPOINT_LAT = 7;
+
+  typedef struct packed {
+    logic signed [TSPAN_W-1:0] x_lo;
+    logic signed [TSPAN_W-1:0] x_hi;
+    logic signed [TSPAN_W-1:0] y_lo;
+    logic signed [TSPAN_W-1:0] y_hi;
+  } tile_span_t;
+
   // Pair context carried beside the pixel arithmetic
   typedef struct packed {
     pair_tag_t   tag;

@@ -34,6 +34,11 @@ module vgm_coord_setup
   input  mesh_vertex_t                   mesh_coord_rd_vertex,
   input  logic                           mesh_coord_rd_error,
 
+  // Line of the pixel path, for the trace
+  output logic                   setup_trace_valid,
+  output logic [     LINE_W-1:0] setup_trace_line,
+  output logic [FRAME_TAG_W-1:0] setup_trace_tag,
+
   // Cell queue
   input  logic  [2:0] cell_setup_count,
   output logic        setup_cell_push,
@@ -515,6 +520,17 @@ module vgm_coord_setup
 
   assign setup_cell_push = cell_push_q;
   assign setup_cell = {cell_head_q, cell_step_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_trace_valid <= 1'b0;
+    end else if (setup_lines_take) begin
+      setup_trace_valid <= 1'b1;
+    end
+  end
+
+  assign setup_trace_line = line_q;
+  assign setup_trace_tag  = cur_frame_tag;
 
   // Columns in flight per context slot
   always_ff @(posedge clk or negedge rst_n) begin

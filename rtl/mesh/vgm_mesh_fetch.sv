@@ -22,7 +22,12 @@ module vgm_mesh_fetch
   input  logic         [     LINE_W-1:0] coord_mesh_line,
   input  logic         [FRAME_TAG_W-1:0] coord_mesh_frame_tag,
   output logic                           mesh_coord_ready,
+  input  logic                           coord_mesh_trace_line_valid,
+  input  logic         [     LINE_W-1:0] coord_mesh_trace_line,
+  input  logic         [FRAME_TAG_W-1:0] coord_mesh_trace_frame_tag,
+  output logic                           mesh_coord_trace_ready,
   input  logic                           coord_mesh_rd_en,
+  input  logic                           coord_mesh_rd_trace,
   input  logic                           coord_mesh_rd_lower,
   input  logic         [ MESH_COL_W-1:0] coord_mesh_rd_col,
   output mesh_vertex_t                   mesh_coord_rd_vertex,
@@ -30,7 +35,9 @@ module vgm_mesh_fetch
   output logic                           mesh_regs_error
 );
 
-  localparam int unsigned NUM_SLOTS = 3;
+  // Two rows for the pixel path, and two more so that the prefetch trace can
+  // read the next frame's first rows while the last band is generated.
+  localparam int unsigned NUM_SLOTS = 4;
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned BURST_W = 2;  // a row takes at most four bursts
   localparam int unsigned NUM_TAGS = 1 << (SLOT_W + BURST_W);
@@ -105,10 +112,21 @@ module vgm_mesh_fetch
   end
 
   // A filled row is released once the requested line has moved past it, or
-  // when it belongs to the other frame and no next frame is being fetched.
+  // when it belongs to the other frame and no next frame is being fetched. A
+  // row that the trace line still names is kept.
+  logic [MESH_ROW_W-1:0] trace_want_row;
+  logic [ NUM_SLOTS-1:0] trace_holds;
+
+  assign trace_want_row = MESH_ROW_W'(coord_mesh_trace_line >> 5);
+
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
+      trace_holds[s] = coord_mesh_trace_line_valid &&
+                       (slot_q[s].frame_tag == coord_mesh_trace_frame_tag) &&
+                       ((slot_q[s].row == trace_want_row) ||
+                        (slot_q[s].row == trace_want_row + 1'b1));
       slot_release[s] = coord_mesh_line_valid && (slot_q[s].state == SLOT_VALID) &&
+          !trace_holds[s] &&
           (((slot_q[s].frame_tag == coord_mesh_frame_tag) && (slot_q[s].row < want_row)) ||
            ((slot_q[s].frame_tag != coord_mesh_frame_tag) &&
             (fetch_tag_q == coord_mesh_frame_tag)));
@@ -283,20 +301,23 @@ module vgm_mesh_fetch
   // ---------------------------------------------------------------------------
   // Row storage
   // ---------------------------------------------------------------------------
-  logic [MESH_ROW_W-1:0] read_row;
-  logic [    SLOT_W-1:0] read_slot;
-  logic [ NUM_SLOTS-1:0] read_hit;
-  logic                  read_half_q;
-  logic                  read_error_q;
-  logic [AXI_DATA_W-1:0] read_data;
+  logic [ MESH_ROW_W-1:0] read_row;
+  logic [     SLOT_W-1:0] read_slot;
+  logic [  NUM_SLOTS-1:0] read_hit;
+  logic                   read_half_q;
+  logic                   read_error_q;
+  logic [ AXI_DATA_W-1:0] read_data;
 
-  assign read_row = want_row + MESH_ROW_W'(coord_mesh_rd_lower);
+  logic [FRAME_TAG_W-1:0] read_tag;
+
+  assign read_row  = (coord_mesh_rd_trace ? trace_want_row : want_row) + MESH_ROW_W'(coord_mesh_rd_lower);
+  assign read_tag = coord_mesh_rd_trace ? coord_mesh_trace_frame_tag : coord_mesh_frame_tag;
 
   always_comb begin
     read_slot = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      read_hit[s] = (slot_q[s].state == SLOT_VALID) &&
-                    (slot_q[s].frame_tag == coord_mesh_frame_tag) && (slot_q[s].row == read_row);
+      read_hit[s] = (slot_q[s].state == SLOT_VALID) && (slot_q[s].frame_tag == read_tag) &&
+                    (slot_q[s].row == read_row);
       if (read_hit[s]) begin
         read_slot = SLOT_W'(s);
       end
@@ -327,26 +348,35 @@ module vgm_mesh_fetch
   assign mesh_coord_rd_error = read_error_q;
 
   // ---------------------------------------------------------------------------
-  // Ready for the requested line
+  // Ready for the requested lines
   // ---------------------------------------------------------------------------
-  logic [NUM_SLOTS-1:0] have_first;
-  logic [NUM_SLOTS-1:0] have_second;
-
-  always_comb begin
+  function automatic logic rows_resident(input slot_t [NUM_SLOTS-1:0] slots,
+                                         input logic [FRAME_TAG_W-1:0] tag,
+                                         input logic [MESH_ROW_W-1:0] row);
+    logic first;
+    logic second;
+    first  = 1'b0;
+    second = 1'b0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      have_first[s] = (slot_q[s].state == SLOT_VALID) &&
-                      (slot_q[s].frame_tag == coord_mesh_frame_tag) && (slot_q[s].row == want_row);
-      have_second[s] = (slot_q[s].state == SLOT_VALID) &&
-                      (slot_q[s].frame_tag == coord_mesh_frame_tag) &&
-                      (slot_q[s].row == want_row + 1'b1);
+      if ((slots[s].state == SLOT_VALID) && (slots[s].frame_tag == tag)) begin
+        first  = first || (slots[s].row == row);
+        second = second || (slots[s].row == row + 1'b1);
+      end
     end
-  end
+    return first && second;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mesh_coord_ready <= 1'b0;
+      mesh_coord_ready       <= 1'b0;
+      mesh_coord_trace_ready <= 1'b0;
     end else begin
-      mesh_coord_ready <= coord_mesh_line_valid && (have_first != '0) && (have_second != '0);
+      mesh_coord_ready <= coord_mesh_line_valid && rows_resident(
+          slot_q, coord_mesh_frame_tag, want_row
+      );
+      mesh_coord_trace_ready <= coord_mesh_trace_line_valid && rows_resident(
+          slot_q, coord_mesh_trace_frame_tag, trace_want_row
+      );
     end
   end
 
