@@ -203,6 +203,28 @@ module vgm_coord_gen
   logic                    last_pair;
   logic      [PAIRS_W-1:0] pair_index_q;
   pair_ctx_t               issue_ctx;
+  div_ctx_t                issue_div;
+  src_desc_t               src_q        [2];
+  logic                    src_slot_q;
+  logic                    src_change;
+
+  // A band's pairs outnumber the pairs in flight, so at most two source
+  // descriptors are in use and a new one takes the entry not selected.
+  assign src_change = (head_cell.head.src != src_q[src_slot_q]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      src_slot_q <= 1'b0;
+    end else if (issue && src_change) begin
+      src_slot_q <= !src_slot_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue && src_change) begin
+      src_q[!src_slot_q] <= head_cell.head.src;
+    end
+  end
 
   assign advance   = !coord_cache_valid || cache_coord_ready;
   assign drop      = cell_avail && abort_valid_q && (head_cell.head.line == abort_line_q);
@@ -226,9 +248,9 @@ module vgm_coord_gen
     issue_ctx.tag.epoch        = head_cell.head.epoch;
     issue_ctx.tag.frame_tag    = head_cell.head.frame_tag;
     issue_ctx.tag.last_in_line = head_cell.head.last_in_line && last_pair;
-    issue_ctx.src              = head_cell.head.src;
-    issue_ctx.w_min            = head_cell.head.w_min;
-    issue_ctx.error            = head_cell.head.error;
+    issue_ctx.src_slot         = src_change ? !src_slot_q : src_slot_q;
+    issue_div.w_min            = head_cell.head.w_min;
+    issue_div.error            = head_cell.head.error;
   end
 
   // ---------------------------------------------------------------------------
@@ -287,14 +309,15 @@ module vgm_coord_gen
         .INC_W  (INC_W),
         .LOW_W  (PIX_W / 2)
       ) u_step (
-        .clk         (clk),
-        .rst_n       (rst_n),
+        .clk(clk),
+        .rst_n(rst_n),
         .step_advance(advance),
-        .step_valid  (cell_avail && !drop),
-        .step_load   (pair_index_q == '0),
-        .step_base   ((p == 0) ? head_cell.step[q].base_even : head_cell.step[q].base_odd),
-        .step_inc    (head_cell.step[q].inc),
-        .step_value  (pix_value[p][q])
+        .step_valid(cell_avail && !drop),
+        .step_load(pair_index_q == '0),
+        .step_base   ((p == 0) ? head_cell.step[q].base :
+                                 head_cell.step[q].base + (PIX_W'(head_cell.step[q].inc) >>> 1)),
+        .step_inc(head_cell.step[q].inc),
+        .step_value(pix_value[p][q])
       );
     end
   end
@@ -304,6 +327,7 @@ module vgm_coord_gen
   // ---------------------------------------------------------------------------
   logic      [PIPE_LEN-1:0] pipe_valid_q;
   pair_ctx_t                pipe_ctx_q   [PIPE_LEN];
+  div_ctx_t                 div_ctx_q    [STEP_LAT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,6 +342,10 @@ module vgm_coord_gen
       pipe_ctx_q[0] <= issue_ctx;
       for (int i = 1; i < PIPE_LEN; i++) begin
         pipe_ctx_q[i] <= pipe_ctx_q[i-1];
+      end
+      div_ctx_q[0] <= issue_div;
+      for (int i = 1; i < STEP_LAT; i++) begin
+        div_ctx_q[i] <= div_ctx_q[i-1];
       end
     end
   end
@@ -336,8 +364,8 @@ module vgm_coord_gen
         .div_u    (pix_value[p][3*c]),
         .div_v    (pix_value[p][3*c+1]),
         .div_w    (pix_value[p][3*c+2]),
-        .div_w_min(pipe_ctx_q[STEP_LAT-1].w_min),
-        .div_error(pipe_ctx_q[STEP_LAT-1].error),
+        .div_w_min(div_ctx_q[STEP_LAT-1].w_min),
+        .div_error(div_ctx_q[STEP_LAT-1].error),
         .div_valid(out_valid[3*p+c]),
         .div_coord(out_coord[3*p+c])
       );
@@ -349,7 +377,7 @@ module vgm_coord_gen
   // ---------------------------------------------------------------------------
   assign coord_cache_valid           = pipe_valid_q[PIPE_LEN-1];
   assign coord_cache_pair.tag        = pipe_ctx_q[PIPE_LEN-1].tag;
-  assign coord_cache_pair.src        = pipe_ctx_q[PIPE_LEN-1].src;
+  assign coord_cache_pair.src        = src_q[pipe_ctx_q[PIPE_LEN-1].src_slot];
   assign coord_cache_pair.chan_valid = out_valid;
   assign coord_cache_pair.coord      = out_coord;
 

@@ -40,9 +40,8 @@ package vgm_coord_pkg;
   // Cell record, setup to pixel path
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic signed [PIX_W-1:0] base_even;  // value at b = 0
-    logic signed [PIX_W-1:0] base_odd;   // value at b = 1
-    logic signed [INC_W-1:0] inc;        // step per pair
+    logic signed [PIX_W-1:0] base;  // value at b = 0
+    logic signed [INC_W-1:0] inc;   // step per pair
   } cell_step_t;
 
   typedef struct packed {
@@ -101,12 +100,17 @@ package vgm_coord_pkg;
     logic signed [TSPAN_W-1:0] y_hi;
   } tile_span_t;
 
-  // Pair context carried beside the pixel arithmetic
+  // Pair context carried beside the pixel arithmetic. The source descriptor
+  // stays in a two-entry table and the pair carries its entry.
   typedef struct packed {
-    pair_tag_t   tag;
-    src_desc_t   src;
+    pair_tag_t tag;
+    logic      src_slot;
+  } pair_ctx_t;
+
+  // Divide context, needed only at the divide's first stage
+  typedef struct packed {
     logic [31:0] w_min;
     logic        error;
-  } pair_ctx_t;
+  } div_ctx_t;
 
 endpackage

@@ -499,9 +499,8 @@ module vgm_coord_setup
       prev_vtx_q[vtx_qty_q] <= vtx_q;
     end
     if (delta_valid_q) begin
-      cell_step_q[delta_qty_q].base_even <= base_q;
-      cell_step_q[delta_qty_q].base_odd  <= base_q + PIX_W'(delta_q);
-      cell_step_q[delta_qty_q].inc       <= INC_W'(delta_q) <<< 1;
+      cell_step_q[delta_qty_q].base <= base_q;
+      cell_step_q[delta_qty_q].inc  <= INC_W'(delta_q) <<< 1;
       if (delta_qty_q == QTY_W'(NUM_QTY - 1)) begin
         prev_col_err_q <= delta_tok_q.error;
         cell_head_q.line <= delta_tok_q.line;
