@@ -7,7 +7,7 @@ module vgm_coord_divide
 (
   input  logic                     clk,
   input  logic                     div_en,
-  input  logic signed  [PIX_W-1:0] div_u,      // 2^-58 texel
+  input  logic signed  [PIX_W-1:0] div_u,      // 2^-58 texel, UV_LAG after W
   input  logic signed  [PIX_W-1:0] div_v,
   input  logic signed  [PIX_W-1:0] div_w,      // 2^-70
   input  logic         [     31:0] div_w_min,  // unsigned 16.16
@@ -30,10 +30,14 @@ module vgm_coord_divide
   localparam int unsigned LOW_U_W = PIX_W + 2 - 21;
 
   typedef struct packed {
-    logic               valid;
     logic               ovf;
     logic               sign;
     logic [LOW_U_W-1:0] low;
+  } numer_bits_t;
+
+  typedef struct packed {
+    logic        valid;
+    numer_bits_t bits;
   } numer_t;
 
   function automatic logic [SHIFT_W-1:0] lead_zeros(input logic [WMAG_W-1:0] value);
@@ -57,17 +61,13 @@ module vgm_coord_divide
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Stage 1: validity, leading zeros of W, sign runs of U and V
+  // W stage 1: validity and leading zeros
   // ---------------------------------------------------------------------------
-  logic                      valid1_q;
-  logic        [SHIFT_W-1:0] shift1_q;
-  logic        [SHIFT_W-1:0] run_u1_q;
-  logic        [SHIFT_W-1:0] run_v1_q;
-  logic signed [  PIX_W-1:0] u1_q;
-  logic signed [  PIX_W-1:0] v1_q;
-  logic        [ WMAG_W-1:0] w1_q;
-  logic                      w_positive;
-  logic                      w_above_min;
+  logic               valid1_q;
+  logic [SHIFT_W-1:0] shift1_q;
+  logic [ WMAG_W-1:0] w1_q;
+  logic               w_positive;
+  logic               w_above_min;
 
   assign w_positive  = !div_w[PIX_W-1] && (div_w != '0);
   assign w_above_min = 32'(div_w[WMAG_W-1:W_MIN_SHIFT]) >= div_w_min;
@@ -76,60 +76,38 @@ module vgm_coord_divide
     if (div_en) begin
       valid1_q <= w_positive && w_above_min && !div_error;
       shift1_q <= lead_zeros(div_w[WMAG_W-1:0]);
-      run_u1_q <= sign_run(div_u);
-      run_v1_q <= sign_run(div_v);
-      u1_q     <= div_u;
-      v1_q     <= div_v;
       w1_q     <= div_w[WMAG_W-1:0];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: normalize
+  // W stage 2: mantissa
   // ---------------------------------------------------------------------------
-  // Bits below the mantissa and the estimate's numerator are not needed.
+  // Bits below the mantissa are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [WMAG_W-1:0] w_norm;
-  logic signed [NORM_W-1:0] u_norm;
-  logic signed [NORM_W-1:0] v_norm;
+  logic [WMAG_W-1:0] w_norm;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [      26:0] mant2_q;
-  logic        [WMAG_W-1:0] w2_q;
-  numer_t                   numer_u2_q;
-  numer_t                   numer_v2_q;
-  logic signed [ TOP_W-1:0] top_u2_q;
-  logic signed [ TOP_W-1:0] top_v2_q;
+  logic [      26:0] mant2_q;
+  logic [WMAG_W-1:0] w2_q;
+  logic              valid2_q;
 
   assign w_norm = w1_q << shift1_q;
-  assign u_norm = NORM_W'(u1_q) <<< shift1_q;
-  assign v_norm = NORM_W'(v1_q) <<< shift1_q;
 
   always_ff @(posedge clk) begin
     if (div_en) begin
-      mant2_q          <= w_norm[WMAG_W-1-:27];
-      w2_q             <= w1_q;
-      numer_u2_q.valid <= valid1_q;
-      numer_u2_q.ovf   <= shift1_q > run_u1_q;
-      numer_u2_q.sign  <= u1_q[PIX_W-1];
-      numer_u2_q.low   <= u1_q[LOW_U_W-1:0];
-      numer_v2_q.valid <= valid1_q;
-      numer_v2_q.ovf   <= shift1_q > run_v1_q;
-      numer_v2_q.sign  <= v1_q[PIX_W-1];
-      numer_v2_q.low   <= v1_q[LOW_U_W-1:0];
-      top_u2_q         <= u_norm[NORM_W-1-:TOP_W];
-      top_v2_q         <= v_norm[NORM_W-1-:TOP_W];
+      mant2_q  <= w_norm[WMAG_W-1-:27];
+      w2_q     <= w1_q;
+      valid2_q <= valid1_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Reciprocal
+  // Reciprocal, with W carried beside it
   // ---------------------------------------------------------------------------
-  logic        [      31:0] recip;
-  numer_t                   numer_u_r;
-  numer_t                   numer_v_r;
-  logic signed [ TOP_W-1:0] top_u_r;
-  logic signed [ TOP_W-1:0] top_v_r;
-  logic        [WMAG_W-1:0] w_r;
+  logic [       31:0] recip;
+  logic [ WMAG_W-1:0] w_r;
+  logic               valid_r;
+  logic [SHIFT_W-1:0] shift_uv;
 
   vgm_coord_recip u_recip (
     .clk        (clk),
@@ -139,14 +117,77 @@ module vgm_coord_divide
   );
 
   vgm_coord_delay #(
-    .WIDTH(2 * $bits(numer_t) + 2 * TOP_W + WMAG_W),
+    .WIDTH(1 + WMAG_W),
     .DEPTH(RECIP_LAT)
   ) u_delay_recip (
     .clk      (clk),
     .delay_en (div_en),
-    .delay_in ({numer_u2_q, numer_v2_q, top_u2_q, top_v2_q, w2_q}),
-    .delay_out({numer_u_r, numer_v_r, top_u_r, top_v_r, w_r})
+    .delay_in ({valid2_q, w2_q}),
+    .delay_out({valid_r, w_r})
   );
+
+  // The shift meets U and V, which arrive UV_LAG advances after their W
+  vgm_coord_delay #(
+    .WIDTH(SHIFT_W),
+    .DEPTH(UV_LAG)
+  ) u_delay_shift (
+    .clk      (clk),
+    .delay_en (div_en),
+    .delay_in (shift1_q),
+    .delay_out(shift_uv)
+  );
+
+  // ---------------------------------------------------------------------------
+  // U and V stage 1: sign runs
+  // ---------------------------------------------------------------------------
+  logic        [SHIFT_W-1:0] run_u1_q;
+  logic        [SHIFT_W-1:0] run_v1_q;
+  logic signed [  PIX_W-1:0] u1_q;
+  logic signed [  PIX_W-1:0] v1_q;
+
+  always_ff @(posedge clk) begin
+    if (div_en) begin
+      run_u1_q <= sign_run(div_u);
+      run_v1_q <= sign_run(div_v);
+      u1_q     <= div_u;
+      v1_q     <= div_v;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // U and V stage 2: normalize by the shift of W
+  // ---------------------------------------------------------------------------
+  // Bits below the estimate's numerator are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [NORM_W-1:0] u_norm;
+  logic signed [NORM_W-1:0] v_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  numer_bits_t              numer_u2_q;
+  numer_bits_t              numer_v2_q;
+  logic signed [ TOP_W-1:0] top_u_r;
+  logic signed [ TOP_W-1:0] top_v_r;
+  numer_t                   numer_u_r;
+  numer_t                   numer_v_r;
+
+  assign u_norm = NORM_W'(u1_q) <<< shift_uv;
+  assign v_norm = NORM_W'(v1_q) <<< shift_uv;
+
+  always_ff @(posedge clk) begin
+    if (div_en) begin
+      numer_u2_q.ovf  <= shift_uv > run_u1_q;
+      numer_u2_q.sign <= u1_q[PIX_W-1];
+      numer_u2_q.low  <= u1_q[LOW_U_W-1:0];
+      numer_v2_q.ovf  <= shift_uv > run_v1_q;
+      numer_v2_q.sign <= v1_q[PIX_W-1];
+      numer_v2_q.low  <= v1_q[LOW_U_W-1:0];
+      top_u_r         <= u_norm[NORM_W-1-:TOP_W];
+      top_v_r         <= v_norm[NORM_W-1-:TOP_W];
+    end
+  end
+
+  // Validity comes with W
+  assign numer_u_r = {valid_r, numer_u2_q};
+  assign numer_v_r = {valid_r, numer_v2_q};
 
   // ---------------------------------------------------------------------------
   // Quotient estimates and midpoint tests, U and V
@@ -202,10 +243,10 @@ module vgm_coord_divide
     .clk        (clk),
     .round_en   (div_en),
     .round_valid(numer_u_e.valid),
-    .round_ovf  (numer_u_e.ovf),
-    .round_sign (numer_u_e.sign),
+    .round_ovf  (numer_u_e.bits.ovf),
+    .round_sign (numer_u_e.bits.sign),
     .round_est  (est_u),
-    .round_low  (numer_u_e.low),
+    .round_low  (numer_u_e.bits.low),
     .round_w    (w_e),
     .round_coord(div_coord.u)
   );
@@ -219,10 +260,10 @@ module vgm_coord_divide
     .clk        (clk),
     .round_en   (div_en),
     .round_valid(numer_v_e.valid),
-    .round_ovf  (numer_v_e.ovf),
-    .round_sign (numer_v_e.sign),
+    .round_ovf  (numer_v_e.bits.ovf),
+    .round_sign (numer_v_e.bits.sign),
     .round_est  (est_v),
-    .round_low  (numer_v_e.low),
+    .round_low  (numer_v_e.bits.low),
     .round_w    (w_e),
     .round_coord(div_coord.v)
   );

@@ -175,23 +175,29 @@ module vgm_coord_gen
   // ---------------------------------------------------------------------------
   // Cell queue
   // ---------------------------------------------------------------------------
-  logic  cell_avail;
-  logic  cell_pop;
+  logic cell_avail;
+  logic cell_pop;
   cell_t head_cell;
+  logic cell_unused;
+  logic uv_cell_load;
+  // The U and V steppers read their own quantities of the cell.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cell_step_t [NUM_QTY-1:0] uv_step;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  vgm_fifo #(
-    .WIDTH($bits(cell_t)),
-    .DEPTH(CELL_DEPTH)
-  ) u_cell_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(setup_cell_push),
-    .push_ready(cell_push_ready),
-    .push_data (setup_cell),
-    .pop_valid (cell_avail),
-    .pop_ready (cell_pop),
-    .pop_data  (head_cell),
-    .fifo_count(cell_count)
+  vgm_coord_cells u_cells (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .setup_cell_push (setup_cell_push),
+    .setup_cell      (setup_cell),
+    .cell_push_ready (cell_push_ready),
+    .cell_setup_count(cell_count),
+    .cell_w_valid    (cell_avail),
+    .cell_w_head     (head_cell),
+    .w_cell_pop      (cell_pop),
+    .w_cell_unused   (cell_unused),
+    .uv_cell_load    (uv_cell_load),
+    .cell_uv_step    (uv_step)
   );
 
   // ---------------------------------------------------------------------------
@@ -226,11 +232,14 @@ module vgm_coord_gen
     end
   end
 
-  assign advance   = !coord_cache_valid || cache_coord_ready;
-  assign drop      = cell_avail && abort_valid_q && (head_cell.head.line == abort_line_q);
-  assign issue     = cell_avail && !drop && advance;
-  assign last_pair = (pair_index_q == head_cell.head.pairs - 1'b1);
-  assign cell_pop  = drop || (issue && last_pair);
+  assign advance     = !coord_cache_valid || cache_coord_ready;
+  assign drop        = cell_avail && abort_valid_q && (head_cell.head.line == abort_line_q);
+  assign issue       = cell_avail && !drop && advance;
+  assign last_pair   = (pair_index_q == head_cell.head.pairs - 1'b1);
+  assign cell_pop    = drop || (issue && last_pair);
+
+  // A cell dropped before its first pair is never loaded by the U and V side
+  assign cell_unused = drop && (pair_index_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,25 +309,62 @@ module vgm_coord_gen
   // ---------------------------------------------------------------------------
   // Stepping across the cell
   // ---------------------------------------------------------------------------
-  logic signed [PIX_W-1:0] pix_value[2][NUM_QTY];
+  logic signed [ PIX_W-1:0] pix_value  [2][NUM_QTY];
+  logic        [UV_LAG-1:0] uv_issue_q;
+  logic        [UV_LAG-1:0] uv_load_q;
+  logic                     uv_issue;
+  logic                     uv_load;
+
+  // The U and V steppers repeat the W steppers' issue UV_LAG advances later,
+  // so U and V meet their reciprocal without riding beside it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uv_issue_q <= '0;
+      uv_load_q  <= '0;
+    end else if (advance) begin
+      uv_issue_q <= {uv_issue_q[UV_LAG-2:0], issue};
+      uv_load_q  <= {uv_load_q[UV_LAG-2:0], issue && (pair_index_q == '0)};
+    end
+  end
+
+  assign uv_issue     = uv_issue_q[UV_LAG-1];
+  assign uv_load      = uv_load_q[UV_LAG-1];
+  assign uv_cell_load = advance && uv_issue && uv_load;
 
   for (genvar p = 0; p < 2; p++) begin : g_step_pixel
     for (genvar q = 0; q < NUM_QTY; q++) begin : g_step_qty
-      vgm_coord_step #(
-        .VALUE_W(PIX_W),
-        .INC_W  (INC_W),
-        .LOW_W  (PIX_W / 2)
-      ) u_step (
-        .clk(clk),
-        .rst_n(rst_n),
-        .step_advance(advance),
-        .step_valid(cell_avail && !drop),
-        .step_load(pair_index_q == '0),
-        .step_base   ((p == 0) ? head_cell.step[q].base :
-                                 head_cell.step[q].base + (PIX_W'(head_cell.step[q].inc) >>> 1)),
-        .step_inc(head_cell.step[q].inc),
-        .step_value(pix_value[p][q])
-      );
+      if (q % 3 == 2) begin : g_w
+        vgm_coord_step #(
+          .VALUE_W(PIX_W),
+          .INC_W  (INC_W),
+          .LOW_W  (PIX_W / 2)
+        ) u_step (
+          .clk(clk),
+          .rst_n(rst_n),
+          .step_advance(advance),
+          .step_valid(cell_avail && !drop),
+          .step_load(pair_index_q == '0),
+          .step_base   ((p == 0) ? head_cell.step[q].base :
+                                   head_cell.step[q].base + (PIX_W'(head_cell.step[q].inc) >>> 1)),
+          .step_inc(head_cell.step[q].inc),
+          .step_value(pix_value[p][q])
+        );
+      end else begin : g_uv
+        vgm_coord_step #(
+          .VALUE_W(PIX_W),
+          .INC_W  (INC_W),
+          .LOW_W  (PIX_W / 2)
+        ) u_step (
+          .clk(clk),
+          .rst_n(rst_n),
+          .step_advance(advance),
+          .step_valid(uv_issue),
+          .step_load(uv_load),
+          .step_base((p == 0) ? uv_step[q].base : uv_step[q].base + (PIX_W'(uv_step[q].inc) >>> 1)),
+          .step_inc(uv_step[q].inc),
+          .step_value(pix_value[p][q])
+        );
+      end
     end
   end
 

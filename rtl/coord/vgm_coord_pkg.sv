@@ -31,10 +31,13 @@ package vgm_coord_pkg;
   localparam int unsigned CELL_PAIRS = 16;
   localparam int unsigned PAIRS_W = 5;
   localparam int unsigned CELL_DEPTH = 4;
+  localparam int unsigned CELL_SLOTS = CELL_DEPTH + 2;
+  localparam int unsigned CELL_CNT_W = $clog2(CELL_DEPTH + 1);
   localparam int unsigned MUL_LAT = 3;
   localparam int unsigned RECIP_LAT = 4 + MUL_LAT + 1 + MUL_LAT + 1;
   localparam int unsigned DIV_LAT = 2 + RECIP_LAT + MUL_LAT + 1 + MUL_LAT + 3;
   localparam int unsigned STEP_LAT = 2;
+  localparam int unsigned UV_LAG = RECIP_LAT;  // U and V steppers behind W
 
   // ---------------------------------------------------------------------------
   // Cell record, setup to pixel path
