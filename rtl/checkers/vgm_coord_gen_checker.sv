@@ -14,6 +14,10 @@ module vgm_coord_gen_checker
   /* verilator lint_off UNUSEDSIGNAL */
   input band_entry_t                   line_receive_entry,
   /* verilator lint_on UNUSEDSIGNAL */
+  input logic                          uv_cell_load,
+  input logic                          uv_cell_live,
+  input logic                          w_cell_pop,
+  input logic                          w_cell_valid,
   input logic                          setup_cell_push,
   input logic                          cell_push_ready,
   input logic                          coord_mesh_line_valid,
@@ -129,6 +133,14 @@ module vgm_coord_gen_checker
   a_cell_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) setup_cell_push |-> cell_push_ready);
 
+  // The U and V steppers load a cell that the W side has loaded, not a free
+  // or dropped one
+  a_cell_uv_live :
+  assert property (@(posedge clk) disable iff (!rst_n) uv_cell_load |-> uv_cell_live);
+
+  a_cell_w_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) w_cell_pop |-> w_cell_valid);
+
   a_xform_single :
   assert property (@(posedge clk) disable iff (!rst_n) xform_start |-> !xform_running);
 
@@ -163,31 +175,35 @@ module vgm_coord_gen_checker
 endmodule
 
 bind vgm_coord_gen vgm_coord_gen_checker u_coord_gen_checker (
-  .clk                        (clk),
-  .rst_n                      (rst_n),
-  .pose_coord_line_valid      (pose_coord_line_valid),
-  .coord_pose_line_ready      (coord_pose_line_ready),
-  .pose_coord_line            (pose_coord_line),
-  .line_receive_open          (u_lines.receive_open_q),
-  .line_receive_entry         (u_lines.entry[u_lines.receive_q]),
-  .setup_cell_push            (setup_cell_push),
-  .cell_push_ready            (cell_push_ready),
-  .coord_mesh_line_valid      (coord_mesh_line_valid),
-  .coord_mesh_line            (coord_mesh_line),
-  .coord_mesh_frame_tag       (coord_mesh_frame_tag),
-  .mesh_coord_ready           (mesh_coord_ready),
-  .coord_mesh_rd_en           (coord_mesh_rd_en),
-  .coord_mesh_rd_trace        (coord_mesh_rd_trace),
+  .clk(clk),
+  .rst_n(rst_n),
+  .pose_coord_line_valid(pose_coord_line_valid),
+  .coord_pose_line_ready(coord_pose_line_ready),
+  .pose_coord_line(pose_coord_line),
+  .line_receive_open(u_lines.receive_open_q),
+  .line_receive_entry(u_lines.entry[u_lines.receive_q]),
+  .uv_cell_load(uv_cell_load),
+  .uv_cell_live(u_cells.full_q[u_cells.uv_sel] && !u_cells.dropped_q[u_cells.uv_sel]),
+  .w_cell_pop(cell_pop),
+  .w_cell_valid(cell_avail),
+  .setup_cell_push(setup_cell_push),
+  .cell_push_ready(cell_push_ready),
+  .coord_mesh_line_valid(coord_mesh_line_valid),
+  .coord_mesh_line(coord_mesh_line),
+  .coord_mesh_frame_tag(coord_mesh_frame_tag),
+  .mesh_coord_ready(mesh_coord_ready),
+  .coord_mesh_rd_en(coord_mesh_rd_en),
+  .coord_mesh_rd_trace(coord_mesh_rd_trace),
   .coord_mesh_trace_line_valid(coord_mesh_trace_line_valid),
-  .mesh_coord_trace_ready     (mesh_coord_trace_ready),
-  .coord_cache_trace_valid    (coord_cache_trace_valid),
-  .cache_coord_trace_ready    (cache_coord_trace_ready),
-  .coord_cache_trace          (coord_cache_trace),
-  .trace_push                 (u_trace.push),
-  .trace_push_ready           (u_trace.out_push_ready),
-  .coord_cache_valid          (coord_cache_valid),
-  .cache_coord_ready          (cache_coord_ready),
-  .coord_cache_pair           (coord_cache_pair),
-  .xform_start                (u_setup.qpos_valid_q),
-  .xform_running              (u_setup.xform_running_q)
+  .mesh_coord_trace_ready(mesh_coord_trace_ready),
+  .coord_cache_trace_valid(coord_cache_trace_valid),
+  .cache_coord_trace_ready(cache_coord_trace_ready),
+  .coord_cache_trace(coord_cache_trace),
+  .trace_push(u_trace.push),
+  .trace_push_ready(u_trace.out_push_ready),
+  .coord_cache_valid(coord_cache_valid),
+  .cache_coord_ready(cache_coord_ready),
+  .coord_cache_pair(coord_cache_pair),
+  .xform_start(u_setup.qpos_valid_q),
+  .xform_running(u_setup.xform_running_q)
 );
