@@ -771,20 +771,42 @@ module vgm_coord_trace
   // ---------------------------------------------------------------------------
   // Short divide and tiles
   // ---------------------------------------------------------------------------
-  logic       tile_valid;
-  logic       tile_inside;
-  tile_span_t tile_span;
-  point_tag_t tile_tag;
+  logic                     tile_valid;
+  logic                     tile_inside;
+  tile_span_t               tile_span;
+  point_tag_t               tile_tag;
+
+  // The interpolated point is registered before the divide's normalization
+  logic                     point_valid_q;
+  logic signed [TSUM_W-1:0] point_value_q [3];
+  logic                     point_error_q;
+  point_tag_t               point_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      point_valid_q <= 1'b0;
+    end else begin
+      point_valid_q <= walk_emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_emit) begin
+      point_value_q <= walk_value;
+      point_error_q <= walk_error;
+      point_tag_q   <= {walk_index, walk_chan_q, walk_last_point};
+    end
+  end
 
   vgm_coord_trace_point u_point (
     .clk        (clk),
     .rst_n      (rst_n),
-    .point_valid(walk_emit),
-    .point_u    (walk_value[0]),
-    .point_v    (walk_value[1]),
-    .point_w    (walk_value[2]),
+    .point_valid(point_valid_q),
+    .point_u    (point_value_q[0]),
+    .point_v    (point_value_q[1]),
+    .point_w    (point_value_q[2]),
     .point_w_min(w_min_q),
-    .point_error(walk_error),
+    .point_error(point_error_q),
     .tile_valid (tile_valid),
     .tile_inside(tile_inside),
     .tile_span  (tile_span)
@@ -796,7 +818,7 @@ module vgm_coord_trace
   ) u_delay_point (
     .clk      (clk),
     .delay_en (1'b1),
-    .delay_in ({walk_index, walk_chan_q, walk_last_point}),
+    .delay_in (point_tag_q),
     .delay_out(tile_tag)
   );
 
