@@ -574,6 +574,10 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
     }
     top->cache_coord_ready = ready;
     bool trace_ready = rand_int(0, 99) < s.trace_ready_pct;
+    // The cache refuses the trace for four lines before the output blocks, so
+    // the trace is behind when the block begins and must catch up during it
+    if (s.block_from && pairs + uint64_t(4 * pairs_per_line) >= s.block_from && pairs < s.block_from)
+      trace_ready = false;
     top->cache_coord_trace_ready = trace_ready;
     top->regs_coord_lookahead = s.lookahead;
     top->pose_coord_peek_valid = 1;
@@ -740,7 +744,7 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
                   "ahead\n", s.name.c_str(), s.block_cycles, mesh_line,
                   (unsigned long long)blocked_segments, ahead);
       if (ahead != s.lookahead) tb.error("trace did not reach the lookahead while blocked");
-      if (blocked_segments == 0) tb.error("no trace while the output was blocked");
+      if (blocked_segments < uint64_t(segments)) tb.error("too little trace while the output was blocked");
     }
 
     // Output stability under backpressure
