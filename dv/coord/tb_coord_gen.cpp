@@ -544,6 +544,7 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
   bool     flip_pose = false, flip_pulsed = false, flip_armed = s.flip_band >= 0;
   int      flip_done_lines[2] = {0, 0};
   const int segments = s.h / kSegPixels;
+  const TraceTally trace_before = tb.trace;
 
   int      sent = 0, cur_band = 0, cur_line = 0, cur_x = 0;
   bool     offering = false;
@@ -895,6 +896,14 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
   if (s.with_abort && tally.dropped < uint64_t(pairs_per_line)) tb.error("abort dropped too few pairs");
   if (tally.checked == 0) tb.error("nothing checked");
   if (s.block_from && !block_done) tb.error("output block not reached");
+  {
+    uint64_t ranges = tb.trace.ranges - trace_before.ranges;
+    if (ranges)
+      std::printf("%-14s trace segments %llu, mean tiles per channel range %.2f, exact %.2f\n",
+                  s.name.c_str(), (unsigned long long)(tb.trace.segments - trace_before.segments),
+                  (tb.trace.reported_tiles - trace_before.reported_tiles) / double(ranges),
+                  (tb.trace.exact_tiles - trace_before.exact_tiles) / double(ranges));
+  }
   if (s.flip_band >= 0) {
     std::printf("%-14s flip band %d: runs %d, lines traced per run %d and %d\n", s.name.c_str(),
                 s.flip_band, flip_runs, flip_done_lines[0], flip_done_lines[1]);
