@@ -434,9 +434,10 @@ restart set. It starts when ``pose_coord_flip_valid`` rises and again from the
 first line at every ``pose_coord_flip_new``, and it stops when either input
 falls. The flip band belongs to the newest band's frame when it lies after that
 band and to the next frame otherwise. A flip line waits until the mesh row
-buffer holds its rows, so with the default FLIP_LEAD of two band times it can
-start as soon as the flip pose is accepted. The lookahead trace has priority
-over the flip trace.
+buffer holds its rows (section 8.3). The buffer can hold rows up to three ahead
+of the pixel path's first row, so the flip band's first lines can be traced
+once they are less than 64 lines ahead of the pixel path. The lookahead trace
+has priority over the flip trace.
 
 6. Memory Interface
 ===================
