@@ -325,8 +325,8 @@ c = floor(x / 32) and b = x mod 32.
 1. The channel position of vertex (r, c) is P = (u, v) 2^-16 for green, plus
    (du, dv) 2^-8 of the red or blue offsets for red or blue.
 2. The vertical interpolation is Q(c) = ((32 − a) P(r, c) + a P(r + 1, c)) / 32.
-3. The transform is (U, V, W)(c) = H (Qx(c), Qy(c), 1), with H the band's
-   homography.
+3. The transform is (U, V, W)(c) = H (Qx(c), Qy(c), 1), with H the line's
+   homography H_line of section 5.3.
 4. The horizontal interpolation is (U, V, W) = ((32 − b) (U, V, W)(c) +
    b (U, V, W)(c + 1)) / 32.
 5. The channel is valid when W ≥ W_MIN × 2^-16 and W > 0. Otherwise it is
@@ -336,13 +336,27 @@ c = floor(x / 32) and b = x mod 32.
 
 The result is exact, so any correct implementation gives the same codes. The
 hardware computes steps 1 to 4 in wide fixed point without loss and decides
-the rounding of step 6 by the sign test at the midpoint.
+the rounding of step 6 by the sign test at the midpoint. It transforms with
+16 H_line, whose coefficients carry four more fraction bits than the pose
+format, so its U, V and W are 16 times the values above. The quotients are
+unchanged, and the validity test compares 16 W with 16 W_MIN × 2^-16.
 
 5.3 Homography Selection
 ------------------------
 
-Every line of band b uses H_b, the homography selected at the band's job issue
-(section 9.2). Per-line interpolation between H_{b−1} and H_b is not built yet.
+Line l (0 to 15) of band b uses
+
+    H_line = H_prev + (H_b − H_prev) (l + 1) / 16
+
+where H_b is the homography selected at the band's job issue (section 9.2) and
+H_prev the one selected for band b − 1. For band 0 and for the flip band
+(section 8.4) H_prev is H_b, so every line of those bands uses H_b and
+homographies of two different eye buffers are never blended. Line 15 of every
+band uses H_b.
+
+Each coefficient of 16 H_line is a 36-bit two's complement integer with the
+fraction bits of section 4.3 plus four, so the division by 16 is exact. The pose
+unit delivers the sixteen lines of a band in order, each with its 16 H_line.
 
 5.4 Texel Sampling
 ------------------
@@ -365,6 +379,82 @@ The output component is
     + fx fy t11 + 32768) >> 16
 
 which is exact in 27-bit unsigned arithmetic and is always in [0, 1023].
+
+5.6 Prefetch Trace
+------------------
+
+The coordinate generator sends each eye's texel cache a trace of the source
+tiles that the coming output lines will read, so that the cache can fetch them
+before the pixels arrive. A trace line is cut into segments of 16 output
+pixels, and segment k covers pixels 16k to 16k + 15. For each segment and
+channel the trace gives an inclusive tile range, lo to hi in both tile
+coordinates, that contains the tiles of every footprint of the segment's
+pixels (section 5.4).
+
+The range is computed from the homogeneous values at the segment's end points
+x = 16k and x = min(16k + 16, h_active) with a short reciprocal. With u the
+estimated source column of an end point, the end point contributes texels
+floor(u) − 1 to floor(u) + 2, which is the footprint widened by one texel, and
+likewise in v. The segment's range is the union over both end points, in
+tiles, limited to the buffer's tiles 0 to ceil(width / 4) − 1 and 0 to
+ceil(height / 4) − 1. Because u / W is monotonic between the end points, which
+lie in one mesh cell, the range contains every footprint of the segment
+whenever W ≥ 1/4 at both end points. A range one tile too wide costs an early
+fill, while one too narrow costs a demand miss. The widening covers the error
+of the short divide.
+
+A channel's chan_valid bit is cleared when W is below W_MIN × 2^-16 at either
+end point, when a mesh row of the segment's cell was read with an error, or in
+border mode when the unlimited range lies entirely outside the buffer. Near
+W_MIN the short divide may clear a channel whose end points are just valid. In
+clamp mode the limited range is always inside the buffer.
+
+Trace segments leave on ``coord_cache_trace_valid``, ``cache_coord_trace_ready``
+and ``coord_cache_trace`` (trace_seg_t), whose fields are listed in the
+following table. A line's segments are sent in order, and one line is finished
+before the next begins.
+
+============  =====  ==================================================================
+Field         Bits   Meaning
+============  =====  ==================================================================
+frame_tag     2      Frame of the traced line
+flip          1      Traced in the armed next buffer
+restart       1      First line of a trace run, probed in full
+line          12     Output line
+segment       8      Segment index k
+last_segment  1      Last segment of the line, k = h_active / 16 − 1
+chan_valid    3      Channel has a range
+range         3×40   Per channel lo.tx, lo.ty, hi.tx, hi.ty, 10 bits each
+============  =====  ==================================================================
+
+5.7 Lookahead and Flip Trace
+----------------------------
+
+The lookahead trace runs LOOKAHEAD lines ahead of the line that the pixel path
+is setting up, one line at a time in raster order, across the frame boundary
+into the next frame's first lines. It keeps running while the pixel output is
+blocked, and a line that the pixel path has already reached is skipped. Line l
+of an issued band is traced with that line's homography (section 5.3). A line
+of a band that has not been issued is traced with the pose unit's newest
+accepted homography (``pose_coord_peek_hom``) when ``pose_coord_peek_valid`` is
+high, and otherwise with the newest line homography received. Such a line uses
+the newest band's output size, W_MIN and buffer. A line of the armed flip band
+is not traced ahead of its band's issue, because the flip trace covers it. The
+first lookahead line traced after reset, the first traced in band 0 of a frame
+and the first traced in the band at which a flip takes effect set restart.
+
+While ``timing_flip_valid`` is high and ``pose_coord_flip_valid`` is high, the
+flip trace traces lines 16 fb to 16 fb + LOOKAHEAD of the flip band fb
+(``timing_flip_band``) in the buffer ``timing_flip_src`` with
+``pose_coord_flip_hom``, each segment with flip set and the first line with
+restart set. It starts when ``pose_coord_flip_valid`` rises and again from the
+first line at every ``pose_coord_flip_new``, and it stops when either input
+falls. The flip band belongs to the newest band's frame when it lies after that
+band and to the next frame otherwise. A flip line waits until the mesh row
+buffer holds its rows (section 8.3). The buffer can hold rows up to three ahead
+of the pixel path's first row, so the flip band's first lines can be traced
+once they are less than 64 lines ahead of the pixel path. The lookahead trace
+has priority over the flip trace.
 
 6. Memory Interface
 ===================
@@ -604,10 +694,15 @@ JOB_LEAD and H_TOTAL.
 8.3 Mesh
 --------
 
-The rows needed by each line are read ahead of it into a buffer of three rows.
-The next frame's mesh is read from the mesh base taken at the frame rollover, so
-a MESH_BASE write while a band is in flight takes effect for the next frame as a
-whole. The base taken is the last whole address (section 8.6).
+The rows needed by each line are read ahead of it into a buffer of four rows.
+Two rows serve the line that the pixel path is setting up, and the others hold
+the rows ahead of it, so the prefetch trace (section 5.7) can read the rows of
+lines up to LOOKAHEAD lines ahead, including the next frame's rows 0 and 1
+during a frame's last band. A row is released once the pixel path has moved past
+it and the trace no longer reads it. The next frame's mesh is read from the mesh
+base taken at the frame rollover, so a MESH_BASE write while a band is in flight
+takes effect for the next frame as a whole. The base taken is the last whole
+address (section 8.6).
 
 8.4 Flips
 ---------

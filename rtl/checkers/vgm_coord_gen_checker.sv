@@ -3,24 +3,41 @@
 // =============================================================================
 module vgm_coord_gen_checker
   import vgm_pkg::*;
+  import vgm_coord_pkg::*;
 (
-  input logic                     clk,
-  input logic                     rst_n,
-  input logic                     pose_coord_job_valid,
-  input logic                     job_push_ready,
-  input logic        [       2:0] job_count,
-  input logic                     setup_cell_push,
-  input logic                     cell_push_ready,
-  input logic                     coord_mesh_line_valid,
-  input logic        [LINE_W-1:0] coord_mesh_line,
-  input logic                     coord_mesh_frame_parity,
-  input logic                     mesh_coord_ready,
-  input logic                     coord_mesh_rd_en,
-  input logic                     coord_cache_valid,
-  input logic                     cache_coord_ready,
-  input coord_pair_t              coord_cache_pair,
-  input logic                     xform_start,
-  input logic                     xform_running
+  input logic                          clk,
+  input logic                          rst_n,
+  input logic                          pose_coord_line_valid,
+  input logic                          coord_pose_line_ready,
+  input coord_line_t                   pose_coord_line,
+  input logic                          line_receive_open,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input band_entry_t                   line_receive_entry,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic                          uv_cell_load,
+  input logic                          uv_cell_live,
+  input logic                          w_cell_pop,
+  input logic                          w_cell_valid,
+  input logic                          setup_cell_push,
+  input logic                          cell_push_ready,
+  input logic                          coord_mesh_line_valid,
+  input logic        [     LINE_W-1:0] coord_mesh_line,
+  input logic        [FRAME_TAG_W-1:0] coord_mesh_frame_tag,
+  input logic                          mesh_coord_ready,
+  input logic                          coord_mesh_rd_en,
+  input logic                          coord_mesh_rd_trace,
+  input logic                          coord_mesh_trace_line_valid,
+  input logic                          mesh_coord_trace_ready,
+  input logic                          coord_cache_trace_valid,
+  input logic                          cache_coord_trace_ready,
+  input trace_seg_t                    coord_cache_trace,
+  input logic                          trace_push,
+  input logic                          trace_push_ready,
+  input logic                          coord_cache_valid,
+  input logic                          cache_coord_ready,
+  input coord_pair_t                   coord_cache_pair,
+  input logic                          xform_start,
+  input logic                          xform_running
 );
 
   // ---------------------------------------------------------------------------
@@ -41,16 +58,88 @@ module vgm_coord_gen_checker
     coord_cache_valid |-> !coord_cache_pair.tag.x[0]);
 
   // ---------------------------------------------------------------------------
+  // Trace output
+  // ---------------------------------------------------------------------------
+  a_trace_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coord_cache_trace_valid && !cache_coord_trace_ready |=> coord_cache_trace_valid);
+
+  a_trace_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coord_cache_trace_valid && !cache_coord_trace_ready |=> coord_cache_trace == $past(
+      coord_cache_trace
+  ));
+
+  // Column starts reserve room for their segments
+  a_trace_room :
+  assert property (@(posedge clk) disable iff (!rst_n) trace_push |-> trace_push_ready);
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_trace_range
+    a_trace_ordered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      coord_cache_trace_valid && coord_cache_trace.chan_valid[c] |->
+        (coord_cache_trace.range[c].lo.tx <= coord_cache_trace.range[c].hi.tx) &&
+        (coord_cache_trace.range[c].lo.ty <= coord_cache_trace.range[c].hi.ty));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line stream
+  // ---------------------------------------------------------------------------
+  logic line_linear;
+
+  always_comb begin
+    line_linear = 1'b1;
+    for (int i = 0; i < NUM_COEFFS; i++) begin
+      if ($signed(
+              pose_coord_line.hom[i]
+          ) != $signed(
+              line_receive_entry.first[i]
+          ) + $signed(
+              LCOEFF_W'(pose_coord_line.line_in_band)
+          ) * $signed(
+              LCOEFF_W'($signed(line_receive_entry.diff[i]))
+          )) begin
+        line_linear = 1'b0;
+      end
+    end
+  end
+
+  a_line_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pose_coord_line_valid && !coord_pose_line_ready |=> pose_coord_line_valid);
+
+  a_line_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pose_coord_line_valid && !coord_pose_line_ready |=> pose_coord_line == $past(
+      pose_coord_line
+  ));
+
+  a_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pose_coord_line_valid |-> (line_receive_open ?
+      (5'(pose_coord_line.line_in_band) == line_receive_entry.received) &&
+      (pose_coord_line.job == line_receive_entry.job) :
+      (pose_coord_line.line_in_band == '0)));
+
+  // Lines 2 to 15 are rebuilt from line 0 and the step, so they must lie on it
+  a_line_linear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pose_coord_line_valid && line_receive_open && (line_receive_entry.received >= 5'd2) |->
+      line_linear);
+
+  // ---------------------------------------------------------------------------
   // Queues
   // ---------------------------------------------------------------------------
-  a_job_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pose_coord_job_valid |-> job_push_ready);
-
-  a_job_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) job_count <= 3'd4);
-
   a_cell_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) setup_cell_push |-> cell_push_ready);
+
+  // The U and V steppers load a cell that the W side has loaded, not a free
+  // or dropped one
+  a_cell_uv_live :
+  assert property (@(posedge clk) disable iff (!rst_n) uv_cell_load |-> uv_cell_live);
+
+  a_cell_w_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) w_cell_pop |-> w_cell_valid);
 
   a_xform_single :
   assert property (@(posedge clk) disable iff (!rst_n) xform_start |-> !xform_running);
@@ -60,18 +149,23 @@ module vgm_coord_gen_checker
   // ---------------------------------------------------------------------------
   a_read_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    coord_mesh_rd_en |-> coord_mesh_line_valid && mesh_coord_ready);
+    coord_mesh_rd_en && !coord_mesh_rd_trace |-> coord_mesh_line_valid && mesh_coord_ready);
+
+  a_trace_read_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coord_mesh_rd_en && coord_mesh_rd_trace |->
+      coord_mesh_trace_line_valid && mesh_coord_trace_ready);
 
   a_read_after_settle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    coord_mesh_rd_en |-> (coord_mesh_line == $past(
+    coord_mesh_rd_en && !coord_mesh_rd_trace |-> (coord_mesh_line == $past(
       coord_mesh_line
-  )) && (coord_mesh_frame_parity == $past(
-      coord_mesh_frame_parity
+  )) && (coord_mesh_frame_tag == $past(
+      coord_mesh_frame_tag
   )) && (coord_mesh_line == $past(
       coord_mesh_line, 2
-  )) && (coord_mesh_frame_parity == $past(
-      coord_mesh_frame_parity, 2
+  )) && (coord_mesh_frame_tag == $past(
+      coord_mesh_frame_tag, 2
   )));
 
   a_line_valid_kept :
@@ -81,21 +175,35 @@ module vgm_coord_gen_checker
 endmodule
 
 bind vgm_coord_gen vgm_coord_gen_checker u_coord_gen_checker (
-  .clk                    (clk),
-  .rst_n                  (rst_n),
-  .pose_coord_job_valid   (pose_coord_job_valid),
-  .job_push_ready         (job_push_ready),
-  .job_count              (job_count),
-  .setup_cell_push        (setup_cell_push),
-  .cell_push_ready        (cell_push_ready),
-  .coord_mesh_line_valid  (coord_mesh_line_valid),
-  .coord_mesh_line        (coord_mesh_line),
-  .coord_mesh_frame_parity(coord_mesh_frame_parity),
-  .mesh_coord_ready       (mesh_coord_ready),
-  .coord_mesh_rd_en       (coord_mesh_rd_en),
-  .coord_cache_valid      (coord_cache_valid),
-  .cache_coord_ready      (cache_coord_ready),
-  .coord_cache_pair       (coord_cache_pair),
-  .xform_start            (u_setup.qpos_valid_q),
-  .xform_running          (u_setup.xform_running_q)
+  .clk(clk),
+  .rst_n(rst_n),
+  .pose_coord_line_valid(pose_coord_line_valid),
+  .coord_pose_line_ready(coord_pose_line_ready),
+  .pose_coord_line(pose_coord_line),
+  .line_receive_open(u_lines.receive_open_q),
+  .line_receive_entry(u_lines.entry[u_lines.receive_q]),
+  .uv_cell_load(uv_cell_load),
+  .uv_cell_live(u_cells.full_q[u_cells.uv_sel] && !u_cells.dropped_q[u_cells.uv_sel]),
+  .w_cell_pop(cell_pop),
+  .w_cell_valid(cell_avail),
+  .setup_cell_push(setup_cell_push),
+  .cell_push_ready(cell_push_ready),
+  .coord_mesh_line_valid(coord_mesh_line_valid),
+  .coord_mesh_line(coord_mesh_line),
+  .coord_mesh_frame_tag(coord_mesh_frame_tag),
+  .mesh_coord_ready(mesh_coord_ready),
+  .coord_mesh_rd_en(coord_mesh_rd_en),
+  .coord_mesh_rd_trace(coord_mesh_rd_trace),
+  .coord_mesh_trace_line_valid(coord_mesh_trace_line_valid),
+  .mesh_coord_trace_ready(mesh_coord_trace_ready),
+  .coord_cache_trace_valid(coord_cache_trace_valid),
+  .cache_coord_trace_ready(cache_coord_trace_ready),
+  .coord_cache_trace(coord_cache_trace),
+  .trace_push(u_trace.push),
+  .trace_push_ready(u_trace.out_push_ready),
+  .coord_cache_valid(coord_cache_valid),
+  .cache_coord_ready(cache_coord_ready),
+  .coord_cache_pair(coord_cache_pair),
+  .xform_start(u_setup.qpos_valid_q),
+  .xform_running(u_setup.xform_running_q)
 );
