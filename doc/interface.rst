@@ -545,6 +545,15 @@ H_{b−1}, which for band 0 is the last homography of the previous frame.
 10. Codec
 =========
 
+Every slice line is coded on its own into one chunk of exactly bpp × W bits,
+with W the slice width. The line is cut into groups of three pixels, and each
+group is coded in one of three modes: predicted, midpoint or flat. A rate
+controller picks the quantizer of each group from the bits spent so far, and a
+budget guard keeps enough bits back that the rest of the line always fits.
+Encoder and decoder run the same state from the same bits, so a decoder that
+follows this section reproduces the encoder's reconstruction exactly. All
+state except the above line restarts at every slice line.
+
 10.1 Color Transform
 --------------------
 
@@ -554,75 +563,290 @@ shifts. Y is in [0, 1023], and Co and Cg are in [−1024, 1023]. The inverse is
 t = Y − (Cg >> 1), G = Cg + t, B = t − (Co >> 1), R = B + Co, with each result
 clamped to [0, 1023].
 
+The three components are coded alike. Their ranges and constants are listed
+in the following table, with k the component index used below.
+
+===  =========  ==============  ========  ===========
+k    Component  Range           Midpoint  Depth d
+===  =========  ==============  ========  ===========
+0    Y          0 to 1023       512       10
+1    Co         −1024 to 1023   0         11
+2    Cg         −1024 to 1023   0         11
+===  =========  ==============  ========  ===========
+
 10.2 Chunk Layout
 -----------------
 
 A chunk is a bit string written from the most significant bit of each byte to
-the least, byte 0 first. It starts with an 8-bit header whose first bit is the
-copy-above flag and whose other seven bits are zero. A copy-above chunk is the
-header 0x80 followed by zeros.
+the least, byte 0 first. Every multi-bit field is written most significant bit
+first. The chunk starts with an 8-bit header whose first bit is the copy-above
+flag and whose other seven bits are zero. A copy-above chunk is the header 0x80
+followed by zeros.
 
-A coded chunk continues with the groups of the slice line. Pixels 3g, 3g + 1
-and 3g + 2 form group g, and the last group holds the remaining one to three
-pixels. A group is one mode bit (0 predicted, 1 midpoint) followed by, for each
-of its pixels, the Y field of nY bits, then the Co and Cg fields of nC bits,
-each in two's complement. Zero padding fills the chunk to bpp × W bits.
+A coded chunk (header 0x00) continues with the groups of the slice line in
+order. Pixels 3g, 3g + 1 and 3g + 2 form group g, so a line has
+G = ceil(W / 3) groups, and the last group holds the remaining n_g of one to
+three pixels (n_g = 3 for every other group). Each group is a mode code
+followed by the fields of its mode (section 10.5). The bits after the last group
+are zero up to the end of the chunk. Because of the budget guard of section
+10.8 the groups never need more than bpp × W − 8 bits, for any W that is a
+multiple of 4.
 
 10.3 Quantizer
 --------------
 
-The field widths and quantizer steps depend only on the bit rate, as listed in
-the following table.
+Each group g has a quantization parameter qp_g from 0 to 12 (section 10.7),
+and each qp selects a power-of-two step 2^s per component, with shift sY for Y
+and a larger or equal shift sC for Co and Cg. The chroma offset sC − sY is part
+of the table below. At qp 12 a midpoint group codes one bit per component, which sets the
+reserve of the budget guard (section 10.8).
 
-====  ===  ===  =====  =====
-bpp   nY   nC   qpY    qpC
-====  ===  ===  =====  =====
-8     3    2    3      5
-10    5    2    2      5
-====  ===  ===  =====  =====
+===  ====  ====
+qp   sY    sC
+===  ====  ====
+0    0     0
+1    0     1
+2    1     2
+3    2     3
+4    3     4
+5    4     5
+6    5     6
+7    6     7
+8    7     8
+9    7     9
+10   8     9
+11   8     10
+12   9     10
+===  ====  ====
 
-For a component with field width n, a residual e is quantized with shift s as
-q = (e + h) >> s with h = 2^(s−1) for s > 0 and h = 0 for s = 0, then clamped
-to [−2^(n−1), 2^(n−1) − 1]. The clamp is recorded when it changes q. The
-reconstruction is the reference value plus q × 2^s, clamped to the component's
-range.
+Write h(s) = 2^(s−1) for s > 0 and h(0) = 0, and let >> be an arithmetic shift
+(rounding toward minus infinity). Two quantizers are used:
 
-In predicted mode the reference is the prediction p of section 10.4, e = x − p
-and s is the component's qp. In midpoint mode the reference is the midpoint
-(512 for Y, 0 for Co and Cg), e = x − midpoint and s = d − n with d = 10 for Y
-and 11 for Co and Cg.
+* Predicted: for a source value x and prediction p, the residual is
+  q = (x − p + h(s)) >> s and the reconstruction is p + q × 2^s, clamped to the
+  component's range. q is not clamped.
+* Midpoint: for a source value x and the component's midpoint m, the residual
+  is q = (x − m) >> s and the reconstruction is m + q × 2^s + h(s). q always
+  fits d − s bits in two's complement, and the reconstruction is always in
+  range.
+
+In both cases the error is at most h(s) in magnitude.
 
 10.4 Prediction
 ---------------
 
-Each component is predicted from the reconstructed values of the same
-component, left a, above b and above-left c, in the slice:
+Each component of pixel i is predicted from the reconstructed values of the
+same component in the same slice: the left pixel a (pixel i − 1 of the line
+being coded), the above pixel b and the above-left pixel c (pixels i and i − 1
+of the above line). The rules are applied in this order:
 
-* no above line and no left pixel: the midpoint;
+* no above line and i = 0: the midpoint;
 * no above line: a;
-* no left pixel: b;
+* i = 0: b;
 * otherwise MED: min(a, b) if c ≥ max(a, b), max(a, b) if c ≤ min(a, b), and
   a + b − c otherwise.
 
-The above line is the last coded (not copy-above) line of the same frame and
-slice. Line 0 of a frame has none, and a line whose coded lines above were all
-copy-above has none.
+The left pixel is always the final reconstruction of pixel i − 1, whatever
+mode its group was coded in. The above line is the last coded (not
+copy-above) line of the same frame and slice. Line 0 of a frame has none, and a
+line whose coded lines above were all copy-above has none.
 
-10.5 Mode Rule
---------------
+The left reference L_g of group g is the reconstructed pixel 3g − 1 for g > 0.
+For g = 0 it is pixel 0 of the above line, or the midpoints (512, 0, 0) when
+there is no above line.
 
-Group 0 of a slice line is coded in predicted mode. Group g > 0 is coded in
-midpoint mode if group g − 1 was coded in predicted mode and clamped at least
-one residual, and in predicted mode otherwise. The decoder reads the mode bit
-and needs no rule.
+10.5 Modes and Variable-Length Coding
+-------------------------------------
 
-10.6 Decoder
-------------
+The three modes, their codes and their costs in bits are listed in the
+following table. P(Δ) is the length of a size prefix.
 
-The decoder keeps the same above line per slice. It reconstructs every pixel
-exactly as the encoder does and outputs the inverse transform of the
-reconstruction. A copy-above line outputs the above line unchanged, or mid-gray
-(Y = 512, Co = Cg = 0) if there is none, and leaves the above line unchanged.
+==========  ====  ==========================================  =====================================
+Mode        Code  Fields                                      Cost
+==========  ====  ==========================================  =====================================
+Predicted   0     per component: size prefix, n_g residuals   1 + Σ_k (P(size_k − prev_k) + n_g × size_k)
+Midpoint    10    per component: n_g residuals of d − s bits  2 + n_g × ((10 − sY) + 2 × (11 − sC))
+Flat        11    none                                        2
+==========  ====  ==========================================  =====================================
+
+**Predicted mode** codes each pixel with the predicted quantizer at qp_g and
+the prediction of section 10.4. The size of a residual q is 0 for q = 0 and
+otherwise the smallest n with −2^(n−1) ≤ q ≤ 2^(n−1) − 1, so −1 has size 1,
+1 and −2 have size 2, and sizes run up to 12. The size of component k of the
+group, size_k, is the largest size of its n_g residuals. The fields are, for
+Y, then Co, then Cg: the size prefix of Δ = size_k − prev_k, then the n_g
+residuals of the group's pixels in order, each in size_k bits of two's
+complement (no bits for size 0). The size prefix is a single 0 for Δ = 0, and
+otherwise m ones, a zero and a sign bit (0 for Δ > 0, 1 for Δ < 0), where m is
+the magnitude of Δ, so P(0) = 1 and P(Δ) = m + 2.
+
+**Midpoint mode** codes each pixel with the midpoint quantizer at the group's
+midpoint qp (section 10.8), whose shifts sY and sC set the field widths 10 − sY
+for Y and 11 − sC for Co and Cg. The fields are, for Y, then Co, then Cg, the
+n_g residuals of the group's pixels in order.
+
+**Flat mode** has no fields. Every pixel of the group is reconstructed as the
+left reference L_g.
+
+The previous size prev_k is a state of the line that starts at 0 for every
+component at group 0. After a predicted group it becomes the group's size_k,
+after a midpoint group the field width of component k (10 − sY or 11 − sC), and
+after a flat group 0.
+
+The encoder chooses the mode of group g from its source pixels as follows:
+
+1. Flat if every component of every pixel of the group is within the predicted
+   quantizer's dead zone of the left reference at qp_g, that is
+   (x − L_g + h(s)) >> s = 0 with s the component's shift at qp_g.
+2. Otherwise predicted if its cost is at most the guard limit of section 10.8
+   and at most the cost of a midpoint group at the group's midpoint qp.
+3. Otherwise midpoint.
+
+This is the mode of lowest cost, because flat (2 bits) is cheaper than any
+predicted group (at least 4 bits) or midpoint group (at least 5 bits), and
+where predicted and midpoint cost the same, predicted is taken. Both errors are
+bounded by the same h(s), so the choice never trades quality for bits.
+
+10.6 Decoder and Copy-Above
+---------------------------
+
+The decoder keeps the same above line per slice and the same line state as
+the encoder: qp, fullness, used bits and previous sizes. For each group it
+computes qp_g, the guard limit and the midpoint qp exactly as the encoder
+does, reads the mode code and fields, and reconstructs every pixel as the
+encoder does. It outputs the inverse transform of the reconstruction. A
+predicted group whose cost exceeds the guard limit, a size outside 0 to 12 or
+a nonzero header or padding bit is a stream error.
+
+A copy-above line outputs the above line unchanged, or mid-gray (Y = 512,
+Co = Cg = 0) if there is none, and leaves the above line unchanged. The next
+coded line predicts from the same above line as the copy-above line did, and
+on a frame's first line it predicts as a first line.
+
+10.7 Rate Control
+-----------------
+
+The controller models a virtual buffer whose fullness F counts the bits spent
+minus bpp bits for every pixel coded. The header is not counted. F_0 = 0 before
+group 0, and after group g, F_{g+1} = F_g + cost_g − bpp × n_g.
+
+qp_g uses F_{g−1}, the fullness before group g − 1, with F_{−1} = 0, so the
+encoder has a whole group time to form it. The base qp is the
+number of thresholds of the bit rate's table that F_{g−1} reaches
+(F_{g−1} ≥ T_j). The thresholds are listed in the following table.
+
+=====  ======================================================
+bpp    T_1 to T_12 (bits)
+=====  ======================================================
+8      −192, −144, −104, −56, 8, 8, 32, 56, 104, 128, 128, 192
+10     −160, −136, −40, −16, 8, 16, 40, 56, 88, 112, 128, 192
+=====  ======================================================
+
+The activity step refines the base qp by the texture of the group. When there
+is an above line, the activity A is the largest minus the smallest Y of the
+above line over pixels max(0, 3g − 1) to 3g + n_g − 1, and the step is −1 for
+A < 38 and +1 otherwise. Without an above line the step is 0. qp_g is the base
+qp plus the step, clamped to 0 to 12. A smooth group thus gets a finer step,
+where its bits are cheap, and a textured group a coarser one.
+
+10.8 Budget Guard
+-----------------
+
+The guard keeps back, for every group still to be coded, the cost of a
+midpoint group at qp 12. With B = bpp × W the chunk size in bits, write
+M(qp, n) for the midpoint cost of n pixels at qp (section 10.5), so
+M(12, n) = 2 + 3n, and let R_g be the sum of M(12, n_j) over the groups
+j ≥ g, with R_G = 0. U_g is the bits used before group g, header included, so
+U_0 = 8 and U_{g+1} = U_g + cost_g.
+
+The limit of group g is B − U_g − R_{g+1}. A predicted group is allowed only if
+its cost is at most the limit. The midpoint qp of group g is the smallest
+qp' ≥ qp_g with M(qp', n_g) ≤ limit, which is qp_g itself unless the line is
+short of bits. A flat group always fits.
+
+The limit is never below M(12, n_g), because U_g + R_g ≤ B holds before
+group 0 for every W that is a multiple of 4 and every mode choice keeps it, so
+the midpoint qp always exists and the coded groups never pass B. On content
+that overruns its rate, the guard turns groups into midpoint groups with
+coarser steps until the line ends within its chunk.
+
+10.9 Implementation Constraints
+-------------------------------
+
+The rules above are integer and use no divide. The tables are the qp table (13
+entries), the two threshold tables (12 entries each) and the reserve R_g, which
+can be kept as a count that falls by M(12, n_g) per group.
+
+At one pixel every two cycles a group takes six cycles. The only loop from one
+pixel to the next is a pixel's final reconstruction feeding the next pixel's
+prediction as a. Within a group the predicted quantizer runs on the candidate
+reconstruction of the pixel before. The residual q of the group's third pixel
+can be formed in the first of its two cycles, so its size, the predicted cost
+and the mode choice can be settled in the second, and the group's final
+reconstruction, which is a selection among the predicted, midpoint and flat
+results, is known before the next group's first pixel is predicted. Nothing
+else in the choice depends on the group's own reconstruction. The midpoint
+residuals, the flat test, the midpoint qp and the guard limit depend only on
+the source, qp_g, L_g, U_g and R_{g+1}, which are all known at the start of
+the group or one cycle later, and qp_g depends only on F_{g−1}, which is known
+a full group before it is needed.
+
+The activity of group g needs the above line's Y up to pixel 3g + 2 at the
+start of the group, so the above line is read one group ahead. The fullness
+stays within ±bpp × W and the used bits within bpp × W, which is 14 bits
+signed and 13 bits at W = 540.
+
+A group adds at most 151 bits, and the last group's bits are known in its
+last cycle, so a line's chunk can be complete a fixed number of cycles after
+its last pixel. The padding is all zeros and can be supplied on read instead
+of written.
+
+10.10 Test Set and Quality
+--------------------------
+
+The codec's tables were tuned on a fixed test set of lavfi content, the
+case list ``codec_set`` of the test cases, rendered at 256 × 256 (W = 64) and at
+2160 × 32 (W = 540). It stands for rendered eye buffers: smooth shading and
+gradients, grain and dither of a few LSB on smooth content, text, zone plates
+and test scenes. Full-scale noise, alternating extremes and a noise slice next
+to a flat one are adversarial cases for the chunk bound, listed apart
+(``codec_adversarial``) and reported apart. The PSNR of an image is taken over R,
+G and B with peak 1023, and the quality figure is the mean of the per-image
+PSNR.
+
+The model's figures in dB on the test set, at each slice width and bit rate,
+are listed in the following table.
+
+==============  =========  ==========  =========  ==========
+Image           W 64, 8    W 64, 10    W 540, 8   W 540, 10
+==============  =========  ==========  =========  ==========
+grad_linear     55.61      61.33       69.51      72.46
+grad_radial     66.32      71.60       76.28      80.28
+grad_circular   55.86      61.54       70.53      73.40
+grad_sky        60.03      62.59       68.32      70.28
+dither_ramp     57.97      61.40       68.05      70.38
+grain_radial    60.34      64.74       67.69      73.82
+grain_gray      61.49      66.23       70.72      75.75
+grain_scene     14.67      17.90       17.89      21.54
+text_dark       34.78      38.86       43.35      46.75
+text_light      38.03      44.91       51.81      56.34
+text_gradient   33.12      40.52       47.90      51.44
+zone_low        47.32      52.94       56.84      63.17
+zone_mid        29.34      33.32       37.82      42.03
+zone_high       24.60      27.57       31.30      34.34
+scene_testsrc2  27.76      37.07       43.02      45.73
+scene_mandel    27.29      30.57       35.91      41.99
+scene_bars      57.47      61.75       68.63      71.17
+Mean            44.24      49.11       54.45      58.29
+Target          40         46          40         46
+==============  =========  ==========  =========  ==========
+
+Two rendering effects are part of the fixed set. The lavfi geq filter wraps
+values outside the 10-bit range instead of clipping them, so ``grain_scene``
+carries impulse noise wherever the grain meets a saturated pixel, and it is the
+weakest item. Its random() terms give the same value to R, G and B, so the
+grain items and the adversarial noise item are gray, without chroma noise.
+The model tests add full-scale color noise of their own for the chunk bound.
 
 11. Concurrent Requests
 =======================
