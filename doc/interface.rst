@@ -690,8 +690,8 @@ left reference L_g.
 
 The previous size prev_k is a state of the line that starts at 0 for every
 component at group 0. After a predicted group it becomes the group's size_k,
-after a midpoint group the field width of component k (10 − sY or 11 − sC), and
-after a flat group 0.
+after a midpoint group the field width that component k used in the group
+(10 − sY or 11 − sC at the group's midpoint qp), and after a flat group 0.
 
 The encoder chooses the mode of group g from its source pixels as follows:
 
@@ -727,8 +727,9 @@ on a frame's first line it predicts as a first line.
 -----------------
 
 The controller models a virtual buffer whose fullness F counts the bits spent
-minus bpp bits for every pixel coded. The header is not counted. F_0 = 0 before
-group 0, and after group g, F_{g+1} = F_g + cost_g − bpp × n_g.
+minus bpp bits for every pixel coded. The header is not counted. With cost_g the
+bits of group g as coded, mode code included, F_0 = 0 before group 0 and
+F_{g+1} = F_g + cost_g − bpp × n_g after group g.
 
 qp_g uses F_{g−1}, the fullness before group g − 1, with F_{−1} = 0, so the
 encoder has a whole group time to form it. The base qp is the
