@@ -750,6 +750,14 @@ A < 38 and +1 otherwise. Without an above line the step is 0. qp_g is the base
 qp plus the step, clamped to 0 to 12. A smooth group thus gets a finer step,
 where its bits are cheap, and a textured group a coarser one.
 
+Not every value of qp_g occurs in practice. Equal thresholds skip a base qp
+(5 and 10 at 8 bpp), and the fullness seldom passes the upper thresholds,
+because a group of three pixels never costs more than a midpoint group at qp_g,
+which is below 3 × bpp from qp 9 up at 8 bpp and from qp 8 up at 10 bpp.
+Coverage of the quantizer is therefore counted on the qp each group is coded
+at, which is qp_g for predicted and flat groups and the midpoint qp for
+midpoint groups. The guard reaches every qp up to 12 through the midpoint qp.
+
 10.8 Budget Guard
 -----------------
 
