@@ -252,7 +252,7 @@ void EncBench::issue_line(int frame, int line) {
   cmd = (cmd << 12) | uint64_t(line & 0xfff);
   cmd = (cmd << 1) | uint64_t(rec->first_line);
   cmd = (cmd << 1) | uint64_t(line == case_.lines - 1);
-  cmd = (cmd << 1) | uint64_t(frame & 1);
+  cmd = (cmd << 2) | uint64_t(frame & 3);
   cmd = (cmd << 1) | uint64_t(copy);
   cmd = (cmd << 1) | uint64_t(rec->bpp10);
   cmd = (cmd << 4) | 0u;

@@ -67,7 +67,7 @@ module vgm_slice_enc
   // Line number, parity, epoch and last-line flag only matter to the packer
   logic unused_line_fields;
   assign unused_line_fields = ^{lb_enc_line.line, lb_enc_line.last_line,
-                                lb_enc_line.frame_parity, lb_enc_line.epoch,
+                                lb_enc_line.frame_tag, lb_enc_line.epoch,
                                 chunk_words_wide[LINE_W+3:RATE_PTR_W]};
 
   // ---------------------------------------------------------------------------
