@@ -344,9 +344,10 @@ void EncBench::drive_packer() {
     fail("enc_pack_chunk_avail with no coded line outstanding");
   }
 
-  // Read words
+  // Read words. As in the packer, every word waits for enc_pack_chunk_avail,
+  // which the encoder drops in the cycles its one RAM port writes.
   read_target_.reset();
-  if (reading_ && !stalled && (eager || chance(case_.packer_read))) {
+  if (reading_ && !stalled && dut_->enc_pack_chunk_avail && (eager || chance(case_.packer_read))) {
     dut_->pack_enc_rd_en = 1;
     read_target_ = chunks_[read_index_];
     if (++words_issued_ == words_total_) {

@@ -20,8 +20,8 @@ prove256: smtbmc bitwuzla
 find8w: smtbmc yices
 
 [script]
-~find8w: read_slang -D FORMAL vgm_pkg.sv vgm_enc_pkg.sv vgm_ram_1r1w.sv vgm_enc_rate_buffer.sv vgm_enc_rate_buffer_formal.sv --top vgm_enc_rate_buffer_formal
-find8w: read_slang -D FORMAL -D HEADLINE vgm_pkg.sv vgm_enc_pkg.sv vgm_ram_1r1w.sv vgm_enc_rate_buffer.sv vgm_enc_rate_buffer_formal.sv --top vgm_enc_rate_buffer_formal
+~find8w: read_slang -D FORMAL vgm_pkg.sv vgm_enc_pkg.sv vgm_ram_1p.sv vgm_enc_rate_buffer.sv vgm_enc_rate_buffer_formal.sv --top vgm_enc_rate_buffer_formal
+find8w: read_slang -D FORMAL -D HEADLINE vgm_pkg.sv vgm_enc_pkg.sv vgm_ram_1p.sv vgm_enc_rate_buffer.sv vgm_enc_rate_buffer_formal.sv --top vgm_enc_rate_buffer_formal
 prep -top vgm_enc_rate_buffer_formal
 flatten
 cutpoint -noscopeinfo t:$mem_v2
@@ -31,6 +31,6 @@ rtl/vgm_pkg.sv
 prove8w: build/formal/pkg8w/vgm_enc_pkg.sv
 find8w: build/formal/pkg8w/vgm_enc_pkg.sv
 prove256: rtl/enc/vgm_enc_pkg.sv
-rtl/common/vgm_ram_1r1w.sv
+rtl/common/vgm_ram_1p.sv
 rtl/enc/vgm_enc_rate_buffer.sv
 dv/formal/vgm_enc_rate_buffer_formal.sv

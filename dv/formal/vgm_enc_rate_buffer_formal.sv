@@ -132,10 +132,10 @@ module vgm_enc_rate_buffer_formal
     end
   end
 
-  // The packer starts a chunk on avail, reads its words in order and pops it
-  // after the last one.
+  // The packer reads the words of the oldest chunk in order, each one only
+  // while avail is high, and pops it after the last one.
   always_comb begin
-    if (pack_enc_rd_en) assume ((reading_q || enc_pack_chunk_avail) && (read_done_q != size_q[0]));
+    if (pack_enc_rd_en) assume (enc_pack_chunk_avail && (read_done_q != size_q[0]));
     if (pack_enc_chunk_pop) begin
       assume (reading_q && (read_done_q == size_q[0]) && !pack_enc_rd_en);
     end
@@ -148,7 +148,11 @@ module vgm_enc_rate_buffer_formal
   logic [RATE_PTR_W-1:0] written_now;
   logic                  room_expect_q;
 
+  // Words already in the RAM, behind the write stage
+  logic [RATE_PTR_W-1:0] ram_words;
+
   assign design_used = dut.write_ptr_q - dut.release_ptr_q;
+  assign ram_words   = design_used - RATE_PTR_W'(dut.ram_write_q);
   assign written_now = writing_q ? ctl_rate_chunk_words - write_left_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -176,14 +180,16 @@ module vgm_enc_rate_buffer_formal
       assert (done_num_q <= 3'(CHUNK_FIFO_N));
       assert (32'(dut.chunk_count_q) == 32'(done_num_q));
 
-      // avail exactly while a complete chunk waits
-      assert (enc_pack_chunk_avail == (done_num_q != '0));
+      // avail while a complete chunk waits and the RAM port is not writing
+      assert (enc_pack_chunk_avail == ((done_num_q != '0) && !dut.ram_write_q));
+      if (pack_enc_rd_en) assert (!dut.ram_write_q);
 
       // reads stay inside the oldest complete chunk
       if (pack_enc_rd_en) begin
         assert (done_num_q != '0);
         assert (dut.read_ptr_q == dut.release_ptr_q + read_done_q);
         assert (dut.chunk_end_q[dut.chunk_head_q] == dut.release_ptr_q + size_q[0]);
+        assert (read_done_q < ram_words);
       end
 
 `ifndef HEADLINE
@@ -209,6 +215,7 @@ module vgm_enc_rate_buffer_formal
         assert (done_num_q < 3'(CHUNK_FIFO_N));
       end
       if (settle_q) assert (!writing_q);
+      if (dut.ram_write_q) assert (dut.ram_waddr_q == RATE_AW'(dut.write_ptr_q - 1'b1));
 `endif
     end
   end

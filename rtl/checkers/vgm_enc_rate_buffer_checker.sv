@@ -17,7 +17,8 @@ module vgm_enc_rate_buffer_checker
   input logic [          RATE_PTR_W-1:0]                 release_ptr_q,
   input logic [        CHUNK_FIFO_N-1:0][RATE_PTR_W-1:0] chunk_end_q,
   input logic [$clog2(CHUNK_FIFO_N)-1:0]                 chunk_head_q,
-  input logic [  $clog2(CHUNK_FIFO_N):0]                 chunk_count_q
+  input logic [  $clog2(CHUNK_FIFO_N):0]                 chunk_count_q,
+  input logic                                            ram_write_q
 );
 
   localparam int unsigned COUNT_W = $clog2(CHUNK_FIFO_N) + 1;
@@ -71,7 +72,10 @@ module vgm_enc_rate_buffer_checker
   // ---------------------------------------------------------------------------
   a_pop_available :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pack_enc_chunk_pop |-> (chunk_count_q != '0) && enc_pack_chunk_avail);
+    pack_enc_chunk_pop |-> (chunk_count_q != '0));
+
+  a_read_available :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_enc_rd_en |-> enc_pack_chunk_avail);
 
   a_pop_after_last_word :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -79,7 +83,16 @@ module vgm_enc_rate_buffer_checker
 
   a_avail_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-    enc_pack_chunk_avail == (chunk_count_q != '0));
+    enc_pack_chunk_avail == ((chunk_count_q != '0) && !ram_write_q));
+
+  // ---------------------------------------------------------------------------
+  // One RAM port
+  // ---------------------------------------------------------------------------
+  a_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write_q |-> !pack_enc_rd_en);
+
+  a_write_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) bitpack_rate_we_s6 |=> ram_write_q);
 
   a_room_needs_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,5 +114,6 @@ bind vgm_enc_rate_buffer vgm_enc_rate_buffer_checker u_rate_buffer_checker (
   .release_ptr_q          (release_ptr_q),
   .chunk_end_q            (chunk_end_q),
   .chunk_head_q           (chunk_head_q),
-  .chunk_count_q          (chunk_count_q)
+  .chunk_count_q          (chunk_count_q),
+  .ram_write_q            (ram_write_q)
 );

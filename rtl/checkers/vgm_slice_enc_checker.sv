@@ -10,6 +10,7 @@ module vgm_slice_enc_checker
   input logic              line_copy_above,
   input logic [LINE_W-1:0] line_slice_width,
   input logic              lb_enc_pix_valid,
+  input logic              pack_enc_rd_en,
   input logic              pack_enc_chunk_pop,
   input logic              enc_pack_chunk_avail
 );
@@ -59,8 +60,23 @@ module vgm_slice_enc_checker
   // ---------------------------------------------------------------------------
   // Packer side
   // ---------------------------------------------------------------------------
-  a_pop_available :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_enc_chunk_pop |-> enc_pack_chunk_avail);
+  logic read_since_pop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_since_pop_q <= 1'b0;
+    end else if (pack_enc_chunk_pop) begin
+      read_since_pop_q <= 1'b0;
+    end else if (pack_enc_rd_en) begin
+      read_since_pop_q <= 1'b1;
+    end
+  end
+
+  a_read_available :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_enc_rd_en |-> enc_pack_chunk_avail);
+
+  a_pop_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_enc_chunk_pop |-> read_since_pop_q);
 
 endmodule
 
@@ -71,6 +87,7 @@ bind vgm_slice_enc vgm_slice_enc_checker u_slice_enc_checker (
   .line_copy_above     (lb_enc_line.copy_above),
   .line_slice_width    (lb_enc_line.slice_width),
   .lb_enc_pix_valid    (lb_enc_pix_valid),
+  .pack_enc_rd_en      (pack_enc_rd_en),
   .pack_enc_chunk_pop  (pack_enc_chunk_pop),
   .enc_pack_chunk_avail(enc_pack_chunk_avail)
 );

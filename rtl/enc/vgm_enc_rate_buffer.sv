@@ -42,16 +42,40 @@ module vgm_enc_rate_buffer
     end
   end
 
-  vgm_ram_1r1w #(
+  // ---------------------------------------------------------------------------
+  // Write stage
+  // ---------------------------------------------------------------------------
+  // The RAM has one port. Every word is written one cycle after it arrives,
+  // and enc_pack_chunk_avail is held low in that cycle, so the packer never
+  // reads while the port writes.
+  logic                   ram_write_q;
+  logic [    RATE_AW-1:0] ram_waddr_q;
+  logic [AXIS_DATA_W-1:0] ram_wdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_write_q <= 1'b0;
+    end else begin
+      ram_write_q <= bitpack_rate_we_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bitpack_rate_we_s6) begin
+      ram_waddr_q <= write_ptr_q[RATE_AW-1:0];
+      ram_wdata_q <= bitpack_rate_wdata_s6;
+    end
+  end
+
+  vgm_ram_1p #(
     .DEPTH(RATE_DEPTH),
     .WIDTH(AXIS_DATA_W)
   ) u_rate_ram (
     .clk      (clk),
-    .ram_we   (bitpack_rate_we_s6),
-    .ram_waddr(write_ptr_q[RATE_AW-1:0]),
-    .ram_wdata(bitpack_rate_wdata_s6),
-    .ram_re   (pack_enc_rd_en),
-    .ram_raddr(read_ptr_q[RATE_AW-1:0]),
+    .ram_en   (ram_write_q || pack_enc_rd_en),
+    .ram_we   (ram_write_q),
+    .ram_addr (ram_write_q ? ram_waddr_q : read_ptr_q[RATE_AW-1:0]),
+    .ram_wdata(ram_wdata_q),
     .ram_rdata(enc_pack_rd_data)
   );
 
@@ -82,7 +106,7 @@ module vgm_enc_rate_buffer
       enc_pack_chunk_avail <= 1'b0;
     end else begin
       chunk_count_q        <= chunk_count_next;
-      enc_pack_chunk_avail <= (chunk_count_next != '0);
+      enc_pack_chunk_avail <= (chunk_count_next != '0) && !bitpack_rate_we_s6;
       if (bitpack_rate_chunk_done) begin
         chunk_tail_q <= chunk_tail_q + 1'b1;
       end
