@@ -7,8 +7,9 @@ ENC_CASES    := $(filter-out %_content.txt,$(sort $(wildcard dv/tests/cases/enc_
 ENC_TESTS    := $(patsubst dv/tests/cases/%.txt,%,$(ENC_CASES))
 
 ENC_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_ram_1p.sv rtl/common/vgm_ram_1r1w.sv \
-                rtl/enc/vgm_enc_pkg.sv rtl/enc/vgm_enc_transform.sv rtl/enc/vgm_enc_predict.sv \
-                rtl/enc/vgm_enc_quant.sv rtl/enc/vgm_enc_bitpack.sv \
+                rtl/enc/vgm_enc_pkg.sv rtl/enc/vgm_enc_transform.sv rtl/enc/vgm_enc_group.sv \
+                rtl/enc/vgm_enc_rate_ctl.sv rtl/enc/vgm_enc_predict.sv \
+                rtl/enc/vgm_enc_quant.sv rtl/enc/vgm_enc_entropy.sv rtl/enc/vgm_enc_bitpack.sv \
                 rtl/enc/vgm_enc_rate_buffer.sv rtl/enc/vgm_enc_above_store.sv \
                 rtl/enc/vgm_slice_enc.sv
 ENC_CHECKERS := rtl/checkers/vgm_slice_enc_checker.sv $(wildcard rtl/checkers/vgm_enc_*_checker.sv)

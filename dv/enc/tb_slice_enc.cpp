@@ -26,7 +26,8 @@ namespace {
 constexpr int kRateWords = 256;
 constexpr int kChunkSlots = 4;
 constexpr int kMaxChunkWords = 85;   // 10 bpp at 540 pixels, the room threshold
-constexpr int kPipeLatency = 12;     // pixel to packer, plus done signalling
+// Last pixel to chunk done, the bound this testbench holds the encoder to
+constexpr int kChunkTail = 24;
 constexpr int kResetCycles = 4;
 constexpr int kLineTail = 24;        // shortest line time past the pixels
 constexpr int kDrainCycles = 40000;
@@ -50,6 +51,8 @@ struct LineRecord {
   std::vector<vgm::Ycc> model_recon;  // model encoder reconstruction
   std::vector<vgm::Ycc> rtl_recon;    // encoder reconstruction, probed
   std::vector<uint8_t>  rtl_chunk;    // bytes read by the packer model
+  std::vector<vgm::GroupRecord> model_groups;
+  std::vector<vgm::GroupRecord> rtl_groups;  // mode, qp and bits, probed
   bool                  chunk_done = false;
   bool                  popped = false;
   uint64_t              first_pixel_cycle = 0;
@@ -107,6 +110,9 @@ class EncBench {
   int      room_low_ = 0;
   int      read_ahead_ = 0;
   int      tail_max_ = 0;
+  int      groups_checked_ = 0;
+  int      mode_hits_[3] = {0, 0, 0};
+  int      qp_hits_[vgm::kQpMax + 1] = {};
 
   // Model state
   std::unique_ptr<vgm::SliceEncoder> encoder_;
@@ -266,6 +272,7 @@ void EncBench::issue_line(int frame, int line) {
     line_source_ = &pixels[size_t(line) * size_t(4 * frame_width_) + size_t(case_.slice * frame_width_)];
     rec->expected = encoder_->encode_line(line_source_, rec->first_line);
     rec->model_recon = encoder_->recon();
+    rec->model_groups = encoder_->groups();
     pixel_cycles_.clear();
     uint64_t at = cycle_ + uint64_t(pick(1, 3));
     for (int i = 0; i < frame_width_; ++i) {
@@ -380,16 +387,37 @@ void EncBench::sample_outputs() {
     last_pop_cycle_ = cycle_;
   }
 
-  // Reconstruction of every coded pixel
-  if (root->vgm_slice_enc__DOT__quant_out_valid_s5) {
+  // Mode, qp and cost of each group, in its decision cycle
+  if ((root->vgm_slice_enc__DOT__group_phase_q >> 6) & 1u) {
     if (capture_.empty()) {
-      fail("reconstructed pixel outside a coded line");
+      fail("group decided outside a coded line");
     } else {
-      LinePtr  rec = capture_.front();
-      uint32_t word = root->vgm_slice_enc__DOT__quant_out_recon_s5;
-      auto     sext11 = [](uint32_t v) { return int(v & 0x3ff) - int(v & 0x400); };
-      rec->rtl_recon.push_back(vgm::Ycc{int((word >> 22) & 0x3ff), sext11(word >> 11), sext11(word)});
-      if (int(rec->rtl_recon.size()) == rec->width) capture_.pop_front();
+      vgm::GroupRecord group{};
+      int              code = root->vgm_slice_enc__DOT__u_quant__DOT__mode;
+      group.mode = code == 0 ? vgm::kModePredicted : code == 2 ? vgm::kModeMidpoint : vgm::kModeFlat;
+      group.qp = root->vgm_slice_enc__DOT__rate_qp_q;
+      group.bits = root->vgm_slice_enc__DOT__u_quant__DOT__cost;
+      capture_.front()->rtl_groups.push_back(group);
+    }
+  }
+
+  // Reconstruction of every coded group
+  if (root->vgm_slice_enc__DOT__quant_out_valid_q) {
+    if (capture_.empty()) {
+      fail("reconstructed group outside a coded line");
+    } else {
+      LinePtr rec = capture_.front();
+      int     count = root->vgm_slice_enc__DOT__quant_out_count_q;
+      int     x = root->vgm_slice_enc__DOT__quant_out_x_q;
+      auto    sext11 = [](uint32_t v) { return int(v & 0x3ff) - int(v & 0x400); };
+      if (x != int(rec->rtl_recon.size()))
+        fail("group reconstruction at pixel " + std::to_string(x) + ", expected " +
+             std::to_string(rec->rtl_recon.size()));
+      for (int j = 0; j < count; ++j) {
+        uint32_t word = root->vgm_slice_enc__DOT__quant_out_recon_q[j];
+        rec->rtl_recon.push_back(vgm::Ycc{int((word >> 22) & 0x3ff), sext11(word >> 11), sext11(word)});
+      }
+      if (int(rec->rtl_recon.size()) >= rec->width) capture_.pop_front();
     }
   }
 
@@ -404,16 +432,11 @@ void EncBench::sample_outputs() {
       rec->done_cycle = cycle_;
       ++complete_chunks_;
       last_done_cycle_ = cycle_;
-      tail_max_ = std::max(tail_max_, int(rec->done_cycle - rec->last_pixel_cycle));
-      if (case_.check_rate) {
-        uint64_t coded_words = vgm::coded_bits(rec->width, rec->bpp10) / 64;
-        uint64_t bound = 2 * uint64_t(rec->width - 1) + kPipeLatency +
-                         uint64_t(chunk_words(rec->width, rec->bpp10)) - coded_words;
-        if (rec->done_cycle - rec->first_pixel_cycle > bound)
-          fail("chunk of line " + std::to_string(rec->line) + " done " +
-               std::to_string(rec->done_cycle - rec->first_pixel_cycle) +
-               " cycles after its first pixel, bound " + std::to_string(bound));
-      }
+      int tail = int(rec->done_cycle - rec->last_pixel_cycle);
+      tail_max_ = std::max(tail_max_, tail);
+      if (case_.check_rate && tail > kChunkTail)
+        fail("chunk of line " + std::to_string(rec->line) + " done " + std::to_string(tail) +
+             " cycles after its last pixel, bound " + std::to_string(kChunkTail));
     }
   }
 }
@@ -447,6 +470,31 @@ void EncBench::retire_lines() {
                       rec->expected[i]);
         fail(where + text);
         break;
+      }
+    }
+
+    // Groups against the model encoder's record, and the chunk bound
+    size_t rtl_bits = vgm::kHeaderBits;
+    for (const auto& group : rec->rtl_groups) rtl_bits += size_t(group.bits);
+    if (rtl_bits > 8 * vgm::chunk_bytes(rec->width, rec->bpp10))
+      fail(where + " coded " + std::to_string(rtl_bits) + " bits, over the chunk");
+    if (rec->rtl_groups.size() != rec->model_groups.size()) {
+      fail(where + " " + std::to_string(rec->rtl_groups.size()) + " groups decided, model " +
+           std::to_string(rec->model_groups.size()));
+    } else {
+      for (size_t g = 0; g < rec->rtl_groups.size(); ++g) {
+        const vgm::GroupRecord& got = rec->rtl_groups[g];
+        const vgm::GroupRecord& want = rec->model_groups[g];
+        if (got.mode != want.mode || got.qp != want.qp || got.bits != want.bits) {
+          char text[160];
+          std::snprintf(text, sizeof text, " group %zu mode %d qp %d bits %d, model mode %d qp %d bits %d", g,
+                        got.mode, got.qp, got.bits, want.mode, want.qp, want.bits);
+          fail(where + text);
+          break;
+        }
+        ++mode_hits_[got.mode];
+        ++qp_hits_[got.qp];
+        ++groups_checked_;
       }
     }
 

@@ -8,28 +8,26 @@ module vgm_enc_above_store_checker
   input logic                rst_n,
   input logic                ctl_above_rd_en,
   input logic [ABOVE_AW-1:0] ctl_above_rd_addr,
-  input logic                quant_above_wr_en,
-  input logic [ABOVE_AW-1:0] quant_above_wr_addr,
-  input ycc_t                quant_above_wr_data,
-  input logic                held_valid_q
+  input logic                quant_above_wr_valid,
+  input logic [ABOVE_AW-1:0] quant_above_wr_x,
+  input logic [ COUNT_W-1:0] quant_above_wr_count,
+  input logic [ COUNT_W-1:0] pending_count_q,
+  input logic [ABOVE_AW-1:0] pending_x_q,
+  input logic                write_go
 );
 
   a_read_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_above_rd_en |=> !ctl_above_rd_en);
 
-  a_write_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) quant_above_wr_en |=> !quant_above_wr_en);
-
-  a_held_not_lost :
+  // A group's writes are drained before the next group's arrive
+  a_buffer_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    held_valid_q |-> !quant_above_wr_en && !ctl_above_rd_en);
+    quant_above_wr_valid |-> (pending_count_q == '0) ||
+                             ((pending_count_q == COUNT_W'(1)) && write_go));
 
-  a_held_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) held_valid_q |-> $stable(
-      quant_above_wr_addr
-  ) && $stable(
-      quant_above_wr_data
-  ));
+  a_group_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    quant_above_wr_valid |-> (quant_above_wr_count != '0));
 
   a_read_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -37,17 +35,24 @@ module vgm_enc_above_store_checker
 
   a_write_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
-    quant_above_wr_en |-> (quant_above_wr_addr < ABOVE_AW'(SLICE_W_MAX)));
+    write_go |-> (pending_x_q < ABOVE_AW'(SLICE_W_MAX)));
+
+  a_group_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    quant_above_wr_valid |-> (quant_above_wr_x + ABOVE_AW'(quant_above_wr_count) <=
+                              ABOVE_AW'(SLICE_W_MAX)));
 
 endmodule
 
 bind vgm_enc_above_store vgm_enc_above_store_checker u_above_store_checker (
-  .clk                (clk),
-  .rst_n              (rst_n),
-  .ctl_above_rd_en    (ctl_above_rd_en),
-  .ctl_above_rd_addr  (ctl_above_rd_addr),
-  .quant_above_wr_en  (quant_above_wr_en),
-  .quant_above_wr_addr(quant_above_wr_addr),
-  .quant_above_wr_data(quant_above_wr_data),
-  .held_valid_q       (held_valid_q)
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .ctl_above_rd_en     (ctl_above_rd_en),
+  .ctl_above_rd_addr   (ctl_above_rd_addr),
+  .quant_above_wr_valid(quant_above_wr_valid),
+  .quant_above_wr_x    (quant_above_wr_x),
+  .quant_above_wr_count(quant_above_wr_count),
+  .pending_count_q     (pending_count_q),
+  .pending_x_q         (pending_x_q),
+  .write_go            (write_go)
 );

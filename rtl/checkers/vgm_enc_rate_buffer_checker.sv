@@ -13,6 +13,7 @@ module vgm_enc_rate_buffer_checker
   input logic                                            rate_ctl_room,
   input logic                                            enc_pack_chunk_avail,
   input logic [          RATE_PTR_W-1:0]                 write_ptr_q,
+  input logic [          RATE_PTR_W-1:0]                 chunk_limit,
   input logic [          RATE_PTR_W-1:0]                 read_ptr_q,
   input logic [          RATE_PTR_W-1:0]                 release_ptr_q,
   input logic [        CHUNK_FIFO_N-1:0][RATE_PTR_W-1:0] chunk_end_q,
@@ -21,7 +22,7 @@ module vgm_enc_rate_buffer_checker
   input logic                                            ram_write_q
 );
 
-  localparam int unsigned COUNT_W = $clog2(CHUNK_FIFO_N) + 1;
+  localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_FIFO_N) + 1;
 
   // ---------------------------------------------------------------------------
   // End of the newest complete chunk
@@ -32,7 +33,7 @@ module vgm_enc_rate_buffer_checker
     if (!rst_n) begin
       complete_end_q <= '0;
     end else if (bitpack_rate_chunk_done) begin
-      complete_end_q <= write_ptr_q;
+      complete_end_q <= chunk_limit;
     end
   end
 
@@ -61,11 +62,11 @@ module vgm_enc_rate_buffer_checker
     pack_enc_rd_en |-> (chunk_count_q != '0) && (read_offset < complete_offset));
 
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) chunk_count_q <= COUNT_W'(CHUNK_FIFO_N));
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_count_q <= CHUNK_COUNT_W'(CHUNK_FIFO_N));
 
   a_done_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bitpack_rate_chunk_done |-> (chunk_count_q != COUNT_W'(CHUNK_FIFO_N)) || pack_enc_chunk_pop);
+    bitpack_rate_chunk_done |-> (chunk_count_q != CHUNK_COUNT_W'(CHUNK_FIFO_N)) || pack_enc_chunk_pop);
 
   // ---------------------------------------------------------------------------
   // Release
@@ -96,7 +97,7 @@ module vgm_enc_rate_buffer_checker
 
   a_room_needs_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (chunk_count_q == COUNT_W'(CHUNK_FIFO_N)) |=> !rate_ctl_room);
+    (chunk_count_q == CHUNK_COUNT_W'(CHUNK_FIFO_N)) |=> !rate_ctl_room);
 
 endmodule
 
@@ -110,6 +111,7 @@ bind vgm_enc_rate_buffer vgm_enc_rate_buffer_checker u_rate_buffer_checker (
   .rate_ctl_room          (rate_ctl_room),
   .enc_pack_chunk_avail   (enc_pack_chunk_avail),
   .write_ptr_q            (write_ptr_q),
+  .chunk_limit            (chunk_limit),
   .read_ptr_q             (read_ptr_q),
   .release_ptr_q          (release_ptr_q),
   .chunk_end_q            (chunk_end_q),

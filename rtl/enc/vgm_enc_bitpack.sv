@@ -1,111 +1,102 @@
 // =============================================================================
-// vgm_enc_bitpack.sv : chunk bit packer and zero padding
+// vgm_enc_bitpack.sv : variable-length field packer into chunk words
 // =============================================================================
 module vgm_enc_bitpack
   import vgm_pkg::*;
   import vgm_enc_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          ctl_bitpack_start,
-  input  logic                          ctl_bitpack_bpp10,
-  input  logic        [ RATE_PTR_W-1:0] ctl_bitpack_chunk_words,
-  input  logic                          quant_bitpack_valid_s5,
-  input  pix_fields_t                   quant_bitpack_fields_s5,
-  output logic                          bitpack_rate_we_s6,
-  output logic        [AXIS_DATA_W-1:0] bitpack_rate_wdata_s6,
-  output logic                          bitpack_rate_chunk_done
+  input  logic                   clk,
+  input  logic                   rst_n,
+  input  logic                   vlc_bitpack_valid,
+  input  logic                   vlc_bitpack_first,
+  input  logic [ RATE_PTR_W-1:0] vlc_bitpack_chunk_words,
+  input  logic [    FIELD_W-1:0] vlc_bitpack_bits,
+  input  logic [FIELD_LEN_W-1:0] vlc_bitpack_len,
+  input  logic                   vlc_bitpack_last,
+  output logic                   bitpack_rate_we_s6,
+  output logic [AXIS_DATA_W-1:0] bitpack_rate_wdata_s6,
+  output logic                   bitpack_rate_chunk_done,
+  output logic [ RATE_PTR_W-1:0] bitpack_rate_chunk_words
 );
 
   localparam int unsigned FILL_W = $clog2(AXIS_DATA_W);
-  localparam int unsigned WIDE_W = AXIS_DATA_W + RECORD_W;
+  localparam int unsigned WIDE_W = 2 * AXIS_DATA_W;
+  localparam int unsigned PLACE_W = FILL_W + 2;
 
   typedef enum logic [1:0] {
     PACK_IDLE,
     PACK_CODE,
-    PACK_PAD,
+    PACK_FLUSH,
     PACK_DONE
   } pack_state_e;
 
   // ---------------------------------------------------------------------------
-  // Pixel record, mode bit first on a group's first pixel
+  // Field placement, stream order with the first bit in bit 127
   // ---------------------------------------------------------------------------
-  pix_fields_t fields;
-  logic [RECORD_W-2:0] body;
-  logic [RECORD_W-1:0] record;
-  logic [RECORD_LEN_W-1:0] record_len;
-
-  assign fields = quant_bitpack_fields_s5;
-
-  always_comb begin
-    if (ctl_bitpack_bpp10) begin
-      body = {fields.q_y, fields.q_co, fields.q_cg};
-    end else begin
-      body = {fields.q_y[2:0], fields.q_co, fields.q_cg, 2'b00};
-    end
-    if (fields.group_start) begin
-      record = {fields.mode_mid, body};
-    end else begin
-      record = {body, 1'b0};
-    end
-    record_len = (ctl_bitpack_bpp10 ? RECORD_LEN_W'(9) : RECORD_LEN_W'(7)) +
-        RECORD_LEN_W'(fields.group_start);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Accumulator, stream order with the first bit in bit 63
-  // ---------------------------------------------------------------------------
+  // The field is right-aligned in its port, so its last bit lands at stream
+  // position fill + len - 1, which is one left shift of the zero-extended field.
+  // A line's first field starts the chunk with an empty accumulator.
   pack_state_e                   state_q;
   logic        [AXIS_DATA_W-1:0] acc_q;
   logic        [     FILL_W-1:0] fill_q;
   logic        [ RATE_PTR_W-1:0] word_count_q;
-  logic        [ RATE_PTR_W-1:0] chunk_words_q;
+  logic        [AXIS_DATA_W-1:0] acc;
+  logic        [     FILL_W-1:0] fill;
+  logic        [     WIDE_W-1:0] field_wide;
   logic        [     WIDE_W-1:0] wide;
+  logic        [    PLACE_W-1:0] field_shift;
   logic        [       FILL_W:0] fill_sum;
+  logic                          chunk_start;
+  logic                          take_field;
   logic                          word_full;
-  logic                          take_record;
-  logic                          pad_word;
+  logic                          flush_word;
 
-  assign wide        = {acc_q, RECORD_W'(0)} | ({record, AXIS_DATA_W'(0)} >> fill_q);
-  assign fill_sum    = {1'b0, fill_q} + (FILL_W + 1)'(record_len);
+  assign chunk_start = (state_q == PACK_IDLE) && vlc_bitpack_valid && vlc_bitpack_first;
+  assign take_field  = chunk_start || ((state_q == PACK_CODE) && vlc_bitpack_valid);
+  assign acc         = chunk_start ? '0 : acc_q;
+  assign fill        = chunk_start ? '0 : fill_q;
+  assign fill_sum    = {1'b0, fill} + vlc_bitpack_len;
   assign word_full   = fill_sum[FILL_W];
-  assign take_record = (state_q == PACK_CODE) && quant_bitpack_valid_s5;
-  assign pad_word    = (state_q == PACK_PAD) && (word_count_q != chunk_words_q);
+  assign field_shift = PLACE_W'(WIDE_W) - PLACE_W'(fill_sum);
+  assign field_wide  = WIDE_W'(vlc_bitpack_bits) << field_shift;
+  assign wide        = {acc, AXIS_DATA_W'(0)} | field_wide;
+  assign flush_word  = (state_q == PACK_FLUSH) && (fill_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= PACK_IDLE;
-      fill_q        <= '0;
-      word_count_q  <= '0;
-      chunk_words_q <= '0;
+      state_q                  <= PACK_IDLE;
+      fill_q                   <= '0;
+      word_count_q             <= '0;
+      bitpack_rate_chunk_words <= '0;
     end else begin
+      if (chunk_start) begin
+        bitpack_rate_chunk_words <= vlc_bitpack_chunk_words;
+      end
+      if (take_field) begin
+        fill_q <= fill_sum[FILL_W-1:0];
+        if (chunk_start) begin
+          word_count_q <= RATE_PTR_W'(word_full);
+        end else if (word_full) begin
+          word_count_q <= word_count_q + 1'b1;
+        end
+      end
       unique case (state_q)
         PACK_IDLE: begin
-          if (ctl_bitpack_start) begin
-            state_q       <= PACK_CODE;
-            fill_q        <= FILL_W'(HEADER_BITS);
-            word_count_q  <= '0;
-            chunk_words_q <= ctl_bitpack_chunk_words;
+          if (chunk_start) begin
+            state_q <= vlc_bitpack_last ? PACK_FLUSH : PACK_CODE;
           end
         end
         PACK_CODE: begin
-          if (take_record) begin
-            fill_q <= fill_sum[FILL_W-1:0];
-            if (word_full) begin
-              word_count_q <= word_count_q + 1'b1;
-            end
-            if (fields.last_pixel) begin
-              state_q <= PACK_PAD;
-            end
+          if (take_field && vlc_bitpack_last) begin
+            state_q <= PACK_FLUSH;
           end
         end
-        PACK_PAD: begin
-          if (pad_word) begin
-            fill_q       <= '0;
+        PACK_FLUSH: begin
+          if (flush_word) begin
             word_count_q <= word_count_q + 1'b1;
-          end else begin
-            state_q <= PACK_DONE;
           end
+          fill_q  <= '0;
+          state_q <= PACK_DONE;
         end
         PACK_DONE: begin
           state_q <= PACK_IDLE;
@@ -117,28 +108,23 @@ module vgm_enc_bitpack
     end
   end
 
-  // Header 0x00: a coded chunk starts with a clear copy-above flag
   always_ff @(posedge clk) begin
-    if ((state_q == PACK_IDLE) && ctl_bitpack_start) begin
-      acc_q <= '0;
-    end else if (take_record) begin
-      if (word_full) begin
-        acc_q <= {wide[RECORD_W-1:0], (AXIS_DATA_W - RECORD_W)'(0)};
-      end else begin
-        acc_q <= wide[WIDE_W-1:RECORD_W];
-      end
-    end else if (pad_word) begin
-      acc_q <= '0;
+    if (take_field) begin
+      acc_q <= word_full ? wide[AXIS_DATA_W-1:0] : wide[WIDE_W-1:AXIS_DATA_W];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Word write, byte 0 of the stream in lane 0
   // ---------------------------------------------------------------------------
+  // Words past the last coded one are never written. The rate buffer reads
+  // them as zero padding.
   logic [AXIS_DATA_W-1:0] stream_word;
   logic [AXIS_DATA_W-1:0] lane_word;
+  logic                   word_write;
 
-  assign stream_word = (state_q == PACK_PAD) ? acc_q : wide[WIDE_W-1:RECORD_W];
+  assign word_write  = (take_field && word_full) || flush_word;
+  assign stream_word = (state_q == PACK_FLUSH) ? acc_q : wide[WIDE_W-1:AXIS_DATA_W];
 
   always_comb begin
     for (int lane = 0; lane < AXIS_KEEP_W; lane++) begin
@@ -151,13 +137,13 @@ module vgm_enc_bitpack
       bitpack_rate_we_s6      <= 1'b0;
       bitpack_rate_chunk_done <= 1'b0;
     end else begin
-      bitpack_rate_we_s6      <= (take_record && word_full) || pad_word;
+      bitpack_rate_we_s6      <= word_write;
       bitpack_rate_chunk_done <= (state_q == PACK_DONE);
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((take_record && word_full) || pad_word) begin
+    if (word_write) begin
       bitpack_rate_wdata_s6 <= lane_word;
     end
   end

@@ -1,25 +1,17 @@
 // =============================================================================
-// vgm_enc_predict.sv : MED prediction, mode choice and residual
+// vgm_enc_predict.sv : MED prediction and predicted quantizer chain
 // =============================================================================
 module vgm_enc_predict
   import vgm_enc_pkg::*;
 (
-  input  logic      clk,
-  input  logic      rst_n,
-  input  logic      ctl_pred_bpp10,
-  input  logic      ctl_pred_has_above,
-  input  logic      xform_pred_valid_s3,
-  input  ycc_t      xform_pred_ycc_s3,
-  input  pix_tag_t  xform_pred_tag_s3,
-  input  ycc_t      ctl_pred_above_s3,
-  input  ycc_t      ctl_pred_above_left_s3,
-  input  ycc_t      quant_pred_left,
-  input  logic      quant_pred_group_clamp,
-  output logic      pred_quant_valid_s4,
-  output logic      pred_quant_mode_mid_s4,
-  output ycc_calc_t pred_quant_residual_s4,
-  output ycc_calc_t pred_quant_reference_s4,
-  output pix_tag_t  pred_quant_tag_s4
+  input  logic                     clk,
+  input  phase_t                   group_phase_q,
+  input  group_t                   group_data_q,
+  input  qp_shift_t                rate_shift_q,
+  input  ycc_t                     quant_pred_left_q,
+  output comp_vec_t  [GROUP_N-1:0] pred_quant_residual,
+  output comp_size_t [GROUP_N-1:0] pred_quant_size,
+  output ycc_t       [GROUP_N-1:0] pred_quant_recon
 );
 
   // ---------------------------------------------------------------------------
@@ -39,82 +31,113 @@ module vgm_enc_predict
     return left + above - above_left;
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Mode of the pixel's group
-  // ---------------------------------------------------------------------------
-  logic group_mid_q;
-  logic mode_mid_s3;
+  function automatic calc_t half_step(input logic [SHIFT_W-1:0] shift);
+    return (shift == '0) ? calc_t'(0) : calc_t'(1) <<< (shift - 1'b1);
+  endfunction
 
-  assign mode_mid_s3 = xform_pred_tag_s3.group_start ?
-      (!xform_pred_tag_s3.first_group && !group_mid_q && quant_pred_group_clamp) :
-      group_mid_q;
+  // ---------------------------------------------------------------------------
+  // Pixel in its first cycle: prediction and residual
+  // ---------------------------------------------------------------------------
+  // Pixel j of the group has its first cycle in C(2j) and its second in
+  // C(2j + 1). The left value is the candidate of the pixel before, or the
+  // final reconstruction of the previous group for pixel 0.
+  logic      [COUNT_W-1:0] pixel;
+  logic                    first_cycle;
+  ycc_t                    left;
+  ycc_t                    above;
+  ycc_t                    above_left;
+  logic                    has_left;
+  comp_vec_t               source_vec;
+  comp_vec_t               left_vec;
+  comp_vec_t               above_vec;
+  comp_vec_t               above_left_vec;
+  comp_vec_t               prediction;
+  comp_vec_t               residual;
+  ycc_t      [GROUP_N-1:0] cand_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_mid_q <= 1'b0;
-    end else if (xform_pred_valid_s3) begin
-      group_mid_q <= mode_mid_s3;
+  always_comb begin
+    pixel = '0;
+    if (group_phase_q[PH_C2] || group_phase_q[PH_C3]) pixel = COUNT_W'(1);
+    if (group_phase_q[PH_C4] || group_phase_q[PH_C5]) pixel = COUNT_W'(2);
+  end
+
+  assign first_cycle    = group_phase_q[PH_C0] || group_phase_q[PH_C2] || group_phase_q[PH_C4];
+  assign left           = (pixel == '0) ? quant_pred_left_q : cand_q[pixel-1'b1];
+  assign above          = group_data_q.above[pixel];
+  assign above_left     = (pixel == '0) ? group_data_q.above_left : group_data_q.above[pixel-1'b1];
+  assign has_left       = !(group_data_q.first && (pixel == '0));
+
+  assign source_vec     = ycc_vec(group_data_q.source[pixel]);
+  assign left_vec       = ycc_vec(left);
+  assign above_vec      = ycc_vec(above);
+  assign above_left_vec = ycc_vec(above_left);
+
+  always_comb begin
+    for (int k = 0; k < NUM_COMP; k++) begin
+      prediction[k] = predict(
+        group_data_q.ctx.has_above,
+        has_left,
+        comp_mid(
+          k
+        ),
+        left_vec[k],
+        above_vec[k],
+        above_left_vec[k]
+      );
+      residual[k] = (source_vec[k] - prediction[k] + half_step(comp_shift(rate_shift_q, k))) >>>
+          comp_shift(rate_shift_q, k);
+    end
+  end
+
+  comp_vec_t               prediction_q;
+  comp_vec_t [GROUP_N-1:0] residual_q;
+
+  always_ff @(posedge clk) begin
+    if (first_cycle) begin
+      prediction_q      <= prediction;
+      residual_q[pixel] <= residual;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Prediction and residual
+  // Pixel in its second cycle: candidate reconstruction and size
   // ---------------------------------------------------------------------------
-  ycc_calc_t       source_s3;
-  ycc_calc_t       left_s3;
-  ycc_calc_t       above_s3;
-  ycc_calc_t       above_left_s3;
-  ycc_calc_t       predicted_s3;
-  ycc_calc_t       reference_s3;
-  ycc_calc_t       residual_s3;
-  logic            has_left_s3;
-  logic      [3:0] luma_shift_s3;
-  logic      [3:0] chroma_shift_s3;
+  logic                     second_cycle;
+  comp_vec_t                candidate;
+  comp_size_t               size;
+  comp_size_t [GROUP_N-1:0] size_q;
 
-  assign source_s3 = ycc_widen(xform_pred_ycc_s3);
-  assign left_s3 = ycc_widen(quant_pred_left);
-  assign above_s3 = ycc_widen(ctl_pred_above_s3);
-  assign above_left_s3 = ycc_widen(ctl_pred_above_left_s3);
-  assign has_left_s3 = !xform_pred_tag_s3.first_pixel;
-  assign luma_shift_s3 = luma_shift(ctl_pred_bpp10, mode_mid_s3);
-  assign chroma_shift_s3 = chroma_shift(mode_mid_s3);
+  assign second_cycle = group_phase_q[PH_C1] || group_phase_q[PH_C3] || group_phase_q[PH_C5];
 
-  assign predicted_s3.y = predict(
-      ctl_pred_has_above, has_left_s3, LUMA_MID, left_s3.y, above_s3.y, above_left_s3.y
-  );
-  assign predicted_s3.co = predict(
-      ctl_pred_has_above, has_left_s3, CHROMA_MID, left_s3.co, above_s3.co, above_left_s3.co
-  );
-  assign predicted_s3.cg = predict(
-      ctl_pred_has_above, has_left_s3, CHROMA_MID, left_s3.cg, above_s3.cg, above_left_s3.cg
-  );
-
-  assign reference_s3.y = mode_mid_s3 ? LUMA_MID : predicted_s3.y;
-  assign reference_s3.co = mode_mid_s3 ? CHROMA_MID : predicted_s3.co;
-  assign reference_s3.cg = mode_mid_s3 ? CHROMA_MID : predicted_s3.cg;
-
-  assign residual_s3.y = source_s3.y - reference_s3.y + round_half(luma_shift_s3);
-  assign residual_s3.co = source_s3.co - reference_s3.co + round_half(chroma_shift_s3);
-  assign residual_s3.cg = source_s3.cg - reference_s3.cg + round_half(chroma_shift_s3);
-
-  // ---------------------------------------------------------------------------
-  // Stage register
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pred_quant_valid_s4 <= 1'b0;
-    end else begin
-      pred_quant_valid_s4 <= xform_pred_valid_s3;
+  always_comb begin
+    for (int k = 0; k < NUM_COMP; k++) begin
+      candidate[k] =
+          clamp_comp(prediction_q[k] + (residual_q[pixel][k] <<< comp_shift(rate_shift_q, k)), k);
+      size[k] = residual_size(residual_q[pixel][k]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (xform_pred_valid_s3) begin
-      pred_quant_mode_mid_s4  <= mode_mid_s3;
-      pred_quant_residual_s4  <= residual_s3;
-      pred_quant_reference_s4 <= reference_s3;
-      pred_quant_tag_s4       <= xform_pred_tag_s3;
+    if (second_cycle) begin
+      cand_q[pixel] <= vec_ycc(candidate);
+      size_q[pixel] <= size;
     end
   end
+
+  // The third pixel's candidate and size go to the mode decision in C5 itself
+  always_comb begin
+    pred_quant_residual         = residual_q;
+    pred_quant_size             = size_q;
+    pred_quant_recon            = cand_q;
+    pred_quant_size[GROUP_N-1]  = size;
+    pred_quant_recon[GROUP_N-1] = vec_ycc(candidate);
+  end
+
+  // Group flags other than first are spent elsewhere
+  logic unused_group;
+  assign unused_group = ^{group_data_q.last, group_data_q.count, group_data_q.x,
+                          group_data_q.ctx.bpp10, group_data_q.ctx.chunk_words,
+                          group_data_q.ctx.first_limit, group_phase_q[PH_P0],
+                          group_phase_q[PH_D]};
 
 endmodule

@@ -10,6 +10,7 @@ module vgm_enc_rate_buffer
   input  logic                   bitpack_rate_we_s6,
   input  logic [AXIS_DATA_W-1:0] bitpack_rate_wdata_s6,
   input  logic                   bitpack_rate_chunk_done,
+  input  logic [ RATE_PTR_W-1:0] bitpack_rate_chunk_words,
   input  logic [ RATE_PTR_W-1:0] ctl_rate_chunk_words,
   output logic                   rate_ctl_room,
   output logic                   enc_pack_chunk_avail,
@@ -24,16 +25,27 @@ module vgm_enc_rate_buffer
   // ---------------------------------------------------------------------------
   // Word pointers, one wrap bit above the RAM address
   // ---------------------------------------------------------------------------
+  // A chunk takes its full size at done, whatever was written. The words past
+  // the coded ones are never written and read back as zero padding, so the
+  // chunk completes a fixed time after its last field.
   logic [RATE_PTR_W-1:0] write_ptr_q;
+  logic [RATE_PTR_W-1:0] chunk_start_q;
   logic [RATE_PTR_W-1:0] read_ptr_q;
   logic [RATE_PTR_W-1:0] release_ptr_q;
+  logic [RATE_PTR_W-1:0] chunk_limit;
+
+  assign chunk_limit = chunk_start_q + bitpack_rate_chunk_words;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
+      write_ptr_q   <= '0;
+      chunk_start_q <= '0;
+      read_ptr_q    <= '0;
     end else begin
-      if (bitpack_rate_we_s6) begin
+      if (bitpack_rate_chunk_done) begin
+        write_ptr_q   <= chunk_limit;
+        chunk_start_q <= chunk_limit;
+      end else if (bitpack_rate_we_s6) begin
         write_ptr_q <= write_ptr_q + 1'b1;
       end
       if (pack_enc_rd_en) begin
@@ -67,24 +79,14 @@ module vgm_enc_rate_buffer
     end
   end
 
-  vgm_ram_1p #(
-    .DEPTH(RATE_DEPTH),
-    .WIDTH(AXIS_DATA_W)
-  ) u_rate_ram (
-    .clk      (clk),
-    .ram_en   (ram_write_q || pack_enc_rd_en),
-    .ram_we   (ram_write_q),
-    .ram_addr (ram_write_q ? ram_waddr_q : read_ptr_q[RATE_AW-1:0]),
-    .ram_wdata(ram_wdata_q),
-    .ram_rdata(enc_pack_rd_data)
-  );
-
   // ---------------------------------------------------------------------------
   // End pointers of complete chunks, oldest first
   // ---------------------------------------------------------------------------
   logic [ CHUNK_FIFO_N-1:0][RATE_PTR_W-1:0] chunk_end_q;
+  logic [ CHUNK_FIFO_N-1:0][RATE_PTR_W-1:0] coded_end_q;
   logic [CHUNK_FIFO_AW-1:0]                 chunk_head_q;
   logic [CHUNK_FIFO_AW-1:0]                 chunk_tail_q;
+  logic [CHUNK_FIFO_AW-1:0]                 read_chunk_q;
   logic [CHUNK_COUNT_W-1:0]                 chunk_count_q;
   logic [CHUNK_COUNT_W-1:0]                 chunk_count_next;
 
@@ -119,9 +121,52 @@ module vgm_enc_rate_buffer
 
   always_ff @(posedge clk) begin
     if (bitpack_rate_chunk_done) begin
-      chunk_end_q[chunk_tail_q] <= write_ptr_q;
+      chunk_end_q[chunk_tail_q] <= chunk_limit;
+      coded_end_q[chunk_tail_q] <= write_ptr_q;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Packer reads
+  // ---------------------------------------------------------------------------
+  // The packer may start a later chunk before it pops an earlier one, so the
+  // chunk being read is tracked apart from the oldest one.
+  logic [RATE_PTR_W-1:0] pad_offset;
+  logic [RATE_PTR_W-1:0] pad_words;
+  logic                  read_pad;
+  logic                  read_pad_q;
+
+  assign pad_offset = read_ptr_q - coded_end_q[read_chunk_q];
+  assign pad_words  = chunk_end_q[read_chunk_q] - coded_end_q[read_chunk_q];
+  assign read_pad   = pad_offset < pad_words;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_chunk_q <= '0;
+      read_pad_q   <= 1'b0;
+    end else if (pack_enc_rd_en) begin
+      read_pad_q <= read_pad;
+      if (read_ptr_q + 1'b1 == chunk_end_q[read_chunk_q]) begin
+        read_chunk_q <= read_chunk_q + 1'b1;
+      end
+    end
+  end
+
+  logic [AXIS_DATA_W-1:0] ram_rdata;
+
+  vgm_ram_1p #(
+    .DEPTH(RATE_DEPTH),
+    .WIDTH(AXIS_DATA_W)
+  ) u_rate_ram (
+    .clk      (clk),
+    .ram_en   (ram_write_q || (pack_enc_rd_en && !read_pad)),
+    .ram_we   (ram_write_q),
+    .ram_addr (ram_write_q ? ram_waddr_q : read_ptr_q[RATE_AW-1:0]),
+    .ram_wdata(ram_wdata_q),
+    .ram_rdata(ram_rdata)
+  );
+
+  assign enc_pack_rd_data = read_pad_q ? '0 : ram_rdata;
 
   // ---------------------------------------------------------------------------
   // Room for one more chunk
