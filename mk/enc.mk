@@ -3,7 +3,7 @@
 # =============================================================================
 ENC_BUILD    := $(BUILD)/enc
 ENC_BIN      := $(ENC_BUILD)/obj/Venc
-ENC_CASES    := $(filter-out %_content.txt,$(sort $(wildcard dv/tests/cases/enc_*.txt)))
+ENC_CASES    := $(filter-out %_content.txt $(wildcard dv/tests/cases/enc_psnr_*.txt),$(sort $(wildcard dv/tests/cases/enc_*.txt)))
 ENC_TESTS    := $(patsubst dv/tests/cases/%.txt,%,$(ENC_CASES))
 
 ENC_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_ram_1p.sv rtl/common/vgm_ram_1r1w.sv \
@@ -48,6 +48,25 @@ test-enc: $(ENC_BIN)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix enc-run-,$(ENC_TESTS)); status=$$?; \
 	  if [ $$status -ne 0 ]; then echo "FAIL test-enc"; exit 1; fi; \
 	  echo "PASS test-enc"
+
+# -----------------------------------------------------------------------------
+# PSNR of the design's chunks on the codec test set
+# -----------------------------------------------------------------------------
+# Each case codes every test-set image through the encoder, compares it with
+# the model encoder and decodes the design's chunks with the model decoder.
+ENC_PSNR_TESTS := enc_psnr_64_8 enc_psnr_64_10 enc_psnr_540_8 enc_psnr_540_10
+
+.PHONY: psnr
+psnr: $(ENC_BIN)
+	@status=0; \
+	for test in $(ENC_PSNR_TESTS); do \
+	  $(MAKE) --no-print-directory enc-run-$$test > /dev/null 2>&1 || status=1; \
+	  grep -E '^PSNR ' $(ENC_BUILD)/logs/$$test.log || status=1; \
+	  grep -qE '^PSNR mean' $(ENC_BUILD)/logs/$$test.log || status=1; \
+	  grep -E '^(PASS|FAIL)' $(ENC_BUILD)/logs/$$test.log || { echo "FAIL $$test (no result line)"; status=1; }; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "FAIL psnr"; exit 1; fi; \
+	echo "PASS psnr"
 
 # -----------------------------------------------------------------------------
 # Lint of the encoder alone

@@ -102,12 +102,18 @@ EncCase load_enc_case(const std::string& path) {
       c.stall_rate = to_double(v[0], key);
       c.stall_min = to_int(v[1], key);
       c.stall_max = to_int(v[2], key);
+    } else if (key == "all_slices") {
+      c.all_slices = to_int(v[0], key) != 0;
+    } else if (key == "psnr") {
+      c.psnr = to_int(v[0], key) != 0;
+    } else if (key == "require_coverage") {
+      c.require_coverage = to_int(v[0], key) != 0;
     } else if (key == "check_rate") {
       c.check_rate = to_int(v[0], key) != 0;
     } else if (key == "seed") {
       c.seed = uint64_t(std::stoull(v[0], nullptr, 0));
     } else if (key == "content_list") {
-      c.content_list = v[0];
+      c.content_lists = v;
     } else {
       throw std::runtime_error("unknown key " + key + " in " + path);
     }

@@ -38,9 +38,12 @@ struct EncCase {
   int                      stall_min = 0;
   int                      stall_max = 0;
   double                   stall_rate = 0.0;    // chance per cycle to begin a stall
-  bool                     check_rate = false;  // chunk done 2W + latency after pixel 0
+  bool                     check_rate = false;  // chunk done within the bound after the last pixel
+  bool                     all_slices = false;  // four frames per content item, one per slice
+  bool                     psnr = false;        // decode the chunks and report PSNR per item
+  bool                     require_coverage = false;  // every mode and qp must occur
   uint64_t                 seed = 1;
-  std::string              content_list;
+  std::vector<std::string> content_lists;
 };
 
 // Parses "key value..." lines, # starts a comment. Throws on an unknown key,

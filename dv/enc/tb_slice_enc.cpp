@@ -2,6 +2,7 @@
 // tb_slice_enc.cpp : slice encoder testbench against the codec model
 // =============================================================================
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <deque>
 #include <map>
@@ -27,7 +28,7 @@ constexpr int kRateWords = 256;
 constexpr int kChunkSlots = 4;
 constexpr int kMaxChunkWords = 85;   // 10 bpp at 540 pixels, the room threshold
 // Last pixel to chunk done, the bound this testbench holds the encoder to
-constexpr int kChunkTail = 24;
+constexpr int kChunkTail = 22;
 constexpr int kResetCycles = 4;
 constexpr int kLineTail = 24;        // shortest line time past the pixels
 constexpr int kDrainCycles = 40000;
@@ -68,7 +69,10 @@ class EncBench {
  public:
   EncBench(const tb::EncCase& c, const std::string& work, VerilatedContext* context)
       : case_(c), work_(work), rng_(c.seed), context_(context), dut_(new Vvgm_slice_enc(context)) {
-    if (!case_.content_list.empty()) items_ = vgm::load_content_list(case_.content_list);
+    for (const auto& list : case_.content_lists) {
+      std::vector<vgm::ContentItem> items = vgm::load_content_list(list);
+      items_.insert(items_.end(), items.begin(), items.end());
+    }
   }
 
   int run();
@@ -77,6 +81,10 @@ class EncBench {
   // Stimulus
   int                          line_cycles(int frame) const;
   const std::vector<uint32_t>& frame_pixels(int frame, int width);
+  int  content_index(int frame) const { return case_.all_slices ? frame / 4 : frame; }
+  int  frame_slice(int frame) const { return case_.all_slices ? frame % 4 : case_.slice; }
+  void report_psnr();
+  void check_coverage();
   void start_frame(int frame);
   void issue_line(int frame, int line);
   void do_reset(int cycles);
@@ -112,7 +120,9 @@ class EncBench {
   int      tail_max_ = 0;
   int      groups_checked_ = 0;
   int      mode_hits_[3] = {0, 0, 0};
-  int      qp_hits_[vgm::kQpMax + 1] = {};
+  int      qp_hits_[vgm::kQpMax + 1] = {};        // rate-control qp of each group
+  int      coded_qp_hits_[vgm::kQpMax + 1] = {};  // qp each group's quantizer used
+  int      guard_raised_ = 0;                     // midpoint groups above their qp
 
   // Model state
   std::unique_ptr<vgm::SliceEncoder> encoder_;
@@ -141,6 +151,8 @@ class EncBench {
   LinePtr   read_target_;
   bool      pop_now_ = false;
   int       complete_chunks_ = 0;
+  // Chunks of every content item in stream order, for the decoder
+  std::map<int, std::vector<std::vector<uint8_t>>> item_chunks_;
   uint64_t  last_pop_cycle_ = 0;
   uint64_t  last_done_cycle_ = 0;
 };
@@ -159,7 +171,7 @@ int EncBench::line_cycles(int frame) const {
 }
 
 const std::vector<uint32_t>& EncBench::frame_pixels(int frame, int width) {
-  const std::string& name = case_.contents[size_t(frame) % case_.contents.size()];
+  const std::string& name = case_.contents[size_t(content_index(frame)) % case_.contents.size()];
   int                eye_width = 4 * width;
   if (name == "random") {
     random_frame_.resize(size_t(eye_width) * size_t(case_.lines));
@@ -269,7 +281,7 @@ void EncBench::issue_line(int frame, int line) {
     ++copies_;
     encoder_->copy_above_line(rec->first_line);
   } else {
-    line_source_ = &pixels[size_t(line) * size_t(4 * frame_width_) + size_t(case_.slice * frame_width_)];
+    line_source_ = &pixels[size_t(line) * size_t(4 * frame_width_) + size_t(frame_slice(frame) * frame_width_)];
     rec->expected = encoder_->encode_line(line_source_, rec->first_line);
     rec->model_recon = encoder_->recon();
     rec->model_groups = encoder_->groups();
@@ -396,6 +408,7 @@ void EncBench::sample_outputs() {
       int              code = root->vgm_slice_enc__DOT__u_quant__DOT__mode;
       group.mode = code == 0 ? vgm::kModePredicted : code == 2 ? vgm::kModeMidpoint : vgm::kModeFlat;
       group.qp = root->vgm_slice_enc__DOT__rate_qp_q;
+      group.midpoint_qp = root->vgm_slice_enc__DOT__rate_mid_qp_q;
       group.bits = root->vgm_slice_enc__DOT__u_quant__DOT__cost;
       capture_.front()->rtl_groups.push_back(group);
     }
@@ -455,6 +468,11 @@ void EncBench::retire_lines() {
     decoder_->set_bpp10(rec->bpp10);
 
     std::string where = "frame " + std::to_string(rec->frame) + " line " + std::to_string(rec->line);
+    if (case_.psnr) {
+      auto& chunks = item_chunks_[content_index(rec->frame)];
+      chunks.resize(size_t(4 * case_.lines));
+      chunks[size_t(4 * rec->line + frame_slice(rec->frame))] = rec->coded ? rec->rtl_chunk : std::vector<uint8_t>();
+    }
     if (!rec->coded) {
       std::vector<uint8_t> copy(vgm::chunk_bytes(rec->width, rec->bpp10), 0);
       copy[0] = vgm::kCopyAboveHeader;
@@ -485,15 +503,21 @@ void EncBench::retire_lines() {
       for (size_t g = 0; g < rec->rtl_groups.size(); ++g) {
         const vgm::GroupRecord& got = rec->rtl_groups[g];
         const vgm::GroupRecord& want = rec->model_groups[g];
-        if (got.mode != want.mode || got.qp != want.qp || got.bits != want.bits) {
-          char text[160];
-          std::snprintf(text, sizeof text, " group %zu mode %d qp %d bits %d, model mode %d qp %d bits %d", g,
-                        got.mode, got.qp, got.bits, want.mode, want.qp, want.bits);
+        bool mid = got.mode == vgm::kModeMidpoint;
+        if (got.mode != want.mode || got.qp != want.qp || got.bits != want.bits ||
+            (mid && got.midpoint_qp != want.midpoint_qp)) {
+          char text[200];
+          std::snprintf(text, sizeof text,
+                        " group %zu mode %d qp %d midpoint qp %d bits %d, model mode %d qp %d midpoint qp %d bits %d",
+                        g, got.mode, got.qp, got.midpoint_qp, got.bits, want.mode, want.qp, want.midpoint_qp,
+                        want.bits);
           fail(where + text);
           break;
         }
         ++mode_hits_[got.mode];
         ++qp_hits_[got.qp];
+        ++coded_qp_hits_[mid ? got.midpoint_qp : got.qp];
+        if (mid && got.midpoint_qp > got.qp) ++guard_raised_;
         ++groups_checked_;
       }
     }
@@ -583,14 +607,72 @@ int EncBench::run() {
   if (!log_.empty()) fail("watchdog: " + std::to_string(log_.size()) + " lines never retired");
   if (Verilated::gotFinish()) fail("simulation stopped, assertion failed");
   if (lines_checked_ == 0) fail("no coded line was checked");
+  if (case_.require_coverage) check_coverage();
+  if (case_.psnr) report_psnr();
 
   dut_->final();
   std::printf(
       "%s %s: %d coded lines checked, %d copy-above, %d room checks, %d slots without room, "
-      "%d chunks read ahead of a pop, last pixel to chunk done at most %d cycles, %llu cycles\n",
+      "%d chunks read ahead of a pop, last pixel to chunk done at most %d cycles, %llu cycles, "
+      "%d groups equal to the model (predicted %d, midpoint %d, flat %d, %d midpoint groups raised by the guard), "
+      "groups per rate-control qp",
       errors_ ? "FAIL" : "PASS", case_.name.c_str(), lines_checked_, copies_, room_checks_, room_low_, read_ahead_,
-      tail_max_, (unsigned long long)cycle_);
+      tail_max_, (unsigned long long)cycle_, groups_checked_, mode_hits_[vgm::kModePredicted],
+      mode_hits_[vgm::kModeMidpoint], mode_hits_[vgm::kModeFlat], guard_raised_);
+  for (int qp = 0; qp <= vgm::kQpMax; ++qp) std::printf(" %d", qp_hits_[qp]);
+  std::printf(", per coded qp");
+  for (int qp = 0; qp <= vgm::kQpMax; ++qp) std::printf(" %d", coded_qp_hits_[qp]);
+  std::printf("\n");
   return errors_ ? 1 : 0;
+}
+
+// -----------------------------------------------------------------------------
+// Coverage and PSNR
+// -----------------------------------------------------------------------------
+void EncBench::check_coverage() {
+  const char* names[3] = {"predicted", "midpoint", "flat"};
+  for (int mode = 0; mode < 3; ++mode)
+    if (mode_hits_[mode] == 0) fail(std::string("no ") + names[mode] + " group was coded");
+  for (int qp = 0; qp <= vgm::kQpMax; ++qp)
+    if (coded_qp_hits_[qp] == 0) fail("no group was coded at qp " + std::to_string(qp));
+}
+
+// Decodes the design's chunks of each content item with the model decoder
+void EncBench::report_psnr() {
+  if (!case_.all_slices || case_.frames % 4 != 0) {
+    fail("PSNR needs all_slices and four frames per content item");
+    return;
+  }
+  double sum = 0.0;
+  int    items = 0;
+  int    width = case_.widths[0];
+  bool   bpp10 = case_.bpps[0] == 10;
+  for (int item = 0; item < case_.frames / 4; ++item) {
+    const std::string& name = case_.contents[size_t(item) % case_.contents.size()];
+    auto               found = item_chunks_.find(item);
+    if (found == item_chunks_.end()) {
+      fail("no chunks of " + name);
+      continue;
+    }
+    for (const auto& chunk : found->second)
+      if (chunk.empty()) fail("missing or copy-above chunk of " + name);
+    const std::vector<uint32_t>& source = frame_pixels(4 * item, width);
+    vgm::FramePsnr result = vgm::decode_frame_psnr(found->second, source, 4 * width, case_.lines, bpp10);
+    if (!result.error.empty() || result.framing_errors != 0 || !std::isfinite(result.psnr)) {
+      fail(name + " does not decode: " + result.error + ", " + std::to_string(result.framing_errors) +
+           " framing errors");
+      continue;
+    }
+    std::printf("PSNR %-16s W %3d  %2d bpp  %6.2f dB\n", name.c_str(), width, bpp10 ? 10 : 8, result.psnr);
+    sum += result.psnr;
+    ++items;
+  }
+  if (items == 0) {
+    fail("no PSNR measured");
+    return;
+  }
+  std::printf("PSNR mean             W %3d  %2d bpp  %6.2f dB over %d images\n", width, bpp10 ? 10 : 8,
+              sum / items, items);
 }
 
 }  // namespace

@@ -12,3 +12,4 @@ public_flat_rd -module "vgm_slice_enc" -var "group_phase_q"
 public_flat_rd -module "vgm_slice_enc" -var "rate_qp_q"
 public_flat_rd -module "vgm_enc_quant" -var "mode"
 public_flat_rd -module "vgm_enc_quant" -var "cost"
+public_flat_rd -module "vgm_slice_enc" -var "rate_mid_qp_q"
