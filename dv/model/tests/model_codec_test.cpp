@@ -175,6 +175,158 @@ class PlainDecoder {
   std::vector<Pixel> above_;
 };
 
+// Independent encoder, written from the specification like the decoder above:
+// its chunks must equal the model's byte for byte.
+class PlainEncoder {
+ public:
+  explicit PlainEncoder(int width) : width_(width), above_(static_cast<size_t>(width)) {}
+
+  std::vector<uint8_t> encode(const uint32_t* rgb30, bool bpp10, bool first_line, bool missed) {
+    if (first_line) has_above_ = false;
+    int                  bpp = bpp10 ? 10 : 8;
+    std::vector<uint8_t> chunk(size_t(width_) * size_t(bpp) / 8, 0);
+    if (missed) {
+      chunk[0] = 0x80;
+      return chunk;
+    }
+
+    const int low[3] = {0, -1024, -1024};
+    const int mid[3] = {512, 0, 0};
+    const int depth[3] = {10, 11, 11};
+    size_t    bit = 8;
+    auto      write = [&](int value, int count) {
+      for (int i = count - 1; i >= 0; --i, ++bit)
+        if ((value >> i) & 1) chunk.at(bit / 8) |= uint8_t(0x80 >> (bit % 8));
+    };
+    auto half = [](int s) { return s > 0 ? 1 << (s - 1) : 0; };
+    auto size_of = [](int q) {
+      int n = 0;
+      while (q != 0 && (q < -(1 << std::max(0, n - 1)) || q > (1 << std::max(0, n - 1)) - 1 || n == 0)) ++n;
+      return n;
+    };
+    auto pixels_of = [&](int g) { return std::min(3, width_ - 3 * g); };
+    auto guard_cost = [&](int qp, int n) {
+      return 2 + n * ((10 - kSpec.shift_y[qp]) + 2 * (11 - kSpec.shift_c[qp]));
+    };
+
+    // Source in YCoCg-R
+    std::vector<Pixel> x(static_cast<size_t>(width_));
+    for (int i = 0; i < width_; ++i) {
+      int r = rgb30[i] & 1023, g = (rgb30[i] >> 10) & 1023, b = (rgb30[i] >> 20) & 1023;
+      int co = r - b, t = b + (co >> 1), cg = g - t;
+      x[size_t(i)] = Pixel{t + (cg >> 1), co, cg};
+    }
+
+    int groups = (width_ + 2) / 3;
+    std::vector<int> reserve(size_t(groups) + 1, 0);
+    for (int g = groups - 1; g >= 0; --g) reserve[size_t(g)] = reserve[size_t(g) + 1] + guard_cost(12, pixels_of(g));
+
+    std::vector<Pixel> line(static_cast<size_t>(width_));
+    int                used = 8, fullness = 0, older = 0;
+    int                previous[3] = {0, 0, 0};
+    auto               predict = [&](const std::vector<Pixel>& row, int i, int k) {
+      if (!has_above_) return i == 0 ? mid[k] : row[size_t(i) - 1][size_t(k)];
+      if (i == 0) return above_[0][size_t(k)];
+      int a = row[size_t(i) - 1][size_t(k)], b = above_[size_t(i)][size_t(k)], c = above_[size_t(i) - 1][size_t(k)];
+      return c >= std::max(a, b) ? std::min(a, b) : (c <= std::min(a, b) ? std::max(a, b) : a + b - c);
+    };
+
+    for (int g = 0; g < groups; ++g) {
+      int n = pixels_of(g);
+      int first = 3 * g;
+
+      int qp = 0;
+      for (int j = 0; j < 12; ++j) qp += older >= (bpp10 ? kSpec.thresholds10[j] : kSpec.thresholds8[j]);
+      if (has_above_) {
+        int top = 0, bottom = 1023;
+        for (int i = std::max(0, first - 1); i < first + n; ++i) {
+          top = std::max(top, above_[size_t(i)][0]);
+          bottom = std::min(bottom, above_[size_t(i)][0]);
+        }
+        qp += top - bottom < kSpec.activity_threshold ? -1 : 1;
+      }
+      qp = std::max(0, std::min(12, qp));
+      int shift[3] = {kSpec.shift_y[qp], kSpec.shift_c[qp], kSpec.shift_c[qp]};
+      int limit = 8 * int(chunk.size()) - used - reserve[size_t(g) + 1];
+      int coarse = qp;
+      while (guard_cost(coarse, n) > limit) ++coarse;
+      int coarse_shift[3] = {kSpec.shift_y[coarse], kSpec.shift_c[coarse], kSpec.shift_c[coarse]};
+      Pixel reference = first > 0 ? line[size_t(first) - 1] : (has_above_ ? above_[0] : Pixel{512, 0, 0});
+
+      // Flat test
+      bool flat = true;
+      for (int j = 0; j < n; ++j)
+        for (int k = 0; k < 3; ++k)
+          flat = flat && ((x[size_t(first + j)][size_t(k)] - reference[size_t(k)] + half(shift[k])) >> shift[k]) == 0;
+
+      // Predicted candidate on a copy of the line
+      std::vector<Pixel> trial = line;
+      int                q[3][3] = {}, size[3] = {0, 0, 0};
+      for (int j = 0; j < n; ++j)
+        for (int k = 0; k < 3; ++k) {
+          int i = first + j;
+          int p = predict(trial, i, k);
+          q[k][j] = (x[size_t(i)][size_t(k)] - p + half(shift[k])) >> shift[k];
+          trial[size_t(i)][size_t(k)] = std::max(low[k], std::min(1023, p + q[k][j] * (1 << shift[k])));
+          size[k] = std::max(size[k], size_of(q[k][j]));
+        }
+      int predicted_cost = 1;
+      for (int k = 0; k < 3; ++k) {
+        int delta = std::abs(size[k] - previous[k]);
+        predicted_cost += (delta == 0 ? 1 : delta + 2) + n * size[k];
+      }
+      int midpoint_cost = guard_cost(coarse, n);
+
+      int start = int(bit);
+      int cost;
+      if (flat) {
+        write(3, 2);
+        for (int j = 0; j < n; ++j) line[size_t(first + j)] = reference;
+        for (int k = 0; k < 3; ++k) previous[k] = 0;
+      } else if (predicted_cost <= limit && predicted_cost <= midpoint_cost) {
+        write(0, 1);
+        for (int k = 0; k < 3; ++k) {
+          int delta = size[k] - previous[k];
+          if (delta == 0) {
+            write(0, 1);
+          } else {
+            write((1 << std::abs(delta)) - 1, std::abs(delta));
+            write(0, 1);
+            write(delta < 0, 1);
+          }
+          for (int j = 0; j < n; ++j) write(q[k][j] & ((1 << size[k]) - 1), size[k]);
+          previous[k] = size[k];
+        }
+        line = trial;
+      } else {
+        write(2, 2);
+        for (int k = 0; k < 3; ++k) {
+          int width = depth[k] - coarse_shift[k];
+          for (int j = 0; j < n; ++j) {
+            int value = (x[size_t(first + j)][size_t(k)] - mid[k]) >> coarse_shift[k];
+            write(value & ((1 << width) - 1), width);
+            line[size_t(first + j)][size_t(k)] = mid[k] + value * (1 << coarse_shift[k]) + half(coarse_shift[k]);
+          }
+          previous[k] = width;
+        }
+      }
+      cost = int(bit) - start;
+      used += cost;
+      older = fullness;
+      fullness += cost - bpp * n;
+    }
+
+    above_ = line;
+    has_above_ = true;
+    return chunk;
+  }
+
+ private:
+  int                width_;
+  bool               has_above_ = false;
+  std::vector<Pixel> above_;
+};
+
 // -----------------------------------------------------------------------------
 // Coverage of modes and qp
 // -----------------------------------------------------------------------------
@@ -220,6 +372,7 @@ FrameResult run_frame(const std::vector<uint32_t>& image, int width, int height,
   std::vector<SliceEncoder> encoders(kSlices, SliceEncoder(slice_width, bpp10));
   std::vector<SliceDecoder> decoders(kSlices, SliceDecoder(slice_width, bpp10));
   std::vector<PlainDecoder> plain(kSlices, PlainDecoder(slice_width));
+  std::vector<PlainEncoder> plain_encoders(kSlices, PlainEncoder(slice_width));
   FrameResult               result;
   result.shown.assign(image.size(), 0);
 
@@ -234,6 +387,8 @@ FrameResult run_frame(const std::vector<uint32_t>& image, int width, int height,
       std::vector<Pixel>    plain_line = plain[size_t(s)].decode(chunk, bpp10, first);
       coverage.add(encoders[size_t(s)]);
       result.chunks.push_back(chunk);
+      if (chunk != plain_encoders[size_t(s)].encode(source, bpp10, first, missed[size_t(line)]))
+        note(result.match, result.detail, "chunk differs from the plain encoder at " + where);
 
       // Framing and the chunk bound
       bool header_ok = missed[size_t(line)] ? chunk[0] == kCopyAboveHeader : chunk[0] == 0;
@@ -456,6 +611,49 @@ std::vector<uint32_t> noise_beside_flat(int width, int height, std::mt19937_64& 
   return image;
 }
 
+// Every slice line flat for its first three quarters and noise after, so the
+// guard meets the costly groups at the end of the line
+std::vector<uint32_t> flat_then_noise(int width, int height, std::mt19937_64& random) {
+  std::vector<uint32_t> image = color_noise(width, height, random);
+  int                   slice_width = width / kSlices;
+  for (int y = 0; y < height; ++y)
+    for (int x = 0; x < width; ++x)
+      if (x % slice_width < 3 * slice_width / 4) image[size_t(y) * size_t(width) + size_t(x)] = pack_rgb30(512, 512, 512);
+  return image;
+}
+
+// -----------------------------------------------------------------------------
+// Every slice width
+// -----------------------------------------------------------------------------
+// Two lines of noise at each width that is a multiple of 4, the second with
+// an above line, through the model and the plain decoder
+void check_widths(CheckLog& log, std::mt19937_64& random) {
+  bool        ok = true;
+  std::string detail;
+  for (int width = 4; width <= 2160 && ok; width += 4)
+    for (bool bpp10 : {false, true}) {
+      SliceEncoder encoder(width, bpp10);
+      SliceDecoder decoder(width, bpp10);
+      PlainDecoder plain(width);
+      PlainEncoder plain_encoder(width);
+      for (int line = 0; line < 2 && ok; ++line) {
+        std::vector<uint32_t> pixels = color_noise(width, 1, random);
+        std::vector<uint8_t>  chunk = encoder.encode_line(pixels.data(), line == 0);
+        decoder.decode_chunk(chunk.data(), chunk.size(), line == 0);
+        std::vector<Pixel> plain_line = plain.decode(chunk, bpp10, line == 0);
+        ok = chunk == plain_encoder.encode(pixels.data(), bpp10, line == 0, false) &&
+             chunk.size() == chunk_bytes(width, bpp10) && encoder.last_coded_bits() <= 8 * chunk.size() &&
+             decoder.padding_zero() && decoder.recon() == encoder.recon();
+        for (int i = 0; ok && i < width; ++i) {
+          const Ycc& pixel = encoder.recon()[size_t(i)];
+          ok = plain_line[size_t(i)] == Pixel{pixel.y, pixel.co, pixel.cg};
+        }
+        if (!ok) detail = "width " + std::to_string(width) + (bpp10 ? " at 10 bpp" : " at 8 bpp");
+      }
+    }
+  log.check(ok, "noise lines at every slice width from 4 to 2160 match the plain coders within their chunk", detail);
+}
+
 // -----------------------------------------------------------------------------
 // Stream file for the PSNR tool
 // -----------------------------------------------------------------------------
@@ -510,6 +708,7 @@ int main(int argc, char** argv) {
     check_tables(log);
     check_hand_worked(log);
     check_transform(log, random);
+    check_widths(log, random);
 
     // Random pixels, copy-above lines and both rates
     for (int width : {64, 256, 2160}) {
@@ -520,7 +719,7 @@ int main(int argc, char** argv) {
                                        miss_pattern(height, random, frame == 2), coverage);
         std::string name = "random " + std::to_string(width) + " wide, frame " + std::to_string(frame) +
                            (bpp10 ? ", 10 bpp" : ", 8 bpp");
-        log.check(result.match, name + ": decoders agree with the encoder", result.detail);
+        log.check(result.match, name + ": plain encoder and decoders agree with the encoder", result.detail);
         log.check(result.framing, name + ": chunk size, padding and bound", result.detail);
       }
     }
@@ -534,7 +733,8 @@ int main(int argc, char** argv) {
       };
       std::vector<Case> worst = {{"color noise", color_noise(width, height, random)},
                                  {"alternating extremes", alternating(width, height)},
-                                 {"noise slice beside flat", noise_beside_flat(width, height, random)}};
+                                 {"noise slice beside flat", noise_beside_flat(width, height, random)},
+                                 {"flat then noise in a line", flat_then_noise(width, height, random)}};
       for (const Case& item : worst)
         for (bool bpp10 : {false, true}) {
           FrameResult result = run_frame(item.image, width, height, bpp10, std::vector<bool>(size_t(height), false), coverage);
