@@ -17,7 +17,7 @@ find8w: depth 24
 [engines]
 prove8w: smtbmc yices
 prove256: smtbmc bitwuzla
-find8w: smtbmc yices
+find8w: abc bmc3
 
 [script]
 ~find8w: read_slang -D FORMAL vgm_pkg.sv vgm_enc_pkg.sv vgm_ram_1p.sv vgm_enc_rate_buffer.sv vgm_enc_rate_buffer_formal.sv --top vgm_enc_rate_buffer_formal

@@ -210,6 +210,8 @@ module vgm_enc_rate_buffer_formal
         assert (done_num_q != '0);
         assert (dut.read_ptr_q == dut.release_ptr_q + read_done_q);
         assert (dut.chunk_end_q[dut.read_chunk_q] == dut.release_ptr_q + size_q[0]);
+        assert (dut.read_offset_q == read_done_q);
+        assert (dut.coded_words_q[dut.read_chunk_q] == coded_q[0]);
         assert (dut.read_pad == (read_done_q >= coded_q[0]));
         if (!dut.read_pad) assert (read_done_q < ram_words);
       end
@@ -218,14 +220,13 @@ module vgm_enc_rate_buffer_formal
       // end pointers of the waiting chunks
       if (done_num_q != '0) begin
         assert (dut.chunk_end_q[dut.chunk_head_q] == dut.release_ptr_q + size_q[0]);
-        assert (dut.coded_end_q[dut.chunk_head_q] == dut.release_ptr_q + coded_q[0]);
+        assert (dut.coded_words_q[dut.chunk_head_q] == coded_q[0]);
       end
       for (int c = 1; c < CHUNK_FIFO_N; c++) begin
         if (3'(c) < done_num_q) begin
           assert (dut.chunk_end_q[CHUNK_AW'(dut.chunk_head_q + CHUNK_AW'(c))] ==
                   dut.chunk_end_q[CHUNK_AW'(dut.chunk_head_q + CHUNK_AW'(c - 1))] + size_q[c]);
-          assert (dut.coded_end_q[CHUNK_AW'(dut.chunk_head_q + CHUNK_AW'(c))] ==
-                  dut.chunk_end_q[CHUNK_AW'(dut.chunk_head_q + CHUNK_AW'(c - 1))] + coded_q[c]);
+          assert (dut.coded_words_q[CHUNK_AW'(dut.chunk_head_q + CHUNK_AW'(c))] == coded_q[c]);
         end
       end
       for (int c = 0; c <= CHUNK_FIFO_N; c++) begin
@@ -245,6 +246,11 @@ module vgm_enc_rate_buffer_formal
       assert (dut.chunk_start_q == dut.release_ptr_q + waiting_words);
       assert (dut.read_ptr_q == dut.release_ptr_q + read_done_q);
       assert (read_done_q <= size_q[0]);
+      if ((done_num_q != '0) && (read_done_q != size_q[0])) begin
+        assert (dut.read_offset_q == read_done_q);
+      end else begin
+        assert (dut.read_offset_q == '0);
+      end
       if (writing_q) begin
         assert ((line_words_q != '0) && (line_words_q <= ctl_rate_chunk_words));
         assert (written_q <= line_words_q);

@@ -83,7 +83,7 @@ module vgm_enc_rate_buffer
   // End pointers of complete chunks, oldest first
   // ---------------------------------------------------------------------------
   logic [ CHUNK_FIFO_N-1:0][RATE_PTR_W-1:0] chunk_end_q;
-  logic [ CHUNK_FIFO_N-1:0][RATE_PTR_W-1:0] coded_end_q;
+  logic [ CHUNK_FIFO_N-1:0][RATE_PTR_W-1:0] coded_words_q;
   logic [CHUNK_FIFO_AW-1:0]                 chunk_head_q;
   logic [CHUNK_FIFO_AW-1:0]                 chunk_tail_q;
   logic [CHUNK_FIFO_AW-1:0]                 read_chunk_q;
@@ -121,8 +121,8 @@ module vgm_enc_rate_buffer
 
   always_ff @(posedge clk) begin
     if (bitpack_rate_chunk_done) begin
-      chunk_end_q[chunk_tail_q] <= chunk_limit;
-      coded_end_q[chunk_tail_q] <= write_ptr_q;
+      chunk_end_q[chunk_tail_q]   <= chunk_limit;
+      coded_words_q[chunk_tail_q] <= write_ptr_q - chunk_start_q;
     end
   end
 
@@ -131,23 +131,26 @@ module vgm_enc_rate_buffer
   // ---------------------------------------------------------------------------
   // The packer may start a later chunk before it pops an earlier one, so the
   // chunk being read is tracked apart from the oldest one.
-  logic [RATE_PTR_W-1:0] pad_offset;
-  logic [RATE_PTR_W-1:0] pad_words;
+  logic [RATE_PTR_W-1:0] read_offset_q;
+  logic                  read_last;
   logic                  read_pad;
   logic                  read_pad_q;
 
-  assign pad_offset = read_ptr_q - coded_end_q[read_chunk_q];
-  assign pad_words  = chunk_end_q[read_chunk_q] - coded_end_q[read_chunk_q];
-  assign read_pad   = pad_offset < pad_words;
+  assign read_last = (read_ptr_q + 1'b1 == chunk_end_q[read_chunk_q]);
+  assign read_pad  = (read_offset_q >= coded_words_q[read_chunk_q]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_chunk_q <= '0;
-      read_pad_q   <= 1'b0;
+      read_chunk_q  <= '0;
+      read_offset_q <= '0;
+      read_pad_q    <= 1'b0;
     end else if (pack_enc_rd_en) begin
       read_pad_q <= read_pad;
-      if (read_ptr_q + 1'b1 == chunk_end_q[read_chunk_q]) begin
-        read_chunk_q <= read_chunk_q + 1'b1;
+      if (read_last) begin
+        read_chunk_q  <= read_chunk_q + 1'b1;
+        read_offset_q <= '0;
+      end else begin
+        read_offset_q <= read_offset_q + 1'b1;
       end
     end
   end
