@@ -9,10 +9,11 @@ module vgm_enc_bitpack_checker
   input logic                   vlc_bitpack_valid,
   input logic                   vlc_bitpack_first,
   input logic                   vlc_bitpack_last,
+  input logic [ RATE_PTR_W-1:0] vlc_bitpack_chunk_words,
   input logic [    FIELD_W-1:0] vlc_bitpack_bits,
   input logic [FIELD_LEN_W-1:0] vlc_bitpack_len,
   input logic [            1:0] state_q,
-  input logic [ RATE_PTR_W-1:0] word_count_q,
+  input logic                   chunk_start,
   input logic [ RATE_PTR_W-1:0] bitpack_rate_chunk_words,
   input logic                   word_write,
   input logic                   bitpack_rate_we_s6,
@@ -48,9 +49,22 @@ module vgm_enc_bitpack_checker
   // ---------------------------------------------------------------------------
   // Chunk size, the writer the rate-buffer proof assumes
   // ---------------------------------------------------------------------------
+  logic [RATE_PTR_W-1:0] word_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_count_q <= '0;
+    end else if (chunk_start) begin
+      word_count_q <= RATE_PTR_W'(word_write);
+    end else if (word_write) begin
+      word_count_q <= word_count_q + 1'b1;
+    end
+  end
+
   a_code_fits_chunk :
   assert property (@(posedge clk) disable iff (!rst_n)
-    word_write |-> (word_count_q < bitpack_rate_chunk_words));
+    word_write |-> chunk_start ? (vlc_bitpack_chunk_words != '0) :
+                                 (word_count_q < bitpack_rate_chunk_words));
 
   a_chunk_size :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -72,10 +86,11 @@ bind vgm_enc_bitpack vgm_enc_bitpack_checker u_bitpack_checker (
   .vlc_bitpack_valid       (vlc_bitpack_valid),
   .vlc_bitpack_first       (vlc_bitpack_first),
   .vlc_bitpack_last        (vlc_bitpack_last),
+  .vlc_bitpack_chunk_words (vlc_bitpack_chunk_words),
   .vlc_bitpack_bits        (vlc_bitpack_bits),
   .vlc_bitpack_len         (vlc_bitpack_len),
   .state_q                 (state_q),
-  .word_count_q            (word_count_q),
+  .chunk_start             (chunk_start),
   .bitpack_rate_chunk_words(bitpack_rate_chunk_words),
   .word_write              (word_write),
   .bitpack_rate_we_s6      (bitpack_rate_we_s6),

@@ -39,7 +39,6 @@ module vgm_enc_bitpack
   pack_state_e                   state_q;
   logic        [AXIS_DATA_W-1:0] acc_q;
   logic        [     FILL_W-1:0] fill_q;
-  logic        [ RATE_PTR_W-1:0] word_count_q;
   logic        [AXIS_DATA_W-1:0] acc;
   logic        [     FILL_W-1:0] fill;
   logic        [     WIDE_W-1:0] field_wide;
@@ -66,7 +65,6 @@ module vgm_enc_bitpack
     if (!rst_n) begin
       state_q                  <= PACK_IDLE;
       fill_q                   <= '0;
-      word_count_q             <= '0;
       bitpack_rate_chunk_words <= '0;
     end else begin
       if (chunk_start) begin
@@ -74,11 +72,6 @@ module vgm_enc_bitpack
       end
       if (take_field) begin
         fill_q <= fill_sum[FILL_W-1:0];
-        if (chunk_start) begin
-          word_count_q <= RATE_PTR_W'(word_full);
-        end else if (word_full) begin
-          word_count_q <= word_count_q + 1'b1;
-        end
       end
       unique case (state_q)
         PACK_IDLE: begin
@@ -92,9 +85,6 @@ module vgm_enc_bitpack
           end
         end
         PACK_FLUSH: begin
-          if (flush_word) begin
-            word_count_q <= word_count_q + 1'b1;
-          end
           fill_q  <= '0;
           state_q <= PACK_DONE;
         end
