@@ -69,6 +69,16 @@ psnr: $(ENC_BIN)
 	echo "PASS psnr"
 
 # -----------------------------------------------------------------------------
+# Verible with the indentation options the other units use
+# -----------------------------------------------------------------------------
+ENC_FORMAT := --port_declarations_indentation=indent --named_port_indentation=indent \
+              --formal_parameters_indentation=indent --named_parameter_indentation=indent
+
+.PHONY: format-enc
+format-enc:
+	verible-verilog-format $(ENC_FORMAT) --inplace $(filter rtl/enc/%,$(ENC_RTL)) $(ENC_CHECKERS)
+
+# -----------------------------------------------------------------------------
 # Lint of the encoder alone
 # -----------------------------------------------------------------------------
 # SYNCASYNCNET is waived for the checkers only: their disable iff samples the
