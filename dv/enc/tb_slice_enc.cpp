@@ -2,6 +2,7 @@
 // tb_slice_enc.cpp : slice encoder testbench against the codec model
 // =============================================================================
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <deque>
 #include <map>
@@ -26,7 +27,8 @@ namespace {
 constexpr int kRateWords = 256;
 constexpr int kChunkSlots = 4;
 constexpr int kMaxChunkWords = 85;   // 10 bpp at 540 pixels, the room threshold
-constexpr int kPipeLatency = 12;     // pixel to packer, plus done signalling
+// Last pixel to chunk done, the bound this testbench holds the encoder to
+constexpr int kChunkTail = 22;
 constexpr int kResetCycles = 4;
 constexpr int kLineTail = 24;        // shortest line time past the pixels
 constexpr int kDrainCycles = 40000;
@@ -50,6 +52,8 @@ struct LineRecord {
   std::vector<vgm::Ycc> model_recon;  // model encoder reconstruction
   std::vector<vgm::Ycc> rtl_recon;    // encoder reconstruction, probed
   std::vector<uint8_t>  rtl_chunk;    // bytes read by the packer model
+  std::vector<vgm::GroupRecord> model_groups;
+  std::vector<vgm::GroupRecord> rtl_groups;  // mode, qp and bits, probed
   bool                  chunk_done = false;
   bool                  popped = false;
   uint64_t              first_pixel_cycle = 0;
@@ -65,7 +69,10 @@ class EncBench {
  public:
   EncBench(const tb::EncCase& c, const std::string& work, VerilatedContext* context)
       : case_(c), work_(work), rng_(c.seed), context_(context), dut_(new Vvgm_slice_enc(context)) {
-    if (!case_.content_list.empty()) items_ = vgm::load_content_list(case_.content_list);
+    for (const auto& list : case_.content_lists) {
+      std::vector<vgm::ContentItem> items = vgm::load_content_list(list);
+      items_.insert(items_.end(), items.begin(), items.end());
+    }
   }
 
   int run();
@@ -74,6 +81,10 @@ class EncBench {
   // Stimulus
   int                          line_cycles(int frame) const;
   const std::vector<uint32_t>& frame_pixels(int frame, int width);
+  int  content_index(int frame) const { return case_.all_slices ? frame / 4 : frame; }
+  int  frame_slice(int frame) const { return case_.all_slices ? frame % 4 : case_.slice; }
+  void report_psnr();
+  void check_coverage();
   void start_frame(int frame);
   void issue_line(int frame, int line);
   void do_reset(int cycles);
@@ -107,6 +118,11 @@ class EncBench {
   int      room_low_ = 0;
   int      read_ahead_ = 0;
   int      tail_max_ = 0;
+  int      groups_checked_ = 0;
+  int      mode_hits_[3] = {0, 0, 0};
+  int      qp_hits_[vgm::kQpMax + 1] = {};        // rate-control qp of each group
+  int      coded_qp_hits_[vgm::kQpMax + 1] = {};  // qp each group's quantizer used
+  int      guard_raised_ = 0;                     // midpoint groups above their qp
 
   // Model state
   std::unique_ptr<vgm::SliceEncoder> encoder_;
@@ -135,6 +151,8 @@ class EncBench {
   LinePtr   read_target_;
   bool      pop_now_ = false;
   int       complete_chunks_ = 0;
+  // Chunks of every content item in stream order, for the decoder
+  std::map<int, std::vector<std::vector<uint8_t>>> item_chunks_;
   uint64_t  last_pop_cycle_ = 0;
   uint64_t  last_done_cycle_ = 0;
 };
@@ -153,7 +171,7 @@ int EncBench::line_cycles(int frame) const {
 }
 
 const std::vector<uint32_t>& EncBench::frame_pixels(int frame, int width) {
-  const std::string& name = case_.contents[size_t(frame) % case_.contents.size()];
+  const std::string& name = case_.contents[size_t(content_index(frame)) % case_.contents.size()];
   int                eye_width = 4 * width;
   if (name == "random") {
     random_frame_.resize(size_t(eye_width) * size_t(case_.lines));
@@ -252,7 +270,7 @@ void EncBench::issue_line(int frame, int line) {
   cmd = (cmd << 12) | uint64_t(line & 0xfff);
   cmd = (cmd << 1) | uint64_t(rec->first_line);
   cmd = (cmd << 1) | uint64_t(line == case_.lines - 1);
-  cmd = (cmd << 1) | uint64_t(frame & 1);
+  cmd = (cmd << 2) | uint64_t(frame & 3);
   cmd = (cmd << 1) | uint64_t(copy);
   cmd = (cmd << 1) | uint64_t(rec->bpp10);
   cmd = (cmd << 4) | 0u;
@@ -263,9 +281,10 @@ void EncBench::issue_line(int frame, int line) {
     ++copies_;
     encoder_->copy_above_line(rec->first_line);
   } else {
-    line_source_ = &pixels[size_t(line) * size_t(4 * frame_width_) + size_t(case_.slice * frame_width_)];
+    line_source_ = &pixels[size_t(line) * size_t(4 * frame_width_) + size_t(frame_slice(frame) * frame_width_)];
     rec->expected = encoder_->encode_line(line_source_, rec->first_line);
     rec->model_recon = encoder_->recon();
+    rec->model_groups = encoder_->groups();
     pixel_cycles_.clear();
     uint64_t at = cycle_ + uint64_t(pick(1, 3));
     for (int i = 0; i < frame_width_; ++i) {
@@ -344,9 +363,10 @@ void EncBench::drive_packer() {
     fail("enc_pack_chunk_avail with no coded line outstanding");
   }
 
-  // Read words
+  // Read words. As in the packer, every word waits for enc_pack_chunk_avail,
+  // which the encoder drops in the cycles its one RAM port writes.
   read_target_.reset();
-  if (reading_ && !stalled && (eager || chance(case_.packer_read))) {
+  if (reading_ && !stalled && dut_->enc_pack_chunk_avail && (eager || chance(case_.packer_read))) {
     dut_->pack_enc_rd_en = 1;
     read_target_ = chunks_[read_index_];
     if (++words_issued_ == words_total_) {
@@ -379,16 +399,38 @@ void EncBench::sample_outputs() {
     last_pop_cycle_ = cycle_;
   }
 
-  // Reconstruction of every coded pixel
-  if (root->vgm_slice_enc__DOT__quant_out_valid_s5) {
+  // Mode, qp and cost of each group, in its decision cycle
+  if ((root->vgm_slice_enc__DOT__group_phase_q >> 6) & 1u) {
     if (capture_.empty()) {
-      fail("reconstructed pixel outside a coded line");
+      fail("group decided outside a coded line");
     } else {
-      LinePtr  rec = capture_.front();
-      uint32_t word = root->vgm_slice_enc__DOT__quant_out_recon_s5;
-      auto     sext11 = [](uint32_t v) { return int(v & 0x3ff) - int(v & 0x400); };
-      rec->rtl_recon.push_back(vgm::Ycc{int((word >> 22) & 0x3ff), sext11(word >> 11), sext11(word)});
-      if (int(rec->rtl_recon.size()) == rec->width) capture_.pop_front();
+      vgm::GroupRecord group{};
+      int              code = root->vgm_slice_enc__DOT__u_quant__DOT__mode;
+      group.mode = code == 0 ? vgm::kModePredicted : code == 2 ? vgm::kModeMidpoint : vgm::kModeFlat;
+      group.qp = root->vgm_slice_enc__DOT__rate_qp_q;
+      group.midpoint_qp = root->vgm_slice_enc__DOT__rate_mid_qp_q;
+      group.bits = root->vgm_slice_enc__DOT__u_quant__DOT__cost;
+      capture_.front()->rtl_groups.push_back(group);
+    }
+  }
+
+  // Reconstruction of every coded group
+  if (root->vgm_slice_enc__DOT__quant_out_valid_q) {
+    if (capture_.empty()) {
+      fail("reconstructed group outside a coded line");
+    } else {
+      LinePtr rec = capture_.front();
+      int     count = root->vgm_slice_enc__DOT__quant_out_count_q;
+      int     x = root->vgm_slice_enc__DOT__quant_out_x_q;
+      auto    sext11 = [](uint32_t v) { return int(v & 0x3ff) - int(v & 0x400); };
+      if (x != int(rec->rtl_recon.size()))
+        fail("group reconstruction at pixel " + std::to_string(x) + ", expected " +
+             std::to_string(rec->rtl_recon.size()));
+      for (int j = 0; j < count; ++j) {
+        uint32_t word = root->vgm_slice_enc__DOT__quant_out_recon_q[j];
+        rec->rtl_recon.push_back(vgm::Ycc{int((word >> 22) & 0x3ff), sext11(word >> 11), sext11(word)});
+      }
+      if (int(rec->rtl_recon.size()) >= rec->width) capture_.pop_front();
     }
   }
 
@@ -403,16 +445,11 @@ void EncBench::sample_outputs() {
       rec->done_cycle = cycle_;
       ++complete_chunks_;
       last_done_cycle_ = cycle_;
-      tail_max_ = std::max(tail_max_, int(rec->done_cycle - rec->last_pixel_cycle));
-      if (case_.check_rate) {
-        uint64_t coded_words = vgm::coded_bits(rec->width, rec->bpp10) / 64;
-        uint64_t bound = 2 * uint64_t(rec->width - 1) + kPipeLatency +
-                         uint64_t(chunk_words(rec->width, rec->bpp10)) - coded_words;
-        if (rec->done_cycle - rec->first_pixel_cycle > bound)
-          fail("chunk of line " + std::to_string(rec->line) + " done " +
-               std::to_string(rec->done_cycle - rec->first_pixel_cycle) +
-               " cycles after its first pixel, bound " + std::to_string(bound));
-      }
+      int tail = int(rec->done_cycle - rec->last_pixel_cycle);
+      tail_max_ = std::max(tail_max_, tail);
+      if (case_.check_rate && tail > kChunkTail)
+        fail("chunk of line " + std::to_string(rec->line) + " done " + std::to_string(tail) +
+             " cycles after its last pixel, bound " + std::to_string(kChunkTail));
     }
   }
 }
@@ -431,6 +468,11 @@ void EncBench::retire_lines() {
     decoder_->set_bpp10(rec->bpp10);
 
     std::string where = "frame " + std::to_string(rec->frame) + " line " + std::to_string(rec->line);
+    if (case_.psnr) {
+      auto& chunks = item_chunks_[content_index(rec->frame)];
+      chunks.resize(size_t(4 * case_.lines));
+      chunks[size_t(4 * rec->line + frame_slice(rec->frame))] = rec->coded ? rec->rtl_chunk : std::vector<uint8_t>();
+    }
     if (!rec->coded) {
       std::vector<uint8_t> copy(vgm::chunk_bytes(rec->width, rec->bpp10), 0);
       copy[0] = vgm::kCopyAboveHeader;
@@ -446,6 +488,37 @@ void EncBench::retire_lines() {
                       rec->expected[i]);
         fail(where + text);
         break;
+      }
+    }
+
+    // Groups against the model encoder's record, and the chunk bound
+    size_t rtl_bits = vgm::kHeaderBits;
+    for (const auto& group : rec->rtl_groups) rtl_bits += size_t(group.bits);
+    if (rtl_bits > 8 * vgm::chunk_bytes(rec->width, rec->bpp10))
+      fail(where + " coded " + std::to_string(rtl_bits) + " bits, over the chunk");
+    if (rec->rtl_groups.size() != rec->model_groups.size()) {
+      fail(where + " " + std::to_string(rec->rtl_groups.size()) + " groups decided, model " +
+           std::to_string(rec->model_groups.size()));
+    } else {
+      for (size_t g = 0; g < rec->rtl_groups.size(); ++g) {
+        const vgm::GroupRecord& got = rec->rtl_groups[g];
+        const vgm::GroupRecord& want = rec->model_groups[g];
+        bool mid = got.mode == vgm::kModeMidpoint;
+        if (got.mode != want.mode || got.qp != want.qp || got.bits != want.bits ||
+            (mid && got.midpoint_qp != want.midpoint_qp)) {
+          char text[200];
+          std::snprintf(text, sizeof text,
+                        " group %zu mode %d qp %d midpoint qp %d bits %d, model mode %d qp %d midpoint qp %d bits %d",
+                        g, got.mode, got.qp, got.midpoint_qp, got.bits, want.mode, want.qp, want.midpoint_qp,
+                        want.bits);
+          fail(where + text);
+          break;
+        }
+        ++mode_hits_[got.mode];
+        ++qp_hits_[got.qp];
+        ++coded_qp_hits_[mid ? got.midpoint_qp : got.qp];
+        if (mid && got.midpoint_qp > got.qp) ++guard_raised_;
+        ++groups_checked_;
       }
     }
 
@@ -534,14 +607,72 @@ int EncBench::run() {
   if (!log_.empty()) fail("watchdog: " + std::to_string(log_.size()) + " lines never retired");
   if (Verilated::gotFinish()) fail("simulation stopped, assertion failed");
   if (lines_checked_ == 0) fail("no coded line was checked");
+  if (case_.require_coverage) check_coverage();
+  if (case_.psnr) report_psnr();
 
   dut_->final();
   std::printf(
       "%s %s: %d coded lines checked, %d copy-above, %d room checks, %d slots without room, "
-      "%d chunks read ahead of a pop, last pixel to chunk done at most %d cycles, %llu cycles\n",
+      "%d chunks read ahead of a pop, last pixel to chunk done at most %d cycles, %llu cycles, "
+      "%d groups equal to the model (predicted %d, midpoint %d, flat %d, %d midpoint groups raised by the guard), "
+      "groups per rate-control qp",
       errors_ ? "FAIL" : "PASS", case_.name.c_str(), lines_checked_, copies_, room_checks_, room_low_, read_ahead_,
-      tail_max_, (unsigned long long)cycle_);
+      tail_max_, (unsigned long long)cycle_, groups_checked_, mode_hits_[vgm::kModePredicted],
+      mode_hits_[vgm::kModeMidpoint], mode_hits_[vgm::kModeFlat], guard_raised_);
+  for (int qp = 0; qp <= vgm::kQpMax; ++qp) std::printf(" %d", qp_hits_[qp]);
+  std::printf(", per coded qp");
+  for (int qp = 0; qp <= vgm::kQpMax; ++qp) std::printf(" %d", coded_qp_hits_[qp]);
+  std::printf("\n");
   return errors_ ? 1 : 0;
+}
+
+// -----------------------------------------------------------------------------
+// Coverage and PSNR
+// -----------------------------------------------------------------------------
+void EncBench::check_coverage() {
+  const char* names[3] = {"predicted", "midpoint", "flat"};
+  for (int mode = 0; mode < 3; ++mode)
+    if (mode_hits_[mode] == 0) fail(std::string("no ") + names[mode] + " group was coded");
+  for (int qp = 0; qp <= vgm::kQpMax; ++qp)
+    if (coded_qp_hits_[qp] == 0) fail("no group was coded at qp " + std::to_string(qp));
+}
+
+// Decodes the design's chunks of each content item with the model decoder
+void EncBench::report_psnr() {
+  if (!case_.all_slices || case_.frames % 4 != 0) {
+    fail("PSNR needs all_slices and four frames per content item");
+    return;
+  }
+  double sum = 0.0;
+  int    items = 0;
+  int    width = case_.widths[0];
+  bool   bpp10 = case_.bpps[0] == 10;
+  for (int item = 0; item < case_.frames / 4; ++item) {
+    const std::string& name = case_.contents[size_t(item) % case_.contents.size()];
+    auto               found = item_chunks_.find(item);
+    if (found == item_chunks_.end()) {
+      fail("no chunks of " + name);
+      continue;
+    }
+    for (const auto& chunk : found->second)
+      if (chunk.empty()) fail("missing or copy-above chunk of " + name);
+    const std::vector<uint32_t>& source = frame_pixels(4 * item, width);
+    vgm::FramePsnr result = vgm::decode_frame_psnr(found->second, source, 4 * width, case_.lines, bpp10);
+    if (!result.error.empty() || result.framing_errors != 0 || !std::isfinite(result.psnr)) {
+      fail(name + " does not decode: " + result.error + ", " + std::to_string(result.framing_errors) +
+           " framing errors");
+      continue;
+    }
+    std::printf("PSNR %-16s W %3d  %2d bpp  %6.2f dB\n", name.c_str(), width, bpp10 ? 10 : 8, result.psnr);
+    sum += result.psnr;
+    ++items;
+  }
+  if (items == 0) {
+    fail("no PSNR measured");
+    return;
+  }
+  std::printf("PSNR mean             W %3d  %2d bpp  %6.2f dB over %d images\n", width, bpp10 ? 10 : 8,
+              sum / items, items);
 }
 
 }  // namespace
