@@ -23,12 +23,12 @@ SYN_RESULTS = $(SYN_BUILD)/results/asap7/$(1)/base
 # File list
 # -----------------------------------------------------------------------------
 syn-filelist:
-	sed -e 's#^rtl/common/vgm_ram_1p\.sv$$#rtl/common/vgm_ram_1p_asap7.sv#' \
+	sed -e 's#^rtl/common/vgm_ram_1p\.sv$$#rtl/common/vgm_ram_asap7_pkg.sv\nrtl/common/vgm_ram_1p_asap7.sv#' \
 	    -e 's#^rtl/common/vgm_ram_1r1w\.sv$$#rtl/common/vgm_ram_1r1w_asap7.sv#' \
 	    $(RTL_F) > syn/vgm_lsr_syn.f
 
 syn-filelist-check:
-	@sed -e 's#^rtl/common/vgm_ram_1p\.sv$$#rtl/common/vgm_ram_1p_asap7.sv#' \
+	@sed -e 's#^rtl/common/vgm_ram_1p\.sv$$#rtl/common/vgm_ram_asap7_pkg.sv\nrtl/common/vgm_ram_1p_asap7.sv#' \
 	     -e 's#^rtl/common/vgm_ram_1r1w\.sv$$#rtl/common/vgm_ram_1r1w_asap7.sv#' \
 	     $(RTL_F) | diff -q - syn/vgm_lsr_syn.f > /dev/null \
 	  || { echo "syn/vgm_lsr_syn.f differs from $(RTL_F), run make syn-filelist"; exit 1; }

@@ -53,7 +53,10 @@ module vgm_eye
   output logic [AXIS_DATA_W-1:0]   m_axis_tdata,
   output logic [AXIS_KEEP_W-1:0]   m_axis_tkeep,
   output logic                     m_axis_tlast,
-  output logic [AXIS_USER_W-1:0]   m_axis_tuser
+  output logic [AXIS_USER_W-1:0]   m_axis_tuser,
+
+  // Performance statistics
+  output eye_stats_t               eye_stats
 );
 
   // ---------------------------------------------------------------------------
@@ -76,6 +79,11 @@ module vgm_eye
   logic [LINE_W-1:0]            coord_mesh_line;
   logic [FRAME_TAG_W-1:0]       coord_mesh_frame_tag;
   logic                         mesh_coord_ready;
+  logic                         coord_mesh_trace_line_valid;
+  logic [LINE_W-1:0]            coord_mesh_trace_line;
+  logic [FRAME_TAG_W-1:0]       coord_mesh_trace_frame_tag;
+  logic                         mesh_coord_trace_ready;
+  logic                         coord_mesh_rd_trace;
   logic                         coord_mesh_rd_en;
   logic                         coord_mesh_rd_lower;
   logic [MESH_COL_W-1:0]        coord_mesh_rd_col;
@@ -177,7 +185,12 @@ module vgm_eye
     .coord_mesh_line        (coord_mesh_line),
     .coord_mesh_frame_tag   (coord_mesh_frame_tag),
     .mesh_coord_ready       (mesh_coord_ready),
+    .coord_mesh_trace_line_valid(coord_mesh_trace_line_valid),
+    .coord_mesh_trace_line  (coord_mesh_trace_line),
+    .coord_mesh_trace_frame_tag(coord_mesh_trace_frame_tag),
+    .mesh_coord_trace_ready (mesh_coord_trace_ready),
     .coord_mesh_rd_en       (coord_mesh_rd_en),
+    .coord_mesh_rd_trace    (coord_mesh_rd_trace),
     .coord_mesh_rd_lower    (coord_mesh_rd_lower),
     .coord_mesh_rd_col      (coord_mesh_rd_col),
     .mesh_coord_rd_vertex   (mesh_coord_rd_vertex),
@@ -191,6 +204,7 @@ module vgm_eye
   vgm_coord_gen u_coord_gen (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .regs_coord_lookahead   (regs_eye_cfg.lookahead_lines),
     .pose_coord_line_valid  (pose_eye_line_valid),
     .coord_pose_line_ready  (eye_pose_line_ready),
     .pose_coord_line        (pose_eye_line),
@@ -206,7 +220,12 @@ module vgm_eye
     .coord_mesh_line        (coord_mesh_line),
     .coord_mesh_frame_tag   (coord_mesh_frame_tag),
     .mesh_coord_ready       (mesh_coord_ready),
+    .coord_mesh_trace_line_valid(coord_mesh_trace_line_valid),
+    .coord_mesh_trace_line  (coord_mesh_trace_line),
+    .coord_mesh_trace_frame_tag(coord_mesh_trace_frame_tag),
+    .mesh_coord_trace_ready (mesh_coord_trace_ready),
     .coord_mesh_rd_en       (coord_mesh_rd_en),
+    .coord_mesh_rd_trace    (coord_mesh_rd_trace),
     .coord_mesh_rd_lower    (coord_mesh_rd_lower),
     .coord_mesh_rd_col      (coord_mesh_rd_col),
     .mesh_coord_rd_vertex   (mesh_coord_rd_vertex),
@@ -247,8 +266,16 @@ module vgm_eye
     .axi_cache_beat_valid (axi_eye_fill_beat_valid),
     .axi_cache_beat       (axi_eye_fill_beat),
     .cache_regs_fill_error(cache_regs_fill_error),
-    .cache_regs_poisoned_pixels(cache_regs_poisoned_pixels)
+    .cache_regs_poisoned_pixels(cache_regs_poisoned_pixels),
+    .cache_stats_fill_issued  (eye_stats.fill_issued),
+    .cache_stats_probe_issued (eye_stats.probe_issued),
+    .cache_stats_probe_fill   (eye_stats.probe_fill),
+    .cache_stats_mshr_busy    (eye_stats.mshr_busy),
+    .cache_stats_pair_offered (eye_stats.pair_offered),
+    .cache_stats_pair_accepted(eye_stats.pair_accepted)
   );
+
+  assign eye_stats.lb_blocked = filter_lb_valid && !lb_filter_ready;
 
   // ---------------------------------------------------------------------------
   // Filter

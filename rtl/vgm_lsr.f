@@ -22,6 +22,10 @@ rtl/coord/vgm_coord_divide.sv
 rtl/coord/vgm_coord_round.sv
 rtl/coord/vgm_coord_setup.sv
 rtl/coord/vgm_coord_step.sv
+rtl/coord/vgm_coord_cells.sv
+rtl/coord/vgm_coord_lines.sv
+rtl/coord/vgm_coord_trace_point.sv
+rtl/coord/vgm_coord_trace.sv
 rtl/coord/vgm_coord_gen.sv
 rtl/cache/vgm_cache_window.sv
 rtl/cache/vgm_cache_tag.sv
@@ -37,8 +41,11 @@ rtl/axi/vgm_axi_rd.sv
 rtl/filter/vgm_filter.sv
 rtl/linebuf/vgm_line_buffer.sv
 rtl/enc/vgm_enc_transform.sv
+rtl/enc/vgm_enc_group.sv
+rtl/enc/vgm_enc_rate_ctl.sv
 rtl/enc/vgm_enc_predict.sv
 rtl/enc/vgm_enc_quant.sv
+rtl/enc/vgm_enc_entropy.sv
 rtl/enc/vgm_enc_bitpack.sv
 rtl/enc/vgm_enc_rate_buffer.sv
 rtl/enc/vgm_enc_above_store.sv

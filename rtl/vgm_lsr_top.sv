@@ -69,6 +69,16 @@ module vgm_lsr_top
   output logic [AXIS_KEEP_W-1:0] m_axis_eye1_tkeep,
   output logic                   m_axis_eye1_tlast,
   output logic [AXIS_USER_W-1:0] m_axis_eye1_tuser
+`ifdef VGM_STATS
+  ,
+  // Cache statistics of a performance build
+  output logic                   stat_eye0_pair_offered,
+  output logic                   stat_eye0_pair_taken,
+  output logic                   stat_eye0_lb_blocked,
+  output logic                   stat_eye1_pair_offered,
+  output logic                   stat_eye1_pair_taken,
+  output logic                   stat_eye1_lb_blocked
+`endif
 );
 
   // ---------------------------------------------------------------------------
@@ -129,6 +139,7 @@ module vgm_lsr_top
   logic       [NUM_EYES-1:0][AXIS_KEEP_W-1:0] eye_axis_tkeep;
   logic       [NUM_EYES-1:0]                  eye_axis_tlast;
   logic       [NUM_EYES-1:0][AXIS_USER_W-1:0] eye_axis_tuser;
+  eye_stats_t [NUM_EYES-1:0]                  eye_stats;
 
   // ---------------------------------------------------------------------------
   // Control registers
@@ -281,7 +292,8 @@ module vgm_lsr_top
       .m_axis_tdata           (eye_axis_tdata[eye]),
       .m_axis_tkeep           (eye_axis_tkeep[eye]),
       .m_axis_tlast           (eye_axis_tlast[eye]),
-      .m_axis_tuser           (eye_axis_tuser[eye])
+      .m_axis_tuser           (eye_axis_tuser[eye]),
+      .eye_stats              (eye_stats[eye])
     );
 
     always_comb begin
@@ -306,5 +318,18 @@ module vgm_lsr_top
   assign m_axis_eye1_tlast  = eye_axis_tlast[1];
   assign m_axis_eye1_tuser  = eye_axis_tuser[1];
   assign eye_axis_tready[1] = m_axis_eye1_tready;
+
+`ifdef VGM_STATS
+  assign stat_eye0_pair_offered = eye_stats[0].pair_offered;
+  assign stat_eye0_pair_taken   = eye_stats[0].pair_accepted;
+  assign stat_eye0_lb_blocked   = eye_stats[0].lb_blocked;
+  assign stat_eye1_pair_offered = eye_stats[1].pair_offered;
+  assign stat_eye1_pair_taken   = eye_stats[1].pair_accepted;
+  assign stat_eye1_lb_blocked   = eye_stats[1].lb_blocked;
+`else
+  // Statistics reach the ports of a performance build only
+  eye_stats_t [NUM_EYES-1:0] unused_stats;
+  assign unused_stats = eye_stats;
+`endif
 
 endmodule

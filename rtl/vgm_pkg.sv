@@ -306,4 +306,17 @@ package vgm_pkg;
     logic       frame_done;
   } eye_event_t;
 
+  // ---------------------------------------------------------------------------
+  // Performance statistics of each eye, one cycle each
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic       fill_issued;
+    logic       probe_issued;
+    logic       probe_fill;       // probe that allocated a line
+    logic [6:0] mshr_busy;
+    logic       pair_offered;     // pair valid at the cache input
+    logic       pair_accepted;
+    logic       lb_blocked;       // filter output held by the line buffer
+  } eye_stats_t;
+
 endpackage

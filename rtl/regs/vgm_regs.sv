@@ -95,7 +95,6 @@ module vgm_regs
   localparam logic [INDEX_W-1:0] E_FLIP_STATUS = 6'h11;
   localparam logic [INDEX_W-1:0] E_FRAME_CRC = 6'h17;
   localparam logic [INDEX_W-1:0] E_FRAME_COUNT = 6'h18;
-  localparam logic [INDEX_W-1:0] E_POISONED_PIXELS = 6'h19;
   localparam logic [INDEX_W-1:0] E_DROPPED_FRAMES = 6'h1A;
 
   // Eye counters in address order
