@@ -72,64 +72,62 @@ module vgm_enc_predict
   assign above_vec      = ycc_vec(above);
   assign above_left_vec = ycc_vec(above_left);
 
+  comp_size_t size;
+
   always_comb begin
     for (int k = 0; k < NUM_COMP; k++) begin
-      prediction[k] = predict(
-        group_data_q.ctx.has_above,
-        has_left,
-        comp_mid(
-          k
-        ),
-        left_vec[k],
-        above_vec[k],
-        above_left_vec[k]
-      );
+      calc_t mid;
+      mid = comp_mid(k);
+      prediction[k] = predict(group_data_q.ctx.has_above, has_left, mid, left_vec[k], above_vec[k],
+                              above_left_vec[k]);
       residual[k] = (source_vec[k] - prediction[k] + half_step(comp_shift(rate_shift_q, k))) >>>
           comp_shift(rate_shift_q, k);
+      size[k] = residual_size(residual[k]);
     end
   end
 
-  comp_vec_t               prediction_q;
-  comp_vec_t [GROUP_N-1:0] residual_q;
+  // The size is formed with the residual, so the mode decision in C5 starts
+  // from registers.
+  comp_vec_t                prediction_q;
+  comp_vec_t                residual_now_q;
+  comp_vec_t  [GROUP_N-1:0] residual_q;
+  comp_size_t [GROUP_N-1:0] size_q;
 
   always_ff @(posedge clk) begin
     if (first_cycle) begin
       prediction_q      <= prediction;
+      residual_now_q    <= residual;
       residual_q[pixel] <= residual;
+      size_q[pixel]     <= size;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Pixel in its second cycle: candidate reconstruction and size
+  // Pixel in its second cycle: candidate reconstruction
   // ---------------------------------------------------------------------------
-  logic                     second_cycle;
-  comp_vec_t                candidate;
-  comp_size_t               size;
-  comp_size_t [GROUP_N-1:0] size_q;
+  logic      second_cycle;
+  comp_vec_t candidate;
 
   assign second_cycle = group_phase_q[PH_C1] || group_phase_q[PH_C3] || group_phase_q[PH_C5];
 
   always_comb begin
     for (int k = 0; k < NUM_COMP; k++) begin
       candidate[k] =
-          clamp_comp(prediction_q[k] + (residual_q[pixel][k] <<< comp_shift(rate_shift_q, k)), k);
-      size[k] = residual_size(residual_q[pixel][k]);
+          clamp_comp(prediction_q[k] + (residual_now_q[k] <<< comp_shift(rate_shift_q, k)), k);
     end
   end
 
   always_ff @(posedge clk) begin
     if (second_cycle) begin
       cand_q[pixel] <= vec_ycc(candidate);
-      size_q[pixel] <= size;
     end
   end
 
-  // The third pixel's candidate and size go to the mode decision in C5 itself
+  // The third pixel's candidate goes to the mode decision in C5 itself
   always_comb begin
     pred_quant_residual         = residual_q;
     pred_quant_size             = size_q;
     pred_quant_recon            = cand_q;
-    pred_quant_size[GROUP_N-1]  = size;
     pred_quant_recon[GROUP_N-1] = vec_ycc(candidate);
   end
 
