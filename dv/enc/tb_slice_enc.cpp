@@ -629,6 +629,9 @@ int EncBench::run() {
 // -----------------------------------------------------------------------------
 // Coverage and PSNR
 // -----------------------------------------------------------------------------
+// Quantizer coverage counts the qp each group was coded at, the midpoint qp
+// for midpoint groups, as the interface specification, section 10.7, defines
+// it. Not every rate-control qp occurs.
 void EncBench::check_coverage() {
   const char* names[3] = {"predicted", "midpoint", "flat"};
   for (int mode = 0; mode < 3; ++mode)
