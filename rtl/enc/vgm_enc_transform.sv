@@ -10,9 +10,9 @@ module vgm_enc_transform
   input  logic                 ctl_xform_valid_s1,
   input  logic     [RGB_W-1:0] ctl_xform_rgb_s1,
   input  pix_tag_t             ctl_xform_tag_s1,
-  output logic                 xform_pred_valid_s3,
-  output ycc_t                 xform_pred_ycc_s3,
-  output pix_tag_t             xform_pred_tag_s3
+  output logic                 xform_group_valid_s3,
+  output ycc_t                 xform_group_ycc_s3,
+  output pix_tag_t             xform_group_tag_s3
 );
 
   // ---------------------------------------------------------------------------
@@ -66,18 +66,18 @@ module vgm_enc_transform
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      xform_pred_valid_s3 <= 1'b0;
+      xform_group_valid_s3 <= 1'b0;
     end else begin
-      xform_pred_valid_s3 <= valid_s2;
+      xform_group_valid_s3 <= valid_s2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      xform_pred_ycc_s3.y  <= luma_s2;
-      xform_pred_ycc_s3.co <= co_s2;
-      xform_pred_ycc_s3.cg <= cg_s2;
-      xform_pred_tag_s3    <= tag_s2;
+      xform_group_ycc_s3.y  <= luma_s2;
+      xform_group_ycc_s3.co <= co_s2;
+      xform_group_ycc_s3.cg <= cg_s2;
+      xform_group_tag_s3    <= tag_s2;
     end
   end
 

@@ -210,14 +210,14 @@ module vgm_slice_enc
   group_t   group_data_q;
 
   vgm_enc_transform u_transform (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .ctl_xform_valid_s1 (pix_valid_s1),
-    .ctl_xform_rgb_s1   (pix_rgb_s1),
-    .ctl_xform_tag_s1   (pix_tag_s1),
-    .xform_pred_valid_s3(xform_valid_s3),
-    .xform_pred_ycc_s3  (xform_ycc_s3),
-    .xform_pred_tag_s3  (xform_tag_s3)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctl_xform_valid_s1  (pix_valid_s1),
+    .ctl_xform_rgb_s1    (pix_rgb_s1),
+    .ctl_xform_tag_s1    (pix_tag_s1),
+    .xform_group_valid_s3(xform_valid_s3),
+    .xform_group_ycc_s3  (xform_ycc_s3),
+    .xform_group_tag_s3  (xform_tag_s3)
   );
 
   vgm_enc_group u_group (
