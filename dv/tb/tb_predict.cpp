@@ -3,6 +3,7 @@
 // =============================================================================
 #include "tb_predict.h"
 
+#include <stdexcept>
 #include <algorithm>
 #include <cstdlib>
 
@@ -690,8 +691,13 @@ void Predictor::on_chunk(const Chunk& chunk) {
     int worst = -1, worst_x = -1;
     if (framed && !user.copy_above) {
       vgm::SliceDecoder other = probe;
-      std::vector<uint32_t> got_pixels  = probe.decode_chunk(chunk.bytes.data(), chunk.bytes.size(), first);
-      std::vector<uint32_t> want_pixels = other.decode_chunk(expected.data(), expected.size(), first);
+      std::vector<uint32_t> got_pixels, want_pixels;
+      try {
+        got_pixels = probe.decode_chunk(chunk.bytes.data(), chunk.bytes.size(), first);
+      } catch (const std::runtime_error&) {
+        got_pixels.assign(size_t(width), 0);  // undecodable: sized against black
+      }
+      want_pixels = other.decode_chunk(expected.data(), expected.size(), first);
       for (int x = 0; x < width; ++x)
         for (int channel = 0; channel < 3; ++channel) {
           int difference = std::abs(vgm::component(got_pixels[x], channel) - vgm::component(want_pixels[x], channel));
@@ -709,9 +715,15 @@ void Predictor::on_chunk(const Chunk& chunk) {
 
   // The model decoder on the design's stream must land on the encoder's reconstruction
   if (framed) {
-    decoder.decode_chunk(chunk.bytes.data(), chunk.bytes.size(), first);
+    // A stream the decoder cannot parse counts as a desync like a wrong one
+    bool parsed = true;
+    try {
+      decoder.decode_chunk(chunk.bytes.data(), chunk.bytes.size(), first);
+    } catch (const std::runtime_error&) {
+      parsed = false;
+    }
     ++state.stats.decode_checks;
-    if (decoder.recon() != encoder.recon() || decoder.has_above() != encoder.has_above()) {
+    if (!parsed || decoder.recon() != encoder.recon() || decoder.has_above() != encoder.has_above()) {
       ++state.stats.decode_mismatches;
       TB_ERROR_QUIET(cycle, state.stats.decode_mismatches > 4,
                      "stream %d: frame %d line %d slice %d decodes to a reconstruction other than the model's", eye,
