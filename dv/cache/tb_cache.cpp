@@ -436,12 +436,13 @@ class Bench {
     drive_flip();
     top_->eval();
 
-    // Poisoned pixels of the pair whose last window left in the cycle before
+    // Count of poisoned pixels of the pair whose last window left in the cycle before
     const uint32_t poisoned = top_->cache_regs_poisoned_pixels;
-    if (poisoned != poison_due_) {
-      mismatch("poisoned pixels " + std::to_string(poisoned) + " expected " + std::to_string(poison_due_));
+    const uint32_t due = static_cast<uint32_t>(__builtin_popcount(poison_due_));
+    if (poisoned != due) {
+      mismatch("poisoned pixels " + std::to_string(poisoned) + " expected " + std::to_string(due));
     }
-    poisoned_pixels_ += static_cast<uint64_t>(__builtin_popcount(poisoned));
+    poisoned_pixels_ += poisoned;
     poison_due_ = 0;
 
     // Sample handshakes before the edge

@@ -136,7 +136,8 @@ class TimingModel {
       out.job.border_color = frame_.cfg.border_color;
     }
     out.next_band = next_band_;
-    out.num_bands = (running_ ? frame_.v_active : in.cfg.v_active) / 16;
+    // The frame being prepared is the register bank until the start rollover ends
+    out.num_bands = (running_ && !starting_ ? frame_.v_active : in.cfg.v_active) / 16;
     out.rollover = starting_ || (issue && out.job.last_band);
     out.frame_tag = (frame_.tag + 1) % 4;
     out.frame_epoch = in.cfg.epoch;

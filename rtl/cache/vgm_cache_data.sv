@@ -325,8 +325,12 @@ module vgm_cache_data
   logic [1:0] poison_acc_q;
   logic [1:0] poisoned_q;
   logic [1:0] out_poisoned;
+  logic [1:0] pair_poisoned;
+  logic [1:0] pair_poisoned_count;
 
-  assign out_poisoned = {|cache_filter_window.poison[5:3], |cache_filter_window.poison[2:0]};
+  assign out_poisoned        = {|cache_filter_window.poison[5:3], |cache_filter_window.poison[2:0]};
+  assign pair_poisoned       = poison_acc_q | out_poisoned;
+  assign pair_poisoned_count = {pair_poisoned[1] & pair_poisoned[0], pair_poisoned[1] ^ pair_poisoned[0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,7 +341,7 @@ module vgm_cache_data
       if (out_pop) begin
         if (cache_filter_window.last) begin
           poison_acc_q <= '0;
-          poisoned_q   <= poison_acc_q | out_poisoned;
+          poisoned_q   <= pair_poisoned_count;
         end else begin
           poison_acc_q <= poison_acc_q | out_poisoned;
         end

@@ -61,6 +61,10 @@ module vgm_cache_data_checker
       cache_filter_valid && filter_cache_ready && cache_filter_window.last
   ));
 
+  // A count of the two pixels of one pair
+  a_poison_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_regs_poisoned_pixels != 2'd3);
+
 endmodule
 
 bind vgm_cache_data vgm_cache_data_checker u_data_checker (
