@@ -650,7 +650,9 @@ first frame start adds at most two and every later frame start one. From at
 most two queued runs, which holds whenever the stream keeps up with the lines,
 TREADY can therefore stay low across three frame starts without a dropped
 chunk. This is the packer's stall bound, and it covers every stall of up to two
-full frames (2 × V_TOTAL × H_TOTAL cycles). A longer stall drops whole frames.
+full frames (2 × V_TOTAL × H_TOTAL cycles). A longer stall drops whole frames
+once a line finds no free run. Every frame start takes a run, so a stall across
+more than eight frame starts always drops frames.
 A stream that drains more slowly than lines arrive, with copy-above lines
 between coded ones, takes a run at every change of the flag and can reach the
 bound sooner.

@@ -618,7 +618,10 @@ TB_TEST(stall_bound) {
   uint64_t dropped = predictor.stats(0).dropped_frames;
   TB_INFO("stall_bound: %.1f frame times stalled, %llu frames dropped, %d delivered, bound taken as %d frames", length,
           (unsigned long long)dropped, predictor.stats(0).frames_done, predictor.rules.stall_bound_frames);
-  if (length > predictor.rules.stall_bound_frames + 1.0 && dropped == 0)
+  // Every frame start takes one of the packer's eight runs (interface
+  // specification, section 7.5), so a stall across more starts must drop.
+  const double packer_runs = 8.0;
+  if (length > packer_runs + 1.0 && dropped == 0)
     TB_ERROR(env.cycle(), "stall_bound: a stall of %.1f frame times dropped no frame", length);
   if (predictor.stats(0).cut_frames) TB_ERROR(env.cycle(), "stall_bound: a frame was cut instead of dropped whole");
   if (predictor.stats(1).copy_above_lines || predictor.stats(1).dropped_frames)

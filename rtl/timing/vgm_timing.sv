@@ -277,8 +277,8 @@ module vgm_timing
   assign band0_count = COUNT_W'(mul_acc_q) - job_offset_q;
   assign shadow_band0_count = COUNT_W'(mul_acc_q) - shadow_offset_q;
   // Before the first rollover the pose unit checks bands against the register
-  // In the start cycle frame_q is loaded only at its end, so the register
-  // value still stands for the frame being prepared.
+  // bank. In the start cycle frame_q is loaded only at its end, so the bank
+  // still stands for the frame being prepared there too.
   assign num_bands = (run_q && !start_q) ? frame_q.v_active[LINE_W-1:4] :
                                            regs_timing_cfg.v_active[LINE_W-1:4];
   assign band_interval = {frame_q.h_total, 4'b0000};
