@@ -381,8 +381,14 @@ ARID                         Requester
 ===========================  ====================================
 
 A fill response with SLVERR or DECERR on either beat counts one FILL_ERRORS
-and sets the eye's fill-error interrupt bit. Its data is still used in this
-release, because tile poisoning is not built yet. A mesh burst with an error
+and sets the eye's fill-error interrupt bit, whether the fill was made for a
+pixel or ahead of one by prefetch. The tile is then poisoned in the eye's
+cache. Every channel whose footprint reads a texel of a poisoned tile from the
+cache outputs the border color component, and each pixel with at least one
+such channel is reported to the register block once as a poisoned pixel.
+Texels that read as the border color in border mode do not count as read. A
+tile stays poisoned until its cache line is replaced, and a later fill of the
+same tile decides for the reads that follow it. A mesh burst with an error
 counts one MESH_ERRORS and sets the mesh-error bit, and every channel of a
 pixel whose cell uses the affected row is invalid (border color).
 
@@ -641,5 +647,7 @@ Register written and read in one cycle         Read returns the old value
 Event and W1C clear of its bit in one cycle    Bit stays set
 Counter event and clearing write in one cycle  Counter reads zero after the write
 Two misses on one tile                         One fill, both requests served from it
-Fill move and data-stage read on one row       Data-stage read first, the move waits
+Two channels of one pair on one tile           One fill, both channels served from it
+Prefetch probe and pixel miss on one tile      One fill
+Fill move and read of one channel array        Data-stage read first, that channel's move waits
 =============================================  ===================================================

@@ -10,11 +10,21 @@ CACHE_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_ram_1p.sv rtl/common/vgm_ram_1r1
                   rtl/cache/vgm_cache_prefetch_if.sv rtl/cache/vgm_texel_cache.sv
 # The unit testbench drives probes through a stand-in for the prefetch engine
 CACHE_PREFETCH := dv/cache/vgm_cache_prefetch_standin.sv
-CACHE_CHECKERS := rtl/checkers/vgm_fifo_checker.sv $(wildcard rtl/checkers/vgm_cache_*_checker.sv)
+CACHE_CHECKERS := rtl/checkers/vgm_fifo_checker.sv \
+                  $(filter-out %/vgm_cache_prefetch_checker.sv,$(wildcard rtl/checkers/vgm_cache_*_checker.sv))
 CACHE_TB       := dv/cache/tb_cache.cpp
 CACHE_TB_VLT   := dv/cache/tb_cache.vlt
 CACHE_CASES    := $(sort $(wildcard dv/tests/cases/cache_*.txt))
 CACHE_BIN      := $(CACHE_BUILD)/obj/Vvgm_texel_cache
+
+# Cases named cache_pf_* run with the prefetch engine, fed by the trace port
+CACHE_PF_BUILD := $(BUILD)/cache_pf
+CACHE_PF_RTL   := rtl/cache/vgm_cache_prefetch_unpin.sv rtl/cache/vgm_cache_prefetch.sv
+CACHE_PF_CHK   := rtl/checkers/vgm_cache_prefetch_checker.sv
+CACHE_PF_VLT   := dv/cache/tb_cache_pf.vlt
+CACHE_PF_CASES := $(sort $(wildcard dv/tests/cases/cache_pf_*.txt))
+CACHE_PF_BIN   := $(CACHE_PF_BUILD)/obj/Vvgm_texel_cache
+CACHE_CASES    := $(filter-out $(CACHE_PF_CASES),$(CACHE_CASES))
 
 TEST_TARGETS += test-cache
 
@@ -26,14 +36,31 @@ $(CACHE_BIN): $(CACHE_RTL) $(CACHE_PREFETCH) $(CACHE_CHECKERS) $(CACHE_TB) $(CAC
 	  $(CACHE_TB_VLT) $(CACHE_RTL) $(CACHE_PREFETCH) $(CACHE_CHECKERS) $(abspath $(CACHE_TB)) > $(CACHE_BUILD)/build.log 2>&1 || \
 	  (tail -40 $(CACHE_BUILD)/build.log; exit 1)
 
+$(CACHE_PF_BIN): $(CACHE_RTL) $(CACHE_PF_RTL) $(CACHE_CHECKERS) $(CACHE_PF_CHK) $(CACHE_TB) $(CACHE_PF_VLT)
+	@mkdir -p $(CACHE_PF_BUILD)
+	$(VERILATOR) $(VSIM_FLAGS) -CFLAGS -DCACHE_PREFETCH_ENGINE -Mdir $(CACHE_PF_BUILD)/obj \
+	  --top-module vgm_texel_cache $(CACHE_PF_VLT) $(CACHE_RTL) $(CACHE_PF_RTL) $(CACHE_CHECKERS) \
+	  $(CACHE_PF_CHK) $(abspath $(CACHE_TB)) > $(CACHE_PF_BUILD)/build.log 2>&1 || \
+	  (tail -40 $(CACHE_PF_BUILD)/build.log; exit 1)
+
+# The prefetch engine is a unit of its own. Without its source the cache_pf_*
+# cases cannot run, and the target fails after running the others.
+CACHE_PF_HAVE  := $(wildcard $(CACHE_PF_RTL))
+CACHE_PF_DEPS  := $(if $(filter $(words $(CACHE_PF_RTL)),$(words $(CACHE_PF_HAVE))),$(CACHE_PF_BIN))
+
 # Every case runs even after a failure, and the target fails if any did
-test-cache: $(CACHE_BIN)
+test-cache: $(CACHE_BIN) $(CACHE_PF_DEPS)
 	@if [ -z "$(CACHE_CASES)" ]; then echo "test-cache: no test cases found"; exit 1; fi
 	@status=0; \
-	for case in $(CACHE_CASES); do \
-	  $(CACHE_BIN) $$case $(SIM_RUN) > $(CACHE_BUILD)/$$(basename $$case .txt).log 2>&1; rc=$$?; \
-	  head -12 $(CACHE_BUILD)/$$(basename $$case .txt).log; \
-	  if [ $$rc -ne 0 ] || ! grep -q '^PASS' $(CACHE_BUILD)/$$(basename $$case .txt).log; then \
+	if [ -z "$(CACHE_PF_DEPS)" ]; then \
+	  echo "test-cache: prefetch engine source missing, cases not run: $(CACHE_PF_CASES)"; status=1; \
+	fi; \
+	for case in $(CACHE_CASES) $(if $(CACHE_PF_DEPS),$(CACHE_PF_CASES)); do \
+	  bin=$(CACHE_BIN); log=$(CACHE_BUILD)/$$(basename $$case .txt).log; \
+	  case $$case in */cache_pf_*) bin=$(CACHE_PF_BIN);; esac; \
+	  $$bin $$case $(SIM_RUN) > $$log 2>&1; rc=$$?; \
+	  head -12 $$log; \
+	  if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log; then \
 	    echo "test-cache: $$case failed"; status=1; \
 	  fi; \
 	done; \

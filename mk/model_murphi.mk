@@ -20,4 +20,8 @@ model-cex:
 	$(MURPHI_RUN) $(MURPHI_MSG) $(MURPHI_BUILD) expect-error VICTIM_AFTER_MOVE=false || status=1; \
 	$(MURPHI_RUN) $(MURPHI_MSG) $(MURPHI_BUILD) expect-error TAKE_INTERLOCK=false || status=1; \
 	$(MURPHI_RUN) $(MURPHI_MSG) $(MURPHI_BUILD) expect-error FLIP_CLEARS_PENDING=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error EXCLUDE_OWN_WAYS=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error ALLOCS_PER_CYCLE=2 \
+	  SECOND_EXCLUDES_FIRST=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error PIN_FALLBACK=false || status=1; \
 	exit $$status

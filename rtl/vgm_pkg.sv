@@ -41,7 +41,8 @@ package vgm_pkg;
   localparam int unsigned LCOEFF_W        = COEFF_W + HOM_EXTRA_W;
   localparam int unsigned LINE_IN_BAND_W  = 4;
   localparam int unsigned TILE_W          = 10;   // tile index, up to 1024 tiles
-  localparam int unsigned SEG_W           = 8;    // trace segment index
+  localparam int unsigned SEG_W           = 9;    // trace segment index
+  localparam int unsigned TRACE_SEG_NUM   = 270;  // 2160 pixels in 8-pixel segments
   localparam int unsigned BUFNUM_W        = 2;
 
   // ---------------------------------------------------------------------------

@@ -160,6 +160,7 @@ struct Pair {
   bool last_in_line = false;
   Source src;
   uint32_t chan_valid = 0;
+  uint64_t offer_cycle = 0;  // first cycle the pair may be offered
   int32_t cu[6] = {};
   int32_t cv[6] = {};
 
@@ -300,6 +301,18 @@ struct Probe {
   bool pin;
 };
 
+struct TraceSeg {
+  int line;
+  int segment;
+  bool last;
+  bool restart;
+  uint32_t chan_valid;
+  int lo_x[3];
+  int lo_y[3];
+  int hi_x[3];
+  int hi_y[3];
+};
+
 struct Fill {
   int mshr;
   uint64_t line_addr;
@@ -352,7 +365,7 @@ class Bench {
   void check_quiet_in_reset() {
     if (top_->cache_coord_ready || top_->cache_filter_valid || top_->cache_axi_fill_valid ||
         top_->cache_regs_fill_error || top_->cache_coord_trace_ready || top_->cache_regs_poisoned_pixels ||
-        top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready) {
+        top_->cache_stats_probe_issued) {
       fail("ready or valid high in reset");
     }
   }
@@ -392,6 +405,10 @@ class Bench {
 
   void offer(const Pair& p) { pending_.push_back(p); }
   void probe(const Probe& p) { probes_.push_back(p); }
+  void trace(const TraceSeg& t) { trace_.push_back(t); }
+  void set_trace_lookahead(int lines) { trace_lookahead_ = lines; }
+  void set_line_period(uint64_t cycles) { line_period_ = cycles; }
+  size_t trace_pending() const { return trace_.size(); }
   void unpin() { unpin_ = true; }
   void arm_flip(const Source& s) {
     flip_valid_ = true;
@@ -418,7 +435,7 @@ class Bench {
   void step() {
     // Drive inputs for this cycle
     top_->clk = 0;
-    const bool in_valid = input_enable_ && !pending_.empty();
+    const bool in_valid = input_enable_ && !pending_.empty() && pending_.front().offer_cycle <= cycle_;
     top_->coord_cache_valid = in_valid;
     if (in_valid) pack_pair(pending_.front());
     bool filter_ready;
@@ -457,6 +474,11 @@ class Bench {
     if (top_->cache_stats_fill_issued) stat_fills_++;
     if (top_->cache_stats_probe_fill) probe_fills_++;
     if (top_->cache_stats_mshr_busy > peak_mshr_busy_) peak_mshr_busy_ = top_->cache_stats_mshr_busy;
+#ifdef CACHE_PREFETCH_ENGINE
+    if (top_->cache_stats_probe_issued) probes_accepted_++;
+    if (top_->coord_cache_trace_valid && top_->cache_coord_trace_ready) trace_.pop_front();
+    if (in_fire) accepted_line_ = std::max(accepted_line_, static_cast<int>(pending_.front().line));
+#else
     const bool probe_fire = top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid &&
                             top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready;
     if (top_->cache_stats_probe_issued != static_cast<uint8_t>(probe_fire)) fail("probe-issued statistic");
@@ -464,6 +486,7 @@ class Bench {
       probes_.pop_front();
       probes_accepted_++;
     }
+#endif
     if (beat_sent_ && top_->cache_filter_valid) beats_while_output_++;
     if (out_fire) check_window();
     if (req_fire) take_request();
@@ -485,7 +508,7 @@ class Bench {
 
   // Probe fills have no pair waiting for them, so their return is awaited too
   void run_until_idle() {
-    while (!idle() || !probes_.empty()) step();
+    while (!idle() || !probes_.empty() || !trace_.empty()) step();
     const uint64_t limit = cycle_ + static_cast<uint64_t>(lat_max_) + 2000;
     while (!fills_.empty() && cycle_ < limit) step();
     for (int i = 0; i < 200; i++) step();
@@ -540,10 +563,41 @@ class Bench {
     top_->axi_cache_beat_valid = 0;
     top_->coord_cache_trace_valid = 0;
     top_->timing_flip_valid = 0;
+#ifndef CACHE_PREFETCH_ENGINE
     top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid = 0;
     top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = 0;
+#endif
   }
 
+#ifdef CACHE_PREFETCH_ENGINE
+  // Trace segments are released lookahead lines ahead of the newest
+  // accepted pair's line
+  void drive_probe() {
+    top_->coord_cache_trace_valid = 0;
+    if (trace_.empty()) return;
+    if (line_period_ > 0) {
+      if (static_cast<uint64_t>(std::max(0, trace_.front().line - trace_lookahead_)) * line_period_ > cycle_) return;
+    } else if (trace_.front().line > accepted_line_ + trace_lookahead_) {
+      return;
+    }
+    const TraceSeg& t = trace_.front();
+    auto& w = top_->coord_cache_trace;
+    for (int c = 0; c < 3; c++) {
+      put_bits(w, 40 * c + 0, 10, static_cast<uint64_t>(t.hi_y[c]));
+      put_bits(w, 40 * c + 10, 10, static_cast<uint64_t>(t.hi_x[c]));
+      put_bits(w, 40 * c + 20, 10, static_cast<uint64_t>(t.lo_y[c]));
+      put_bits(w, 40 * c + 30, 10, static_cast<uint64_t>(t.lo_x[c]));
+    }
+    put_bits(w, 120, 3, t.chan_valid);
+    put_bits(w, 123, 1, t.last);
+    put_bits(w, 124, 9, static_cast<uint64_t>(t.segment));
+    put_bits(w, 133, 12, static_cast<uint64_t>(t.line));
+    put_bits(w, 145, 1, t.restart);
+    put_bits(w, 146, 1, 0);
+    put_bits(w, 147, 2, 0);
+    top_->coord_cache_trace_valid = 1;
+  }
+#else
   void drive_probe() {
     auto* root = top_->rootp;
     root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = unpin_;
@@ -558,6 +612,7 @@ class Bench {
     word |= static_cast<uint32_t>(p.tx & 1023) << layout::kProbeTx;
     root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe = word;
   }
+#endif
 
   void drive_flip() {
     top_->timing_flip_valid = flip_valid_;
@@ -759,6 +814,10 @@ class Bench {
   std::deque<Pair> expected_;
   std::vector<Fill> fills_;
   std::deque<Probe> probes_;
+  std::deque<TraceSeg> trace_;
+  int accepted_line_ = 0;
+  int trace_lookahead_ = 3;
+  uint64_t line_period_ = 0;
   std::map<uint64_t, uint64_t> fill_count_;
   bool unpin_ = false;
   bool flip_valid_ = false;
@@ -817,6 +876,42 @@ static Pair walk_pair(Bench& bench, const Walk& walk, const Source& src, int lin
     }
   }
   return p;
+}
+
+// Prefetch trace of one walk line: per 8-pixel segment and channel, the tile
+// range of the segment's footprints widened by one texel
+static void walk_trace(Bench& bench, const Walk& walk, const Source& src, int line, bool restart) {
+  const double a = walk.angle * M_PI / 180.0;
+  const int segments = walk.out_width / 8;
+  for (int seg = 0; seg < segments; seg++) {
+    TraceSeg t{};
+    t.line = line;
+    t.segment = seg;
+    t.last = seg == segments - 1;
+    t.restart = restart && seg == 0;
+    t.chan_valid = 7;
+    for (int c = 0; c < 3; c++) {
+      double lo_u = 1e9, hi_u = -1e9, lo_v = 1e9, hi_v = -1e9;
+      for (int x = 8 * seg; x < 8 * seg + 8; x++) {
+        const double dx = x - walk.out_width / 2.0;
+        const double u = walk.cx + walk.scale * (std::cos(a) * dx - std::sin(a) * line) + (c - 1) * walk.chroma;
+        const double v = walk.cy + walk.scale * (std::sin(a) * dx + std::cos(a) * line) +
+                         (c - 1) * walk.chroma * walk.chroma_y;
+        lo_u = std::min(lo_u, u);
+        hi_u = std::max(hi_u, u);
+        lo_v = std::min(lo_v, v);
+        hi_v = std::max(hi_v, v);
+      }
+      auto clampi = [](int v, int hi) { return v < 0 ? 0 : (v > hi ? hi : v); };
+      const int w = static_cast<int>(src.width) - 1;
+      const int h = static_cast<int>(src.height) - 1;
+      t.lo_x[c] = clampi(static_cast<int>(std::floor(lo_u)) - 1, w) >> 2;
+      t.hi_x[c] = clampi(static_cast<int>(std::floor(hi_u)) + 2, w) >> 2;
+      t.lo_y[c] = clampi(static_cast<int>(std::floor(lo_v)) - 1, h) >> 2;
+      t.hi_y[c] = clampi(static_cast<int>(std::floor(hi_v)) + 2, h) >> 2;
+    }
+    bench.trace(t);
+  }
 }
 
 // Scattered pairs: channels and pixels can land far apart, so pairs split
@@ -943,11 +1038,23 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   const double probe_prob = cfg.num("probe_prob", 0.0);
   const double probe_pin_prob = cfg.num("probe_pin_prob", 0.0);
   const int unpin_every = static_cast<int>(cfg.num("unpin_every", 0));
+  const int trace_lines = static_cast<int>(cfg.num("trace_lookahead", -1));
+  // Lines paced at the line time, as the line buffer releases them
+  const uint64_t line_period = static_cast<uint64_t>(cfg.num("line_period", 0));
+  bench.set_line_period(line_period);
 
   std::vector<Source> sources;
   for (int i = 0; i < base_count; i++) {
     sources.push_back(make_source(cfg, 0x100000ULL * static_cast<uint64_t>(i + 1) + 0x40ULL * static_cast<uint64_t>(i)));
   }
+  if (trace_lines >= 0) {
+    bench.set_trace_lookahead(trace_lines);
+    const int lines = (pairs + walk.out_width / 2 - 1) / (walk.out_width / 2);
+    for (int l = 0; l < lines + trace_lines; l++) {
+      walk_trace(bench, walk, sources[0], l, l == 0);
+    }
+  }
+
   size_t current = 0;
   int since_change = 0;
   const int per_line = walk.out_width / 2;
@@ -975,6 +1082,7 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
     } else {
       p = walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line));
     }
+    p.offer_cycle = bench.cycle_ + line_period * static_cast<uint64_t>(i / per_line);
     bench.offer(p);
     // Probes to tiles of the same set, and of the set's neighbours
     if (bench.uniform() < probe_prob) {

@@ -20,7 +20,8 @@ module vgm_cache_prefetch
     output probe_t                  prefetch_tag_probe,
     output logic                    prefetch_tag_unpin,
     input  logic                    data_prefetch_pair_valid,
-    input  pair_tag_t               data_prefetch_pair_tag
+    input  pair_tag_t               data_prefetch_pair_tag,
+    output logic      [       31:0] prefetch_cache_probe_count
 );
 
   /* verilator lint_off UNDRIVEN */
@@ -48,6 +49,7 @@ module vgm_cache_prefetch
   assign prefetch_tag_probe       = tb_probe;
   assign prefetch_tag_unpin       = tb_unpin && running_q;
   assign tb_probe_ready           = tag_prefetch_probe_ready;
+  assign prefetch_cache_probe_count = '0;
 
   logic unused;
   assign unused = ^{coord_cache_trace_valid, coord_cache_trace, timing_flip_valid, timing_flip_band,

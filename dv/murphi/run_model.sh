@@ -43,6 +43,10 @@ elapsed=$((SECONDS - start))
 
 states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$build/$name.out" | tail -1 || true)
 found=$(grep -A2 'error trace for the error' "$build/$name.out" | sed -n 3p | sed 's/^\s*//' || true)
+# A liveness failure is reported with the property's name instead
+if [ -z "$found" ]; then
+  found=$(grep -Eo 'liveness property "[^"]+" violated' "$build/$name.out" | head -1 || true)
+fi
 
 if [ $status -eq 124 ]; then
   echo "FAIL $name: time-out after 300 s"

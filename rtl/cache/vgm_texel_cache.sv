@@ -96,6 +96,12 @@ module vgm_texel_cache
   logic                                       window_tag_flip_valid;
   logic     [  BUFNUM_W-1:0]                  window_tag_flip_num;
 
+  // A buffer number is in use while the tag stage or an outstanding fill needs it
+  logic     [BUFNUM_NUM-1:0]                  mshr_window_num_busy;
+  logic     [BUFNUM_NUM-1:0]                  window_num_busy;
+
+  assign window_num_busy = tag_window_num_busy | mshr_window_num_busy;
+
   vgm_cache_window u_window (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -104,7 +110,7 @@ module vgm_texel_cache
       .pair                   (in_pair),
       .timing_flip_valid      (timing_flip_valid),
       .timing_flip_src        (timing_flip_src),
-      .tag_window_num_busy    (tag_window_num_busy | mshr_window_num_busy),
+      .tag_window_num_busy    (window_num_busy),
       .window_tag_num_claim   (window_tag_num_claim),
       .window_tag_claim_num   (window_tag_claim_num),
       .window_mshr_num_base   (window_mshr_num_base),
@@ -212,41 +218,45 @@ module vgm_texel_cache
   // ---------------------------------------------------------------------------
   // Prefetch engine
   // ---------------------------------------------------------------------------
-  logic      data_prefetch_pair_valid;
-  pair_tag_t data_prefetch_pair_tag;
+  logic             data_prefetch_pair_valid;
+  pair_tag_t        data_prefetch_pair_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The engine's probe total, which cache_stats_probe_issued also gives
+  logic      [31:0] prefetch_cache_probe_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   vgm_cache_prefetch u_prefetch (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .coord_cache_trace_valid (coord_cache_trace_valid),
-      .cache_coord_trace_ready (cache_coord_trace_ready),
-      .coord_cache_trace       (coord_cache_trace),
-      .timing_flip_valid       (timing_flip_valid),
-      .timing_flip_band        (timing_flip_band),
-      .prefetch_tag_probe_valid(prefetch_tag_probe_valid),
-      .tag_prefetch_probe_ready(tag_prefetch_probe_ready),
-      .prefetch_tag_probe      (prefetch_tag_probe),
-      .prefetch_tag_unpin      (prefetch_tag_unpin),
-      .data_prefetch_pair_valid(data_prefetch_pair_valid),
-      .data_prefetch_pair_tag  (data_prefetch_pair_tag)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .coord_cache_trace_valid   (coord_cache_trace_valid),
+      .cache_coord_trace_ready   (cache_coord_trace_ready),
+      .coord_cache_trace         (coord_cache_trace),
+      .timing_flip_valid         (timing_flip_valid),
+      .timing_flip_band          (timing_flip_band),
+      .prefetch_tag_probe_valid  (prefetch_tag_probe_valid),
+      .tag_prefetch_probe_ready  (tag_prefetch_probe_ready),
+      .prefetch_tag_probe        (prefetch_tag_probe),
+      .prefetch_tag_unpin        (prefetch_tag_unpin),
+      .data_prefetch_pair_valid  (data_prefetch_pair_valid),
+      .data_prefetch_pair_tag    (data_prefetch_pair_tag),
+      .prefetch_cache_probe_count(prefetch_cache_probe_count)
   );
 
   // ---------------------------------------------------------------------------
   // MSHR file and fill buffer
   // ---------------------------------------------------------------------------
-  logic                        mshr_fill_we;
-  logic                        mshr_fill_half;
-  logic       [    MSHR_W-1:0] mshr_fill_addr;
-  logic       [ BEAT_BITS-1:0] mshr_fill_wdata;
-  logic       [  MSHR_NUM-1:0] mshr_data_complete;
-  mshr_info_t [  MSHR_NUM-1:0] mshr_data_info;
-  logic       [  MSHR_NUM-1:0] mshr_data_error;
-  logic       [BUFNUM_NUM-1:0] mshr_window_num_busy;
-  logic                        data_mshr_free;
-  logic       [    MSHR_W-1:0] data_mshr_free_id;
-  logic                        data_fill_re;
-  logic       [    MSHR_W-1:0] data_fill_raddr;
-  logic       [ LINE_BITS-1:0] fill_data_rdata;
+  logic                       mshr_fill_we;
+  logic                       mshr_fill_half;
+  logic       [   MSHR_W-1:0] mshr_fill_addr;
+  logic       [BEAT_BITS-1:0] mshr_fill_wdata;
+  logic       [ MSHR_NUM-1:0] mshr_data_complete;
+  mshr_info_t [ MSHR_NUM-1:0] mshr_data_info;
+  logic       [ MSHR_NUM-1:0] mshr_data_error;
+  logic                       data_mshr_free;
+  logic       [   MSHR_W-1:0] data_mshr_free_id;
+  logic                       data_fill_re;
+  logic       [   MSHR_W-1:0] data_fill_raddr;
+  logic       [LINE_BITS-1:0] fill_data_rdata;
 
   vgm_cache_mshr u_mshr (
       .clk                  (clk),
