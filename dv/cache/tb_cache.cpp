@@ -393,6 +393,8 @@ class Bench {
     expected_.clear();
     fills_.clear();
     probes_.clear();
+    trace_.clear();
+    flip_valid_ = false;
     served_ = 0;
     window_index_ = 0;
     pair_poisoned_ = 0;
@@ -1289,6 +1291,7 @@ static int run_queue_full(const Config& cfg, Bench& bench, const std::string& na
 static int run_reset(const Config& cfg, Bench& bench, const std::string& name) {
   const int rounds = static_cast<int>(cfg.num("rounds", 6));
   const int pairs = static_cast<int>(cfg.num("pairs", 800));
+  const int probes = static_cast<int>(cfg.num("probes", 0));
   Walk walk;
   walk.angle = 10.0;
   walk.out_width = 128;
@@ -1303,15 +1306,27 @@ static int run_reset(const Config& cfg, Bench& bench, const std::string& name) {
         bench.offer(walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line)));
       }
     }
+    // Probes of the current buffer, and in odd rounds of an armed flip
+    const int tiles_x = static_cast<int>(src.width / 4);
+    const int tiles_y = static_cast<int>(src.height / 4);
+    if (r & 1) bench.arm_flip(make_source(cfg, 0x540000ULL + 0x10000ULL * static_cast<uint64_t>(r)));
+    for (int i = 0; i < probes; i++) {
+      bench.probe(Probe{bench.irange(0, tiles_x - 1), bench.irange(0, tiles_y - 1), (r & 1) != 0 && (i & 1) != 0,
+                        bench.uniform() < 0.5});
+    }
     const int run = bench.irange(50, 3000);
     for (int i = 0; i < run; i++) bench.step();
     const uint64_t before = bench.outstanding_pairs() + bench.pending();
+    const uint64_t probes_before = bench.probes_pending();
     bench.reset_in_traffic(bench.irange(1, 4));
-    std::printf("%s: round %d reset after %d cycles with %llu pairs in flight\n", name.c_str(), r, run,
-                static_cast<unsigned long long>(before));
+    std::printf("%s: round %d reset after %d cycles with %llu pairs and %llu probes waiting\n", name.c_str(), r,
+                run, static_cast<unsigned long long>(before), static_cast<unsigned long long>(probes_before));
+    // A probe and a pair are offered in the first cycle after reset
+    bench.probe(Probe{1, 1, false, false});
   }
   Source src = make_source(cfg, 0x580000ULL);
   for (int i = 0; i < pairs; i++) bench.offer(walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line)));
+  for (int i = 0; i < probes; i++) bench.probe(Probe{bench.irange(0, 100), bench.irange(0, 100), false, false});
   bench.run_until_idle();
   bench.finish_checks();
   report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
