@@ -410,6 +410,7 @@ class Bench {
   void trace(const TraceSeg& t) { trace_.push_back(t); }
   void set_trace_lookahead(int lines) { trace_lookahead_ = lines; }
   void set_line_period(uint64_t cycles) { line_period_ = cycles; }
+  void set_measure_line(int line) { measure_line_ = line; }
   size_t trace_pending() const { return trace_.size(); }
   void unpin() { unpin_ = true; }
   void arm_flip(const Source& s) {
@@ -469,6 +470,8 @@ class Bench {
     const bool req_fire = top_->cache_axi_fill_valid && top_->axi_cache_fill_ready;
     const bool blocked = top_->cache_filter_valid && !filter_ready;
     if (in_valid && !blocked) offered_cycles_++;
+    if (in_valid && !blocked && static_cast<int>(pending_.front().line) >= measure_line_) offered_late_++;
+    if (in_fire && static_cast<int>(pending_.front().line) >= measure_line_) accepted_late_++;
     if (top_->cache_stats_pair_offered != static_cast<uint8_t>(in_valid && !blocked)) fail("pair-offered statistic");
     if (top_->cache_stats_pair_accepted != static_cast<uint8_t>(in_valid && top_->cache_coord_ready)) {
       fail("pair-accepted statistic");
@@ -544,6 +547,8 @@ class Bench {
   uint64_t texels_checked_ = 0;
   uint64_t mismatches_ = 0;
   uint64_t resets_ = 0;
+  uint64_t offered_late_ = 0;
+  uint64_t accepted_late_ = 0;
   uint64_t poisoned_pixels_ = 0;
   uint64_t poisoned_pixels_expected_ = 0;
   uint64_t poisoned_footprints_ = 0;
@@ -573,15 +578,10 @@ class Bench {
 
 #ifdef CACHE_PREFETCH_ENGINE
   // Trace segments are released lookahead lines ahead of the newest
-  // accepted pair's line
+  // accepted pair's line, so the trace follows the pixel path
   void drive_probe() {
     top_->coord_cache_trace_valid = 0;
-    if (trace_.empty()) return;
-    if (line_period_ > 0) {
-      if (static_cast<uint64_t>(std::max(0, trace_.front().line - trace_lookahead_)) * line_period_ > cycle_) return;
-    } else if (trace_.front().line > accepted_line_ + trace_lookahead_) {
-      return;
-    }
+    if (trace_.empty() || trace_.front().line > accepted_line_ + trace_lookahead_) return;
     const TraceSeg& t = trace_.front();
     auto& w = top_->coord_cache_trace;
     for (int c = 0; c < 3; c++) {
@@ -820,6 +820,7 @@ class Bench {
   int accepted_line_ = 0;
   int trace_lookahead_ = 3;
   uint64_t line_period_ = 0;
+  int measure_line_ = 0;
   std::map<uint64_t, uint64_t> fill_count_;
   bool unpin_ = false;
   bool flip_valid_ = false;
@@ -1044,6 +1045,9 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   // Lines paced at the line time, as the line buffer releases them
   const uint64_t line_period = static_cast<uint64_t>(cfg.num("line_period", 0));
   bench.set_line_period(line_period);
+  // Clocks per pair are also measured from this line on, past the cold start
+  const int measure_line = static_cast<int>(cfg.num("measure_from_line", 0));
+  bench.set_measure_line(measure_line);
 
   std::vector<Source> sources;
   for (int i = 0; i < base_count; i++) {
@@ -1110,6 +1114,11 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   bench.finish_checks();
   const double cpp = static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_);
   report(bench, name, cpp);
+  if (measure_line > 0) {
+    std::printf("%s: clocks per pair from line %d on %.3f over %llu pairs\n", name.c_str(), measure_line,
+                static_cast<double>(bench.offered_late_) / static_cast<double>(bench.accepted_late_),
+                static_cast<unsigned long long>(bench.accepted_late_));
+  }
   const double limit = cfg.num("max_clocks_per_pair", 0.0);
   if (limit > 0.0 && cpp > limit) bench.fail("clocks per pair above " + std::to_string(limit));
   const double min_peak = cfg.num("min_peak_fills", 0.0);
