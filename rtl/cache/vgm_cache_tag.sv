@@ -60,7 +60,7 @@ module vgm_cache_tag
   // ---------------------------------------------------------------------------
   // Line state in flops
   // ---------------------------------------------------------------------------
-  set_state_t [BANK_NUM-1:0][ SET_NUM-1:0] line_state_q;
+  set_state_t [BANK_NUM-1:0][ SET_NUM-1:0] line_state_q;  // one register per set below
 
   // ---------------------------------------------------------------------------
   // Lookup stage registers
@@ -596,36 +596,32 @@ module vgm_cache_tag
   logic global_write;
   assign global_write = window_tag_num_claim || gen_advance || prefetch_tag_unpin;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int b = 0; b < BANK_NUM; b++) begin
-        for (int s = 0; s < SET_NUM; s++) begin
-          line_state_q[b][s] <= '0;
-        end
-      end
-    end else begin
-      for (int b = 0; b < BANK_NUM; b++) begin
-        if (global_write) begin
-          for (int s = 0; s < SET_NUM; s++) begin
-            line_state_q[b][s] <= state_update(line_state_q[b][s], b, SET_W'(s));
-          end
-        end else begin
-          if (data_tag_filled && (data_tag_filled_bank == BANK_W'(b))) begin
-            line_state_q[b][data_tag_filled_set] <=
-                state_update(line_state_q[b][data_tag_filled_set], b, data_tag_filled_set);
-          end
-          if (bank_write[b]) begin
-            line_state_q[b][bank_write_set[b]] <=
-                state_update(line_state_q[b][bank_write_set[b]], b, bank_write_set[b]);
-          end
-          for (int c = 0; c < NUM_CHANNELS; c++) begin
-            if (push_touch[c*BANK_NUM+b]) begin
-              line_state_q[b][slot_set_q[c*BANK_NUM+b]] <= state_update(
-                  line_state_q[b][slot_set_q[c*BANK_NUM+b]], b, slot_set_q[c*BANK_NUM+b]);
-            end
+  for (genvar b = 0; b < BANK_NUM; b++) begin : g_state_bank
+    for (genvar s = 0; s < SET_NUM; s++) begin : g_state_set
+      set_state_t state_q;
+      logic       touch;
+
+      always_comb begin
+        touch = global_write ||
+                (data_tag_filled && (data_tag_filled_bank == BANK_W'(b)) &&
+                 (data_tag_filled_set == SET_W'(s))) ||
+                (bank_write[b] && (bank_write_set[b] == SET_W'(s)));
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (push_touch[c*BANK_NUM+b] && (slot_set_q[c*BANK_NUM+b] == SET_W'(s))) begin
+            touch = 1'b1;
           end
         end
       end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_q <= '0;
+        end else if (touch) begin
+          state_q <= state_update(state_q, b, SET_W'(s));
+        end
+      end
+
+      assign line_state_q[b][s] = state_q;
     end
   end
 
