@@ -160,6 +160,7 @@ struct Pair {
   bool last_in_line = false;
   Source src;
   uint32_t chan_valid = 0;
+  uint64_t offer_cycle = 0;  // first cycle the pair may be offered
   int32_t cu[6] = {};
   int32_t cv[6] = {};
 
@@ -300,6 +301,18 @@ struct Probe {
   bool pin;
 };
 
+struct TraceSeg {
+  int line;
+  int segment;
+  bool last;
+  bool restart;
+  uint32_t chan_valid;
+  int lo_x[3];
+  int lo_y[3];
+  int hi_x[3];
+  int hi_y[3];
+};
+
 struct Fill {
   int mshr;
   uint64_t line_addr;
@@ -352,7 +365,7 @@ class Bench {
   void check_quiet_in_reset() {
     if (top_->cache_coord_ready || top_->cache_filter_valid || top_->cache_axi_fill_valid ||
         top_->cache_regs_fill_error || top_->cache_coord_trace_ready || top_->cache_regs_poisoned_pixels ||
-        top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready) {
+        top_->cache_stats_probe_issued) {
       fail("ready or valid high in reset");
     }
   }
@@ -380,6 +393,8 @@ class Bench {
     expected_.clear();
     fills_.clear();
     probes_.clear();
+    trace_.clear();
+    flip_valid_ = false;
     served_ = 0;
     window_index_ = 0;
     pair_poisoned_ = 0;
@@ -392,6 +407,11 @@ class Bench {
 
   void offer(const Pair& p) { pending_.push_back(p); }
   void probe(const Probe& p) { probes_.push_back(p); }
+  void trace(const TraceSeg& t) { trace_.push_back(t); }
+  void set_trace_lookahead(int lines) { trace_lookahead_ = lines; }
+  void set_line_period(uint64_t cycles) { line_period_ = cycles; }
+  void set_measure_line(int line) { measure_line_ = line; }
+  size_t trace_pending() const { return trace_.size(); }
   void unpin() { unpin_ = true; }
   void arm_flip(const Source& s) {
     flip_valid_ = true;
@@ -418,7 +438,7 @@ class Bench {
   void step() {
     // Drive inputs for this cycle
     top_->clk = 0;
-    const bool in_valid = input_enable_ && !pending_.empty();
+    const bool in_valid = input_enable_ && !pending_.empty() && pending_.front().offer_cycle <= cycle_;
     top_->coord_cache_valid = in_valid;
     if (in_valid) pack_pair(pending_.front());
     bool filter_ready;
@@ -451,6 +471,8 @@ class Bench {
     const bool req_fire = top_->cache_axi_fill_valid && top_->axi_cache_fill_ready;
     const bool blocked = top_->cache_filter_valid && !filter_ready;
     if (in_valid && !blocked) offered_cycles_++;
+    if (in_valid && !blocked && static_cast<int>(pending_.front().line) >= measure_line_) offered_late_++;
+    if (in_fire && static_cast<int>(pending_.front().line) >= measure_line_) accepted_late_++;
     if (top_->cache_stats_pair_offered != static_cast<uint8_t>(in_valid && !blocked)) fail("pair-offered statistic");
     if (top_->cache_stats_pair_accepted != static_cast<uint8_t>(in_valid && top_->cache_coord_ready)) {
       fail("pair-accepted statistic");
@@ -458,6 +480,11 @@ class Bench {
     if (top_->cache_stats_fill_issued) stat_fills_++;
     if (top_->cache_stats_probe_fill) probe_fills_++;
     if (top_->cache_stats_mshr_busy > peak_mshr_busy_) peak_mshr_busy_ = top_->cache_stats_mshr_busy;
+#ifdef CACHE_PREFETCH_ENGINE
+    if (top_->cache_stats_probe_issued) probes_accepted_++;
+    if (top_->coord_cache_trace_valid && top_->cache_coord_trace_ready) trace_.pop_front();
+    if (in_fire) accepted_line_ = std::max(accepted_line_, static_cast<int>(pending_.front().line));
+#else
     const bool probe_fire = top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid &&
                             top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready;
     if (top_->cache_stats_probe_issued != static_cast<uint8_t>(probe_fire)) fail("probe-issued statistic");
@@ -465,6 +492,7 @@ class Bench {
       probes_.pop_front();
       probes_accepted_++;
     }
+#endif
     if (beat_sent_ && top_->cache_filter_valid) beats_while_output_++;
     if (out_fire) check_window();
     if (req_fire) take_request();
@@ -486,7 +514,7 @@ class Bench {
 
   // Probe fills have no pair waiting for them, so their return is awaited too
   void run_until_idle() {
-    while (!idle() || !probes_.empty()) step();
+    while (!idle() || !probes_.empty() || !trace_.empty()) step();
     const uint64_t limit = cycle_ + static_cast<uint64_t>(lat_max_) + 2000;
     while (!fills_.empty() && cycle_ < limit) step();
     for (int i = 0; i < 200; i++) step();
@@ -520,6 +548,8 @@ class Bench {
   uint64_t texels_checked_ = 0;
   uint64_t mismatches_ = 0;
   uint64_t resets_ = 0;
+  uint64_t offered_late_ = 0;
+  uint64_t accepted_late_ = 0;
   uint64_t poisoned_pixels_ = 0;
   uint64_t poisoned_pixels_expected_ = 0;
   uint64_t poisoned_footprints_ = 0;
@@ -541,10 +571,36 @@ class Bench {
     top_->axi_cache_beat_valid = 0;
     top_->coord_cache_trace_valid = 0;
     top_->timing_flip_valid = 0;
+#ifndef CACHE_PREFETCH_ENGINE
     top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid = 0;
     top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = 0;
+#endif
   }
 
+#ifdef CACHE_PREFETCH_ENGINE
+  // Trace segments are released lookahead lines ahead of the newest
+  // accepted pair's line, so the trace follows the pixel path
+  void drive_probe() {
+    top_->coord_cache_trace_valid = 0;
+    if (trace_.empty() || trace_.front().line > accepted_line_ + trace_lookahead_) return;
+    const TraceSeg& t = trace_.front();
+    auto& w = top_->coord_cache_trace;
+    for (int c = 0; c < 3; c++) {
+      put_bits(w, 40 * c + 0, 10, static_cast<uint64_t>(t.hi_y[c]));
+      put_bits(w, 40 * c + 10, 10, static_cast<uint64_t>(t.hi_x[c]));
+      put_bits(w, 40 * c + 20, 10, static_cast<uint64_t>(t.lo_y[c]));
+      put_bits(w, 40 * c + 30, 10, static_cast<uint64_t>(t.lo_x[c]));
+    }
+    put_bits(w, 120, 3, t.chan_valid);
+    put_bits(w, 123, 1, t.last);
+    put_bits(w, 124, 9, static_cast<uint64_t>(t.segment));
+    put_bits(w, 133, 12, static_cast<uint64_t>(t.line));
+    put_bits(w, 145, 1, t.restart);
+    put_bits(w, 146, 1, 0);
+    put_bits(w, 147, 2, 0);
+    top_->coord_cache_trace_valid = 1;
+  }
+#else
   void drive_probe() {
     auto* root = top_->rootp;
     root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = unpin_;
@@ -559,6 +615,7 @@ class Bench {
     word |= static_cast<uint32_t>(p.tx & 1023) << layout::kProbeTx;
     root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe = word;
   }
+#endif
 
   void drive_flip() {
     top_->timing_flip_valid = flip_valid_;
@@ -760,6 +817,11 @@ class Bench {
   std::deque<Pair> expected_;
   std::vector<Fill> fills_;
   std::deque<Probe> probes_;
+  std::deque<TraceSeg> trace_;
+  int accepted_line_ = 0;
+  int trace_lookahead_ = 3;
+  uint64_t line_period_ = 0;
+  int measure_line_ = 0;
   std::map<uint64_t, uint64_t> fill_count_;
   bool unpin_ = false;
   bool flip_valid_ = false;
@@ -818,6 +880,42 @@ static Pair walk_pair(Bench& bench, const Walk& walk, const Source& src, int lin
     }
   }
   return p;
+}
+
+// Prefetch trace of one walk line: per 8-pixel segment and channel, the tile
+// range of the segment's footprints widened by one texel
+static void walk_trace(Bench& bench, const Walk& walk, const Source& src, int line, bool restart) {
+  const double a = walk.angle * M_PI / 180.0;
+  const int segments = walk.out_width / 8;
+  for (int seg = 0; seg < segments; seg++) {
+    TraceSeg t{};
+    t.line = line;
+    t.segment = seg;
+    t.last = seg == segments - 1;
+    t.restart = restart && seg == 0;
+    t.chan_valid = 7;
+    for (int c = 0; c < 3; c++) {
+      double lo_u = 1e9, hi_u = -1e9, lo_v = 1e9, hi_v = -1e9;
+      for (int x = 8 * seg; x < 8 * seg + 8; x++) {
+        const double dx = x - walk.out_width / 2.0;
+        const double u = walk.cx + walk.scale * (std::cos(a) * dx - std::sin(a) * line) + (c - 1) * walk.chroma;
+        const double v = walk.cy + walk.scale * (std::sin(a) * dx + std::cos(a) * line) +
+                         (c - 1) * walk.chroma * walk.chroma_y;
+        lo_u = std::min(lo_u, u);
+        hi_u = std::max(hi_u, u);
+        lo_v = std::min(lo_v, v);
+        hi_v = std::max(hi_v, v);
+      }
+      auto clampi = [](int v, int hi) { return v < 0 ? 0 : (v > hi ? hi : v); };
+      const int w = static_cast<int>(src.width) - 1;
+      const int h = static_cast<int>(src.height) - 1;
+      t.lo_x[c] = clampi(static_cast<int>(std::floor(lo_u)) - 1, w) >> 2;
+      t.hi_x[c] = clampi(static_cast<int>(std::floor(hi_u)) + 2, w) >> 2;
+      t.lo_y[c] = clampi(static_cast<int>(std::floor(lo_v)) - 1, h) >> 2;
+      t.hi_y[c] = clampi(static_cast<int>(std::floor(hi_v)) + 2, h) >> 2;
+    }
+    bench.trace(t);
+  }
 }
 
 // Scattered pairs: channels and pixels can land far apart, so pairs split
@@ -944,11 +1042,26 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   const double probe_prob = cfg.num("probe_prob", 0.0);
   const double probe_pin_prob = cfg.num("probe_pin_prob", 0.0);
   const int unpin_every = static_cast<int>(cfg.num("unpin_every", 0));
+  const int trace_lines = static_cast<int>(cfg.num("trace_lookahead", -1));
+  // Lines paced at the line time, as the line buffer releases them
+  const uint64_t line_period = static_cast<uint64_t>(cfg.num("line_period", 0));
+  bench.set_line_period(line_period);
+  // Clocks per pair are also measured from this line on, past the cold start
+  const int measure_line = static_cast<int>(cfg.num("measure_from_line", 0));
+  bench.set_measure_line(measure_line);
 
   std::vector<Source> sources;
   for (int i = 0; i < base_count; i++) {
     sources.push_back(make_source(cfg, 0x100000ULL * static_cast<uint64_t>(i + 1) + 0x40ULL * static_cast<uint64_t>(i)));
   }
+  if (trace_lines >= 0) {
+    bench.set_trace_lookahead(trace_lines);
+    const int lines = (pairs + walk.out_width / 2 - 1) / (walk.out_width / 2);
+    for (int l = 0; l < lines + trace_lines; l++) {
+      walk_trace(bench, walk, sources[0], l, l == 0);
+    }
+  }
+
   size_t current = 0;
   int since_change = 0;
   const int per_line = walk.out_width / 2;
@@ -976,6 +1089,7 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
     } else {
       p = walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line));
     }
+    p.offer_cycle = bench.cycle_ + line_period * static_cast<uint64_t>(i / per_line);
     bench.offer(p);
     // Probes to tiles of the same set, and of the set's neighbours
     if (bench.uniform() < probe_prob) {
@@ -1001,6 +1115,11 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   bench.finish_checks();
   const double cpp = static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_);
   report(bench, name, cpp);
+  if (measure_line > 0) {
+    std::printf("%s: clocks per pair from line %d on %.3f over %llu pairs\n", name.c_str(), measure_line,
+                static_cast<double>(bench.offered_late_) / static_cast<double>(bench.accepted_late_),
+                static_cast<unsigned long long>(bench.accepted_late_));
+  }
   const double limit = cfg.num("max_clocks_per_pair", 0.0);
   if (limit > 0.0 && cpp > limit) bench.fail("clocks per pair above " + std::to_string(limit));
   const double min_peak = cfg.num("min_peak_fills", 0.0);
@@ -1182,6 +1301,7 @@ static int run_queue_full(const Config& cfg, Bench& bench, const std::string& na
 static int run_reset(const Config& cfg, Bench& bench, const std::string& name) {
   const int rounds = static_cast<int>(cfg.num("rounds", 6));
   const int pairs = static_cast<int>(cfg.num("pairs", 800));
+  const int probes = static_cast<int>(cfg.num("probes", 0));
   Walk walk;
   walk.angle = 10.0;
   walk.out_width = 128;
@@ -1196,15 +1316,27 @@ static int run_reset(const Config& cfg, Bench& bench, const std::string& name) {
         bench.offer(walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line)));
       }
     }
+    // Probes of the current buffer, and in odd rounds of an armed flip
+    const int tiles_x = static_cast<int>(src.width / 4);
+    const int tiles_y = static_cast<int>(src.height / 4);
+    if (r & 1) bench.arm_flip(make_source(cfg, 0x540000ULL + 0x10000ULL * static_cast<uint64_t>(r)));
+    for (int i = 0; i < probes; i++) {
+      bench.probe(Probe{bench.irange(0, tiles_x - 1), bench.irange(0, tiles_y - 1), (r & 1) != 0 && (i & 1) != 0,
+                        bench.uniform() < 0.5});
+    }
     const int run = bench.irange(50, 3000);
     for (int i = 0; i < run; i++) bench.step();
     const uint64_t before = bench.outstanding_pairs() + bench.pending();
+    const uint64_t probes_before = bench.probes_pending();
     bench.reset_in_traffic(bench.irange(1, 4));
-    std::printf("%s: round %d reset after %d cycles with %llu pairs in flight\n", name.c_str(), r, run,
-                static_cast<unsigned long long>(before));
+    std::printf("%s: round %d reset after %d cycles with %llu pairs and %llu probes waiting\n", name.c_str(), r,
+                run, static_cast<unsigned long long>(before), static_cast<unsigned long long>(probes_before));
+    // A probe and a pair are offered in the first cycle after reset
+    bench.probe(Probe{1, 1, false, false});
   }
   Source src = make_source(cfg, 0x580000ULL);
   for (int i = 0; i < pairs; i++) bench.offer(walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line)));
+  for (int i = 0; i < probes; i++) bench.probe(Probe{bench.irange(0, 100), bench.irange(0, 100), false, false});
   bench.run_until_idle();
   bench.finish_checks();
   report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
