@@ -96,6 +96,16 @@ package vgm_coord_pkg;
   localparam int unsigned TSPAN_W = 14;  // signed tile index before clipping
   localparam int unsigned TPOINT_LAT = 7;
 
+  localparam int unsigned TINDEX_W = SEG_W + 1;  // point index along a line
+
+  typedef logic signed [NUM_COEFFS-1:0][CT_W-1:0] trace_hom_t;
+
+  typedef struct packed {
+    logic [TINDEX_W-1:0] index;
+    logic [1:0]          chan;
+    logic                last;
+  } point_tag_t;
+
   typedef struct packed {
     logic signed [TSPAN_W-1:0] x_lo;
     logic signed [TSPAN_W-1:0] x_hi;
