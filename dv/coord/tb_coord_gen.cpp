@@ -60,6 +60,7 @@ struct Scenario {
   int                          flip_band = -1;       // armed flip with two poses
   vgm::Homography              flip_hom[2];
   TraceBuffer                  flip_buffer{0, 0, false};
+  int                          flip_new_after = -1;  // run-0 lines before the newer pose
   uint64_t                     block_from = 0;       // pairs before the output blocks
   int                          block_cycles = 0;
 
@@ -376,6 +377,25 @@ std::vector<Scenario> build_scenarios() {
     list.push_back(s);
   }
   {
+    // A newer flip pose arrives while the first flip run is being traced
+    Scenario s;
+    s.name = "flip_restart";
+    s.v = 96;
+    s.lookahead = 5;
+    s.mesh = make_mesh(s.h, s.v);
+    fill_grid(s.mesh, 0.5);
+    for (int b = 0; b < s.v / 16; b++) s.hom.push_back(rotation(rand_real(-15, 15), 128, 48));
+    s.flip_bands = {5};
+    s.flip_band = 5;
+    s.flip_hom[0] = rotation(rand_real(-15, 15), 200, 60);
+    s.flip_hom[1] = rotation(rand_real(-15, 15), 200, 60, 1.1);
+    s.flip_new_after = 2;
+    s.flip_buffer = TraceBuffer{400, 200, false};
+    s.ready_pct = 90;
+    s.trace_ready_pct = 50;
+    list.push_back(s);
+  }
+  {
     Scenario s;
     s.name = "rate_rotated";
     s.h = 128;
@@ -588,7 +608,8 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
     // run is traced, and the flip band's issue ends it
     top->pose_coord_flip_new = 0;
     if (flip_armed && !flip_pose && pairs >= uint64_t(8 * pairs_per_line)) flip_pose = true;
-    if (flip_armed && flip_pose && !flip_pulsed && flip_done_lines[0] == s.lookahead + 1) {
+    const int new_after = s.flip_new_after < 0 ? s.lookahead + 1 : s.flip_new_after;
+    if (flip_armed && flip_pose && !flip_pulsed && flip_done_lines[0] == new_after) {
       flip_pulsed = true;
       top->pose_coord_flip_new = 1;
     }
@@ -907,7 +928,9 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
   if (s.flip_band >= 0) {
     std::printf("%-14s flip band %d: runs %d, lines traced per run %d and %d\n", s.name.c_str(),
                 s.flip_band, flip_runs, flip_done_lines[0], flip_done_lines[1]);
-    if (flip_runs != 2 || flip_done_lines[0] != s.lookahead + 1 ||
+    // A newer pose during the first run ends it after the line in progress
+    const int new_after = s.flip_new_after < 0 ? s.lookahead + 1 : s.flip_new_after;
+    if (flip_runs != 2 || flip_done_lines[0] < new_after || flip_done_lines[0] > new_after + 1 ||
         flip_done_lines[1] != s.lookahead + 1)
       tb.error("flip trace runs incomplete");
   }
