@@ -658,9 +658,9 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
     if (line_taken && sent % 16 == 0) band_accept[sent / 16] = tb.cycle;
 
     // Prefetch trace segments
-    // A line of more than 256 segments does not fit the segment field, so
+    // A line of more than 512 segments does not fit the segment field, so
     // such a scenario's trace is not checked
-    if (top->coord_cache_trace_valid && trace_ready && segments > 256) {
+    if (top->coord_cache_trace_valid && trace_ready && segments > 512) {
       TraceSeg seg = decode_trace(top->coord_cache_trace);
       tb.expect_segment = seg.last ? 0 : -1;
       tb.line_refs.clear();

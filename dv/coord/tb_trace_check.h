@@ -13,8 +13,8 @@
 // -----------------------------------------------------------------------------
 // trace_seg_t, bit 0 first
 // -----------------------------------------------------------------------------
-constexpr int kTraceRange = 0, kTraceChanValid = 120, kTraceLast = 123, kTraceSegment = 124;
-constexpr int kTraceLine = 132, kTraceRestart = 144, kTraceFlip = 145, kTraceTag = 146;
+constexpr int kTraceRange = 0, kTraceChanValid = 120, kTraceLast = 123, kTraceSegment = 124, kTraceSegmentW = 9;
+constexpr int kTraceLine = 133, kTraceRestart = 145, kTraceFlip = 146, kTraceTag = 147;
 
 struct TraceSeg {
   int  tag, line, segment;
@@ -30,7 +30,7 @@ TraceSeg decode_trace(const Words& words) {
   seg.flip = get_bits(words, kTraceFlip, 1) != 0;
   seg.restart = get_bits(words, kTraceRestart, 1) != 0;
   seg.line = int(get_bits(words, kTraceLine, 12));
-  seg.segment = int(get_bits(words, kTraceSegment, 8));
+  seg.segment = int(get_bits(words, kTraceSegment, kTraceSegmentW));
   seg.last = get_bits(words, kTraceLast, 1) != 0;
   for (int c = 0; c < 3; c++) {
     int base = kTraceRange + 40 * c;

@@ -20,7 +20,7 @@ TOTAL = 30
 # Unit, RTL folder, test target that should catch its faults
 UNITS = [
     ("timing", "rtl/timing", "test-frontctl"),
-    ("pose", "rtl/pose", "test-frontctl"),
+    ("pose", "rtl/pose", "test-pose"),
     ("axi_rd", "rtl/axi", "test-frontctl"),
     ("mesh_fetch", "rtl/mesh", "test-coord"),
     ("coord_gen", "rtl/coord", "test-coord"),
@@ -103,9 +103,52 @@ def mutate(line):
     return name, (new + ("//" + comment if comment else "")).rstrip()
 
 
+def refresh():
+    """Moves each row to the line that now holds its old text, drops a row
+    whose text is gone, and draws as many new rows for its unit."""
+    lines = TABLE.read_text().splitlines()
+    header, rows = lines[0], [line.split("\t") for line in lines[1:]]
+    kept, lost = [], {}
+    for row in rows:
+        file, number, old = row[2], int(row[3]), row[6]
+        path = ROOT / file
+        text = path.read_text().splitlines() if path.exists() else []
+        places = [n for n, line in enumerate(text, start=1) if line.strip() == old]
+        if number <= len(text) and text[number - 1].strip() == old:
+            kept.append(row)
+        elif len(places) == 1:
+            row[3] = str(places[0])
+            kept.append(row)
+        else:
+            lost[row[1]] = lost.get(row[1], 0) + 1
+            print(f"{row[0]} leaves the table: its line is gone from {file}")
+    used = {(row[2], row[3]) for row in kept}
+    mutant = max(int(row[0][1:]) for row in rows)
+    for unit, folder, test in UNITS:
+        count = lost.get(unit, 0)
+        if not count:
+            continue
+        picks = [pick for pick in shuf([f"{f}:{n}" for f, n, k in candidates(folder)
+                                         if (f, str(n)) not in used],
+                                        count, unit + f"-redraw{mutant}")]
+        for pick in picks:
+            file, number = pick.rsplit(":", 1)
+            old = (ROOT / file).read_text().splitlines()[int(number) - 1]
+            operator, new = mutate(old)
+            kind = "control" if CONTROL.search(old.split("//")[0]) else "data"
+            mutant += 1
+            kept.append([f"M{mutant:02d}", unit, file, number, kind, operator,
+                         old.strip(), new.strip(), test])
+            print(f"M{mutant:02d} drawn for {unit}: {file}:{number}")
+    TABLE.write_text("\n".join([header] + ["\t".join(row) for row in kept]) + "\n")
+
+
 def main():
     if TABLE.exists():
-        sys.exit("table exists: later draws only add rows, edit by hand")
+        if sys.argv[1:] == ["--refresh"]:
+            refresh()
+            return
+        sys.exit("table exists: later draws only add rows (draw.py --refresh)")
     per_unit = [TOTAL // len(UNITS)] * len(UNITS)
     for index in range(TOTAL - sum(per_unit)):
         per_unit[index] += 1
