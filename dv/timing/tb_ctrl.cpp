@@ -4,12 +4,14 @@
 #include <cstdio>
 #include <cstring>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <vector>
 
 #include "Vvgm_ctrl_harness.h"
 #include "tb_fields.h"
+#include "timing_model.h"
 #include "verilated.h"
 #include "vgm_regs.h"
 
@@ -24,7 +26,21 @@ const uint32_t kBands = kVActive / 16;
 struct CommitBank {
   uint32_t pitch[kEyes];
   bool enable[kEyes];
+  EyeConfig raster[kEyes];
 };
+
+// Raster registers of the reset bank
+EyeConfig reset_raster() {
+  EyeConfig cfg;
+  cfg.h_total = VGM_H_TOTAL_RESET;
+  cfg.v_total_90 = VGM_V_TOTAL_90_RESET;
+  cfg.v_total_72 = VGM_V_TOTAL_72_RESET;
+  cfg.h_active = VGM_ACTIVE_RESET & 0xFFFu;
+  cfg.v_active = (VGM_ACTIVE_RESET >> 16) & 0xFFFu;
+  cfg.job_lead = VGM_JOB_LEAD_RESET;
+  cfg.flip_lead = VGM_FLIP_LEAD_RESET;
+  return cfg;
+}
 
 // Record of the commit rules of the interface specification, section 8.5,
 // and of the live registers of section 8.6, kept from the writes that fired
@@ -39,12 +55,15 @@ struct Record {
   // Shadow values software wrote
   uint32_t shadow_pitch[kEyes] = {VGM_SRC_PITCH_RESET, VGM_SRC_PITCH_RESET};
   bool shadow_enable[kEyes] = {false, false};
+  EyeConfig shadow_raster[kEyes] = {reset_raster(), reset_raster()};
   // Live registers
   uint32_t live_ctrl[kEyes] = {0, 0};
   uint32_t mesh_lo[kEyes] = {0, 0}, mesh_hi[kEyes] = {0, 0};
   uint64_t mesh_base[kEyes] = {0, 0};
 
-  Record() { commits.push_back({{VGM_SRC_PITCH_RESET, VGM_SRC_PITCH_RESET}, {false, false}}); }
+  Record() {
+    commits.push_back({{VGM_SRC_PITCH_RESET, VGM_SRC_PITCH_RESET}, {false, false}, {reset_raster(), reset_raster()}});
+  }
 
   // The commit whose bank an eye takes at a rollover in this cycle
   uint32_t next_bank(int eye) const { return pending && !taken[eye] ? pending_commit : active[eye]; }
@@ -55,7 +74,9 @@ struct Record {
     bool refuse = commit && pending;
     refused += refuse;
     if (commit && !pending) {
-      commits.push_back({{shadow_pitch[0], shadow_pitch[1]}, {shadow_enable[0], shadow_enable[1]}});
+      commits.push_back({{shadow_pitch[0], shadow_pitch[1]},
+                         {shadow_enable[0], shadow_enable[1]},
+                         {shadow_raster[0], shadow_raster[1]}});
       pending_commit = uint32_t(commits.size() - 1);
       bool all = true;
       for (int eye = 0; eye < kEyes; ++eye) {
@@ -118,6 +139,10 @@ class Bench {
   std::map<uint32_t, uint32_t> tag_bpp[kEyes];
   uint64_t band0_time[kEyes] = {0, 0};
   bool band0_seen[kEyes] = {false, false};
+  // Raster model of each eye, stepped in every cycle once turned on
+  bool model_on = false;
+  TimingModel model[kEyes];
+  long model_band0[kEyes] = {0, 0};
 
   void write(uint32_t addr, uint32_t data, uint64_t at) { writes.push_back({addr, data, at}); }
 
@@ -155,6 +180,16 @@ class Bench {
     }
     for (int eye = 0; eye < kEyes; ++eye) {
       uint32_t base = VGM_EYE_BASE(eye);
+      EyeConfig& raster = record.shadow_raster[eye];
+      if (w.addr == base + VGM_H_TOTAL) raster.h_total = w.data & 0xFFFu;
+      if (w.addr == base + VGM_V_TOTAL_90) raster.v_total_90 = w.data & 0xFFFu;
+      if (w.addr == base + VGM_V_TOTAL_72) raster.v_total_72 = w.data & 0xFFFu;
+      if (w.addr == base + VGM_ACTIVE) {
+        raster.h_active = w.data & 0xFFFu;
+        raster.v_active = (w.data >> 16) & 0xFFFu;
+      }
+      if (w.addr == base + VGM_JOB_LEAD) raster.job_lead = w.data & 0xFFFFu;
+      if (w.addr == base + VGM_FLIP_LEAD) raster.flip_lead = w.data & 0xFFFFFFu;
       if (w.addr == base + VGM_SRC_PITCH) record.shadow_pitch[eye] = w.data & VGM_SRC_PITCH_MASK;
       if (w.addr == base + VGM_EYE_CTRL) record.shadow_enable[eye] = w.data & VGM_EYE_CTRL_ENABLE_MASK;
       if (w.addr == base + VGM_LIVE_CTRL) record.live_ctrl[eye] = w.data & 3u;
@@ -188,6 +223,7 @@ class Bench {
     for (int eye = 0; eye < kEyes; ++eye) rollover[eye] = (dut->timing_rollover >> eye) & 1u;
 
     check_outputs(rollover);
+    if (model_on) check_model();
 
     // Commits that fired next to one of eye 0's rollovers
     bool commit_fire = fire && open_write.addr == VGM_CTRL;
@@ -264,6 +300,33 @@ class Bench {
         }
         ++counts.slots;
       }
+    }
+  }
+
+  // Band jobs, rollovers and band count of each eye against its model, fed
+  // with the bank that the eye sees in this cycle
+  void check_model() {
+    static const char* const job_name[kEyes] = {"eye 0 job_valid", "eye 1 job_valid"};
+    static const char* const band_name[kEyes] = {"eye 0 job.band", "eye 1 job.band"};
+    static const char* const rollover_name[kEyes] = {"eye 0 rollover", "eye 1 rollover"};
+    static const char* const bands_name[kEyes] = {"eye 0 num_bands", "eye 1 num_bands"};
+    const FieldMap& job_map = band_job_map();
+    for (int eye = 0; eye < kEyes; ++eye) {
+      const CommitBank& bank = record.commits[record.next_bank(eye)];
+      TimingInputs in;
+      in.cfg = bank.raster[eye];
+      in.cfg.enable = bank.enable[eye];
+      in.cfg.refresh72 = record.live_ctrl[eye] & 2u;
+      TimingOutputs want = model[eye].outputs(in);
+      bool job = (dut->timing_job_valid >> eye) & 1u;
+      check.expect(job, want.job_valid, job_name[eye], cycle);
+      if (job && want.job_valid) {
+        check.expect(job_map.get(dut->timing_job.data(), eye, "band"), want.job.band, band_name[eye], cycle);
+      }
+      check.expect((dut->timing_rollover >> eye) & 1u, want.rollover, rollover_name[eye], cycle);
+      check.expect((dut->timing_num_bands >> (8 * eye)) & 0xFFu, want.num_bands, bands_name[eye], cycle);
+      if (want.job_valid && want.job.band == 0) ++model_band0[eye];
+      model[eye].step(in);
     }
   }
 
@@ -413,6 +476,72 @@ bool run(uint64_t seed, int frames, int argc, char** argv) {
   return exercised && tb.check.errors == 0;
 }
 
+// Both eyes enabled by one COMMIT after each was programmed by a COMMIT of
+// its own, then stopped together and started again on a taller raster. The
+// band count is checked in the start cycle too, because the pose unit checks
+// the band of a transfer arriving there against it.
+bool run_together(int argc, char** argv) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  Bench tb(&context);
+  tb.reset();
+  tb.model_on = true;
+
+  const uint32_t job_lead[kEyes] = {1500, 500};
+  auto raster = [&tb, &job_lead](int eye, uint32_t v_active, uint32_t v_total, bool enable) {
+    uint32_t base = VGM_EYE_BASE(eye);
+    tb.write(base + VGM_H_TOTAL, kHTotal, 0);
+    tb.write(base + VGM_V_TOTAL_90, v_total, 0);
+    tb.write(base + VGM_ACTIVE, (v_active << 16) | kHActive, 0);
+    tb.write(base + VGM_JOB_LEAD, job_lead[eye], 0);
+    tb.write(base + VGM_FLIP_LEAD, kFlipLead, 0);
+    tb.write(base + VGM_EYE_CTRL, enable ? VGM_EYE_CTRL_ENABLE_MASK : 0u, 0);
+  };
+  auto both_started = [&tb]() { return tb.model[0].running() && tb.model[1].running(); };
+  auto both_stopped = [&tb]() { return !tb.model[0].running() && !tb.model[1].running(); };
+  auto run_while = [&tb](uint64_t limit, const std::function<bool()>& busy) {
+    for (uint64_t end = tb.cycle + limit; tb.cycle < end && busy();) tb.tick();
+  };
+
+  // First start, from the reset copy of the frame configuration
+  for (int eye = 0; eye < kEyes; ++eye) {
+    raster(eye, 32, 90, false);
+    tb.write(VGM_CTRL, VGM_CTRL_COMMIT_MASK, 0);
+  }
+  for (int eye = 0; eye < kEyes; ++eye) tb.write(VGM_EYE_BASE(eye) + VGM_EYE_CTRL, VGM_EYE_CTRL_ENABLE_MASK, 0);
+  tb.write(VGM_CTRL, VGM_CTRL_COMMIT_MASK, 0);
+  run_while(2000, [&] { return !both_started(); });
+  uint64_t first_commit = tb.last_commit;
+  tb.run(3 * 90 * kHTotal);
+  long first_band0[kEyes] = {tb.model_band0[0], tb.model_band0[1]};
+
+  // Stop both, then start both again with the previous frame copy still held
+  for (int eye = 0; eye < kEyes; ++eye) tb.write(VGM_EYE_BASE(eye) + VGM_EYE_CTRL, 0, tb.cycle);
+  tb.write(VGM_CTRL, VGM_CTRL_COMMIT_MASK, tb.cycle);
+  run_while(3 * 90 * kHTotal, [&] { return !both_stopped(); });
+  tb.run(500);
+  for (int eye = 0; eye < kEyes; ++eye) raster(eye, 48, 100, true);
+  tb.write(VGM_CTRL, VGM_CTRL_COMMIT_MASK, 0);
+  run_while(2000, [&] { return !both_started(); });
+  uint64_t second_commit = tb.last_commit;
+  tb.run(3 * 100 * kHTotal);
+
+  uint32_t epoch = tb.read(VGM_EPOCH);
+  tb.check.expect(epoch, tb.record.epoch, "EPOCH", tb.cycle);
+  tb.dut->final();
+
+  std::printf("tb_ctrl: together, enabling commits at %llu and %llu, band-0 issues per eye %ld and %ld, "
+              "EPOCH %u, %ld checks, %ld mismatches\n",
+              (unsigned long long)first_commit, (unsigned long long)second_commit, tb.model_band0[0],
+              tb.model_band0[1], epoch, tb.check.checks, tb.check.errors);
+  bool exercised = true;
+  for (int eye = 0; eye < kEyes; ++eye) {
+    exercised = exercised && first_band0[eye] >= 3 && tb.model_band0[eye] >= first_band0[eye] + 3;
+  }
+  if (!exercised) std::printf("tb_ctrl: together run exercised too little\n");
+  return exercised && tb.check.errors == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -422,7 +551,8 @@ int main(int argc, char** argv) {
     if (std::strncmp(argv[index], "+seed=", 6) == 0) seed = std::strtoull(argv[index] + 6, nullptr, 10);
     if (std::strncmp(argv[index], "+frames=", 8) == 0) frames = std::atoi(argv[index] + 8);
   }
-  bool ok = run(seed, frames, argc, argv);
+  bool together = run_together(argc, argv);
+  bool ok = run(seed, frames, argc, argv) && together;
   std::printf("tb_ctrl: %s\n", ok ? "PASS" : "FAIL");
   return ok ? 0 : 1;
 }

@@ -26,6 +26,7 @@ module vgm_ctrl_harness
   output logic                                    irq,
   output logic         [NUM_EYES-1:0]             timing_job_valid,
   output band_job_t    [NUM_EYES-1:0]             timing_job,
+  output logic         [NUM_EYES-1:0][BAND_W-1:0] timing_num_bands,
   output logic         [NUM_EYES-1:0]             timing_rollover,
   output frame_cfg_t   [NUM_EYES-1:0]             timing_frame_cfg,
   output logic         [NUM_EYES-1:0]             timing_slot_valid,
@@ -44,7 +45,6 @@ module vgm_ctrl_harness
   /* verilator lint_off UNUSEDSIGNAL */
   src_desc_t  [NUM_EYES-1:0]              timing_flip_src;
   logic       [NUM_EYES-1:0][ BAND_W-1:0] timing_next_band;
-  logic       [NUM_EYES-1:0][ BAND_W-1:0] timing_num_bands;
   logic       [NUM_EYES-1:0]              timing_vblank_start;
   logic       [NUM_EYES-1:0][SLACK_W-1:0] timing_axi_slack;
   /* verilator lint_on UNUSEDSIGNAL */
