@@ -86,6 +86,7 @@ module vgm_texel_cache
   logic                                       win_ready;
   win_req_t                                   win;
   logic     [BUFNUM_NUM-1:0]                  tag_window_num_busy;
+  logic     [BUFNUM_NUM-1:0]                  mshr_window_num_busy;
   logic                                       window_tag_num_claim;
   logic     [  BUFNUM_W-1:0]                  window_tag_claim_num;
   logic     [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_mshr_num_base;
@@ -215,6 +216,10 @@ module vgm_texel_cache
   logic      data_prefetch_pair_valid;
   pair_tag_t data_prefetch_pair_tag;
 
+  // The probe total is read only by the prefetch testbench. It stays open,
+  // because the cache testbench replaces the engine with a stand-in that has
+  // no such port.
+  /* verilator lint_off PINMISSING */
   vgm_cache_prefetch u_prefetch (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -230,23 +235,23 @@ module vgm_texel_cache
       .data_prefetch_pair_valid(data_prefetch_pair_valid),
       .data_prefetch_pair_tag  (data_prefetch_pair_tag)
   );
+  /* verilator lint_on PINMISSING */
 
   // ---------------------------------------------------------------------------
   // MSHR file and fill buffer
   // ---------------------------------------------------------------------------
-  logic                        mshr_fill_we;
-  logic                        mshr_fill_half;
-  logic       [    MSHR_W-1:0] mshr_fill_addr;
-  logic       [ BEAT_BITS-1:0] mshr_fill_wdata;
-  logic       [  MSHR_NUM-1:0] mshr_data_complete;
-  mshr_info_t [  MSHR_NUM-1:0] mshr_data_info;
-  logic       [  MSHR_NUM-1:0] mshr_data_error;
-  logic       [BUFNUM_NUM-1:0] mshr_window_num_busy;
-  logic                        data_mshr_free;
-  logic       [    MSHR_W-1:0] data_mshr_free_id;
-  logic                        data_fill_re;
-  logic       [    MSHR_W-1:0] data_fill_raddr;
-  logic       [ LINE_BITS-1:0] fill_data_rdata;
+  logic                       mshr_fill_we;
+  logic                       mshr_fill_half;
+  logic       [   MSHR_W-1:0] mshr_fill_addr;
+  logic       [BEAT_BITS-1:0] mshr_fill_wdata;
+  logic       [ MSHR_NUM-1:0] mshr_data_complete;
+  mshr_info_t [ MSHR_NUM-1:0] mshr_data_info;
+  logic       [ MSHR_NUM-1:0] mshr_data_error;
+  logic                       data_mshr_free;
+  logic       [   MSHR_W-1:0] data_mshr_free_id;
+  logic                       data_fill_re;
+  logic       [   MSHR_W-1:0] data_fill_raddr;
+  logic       [LINE_BITS-1:0] fill_data_rdata;
 
   vgm_cache_mshr u_mshr (
       .clk                  (clk),

@@ -386,12 +386,12 @@ module vgm_coord_gen
   always_ff @(posedge clk) begin
     if (advance) begin
       pipe_ctx_q[0] <= issue_ctx;
-      for (int i = 1; i < PIPE_LEN; i++) begin
-        pipe_ctx_q[i] <= pipe_ctx_q[i-1];
+      for (int stage = 1; stage < PIPE_LEN; stage++) begin
+        pipe_ctx_q[stage] <= pipe_ctx_q[stage-1];
       end
       div_ctx_q[0] <= issue_div;
-      for (int i = 1; i < STEP_LAT; i++) begin
-        div_ctx_q[i] <= div_ctx_q[i-1];
+      for (int stage = 1; stage < STEP_LAT; stage++) begin
+        div_ctx_q[stage] <= div_ctx_q[stage-1];
       end
     end
   end
