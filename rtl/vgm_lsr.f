@@ -25,6 +25,7 @@ rtl/coord/vgm_coord_step.sv
 rtl/coord/vgm_coord_cells.sv
 rtl/coord/vgm_coord_lines.sv
 rtl/coord/vgm_coord_trace_point.sv
+rtl/coord/vgm_coord_trace_column.sv
 rtl/coord/vgm_coord_trace.sv
 rtl/coord/vgm_coord_gen.sv
 rtl/cache/vgm_cache_window.sv

@@ -86,7 +86,6 @@ module vgm_texel_cache
   logic                                       win_ready;
   win_req_t                                   win;
   logic     [BUFNUM_NUM-1:0]                  tag_window_num_busy;
-  logic     [BUFNUM_NUM-1:0]                  mshr_window_num_busy;
   logic                                       window_tag_num_claim;
   logic     [  BUFNUM_W-1:0]                  window_tag_claim_num;
   logic     [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_mshr_num_base;
@@ -226,10 +225,6 @@ module vgm_texel_cache
   logic      [31:0] prefetch_cache_probe_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The probe total is read only by the prefetch testbench. It stays open,
-  // because the cache testbench replaces the engine with a stand-in that has
-  // no such port.
-  /* verilator lint_off PINMISSING */
   vgm_cache_prefetch u_prefetch (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -246,7 +241,6 @@ module vgm_texel_cache
       .data_prefetch_pair_tag    (data_prefetch_pair_tag),
       .prefetch_cache_probe_count(prefetch_cache_probe_count)
   );
-  /* verilator lint_on PINMISSING */
 
   // ---------------------------------------------------------------------------
   // MSHR file and fill buffer
