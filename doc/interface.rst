@@ -213,7 +213,7 @@ Offset   Name                Access  Reset         Class        Fields
 0x3C     FLIP_LEAD           RW      0x0000D020    Shadowed     23:0 cycles (53280)
 0x40     LOOKAHEAD           RW      0x00000003    Shadowed     3:0 lines
 0x44     FLIP_STATUS         RO      0x00000000    Status       7:0 flip band, 8 FLIP_PENDING
-0x48     MISSED_LINES        WC      0x00000000    Status       Lines sent as copy-above
+0x48     MISSED_LINES        WC      0x00000000    Status       Lines that missed their slot
 0x4C     POSE_REJECTS        WC      0x00000000    Status       Pose transfers rejected
 0x50     FILL_ERRORS         WC      0x00000000    Status       Fill responses with SLVERR or DECERR
 0x54     MESH_ERRORS         WC      0x00000000    Status       Mesh bursts with SLVERR or DECERR
@@ -223,6 +223,10 @@ Offset   Name                Access  Reset         Class        Fields
 0x64     POISONED_PIXELS     WC      0x00000000    Status       Pixels given the border color for a poisoned line
 0x68     DROPPED_FRAMES      WC      0x00000000    Status       Whole frames dropped by the packer past its stall bound
 =======  ==================  ======  ============  ===========  ==============================================
+
+MISSED_LINES counts every line that misses its slot (section 9.1). Such a line
+goes out as copy-above chunks, unless its frame is later dropped by the packer
+(section 7.5), in which case it is counted but never sent.
 
 POISONED_PIXELS counts every output pixel whose footprint read a poisoned cache
 line in any channel. It can grow by two in one cycle, one for each pixel of a

@@ -115,9 +115,13 @@ struct Bench {
     for (int eye : eyes) {
       uint32_t missed  = env.read(reg::eye(eye, reg::kMissedLines));
       uint32_t rejects = env.read(reg::eye(eye, reg::kPoseRejects));
-      if (missed != predictor.stats(eye).copy_above_lines)
-        TB_ERROR(env.cycle(), "eye %d MISSED_LINES %u, copy-above lines on the stream %llu", eye, missed,
-                 (unsigned long long)predictor.stats(eye).copy_above_lines);
+      // A line of a dropped frame may have missed its slot too, and is counted
+      // though its chunks never reach the stream
+      const PredictorStats& stats = predictor.stats(eye);
+      uint64_t dropped_lines = stats.dropped_frames * uint64_t(setup[eye].v_active);
+      if (missed < stats.copy_above_lines || missed > stats.copy_above_lines + dropped_lines)
+        TB_ERROR(env.cycle(), "eye %d MISSED_LINES %u, copy-above lines on the stream %llu, lines of dropped frames %llu",
+                 eye, missed, (unsigned long long)stats.copy_above_lines, (unsigned long long)dropped_lines);
       if (rejects != predictor.pose_rejects(eye))
         TB_ERROR(env.cycle(), "eye %d POSE_REJECTS %u, expected %llu", eye, rejects,
                  (unsigned long long)predictor.pose_rejects(eye));
