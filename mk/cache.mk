@@ -49,22 +49,21 @@ CACHE_PF_HAVE  := $(wildcard $(CACHE_PF_RTL))
 CACHE_PF_DEPS  := $(if $(filter $(words $(CACHE_PF_RTL)),$(words $(CACHE_PF_HAVE))),$(CACHE_PF_BIN))
 
 # Every case runs even after a failure, and the target fails if any did
+# One target per case, so that the cases run side by side
+CACHE_RUNS := $(patsubst dv/tests/cases/%.txt,cache-run-%,$(CACHE_CASES) $(if $(CACHE_PF_DEPS),$(CACHE_PF_CASES)))
+
+cache-run-%: $(CACHE_BIN) $(CACHE_PF_DEPS)
+	@bin=$(CACHE_BIN); log=$(CACHE_BUILD)/$*.log; \
+	case $* in cache_pf_*) bin=$(CACHE_PF_BIN);; esac; \
+	$$bin dv/tests/cases/$*.txt $(SIM_RUN) > $$log 2>&1; rc=$$?; \
+	head -12 $$log; \
+	if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log; then echo "test-cache: $* failed"; exit 1; fi
+
 test-cache: $(CACHE_BIN) $(CACHE_PF_DEPS)
 	@if [ -z "$(CACHE_CASES)" ]; then echo "test-cache: no test cases found"; exit 1; fi
-	@status=0; \
-	if [ -z "$(CACHE_PF_DEPS)" ]; then \
-	  echo "test-cache: prefetch engine source missing, cases not run: $(CACHE_PF_CASES)"; status=1; \
-	fi; \
-	for case in $(CACHE_CASES) $(if $(CACHE_PF_DEPS),$(CACHE_PF_CASES)); do \
-	  bin=$(CACHE_BIN); log=$(CACHE_BUILD)/$$(basename $$case .txt).log; \
-	  case $$case in */cache_pf_*) bin=$(CACHE_PF_BIN);; esac; \
-	  $$bin $$case $(SIM_RUN) > $$log 2>&1; rc=$$?; \
-	  head -12 $$log; \
-	  if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log; then \
-	    echo "test-cache: $$case failed"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@if [ -z "$(CACHE_PF_DEPS)" ]; then \
+	  echo "test-cache: prefetch engine source missing, cases not run: $(CACHE_PF_CASES)"; exit 1; fi
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(CACHE_RUNS)
 
 lint-cache:
 	$(VERILATOR) --lint-only -Wall -Irtl --top-module vgm_texel_cache rtl/cache/vgm_cache_lint.vlt \
