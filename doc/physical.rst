@@ -12,11 +12,19 @@ Vignemale-LSR Physical Design
 
 Vignemale-LSR is synthesized for ASAP7 with the stock OpenROAD flow at a
 single 333 MHz clock (3,000 ps). Yosys reads the RTL through the slang front
-end, flattens each design and maps it to the RVT standard cells with the flow's
-speed script. The netlist is then timed by OpenSTA at the slow corner (SS,
-0.63 V, 100 C). The RAM wrappers have synthesis versions that build every
-array above 4,096 bits from the platform's SRAM and register-file macros, so
-synthesis sees no inferred memory.
+end and maps it to the RVT standard cells with ABC. Each netlist is then timed
+by OpenSTA at the slow corner (SS, 0.63 V, 100 C). The RAM wrappers have
+synthesis versions that build every array above 4,096 bits from the
+platform's SRAM and register-file macros, so synthesis sees no inferred
+memory.
+
+Every unit is synthesized on its own. Nine units are flattened and mapped by
+one ABC run each. The texel cache and the coordinate generator keep their
+large submodules, and ABC maps each of those separately. The top level is
+never synthesized as a whole. Its glue logic (the eye wrappers and the reset
+synchronizer) is synthesized with every unit as a black box, and OpenSTA links
+the glue to the unit netlists. Every path between units is therefore timed
+through the gates of the units it crosses.
 
 The flow is installed outside the repository and is found through
 ``$(FLOW_HOME)``. Its platform files (LEF, Liberty and the cell maps) are read
@@ -31,27 +39,60 @@ in place, and nothing from the flow is copied into the repository.
 The targets in the following table run outside CI. Every build goes to
 ``build/syn``.
 
-=======================  ===================================================================
-Target                   Action
-=======================  ===================================================================
-``make synth``           Synthesizes and times every unit and then ``vgm_lsr_top``, writes
-                         ``build/syn/summary.txt``, and fails if a design does not build or
-                         has negative setup slack
-``make syn-<design>``    The same for one design (``make syn-vgm_filter``)
-``make pnr``             Runs ``PNR_DESIGN`` (default ``vgm_regs``) through floorplan,
-                         placement, clock tree and routing
-``make syn-ramcheck``    Runs random traffic through the synthesis RAM wrappers and the
-                         behavioral ones side by side and compares every read
-``make syn-filelist``    Rewrites ``syn/vgm_lsr_syn.f`` from ``rtl/vgm_lsr.f``
-=======================  ===================================================================
+==========================  ================================================================
+Target                      Action
+==========================  ================================================================
+``make synth``              Runs ``syn-<unit>`` for every unit, then ``syn-vgm_lsr_top`` and
+                            ``syn-table``, and fails if a design does not finish or has
+                            negative setup slack
+``make syn-<unit>``         Synthesizes and times one unit (``make syn-vgm_filter``)
+``make syn-vgm_lsr_top``    Synthesizes the top-level glue and times the whole design from
+                            the unit netlists
+``make syn-table``          Writes ``build/syn/summary.txt``, the tables of section 5
+``make pnr``                Runs ``PNR_DESIGN`` (default ``vgm_regs``) through floorplan,
+                            placement, clock tree and routing
+``make syn-ramcheck``       Runs random traffic through the synthesis RAM wrappers and the
+                            behavioral ones side by side and compares every read
+``make syn-filelist``       Rewrites ``syn/vgm_lsr_syn.f`` from ``rtl/vgm_lsr.f``
+==========================  ================================================================
 
 ``syn/vgm_lsr_syn.f`` is ``rtl/vgm_lsr.f`` with ``vgm_ram_1p.sv`` and
 ``vgm_ram_1r1w.sv`` replaced by ``vgm_ram_1p_asap7.sv`` and
 ``vgm_ram_1r1w_asap7.sv``. The synthesis targets stop when the two lists
 differ in any other line.
 
-``SYN_THREADS`` (default 2) limits the threads of OpenROAD and OpenSTA. Yosys
-and ABC run in one thread.
+The variables in the following table control the runs.
+
+=================  ========  ==================================================================
+Variable           Default   Effect
+=================  ========  ==================================================================
+``SYN_THREADS``    2         Threads of OpenROAD and OpenSTA. Yosys and ABC run in one thread
+``SYN_TIMEOUT``    4h        Limit on the synthesis step of one design
+``SYN_UNITS``      all 11    Units of ``make synth`` and of the top-level netlist
+=================  ========  ==================================================================
+
+``make -j2 synth`` runs two units at once. The texel cache and the coordinate
+generator take most of the time, and every other unit finishes in a few
+minutes.
+
+Each design leaves one summary line in ``build/syn/sta/<design>.sum``, next to
+the flow log and the full timing report. The line holds either the figures of
+a finished run or the state of a run without figures, as listed in the
+following table. ``make syn-table`` fails when a summary or a section of its
+report is missing or cannot be parsed, and when a design has no figures or
+negative slack.
+
+=======================  ====================================================================
+State                    Meaning
+=======================  ====================================================================
+``started``              The run is going, or was stopped before it wrote a result
+``synthesis_failed``     The flow stopped with an error
+``synthesis_timeout``    The synthesis step was stopped at ``SYN_TIMEOUT``
+``timing_failed``        OpenSTA stopped with an error
+``units_missing=``       The top was not timed, because the listed units have no netlist,
+                         did not finish, or are older than the RTL
+``unlinked_cells=``      Cells of the top-level netlist found no library cell or unit
+=======================  ====================================================================
 
 2.2 Flow Settings
 -----------------
@@ -59,20 +100,23 @@ and ABC run in one thread.
 The settings in ``syn/config.mk`` that differ from the platform defaults are
 listed in the following table.
 
-=========================  ===========================  ==================================================
-Variable                   Value                        Reason
-=========================  ===========================  ==================================================
-``SYNTH_HDL_FRONTEND``     ``slang``                    SystemVerilog packages, structs and interfaces
-``SYNTH_ARGS``             ``-noabc``                   Faster adders and multipliers, see below
-``ADDER_MAP_FILE``         empty                        Adders from the flow's Kogge-Stone map
-``SYNTH_SLANG_ARGS``       ``--no-implicit-memories``   Shift registers stay flops, see below
-``CORNER``, ``CORNERS``    ``WC``, ``WC BC``            Setup at SS, hold at FF
-``WC_LIB_FILES``           SS cells and macros
-``BC_LIB_FILES``           FF cells and macros
-``ADDITIONAL_LEFS/LIBS``   the 18 macros of section 4
-``MACRO_PLACE_HALO``       ``2 2``                      Footprint used by the macro choice
-``GDS_ALLOW_EMPTY``        ``fake.*``                   The macros have no layout
-=========================  ===========================  ==================================================
+===========================  ===============================  ==================================================
+Variable                     Value                            Reason
+===========================  ===============================  ==================================================
+``SYNTH_HDL_FRONTEND``       ``slang``                        SystemVerilog packages, structs and interfaces
+``SYNTH_ARGS``               ``-noabc``                       Faster adders and multipliers, see below
+``ADDER_MAP_FILE``           empty                            Adders from the flow's Kogge-Stone map
+``SYNTH_SLANG_ARGS``         ``--no-implicit-memories``       Shift registers stay flops, see below
+``SYNTH_HIERARCHICAL``       1 for the cache and coordinates  One ABC run per large submodule, see below
+``SYNTH_MINIMUM_KEEP_SIZE``  1,000 for the same two           Submodules kept, in NAND2 equivalents
+``ABC_AREA``                 1 for ``vgm_coord_gen``          One mapping pass instead of five, see below
+``CORNER``, ``CORNERS``      ``WC``, ``WC BC``                Setup at SS, hold at FF
+``WC_LIB_FILES``             SS cells and macros
+``BC_LIB_FILES``             FF cells and macros
+``ADDITIONAL_LEFS/LIBS``     the 18 macros of section 4
+``MACRO_PLACE_HALO``         ``2 2``                          Footprint used by the macro choice
+``GDS_ALLOW_EMPTY``          ``fake.*``                       The macros have no layout
+===========================  ===============================  ==================================================
 
 ``-noabc`` was chosen on a small test design outside the repository, with a
 registered 32-bit adder and a 16x16 multiplier, synthesized both ways with
@@ -88,7 +132,42 @@ RAM wrappers hold storage that is not plain flops. Note that the flow's memory
 limit no longer catches a large array written outside a wrapper, so such an
 array shows up only as a rise in flop count.
 
-The macro Liberty files have one corner, which is read at both corners.
+Flat runs of ``vgm_texel_cache`` and ``vgm_coord_gen`` were stopped in ABC
+after 88 and 10 minutes, and ABC's run time grows faster than its input. The
+flat ABC input of the cache has about 218,000 gates and that of the
+coordinate generator about 539,000. Both designs are therefore synthesized
+hierarchically (``VGM_HIERARCHICAL`` in ``syn/config.mk``). Every submodule
+above 1,000 NAND2 equivalents keeps its own module and ABC run, smaller ones
+are flattened into their parent, and the netlist keeps the hierarchy. The
+cache is then mapped in 33 runs, of which the tag stage (108,403 gates) is the
+largest, and the whole cache synthesizes in about half an hour.
+
+The coordinate generator is also mapped with the flow's area script
+(``VGM_ABC_AREA``). The speed script repeats resynthesis and mapping five
+times. On the ABC input of the cache's tag stage the area script took
+6 minutes and reached a mapped delay of 1,036 ps, while the speed script had
+not finished after 15 minutes. Setup slack is still checked by OpenSTA on
+the result.
+
+2.3 Top Level
+-------------
+
+``make syn-vgm_lsr_top`` first checks that every unit in ``SYN_UNITS`` has a
+finished summary and a netlist newer than every RTL file. It then runs the flow
+on ``vgm_lsr_top`` with ``SYNTH_BLACKBOXES`` set to the units, which leaves the
+eye wrappers, the reset synchronizer and the wiring. Yosys writes each unit's
+parameters on its black-box instance, and OpenSTA does not read parameters in
+a netlist, so they are removed from a copy of the glue netlist. OpenSTA reads
+that copy with the eleven unit netlists and links them. The
+``EYE`` parameter of ``vgm_mesh_fetch`` is not used in its logic, so one
+netlist serves both eyes.
+
+Constants at the top are not propagated into the units, and unit outputs that
+nothing reads keep their logic, so the top is timed slightly pessimistically.
+
+For every unit instance the report gives the worst path that enters the unit
+and leaves it without passing a flop. Such a path continues in the units on
+both sides, and these are the paths that no unit run can time.
 
 3. Constraints
 ==============
@@ -110,14 +189,19 @@ Input drive                 BUFx2
 Output load                 4 fF
 ==========================  ==========  ===========================================================
 
-The only exception is a false path from ``rst_n``. The reset is asserted
-asynchronously, and its release is retimed by ``vgm_reset_sync`` at the top
-level, whose output is timed as a normal launch. A unit run therefore does not
-time its own reset release.
+The only exception in the SDC is a false path from ``rst_n``. The reset is
+asserted asynchronously, and its release is retimed by ``vgm_reset_sync`` at
+the top level. A unit run therefore does not time its own reset release.
 
 Timing after synthesis checks data pins only. The reset net has no buffer
 tree before placement, so recovery and removal checks are disabled in
-``syn/scripts/sta_synth.tcl`` and left to the layout run.
+``syn/scripts/sta_synth.tcl`` and left to the layout run. For the same reason
+that script cuts every path from ``vgm_reset_sync`` at the top level. The
+synchronized reset also gates the ready outputs of several units, but before
+placement it drives thousands of pins from one inverter and took more than
+7 ns, a figure that only the buffered net of the layout run can replace.
+Together with the ``rst_n`` exception, reset is thus a data input of no
+timed path after synthesis.
 
 4. RAM Mapping
 ==============

@@ -17,7 +17,7 @@ SYN_FLOW = env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp $(MAKE) --no-print-directory \
 
 SYN_RESULTS = $(SYN_BUILD)/results/asap7/$(1)/base
 
-.PHONY: synth pnr syn-filelist syn-filelist-check syn-table
+.PHONY: synth pnr syn-filelist syn-filelist-check syn-table syn-$(SYN_TOP)
 
 # -----------------------------------------------------------------------------
 # File list
@@ -36,38 +36,85 @@ syn-filelist-check:
 # -----------------------------------------------------------------------------
 # Synthesis and slow-corner timing, one design per run
 # -----------------------------------------------------------------------------
+# Each design leaves build/syn/sta/<design>.sum. It reads "started" while the
+# run is going, so a run that was stopped is never mistaken for a result.
+SYN_TIMEOUT ?= 4h
+SYN_STA      = sta -no_init -no_splash -threads $(SYN_THREADS) -exit syn/scripts/sta_synth.tcl
+SYN_LIBS_OF  = $$($(SYN_FLOW) DESIGN_NAME=$(1) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+SYN_SOURCES  = $(shell grep -v '^\s*$$' syn/vgm_lsr_syn.f)
+
 syn-%: syn-filelist-check
 	@mkdir -p $(SYN_BUILD)/sta
-	@rm -f $(SYN_BUILD)/sta/$*.sum
+	@echo "SUMMARY $* started" > $(SYN_BUILD)/sta/$*.sum
 	@$(SYN_FLOW) DESIGN_NAME=$* clean_synth > /dev/null
-	$(SYN_FLOW) DESIGN_NAME=$* synth > $(SYN_BUILD)/sta/$*.flow.log 2>&1 \
-	  || { tail -n 30 $(SYN_BUILD)/sta/$*.flow.log; \
-	       echo "SUMMARY $* synthesis_failed" > $(SYN_BUILD)/sta/$*.sum; exit 1; }
-	SYN_LIBS="$$($(SYN_FLOW) DESIGN_NAME=$* print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	SYN_NETLIST=$(call SYN_RESULTS,$*)/1_2_yosys.v SYN_DESIGN=$* SYN_SDC=syn/constraint.sdc \
-	  sta -no_init -no_splash -threads $(SYN_THREADS) -exit syn/scripts/sta_synth.tcl \
-	  > $(SYN_BUILD)/sta/$*.rpt 2>&1 \
+	timeout $(SYN_TIMEOUT) $(SYN_FLOW) DESIGN_NAME=$* synth > $(SYN_BUILD)/sta/$*.flow.log 2>&1; \
+	  status=$$?; [ $$status -eq 0 ] && exit 0; tail -n 30 $(SYN_BUILD)/sta/$*.flow.log; \
+	  result=synthesis_failed; [ $$status -eq 124 ] && result=synthesis_timeout; \
+	  echo "SUMMARY $* $$result" > $(SYN_BUILD)/sta/$*.sum; exit 1
+	SYN_LIBS="$(call SYN_LIBS_OF,$*)" SYN_NETLIST=$(call SYN_RESULTS,$*)/1_2_yosys.v \
+	  SYN_DESIGN=$* SYN_SDC=syn/constraint.sdc $(SYN_STA) > $(SYN_BUILD)/sta/$*.rpt 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/sta/$*.rpt; \
 	       echo "SUMMARY $* timing_failed" > $(SYN_BUILD)/sta/$*.sum; exit 1; }
 	@grep '^SUMMARY' $(SYN_BUILD)/sta/$*.rpt > $(SYN_BUILD)/sta/$*.sum \
 	  || { echo "SUMMARY $* no_summary" > $(SYN_BUILD)/sta/$*.sum; exit 1; }
 	@cat $(SYN_BUILD)/sta/$*.sum
 
-# Every unit, then the whole top. A design that fails to build or to meet
-# setup makes the target fail after the table is written.
+# The top is timed from the units' own netlists. Only the glue (the eye
+# wrappers and the reset synchronizer) is synthesized here, with every unit
+# a black box, and OpenSTA links the glue to the unit netlists. Every unit
+# must have finished on the current RTL first. Yosys writes the unit
+# parameters on each black-box instance, which the OpenSTA netlist reader
+# rejects, so the glue is timed from a copy without them.
+SYN_TOP_GLUE     = $(SYN_BUILD)/sta/$(SYN_TOP).glue.v
+SYN_TOP_NETLISTS = $(foreach unit,$(SYN_UNITS),$(call SYN_RESULTS,$(unit))/1_2_yosys.v) \
+                   $(SYN_TOP_GLUE)
+
+syn-$(SYN_TOP): syn-filelist-check
+	@mkdir -p $(SYN_BUILD)/sta
+	@echo "SUMMARY $(SYN_TOP) started" > $(SYN_BUILD)/sta/$(SYN_TOP).sum
+	@missing=""; for unit in $(SYN_UNITS); do \
+	  netlist=$(SYN_BUILD)/results/asap7/$$unit/base/1_2_yosys.v; \
+	  if ! grep -q ' slack=' $(SYN_BUILD)/sta/$$unit.sum 2> /dev/null || [ ! -f $$netlist ] \
+	     || [ -n "$$(find $(SYN_SOURCES) -newer $$netlist | head -n 1)" ]; then \
+	    missing="$$missing,$$unit"; \
+	  fi; \
+	done; \
+	if [ -n "$$missing" ]; then \
+	  echo "SUMMARY $(SYN_TOP) units_missing=$${missing#,}" | tee $(SYN_BUILD)/sta/$(SYN_TOP).sum; \
+	  exit 1; \
+	fi
+	@$(SYN_FLOW) DESIGN_NAME=$(SYN_TOP) clean_synth > /dev/null
+	$(SYN_FLOW) DESIGN_NAME=$(SYN_TOP) SYNTH_BLACKBOXES="$(SYN_UNITS)" \
+	  $(abspath $(call SYN_RESULTS,$(SYN_TOP)))/1_2_yosys.v > $(SYN_BUILD)/sta/$(SYN_TOP).flow.log 2>&1 \
+	  || { tail -n 30 $(SYN_BUILD)/sta/$(SYN_TOP).flow.log; \
+	       echo "SUMMARY $(SYN_TOP) synthesis_failed" > $(SYN_BUILD)/sta/$(SYN_TOP).sum; exit 1; }
+	perl -0pe 's/ #\(\n(\s*\.\w+\([^()\n]*\),?\n)*\s*\)//g' \
+	  $(call SYN_RESULTS,$(SYN_TOP))/1_2_yosys.v > $(SYN_TOP_GLUE)
+	SYN_LIBS="$(call SYN_LIBS_OF,$(SYN_TOP))" SYN_NETLIST="$(SYN_TOP_NETLISTS)" \
+	  SYN_DESIGN=$(SYN_TOP) SYN_UNITS="$(SYN_UNITS)" SYN_SDC=syn/constraint.sdc \
+	  $(SYN_STA) > $(SYN_BUILD)/sta/$(SYN_TOP).rpt 2>&1 \
+	  || { tail -n 30 $(SYN_BUILD)/sta/$(SYN_TOP).rpt; \
+	       echo "SUMMARY $(SYN_TOP) timing_failed" > $(SYN_BUILD)/sta/$(SYN_TOP).sum; exit 1; }
+	@grep '^SUMMARY' $(SYN_BUILD)/sta/$(SYN_TOP).rpt > $(SYN_BUILD)/sta/$(SYN_TOP).sum \
+	  || { echo "SUMMARY $(SYN_TOP) no_summary" > $(SYN_BUILD)/sta/$(SYN_TOP).sum; exit 1; }
+	@grep '^THROUGH' $(SYN_BUILD)/sta/$(SYN_TOP).rpt > $(SYN_BUILD)/sta/$(SYN_TOP).through || true
+	@cat $(SYN_BUILD)/sta/$(SYN_TOP).sum
+
+# Every unit, then the top. Units run in parallel under make -j. A design
+# that fails to build or to meet setup makes the target fail after the table
+# is written.
 synth: syn-filelist-check
 	@rm -f $(SYN_BUILD)/sta/*.sum
-	@status=0; for design in $(SYN_UNITS) $(SYN_TOP); do \
-	  $(MAKE) --no-print-directory syn-$$design || status=1; \
-	done; \
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(addprefix syn-,$(SYN_UNITS)) || status=1; \
+	$(MAKE) --no-print-directory syn-$(SYN_TOP) || status=1; \
 	$(MAKE) --no-print-directory syn-table || status=1; exit $$status
 
 syn-table:
-	@for design in $(SYN_UNITS) $(SYN_TOP); do \
-	  cat $(SYN_BUILD)/sta/$$design.sum 2>/dev/null || echo "SUMMARY $$design no_result"; \
-	done | tee $(SYN_BUILD)/summary.txt
-	@! grep -v 'slack=[0-9]' $(SYN_BUILD)/summary.txt > /dev/null \
-	  || { echo "synth: designs failing or missing, see $(SYN_BUILD)/summary.txt"; exit 1; }
+	@mkdir -p $(SYN_BUILD)
+	python3 syn/scripts/syn_table.py --sta $(SYN_BUILD)/sta --top $(SYN_TOP) \
+	  $(SYN_UNITS) $(SYN_TOP) \
+	  > $(SYN_BUILD)/summary.txt; status=$$?; cat $(SYN_BUILD)/summary.txt; exit $$status
 
 # -----------------------------------------------------------------------------
 # Place and route of one small unit

@@ -28,6 +28,27 @@ export ADDER_MAP_FILE     =
 export SYNTH_SLANG_ARGS   = --no-implicit-memories
 
 # -----------------------------------------------------------------------------
+# Per-design synthesis
+# -----------------------------------------------------------------------------
+# A flat ABC run of the texel cache was stopped after 88 minutes without a
+# result, and the coordinate generator is larger still. These designs keep
+# every submodule above SYNTH_MINIMUM_KEEP_SIZE as a module of its own, so ABC
+# maps each one separately and the netlist keeps that hierarchy.
+VGM_HIERARCHICAL ?= vgm_texel_cache vgm_coord_gen
+
+# The coordinate generator is mapped with the area script, whose one mapping
+# pass is several times faster than the five of the speed script.
+VGM_ABC_AREA     ?= vgm_coord_gen
+
+ifneq ($(filter $(DESIGN_NAME),$(VGM_HIERARCHICAL)),)
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000
+endif
+ifneq ($(filter $(DESIGN_NAME),$(VGM_ABC_AREA)),)
+export ABC_AREA                = 1
+endif
+
+# -----------------------------------------------------------------------------
 # Corners and macros
 # -----------------------------------------------------------------------------
 # The macro views have one timing corner, which is used at both corners.
