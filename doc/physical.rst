@@ -196,12 +196,15 @@ the top level. A unit run therefore does not time its own reset release.
 Timing after synthesis checks data pins only. The reset net has no buffer
 tree before placement, so recovery and removal checks are disabled in
 ``syn/scripts/sta_synth.tcl`` and left to the layout run. For the same reason
-that script cuts every path from ``vgm_reset_sync`` at the top level. The
-synchronized reset also gates the ready outputs of several units, but before
-placement it drives thousands of pins from one inverter and took more than
-7 ns, a figure that only the buffered net of the layout run can replace.
-Together with the ``rst_n`` exception, reset is thus a data input of no
-timed path after synthesis.
+that script disables the timing arcs of ``vgm_reset_sync`` at the top level.
+The synchronized reset also gates the ready outputs of several units, but
+before placement it drives thousands of pins from one inverter, with more
+than 7 ns of delay and a slew that spreads into every gate it reaches. Only
+the buffered net of the layout run gives a meaningful figure. After
+synthesis, reset is therefore the start of no timed path, at the top level as
+in the unit runs. In a unit run ``rst_n`` is still driven like every other
+input, so its slew reaches the gates that it shares with data paths, and those
+paths come out slightly pessimistic.
 
 4. RAM Mapping
 ==============

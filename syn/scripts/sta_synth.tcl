@@ -27,12 +27,13 @@ if {$unlinked > 0} {
 set sta_recovery_removal_checks_enabled 0
 
 # The synchronized reset also gates ready outputs, but before placement it
-# drives thousands of pins from one cell and its delay means nothing. Paths
-# from the synchronizer are cut here and timed in layout, as the unit runs
-# cut rst_n.
+# drives thousands of pins from one cell, and its delay and slew mean nothing.
+# The synchronizer's arcs are disabled rather than its paths cut, because a
+# false path would still spread the reset's slew into every gate it meets.
+# The layout run times the buffered net.
 set reset_sync [get_cells -quiet u_reset_sync.*]
 if {[llength $reset_sync] > 0} {
-  set_false_path -from $reset_sync
+  set_disable_timing $reset_sync
 }
 
 proc path_text {path} {
