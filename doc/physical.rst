@@ -71,9 +71,18 @@ Variable           Default   Effect
 ``SYN_UNITS``      all 11    Units of ``make synth`` and of the top-level netlist
 =================  ========  ==================================================================
 
-``make -j2 synth`` runs two units at once. The texel cache and the coordinate
-generator take most of the time, and every other unit finishes in a few
-minutes.
+``make -j2 synth`` runs two units at once. The run times of the released
+design on a shared eight-core machine, with two threads per run and other
+runs going, are listed in the following table.
+
+==============================  ==========  ============================================
+Target                          Time (min)  Note
+==============================  ==========  ============================================
+``make syn-vgm_coord_gen``      33          29 of them in Yosys and ABC
+``make syn-vgm_texel_cache``    23          21 of them in Yosys and ABC
+Nine other ``syn-<unit>``       15          In sequence, ``vgm_filter`` longest at 5
+``make syn-vgm_lsr_top``        41          Almost all in OpenSTA, 11 GB of memory
+==============================  ==========  ============================================
 
 Each design leaves one summary line in ``build/syn/sta/<design>.sum``, next to
 the flow log and the full timing report. The line holds either the figures of
@@ -132,22 +141,40 @@ RAM wrappers hold storage that is not plain flops. Note that the flow's memory
 limit no longer catches a large array written outside a wrapper, so such an
 array shows up only as a rise in flop count.
 
-Flat runs of ``vgm_texel_cache`` and ``vgm_coord_gen`` were stopped in ABC
-after 88 and 10 minutes, and ABC's run time grows faster than its input. The
-flat ABC input of the cache has about 218,000 gates and that of the
-coordinate generator about 539,000. Both designs are therefore synthesized
-hierarchically (``VGM_HIERARCHICAL`` in ``syn/config.mk``). Every submodule
-above 1,000 NAND2 equivalents keeps its own module and ABC run, smaller ones
-are flattened into their parent, and the netlist keeps the hierarchy. The
-cache is then mapped in 33 runs, of which the tag stage (108,403 gates) is the
-largest, and the whole cache synthesizes in about half an hour.
+Flat runs of ``vgm_texel_cache`` and ``vgm_coord_gen`` spend most of their
+time in one ABC run over the whole design, whose input has about 218,000 and
+539,000 gates, and ABC's run time grows faster than its input. Both designs
+are therefore synthesized hierarchically (``VGM_HIERARCHICAL`` in
+``syn/config.mk``). Every submodule above 1,000 NAND2 equivalents keeps its
+own module and ABC run, smaller ones are flattened into their parent, and the
+netlist keeps the hierarchy. The cache is then mapped in 33 runs, of which
+the tag stage (108,403 gates) is the largest, and the coordinate generator in
+78. The coordinate generator is also mapped with the flow's area script
+(``VGM_ABC_AREA``), because the speed script repeats resynthesis and mapping
+five times. On the ABC input of the cache's tag stage the area script took
+6 minutes and reached a mapped delay of 1,036 ps, while the speed script took
+more than 15 minutes.
 
-The coordinate generator is also mapped with the flow's area script
-(``VGM_ABC_AREA``). The speed script repeats resynthesis and mapping five
-times. On the ABC input of the cache's tag stage the area script took
-6 minutes and reached a mapped delay of 1,036 ps, while the speed script had
-not finished after 15 minutes. Setup slack is still checked by OpenSTA on
-the result.
+The released design was synthesized both ways, and the results are compared
+in the following table. Synthesis time is that of the Yosys step on a shared
+machine, with other runs going. An empty ``VGM_HIERARCHICAL`` and
+``VGM_ABC_AREA`` in the environment select the flat runs.
+
+===================  ============  ==========  =========  ==========  ==========
+Design               Synthesis     Time (min)  Cells      Area (um2)  Slack (ps)
+===================  ============  ==========  =========  ==========  ==========
+``vgm_texel_cache``  flat, speed   58          298,346    141,320     636.5
+``vgm_texel_cache``  hierarchical  21          320,555    143,479     365.1
+``vgm_coord_gen``    flat, speed   68          563,530    76,261      681.6
+``vgm_coord_gen``    hierarchical  29          920,514    112,674     1,270.6
+===================  ============  ==========  =========  ==========  ==========
+
+The hierarchical runs take well under half the time. Earlier flat runs on a
+busier machine were stopped in ABC after 88 and 10 minutes without a result.
+Module boundaries stop constant propagation and logic sharing, so the
+hierarchical coordinate generator has 63% more cells than the flat one, and
+the cache loses 271 ps of slack. Both still meet timing. A flat run gives the
+better netlist for layout wherever its time can be afforded.
 
 2.3 Top Level
 -------------
@@ -272,40 +299,65 @@ shape passed.
 5.1 Synthesis and Timing
 ------------------------
 
-Each unit was built with ``make syn-<design>``, the step that ``make synth``
-runs for every design, and the results are listed in the following table.
-The cell count includes macros, and the area is the Liberty area of cells and
-macros before placement. The slack is the worst setup slack at the slow corner
-with ideal clocks and without wire load, and its path is given by start and
-end point. Failing counts the endpoints with negative slack. Internal is the
-worst slack between flops and macros alone, away from the port budgets of
-section 3.
+Each unit row of the following table was produced by ``make syn-<unit>`` for
+that unit, and the top row by ``make syn-vgm_lsr_top``. The cell count
+includes macros, and the area is the Liberty area of cells and macros before
+placement. The slack is the worst setup slack at the slow corner with ideal
+clocks and without wire load, and its path is given by start and end point.
+Failing counts the endpoints with negative slack. Internal is the worst slack
+between flops and macros alone, away from the port budgets of section 3.
 
-===================  ======  ======  ==========  ==========  =======  =============  ========================================================
-Design               Cells   Macros  Area (um2)  Slack (ps)  Failing  Internal (ps)  Critical path
-===================  ======  ======  ==========  ==========  =======  =============  ========================================================
-``vgm_timing``       6,483   0       841         482.6       0        1,680.6        ``regs_timing_cfg[236]`` to ``timing_rollover``
-``vgm_pose``         29,768  0       4,652       730.1       0        1,998.9        ``pose_eye`` to ``pose_ready``
-``vgm_axi_rd``       2,208   0       272         677.4       0        2,516.5        ``mesh_axi_req_valid[0]`` to ``axi_cache_fill_ready[1]``
-``vgm_mesh_fetch``   4,864   8       2,834       1,056.1     0        2,061.0        ``axi_mesh_beat[260]`` to ``tag_word_q[47]/D``
-``vgm_coord_gen``                                                                    synthesis not finished
-``vgm_texel_cache``                                                                  synthesis not finished
-``vgm_filter``       58,842  0       6,305       1,468.5     0        1,517.1        ``cache_filter_window[2110]`` to ``texel_s1[218]/D``
-``vgm_line_buffer``  6,975   24      9,227       696.1       0        2,174.5        ``filter_lb_pair[78]`` to ``lb_filter_ready``
-``vgm_slice_enc``    5,526   5       2,328       946.0       0        1,595.7        ``lb_enc_line[4]`` to ``chunk_words_q[8]/D``
-``vgm_packer``       7,259   0       951         748.5       0        900.4          ``enc_pack_chunk_avail[0]`` to ``pack_enc_rd_en[0]``
-``vgm_regs``         6,934   0       978         1,416.0     0        2,172.6        ``s_axil_awaddr[9]`` to ``epoch_q[31]/D``
-``vgm_lsr_top``                                                                      not run
-===================  ======  ======  ==========  ==========  =======  =============  ========================================================
+===================  =========  =======  ======  ==========  ==========  =======  =============  ================================================================
+Design               Cells      Flops    Macros  Area (um2)  Slack (ps)  Failing  Internal (ps)  Critical path
+===================  =========  =======  ======  ==========  ==========  =======  =============  ================================================================
+``vgm_timing``       6,483      669      0       841         482.6       0        1,680.6        ``regs_timing_cfg[236]`` to ``timing_rollover``
+``vgm_pose``         29,768     6,748    0       4,652       730.1       0        1,998.9        ``pose_eye`` to ``pose_ready``
+``vgm_axi_rd``       2,208      321      0       272         677.4       0        2,516.5        ``mesh_axi_req_valid[0]`` to ``axi_cache_fill_ready[1]``
+``vgm_mesh_fetch``   4,864      697      8       2,834       1,056.1     0        2,061.0        ``axi_mesh_beat[260]`` to ``tag_word_q[47]/D``
+``vgm_coord_gen``    920,514    69,103   0       112,674     1,270.6     0        1,744.6        ``cache_coord_ready`` to ``u_divide/shift1_q[5]/D``
+``vgm_texel_cache``  320,555    42,382   78      143,479     365.1       0        365.1          ``u_window/s_fp_q[136]`` to ``u_tag/line_valid_q[1214]/D``
+``vgm_filter``       58,842     1,748    0       6,305       1,468.5     0        1,517.1        ``cache_filter_window[2110]`` to ``texel_s1[218]/D``
+``vgm_line_buffer``  6,975      1,143    24      9,227       696.1       0        2,174.5        ``filter_lb_pair[78]`` to ``lb_filter_ready``
+``vgm_slice_enc``    5,487      770      5       2,328       1,067.5     0        1,613.7        ``lb_enc_line[3]`` to ``chunk_words_q[7]/D``
+``vgm_packer``       6,882      866      0       909         748.5       0        930.6          ``enc_pack_chunk_avail[0]`` to ``pack_enc_rd_en[0]``
+``vgm_regs``         6,934      1,150    0       978         1,416.0     0        2,172.6        ``s_axil_awaddr[9]`` to ``epoch_q[31]/D``
+``vgm_lsr_top``      2,733,041  247,597  260     577,065     365.1       0        365.1          same path in ``g_eye[0].u_eye.u_texel_cache``
+===================  =========  =======  ======  ==========  ==========  =======  =============  ================================================================
 
-Every unit that finished meets 3,000 ps at this stage. The worst paths of
-``vgm_timing``, ``vgm_pose``, ``vgm_axi_rd``, ``vgm_line_buffer`` and
-``vgm_packer`` run combinationally from an input port to an output port, so at the top level they
-join paths in the neighboring units and are timed only by a top-level run.
-The tightest path inside a unit is the frame CRC of ``vgm_packer``
-(``m_axis_tdata`` to ``pack_regs_frame_crc``, 900.4 ps).
+Every design meets 3,000 ps at this stage. The tightest path runs inside the
+texel cache, from the window stage to the line valid bits of the tag stage,
+and it is also the worst path of the top level. The coordinate generator's
+worst path starts at ``cache_coord_ready``, which stalls every stage of its
+pipeline and comes from a flop in the cache. In the top-level netlist the
+coordinate generator appears twice and holds about two thirds of the
+design's cells.
 
-5.2 Place and Route
+5.2 Paths Between Units
+-----------------------
+
+The worst path through each unit instance of eye 0 and of the shared units,
+entering the unit and leaving it without passing a flop, is listed in the
+following table from ``make syn-vgm_lsr_top``. Eye 1 gives the same paths
+within 5 ps. The register block, coordinate generator, texel cache, filter,
+mesh fetcher and slice encoders have no such path.
+
+=======================  ==========  ===============================================================================================
+Unit instance            Slack (ps)  Path
+=======================  ==========  ===============================================================================================
+``u_pose``               758.7       ``pose_eye`` port to the ``pose_ready`` port
+``u_axi_rd``             1,280.5     ``m_axi_arready`` port through the arbiter to ``u_texel_cache/u_mshr/issue_count_q[6]/D``
+``u_timing``             1,635.7     ``u_regs/regs_eye_cfg[236]`` through the band outputs to ``u_pose/u_table.newer_q[12]/D``
+``u_line_buffer``        1,881.8     ``u_filter/u_out_fifo.rd_ptr_q[1]`` through ``lb_filter_ready`` to ``u_filter/filter_cache_ready/D``
+``u_packer``             2,130.6     ``u_slice_enc/enc_pack_chunk_avail`` through ``pack_enc_rd_en`` to ``u_rate_buffer.read_ptr_q[7]/D``
+=======================  ==========  ===============================================================================================
+
+Every path between units meets timing with at least 758.7 ps of slack. The
+ready of the pose unit is a path from port to port, which the port budgets of
+section 3 and the clock uncertainty limit to 1,100 ps of logic. The ready of
+the line buffer and the read enables of the packer leave 1,881.8 ps and
+2,130.6 ps, so no RTL change is needed for timing after synthesis.
+
+5.3 Place and Route
 -------------------
 
 ``make pnr`` ran ``vgm_regs`` through floorplan, placement, clock tree
