@@ -187,7 +187,9 @@ parameters on its black-box instance, and OpenSTA does not read parameters in
 a netlist, so they are removed from a copy of the glue netlist. OpenSTA reads
 that copy with the eleven unit netlists and links them. The
 ``EYE`` parameter of ``vgm_mesh_fetch`` is not used in its logic, so one
-netlist serves both eyes.
+netlist serves both eyes. A unit whose instances differ in a parameter that
+changes its logic would need one netlist per parameter set, which this flow
+does not build.
 
 Constants at the top are not propagated into the units, and unit outputs that
 nothing reads keep their logic, so the top is timed slightly pessimistically.
