@@ -91,7 +91,7 @@ syn-$(SYN_TOP): syn-filelist-check
 	perl -0pe 's/ #\(\n(\s*\.\w+\([^()\n]*\),?\n)*\s*\)//g' \
 	  $(call SYN_RESULTS,$(SYN_TOP))/1_2_yosys.v > $(SYN_TOP_GLUE)
 	SYN_LIBS="$(call SYN_LIBS_OF,$(SYN_TOP))" SYN_NETLIST="$(SYN_TOP_NETLISTS)" \
-	  SYN_DESIGN=$(SYN_TOP) SYN_UNITS="$(SYN_UNITS)" SYN_SDC=syn/constraint.sdc \
+	  SYN_DESIGN=$(SYN_TOP) SYN_THROUGH_UNITS="$(SYN_UNITS)" SYN_SDC=syn/constraint.sdc \
 	  $(SYN_STA) > $(SYN_BUILD)/sta/$(SYN_TOP).rpt 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/sta/$(SYN_TOP).rpt; \
 	       echo "SUMMARY $(SYN_TOP) timing_failed" > $(SYN_BUILD)/sta/$(SYN_TOP).sum; exit 1; }

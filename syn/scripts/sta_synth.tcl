@@ -57,14 +57,14 @@ report_wns -digits 1
 # At the top, a path that enters a unit and leaves it without a flop joins
 # logic in the units on either side. Each unit instance gets its worst such
 # path, printed in full.
-if {[info exists ::env(SYN_UNITS)]} {
+if {[info exists ::env(SYN_THROUGH_UNITS)]} {
   set units [get_cells -filter "is_hierarchical == 1" *]
   if {[llength $units] == 0} {
     puts "SUMMARY $::env(SYN_DESIGN) no_unit_instances"
     exit 1
   }
   foreach unit $units {
-    if {[lsearch -exact $::env(SYN_UNITS) [get_property $unit ref_name]] < 0} {
+    if {[lsearch -exact $::env(SYN_THROUGH_UNITS) [get_property $unit ref_name]] < 0} {
       continue
     }
     set name    [get_full_name $unit]
