@@ -131,7 +131,7 @@ pnr: syn-filelist-check
 # macro models built from two templates. Shapes are DEPTHxWIDTH, those of the
 # design plus a few that select other macros or flops.
 RAMCHECK_DIR    := $(SYN_BUILD)/ramcheck
-RAMCHECK_1P     := 128x670 256x512 270x60 540x32 2048x39 64x256 16x8
+RAMCHECK_1P     := 128x670 256x512 270x60 540x32 2048x39 64x256 16x8 1024x161 128x952
 RAMCHECK_1R1W   := 64x256 192x256 256x64 256x107 8x288
 RAMCHECK_MACROS := $(sort $(shell grep -o 'fake[a-z0-9]*_[0-9]*x[0-9]*' syn/config.mk))
 
@@ -153,7 +153,7 @@ syn-ramcheck:
 	    -Wno-style --top-module vgm_ram_asap7_tb -Mdir $$dir \
 	    -GDEPTH=$${shape%x*} -GWIDTH=$${shape#*x} -GTWO_PORT=$$two \
 	    $(RAMCHECK_DIR)/ref_ram_1p.sv $(RAMCHECK_DIR)/ref_ram_1r1w.sv \
-	    rtl/common/vgm_ram_1p_asap7.sv rtl/common/vgm_ram_1r1w_asap7.sv \
+	    rtl/common/vgm_ram_asap7_pkg.sv rtl/common/vgm_ram_1p_asap7.sv rtl/common/vgm_ram_1r1w_asap7.sv \
 	    $(RAMCHECK_DIR)/models/*.sv syn/tb/vgm_ram_asap7_tb.sv > $$dir.log 2>&1 \
 	    || { echo "FAIL $$case does not build, see $$dir.log"; status=1; continue; }; \
 	  result=$$($$dir/Vvgm_ram_asap7_tb +verilator+rand+reset+2 | grep -E '^(PASS|FAIL)'); \
