@@ -35,26 +35,26 @@ in the ASAP7 reference flow.
 
 ## Features
 
-The table below lists what this release holds. Items marked "not built" are on
-the known-issues list.
+The table below lists what this release holds. Every item is built; the
+known-issues list says where a target is missed or a run was not made.
 
 | Feature | State |
 |---|---|
 | Two eye pipelines, shared registers, pose unit and AXI4 read master | built |
-| Raster timing, encode slots, band job issue ahead of scanout, frame rollover | built |
-| Pose intake with sequence and stale checks, eight-entry table per eye | built |
-| Per-line homography interpolation | not built |
-| Mesh rows fetched per band into a three-row buffer | built |
+| Raster timing, encode slots, band job issue ahead of scanout, frame rollover, 2-bit frame tags | built |
+| Pose intake with sequence and stale checks, table replacement, disabled-eye drop, first pose after reset or enable | built |
+| Per-line homography interpolation, restarting at band 0 and at the flip band | built |
+| Mesh rows fetched ahead into a four-row buffer, shared by the pixel path and the prefetch trace | built |
 | Exact coordinates, correctly rounded 16.8, two pixels per clock | built |
-| Texel cache, 256 KiB, 4-way, four parity banks, 64 pooled MSHRs, out-of-order fills | built |
-| Lookahead and flip prefetch, tile poisoning | not built |
-| Bilinear filter with clamp and border modes | built |
-| Line buffer with deadline check and copy-above on a miss | built |
-| Slice encoder: YCoCg-R, MED prediction, fixed quantizer, midpoint mode | built |
-| Variable-length coding, flat mode, adaptive quantizer, rate control | not built |
-| Chunk packer with TUSER markers and copy-above chunks | built |
+| Prefetch trace of 16-pixel segments per channel, lookahead lines ahead and for an armed flip | built |
+| Texel cache, 4,096 shared tags, three channel arrays (240 KiB), three channel windows per pair, 64 pooled MSHRs | built |
+| Lookahead and flip prefetch with pins, tile poisoning | built |
+| Bilinear filter per channel window with clamp and border modes | built |
+| Line buffer with deadline check, copy-above on a miss, stale-pair discard | built |
+| Slice encoder: YCoCg-R, MED, adaptive quantizer, predicted, midpoint and flat modes, VLC, rate control | built |
+| Chunk packer with TUSER markers, copy-above chunks, runs of missed lines, whole-frame drop past its bound | built |
 | Frame CRC-32 per eye in FRAME_CRC | built |
-| Shadow and pending register banks, commit and epoch sequencer | not built |
+| Shadow, pending and active register banks, commit and epoch sequencer, held 40-bit addresses, counters | built |
 
 ## Build and test
 
