@@ -51,6 +51,8 @@ struct Bench {
   uint64_t             beats = 0;
   int                  last_beat_tag = -1, tag_switches = 0, early_rows = 0;
   uint64_t             trace_reads = 0, trace_timeouts = 0;
+  std::vector<std::vector<bool>> rows_fetched;   // per frame, rows with a request this pass
+  int                  busy_rollovers = 0;
 
   void error(const char* what) {
     if (errors < 20) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what);
@@ -151,7 +153,9 @@ int main(int argc, char** argv) {
   bool t_active = false, t_reading = false;
   int  t_frame = 0, t_line = 0, t_settle = 0, t_left = 0, t_wait = 0;
   reads = error_reads = 0;
-  tb.error_pulses = tb.early_rows = 0;
+  tb.error_pulses = tb.early_rows = tb.busy_rollovers = 0;
+  tb.rows_fetched.clear();
+  for (const Frame& f : tb.frames) tb.rows_fetched.emplace_back(f.rows(), false);
 
   while (frame < int(tb.frames.size())) {
     if (pass == 0 && frame == 1 && line >= 40 && !tb.bursts.empty()) break;
@@ -163,12 +167,18 @@ int main(int argc, char** argv) {
     const Frame& fr = tb.frames[frame];
 
     // Rollover for frame 0 at the start, and for frame f + 1 during the last
-    // band of frame f, as the timing unit issues it. In frame 1 it comes while
-    // the consumer is still four bands behind, so the fetcher holds the next
-    // frame's configuration until its own last row has been allocated.
+    // band of frame f, as the timing unit issues it. In frame 1 it comes in
+    // band 0, while the four rows held are 0 to 3 and row 4 cannot be fetched
+    // yet. The fetcher must hold the next frame's configuration until row 4
+    // of frame 1 has been allocated, and only then fetch the new mesh.
     top->timing_mesh_rollover = 0;
-    int rollover_line = fr.v - 16 - (frame == 1 ? 64 : 0);
+    int rollover_line = frame == 1 ? 16 : fr.v - 16;
     if (rollovers == 0 || (rollovers == frame + 1 && line >= rollover_line && rollovers < int(tb.frames.size()))) {
+      if (rollovers > 0) {
+        bool rows_left = false;
+        for (bool fetched : tb.rows_fetched[frame]) rows_left = rows_left || !fetched;
+        if (rows_left) tb.busy_rollovers++;
+      }
       set_cfg(tb.frames[rollovers]);
       top->timing_mesh_rollover = 1;
       rollovers++;
@@ -305,6 +315,7 @@ int main(int argc, char** argv) {
         b.ready_cycle = tb.cycle + rand_int(20, 200);
         b.error = (r == tb.frames[f].error_row) && addr == tb.frames[f].base + uint64_t(r) * tb.frames[f].pitch;
         tb.bursts.push_back(b);
+        tb.rows_fetched[f][r] = true;
         if (f > frame) tb.early_rows++;
       }
     }
@@ -362,6 +373,16 @@ int main(int argc, char** argv) {
   if (tb.max_interleave < 2) tb.error("responses never interleaved");
   if (reads == 0) tb.error("nothing read");
   if (tb.early_rows == 0) tb.error("next frame never fetched during the last band");
+  if (tb.busy_rollovers == 0) tb.error("no rollover while rows of the frame were unfetched");
+
+  // Every row of every frame fetched in the full pass
+  for (int f = 0; f < int(tb.frames.size()); f++)
+    for (int r = 0; r < tb.frames[f].rows(); r++)
+      if (!tb.rows_fetched[f][r]) {
+        char text[80];
+        std::snprintf(text, sizeof text, "frame %d row %d never fetched", f, r);
+        tb.error(text);
+      }
   std::printf("mesh fetch: trace reads %llu, trace lines given up %llu\n",
               (unsigned long long)tb.trace_reads, (unsigned long long)tb.trace_timeouts);
   if (tb.trace_reads == 0) tb.error("no trace read");
