@@ -46,6 +46,9 @@ struct Scenario {
   int                          mesh_delay_max = 0;
   bool                         measure_rate = false;
   bool                         with_abort = false;
+  int                          abort_line = -1;   // one abort of this line at the output
+  int                          abort_x = 0;       // output pixel of the abort
+  int                          abort_stall = 0;   // cycles the output blocks after it
   int                          ties = 0;          // pixels expected to be exact ties
   int                          saturated = 0;     // coordinates expected to saturate
   uint64_t                     reset_after = 0;   // pairs before a reset in mid-traffic
@@ -406,6 +409,23 @@ std::vector<Scenario> build_scenarios() {
     s.measure_rate = true;
     list.push_back(s);
   }
+  {
+    // A line dropped in mid-cell while the cache blocks, so the queue is
+    // refilled with the next line before the steppers move on
+    Scenario s;
+    s.name = "full_width_abort";
+    s.h = 2160;
+    s.v = 16;
+    s.mesh = make_mesh(s.h, s.v);
+    fill_grid(s.mesh, 0.25);
+    for (auto& vertex : s.mesh.v) vertex.v += rand_int(-30000, 30000), vertex.dv_r = -50;
+    s.hom.push_back(rotation(rand_real(-20, 20), 1080, 8));
+    s.with_abort = true;
+    s.abort_line = 5;
+    s.abort_x = 614;
+    s.abort_stall = 300;
+    list.push_back(s);
+  }
   return list;
 }
 
@@ -572,6 +592,7 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
   uint64_t pairs = 0, first_cycle = 0, last_cycle = 0, stalled = 0;
   std::set<int> aborted;
   int      abort_step = 0;
+  uint64_t abort_stall_until = 0;
   Tally    tally;
   int      errors_before = tb.errors;
   bool     held = false;
@@ -589,6 +610,7 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
 
     // Inputs for this cycle
     bool ready = rand_int(0, 99) < s.ready_pct;
+    if (tb.cycle < abort_stall_until) ready = false;
     if (s.block_from && pairs >= s.block_from && !block_done) {
       if (!block_until) block_until = tb.cycle + s.block_cycles;
       ready = false;
@@ -636,7 +658,15 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
     top->mesh_coord_trace_ready = tb.trace_port.ready;
     top->lb_coord_abort = 0;
     int line_now = 16 * cur_band + cur_line;
-    if (s.with_abort && abort_step == 0 && line_now == 21 && cur_x >= 40) {
+    if (s.abort_line >= 0) {
+      if (abort_step == 0 && line_now == s.abort_line && cur_x >= s.abort_x) {
+        top->lb_coord_abort = 1;
+        top->lb_coord_abort_line = line_now;
+        aborted.insert(line_now);
+        abort_stall_until = tb.cycle + 1 + s.abort_stall;
+        abort_step = 1;
+      }
+    } else if (s.with_abort && abort_step == 0 && line_now == 21 && cur_x >= 40) {
       top->lb_coord_abort = 1;
       top->lb_coord_abort_line = line_now;
       aborted.insert(line_now);
@@ -914,7 +944,9 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
   if (s.measure_rate && span != pairs) tb.error("generator did not sustain one pair per clock");
   if (s.ties && tally.ties == 0) tb.error("no exact ties exercised");
   if (s.saturated && tally.saturated == 0) tb.error("no saturation exercised");
-  if (s.with_abort && tally.dropped < uint64_t(pairs_per_line)) tb.error("abort dropped too few pairs");
+  // A single abort drops what the pipeline had not yet issued of its line
+  const uint64_t min_dropped = s.abort_line >= 0 ? 1 : uint64_t(pairs_per_line);
+  if (s.with_abort && tally.dropped < min_dropped) tb.error("abort dropped too few pairs");
   if (tally.checked == 0) tb.error("nothing checked");
   if (s.block_from && !block_done) tb.error("output block not reached");
   {

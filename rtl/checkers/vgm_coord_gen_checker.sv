@@ -20,6 +20,8 @@ module vgm_coord_gen_checker
   input logic                          w_cell_valid,
   input logic                          setup_cell_push,
   input logic                          cell_push_ready,
+  input logic        [ CELL_SLOTS-1:0] cell_full,
+  input logic        [ CELL_PTR_W-1:0] cell_write,
   input logic                          coord_mesh_line_valid,
   input logic        [     LINE_W-1:0] coord_mesh_line,
   input logic        [FRAME_TAG_W-1:0] coord_mesh_frame_tag,
@@ -133,6 +135,30 @@ module vgm_coord_gen_checker
   a_cell_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) setup_cell_push |-> cell_push_ready);
 
+  // The setup counts full slots as room taken, which holds only while the
+  // full slots form one run ending just behind the write pointer
+  logic [CELL_SLOTS-1:0] cell_run;
+
+  always_comb begin
+    int used;
+    int slot;
+    used = 0;
+    for (int e = 0; e < CELL_SLOTS; e++) begin
+      used += int'(cell_full[e]);
+    end
+    cell_run = '0;
+    slot = int'(cell_write);
+    for (int k = 0; k < CELL_SLOTS; k++) begin
+      slot = (slot == 0) ? CELL_SLOTS - 1 : slot - 1;
+      if (k < used) begin
+        cell_run[slot] = 1'b1;
+      end
+    end
+  end
+
+  a_cell_queue_run :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_full == cell_run);
+
   // The U and V steppers load a cell that the W side has loaded, not a free
   // or dropped one
   a_cell_uv_live :
@@ -188,6 +214,8 @@ bind vgm_coord_gen vgm_coord_gen_checker u_coord_gen_checker (
   .w_cell_valid(cell_avail),
   .setup_cell_push(setup_cell_push),
   .cell_push_ready(cell_push_ready),
+  .cell_full(u_cells.full_q),
+  .cell_write(u_cells.write_q),
   .coord_mesh_line_valid(coord_mesh_line_valid),
   .coord_mesh_line(coord_mesh_line),
   .coord_mesh_frame_tag(coord_mesh_frame_tag),

@@ -29,7 +29,7 @@ module vgm_coord_cells
   // entries beyond CELL_DEPTH hold the cells that the W steppers have passed
   // and the U and V steppers still read. A cell dropped before its first pair
   // is skipped by the U and V side and freed at once.
-  localparam int unsigned PTR_W = $clog2(CELL_SLOTS);
+  localparam int unsigned PTR_W = CELL_PTR_W;
 
   cell_t                  slot_q     [CELL_SLOTS];
   logic  [CELL_SLOTS-1:0] full_q;
@@ -119,7 +119,15 @@ module vgm_coord_cells
         uv_holds_q <= 1'b1;
         uv_ptr_q   <= next_slot(uv_sel);
       end else if (skip) begin
+        // Free the held cell with the skipped one, since the W side has
+        // passed both. Keeping it would leave a hole behind it that the
+        // write pointer cannot reach, and the queue would hold fewer cells
+        // than the setup counts on.
+        if (uv_holds_q) begin
+          full_q[uv_cur_q] <= 1'b0;
+        end
         full_q[uv_ptr_q] <= 1'b0;
+        uv_holds_q       <= 1'b0;
         uv_ptr_q         <= next_slot(uv_ptr_q);
       end
     end

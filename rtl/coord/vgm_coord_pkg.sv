@@ -32,6 +32,7 @@ package vgm_coord_pkg;
   localparam int unsigned PAIRS_W = 5;
   localparam int unsigned CELL_DEPTH = 4;
   localparam int unsigned CELL_SLOTS = CELL_DEPTH + 2;
+  localparam int unsigned CELL_PTR_W = $clog2(CELL_SLOTS);
   localparam int unsigned CELL_CNT_W = $clog2(CELL_DEPTH + 1);
   localparam int unsigned MUL_LAT = 3;
   localparam int unsigned RECIP_LAT = 4 + MUL_LAT + 1 + MUL_LAT + 1;
