@@ -268,31 +268,33 @@ Liberty files do not state this behavior.
 -----------
 
 The mapping that the rule gives for the RAMs of the design is listed in the
-following table. It keeps the organization given in Vignemale-LSR
+following table, per eye. It keeps the organization given in Vignemale-LSR
 Architecture, section 12, and differs from the macro types proposed there
-where the footprint rule found a smaller one.
+where the footprint rule found a smaller one. The macro counts are those the
+wrappers select for these shapes.
 
-======================  =======  =========  ===================  ===========  =========  ========
-Storage                 Type     Shape      Macro                Banks x      Wrappers   Macros
-                                                                 columns
-======================  =======  =========  ===================  ===========  =========  ========
-Cache data              1P       256x512    fakeram7_256x256     1 x 2        32         64
-Request queue half      1P       128x670    fakeram7_128x64      1 x 11       4          44
-Line buffer bank        1P       270x60     fakeram7_128x64      3 x 1        16         48
-Above-line store        1P       540x32     fakeram7_256x32      3 x 1        8          24
-Cache tags              1R1W     256x107    fakeregfile_128x64   2 x 2        8          32
-Fill buffer half        1R1W     64x256     fakeregfile_64x64    1 x 4        4          16
-Mesh rows               1R1W     192x256    fakeregfile_128x64   2 x 4        2          16
-Rate buffer             1R1W     256x64     fakeregfile_128x64   2 x 1        8          16
-Pose table              1R1W     8x288      flops                             2
-======================  =======  =========  ===================  ===========  =========  ========
+=======================  =======  =========  ===================  ===========  =========  ========
+Storage                  Type     Shape      Macro                Banks x      Wrappers   Macros
+                                                                  columns
+=======================  =======  =========  ===================  ===========  =========  ========
+Cache channel array      1P       1024x161   fakeram_256x64       4 x 3        12         144
+Request queue half       1P       128x952    fakeram7_128x64      1 x 15       2          30
+Cache tag copy           1R1W     256 sets   fakeregfile_128x64   2 x 1        12         24
+Fill buffer half         1R1W     64x256     fakeregfile_64x64    1 x 4        2          8
+Line buffer bank         1P       270x60     fakeram7_128x64      3 x 1        8          24
+Above-line store         1P       540x32     fakeram7_256x32      3 x 1        4          12
+Rate buffer              1P       256x64     fakeram_256x64       1 x 1        4          4
+Mesh rows                1R1W     256x256    fakeregfile_128x64   2 x 4        1          8
+Pose table               1R1W     8x288      flops                             1
+=======================  =======  =========  ===================  ===========  =========  ========
 
 ``make syn-ramcheck`` compared the synthesis and behavioral wrappers over
 20,000 random cycles for each of the following shapes, with macro models whose
 outputs are random while idle and show the old word during a write. Every
 shape passed.
 
-- One-port: 128x670, 256x512, 270x60, 540x32, 2048x39, 64x256 and 16x8.
+- One-port: 128x670, 256x512, 270x60, 540x32, 2048x39, 64x256, 16x8,
+  1024x161 and 128x952.
 - 1R1W: 64x256, 192x256, 256x64, 256x107 and 8x288.
 
 5. Results
@@ -301,8 +303,12 @@ shape passed.
 5.1 Synthesis and Timing
 ------------------------
 
-Each unit row of the following table was produced by ``make syn-<unit>`` for
-that unit, and the top row by ``make syn-vgm_lsr_top``. The cell count
+The table below gives the design of the previous release, before the
+channel-window cache, the prefetch trace and engine, the full codec and the
+register banks were added. Each unit row of the table was produced by
+``make syn-<unit>`` for that unit, and the top row by
+``make syn-vgm_lsr_top``. The results of the current design are in section
+5.4. The cell count
 includes macros, and the area is the Liberty area of cells and macros before
 placement. The slack is the worst setup slack at the slow corner with ideal
 clocks and without wire load, and its path is given by start and end point.
@@ -385,19 +391,45 @@ Slew and capacitance violations     0
 Detailed routing did not finish in the time available, so the routed
 wirelength, the final timing and the router DRC count are not known.
 
+5.4 Current Design
+------------------
+
+The units of the current design were synthesized with the same targets and
+settings, and the results are listed in the following table. The texel cache
+runs hierarchically and the coordinate generator flat, because the
+hierarchical run of the current coordinate generator stopped with a
+segmentation fault in Yosys, so ``syn/config.mk`` now names the texel cache
+alone for hierarchical synthesis. The texel cache's run had not finished when
+this document was written, so the top level was not timed for the current
+design.
+
+===================  =========  =======  ======  ==========  ==========  =======  =============
+Design               Cells      Flops    Macros  Area (um2)  Slack (ps)  Failing  Internal (ps)
+===================  =========  =======  ======  ==========  ==========  =======  =============
+``vgm_timing``       6,706      681      0       860         444.0       0        1,756.7
+``vgm_pose``         69,220     13,165   0       10,112      513.3       0        1,635.9
+``vgm_axi_rd``       2,208      321      0       272         677.4       0        2,516.5
+``vgm_mesh_fetch``   4,912      721      8       2,860       1,070.4     0        2,061.3
+``vgm_coord_gen``    591,530    58,411   0       78,521      908.7       0        1,361.8
+``vgm_texel_cache``  running
+``vgm_filter``       58,253     1,757    0       6,240       1,450.5     0        1,456.3
+``vgm_line_buffer``  7,017      1,149    24      9,233       693.3       0        2,186.3
+``vgm_slice_enc``    24,485     3,079    4       4,934       1,076.0     0        1,076.0
+``vgm_packer``       8,388      1,006    0       1,087       733.9       0        952.6
+``vgm_regs``         15,706     2,715    0       2,241       1,319.1     0        2,100.9
+===================  =========  =======  ======  ==========  ==========  =======  =============
+
+The pose unit more than doubled with its two line interpolators and prefetch
+outputs, and its worst path still runs from ``pose_eye`` to ``pose_ready``.
+
 6. Not Run
 ==========
 
 The following were not run or did not complete:
 
-- ``vgm_lsr_top`` was not synthesized. The texel cache alone spends more than
-  an hour in ABC, so a run of the whole design takes several hours on one
-  thread. ``make synth`` includes it, and was therefore not run to the end.
-- ``vgm_coord_gen`` was not synthesized to the end. Its ABC input was 73 MB of
-  BLIF, 2.6 times that of the texel cache, and the run was stopped after
-  10 minutes in ABC to leave time for the other units.
-- ``vgm_texel_cache`` was not synthesized to the end. ABC ran for 88 minutes
-  on 28 MB of BLIF without finishing and the run was stopped.
+- ``make syn-vgm_texel_cache`` for the current design, which was still
+  running, and therefore ``make syn-vgm_lsr_top``, which needs every unit's
+  result first (section 5.4).
 - Hold timing after synthesis. Hold is checked at the fast corner in the
   layout run only.
 - Detailed routing, the final timing at both corners and the router DRC count

@@ -31,10 +31,10 @@ export SYNTH_SLANG_ARGS   = --no-implicit-memories
 # Per-design synthesis
 # -----------------------------------------------------------------------------
 # A flat ABC run of the texel cache was stopped after 88 minutes without a
-# result, and the coordinate generator is larger still. These designs keep
-# every submodule above SYNTH_MINIMUM_KEEP_SIZE as a module of its own, so ABC
-# maps each one separately and the netlist keeps that hierarchy.
-VGM_HIERARCHICAL ?= vgm_texel_cache vgm_coord_gen
+# result, so it keeps every submodule above SYNTH_MINIMUM_KEEP_SIZE as a module
+# of its own and ABC maps each one separately. The coordinate generator runs
+# flat, because Yosys stops with a segmentation fault on its hierarchical run.
+VGM_HIERARCHICAL ?= vgm_texel_cache
 
 # The coordinate generator is mapped with the area script, whose one mapping
 # pass is several times faster than the five of the speed script.
