@@ -116,8 +116,8 @@ Variable                     Value                            Reason
 ``SYNTH_ARGS``               ``-noabc``                       Faster adders and multipliers, see below
 ``ADDER_MAP_FILE``           empty                            Adders from the flow's Kogge-Stone map
 ``SYNTH_SLANG_ARGS``         ``--no-implicit-memories``       Shift registers stay flops, see below
-``SYNTH_HIERARCHICAL``       1 for the cache and coordinates  One ABC run per large submodule, see below
-``SYNTH_MINIMUM_KEEP_SIZE``  1,000 for the same two           Submodules kept, in NAND2 equivalents
+``SYNTH_HIERARCHICAL``       1 for ``vgm_texel_cache``        One ABC run per large submodule, see below
+``SYNTH_MINIMUM_KEEP_SIZE``  1,000 for the same               Submodules kept, in NAND2 equivalents
 ``ABC_AREA``                 1 for ``vgm_coord_gen``          One mapping pass instead of five, see below
 ``CORNER``, ``CORNERS``      ``WC``, ``WC BC``                Setup at SS, hold at FF
 ``WC_LIB_FILES``             SS cells and macros
@@ -144,8 +144,10 @@ array shows up only as a rise in flop count.
 Flat runs of ``vgm_texel_cache`` and ``vgm_coord_gen`` spend most of their
 time in one ABC run over the whole design, whose input has about 218,000 and
 539,000 gates, and ABC's run time grows faster than its input. Both designs
-are therefore synthesized hierarchically (``VGM_HIERARCHICAL`` in
-``syn/config.mk``). Every submodule above 1,000 NAND2 equivalents keeps its
+were therefore synthesized hierarchically in the previous release
+(``VGM_HIERARCHICAL`` in ``syn/config.mk``). The current coordinate generator
+runs flat again, because its hierarchical run stops with a segmentation fault
+in Yosys (section 5.4). Every submodule above 1,000 NAND2 equivalents keeps its
 own module and ABC run, smaller ones are flattened into their parent, and the
 netlist keeps the hierarchy. The cache is then mapped in 33 runs, of which
 the tag stage (108,403 gates) is the largest, and the coordinate generator in
