@@ -127,4 +127,23 @@ package vgm_coord_pkg;
     logic        error;
   } div_ctx_t;
 
+  // ---------------------------------------------------------------------------
+  // Transform step decode, step = 3 * channel + homography row
+  // ---------------------------------------------------------------------------
+  function automatic logic [1:0] qty_chan(input logic [QTY_W-1:0] step);
+    unique case (step)
+      4'd0, 4'd1, 4'd2: return 2'd0;
+      4'd3, 4'd4, 4'd5: return 2'd1;
+      default:          return 2'd2;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] qty_row(input logic [QTY_W-1:0] step);
+    unique case (step)
+      4'd0, 4'd3, 4'd6: return 2'd0;
+      4'd1, 4'd4, 4'd7: return 2'd1;
+      default:          return 2'd2;
+    endcase
+  endfunction
+
 endpackage

@@ -146,18 +146,8 @@ module vgm_coord_trace_column
   assign xform_valid = qpos_valid_q || xform_running_q;
   assign xform_step  = qpos_valid_q ? '0 : xform_step_q;
 
-  always_comb begin
-    unique case (xform_step)
-      4'd0, 4'd1, 4'd2: xform_chan = 2'd0;
-      4'd3, 4'd4, 4'd5: xform_chan = 2'd1;
-      default:          xform_chan = 2'd2;
-    endcase
-    unique case (xform_step)
-      4'd0, 4'd3, 4'd6: xform_row = 2'd0;
-      4'd1, 4'd4, 4'd7: xform_row = 2'd1;
-      default:          xform_row = 2'd2;
-    endcase
-  end
+  assign xform_chan = qty_chan(xform_step);
+  assign xform_row  = qty_row(xform_step);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
