@@ -142,6 +142,7 @@ class Bench {
   // Raster model of each eye, stepped in every cycle once turned on
   bool model_on = false;
   TimingModel model[kEyes];
+  std::vector<uint64_t> rollover_cycles[kEyes];
   long model_band0[kEyes] = {0, 0};
 
   void write(uint32_t addr, uint32_t data, uint64_t at) { writes.push_back({addr, data, at}); }
@@ -255,6 +256,19 @@ class Bench {
 
   uint64_t last_rollover = ~0ull - 1, last_commit = ~0ull - 1;
 
+  // A disabled eye that takes an enabling COMMIT starts its raster, with a
+  // rollover, in the next cycle
+  void check_start(int eye, uint64_t commit) {
+    uint64_t first = ~0ull;
+    for (uint64_t at : rollover_cycles[eye]) {
+      if (at > commit) {
+        first = at;
+        break;
+      }
+    }
+    check.expect(first, commit + 1, eye ? "eye 1 start rollover" : "eye 0 start rollover", commit);
+  }
+
   void check_outputs(const bool rollover[kEyes]) {
     const FieldMap& job_map = band_job_map();
     const FieldMap& frame_map = frame_cfg_map();
@@ -273,6 +287,7 @@ class Bench {
         ++counts.jobs;
       }
       if (rollover[eye]) {
+        rollover_cycles[eye].push_back(cycle);
         const uint32_t* words = dut->timing_frame_cfg.data();
         uint32_t k = record.next_bank(eye);
         uint32_t tag = uint32_t(frame_map.get(words, eye, "frame_tag"));
@@ -513,6 +528,7 @@ bool run_together(int argc, char** argv) {
   run_while(2000, [&] { return !both_started(); });
   uint64_t first_commit = tb.last_commit;
   tb.run(3 * 90 * kHTotal);
+  for (int eye = 0; eye < kEyes; ++eye) tb.check_start(eye, first_commit);
   long first_band0[kEyes] = {tb.model_band0[0], tb.model_band0[1]};
 
   // Stop both, then start both again with the previous frame copy still held
@@ -525,6 +541,7 @@ bool run_together(int argc, char** argv) {
   run_while(2000, [&] { return !both_started(); });
   uint64_t second_commit = tb.last_commit;
   tb.run(3 * 100 * kHTotal);
+  for (int eye = 0; eye < kEyes; ++eye) tb.check_start(eye, second_commit);
 
   uint32_t epoch = tb.read(VGM_EPOCH);
   tb.check.expect(epoch, tb.record.epoch, "EPOCH", tb.cycle);

@@ -1,9 +1,11 @@
 // =============================================================================
 // tb_timing.cpp : vgm_timing against the raster reference model
 // =============================================================================
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <fstream>
+#include <map>
 #include <memory>
 #include <sstream>
 #include <string>
@@ -16,18 +18,40 @@
 
 namespace {
 
+// Flip armed at a set offset from rollover `rollover` (the start is rollover
+// 0), with its flip band worked out by hand: band `band` of the frame that
+// rollover `frame` starts
+struct DirectedArm {
+  uint32_t rollover = 0;
+  int64_t offset = 0;
+  uint32_t band = 0;
+  uint32_t frame = 0;
+};
+
+// Arms swept over [lo, hi], one offset per frame, around each rollover
+// (band < 0) or around the cycle FLIP_LEAD before band `band`'s issue
+struct Window {
+  int64_t lo = 0;
+  int64_t hi = 0;
+  int band = -1;
+};
+
 struct Scenario {
   std::string name;
   uint64_t seed = 1;
   uint64_t cycles = 0;
   int stop_percent = 0;
   bool mid_reset = false;
+  bool quiet = false;
   std::vector<EyeConfig> configs;
+  std::vector<DirectedArm> arms;
+  std::vector<Window> windows;
 };
 
 // Scenario file: "scenario <name> <seed> <cycles> <stop %> <mid reset>" then
 // "cfg h_active v_active h_total v_total_90 v_total_72 job_lead flip_lead"
-// lines and "end".
+// lines, optional "quiet", "arm <rollover> <offset> <band> <frame>",
+// "sweep <lo> <hi>" and "boundary <band> <lo> <hi>" lines, and "end".
 std::vector<Scenario> read_scenarios(const char* path) {
   std::ifstream file(path);
   if (!file) {
@@ -55,6 +79,21 @@ std::vector<Scenario> read_scenarios(const char* path) {
       ok = bool(words >> cfg.h_active >> cfg.v_active >> cfg.h_total >> cfg.v_total_90 >>
                 cfg.v_total_72 >> cfg.job_lead >> cfg.flip_lead);
       list.back().configs.push_back(cfg);
+    } else if (key == "quiet" && !list.empty()) {
+      list.back().quiet = true;
+    } else if (key == "arm" && !list.empty()) {
+      DirectedArm arm;
+      ok = bool(words >> arm.rollover >> arm.offset >> arm.band >> arm.frame);
+      list.back().arms.push_back(arm);
+    } else if (key == "sweep" && !list.empty()) {
+      Window window;
+      ok = bool(words >> window.lo >> window.hi) && window.lo <= window.hi;
+      list.back().windows.push_back(window);
+    } else if (key == "boundary" && !list.empty()) {
+      Window window;
+      ok = bool(words >> window.band >> window.lo >> window.hi) && window.band >= 0 &&
+           window.lo <= window.hi && list.back().quiet;
+      list.back().windows.push_back(window);
     } else if (key != "end") {
       ok = false;
     }
@@ -110,7 +149,15 @@ void scramble_live(EyeConfig& cfg, Rng& rng) {
 struct Counts {
   long jobs = 0, rollovers = 0, slots = 0, flips = 0, replaced = 0, issue_arms = 0;
   long resets = 0, stops = 0, frames_72 = 0, frames_90 = 0, rollover_changes = 0;
-  long old_rate_slots = 0;
+  long old_rate_slots = 0, start_skips = 0, swept = 0, directed = 0, directed_taken = 0;
+  long swept_frames = 0;
+};
+
+// An arm planned for a given cycle, and what it must give when directed
+struct PlannedArm {
+  bool directed = false;
+  uint32_t band = 0;
+  uint32_t frame = 0;
 };
 
 void compare(const Vvgm_timing& dut, const TimingOutputs& want, Checker& check, uint64_t cycle) {
@@ -181,6 +228,39 @@ void compare(const Vvgm_timing& dut, const TimingOutputs& want, Checker& check, 
   check.expect(dut.timing_axi_slack, want.slack, "axi_slack", cycle);
 }
 
+// The unit has no schedule in the first cycles after a start, the start
+// cycle and the 17 that follow it.
+constexpr uint64_t kStartCycles = 18;
+
+// Arms for rollover `index`, due at `rollover`. A boundary window is placed
+// from the frame gap of a steady raster, (v_total - v_active + 16) lines.
+// Window offsets advance by one for every frame that is armed.
+void plan_arms(const Scenario& scenario, const EyeConfig& cfg, uint32_t index, uint64_t rollover,
+               uint64_t now, std::map<uint64_t, PlannedArm>& planned, long& swept_frames) {
+  for (const DirectedArm& arm : scenario.arms) {
+    if (arm.rollover != index) continue;
+    int64_t when = int64_t(rollover) + arm.offset;
+    if (when <= int64_t(now)) {
+      std::fprintf(stderr, "tb_timing: scenario %s: arm at rollover %u%+lld is already past\n",
+                   scenario.name.c_str(), arm.rollover, (long long)arm.offset);
+      std::exit(2);
+    }
+    planned[uint64_t(when)] = {true, arm.band, arm.frame};
+  }
+  // Every third frame is left alone so that a flip far ahead is taken too
+  if (index < 2 || index % 3 == 0 || scenario.windows.empty()) return;
+  uint64_t gap = uint64_t(cfg.v_total() - cfg.v_active + 16) * cfg.h_total;
+  uint64_t lead = cfg.flip_lead ? cfg.flip_lead : 1;
+  for (const Window& window : scenario.windows) {
+    int64_t offset = window.lo + swept_frames % (window.hi - window.lo + 1);
+    int64_t base = int64_t(rollover);
+    if (window.band >= 0) base += int64_t(gap + 16ull * window.band * cfg.h_total) - int64_t(lead);
+    int64_t when = base + offset;
+    if (when > int64_t(now) && !planned.count(uint64_t(when))) planned[uint64_t(when)] = PlannedArm();
+  }
+  ++swept_frames;
+}
+
 bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& check) {
   VerilatedContext context;
   context.commandArgs(argc, argv);
@@ -207,6 +287,14 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
   bool taken_bpp10 = false;
   uint64_t watchdog = scenario.cycles + 100000;
 
+  // Planned arms by cycle, rollovers since the last reset, and the flip band
+  // that the latest directed arm must show and take
+  std::map<uint64_t, PlannedArm> planned;
+  uint32_t rollovers_seen = 0;
+  bool check_directed = false;
+  bool directed_live = false;
+  PlannedArm last_directed;
+
   dut->clk = 0;
   dut->rst_n = 0;
   uint64_t cycle = 0;
@@ -228,12 +316,12 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
     int64_t issue_now = model.next_issue_time();
     bool at_rollover = issue_now >= 0 && uint64_t(issue_now) == model.now() &&
                        model.next_issue_last();
-    if (!in_reset && (at_rollover || change_after_rollover) && rng.chance(40)) {
+    if (!in_reset && !scenario.quiet && (at_rollover || change_after_rollover) && rng.chance(40)) {
       next_change = cycle;
       ++counts.rollover_changes;
     }
     change_after_rollover = at_rollover && !in_reset;
-    if (!in_reset && cycle >= next_change) {
+    if (!in_reset && !scenario.quiet && cycle >= next_change) {
       config_index = (config_index + 1) % scenario.configs.size();
       bool enable = in.cfg.enable;
       uint64_t base = in.cfg.buf_base;
@@ -243,7 +331,7 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
       in.cfg.buf_base = base;
       next_change = cycle + 1000 + rng.below(20000);
     }
-    if (!in_reset && scenario.stop_percent && in.cfg.enable && rng.below(100000) <
+    if (!in_reset && !scenario.quiet && scenario.stop_percent && in.cfg.enable && rng.below(100000) <
         uint64_t(scenario.stop_percent)) {
       in.cfg.enable = false;
       enable_at = cycle + 5000 + rng.below(20000);
@@ -251,9 +339,20 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
     }
     if (!in.cfg.enable && cycle >= enable_at) in.cfg.enable = true;
 
-    // Flip arms at random, in issue cycles and in replacing bursts
+    // Planned arms first, then random ones in issue cycles and in replacing
+    // bursts. The unit places an arm only once a start has loaded its
+    // schedule, so no arm is made in the first cycles of a start.
     in.flip_arm = false;
-    if (!in_reset) {
+    bool near_start = (!model.running() && in.cfg.enable) || model.since_start() < kStartCycles;
+    PlannedArm arm_now;
+    auto found = planned.find(cycle);
+    if (!in_reset && found != planned.end()) {
+      arm_now = found->second;
+      planned.erase(found);
+      in.flip_arm = !near_start;
+      counts.start_skips += near_start;
+      counts.swept += in.flip_arm && !arm_now.directed;
+    } else if (!in_reset && !scenario.quiet) {
       int64_t issue_time = model.next_issue_time();
       bool at_issue = issue_time >= 0 && uint64_t(issue_time) == model.now();
       if (at_issue && rng.chance(25)) {
@@ -266,6 +365,10 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
         in.flip_arm = true;
         replace_burst = int(rng.below(3));
       }
+    }
+    if (in.flip_arm && near_start && !arm_now.directed) {
+      in.flip_arm = false;
+      ++counts.start_skips;
     }
     if (in.flip_arm) in.cfg.buf_base = rng.next() & ((uint64_t(1) << 34) - 1);
 
@@ -289,9 +392,33 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
     if (in_reset) {
       model.reset();
       --reset_cycles;
+      planned.clear();
+      rollovers_seen = 0;
+      check_directed = false;
+      directed_live = false;
     } else {
       TimingOutputs want = model.outputs(in);
       compare(*dut, want, check, cycle);
+
+      // Directed arms against the band worked out by hand
+      if (check_directed) {
+        check.expect(dut->timing_regs_flip_band, last_directed.band, "directed flip band", cycle);
+        check_directed = false;
+      }
+      const uint32_t* job_words = dut->timing_job.data();
+      if (dut->timing_job_valid && band_job_map().get(job_words, "flip") && directed_live) {
+        check.expect(band_job_map().get(job_words, "band"), last_directed.band, "directed flip job band",
+                     cycle);
+        check.expect(rollovers_seen - 1, last_directed.frame, "directed flip job frame", cycle);
+        ++counts.directed_taken;
+        directed_live = false;
+      }
+      if (in.flip_arm) {
+        directed_live = arm_now.directed;
+        check_directed = arm_now.directed;
+        last_directed = arm_now;
+        counts.directed += arm_now.directed;
+      }
       counts.jobs += want.job_valid;
       counts.rollovers += want.rollover;
       counts.slots += want.slot_valid;
@@ -315,6 +442,18 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
                      scenario.name.c_str(), error.what(), (unsigned long long)cycle);
         return false;
       }
+
+      // Arms around the rollover that the model has just scheduled
+      if (want.rollover) {
+        ++rollovers_seen;
+        // The model counts cycles out of reset only
+        int64_t next_rollover = model.rollover_time();
+        next_rollover += int64_t(cycle + 1) - int64_t(model.now());
+        if (model.rollover_time() >= 0) {
+          plan_arms(scenario, in.cfg, rollovers_seen, uint64_t(next_rollover), cycle, planned,
+                    counts.swept_frames);
+        }
+      }
     }
     dut->clk = 1;
     dut->eval();
@@ -332,10 +471,26 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
       counts.resets, scenario.name.c_str(), counts.frames_90, counts.frames_72,
       counts.rollover_changes, counts.old_rate_slots);
 
+  if (!scenario.arms.empty() || !scenario.windows.empty() || counts.start_skips) {
+    std::printf("tb_timing: %-10s %ld directed arms, %ld of their flips taken, %ld swept arms, "
+                "%ld frames swept, %ld arms left out in the first cycles of a start\n",
+                scenario.name.c_str(), counts.directed, counts.directed_taken, counts.swept,
+                counts.swept_frames, counts.start_skips);
+  }
+
   // A scenario that never exercised its features is a failure too
-  bool exercised = counts.jobs > 0 && counts.rollovers > 1 && counts.flips > 0 &&
-                   counts.frames_90 > 0 && counts.frames_72 > 0 && counts.rollover_changes > 0 &&
-                   counts.old_rate_slots > 0;
+  bool exercised = counts.jobs > 0 && counts.rollovers > 1 && counts.flips > 0;
+  if (!scenario.quiet) {
+    exercised = exercised && counts.frames_90 > 0 && counts.frames_72 > 0 &&
+                counts.rollover_changes > 0 && counts.old_rate_slots > 0;
+  }
+  // Every offset of every window must have been armed
+  long widest = 0;
+  for (const Window& window : scenario.windows) widest = std::max(widest, long(window.hi - window.lo + 1));
+  exercised = exercised && counts.swept_frames >= widest;
+  exercised = exercised && counts.directed == long(scenario.arms.size()) &&
+              counts.directed_taken == long(scenario.arms.size()) &&
+              (scenario.windows.empty() || counts.swept > 0);
   if (!exercised) std::fprintf(stderr, "tb_timing: scenario %s exercised too little\n",
                                scenario.name.c_str());
   return exercised;

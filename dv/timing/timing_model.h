@@ -100,10 +100,14 @@ class TimingModel {
     return issue_index_ < issues_.size() && issues_[issue_index_].band + 1 == frame_.v_active / 16;
   }
   bool running() const { return running_; }
+  // Issue cycle of the current frame's last band, its rollover, or -1
+  int64_t rollover_time() const { return issues_.empty() ? -1 : int64_t(issues_.back().time); }
   uint64_t now() const { return now_; }
 
   TimingOutputs outputs(const TimingInputs& in) const {
     TimingOutputs out;
+    // A disabled eye that sees ENABLE starts its raster in this very cycle
+    bool starting = !running_ && in.cfg.enable;
     bool line_start = running_ && h_ == 0;
     out.slot_valid = line_start && v_ < raster_.v_active;
     out.slot_line = v_;
@@ -113,7 +117,7 @@ class TimingModel {
     out.slot_epoch = raster_.epoch;
     out.slot_bpp10 = raster_.bpp10;
     out.slot_h_active = raster_.h_active;
-    out.vblank_start = line_start && v_ == raster_.v_active;
+    out.vblank_start = starting || (line_start && v_ == raster_.v_active);
 
     bool issue = running_ && issue_index_ < issues_.size() && issues_[issue_index_].time == now_;
     out.job_valid = issue;
@@ -137,8 +141,8 @@ class TimingModel {
     }
     out.next_band = next_band_;
     // The frame being prepared is the register bank until the start rollover ends
-    out.num_bands = (running_ && !starting_ ? frame_.v_active : in.cfg.v_active) / 16;
-    out.rollover = starting_ || (issue && out.job.last_band);
+    out.num_bands = (running_ ? frame_.v_active : in.cfg.v_active) / 16;
+    out.rollover = starting || (issue && out.job.last_band);
     out.frame_tag = (frame_.tag + 1) % 4;
     out.frame_epoch = in.cfg.epoch;
     out.frame_h_active = in.cfg.h_active;
@@ -170,45 +174,47 @@ class TimingModel {
 
   void step(const TimingInputs& in) {
     TimingOutputs out = outputs(in);
+    flip_replaced_ = false;
+
+    // Disabled: only an arm is recorded, and the start clears it again
+    if (!running_ && !in.cfg.enable) {
+      push_slack(SlackSample());
+      if (in.flip_arm) {
+        flip_replaced_ = flip_pending_;
+        arm_idle(in);
+      }
+      ++now_;
+      return;
+    }
+
+    bool started = !running_;
+    if (started) {
+      running_ = true;
+      stopping_ = false;
+      start_time_ = now_;
+      h_ = 0;
+      v_ = in.cfg.v_active;
+      load_raster(in.cfg, (frame_.tag + 1) % 4);
+    }
 
     // Deadline slack of this cycle, reported three cycles later
     SlackSample sample;
-    sample.valid = running_ && in.line_valid;
+    sample.valid = in.line_valid;
     if (sample.valid) {
       int64_t line = in.line;
       if (line > int64_t(v_) || (line == int64_t(v_) && h_ == 0)) {
         sample.cycles = (line - v_) * int64_t(raster_.h_total) - h_;
       } else {
         sample.cycles = int64_t(raster_.v_total - v_) * raster_.h_total - h_ +
-                        line * int64_t(frame_.cfg.h_total);
+                        line * int64_t(started ? in.cfg.h_total : frame_.cfg.h_total);
       }
     }
-    slack_history_.pop_front();
-    slack_history_.push_back(sample);
-
-    flip_replaced_ = false;
-    if (!running_) {
-      starting_ = false;
-      stopping_ = false;
-      if (in.cfg.enable) {
-        running_ = true;
-        starting_ = true;
-        h_ = 0;
-        v_ = in.cfg.v_active;
-        load_raster(in.cfg, (frame_.tag + 1) % 4);
-      }
-      if (in.flip_arm) {
-        flip_replaced_ = flip_pending_;
-        arm_flip(in, false);
-      }
-      ++now_;
-      return;
-    }
+    push_slack(sample);
 
     bool issue = out.job_valid;
     bool take = issue && out.job.flip;
-    bool was_stopping = stopping_;
-    bool started = starting_;
+    // The frame copy in use until this cycle ends gives the arming lead
+    uint32_t lead_in_use = frame_.cfg.flip_lead;
 
     // Flip arming and taking
     if (in.flip_arm) {
@@ -223,28 +229,32 @@ class TimingModel {
       flip_pending_ = false;
     }
 
-    // Rollover
-    if (out.rollover) {
-      frame_.cfg = in.cfg;
-      frame_.tag = (frame_.tag + 1) % 4;
-      frame_.v_active = in.cfg.v_active;
-      stopping_ = !in.cfg.enable;
-    }
     if (issue) {
       next_band_ = out.job.last_band ? 0 : next_band_ + 1;
       ++issue_index_;
     }
 
-    // Next frame's schedule from the vblank start
-    if (out.vblank_start && !was_stopping && (!started || in.cfg.enable)) {
-      plan_frame();
+    // Rollover, with the new frame's band jobs timed from the blanking that
+    // the current raster still has to run
+    if (out.rollover) {
+      uint64_t vblank = started ? now_ : now_ + uint64_t(raster_.v_active - v_) * raster_.h_total - h_;
+      frame_.cfg = in.cfg;
+      frame_.tag = (frame_.tag + 1) % 4;
+      frame_.v_active = in.cfg.v_active;
+      stopping_ = !in.cfg.enable;
+      issues_.clear();
+      issue_index_ = 0;
+      if (!stopping_) plan_frame(vblank);
     }
 
     // An issue in the arming cycle has already left the list here.
-    if (in.flip_arm) arm_flip(in, true);
+    if (in.flip_arm) {
+      if (started) lead_in_use = frame_.cfg.flip_lead;
+      arm_flip(in, lead_in_use);
+    }
 
     // Raster
-    if (out.vblank_start && was_stopping) {
+    if (out.vblank_start && stopping_ && !out.rollover) {
       running_ = false;
     } else if (h_ + 1 == raster_.h_total) {
       h_ = 0;
@@ -257,9 +267,11 @@ class TimingModel {
     } else {
       ++h_;
     }
-    starting_ = false;
     ++now_;
   }
+
+  // Cycles since the raster started, for arms that the unit cannot place yet
+  uint64_t since_start() const { return running_ ? now_ - start_time_ : ~0ull; }
 
  private:
   struct Issue {
@@ -283,6 +295,11 @@ class TimingModel {
     int64_t cycles = 0;
   };
 
+  void push_slack(const SlackSample& sample) {
+    slack_history_.pop_front();
+    slack_history_.push_back(sample);
+  }
+
   void load_raster(const EyeConfig& cfg, uint32_t tag) {
     raster_.h_total = cfg.h_total;
     raster_.v_total = cfg.v_total();
@@ -293,10 +310,10 @@ class TimingModel {
     raster_.epoch = cfg.epoch;
   }
 
-  // Slot of line L of the next frame: vblank start + blanking + L x h_total.
-  void plan_frame() {
+  // Slot of line L of the new frame: vblank start + blanking + L x h_total.
+  // The blanking runs on the raster in use, the bands on the new frame copy.
+  void plan_frame(uint64_t vblank) {
     uint64_t blank = uint64_t(raster_.v_total - raster_.v_active) * raster_.h_total;
-    uint64_t frame_start = now_ + blank;
     uint64_t lead = frame_.cfg.job_lead;
     uint32_t bands = frame_.v_active / 16;
     if (lead + 16ull * raster_.h_total > blank) {
@@ -305,28 +322,33 @@ class TimingModel {
     if (bands >= 1 && lead > 16ull * (bands - 1) * frame_.cfg.h_total) {
       throw std::runtime_error("JOB_LEAD reaches past the frame's first line at its rollover");
     }
-    if (lead + frame_.cfg.flip_lead + 32 > blank) {
-      throw std::runtime_error("FLIP_LEAD plus JOB_LEAD above the blanking time");
-    }
-    issues_.clear();
-    issue_index_ = 0;
+    frame_start_ = vblank + blank;
     for (uint32_t band = 0; band < bands; ++band) {
-      issues_.push_back({frame_start + 16ull * band * frame_.cfg.h_total - lead, band,
-                         frame_.tag});
+      issues_.push_back({frame_start_ + 16ull * band * frame_.cfg.h_total - lead, band, frame_.tag});
     }
-    planned_tag_ = frame_.tag;
   }
 
-  // The flip band is the first band issued at least FLIP_LEAD cycles after
-  // the arming cycle, never the band issued in the arming cycle itself.
-  void arm_flip(const TimingInputs& in, bool running) {
-    uint64_t lead = frame_.cfg.flip_lead ? frame_.cfg.flip_lead : 1;
-    uint64_t threshold = now_ + lead;
+  // Arm while the eye is stopped or stopping: no band issues until a start,
+  // which drops the flip.
+  void arm_idle(const TimingInputs& in) {
     flip_pending_ = true;
     flip_base_ = in.cfg.buf_base;
     flip_band_ = 0;
-    flip_tag_ = issue_index_ < issues_.size() ? (planned_tag_ + 1) % 4 : frame_.tag;
-    if (!running) return;
+    flip_tag_ = (frame_.tag + 1) % 4;
+  }
+
+  // The flip band is the first band whose job issues at least the lead after
+  // the arming cycle. The rest of the current frame is searched first. The
+  // next frame has not been taken yet, so its jobs are timed with the bank
+  // that its rollover would take now.
+  void arm_flip(const TimingInputs& in, uint32_t flip_lead) {
+    if (stopping_) {
+      arm_idle(in);
+      return;
+    }
+    uint64_t threshold = now_ + (flip_lead ? flip_lead : 1);
+    flip_pending_ = true;
+    flip_base_ = in.cfg.buf_base;
     for (size_t index = issue_index_; index < issues_.size(); ++index) {
       if (issues_[index].time >= threshold) {
         flip_band_ = issues_[index].band;
@@ -334,18 +356,30 @@ class TimingModel {
         return;
       }
     }
+    uint64_t vblank = frame_start_ + uint64_t(frame_.v_active) * frame_.cfg.h_total;
+    uint64_t next_start = vblank + uint64_t(frame_.cfg.v_total() - frame_.v_active) * frame_.cfg.h_total;
+    uint32_t bands = in.cfg.v_active / 16;
+    for (uint32_t band = 0; band < bands; ++band) {
+      uint64_t time = next_start + 16ull * band * in.cfg.h_total - in.cfg.job_lead;
+      if (time >= threshold) {
+        flip_band_ = band;
+        flip_tag_ = (frame_.tag + 1) % 4;
+        return;
+      }
+    }
+    throw std::runtime_error("flip band beyond the next frame");
   }
 
   uint64_t now_ = 0;
+  uint64_t start_time_ = 0;
   bool running_ = false;
-  bool starting_ = false;
   bool stopping_ = false;
   uint32_t h_ = 0, v_ = 0;
   Raster raster_;
   Frame frame_;
   std::vector<Issue> issues_;
   size_t issue_index_ = 0;
-  uint32_t planned_tag_ = 3;
+  uint64_t frame_start_ = 0;
   uint32_t next_band_ = 0;
   uint64_t base_ = 0;
   bool flip_pending_ = false;

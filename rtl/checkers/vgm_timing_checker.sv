@@ -20,7 +20,8 @@ module vgm_timing_checker
     input logic [     LINE_W-1:0] timing_slot_line,
     input logic                   timing_slot_first_line,
     input logic                   timing_vblank_start,
-    input logic                   start_q,
+    input logic                   timing_start,
+    input logic                   timing_flip_search_miss,
     input logic                   timing_flip_valid,
     input logic [     BAND_W-1:0] timing_flip_band,
     input logic [     BAND_W-1:0] timing_regs_flip_band,
@@ -56,7 +57,7 @@ module vgm_timing_checker
   // Rollover
   a_rollover_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    timing_rollover |-> start_q || (timing_job_valid && timing_job_last_band));
+    timing_rollover |-> timing_start || (timing_job_valid && timing_job_last_band));
 
   a_rollover_last :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -64,7 +65,7 @@ module vgm_timing_checker
 
   a_start_vblank :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start_q |-> timing_vblank_start && !timing_job_valid);
+    timing_start |-> timing_vblank_start && !timing_job_valid);
 
   // Raster
   a_slot_vblank :
@@ -93,7 +94,7 @@ module vgm_timing_checker
 
   a_flip_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    timing_flip_valid && !regs_timing_flip_arm && !start_q &&
+    timing_flip_valid && !regs_timing_flip_arm && !timing_start &&
       !(timing_job_valid && timing_job_flip) |=>
       timing_flip_valid && $stable(
       timing_flip_band
@@ -122,6 +123,11 @@ module vgm_timing_checker
       timing_frame_tag
   ));
 
+  // The flip band search covers a limited number of bands past a rollover
+  a_flip_band_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_timing_flip_arm |-> !timing_flip_search_miss);
+
   a_replaced_cause :
   assert property (@(posedge clk) disable iff (!rst_n) timing_regs_flip_replaced |-> $past(
       regs_timing_flip_arm
@@ -148,7 +154,8 @@ bind vgm_timing vgm_timing_checker u_timing_checker (
     .timing_slot_line         (timing_slot.line),
     .timing_slot_first_line   (timing_slot.first_line),
     .timing_vblank_start      (timing_vblank_start),
-    .start_q                  (start_q),
+    .timing_start             (start_now),
+    .timing_flip_search_miss  (flip_search_miss),
     .timing_flip_valid        (timing_flip_valid),
     .timing_flip_band         (timing_flip_band),
     .timing_regs_flip_band    (timing_regs_flip_band),

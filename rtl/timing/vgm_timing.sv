@@ -34,10 +34,11 @@ module vgm_timing
   localparam int unsigned INTERVAL_W = LINE_W + 4;
   localparam int unsigned MUL_STEPS = LINE_W;
   localparam int unsigned STEP_W = $clog2(MUL_STEPS + 1);
+  localparam int unsigned CANDIDATES = 7;
 
-  // Cycles from the vblank start to the first cycle that holds the band-0
-  // countdown: one start cycle, the multiplier steps and one load cycle.
-  localparam int unsigned LOAD_LATENCY = MUL_STEPS + 2;
+  // A start loads its schedule 17 cycles after the start cycle, once the
+  // blanking product and the load offset are in, so its gap is taken short.
+  localparam int unsigned START_SKEW = 16;
 
   // Frame configuration taken at a rollover
   typedef struct packed {
@@ -72,52 +73,86 @@ module vgm_timing
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  logic                           run_q;
-  logic                           start_q;
-  logic                           stop_q;
-  logic         [     LINE_W-1:0] h_q;
-  logic         [     LINE_W-1:0] v_q;
-  raster_copy_t                   raster_q;
-  frame_copy_t                    frame_q;
-  frame_copy_t                    frame_sampled;
-  logic         [     LINE_W-1:0] cfg_v_total;
-  logic                           line_end;
-  logic                           frame_end;
-  logic                           slot_now;
-  logic                           vblank_now;
-  logic                           rollover_now;
-  logic                           sched_go;
-  logic                           sched_clear;
+  logic                                        run_q;
+  logic                                        start_now;
+  logic                                        stop_q;
+  logic         [     LINE_W-1:0]              h_q;
+  logic         [     LINE_W-1:0]              v_q;
+  raster_copy_t                                raster_q;
+  frame_copy_t                                 frame_q;
+  frame_copy_t                                 frame_sampled;
+  logic         [     LINE_W-1:0]              cfg_v_total;
+  logic                                        line_end;
+  logic                                        frame_end;
+  logic                                        slot_now;
+  logic                                        vblank_now;
+  logic                                        rollover_now;
+  logic                                        rollover_q;
+  logic                                        sched_clear;
 
-  logic                           mul_busy_q;
-  logic         [     STEP_W-1:0] mul_step_q;
-  logic         [    BLANK_W-1:0] mul_a_q;
-  logic         [     LINE_W-1:0] mul_b_q;
-  logic         [    BLANK_W-1:0] mul_acc_q;
-  logic                           mul_done;
-  logic signed  [    COUNT_W-1:0] band0_count;
-  logic signed  [    COUNT_W-1:0] shadow_band0_count;
-  logic         [           23:0] flip_lead_eff;
-  logic signed  [    COUNT_W-1:0] job_offset_q;
-  logic signed  [    COUNT_W-1:0] shadow_offset_q;
+  logic                                        mul_busy_q;
+  logic         [     STEP_W-1:0]              mul_step_q;
+  logic         [    BLANK_W-1:0]              mul_a_q;
+  logic         [     LINE_W-1:0]              mul_b_q;
+  logic         [    BLANK_W-1:0]              mul_acc_q;
+  logic                                        mul_done;
+  logic                                        mul_valid_q;
+  logic signed  [    COUNT_W-1:0]              gap_q;
+  logic                                        gap_valid_q;
+  logic                                        offset_valid_q;
+  logic                                        start_wait_q;
+  logic                                        load_next_q;
+  logic                                        sched_load;
+  logic         [           15:0]              offset_job_lead;
+  logic         [           23:0]              offset_flip_lead;
+  logic signed  [    COUNT_W-1:0]              load_offset_q;
+  logic signed  [    COUNT_W-1:0]              job_load_count;
+  logic         [ INTERVAL_W-1:0]              load_step;
+  logic signed  [ CANDIDATES-1:0][COUNT_W-1:0] load_count;
+  logic         [ CANDIDATES-1:0]              load_ready;
+  logic         [ CANDIDATES-1:0]              load_after;
+  logic         [     BAND_W-1:0]              load_band;
+  logic         [     BAND_W-1:0]              shadow_load_band;
+  logic signed  [    COUNT_W-1:0]              shadow_load_count;
+  logic                                        load_miss;
 
-  logic         [     BAND_W-1:0] num_bands;
-  logic         [ INTERVAL_W-1:0] band_interval;
-  logic                           job_issue;
-  logic         [     BAND_W-1:0] job_band;
-  logic                           job_last;
-  logic                           shadow_issue;
-  logic         [     BAND_W-1:0] shadow_band;
-  logic                           shadow_last;
-  logic         [FRAME_TAG_W-1:0] shadow_tag_q;
+  logic signed  [    COUNT_W-1:0]              next_base_q;
+  logic signed  [ CANDIDATES-1:0][COUNT_W-1:0] next_count;
+  logic         [ CANDIDATES-1:0]              next_ready;
+  logic         [     BAND_W-1:0]              next_band;
+  logic                                        next_miss;
 
-  logic         [LINE_ADDR_W-1:0] base_q;
-  logic                           flip_pending_q;
-  logic         [     BAND_W-1:0] flip_band_q;
-  logic         [FRAME_TAG_W-1:0] flip_tag_q;
-  logic         [LINE_ADDR_W-1:0] flip_base_q;
-  logic                           flip_replaced_q;
-  logic                           flip_take;
+  logic         [     BAND_W-1:0]              num_bands;
+  logic         [ INTERVAL_W-1:0]              band_interval;
+  logic                                        job_issue;
+  logic         [     BAND_W-1:0]              job_band;
+  logic                                        job_last;
+  logic                                        job_armed;
+  logic signed  [    COUNT_W-1:0]              job_count;
+  logic                                        shadow_armed;
+  logic signed  [    COUNT_W-1:0]              shadow_count;
+  logic         [ INTERVAL_W-1:0]              next_step;
+  logic                                        shadow_issue;
+  logic         [     BAND_W-1:0]              shadow_band;
+  logic                                        shadow_last;
+
+  logic         [LINE_ADDR_W-1:0]              base_q;
+  logic                                        flip_pending_q;
+  logic         [     BAND_W-1:0]              flip_band_q;
+  logic         [FRAME_TAG_W-1:0]              flip_tag_q;
+  logic         [LINE_ADDR_W-1:0]              flip_base_q;
+  logic                                        flip_replaced_q;
+  logic                                        flip_take;
+  logic         [     BAND_W-1:0]              arm_band;
+  logic         [FRAME_TAG_W-1:0]              arm_tag;
+  logic                                        flip_search_miss;
+
+  logic                                        slack_run;
+  logic         [     LINE_W-1:0]              slack_h;
+  logic         [     LINE_W-1:0]              slack_v;
+  logic         [     LINE_W-1:0]              slack_h_total;
+  logic         [     LINE_W-1:0]              slack_v_total;
+  logic         [     LINE_W-1:0]              slack_next_h_total;
 
   // ---------------------------------------------------------------------------
   // Configuration sampling
@@ -149,7 +184,11 @@ module vgm_timing
       frame_q           <= '0;
       frame_q.frame_tag <= '1;
       stop_q            <= 1'b0;
+      rollover_q        <= 1'b0;
+      load_next_q       <= 1'b0;
     end else begin
+      rollover_q  <= rollover_now;
+      load_next_q <= rollover_now && !start_now && regs_timing_cfg.enable;
       if (rollover_now) begin
         frame_q <= frame_sampled;
       end
@@ -164,26 +203,27 @@ module vgm_timing
   // ---------------------------------------------------------------------------
   // Raster counters
   // ---------------------------------------------------------------------------
+  // A stopped eye starts in the first cycle that shows ENABLE. That cycle is
+  // the first of its blanking and is decoded from the bank, not the counters.
+  assign start_now    = !run_q && regs_timing_cfg.enable;
   assign line_end     = (h_q == raster_q.h_total - 1'b1);
   assign frame_end    = line_end && (v_q == raster_q.v_total - 1'b1);
   assign slot_now     = run_q && (h_q == '0) && (v_q < raster_q.v_active);
-  assign vblank_now   = run_q && (h_q == '0) && (v_q == raster_q.v_active);
-  assign rollover_now = start_q || (job_issue && job_last);
+  assign vblank_now   = start_now || (run_q && (h_q == '0) && (v_q == raster_q.v_active));
+  assign rollover_now = start_now || (job_issue && job_last);
 
-  // The raster enters at the first blanking line and leaves at the first
-  // blanking line of a frame that began with ENABLE low.
+  // The raster leaves at the first blanking line of a frame that began with
+  // ENABLE low.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q    <= 1'b0;
-      start_q  <= 1'b0;
       h_q      <= '0;
       v_q      <= '0;
       raster_q <= '0;
     end else if (!run_q) begin
-      start_q <= regs_timing_cfg.enable;
       if (regs_timing_cfg.enable) begin
         run_q              <= 1'b1;
-        h_q                <= '0;
+        h_q                <= LINE_W'(1);
         v_q                <= regs_timing_cfg.v_active;
         raster_q.frame_tag <= frame_sampled.frame_tag;
         raster_q.epoch     <= regs_timing_cfg.epoch;
@@ -194,7 +234,6 @@ module vgm_timing
         raster_q.v_active  <= regs_timing_cfg.v_active;
       end
     end else begin
-      start_q <= 1'b0;
       if (vblank_now && stop_q) begin
         run_q <= 1'b0;
       end else if (frame_end) begin
@@ -217,32 +256,36 @@ module vgm_timing
   end
 
   // ---------------------------------------------------------------------------
-  // Blanking length
+  // Frame gap
   // ---------------------------------------------------------------------------
-  // Band 0 issues job_lead cycles before the next frame's first line, which is
-  // (v_total - v_active) x h_total cycles after the vblank start. A shift-add
-  // multiplier finds that length while at least 16 lines of blanking remain.
-  assign sched_go = vblank_now && !stop_q && (!start_q || regs_timing_cfg.enable);
+  // The frame copy's blanking plus its last band, (v_total - v_active + 16)
+  // lines, is multiplied out after each rollover. Band 0 of the next frame
+  // issues that many cycles plus the old JOB_LEAD minus the new one after the
+  // next rollover, so gap_q is ready long before it is needed.
   assign mul_done = mul_busy_q && (mul_step_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mul_busy_q <= 1'b0;
-      mul_step_q <= '0;
-      mul_a_q    <= '0;
-      mul_b_q    <= '0;
-      mul_acc_q  <= '0;
+      mul_busy_q  <= 1'b0;
+      mul_step_q  <= '0;
+      mul_a_q     <= '0;
+      mul_b_q     <= '0;
+      mul_acc_q   <= '0;
+      mul_valid_q <= 1'b0;
     end else if (sched_clear) begin
-      mul_busy_q <= 1'b0;
-      mul_step_q <= '0;
-    end else if (sched_go) begin
-      mul_busy_q <= 1'b1;
-      mul_step_q <= STEP_W'(MUL_STEPS);
-      mul_a_q    <= BLANK_W'(raster_q.h_total);
-      mul_b_q    <= raster_q.v_total - raster_q.v_active;
-      mul_acc_q  <= '0;
+      mul_busy_q  <= 1'b0;
+      mul_step_q  <= '0;
+      mul_valid_q <= 1'b0;
+    end else if (rollover_q) begin
+      mul_busy_q  <= 1'b1;
+      mul_step_q  <= STEP_W'(MUL_STEPS);
+      mul_a_q     <= BLANK_W'(frame_q.h_total);
+      mul_b_q     <= frame_q.v_total - frame_q.v_active + LINE_W'(16);
+      mul_acc_q   <= '0;
+      mul_valid_q <= 1'b0;
     end else if (mul_done) begin
-      mul_busy_q <= 1'b0;
+      mul_busy_q  <= 1'b0;
+      mul_valid_q <= 1'b1;
     end else if (mul_busy_q) begin
       mul_step_q <= mul_step_q - 1'b1;
       mul_a_q    <= mul_a_q << 1;
@@ -253,34 +296,102 @@ module vgm_timing
     end
   end
 
-  // Lead offsets are summed ahead of the multiplier result, so the load takes a
-  // single subtraction. The frame copy is stable from its rollover on.
+  // A start has no previous frame, so its gap is the blanking alone. The
+  // product of the old frame copy stays in gap_q until the load after the
+  // rollover.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_offset_q    <= '0;
-      shadow_offset_q <= '0;
+      gap_q          <= '0;
+      gap_valid_q    <= 1'b0;
+      offset_valid_q <= 1'b0;
+      start_wait_q   <= 1'b0;
     end else begin
-      job_offset_q <= COUNT_W'(frame_q.job_lead) + COUNT_W'(LOAD_LATENCY);
-      shadow_offset_q <= COUNT_W'(frame_q.job_lead) + COUNT_W'(flip_lead_eff) +
-          COUNT_W'(LOAD_LATENCY);
+      gap_valid_q    <= run_q && mul_valid_q && !rollover_q;
+      offset_valid_q <= run_q && gap_valid_q;
+      if (mul_valid_q && !rollover_q) begin
+        if (start_wait_q) begin
+          gap_q <= COUNT_W'(mul_acc_q) - COUNT_W'({frame_q.h_total, 4'b0000}) -
+              COUNT_W'(START_SKEW);
+        end else begin
+          gap_q <= COUNT_W'(mul_acc_q) + COUNT_W'(frame_q.job_lead);
+        end
+      end
+      if (start_now) begin
+        start_wait_q <= 1'b1;
+      end else if (sched_load || sched_clear) begin
+        start_wait_q <= 1'b0;
+      end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Schedule load
+  // ---------------------------------------------------------------------------
+  // Both schedulers load in the cycle after a rollover, or once a start's gap
+  // is in. Candidate b is one less than the count, in the load cycle, to the
+  // cycle flip_lead ahead of band b's issue. The leads of the new frame come
+  // from the bank in the rollover cycle, before frame_q holds them.
+  assign offset_job_lead  = rollover_now ? regs_timing_cfg.job_lead : frame_q.job_lead;
+  assign offset_flip_lead = rollover_now ? regs_timing_cfg.flip_lead : frame_q.flip_lead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_offset_q <= '0;
+    end else begin
+      load_offset_q <= gap_q - COUNT_W'(offset_job_lead) - COUNT_W'(offset_flip_lead) -
+          COUNT_W'((offset_flip_lead == '0) ? 3 : 2);
+    end
+  end
+
+  assign sched_load     = load_next_q || (start_wait_q && offset_valid_q);
+  assign job_load_count = gap_q - COUNT_W'(frame_q.job_lead) - COUNT_W'(2);
+  assign load_step      = {frame_q.h_total, 4'b0000};
+
+  // An arm in the load cycle takes the first band not yet passed, one whose
+  // candidate is at least -1. The shadow starts at the first band still ahead
+  // after this cycle, or catches up from the last candidate when FLIP_LEAD
+  // reaches further.
+  always_comb begin
+    for (int b = 0; b < CANDIDATES; b++) begin
+      load_count[b] = load_offset_q + (b[0] ? COUNT_W'(load_step) : '0) +
+          (b[1] ? COUNT_W'({load_step, 1'b0}) : '0) + (b[2] ? COUNT_W'({load_step, 2'b00}) : '0);
+      load_after[b] = !load_count[b][COUNT_W-1] && (BAND_W'(b) < num_bands);
+      load_ready[b] = (!load_count[b][COUNT_W-1] || (&load_count[b])) && (BAND_W'(b) < num_bands);
+    end
+  end
+
+  always_comb begin
+    load_band         = '0;
+    shadow_load_band  = '0;
+    shadow_load_count = load_count[0];
+    for (int b = 0; b < CANDIDATES; b++) begin
+      if (BAND_W'(b) < num_bands) begin
+        load_band         = BAND_W'(b);
+        shadow_load_band  = BAND_W'(b);
+        shadow_load_count = load_count[b];
+      end
+    end
+    for (int b = CANDIDATES - 1; b >= 0; b--) begin
+      if (load_ready[b]) begin
+        load_band = BAND_W'(b);
+      end
+      if (load_after[b]) begin
+        shadow_load_band  = BAND_W'(b);
+        shadow_load_count = load_count[b];
+      end
+    end
+    load_miss = !(|load_ready);
   end
 
   // ---------------------------------------------------------------------------
   // Band schedulers
   // ---------------------------------------------------------------------------
-  // The shadow scheduler issues every band flip_lead cycles ahead of the
-  // real one, so its next band is the flip band of a flip armed now. A lead
-  // of zero is taken as one because an issue in the arming cycle does not
-  // count.
-  assign flip_lead_eff = (frame_q.flip_lead == '0) ? 24'd1 : frame_q.flip_lead;
-  assign band0_count = COUNT_W'(mul_acc_q) - job_offset_q;
-  assign shadow_band0_count = COUNT_W'(mul_acc_q) - shadow_offset_q;
+  // The shadow scheduler issues every band flip_lead cycles ahead of the real
+  // one, so its band is the flip band of a flip armed now.
   // Before the first rollover the pose unit checks bands against the register
   // bank. In the start cycle frame_q is loaded only at its end, so the bank
   // still stands for the frame being prepared there too.
-  assign num_bands = (run_q && !start_q) ? frame_q.v_active[LINE_W-1:4] :
-                                           regs_timing_cfg.v_active[LINE_W-1:4];
+  assign num_bands = run_q ? frame_q.v_active[LINE_W-1:4] : regs_timing_cfg.v_active[LINE_W-1:4];
   assign band_interval = {frame_q.h_total, 4'b0000};
   assign sched_clear = !run_q;
 
@@ -290,10 +401,13 @@ module vgm_timing
       .clk                    (clk),
       .rst_n                  (rst_n),
       .timing_sched_clear     (sched_clear),
-      .timing_sched_load      (mul_done),
-      .timing_sched_load_count(band0_count),
+      .timing_sched_load      (sched_load),
+      .timing_sched_load_count(job_load_count),
+      .timing_sched_load_band ('0),
       .timing_sched_num_bands (num_bands),
       .timing_sched_interval  (band_interval),
+      .sched_timing_armed     (job_armed),
+      .sched_timing_count     (job_count),
       .sched_timing_issue     (job_issue),
       .sched_timing_band      (job_band),
       .sched_timing_last      (job_last)
@@ -305,29 +419,86 @@ module vgm_timing
       .clk                    (clk),
       .rst_n                  (rst_n),
       .timing_sched_clear     (sched_clear),
-      .timing_sched_load      (mul_done),
-      .timing_sched_load_count(shadow_band0_count),
+      .timing_sched_load      (sched_load),
+      .timing_sched_load_count(shadow_load_count),
+      .timing_sched_load_band (shadow_load_band),
       .timing_sched_num_bands (num_bands),
       .timing_sched_interval  (band_interval),
+      .sched_timing_armed     (shadow_armed),
+      .sched_timing_count     (shadow_count),
       .sched_timing_issue     (shadow_issue),
       .sched_timing_band      (shadow_band),
       .sched_timing_last      (shadow_last)
   );
 
-  // Shadow frame tag, realigned at each rollover
+  // ---------------------------------------------------------------------------
+  // Next-frame flip band
+  // ---------------------------------------------------------------------------
+  // From the shadow's last band to the rollover the flip band lies in the next
+  // frame, whose jobs are timed with the bank as it stands. next_base_q starts
+  // at the gap to that frame's band 0 and counts down from the shadow's last
+  // band, which comes exactly flip_lead cycles before the rollover.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_tag_q <= '0;
-    end else if (rollover_now) begin
-      shadow_tag_q <= frame_sampled.frame_tag;
+      next_base_q <= '0;
     end else if (shadow_issue && shadow_last) begin
-      shadow_tag_q <= shadow_tag_q + 1'b1;
+      next_base_q <= gap_q - 1'b1;
+    end else if (run_q) begin
+      next_base_q <= next_base_q - 1'b1;
+    end
+  end
+
+  assign next_step = {regs_timing_cfg.h_total, 4'b0000};
+
+  always_comb begin
+    for (int b = 0; b < CANDIDATES; b++) begin
+      next_count[b] = next_base_q - COUNT_W'(regs_timing_cfg.job_lead) +
+          (b[0] ? COUNT_W'(next_step) : '0) + (b[1] ? COUNT_W'({next_step, 1'b0}) : '0) +
+          (b[2] ? COUNT_W'({next_step, 2'b00}) : '0);
+      next_ready[b] = !next_count[b][COUNT_W-1] &&
+          (BAND_W'(b) < regs_timing_cfg.v_active[LINE_W-1:4]);
+    end
+    next_band = BAND_W'(CANDIDATES - 1);
+    next_miss = !(|next_ready);
+    for (int b = CANDIDATES - 1; b >= 0; b--) begin
+      if (next_ready[b]) begin
+        next_band = BAND_W'(b);
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Flips
   // ---------------------------------------------------------------------------
+  // Flip band of an arm in this cycle. An eye that is stopped or stopping
+  // issues nothing before its next start, which drops the flip. The first
+  // cycles of a start have no schedule yet and give band 0.
+  always_comb begin
+    flip_search_miss = 1'b0;
+    if (start_now) begin
+      arm_band = '0;
+      arm_tag  = frame_sampled.frame_tag;
+    end else if (!run_q || stop_q || (rollover_now && !regs_timing_cfg.enable)) begin
+      arm_band = '0;
+      arm_tag  = (rollover_now ? frame_sampled.frame_tag : frame_q.frame_tag) + 1'b1;
+    end else if (sched_load) begin
+      arm_band         = load_band;
+      arm_tag          = frame_q.frame_tag;
+      flip_search_miss = load_miss;
+    end else if (start_wait_q) begin
+      arm_band = '0;
+      arm_tag  = frame_q.frame_tag;
+    end else if (shadow_armed) begin
+      arm_band         = shadow_band;
+      arm_tag          = frame_q.frame_tag;
+      flip_search_miss = shadow_count[COUNT_W-1];
+    end else begin
+      arm_band         = next_band;
+      arm_tag          = frame_q.frame_tag + 1'b1;
+      flip_search_miss = next_miss;
+    end
+  end
+
   assign flip_take = flip_pending_q && job_issue && (job_band == flip_band_q) &&
       (frame_q.frame_tag == flip_tag_q);
 
@@ -342,7 +513,7 @@ module vgm_timing
     end else begin
       flip_replaced_q <= regs_timing_flip_arm && flip_pending_q && !flip_take;
 
-      if (start_q) begin
+      if (start_now) begin
         base_q <= regs_timing_cfg.buf_base;
       end else if (flip_take) begin
         base_q <= flip_base_q;
@@ -350,10 +521,10 @@ module vgm_timing
 
       if (regs_timing_flip_arm) begin
         flip_pending_q <= 1'b1;
-        flip_band_q    <= shadow_band;
-        flip_tag_q     <= rollover_now ? frame_sampled.frame_tag : shadow_tag_q;
+        flip_band_q    <= arm_band;
+        flip_tag_q     <= arm_tag;
         flip_base_q    <= regs_timing_cfg.buf_base;
-      end else if (start_q || flip_take) begin
+      end else if (start_now || flip_take) begin
         flip_pending_q <= 1'b0;
       end
     end
@@ -447,24 +618,35 @@ module vgm_timing
     timing_slot.h_active   = raster_q.h_active;
   end
 
-  // The lookahead setting belongs to the coordinate generator.
+  // The lookahead setting belongs to the coordinate generator, the job
+  // countdown state is not needed here, and the search miss is watched by the
+  // bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_lookahead;
-  assign unused_lookahead = ^regs_timing_cfg.lookahead_lines;
+  logic unused_inputs;
+  assign unused_inputs = ^{regs_timing_cfg.lookahead_lines, job_armed, job_count, flip_search_miss};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Deadline slack
   // ---------------------------------------------------------------------------
+  // The start cycle is the first cycle of the raster, before its counters
+  // and copies are loaded.
+  assign slack_run = run_q || start_now;
+  assign slack_h = start_now ? '0 : h_q;
+  assign slack_v = start_now ? regs_timing_cfg.v_active : v_q;
+  assign slack_h_total = start_now ? regs_timing_cfg.h_total : raster_q.h_total;
+  assign slack_v_total = start_now ? cfg_v_total : raster_q.v_total;
+  assign slack_next_h_total = start_now ? regs_timing_cfg.h_total : frame_q.h_total;
+
   vgm_timing_slack u_slack (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .timing_slack_run         (run_q),
-      .timing_slack_h           (h_q),
-      .timing_slack_v           (v_q),
-      .timing_slack_h_total     (raster_q.h_total),
-      .timing_slack_v_total     (raster_q.v_total),
-      .timing_slack_next_h_total(frame_q.h_total),
+      .timing_slack_run         (slack_run),
+      .timing_slack_h           (slack_h),
+      .timing_slack_v           (slack_v),
+      .timing_slack_h_total     (slack_h_total),
+      .timing_slack_v_total     (slack_v_total),
+      .timing_slack_next_h_total(slack_next_h_total),
       .coord_timing_line_valid  (coord_timing_line_valid),
       .coord_timing_line        (coord_timing_line),
       .timing_axi_slack         (timing_axi_slack)
