@@ -121,6 +121,7 @@ module vgm_timing
   logic         [ CANDIDATES-1:0]              next_ready;
   logic         [     BAND_W-1:0]              next_band;
   logic                                        next_miss;
+  logic                                        next_void_q;
 
   logic         [     BAND_W-1:0]              num_bands;
   logic         [ INTERVAL_W-1:0]              band_interval;
@@ -448,6 +449,20 @@ module vgm_timing
     end
   end
 
+  // The next-frame search is void after a shadow load that had to catch up,
+  // or when the frame gap was not yet in at the shadow's last band.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_void_q <= 1'b0;
+    end else if (sched_clear) begin
+      next_void_q <= 1'b0;
+    end else if (sched_load) begin
+      next_void_q <= !(|load_after);
+    end else if (shadow_issue && shadow_last) begin
+      next_void_q <= next_void_q || !gap_valid_q;
+    end
+  end
+
   assign next_step = {regs_timing_cfg.h_total, 4'b0000};
 
   always_comb begin
@@ -495,7 +510,7 @@ module vgm_timing
     end else begin
       arm_band         = next_band;
       arm_tag          = frame_q.frame_tag + 1'b1;
-      flip_search_miss = next_miss;
+      flip_search_miss = next_miss || next_void_q;
     end
   end
 
