@@ -228,9 +228,8 @@ void compare(const Vvgm_timing& dut, const TimingOutputs& want, Checker& check, 
   check.expect(dut.timing_axi_slack, want.slack, "axi_slack", cycle);
 }
 
-// The unit has no schedule in the first cycles after a start, the start
-// cycle and the 17 that follow it.
-constexpr uint64_t kStartCycles = 18;
+// The unit has no schedule in the start cycle and the 16 that follow it.
+constexpr uint64_t kStartCycles = 17;
 
 // Arms for rollover `index`, due at `rollover`. A boundary window is placed
 // from the frame gap of a steady raster, (v_total - v_active + 16) lines.
@@ -445,6 +444,8 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
 
       // Arms around the rollover that the model has just scheduled
       if (want.rollover) {
+        // Arms after the start, which is rollover 0
+        if (rollovers_seen == 0) plan_arms(scenario, in.cfg, 0, cycle, cycle, planned, counts.swept_frames);
         ++rollovers_seen;
         // The model counts cycles out of reset only
         int64_t next_rollover = model.rollover_time();
