@@ -7,7 +7,7 @@ TOP_SELFTEST := $(TOP_BUILD)/tb_selftest
 TOP_CASES    := dv/tests/cases
 TOP_TESTS    := e2e decode misses backpressure outside reset pose mesh_swap flip frame_crc mesh_error \
                 flip_random poison column_walk live_rate disabled_pose blanking72 mesh_tear reset_seq \
-                stall_queue stall_bound corner_commit reconfig
+                stall_queue stall_bound corner_commit reconfig flip_window
 
 TOP_TB_SRC    := $(filter-out dv/tb/tb_selftest.cpp,$(wildcard dv/tb/*.cpp))
 TOP_HARNESS   := $(filter-out dv/tb/tb_main.cpp dv/tb/tb_tests%.cpp,$(TOP_TB_SRC))

@@ -159,7 +159,7 @@ void Predictor::take_commit(int eye, uint64_t cycle) {
 void Predictor::start_eye(int eye, uint64_t cycle) {
   EyeState& state   = eyes_[eye];
   state.started     = true;
-  state.start_cycle = cycle + uint64_t(std::max<int64_t>(enable_offset, 0));
+  state.start_cycle = cycle + 1;
   state.raster      = build_config(eye, state.bank, state.start_cycle);
   state.raster_v90  = state.bank.count(reg::eye(eye, reg::kVTotal90)) ? state.bank[reg::eye(eye, reg::kVTotal90)]
                                                                        : reset_value(reg::eye(eye, reg::kVTotal90));
@@ -167,6 +167,12 @@ void Predictor::start_eye(int eye, uint64_t cycle) {
                                                                        : reset_value(reg::eye(eye, reg::kVTotal72));
   state.has_last    = false;
   state.table.clear();
+
+  // The eye starts on the last whole address written, whatever FLIP_LEAD says
+  if (state.flip.pending) {
+    state.buffer       = state.flip.address;
+    state.flip.pending = false;
+  }
   env_.sink(eye).slice_width = state.raster.h_active / 4;
   roll(eye, 0, state.start_cycle);
 }
@@ -322,11 +328,13 @@ void Predictor::calibrate_issue(int eye, int frame, int band, uint64_t cycle) {
   if (std::make_pair(state.next_frame, state.next_band) > std::make_pair(frame, band))
     TB_ERROR(cycle, "predictor: eye %d calibrated on band %d of frame %d after it was processed", eye, band, frame);
   int64_t offset = int64_t(cycle) - int64_t(issue_cycle(eye, frame, band));
-  TB_INFO("predictor: eye %d band %d of frame %d issues at %llu, %+lld cycles from the nominal raster", eye, band,
+  TB_INFO("predictor: eye %d band %d of frame %d issues at %llu, %+lld cycles from the predicted raster", eye, band,
           frame, (unsigned long long)cycle, (long long)offset);
-  if (std::llabs(offset) > 64)
-    TB_ERROR(cycle, "predictor: eye %d raster starts %+lld cycles from its enabling commit, beyond 64", eye,
+  if (offset != 0)
+    TB_ERROR(cycle, "predictor: eye %d raster starts %+lld cycles from the cycle after its enabling commit", eye,
              (long long)offset);
+
+  // Later checks follow the design's raster, so that one late start is reported once
   state.start_cycle = uint64_t(int64_t(state.start_cycle) + offset);
   state.active_start.clear();
 }

@@ -125,8 +125,6 @@ class Predictor {
   // Whole frames may be dropped after a stall past the bound
   bool allow_frame_drops = false;
   bool check_pose_ready = true;
-  // Raster start relative to the edge that takes the enabling commit
-  int64_t enable_offset = 1;
 
   // Clears all state on a block reset
   void reset();
@@ -139,7 +137,7 @@ class Predictor {
   uint64_t slot_cycle(int eye, int frame, int line);
   uint64_t issue_cycle(int eye, int frame, int band);
   uint64_t rollover_cycle(int eye, int frame);
-  // Moves the raster of an eye so that the given band issues at cycle
+  // Checks that the given band issued at cycle, then follows the design's raster
   void     calibrate_issue(int eye, int frame, int band, uint64_t cycle);
   // Next band to issue
   std::pair<int, int> next_band(int eye) const { return {eyes_[eye].next_frame, eyes_[eye].next_band}; }

@@ -575,6 +575,38 @@ int check_predictor_rules() {
   return wrong;
 }
 
+// The raster of an enabled eye starts in the cycle after its enabling commit,
+// and a band-0 issue one cycle later than that must be reported
+int check_raster_start() {
+  Faults     faults;
+  Rng        rng(5);
+  MockDevice device(faults, rng);
+  Env        env(device, 7);
+  Predictor  predictor(env);
+  device.memory = &env.memory;
+  env.axil.channel_skew_max = 0;
+  env.axil.ready_chance     = 1.0;
+
+  EyeSetup setup;
+  reset_block(env, predictor);
+  program_eye(env, predictor, 0, setup);
+  env.write(reg::eye(0, reg::kEyeCtrl), 1);
+  AxiLiteOpPtr op = commit(env, predictor);
+
+  uint64_t start    = op->accept_cycle + 1;
+  uint64_t expected = start + uint64_t(setup.v_total_90 - setup.v_active) * uint64_t(setup.h_total) -
+                      uint64_t(setup.job_lead);
+  bool     nominal  = predictor.issue_cycle(0, 0, 0) == expected && predictor.rollover_cycle(0, 0) == start;
+  uint64_t before   = Log::get().errors();
+  predictor.calibrate_issue(0, 0, 0, expected);
+  bool exact = Log::get().errors() == before;
+  predictor.calibrate_issue(0, 0, 0, expected + 1);
+  bool late = Log::get().count("raster starts +1 cycles") == 1;
+  int  wrong = !(nominal && exact && late);
+  std::printf("selftest rules %-52s %s\n", "raster start in the cycle after the commit", wrong ? "WRONG" : "ok");
+  return wrong;
+}
+
 }  // namespace
 }  // namespace tb
 
@@ -639,6 +671,9 @@ int main() {
   int rules = check_predictor_rules();
   if (Log::get().errors()) std::printf("selftest rules WRONG: %llu harness errors\n", (unsigned long long)Log::get().errors());
   failures += rules + (Log::get().errors() ? 1 : 0);
-  std::printf("%s tb_selftest (%d of %zu cases wrong)\n", failures ? "FAIL" : "PASS", failures, cases.size() + 1);
+  Log::get().clear();
+  failures += check_raster_start();
+  Log::get().clear();
+  std::printf("%s tb_selftest (%d of %zu cases wrong)\n", failures ? "FAIL" : "PASS", failures, cases.size() + 2);
   return failures ? 1 : 0;
 }

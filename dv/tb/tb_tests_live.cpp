@@ -35,13 +35,14 @@ Buffers load_buffers(Bench& bench, int eye, const std::vector<std::string>& cont
 }
 
 // Arms a flip and checks FLIP_STATUS against the predicted flip band
-std::pair<int, int> arm_flip(Bench& bench, int eye, uint64_t address) {
+std::pair<int, int> arm_flip(Bench& bench, int eye, uint64_t address, uint64_t* accepted = nullptr) {
   Env&       env       = bench.env;
   Predictor& predictor = bench.predictor;
   env.write(reg::eye(eye, reg::kBufBaseLo), uint32_t(address));
   AxiLiteOpPtr op;
   env.write(reg::eye(eye, reg::kBufBaseHi), uint32_t(address >> 32), 0, &op);
   if (env.aborted()) return {-1, -1};
+  if (accepted) *accepted = op->accept_cycle;
   auto     target = predictor.flip_band(eye, op->accept_cycle);
   uint32_t status = env.read(reg::eye(eye, reg::kFlipStatus));
   if ((status & 0xFF) != uint32_t(target.second) || !(status & 0x100))
@@ -143,6 +144,154 @@ TB_TEST(flip_random) {
   }
   TB_INFO("flip_random: %zu flips, %d flip bands compared with a restarted interpolation", flips.size(), checked);
   if (checked == 0) TB_ERROR(env.cycle(), "flip_random: no flip band inside the frames compared");
+}
+
+// -----------------------------------------------------------------------------
+// Flips armed across the window after a rollover, FLIP_LEAD + JOB_LEAD above
+// the blanking time on one eye and below it on the other
+// -----------------------------------------------------------------------------
+TB_TEST(flip_window) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  double     spread    = context.cases.real("buffer_degrees", 3.0);
+  int        per_frame = int(context.cases.number("arms_per_frame", 2));
+
+  // Offsets from each rollover, consecutive groups of per_frame per window
+  std::vector<double> offsets[2] = {context.cases.list("offsets0"), context.cases.list("offsets1")};
+  size_t windows = 0;
+  for (int eye = 0; eye < 2; ++eye) {
+    if (offsets[eye].empty() || offsets[eye].size() % size_t(per_frame))
+      TB_ERROR(0, "flip_window: offsets%d holds %zu values, not whole groups of %d", eye, offsets[eye].size(),
+               per_frame);
+    windows = std::max(windows, offsets[eye].size() / size_t(per_frame));
+  }
+  if (env.aborted()) return;
+  int frames = int(windows) + 2;
+
+  reset_block(env, predictor);
+  Buffers buffers[2];
+  for (int eye = 0; eye < 2; ++eye) {
+    load_mesh(context, bench.setup[eye], bench.setup[eye].mesh_base, bench.setup[eye].mesh);
+    buffers[eye] = load_buffers(bench, eye, {context.cases.text("content_a", "ramp"), context.cases.text("content_b", "zoneplate")},
+                                spread);
+  }
+  bench.start(both(), uint64_t(context.cases.number("stagger", 1100)));
+  bench.calibrate(both());
+
+  // Each band's pose is rendered for the buffer that band will read
+  std::map<std::pair<int, int>, int> flip_at[2];
+  auto buffer_of = [&](int eye, int frame, int band) {
+    int index = 0;
+    for (const auto& [at, buffer] : flip_at[eye])
+      if (at <= std::make_pair(frame, band)) index = buffer;
+    return index;
+  };
+  PoseFeeder feeder(bench);
+  feeder.fraction   = 1.0;
+  feeder.last_frame = frames;
+  feeder.make = [&](int eye, int frame, int band) {
+    double jitter = std::uniform_real_distribution<double>(-0.5, 0.5)(bench.random);
+    return vgm::rotation_homography(buffers[eye].degrees[buffer_of(eye, frame, band)] + jitter,
+                                    bench.setup[eye].src_width / 2.0, bench.setup[eye].src_height / 2.0);
+  };
+  feeder.attach(both());
+
+  // Window k follows the rollover that prepares frame k + 1
+  struct Arm {
+    uint64_t cycle;
+    int      eye, window, offset;
+  };
+  std::vector<Arm> arms;
+  for (int eye = 0; eye < 2; ++eye)
+    for (size_t k = 0; k < offsets[eye].size(); ++k) {
+      int window = int(k) / per_frame;
+      int offset = int(offsets[eye][k]);
+      arms.push_back({predictor.rollover_cycle(eye, window + 1) + uint64_t(offset), eye, window, offset});
+    }
+  std::sort(arms.begin(), arms.end(), [](const Arm& a, const Arm& b) { return a.cycle < b.cycle; });
+
+  // Sweep points on each side of the blanking start
+  int before_blanking[2] = {}, after_blanking[2] = {}, later_band[2] = {}, first_band[2] = {};
+  int current[2] = {0, 0};
+  std::vector<std::tuple<int, int, int>> flips;  // eye, frame, band
+  for (const Arm& arm : arms) {
+    int eye = arm.eye;
+    env.run_until([&] { return env.cycle() >= arm.cycle; }, bench.frame_cycles(0) * 3, "flip time");
+    if (env.aborted()) return;
+    predictor.advance(eye, env.cycle());
+    if (predictor.flip_pending(eye)) {
+      for (auto it = flips.rbegin(); it != flips.rend(); ++it)
+        if (std::get<0>(*it) == eye) {
+          flip_at[eye].erase({std::get<1>(*it), std::get<2>(*it)});
+          flips.erase(std::next(it).base());
+          break;
+        }
+    }
+    current[eye] = 1 - current[eye];
+    uint64_t armed  = 0;
+    auto     target = arm_flip(bench, eye, buffers[eye].base[current[eye]], &armed);
+    if (target.first < 0) return;
+    flip_at[eye][target] = current[eye];
+    flips.push_back({eye, target.first, target.second});
+
+    int      next      = arm.window + 1;
+    uint64_t rollover  = predictor.rollover_cycle(eye, next);
+    uint64_t blanking  = predictor.slot_cycle(eye, next - 1, bench.setup[eye].v_active);
+    bool     early     = armed < blanking;
+    bool     past_zero = target > std::make_pair(next, 0);
+    before_blanking[eye] += early;
+    after_blanking[eye] += !early;
+    later_band[eye] += early && past_zero;
+    first_band[eye] += !past_zero;
+    TB_INFO("flip_window: eye %d window %d offset %d, armed %llu cycles after the rollover (%s blanking), "
+            "flip band %d of frame %d, band issue %llu cycles after arming",
+            eye, arm.window, arm.offset, (unsigned long long)(armed - rollover), early ? "before" : "after",
+            target.second, target.first,
+            (unsigned long long)(predictor.issue_cycle(eye, target.first, target.second) - armed));
+  }
+
+  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  predictor.final_checks(frames);
+  bench.check_counters(both());
+  bench.check_integrity(both());
+  if (env.aborted()) return;
+
+  for (int eye = 0; eye < 2; ++eye) {
+    uint32_t replaced = env.read(reg::eye(eye, reg::kFlipReplaced));
+    if (replaced != predictor.flips_replaced(eye))
+      TB_ERROR(env.cycle(), "flip_window: eye %d FLIP_REPLACED %u, expected %llu", eye, replaced,
+               (unsigned long long)predictor.flips_replaced(eye));
+
+    // The sweep must reach both sides of the blanking start, and the eye whose
+    // FLIP_LEAD + JOB_LEAD exceeds the blanking must see a band past band 0
+    const EyeSetup& setup   = bench.setup[eye];
+    uint64_t        blank   = uint64_t(setup.v_total_90 - setup.v_active) * uint64_t(setup.h_total);
+    bool            beyond  = uint64_t(setup.flip_lead) + uint64_t(setup.job_lead) > blank;
+    TB_INFO("flip_window: eye %d FLIP_LEAD + JOB_LEAD %s the blanking time, %d arms before the blanking start "
+            "(%d of them past band 0), %d after, %d given band 0",
+            eye, beyond ? "above" : "below", before_blanking[eye], later_band[eye], after_blanking[eye], first_band[eye]);
+    if (!before_blanking[eye] || !after_blanking[eye] || !first_band[eye] || (beyond && !later_band[eye]))
+      TB_ERROR(env.cycle(), "flip_window: eye %d sweep misses a side of the window", eye);
+  }
+
+  // Every flip band restarted its interpolation between different homographies
+  int checked = 0;
+  for (const auto& [eye, frame, band] : flips) {
+    vgm::Homography before, after;
+    if (frame >= frames || band == 0) continue;
+    bool restart = predictor.restarts(eye, frame, band);
+    bool differ  = predictor.selected(eye, frame, band - 1, &before) && predictor.selected(eye, frame, band, &after) &&
+                  !(before == after);
+    if (!restart || !differ)
+      TB_ERROR(env.cycle(), "flip_window: eye %d flip band %d of frame %d: restart %d, homographies differ %d", eye,
+               band, frame, restart, differ);
+    else
+      ++checked;
+  }
+  TB_INFO("flip_window: %zu arms, %zu flips taken, %d flip bands past band 0 compared with a restarted interpolation",
+          arms.size(), flips.size(), checked);
+  if (checked == 0) TB_ERROR(env.cycle(), "flip_window: no flip band past band 0 inside the frames compared");
 }
 
 // -----------------------------------------------------------------------------
