@@ -187,6 +187,7 @@ void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
     Burst& burst = bursts_[uint8_t(current_)];
     ++stats_.beats;
     if (axi.rid & 0x80) ++stats_.mesh_beats;
+    ++stats_.eye_beats[(axi.rid >> 6) & 1];
     if (offered_.rresp) {
       ++stats_.error_beats;
       burst.error = true;

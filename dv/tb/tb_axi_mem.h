@@ -68,6 +68,7 @@ struct AxiMemStats {
   size_t   max_outstanding  = 0;
   size_t   max_fills[2]     = {};  // peak fills outstanding per eye
   uint64_t mesh_beats       = 0;
+  uint64_t eye_beats[2]     = {};  // fill and mesh beats per eye
   uint64_t burst_cycles     = 0;   // AR to last beat, summed over finished bursts
   uint64_t bursts_done      = 0;
   uint64_t outstanding_sum  = 0;   // outstanding bursts summed over cycles out of reset

@@ -4,12 +4,43 @@
 #pragma once
 
 #include <memory>
+#include <type_traits>
+#include <utility>
 
 #include "Vvgm_lsr_top.h"
 #include "tb_ports.h"
 #include "verilated.h"
 
 namespace tb {
+
+// -----------------------------------------------------------------------------
+// Statistics outputs that a build may lack
+// -----------------------------------------------------------------------------
+template <typename Top, typename = void>
+struct HasProbeStats : std::false_type {};
+template <typename Top>
+struct HasProbeStats<Top, std::void_t<decltype(std::declval<Top&>().stat_eye0_probe_tiles),
+                                      decltype(std::declval<Top&>().stat_eye1_probe_tiles)>> : std::true_type {};
+
+template <typename Top, typename = void>
+struct HasMshrStats : std::false_type {};
+template <typename Top>
+struct HasMshrStats<Top, std::void_t<decltype(std::declval<Top&>().stat_eye0_mshr_busy),
+                                     decltype(std::declval<Top&>().stat_eye1_mshr_busy)>> : std::true_type {};
+
+template <typename Top>
+void capture_optional_stats(Top& t, StatsPins& stats) {
+  if constexpr (HasProbeStats<Top>::value) {
+    stats.probes_available = true;
+    stats.probe_tiles[0]   = t.stat_eye0_probe_tiles;
+    stats.probe_tiles[1]   = t.stat_eye1_probe_tiles;
+  }
+  if constexpr (HasMshrStats<Top>::value) {
+    stats.mshrs_available = true;
+    stats.mshr_busy[0]    = t.stat_eye0_mshr_busy;
+    stats.mshr_busy[1]    = t.stat_eye1_mshr_busy;
+  }
+}
 
 class VerilatedDevice : public Device {
  public:
@@ -101,6 +132,7 @@ class VerilatedDevice : public Device {
     pins.stats.pair_offered[1] = t.stat_eye1_pair_offered;
     pins.stats.pair_taken[1]   = t.stat_eye1_pair_taken;
     pins.stats.lb_blocked[1]   = t.stat_eye1_lb_blocked;
+    capture_optional_stats(t, pins.stats);
 #endif
   }
 

@@ -1012,13 +1012,27 @@ TB_TEST(perf) {
   feeder.fraction   = 1.0;
   feeder.last_frame = frames;
   feeder.attach(both());
+  // Flips still standing, with the first pose accepted for their band or later
+  struct FlipRecord {
+    int                 eye;
+    std::pair<int, int> band;
+    uint64_t            armed, first_pose = 0;
+  };
+  std::vector<FlipRecord> flip_records;
+
   std::map<std::tuple<int, int, int>, uint64_t> late_pose;
   auto forward = env.pose.on_accept;
   env.pose.on_accept = [&](const PoseXfer& xfer, uint64_t cycle) {
     predictor.advance(xfer.eye, cycle);
     auto [frame, band] = predictor.next_band(xfer.eye);
+    uint64_t issue = predictor.issue_cycle(xfer.eye, frame, band);
     if (xfer.band % late == late - 1 && cycle + 1 == predictor.issue_cycle(xfer.eye, frame, xfer.band))
       late_pose[{xfer.eye, frame, xfer.band}] = cycle;
+    bool taken = xfer.band > band || (xfer.band == band && issue != cycle);
+    for (FlipRecord& flip : flip_records)
+      if (taken && flip.eye == xfer.eye && !flip.first_pose && cycle > flip.armed &&
+          std::make_pair(frame, int(xfer.band)) >= flip.band)
+        flip.first_pose = cycle;
     forward(xfer, cycle);
   };
   env.monitors.push_back([&](const TopPins&, const CycleInfo& info) {
@@ -1041,20 +1055,26 @@ TB_TEST(perf) {
     }
   std::sort(arms.begin(), arms.end());
 
-  // Clocks per pair at the cache input, from the statistics port
-  uint64_t offered[2] = {}, taken[2] = {};
-  bool     stats_port = false;
-  env.monitors.push_back([&](const TopPins& pins, const CycleInfo&) {
+  // Clocks per pair at the cache input, probes and MSHRs from the statistics port
+  uint64_t offered[2] = {}, taken[2] = {}, probes[2] = {};
+  uint32_t mshr_peak[2] = {};
+  bool     stats_port = false, probe_port = false, mshr_port = false;
+  env.monitors.push_back([&](const TopPins& pins, const CycleInfo& info) {
     stats_port = pins.stats.available;
+    probe_port = pins.stats.probes_available;
+    mshr_port  = pins.stats.mshrs_available;
+    if (info.in_reset) return;
     for (int eye = 0; eye < 2; ++eye) {
       offered[eye] += pins.stats.pair_offered[eye] && !pins.stats.lb_blocked[eye];
       taken[eye] += pins.stats.pair_taken[eye];
+      probes[eye] += pins.stats.probe_tiles[eye];
+      mshr_peak[eye] = std::max(mshr_peak[eye], pins.stats.mshr_busy[eye]);
     }
   });
 
   uint64_t band0 = predictor.issue_cycle(0, 0, 0);
   env.run_until([&] { return env.cycle() >= band0; }, band0 + 1000, "band 0 of the full-size run");
-  env.axi.clear_stats();
+  AxiMemStats from = env.axi.stats();
   uint64_t chunks = uint64_t(lines) * 4;
   int      current[2] = {0, 0};
   for (const auto& [cycle, eye] : arms) {
@@ -1062,51 +1082,122 @@ TB_TEST(perf) {
     env.run_until([&] { return env.cycle() >= cycle || predictor.stats(0).chunks >= chunks; },
                   bench.frame_cycles(0) * 3, "flip time");
     if (predictor.stats(0).chunks >= chunks) break;
+    predictor.advance(eye, env.cycle());
+    if (predictor.flip_pending(eye))
+      for (auto it = flip_records.rbegin(); it != flip_records.rend(); ++it)
+        if (it->eye == eye) {
+          flip_records.erase(std::next(it).base());
+          break;
+        }
     current[eye] = 1 - current[eye];
-    auto target  = arm_flip(bench, eye, buffers[eye].base[current[eye]]);
+    uint64_t armed  = 0;
+    auto     target = arm_flip(bench, eye, buffers[eye].base[current[eye]], &armed);
+    if (target.first < 0) return;
+    flip_records.push_back({eye, target, armed});
     TB_INFO("perf: eye %d flips to buffer %d at band %d of frame %d", eye, current[eye], target.second, target.first);
   }
   env.run_until([&] { return predictor.stats(0).chunks >= chunks && predictor.stats(1).chunks >= chunks; },
                 bench.frame_cycles(0) * uint64_t(frames + 2), "lines of the full-size run");
   bench.check_integrity(both());
+  if (env.aborted()) return;
+  uint32_t missed_register[2], lookahead[2];
+  for (int eye = 0; eye < 2; ++eye) {
+    missed_register[eye] = env.read(reg::eye(eye, reg::kMissedLines));
+    lookahead[eye]       = env.read(reg::eye(eye, reg::kLookahead)) & 0xF;
+  }
 
+  // ---------------------------------------------------------------------------
   // Figures
+  // ---------------------------------------------------------------------------
+  // A figure that cannot be measured is printed as such and fails the run.
   const AxiMemStats& memory = env.axi.stats();
-  double cycles = double(memory.cycles ? memory.cycles : 1);
-  TB_INFO("perf memory: %.0f cycles mean from AR to last beat, R channel busy %.1f%% of cycles, "
-          "peak fills outstanding %zu and %zu",
+  double cycles = double(std::max<uint64_t>(1, memory.cycles - from.cycles));
+  TB_INFO("perf memory: %.0f cycles mean from AR to last beat, %.3f R beats per cycle for both eyes, "
+          "peak bursts outstanding %zu",
           memory.bursts_done ? double(memory.burst_cycles) / double(memory.bursts_done) : 0.0,
-          100.0 * double(memory.beats) / cycles, memory.max_fills[0], memory.max_fills[1]);
+          double(memory.beats - from.beats) / cycles, memory.max_outstanding);
+  auto figure = [&](int eye, const char* name, bool measured, const std::string& value, const char* target, bool met) {
+    const char* verdict = !measured ? "FAIL" : !target[0] ? "" : met ? "met" : "FAIL";
+    TB_INFO("perf eye %d  %-48s %-26s %-14s %s", eye, name, measured ? value.c_str() : "not measured", target,
+            verdict);
+    if (!measured)
+      TB_ERROR(env.cycle(), "perf: eye %d %s not measured", eye, name);
+    else if (target[0] && !met)
+      TB_ERROR(env.cycle(), "perf: eye %d %s %s, target %s", eye, name, value.c_str(), target);
+  };
+  auto text = [](const char* format, auto... values) {
+    char buffer[128];
+    std::snprintf(buffer, sizeof(buffer), format, values...);
+    return std::string(buffer);
+  };
+  TB_INFO("perf eye    %-48s %-26s %-14s %s", "figure", "result", "target", "verdict");
   for (int eye = 0; eye < 2; ++eye) {
     const PredictorStats& stats = predictor.stats(eye);
+    uint64_t delivered = stats.chunks / 4;
+    double   per_line  = 1.0 / double(std::max<uint64_t>(1, delivered));
+
+    // Missed lines on the stream and in MISSED_LINES
+    figure(eye, "lines delivered", delivered > 0, text("%llu", (unsigned long long)delivered), "", true);
+    figure(eye, "missed lines", delivered > 0,
+           text("%llu (MISSED_LINES %u)", (unsigned long long)stats.copy_above_lines, missed_register[eye]), "none",
+           stats.copy_above_lines == 0 && missed_register[eye] == 0);
+
+    // Cache input and memory traffic
+    double per_pair = taken[eye] ? double(offered[eye]) / double(taken[eye]) : 0.0;
+    figure(eye, "clocks per pair in the cache", stats_port && taken[eye] > 0, text("%.3f", per_pair), "at most 1.15",
+           per_pair <= 1.15);
+    figure(eye, "fills per line", delivered > 0, text("%.1f", double(memory.fills[eye]) * per_line), "", true);
+    figure(eye, "prefetch tile probes per line", probe_port && delivered > 0,
+           text("%.1f", double(probes[eye]) * per_line), "", true);
+    TB_INFO("perf eye %d  peak fills outstanding on AXI %zu, a lower bound of MSHR occupancy", eye,
+            memory.max_fills[eye]);
+    figure(eye, "peak MSHR occupancy", mshr_port, text("%u of 64", mshr_peak[eye]), "", true);
+    figure(eye, "read-port utilization (R beats per cycle)", true,
+           text("%.3f", double(memory.eye_beats[eye] - from.eye_beats[eye]) / cycles), "", true);
+
+    // Flip warm-up from the new buffer's first pose to the flip band's first line
+    int      flips = 0, missed_flips = 0;
+    double   longest = 0.0;
+    uint64_t pose_lag = 0;
+    for (const FlipRecord& flip : flip_records) {
+      if (flip.eye != eye) continue;
+      int first = flip.band.second * vgm::kBandLines, count = int(lookahead[eye]) + 1;
+      if (!stats.line_done.count({flip.band.first, first + count - 1}) || !flip.first_pose) continue;
+      uint64_t slot = predictor.slot_cycle(eye, flip.band.first, first);
+      double   warm = double(int64_t(slot) - int64_t(flip.first_pose)) / double(bench.setup[eye].h_total);
+      bool     missed = std::any_of(stats.copy_above.begin(), stats.copy_above.end(), [&](const std::pair<int, int>& at) {
+        return at.first == flip.band.first && at.second >= first && at.second < first + count;
+      });
+      TB_INFO("perf eye %d flip band %d of frame %d: first pose %llu cycles after arming, warm-up %.1f lines, "
+              "first %d lines %s",
+              eye, flip.band.second, flip.band.first, (unsigned long long)(flip.first_pose - flip.armed), warm, count,
+              missed ? "missed" : "in time");
+      longest  = flips ? std::max(longest, warm) : warm;
+      pose_lag = std::max(pose_lag, flip.first_pose - flip.armed);
+      missed_flips += missed;
+      ++flips;
+    }
+    figure(eye, "longest flip warm-up in lines", flips > 0, text("%.1f over %d flips", longest, flips), "", true);
+    figure(eye, "flip bands missing a line of the first L + 1", flips > 0,
+           text("%d of %d (L = %u)", missed_flips, flips, lookahead[eye]), "none", missed_flips == 0);
+    if (flips) TB_INFO("perf eye %d  longest time from a flip's arming to its first pose %llu cycles", eye,
+                       (unsigned long long)pose_lag);
+
+    // Latest pose a band can take, to the last chunk of the band's first line,
+    // over coded lines only because a copy-above line uses no homography
+    std::set<std::pair<int, int>> copied(stats.copy_above.begin(), stats.copy_above.end());
     uint64_t worst = 0;
     int      measured = 0;
     for (const auto& [key, accepted] : late_pose) {
       if (std::get<0>(key) != eye) continue;
-      auto done = stats.line_done.find({std::get<1>(key), std::get<2>(key) * vgm::kBandLines});
-      if (done == stats.line_done.end()) continue;
+      std::pair<int, int> line = {std::get<1>(key), std::get<2>(key) * vgm::kBandLines};
+      auto                done = stats.line_done.find(line);
+      if (done == stats.line_done.end() || copied.count(line)) continue;
       worst = std::max(worst, done->second - accepted);
       ++measured;
     }
-    double per_pair = taken[eye] ? double(offered[eye]) / double(taken[eye]) : 0.0;
-    TB_INFO("perf eye %d: %llu lines, %llu missed, %llu chunks differ, %.1f fills per line, clocks per pair %s%.3f, "
-            "commit to last chunk of the band's first line %llu cycles worst over %d late poses",
-            eye, (unsigned long long)(stats.chunks / 4), (unsigned long long)stats.copy_above_lines,
-            (unsigned long long)stats.mismatched, double(memory.fills[eye]) / double(std::max<uint64_t>(1, stats.chunks / 4)),
-            stats_port ? "" : "not measured ", per_pair, (unsigned long long)worst, measured);
-
-    // Targets of the requirements
-    if (stats.copy_above_lines)
-      TB_ERROR(env.cycle(), "perf: eye %d missed %llu lines, target none", eye, (unsigned long long)stats.copy_above_lines);
-    if (!stats_port)
-      TB_ERROR(env.cycle(), "perf: clocks per pair not measured, the build has no statistics port");
-    else if (per_pair > 1.15)
-      TB_ERROR(env.cycle(), "perf: eye %d %.3f clocks per pair, target at most 1.15", eye, per_pair);
-    if (measured == 0)
-      TB_ERROR(env.cycle(), "perf: eye %d has no late pose whose band's first line completed", eye);
-    else if (worst > 5000)
-      TB_ERROR(env.cycle(), "perf: eye %d %llu cycles from commit to the band's first line, target 5,000", eye,
-               (unsigned long long)worst);
+    figure(eye, "commit to last chunk of the band's first line", measured > 0,
+           text("%llu cycles over %d lines", (unsigned long long)worst, measured), "at most 5,000", worst <= 5000);
   }
   bench.report_memory();
 }
