@@ -179,9 +179,11 @@ struct Bench {
   void check_integrity(const std::vector<int>& eyes) {
     for (int eye : eyes) {
       const PredictorStats& stats = predictor.stats(eye);
-      TB_INFO("integrity eye %d: %zu torn frames, %llu frames with two epochs, %llu decoder desyncs", eye,
-              stats.torn_frames.size(), (unsigned long long)stats.epoch_splits,
-              (unsigned long long)stats.decode_mismatches);
+      std::string torn;
+      for (int frame : stats.torn_frames) torn += " " + std::to_string(frame);
+      TB_INFO("integrity eye %d: %zu torn frames%s%s, %llu frames with two epochs, %llu decoder desyncs", eye,
+              stats.torn_frames.size(), torn.empty() ? "" : " (frames", torn.empty() ? "" : (torn + ")").c_str(),
+              (unsigned long long)stats.epoch_splits, (unsigned long long)stats.decode_mismatches);
       if (!stats.torn_frames.empty() || stats.epoch_splits || stats.decode_mismatches)
         TB_ERROR(env.cycle(), "eye %d: %zu torn frames, %llu decoder desyncs", eye, stats.torn_frames.size(),
                  (unsigned long long)stats.decode_mismatches);
