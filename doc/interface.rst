@@ -730,7 +730,14 @@ last band is band 0 or a later band of the next frame. A flip armed while
 another is pending replaces it with a new flip band and counts FLIP_REPLACED. A
 flip armed in the cycle of a band's job issue does not count that issue, and a
 flip armed in the issue cycle of the pending flip band leaves that flip taken
-and is not counted.
+and is not counted. A flip armed in the cycle of a rollover is timed with the
+FLIP_LEAD of the frame that the rollover ends. Bands of a frame whose rollover
+has not come yet are timed with the JOB_LEAD and H_TOTAL of the bank that the
+eye would take at a rollover in the arming cycle.
+
+FLIP_LEAD must be at most the frame time minus 17 cycles, and a flip band that
+falls past a rollover must be one of bands 0 to 6 of that frame. The timing
+checker flags an arming outside this range.
 
 The eye-buffer base in use when an eye starts is the last whole address
 written. FLIP_PENDING clears when the eye starts.
