@@ -135,12 +135,14 @@ next_buffer   The tile belongs to the armed flip buffer, otherwise to the buffer
 pin           Keep the line from victim choice
 ============  ==================================================================
 
-``tag_prefetch_probe_ready`` is high in every cycle in which the tag stage
-accepts no demand request, including cycles in which a request waits in the
-stage, provided that the probe slot is free or frees in that cycle and more
-than 8 MSHRs (the reserve) are free. A probe reads copy 0 of its bank's tag
-RAM, which no demand lookup uses in that cycle, and is decided in the next
-cycle as follows.
+``tag_prefetch_probe_ready`` is high in every cycle in which a read copy of
+the probe's bank is free, provided that the probe slot is free or frees in
+that cycle and more than 8 MSHRs (the reserve) are free. Copy c of a bank is
+free when the tag stage accepts no demand request in that cycle, or when
+channel c of the accepted request names no tile in the bank. The probe reads
+the lowest free copy, so probes also use the cycles of a pixel path that
+streams at one pair per cycle. A probe is decided in the next cycle as
+follows.
 
 1. A probe for a buffer without a number is dropped: next_buffer while no
    flip is armed or no number is claimed for it, or the current buffer before
@@ -336,7 +338,9 @@ MSHR reserve               0      Probes need a free MSHR after demand
 Beats per fill             1      Beat order is covered by the message model
 =========================  =====  =================================================
 
-One rule is a clock cycle, whose parameters are the inputs of that cycle: an R
+The placement rules fire independently, so a request and a probe can enter
+at the same clock edge, as they do in the RTL when the probe finds a free read
+copy. One rule is a clock cycle, whose parameters are the inputs of that cycle: an R
 beat, the filter's ready, the complete fill loaded into the move register, the
 victim among the candidates, the probe's victim and an unpin pulse. Two more
 rules place a new request (any two tiles, equal tiles included) or a new probe

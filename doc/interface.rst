@@ -542,6 +542,16 @@ segments never use this neighbour rule, because their probes can be
 cancelled. The engine issues at most one probe per cycle, in trace order, and
 holds the trace back while its probe output is blocked.
 
+A lookahead segment is not probed once the data stage has reached its line,
+because demand has looked up its tiles by then. The line counts as reached
+when the last pair that left the data stage carries the segment's frame tag
+and a line at or after the segment's line, or carries the frame tag that
+follows the segment's. The segment still replaces its stored ranges. When the
+line is reached while the segment is being probed, the rest of its probes is
+dropped. At most three probes of the segment reach the tag stage from the
+cycle in which that pair leaves on. Flip segments are never dropped by this
+rule.
+
 The following table gives the probe flags by trace.
 
 ==================  ===========  =====  =====================================

@@ -2,6 +2,7 @@
 // tb_cache.cpp : texel cache unit testbench
 // =============================================================================
 #include <algorithm>
+#include <climits>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -13,6 +14,7 @@
 #include <random>
 #include <sstream>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "Vvgm_texel_cache.h"
@@ -405,12 +407,16 @@ class Bench {
     resets_++;
   }
 
-  void offer(const Pair& p) { pending_.push_back(p); }
+  void offer(const Pair& p) {
+    pending_.push_back(p);
+    if (line_report_) note_tile_use(p);
+  }
   void probe(const Probe& p) { probes_.push_back(p); }
   void trace(const TraceSeg& t) { trace_.push_back(t); }
   void set_trace_lookahead(int lines) { trace_lookahead_ = lines; }
   void set_line_period(uint64_t cycles) { line_period_ = cycles; }
   void set_measure_line(int line) { measure_line_ = line; }
+  void set_line_report(bool on) { line_report_ = on; }
   size_t trace_pending() const { return trace_.size(); }
   void unpin() { unpin_ = true; }
   void arm_flip(const Source& s) {
@@ -482,7 +488,10 @@ class Bench {
     if (top_->cache_stats_mshr_busy > peak_mshr_busy_) peak_mshr_busy_ = top_->cache_stats_mshr_busy;
 #ifdef CACHE_PREFETCH_ENGINE
     if (top_->cache_stats_probe_issued) probes_accepted_++;
-    if (top_->coord_cache_trace_valid && top_->cache_coord_trace_ready) trace_.pop_front();
+    if (top_->coord_cache_trace_valid && top_->cache_coord_trace_ready) {
+      trace_line_ = trace_.front().line;
+      trace_.pop_front();
+    }
     if (in_fire) accepted_line_ = std::max(accepted_line_, static_cast<int>(pending_.front().line));
 #else
     const bool probe_fire = top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid &&
@@ -493,6 +502,7 @@ class Bench {
       probes_accepted_++;
     }
 #endif
+    if (line_report_) sample_line_stats(in_valid && !blocked && !in_fire);
     if (beat_sent_ && top_->cache_filter_valid) beats_while_output_++;
     if (out_fire) check_window();
     if (req_fire) take_request();
@@ -563,6 +573,204 @@ class Bench {
   uint64_t pairs_without_lookup_ = 0;
   size_t peak_fills_ = 0;
 
+  // ---------------------------------------------------------------------------
+  // Per-line statistics, grouped by the line of the last pair that left the
+  // data stage
+  // ---------------------------------------------------------------------------
+  struct LineStats {
+    uint64_t cycles = 0;
+    uint64_t refused = 0;
+    uint64_t demand_fills = 0;
+    uint64_t demand_cold = 0;
+    uint64_t demand_probe_lost = 0;
+    uint64_t demand_refetch = 0;
+    uint64_t probe_fills = 0;
+    uint64_t probe_passed = 0;
+    uint64_t probe_unused = 0;
+    uint64_t probe_ahead_sum = 0;
+    uint64_t probes = 0;
+    uint64_t probe_hits = 0;
+    uint64_t probe_drops = 0;
+    uint64_t probe_blocked = 0;
+    uint64_t probe_reserve = 0;
+    uint64_t trace_blocked = 0;
+    uint64_t mshr_demand = 0;
+    uint64_t mshr_probe = 0;
+    int trace_lead_min = INT_MAX;
+    int trace_lead_max = INT_MIN;
+    int input_lead_max = INT_MIN;
+  };
+
+  struct TileUse {
+    int first_line = INT_MAX;
+    int last_line = -1;
+    int fetches = 0;
+    bool probe_unread = false;
+  };
+
+  bool line_report_ = false;
+  int data_line_ = 0;
+  std::vector<LineStats> line_stats_;
+  std::unordered_map<uint64_t, TileUse> tile_use_;
+  int mshr_kind_[64] = {};  // 0 free, 1 demand, 2 probe
+
+  LineStats& line_stats() {
+    const size_t index = static_cast<size_t>(std::max(data_line_, 0));
+    if (line_stats_.size() <= index) line_stats_.resize(index + 1);
+    return line_stats_[index];
+  }
+
+  template <typename F>
+  static void for_each_tile(const Pair& p, F visit) {
+    for (int f = 0; f < 6; f++) {
+      if (!((p.chan_valid >> f) & 1)) continue;
+      const Footprint r = reference_footprint(p, f);
+      if (r.outside == 15) continue;
+      for (int t = 0; t < 4; t++) {
+        if ((r.outside >> t) & 1) continue;
+        visit(p.src.base + static_cast<uint64_t>(r.y[t >> 1] >> 2) * p.src.pitch +
+              static_cast<uint64_t>(r.x[t & 1] >> 2));
+      }
+    }
+  }
+
+  void note_tile_use(const Pair& p) {
+    const int line = static_cast<int>(p.line);
+    for_each_tile(p, [&](uint64_t addr) {
+      TileUse& u = tile_use_[addr];
+      u.first_line = std::min(u.first_line, line);
+      u.last_line = std::max(u.last_line, line);
+    });
+  }
+
+  void pair_passed(const Pair& p) {
+    data_line_ = static_cast<int>(p.line);
+    for_each_tile(p, [&](uint64_t addr) { tile_use_[addr].probe_unread = false; });
+  }
+
+  // A probe fill is passed when the data stage is already beyond the tile's
+  // last use. A demand fill is cold, lost (probed, evicted before any read)
+  // or a refetch of a line that was read and evicted.
+  void classify_fill(int mshr, uint64_t line_addr) {
+    LineStats& s = line_stats();
+    TileUse& u = tile_use_[line_addr];
+    if (mshr_kind_[mshr] == 2) {
+      s.probe_fills++;
+      if (u.last_line < 0) {
+        s.probe_unused++;
+      } else if (u.last_line < data_line_) {
+        s.probe_passed++;
+      } else {
+        s.probe_ahead_sum += static_cast<uint64_t>(std::max(u.first_line - data_line_, 0));
+      }
+      u.probe_unread = true;
+    } else {
+      s.demand_fills++;
+      if (u.fetches == 0) {
+        s.demand_cold++;
+      } else if (u.probe_unread) {
+        s.demand_probe_lost++;
+      } else {
+        s.demand_refetch++;
+      }
+      u.probe_unread = false;
+    }
+    u.fetches++;
+  }
+
+  void sample_line_stats(bool refused) {
+    auto* root = top_->rootp;
+    LineStats& s = line_stats();
+    s.cycles++;
+    if (refused) s.refused++;
+
+    // MSHR owners: frees first, as a freed MSHR is allocated again a cycle later
+    if (root->vgm_texel_cache__DOT__data_mshr_free) mshr_kind_[root->vgm_texel_cache__DOT__data_mshr_free_id & 63] = 0;
+    const uint32_t alloc = root->vgm_texel_cache__DOT__tag_mshr_alloc;
+    const uint32_t ids = root->vgm_texel_cache__DOT__tag_mshr_alloc_id;
+    const bool probe_alloc = root->vgm_texel_cache__DOT__u_tag__DOT__probe_alloc;
+    const uint32_t probe_bank = root->vgm_texel_cache__DOT__u_tag__DOT__p1_bank_q;
+    for (uint32_t b = 0; b < 4; b++) {
+      if (!((alloc >> b) & 1)) continue;
+      mshr_kind_[(ids >> (6 * b)) & 63] = (probe_alloc && probe_bank == b) ? 2 : 1;
+    }
+    for (int m = 0; m < 64; m++) {
+      if (mshr_kind_[m] == 1) s.mshr_demand++;
+      if (mshr_kind_[m] == 2) s.mshr_probe++;
+    }
+
+    // Probe outcomes in the tag stage
+    const bool probe_valid = root->vgm_texel_cache__DOT__prefetch_tag_probe_valid;
+    const bool probe_ready = root->vgm_texel_cache__DOT__tag_prefetch_probe_ready;
+    if (probe_valid && probe_ready) s.probes++;
+    if (probe_valid && !probe_ready) {
+      s.probe_blocked++;
+      if (root->vgm_texel_cache__DOT__mshr_tag_free_count <= 8) s.probe_reserve++;
+    }
+    const bool p1_valid = root->vgm_texel_cache__DOT__u_tag__DOT__p1_valid_q;
+    if (root->vgm_texel_cache__DOT__u_tag__DOT__p1_first_q && !p1_valid) s.probe_drops++;
+    if (p1_valid && root->vgm_texel_cache__DOT__u_tag__DOT__p1_done) {
+      if ((root->vgm_texel_cache__DOT__u_tag__DOT__hit >> 12) & 1) {
+        s.probe_hits++;
+      } else if (!probe_alloc) {
+        s.probe_drops++;
+      }
+    }
+    if (top_->coord_cache_trace_valid && !top_->cache_coord_trace_ready) s.trace_blocked++;
+    s.trace_lead_min = std::min(s.trace_lead_min, trace_line_ - data_line_);
+    s.trace_lead_max = std::max(s.trace_lead_max, trace_line_ - data_line_);
+    s.input_lead_max = std::max(s.input_lead_max, accepted_line_ - data_line_);
+  }
+
+  void print_line_stats(const std::string& name) const {
+    auto u = [](uint64_t v) { return static_cast<unsigned long long>(v); };
+    std::printf("%s: per line, by the line the data stage is on\n", name.c_str());
+    std::printf(
+        "  line  cycles refused | dfill  cold  lost refetch | pfill passed unused ahead | probes  hits drops "
+        "blocked reserve | trace_blk | mshr_d mshr_p | lead_trace lead_in\n");
+    LineStats sum;
+    for (size_t l = 0; l < line_stats_.size(); l++) {
+      const LineStats& s = line_stats_[l];
+      if (s.cycles == 0) continue;
+      const double cyc = static_cast<double>(s.cycles);
+      const double ahead = s.probe_fills > s.probe_passed + s.probe_unused
+                               ? static_cast<double>(s.probe_ahead_sum) /
+                                     static_cast<double>(s.probe_fills - s.probe_passed - s.probe_unused)
+                               : 0.0;
+      std::printf(
+          "  %4zu %7llu %7llu | %5llu %5llu %5llu %7llu | %5llu %6llu %6llu %5.2f | %6llu %5llu %5llu %7llu %7llu | "
+          "%9llu | %6.1f %6.1f | %4d..%-4d %7d\n",
+          l, u(s.cycles), u(s.refused), u(s.demand_fills), u(s.demand_cold), u(s.demand_probe_lost),
+          u(s.demand_refetch), u(s.probe_fills), u(s.probe_passed), u(s.probe_unused), ahead, u(s.probes),
+          u(s.probe_hits), u(s.probe_drops), u(s.probe_blocked), u(s.probe_reserve), u(s.trace_blocked),
+          static_cast<double>(s.mshr_demand) / cyc, static_cast<double>(s.mshr_probe) / cyc, s.trace_lead_min,
+          s.trace_lead_max, s.input_lead_max);
+      sum.cycles += s.cycles;
+      sum.refused += s.refused;
+      sum.demand_fills += s.demand_fills;
+      sum.demand_cold += s.demand_cold;
+      sum.demand_probe_lost += s.demand_probe_lost;
+      sum.demand_refetch += s.demand_refetch;
+      sum.probe_fills += s.probe_fills;
+      sum.probe_passed += s.probe_passed;
+      sum.probe_unused += s.probe_unused;
+      sum.probes += s.probes;
+      sum.probe_hits += s.probe_hits;
+      sum.probe_drops += s.probe_drops;
+      sum.probe_blocked += s.probe_blocked;
+      sum.probe_reserve += s.probe_reserve;
+      sum.mshr_demand += s.mshr_demand;
+      sum.mshr_probe += s.mshr_probe;
+    }
+    std::printf(
+        "%s: totals demand_fills %llu (cold %llu lost %llu refetch %llu) probe_fills %llu (passed %llu unused %llu) "
+        "probes %llu hits %llu drops %llu mshr_demand %.1f mshr_probe %.1f\n",
+        name.c_str(), u(sum.demand_fills), u(sum.demand_cold), u(sum.demand_probe_lost), u(sum.demand_refetch),
+        u(sum.probe_fills), u(sum.probe_passed), u(sum.probe_unused), u(sum.probes), u(sum.probe_hits),
+        u(sum.probe_drops), static_cast<double>(sum.mshr_demand) / static_cast<double>(sum.cycles),
+        static_cast<double>(sum.mshr_probe) / static_cast<double>(sum.cycles));
+  }
+
  private:
   void drive_idle() {
     top_->coord_cache_valid = 0;
@@ -597,7 +805,7 @@ class Bench {
     put_bits(w, 133, 12, static_cast<uint64_t>(t.line));
     put_bits(w, 145, 1, t.restart);
     put_bits(w, 146, 1, 0);
-    put_bits(w, 147, 2, 0);
+    put_bits(w, 147, 2, static_cast<uint64_t>(t.line / 64) & 3);
     top_->coord_cache_trace_valid = 1;
   }
 #else
@@ -658,6 +866,7 @@ class Bench {
     int error_beats = 0;
     if (error_line(line_addr, error_lines_)) error_beats = irange(1, 3);
     fills_.push_back(Fill{mshr, line_addr, cycle_ + static_cast<uint64_t>(irange(lat_min_, lat_max_)), 0, error_beats});
+    if (line_report_) classify_fill(mshr, line_addr);
     fills_requested_++;
     fill_count_[line_addr]++;
     if (fills_.size() > peak_fills_) peak_fills_ = fills_.size();
@@ -799,6 +1008,7 @@ class Bench {
       if (pair_lookups_ == 0) pairs_without_lookup_++;
       if (plan.requests > 1) split_pairs_++;
       expected_windows_ += static_cast<uint64_t>(plan.requests);
+      if (line_report_) pair_passed(p);
       poison_due_ = pair_poisoned_;
       poisoned_pixels_expected_ += static_cast<uint64_t>(__builtin_popcount(pair_poisoned_));
       pair_poisoned_ = 0;
@@ -822,6 +1032,7 @@ class Bench {
   int trace_lookahead_ = 3;
   uint64_t line_period_ = 0;
   int measure_line_ = 0;
+  int trace_line_ = 0;
   std::map<uint64_t, uint64_t> fill_count_;
   bool unpin_ = false;
   bool flip_valid_ = false;
@@ -1049,6 +1260,7 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   // Clocks per pair are also measured from this line on, past the cold start
   const int measure_line = static_cast<int>(cfg.num("measure_from_line", 0));
   bench.set_measure_line(measure_line);
+  bench.set_line_report(cfg.num("line_report", 0) != 0);
 
   std::vector<Source> sources;
   for (int i = 0; i < base_count; i++) {
@@ -1139,6 +1351,7 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   if (cfg.num("min_pairs_without_lookup", 0) > static_cast<double>(bench.pairs_without_lookup_)) {
     bench.fail("too few pairs without a lookup");
   }
+  if (bench.line_report_) bench.print_line_stats(name);
   return 0;
 }
 

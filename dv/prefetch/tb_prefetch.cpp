@@ -47,6 +47,9 @@ constexpr int kChannels = 3;
 constexpr int kStoreSegments = 270;
 constexpr int kTileMax = 1023;
 constexpr int kProbeBuffer = 2;  // flip probes that may still leave after a fall
+// Cycles in which probes of a lookahead segment may still leave once the data
+// stage has reached its line: the pair's own cycle and the probe buffer
+constexpr uint64_t kPassedCycles = kProbeBuffer + 1;
 
 template <typename W>
 static void put_bits(W& w, int lsb, int width, uint64_t value) {
@@ -117,7 +120,7 @@ struct Config {
         "pairs",          "pair_valid_prob", "miss_prob",    "replace_prob",   "double_issue_prob",
         "bands",          "watchdog",       "report_lines",  "expect_unpins",  "expect_flip_probes",
         "expect_dedup",   "row_entry_line", "max_segments",  "channel_overlap_prob",
-        "neighbor_prob",  "expect_neighbor"};
+        "neighbor_prob",  "expect_neighbor", "expect_passed"};
     bool bad = false;
     for (const auto& entry : values) {
       bool known = false;
@@ -545,6 +548,8 @@ class Bench {
     Segment seg;
     std::multiset<uint32_t> left;
     bool tolerant = false;
+    bool passed = false;
+    uint64_t passed_cycle = 0;
   };
 
   struct LineStat {
@@ -630,17 +635,20 @@ class Bench {
     if (pairs_per_line_ && !data_done() && chance(pair_valid_prob_)) {
       pair_valid_ = true;
       pair_line_ = data_line_;
+      pair_frame_ = int(data_frame_count_ & 3);
       pair_last_ = data_pair_ == pairs_per_line_ - 1;
       uint32_t tag = 0;
       tag |= uint32_t(pair_last_ ? 1 : 0) << layout::kTagLast;
       tag |= uint32_t(2 * data_pair_ & 0xfff) << layout::kTagX;
       tag |= uint32_t(pair_line_ & 0xfff) << layout::kTagLine;
-      tag |= rng_() & 0x7e;  // frame tag and epoch
+      tag |= rng_() & 0x78;  // epoch
+      tag |= uint32_t(data_frame_count_ & 3) << 1;
       top_->data_prefetch_pair_tag = tag;
       data_pair_++;
       if (pair_last_ || (data_pair_ > 1 && chance(miss_prob_ / 100.0))) {
         data_pair_ = 0;
         data_line_ = (data_line_ + 1) % (16 * bands_);
+        if (data_line_ == 0) data_frame_count_++;
         data_lines_done_++;
       }
     } else {
@@ -690,6 +698,17 @@ class Bench {
       for (Expected& e : expected_)
         if (e.seg.flip) e.tolerant = true;
     }
+    if (pair_valid_) {
+      data_seen_ = true;
+      data_frame_ = pair_frame_;
+      data_pos_line_ = pair_line_;
+    }
+    for (Expected& e : expected_) {
+      if (!e.passed && line_passed(e.seg)) {
+        e.passed = e.tolerant = true;
+        e.passed_cycle = cycle_;
+      }
+    }
     if (probe_fire) check_probe(top_->prefetch_tag_probe);
     check_unpin();
     if (flip_valid_) flip_low_probes_ = 0;
@@ -711,6 +730,9 @@ class Bench {
       dedup_ += uint64_t(dedup);
       repeated_ += uint64_t(repeated);
       e.tolerant = seg.flip && !flip_valid_;
+      e.passed = line_passed(seg);
+      e.passed_cycle = cycle_;
+      e.tolerant = e.tolerant || e.passed;
       expected_.push_back(e);
       expected_probes_ += e.left.size();
       source_.consume();
@@ -740,9 +762,25 @@ class Bench {
 
   void drain_tolerant() {
     while (!expected_.empty() && (expected_.front().left.empty() || expected_.front().tolerant)) {
-      if (!expected_.front().left.empty()) tolerated_ += expected_.front().left.size();
+      count_tolerated(expected_.front());
       expected_.pop_front();
     }
+  }
+
+  void count_tolerated(const Expected& e) {
+    if (e.passed) {
+      passed_dropped_ += e.left.size();
+    } else {
+      tolerated_ += e.left.size();
+    }
+  }
+
+  // A lookahead line is passed once the data stage has reached it, or is in
+  // the frame after the line's frame (the interface specification, 6.4)
+  bool line_passed(const Segment& seg) const {
+    if (seg.flip || !data_seen_) return false;
+    return (seg.frame_tag == data_frame_ && seg.line <= data_pos_line_) ||
+           seg.frame_tag == ((data_frame_ + 3) & 3);
   }
 
   void check_probe(uint32_t probe) {
@@ -761,6 +799,12 @@ class Bench {
     const uint32_t key = probe_key(tx, ty, pin);
     while (!expected_.empty()) {
       Expected& e = expected_.front();
+      // A passed line takes no probe once the buffered ones have left
+      if (e.passed && cycle_ - e.passed_cycle >= kPassedCycles) {
+        count_tolerated(e);
+        expected_.pop_front();
+        continue;
+      }
       auto it = e.left.find(key);
       if (it != e.left.end()) {
         e.left.erase(it);
@@ -770,9 +814,9 @@ class Bench {
         stat.line = e.seg.line;
         return;
       }
-      // A cancelled flip segment may stop short
+      // A cancelled flip segment or a passed line may stop short
       if (e.tolerant || e.left.empty()) {
-        tolerated_ += e.left.size();
+        count_tolerated(e);
         expected_.pop_front();
         continue;
       }
@@ -798,9 +842,11 @@ class Bench {
 
   int summarize() {
     std::printf("probes: %llu issued, %llu flip, %llu expected, %llu tolerated after a flip "
-                "drop, %llu dropped across channels, %llu left to the previous segment\n",
+                "drop, %llu dropped on passed lines, %llu dropped across channels, %llu left to "
+                "the previous segment\n",
                 (unsigned long long)probes_, (unsigned long long)flip_probes_,
                 (unsigned long long)expected_probes_, (unsigned long long)tolerated_,
+                (unsigned long long)passed_dropped_,
                 (unsigned long long)dedup_, (unsigned long long)repeated_);
     std::printf("unpins: %llu (first line %llu, later line %llu, second issue %llu), flips "
                 "dropped %d, replaced %d\n",
@@ -862,6 +908,8 @@ class Bench {
       return fail("no flip probe"), 1;
     if (cfg_.num("expect_dedup", 0) > 0 && dedup_ == 0)
       return fail("no tile was dropped across channels"), 1;
+    if (cfg_.num("expect_passed", 0) > 0 && passed_dropped_ == 0)
+      return fail("no probe was dropped on a passed line"), 1;
     if (cfg_.num("expect_neighbor", 0) > 0 && repeated_ == 0)
       return fail("no tile was left to the previous segment"), 1;
     if (cfg_.num("expect_unpins", 0) > 0) {
@@ -899,6 +947,7 @@ class Bench {
         fail("trace ready, probe valid or unpin high in reset");
     }
     expected_.clear();
+    data_seen_ = false;
     probes_since_reset_ = 0;
     source_.reset();
     model_.reset();
@@ -968,6 +1017,10 @@ class Bench {
   int flip_band_ = 0, flip_hold_ = 0, drops_ = 0, replaced_ = 0, flip_low_probes_ = 0;
   bool pair_valid_ = false, pair_last_ = false, unpin_expected_ = false;
   int pair_line_ = 0, data_line_ = 0, data_pair_ = 0;
+  bool data_seen_ = false;
+  int data_frame_ = 0, data_pos_line_ = 0, pair_frame_ = 0;
+  uint64_t data_frame_count_ = 0;
+  uint64_t passed_dropped_ = 0;
   uint64_t data_lines_done_ = 0;
   uint64_t unpin_causes_[4] = {0, 0, 0, 0};
 

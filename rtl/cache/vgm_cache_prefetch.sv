@@ -147,6 +147,35 @@ module vgm_cache_prefetch
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Data-stage position
+  // ---------------------------------------------------------------------------
+  logic                   data_seen_q;
+  logic [FRAME_TAG_W-1:0] data_frame_q;
+  logic [     LINE_W-1:0] data_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_seen_q  <= 1'b0;
+      data_frame_q <= '0;
+      data_line_q  <= '0;
+    end else if (data_prefetch_pair_valid) begin
+      data_seen_q  <= 1'b1;
+      data_frame_q <= data_prefetch_pair_tag.frame_tag;
+      data_line_q  <= data_prefetch_pair_tag.line;
+    end
+  end
+
+  // A lookahead line that the data stage has reached, or one of the frame
+  // before the data stage's, is probed no more. Its tiles were looked up by
+  // demand already, and a late probe would only take an MSHR from the lines
+  // ahead.
+  function automatic logic line_passed(input logic [FRAME_TAG_W-1:0] frame,
+                                       input logic [LINE_W-1:0] line);
+    return data_seen_q && (((frame == data_frame_q) && (line <= data_line_q)) ||
+                           (frame == data_frame_q - 1'b1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Trace input buffer
   // ---------------------------------------------------------------------------
   // The buffer keeps the trace ready a flop, away from the probe handshake.
@@ -257,14 +286,16 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   // Stage 1: added rectangles per channel
   // ---------------------------------------------------------------------------
-  logic                       s1_valid_q;
-  logic                       s1_flip_q;
-  logic        [   SEG_W-1:0] s1_segment_q;
-  logic                       s1_restart_q;
-  store_word_t                s1_new_q;
-  logic                       s1_advance;
-  store_word_t                s1_old;
-  rect_t       [RECT_NUM-1:0] s1_rect;
+  logic                          s1_valid_q;
+  logic                          s1_flip_q;
+  logic        [FRAME_TAG_W-1:0] s1_frame_q;
+  logic        [     LINE_W-1:0] s1_line_q;
+  logic        [      SEG_W-1:0] s1_segment_q;
+  logic                          s1_restart_q;
+  store_word_t                   s1_new_q;
+  logic                          s1_advance;
+  store_word_t                   s1_old;
+  rect_t       [   RECT_NUM-1:0] s1_rect;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,6 +308,8 @@ module vgm_cache_prefetch
   always_ff @(posedge clk) begin
     if (trace_head_take) begin
       s1_flip_q    <= trace_head.flip;
+      s1_frame_q   <= trace_head.frame_tag;
+      s1_line_q    <= trace_head.line;
       s1_segment_q <= trace_head.segment;
       s1_restart_q <= head_restart;
       s1_new_q     <= store_wdata;
@@ -303,21 +336,24 @@ module vgm_cache_prefetch
   // skips the tiles that the previous segment of its line probed. A rectangle
   // that lies wholly within tiles to skip is dropped here at no cost. Partial
   // overlaps are dropped tile by tile in the sequencer, one cycle each.
-  logic                       s2_valid_q;
-  logic                       s2_flip_q;
-  logic        [   SEG_W-1:0] s2_segment_q;
-  logic                       s2_neighbor;
-  logic                       neighbor_valid_q;
-  logic        [   SEG_W-1:0] neighbor_segment_q;
-  store_word_t                neighbor_new_q;
-  store_word_t                neighbor_old_q;
-  store_word_t                s2_new_q;
-  store_word_t                s2_old_q;
-  rect_t       [RECT_NUM-1:0] s2_rect_q;
-  logic        [RECT_NUM-1:0] s2_mask;
-  logic                       s2_advance;
-  logic                       s2_load;
-  logic                       seq_free;
+  logic                          s2_valid_q;
+  logic                          s2_flip_q;
+  logic        [FRAME_TAG_W-1:0] s2_frame_q;
+  logic        [     LINE_W-1:0] s2_line_q;
+  logic                          s2_passed;
+  logic        [      SEG_W-1:0] s2_segment_q;
+  logic                          s2_neighbor;
+  logic                          neighbor_valid_q;
+  logic        [      SEG_W-1:0] neighbor_segment_q;
+  store_word_t                   neighbor_new_q;
+  store_word_t                   neighbor_old_q;
+  store_word_t                   s2_new_q;
+  store_word_t                   s2_old_q;
+  rect_t       [   RECT_NUM-1:0] s2_rect_q;
+  logic        [   RECT_NUM-1:0] s2_mask;
+  logic                          s2_advance;
+  logic                          s2_load;
+  logic                          seq_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,6 +366,8 @@ module vgm_cache_prefetch
   always_ff @(posedge clk) begin
     if (s1_valid_q && s1_advance) begin
       s2_flip_q    <= s1_flip_q;
+      s2_frame_q   <= s1_frame_q;
+      s2_line_q    <= s1_line_q;
       s2_segment_q <= s1_segment_q;
       s2_new_q     <= s1_new_q;
       s2_old_q     <= s1_old;
@@ -355,6 +393,7 @@ module vgm_cache_prefetch
     end
   end
 
+  assign s2_passed   = !s2_flip_q && line_passed(s2_frame_q, s2_line_q);
   assign s2_neighbor = neighbor_valid_q && !s2_flip_q && s2_segment_q == neighbor_segment_q + 1'b1;
 
   always_comb begin
@@ -376,7 +415,7 @@ module vgm_cache_prefetch
         neighbor_clear = neighbor_clear && rect_clear_of(s2_rect_q[r].box, neighbor_old_q[c]);
       end
       covered    = covered || (s2_neighbor && neighbor_new && neighbor_clear);
-      s2_mask[r] = s2_rect_q[r].any && !covered;
+      s2_mask[r] = s2_rect_q[r].any && !covered && !s2_passed;
     end
   end
 
@@ -389,6 +428,8 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   logic                           seq_active_q;
   logic                           seq_flip_q;
+  logic        [ FRAME_TAG_W-1:0] seq_frame_q;
+  logic        [      LINE_W-1:0] seq_line_q;
   store_word_t                    seq_new_q;
   store_word_t                    seq_old_q;
   logic                           seq_neighbor_q;
@@ -403,6 +444,7 @@ module vgm_cache_prefetch
   logic                           probe_push_ready;
   logic                           seq_step;
   logic                           seq_cancel;
+  logic                           seq_passed;
   logic                           seq_done;
   tile_range_t                    seq_box;
   logic                           row_end;
@@ -418,8 +460,10 @@ module vgm_cache_prefetch
   assign next_index = first_rect(seq_pending_q);
   assign load_index = first_rect(s2_mask);
 
-  // Flip probes stop as soon as the flip band has issued or the flip is gone
-  assign seq_cancel = seq_active_q && seq_flip_q && !timing_flip_valid;
+  // Flip probes stop as soon as the flip band has issued or the flip is gone,
+  // lookahead probes once the data stage reaches their line
+  assign seq_passed = !seq_flip_q && line_passed(seq_frame_q, seq_line_q);
+  assign seq_cancel = seq_active_q && ((seq_flip_q && !timing_flip_valid) || seq_passed);
   assign seq_step   = seq_active_q && probe_push_ready && !seq_cancel;
   assign seq_done   = seq_cancel || (seq_step && rect_end && (seq_pending_q == '0));
   assign seq_free   = !seq_active_q || seq_done;
@@ -465,6 +509,8 @@ module vgm_cache_prefetch
   always_ff @(posedge clk) begin
     if (s2_load) begin
       seq_flip_q         <= s2_flip_q;
+      seq_frame_q        <= s2_frame_q;
+      seq_line_q         <= s2_line_q;
       seq_new_q          <= s2_new_q;
       seq_old_q          <= s2_old_q;
       seq_neighbor_q     <= s2_neighbor;
@@ -549,8 +595,8 @@ module vgm_cache_prefetch
       .prefetch_tag_unpin      (prefetch_tag_unpin)
   );
 
-  // Frame tag and line only group the trace for the testbench
-  logic unused_trace;
-  assign unused_trace = ^{trace_head.frame_tag, trace_head.line, trace_count, probe_count};
+  // FIFO occupancies are not needed
+  logic unused_count;
+  assign unused_count = ^{trace_count, probe_count};
 
 endmodule

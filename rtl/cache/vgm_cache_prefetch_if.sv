@@ -8,7 +8,7 @@ module vgm_cache_prefetch_if
     input  logic                clk,
     input  logic                rst_n,
     // tag stage activity
-    input  logic                tag_demand_accept,
+    input  logic                tag_probe_port_free,
     input  logic                tag_probe_slot_free,
     input  logic [MCOUNT_W-1:0] mshr_tag_free_count,
     // probe handshake
@@ -28,10 +28,9 @@ module vgm_cache_prefetch_if
     end
   end
 
-  // A probe may use a tag-stage cycle that carries no accepted demand request,
-  // stalled cycles included, and only while more than the reserve of MSHRs is
-  // free for demand misses.
-  assign tag_prefetch_probe_ready = running_q && !tag_demand_accept && tag_probe_slot_free &&
+  // A probe needs a read copy of its bank that the entering demand request
+  // leaves unused, and more than the reserve of MSHRs free for demand misses.
+  assign tag_prefetch_probe_ready = running_q && tag_probe_port_free && tag_probe_slot_free &&
                                     (mshr_tag_free_count > MCOUNT_W'(MSHR_RESERVE));
   assign tag_probe_accept = prefetch_tag_probe_valid && tag_prefetch_probe_ready;
 

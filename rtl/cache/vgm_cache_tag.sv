@@ -228,18 +228,39 @@ module vgm_cache_tag
   // ---------------------------------------------------------------------------
   // Tag RAMs, three read copies per bank written together
   // ---------------------------------------------------------------------------
-  logic     [   SLOTS-1:0][SET_W-1:0] accept_set;
-  tag_row_t [  DSLOTS-1:0]            ram_row;
-  logic     [BANK_NUM-1:0]            probe_read;
+  logic     [       SLOTS-1:0][SET_W-1:0] accept_set;
+  tag_row_t [      DSLOTS-1:0]            ram_row;
+  logic     [      BANK_W-1:0]            probe_bank;
+  logic     [NUM_CHANNELS-1:0]            copy_free;
+  logic     [             1:0]            probe_copy;
+  logic                                   probe_port_free;
+  logic     [      DSLOTS-1:0]            probe_read;
+  logic     [             1:0]            p1_copy_q;
+
+  // Probe read copy
+  // A probe reads the lowest copy of its bank whose channel the entering
+  // request does not need, so probes share demand cycles.
+  always_comb begin
+    probe_bank = tile_bank(prefetch_tag_probe.tile);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      copy_free[c] = !win_accept || !win.chan[c].need[probe_bank];
+    end
+    probe_copy = '0;
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (copy_free[c]) begin
+        probe_copy = 2'(c);
+      end
+    end
+    probe_port_free = copy_free != '0;
+  end
 
   always_comb begin
     for (int k = 0; k < DSLOTS; k++) begin
       accept_set[k] = set_index(win.chan[k/BANK_NUM].tile[k%BANK_NUM]);
+      probe_read[k] = probe_accept && (probe_bank == BANK_W'(k % BANK_NUM)) &&
+                      (probe_copy == 2'(k / BANK_NUM));
     end
     accept_set[PSLOT] = set_index(prefetch_tag_probe.tile);
-    for (int b = 0; b < BANK_NUM; b++) begin
-      probe_read[b] = probe_accept && (tile_bank(prefetch_tag_probe.tile) == BANK_W'(b));
-    end
   end
 
   for (genvar k = 0; k < DSLOTS; k++) begin : g_tag_ram
@@ -247,14 +268,8 @@ module vgm_cache_tag
     logic             read_enable;
     logic [SET_W-1:0] read_set;
 
-    // Copy 0 of each bank also serves probes, in cycles without a demand lookup
-    if (k < BANK_NUM) begin : g_probe_port
-      assign read_enable = win_accept || probe_read[B];
-      assign read_set    = win_accept ? accept_set[k] : accept_set[PSLOT];
-    end else begin : g_demand_port
-      assign read_enable = win_accept;
-      assign read_set    = accept_set[k];
-    end
+    assign read_enable = win_accept || probe_read[k];
+    assign read_set    = probe_read[k] ? accept_set[PSLOT] : accept_set[k];
 
     vgm_ram_1r1w #(
         .DEPTH(SET_NUM),
@@ -292,7 +307,7 @@ module vgm_cache_tag
   vgm_cache_prefetch_if u_probe_slot (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .tag_demand_accept       (win_accept),
+      .tag_probe_port_free     (probe_port_free),
       .tag_probe_slot_free     (!p1_valid_q || p1_done),
       .mshr_tag_free_count     (mshr_tag_free_count),
       .prefetch_tag_probe_valid(prefetch_tag_probe_valid),
@@ -331,7 +346,8 @@ module vgm_cache_tag
     if (probe_accept) begin
       p1_pin_q  <= prefetch_tag_probe.pin;
       p1_num_q  <= probe_num;
-      p1_bank_q <= tile_bank(prefetch_tag_probe.tile);
+      p1_bank_q <= probe_bank;
+      p1_copy_q <= probe_copy;
     end
   end
 
@@ -343,7 +359,7 @@ module vgm_cache_tag
       row[k] = t1_first_q ? (slot_bypass_q[k] ? slot_bypass_row_q[k] : ram_row[k]) : slot_row_q[k];
     end
     row[PSLOT] = p1_first_q ? (slot_bypass_q[PSLOT] ? slot_bypass_row_q[PSLOT] :
-                                                      ram_row[p1_bank_q]) : slot_row_q[PSLOT];
+                                                      ram_row[{p1_copy_q, p1_bank_q}]) : slot_row_q[PSLOT];
   end
 
   always_ff @(posedge clk) begin
@@ -352,7 +368,7 @@ module vgm_cache_tag
       int unsigned             bank;
       logic        [SET_W-1:0] set;
       load = (k == PSLOT) ? probe_accept : win_accept;
-      bank = (k == PSLOT) ? int'(tile_bank(prefetch_tag_probe.tile)) : slot_bank(k);
+      bank = (k == PSLOT) ? int'(probe_bank) : slot_bank(k);
       set  = accept_set[k];
       if (load) begin
         if (k == PSLOT) begin
