@@ -137,7 +137,7 @@ pin           Keep the line from victim choice
 
 ``tag_prefetch_probe_ready`` is high in every cycle in which a read copy of
 the probe's bank is free, provided that the probe slot is free or frees in
-that cycle and more than 8 MSHRs (the reserve) are free. Copy c of a bank is
+that cycle and more than 2 MSHRs (the reserve) are free. Copy c of a bank is
 free when the tag stage accepts no demand request in that cycle, or when
 channel c of the accepted request names no tile in the bank. The probe reads
 the lowest free copy, so probes also use the cycles of a pixel path that
@@ -386,7 +386,10 @@ ID     Coverage
 =====  ===========================================================================
 DR-3   One pool of MSHRs for all banks with a reserve for demand (both models).
        Clocks per pair of full-width cold lines are reported by
-       ``cache_perf_rot0`` and ``cache_perf_rot20``.
+       ``cache_perf_rot0`` and ``cache_perf_rot20``. With lookahead prefetch
+       over 32 paced lines, ``cache_pf_perf_steady_rot0`` and
+       ``cache_pf_perf_steady_rot20`` report them from line 12 on, with the
+       demand and probe fills, probe outcomes and MSHR occupancy per line.
 DR-4   Every beat has a slot, moves wait only for reads of their own array, and
        the cache drains (both models, ``cache_dr4``).
 DR-7   Buffer numbers are recycled only when unused (message model,
@@ -491,7 +494,9 @@ outstanding. The number is claimed for a new buffer, the invalidation skips the
 busy way, and a request for tile A of the new buffer hits it and reads the old
 buffer. Test ``cache_flip_probe``: probes into an armed flip that is replaced
 while their fills are outstanding, then probes and pairs of the new buffer at
-the same tiles, which must read the new buffer without a further fill.
+the same tiles, which must read the new buffer without a further fill. Only a
+tile whose probe was dropped for want of a legal way (rule 4 of section 2.4)
+may be fetched again by demand.
 
 8.4 CE-4, Victim Hit by the Same Request
 ----------------------------------------

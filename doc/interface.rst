@@ -542,15 +542,18 @@ segments never use this neighbour rule, because their probes can be
 cancelled. The engine issues at most one probe per cycle, in trace order, and
 holds the trace back while its probe output is blocked.
 
-A lookahead segment is not probed once the data stage has reached its line,
-because demand has looked up its tiles by then. The line counts as reached
-when the last pair that left the data stage carries the segment's frame tag
-and a line at or after the segment's line, or carries the frame tag that
-follows the segment's. The segment still replaces its stored ranges. When the
-line is reached while the segment is being probed, the rest of its probes is
-dropped. At most three probes of the segment reach the tag stage from the
-cycle in which that pair leaves on. Flip segments are never dropped by this
-rule.
+A lookahead segment is skipped, and makes no probe, when the data stage has
+already reached its line in the cycle in which the segment is accepted,
+because demand has looked up the line's tiles by then. The line counts as
+reached when the last pair that left the data stage before that cycle carries
+the segment's frame tag and a line at or after the segment's line, or carries
+the frame tag that follows the segment's. A skipped segment leaves the stored
+ranges of its index unchanged, so the next line is compared with an older line
+and probes a superset of its added tiles. Where the previous ranges would be
+void (the restart cases above), a skipped segment voids the stored ranges
+instead. The segment after a skipped one does not use the neighbour rule. A
+segment accepted before its line is reached is probed in full, and flip
+segments are never skipped.
 
 The following table gives the probe flags by trace.
 

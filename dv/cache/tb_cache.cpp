@@ -12,6 +12,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <sstream>
 #include <string>
 #include <unordered_map>
@@ -497,7 +498,18 @@ class Bench {
     const bool probe_fire = top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid &&
                             top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready;
     if (top_->cache_stats_probe_issued != static_cast<uint8_t>(probe_fire)) fail("probe-issued statistic");
+    // A probe is decided in the tag stage after it is taken. Dropped ones are
+    // recorded, as their tiles may be fetched again by demand.
+    auto* root = top_->rootp;
+    const bool p1_valid = root->vgm_texel_cache__DOT__u_tag__DOT__p1_valid_q;
+    const bool p1_dropped =
+        (root->vgm_texel_cache__DOT__u_tag__DOT__p1_first_q && !p1_valid) ||
+        (p1_valid && root->vgm_texel_cache__DOT__u_tag__DOT__p1_done &&
+         !((root->vgm_texel_cache__DOT__u_tag__DOT__hit >> 12) & 1) &&
+         !root->vgm_texel_cache__DOT__u_tag__DOT__probe_alloc);
+    if (p1_dropped) dropped_probes_.push_back(probe_in_tag_);
     if (probe_fire) {
+      probe_in_tag_ = probes_.front();
       probes_.pop_front();
       probes_accepted_++;
     }
@@ -608,11 +620,15 @@ class Bench {
     bool probe_unread = false;
   };
 
+  // MSHRs kept free of probes, as set in the cache package
+  static constexpr uint32_t kMshrReserve = 2;
   bool line_report_ = false;
   int data_line_ = 0;
   std::vector<LineStats> line_stats_;
   std::unordered_map<uint64_t, TileUse> tile_use_;
   int mshr_kind_[64] = {};  // 0 free, 1 demand, 2 probe
+  Probe probe_in_tag_{};
+  std::vector<Probe> dropped_probes_;
 
   LineStats& line_stats() {
     const size_t index = static_cast<size_t>(std::max(data_line_, 0));
@@ -705,7 +721,7 @@ class Bench {
     if (probe_valid && probe_ready) s.probes++;
     if (probe_valid && !probe_ready) {
       s.probe_blocked++;
-      if (root->vgm_texel_cache__DOT__mshr_tag_free_count <= 8) s.probe_reserve++;
+      if (root->vgm_texel_cache__DOT__mshr_tag_free_count <= kMshrReserve) s.probe_reserve++;
     }
     const bool p1_valid = root->vgm_texel_cache__DOT__u_tag__DOT__p1_valid_q;
     if (root->vgm_texel_cache__DOT__u_tag__DOT__p1_first_q && !p1_valid) s.probe_drops++;
@@ -1769,20 +1785,33 @@ static int run_flip_probe(const Config& cfg, Bench& bench, const std::string& na
     if (replace) bench.unpin();
     for (int i = 0; i < 4; i++) bench.step();
     const uint64_t probe_fills0 = bench.probe_fills_;
+    bench.dropped_probes_.clear();
     for (auto& t : set) bench.probe(Probe{t.first, t.second, true, true});
     // The old buffer keeps streaming meanwhile
     for (int i = 0; i < 64; i++) bench.offer(one_tile_pair(bench, current, i % 16, i / 16, index++));
     bench.run_until_idle();
     const uint64_t fills0 = bench.fills_requested_;
+    std::vector<uint64_t> tile_fills0;
+    for (auto& t : set) tile_fills0.push_back(bench.fills_of(tile_line(next, t.first, t.second)));
     for (auto& t : set) bench.offer(one_tile_pair(bench, next, t.first, t.second, index++));
     bench.run_until_idle();
     bench.disarm_flip();
     bench.unpin();
     const uint64_t fills = bench.fills_requested_ - fills0;
-    std::printf("%s: round %d%s: %llu probe fills, then %llu fills for the flip band's %d tiles\n", name.c_str(), r,
-                replace ? " (replaced flip)" : "", static_cast<unsigned long long>(bench.probe_fills_ - probe_fills0),
+    // A probe that found no legal way was dropped, and only its tile may miss
+    std::set<std::pair<int, int>> dropped;
+    for (const Probe& p : bench.dropped_probes_) dropped.insert({p.tx, p.ty});
+    std::printf("%s: round %d%s: %llu probe fills, %zu tiles dropped in the tag stage, then %llu fills for the flip "
+                "band's %d tiles\n",
+                name.c_str(), r, replace ? " (replaced flip)" : "",
+                static_cast<unsigned long long>(bench.probe_fills_ - probe_fills0), dropped.size(),
                 static_cast<unsigned long long>(fills), tiles);
-    if (fills != 0) {
+    bool missed = false;
+    for (size_t k = 0; k < set.size(); k++) {
+      const bool refetched = bench.fills_of(tile_line(next, set[k].first, set[k].second)) != tile_fills0[k];
+      if (refetched && !dropped.count(set[k])) missed = true;
+    }
+    if (missed || fills > dropped.size()) {
       std::printf("FAIL: flip-prefetched tiles missed\n");
       failed = true;
     }

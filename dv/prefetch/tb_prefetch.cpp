@@ -47,9 +47,6 @@ constexpr int kChannels = 3;
 constexpr int kStoreSegments = 270;
 constexpr int kTileMax = 1023;
 constexpr int kProbeBuffer = 2;  // flip probes that may still leave after a fall
-// Cycles in which probes of a lookahead segment may still leave once the data
-// stage has reached its line: the pair's own cycle and the probe buffer
-constexpr uint64_t kPassedCycles = kProbeBuffer + 1;
 
 template <typename W>
 static void put_bits(W& w, int lsb, int width, uint64_t value) {
@@ -176,6 +173,19 @@ class AddedTileModel {
     pending_[0] = pending_[1] = true;
     segments_[0] = segments_[1] = 0;
     neighbor_valid_ = false;
+  }
+
+  // A lookahead segment whose line the data stage has reached makes no probe.
+  // It keeps the stored ranges, or voids them within a restart, and it breaks
+  // the neighbour chain.
+  void skip(const Segment& seg) {
+    const bool restart = seg.restart || pending_[0] || seg.segment >= segments_[0];
+    if (restart) {
+      for (int c = 0; c < kChannels; c++) previous_[0][seg.segment][c] = Range();
+    }
+    neighbor_valid_ = false;
+    pending_[0] = restart && !seg.last;
+    if (seg.last) segments_[0] = seg.segment + 1;
   }
 
   std::vector<uint32_t> probes(const Segment& seg, int& dedup, int& repeated) {
@@ -548,8 +558,6 @@ class Bench {
     Segment seg;
     std::multiset<uint32_t> left;
     bool tolerant = false;
-    bool passed = false;
-    uint64_t passed_cycle = 0;
   };
 
   struct LineStat {
@@ -698,16 +706,12 @@ class Bench {
       for (Expected& e : expected_)
         if (e.seg.flip) e.tolerant = true;
     }
+    // The segment is judged against the pairs that left before this cycle
+    const bool seg_passed = trace_fire && line_passed(seg);
     if (pair_valid_) {
       data_seen_ = true;
       data_frame_ = pair_frame_;
       data_pos_line_ = pair_line_;
-    }
-    for (Expected& e : expected_) {
-      if (!e.passed && line_passed(e.seg)) {
-        e.passed = e.tolerant = true;
-        e.passed_cycle = cycle_;
-      }
     }
     if (probe_fire) check_probe(top_->prefetch_tag_probe);
     check_unpin();
@@ -722,7 +726,10 @@ class Bench {
                                         pair_last_, cause);
     if (cause) unpin_causes_[cause]++;
 
-    if (trace_fire) {
+    if (trace_fire && seg_passed) {
+      model_.skip(seg);
+      passed_segments_++;
+    } else if (trace_fire) {
       Expected e;
       e.seg = seg;
       int dedup = 0, repeated = 0;
@@ -730,11 +737,10 @@ class Bench {
       dedup_ += uint64_t(dedup);
       repeated_ += uint64_t(repeated);
       e.tolerant = seg.flip && !flip_valid_;
-      e.passed = line_passed(seg);
-      e.passed_cycle = cycle_;
-      e.tolerant = e.tolerant || e.passed;
       expected_.push_back(e);
       expected_probes_ += e.left.size();
+    }
+    if (trace_fire) {
       source_.consume();
       presenting_ = false;
       accepted_++;
@@ -762,21 +768,14 @@ class Bench {
 
   void drain_tolerant() {
     while (!expected_.empty() && (expected_.front().left.empty() || expected_.front().tolerant)) {
-      count_tolerated(expected_.front());
+      tolerated_ += expected_.front().left.size();
       expected_.pop_front();
     }
   }
 
-  void count_tolerated(const Expected& e) {
-    if (e.passed) {
-      passed_dropped_ += e.left.size();
-    } else {
-      tolerated_ += e.left.size();
-    }
-  }
-
-  // A lookahead line is passed once the data stage has reached it, or is in
-  // the frame after the line's frame (the interface specification, 6.4)
+  // A lookahead line is passed once the data stage has reached it, or when the
+  // data stage is in the frame after the line's (the interface specification,
+  // 6.4)
   bool line_passed(const Segment& seg) const {
     if (seg.flip || !data_seen_) return false;
     return (seg.frame_tag == data_frame_ && seg.line <= data_pos_line_) ||
@@ -799,12 +798,6 @@ class Bench {
     const uint32_t key = probe_key(tx, ty, pin);
     while (!expected_.empty()) {
       Expected& e = expected_.front();
-      // A passed line takes no probe once the buffered ones have left
-      if (e.passed && cycle_ - e.passed_cycle >= kPassedCycles) {
-        count_tolerated(e);
-        expected_.pop_front();
-        continue;
-      }
       auto it = e.left.find(key);
       if (it != e.left.end()) {
         e.left.erase(it);
@@ -814,9 +807,9 @@ class Bench {
         stat.line = e.seg.line;
         return;
       }
-      // A cancelled flip segment or a passed line may stop short
+      // A cancelled flip segment may stop short
       if (e.tolerant || e.left.empty()) {
-        count_tolerated(e);
+        tolerated_ += e.left.size();
         expected_.pop_front();
         continue;
       }
@@ -842,11 +835,11 @@ class Bench {
 
   int summarize() {
     std::printf("probes: %llu issued, %llu flip, %llu expected, %llu tolerated after a flip "
-                "drop, %llu dropped on passed lines, %llu dropped across channels, %llu left to "
+                "drop, %llu passed segments, %llu dropped across channels, %llu left to "
                 "the previous segment\n",
                 (unsigned long long)probes_, (unsigned long long)flip_probes_,
                 (unsigned long long)expected_probes_, (unsigned long long)tolerated_,
-                (unsigned long long)passed_dropped_,
+                (unsigned long long)passed_segments_,
                 (unsigned long long)dedup_, (unsigned long long)repeated_);
     std::printf("unpins: %llu (first line %llu, later line %llu, second issue %llu), flips "
                 "dropped %d, replaced %d\n",
@@ -908,8 +901,8 @@ class Bench {
       return fail("no flip probe"), 1;
     if (cfg_.num("expect_dedup", 0) > 0 && dedup_ == 0)
       return fail("no tile was dropped across channels"), 1;
-    if (cfg_.num("expect_passed", 0) > 0 && passed_dropped_ == 0)
-      return fail("no probe was dropped on a passed line"), 1;
+    if (cfg_.num("expect_passed", 0) > 0 && passed_segments_ == 0)
+      return fail("no segment arrived for a passed line"), 1;
     if (cfg_.num("expect_neighbor", 0) > 0 && repeated_ == 0)
       return fail("no tile was left to the previous segment"), 1;
     if (cfg_.num("expect_unpins", 0) > 0) {
@@ -1020,7 +1013,7 @@ class Bench {
   bool data_seen_ = false;
   int data_frame_ = 0, data_pos_line_ = 0, pair_frame_ = 0;
   uint64_t data_frame_count_ = 0;
-  uint64_t passed_dropped_ = 0;
+  uint64_t passed_segments_ = 0;
   uint64_t data_lines_done_ = 0;
   uint64_t unpin_causes_[4] = {0, 0, 0, 0};
 

@@ -26,7 +26,7 @@ package vgm_cache_pkg;
   localparam int unsigned DATA_LINES = SET_NUM * WAY_NUM;  // lines per channel array
   localparam int unsigned DATA_AW = SET_W + WAY_W;
   localparam int unsigned PIN_MAX = 2;  // pinned ways per set
-  localparam int unsigned MSHR_RESERVE = 8;  // MSHRs kept free of probes
+  localparam int unsigned MSHR_RESERVE = 2;  // MSHRs kept free of probes
 
   // ---------------------------------------------------------------------------
   // Structures

@@ -165,15 +165,15 @@ module vgm_cache_prefetch
     end
   end
 
-  // A lookahead line that the data stage has reached, or one of the frame
-  // before the data stage's, is probed no more. Its tiles were looked up by
-  // demand already, and a late probe would only take an MSHR from the lines
-  // ahead.
-  function automatic logic line_passed(input logic [FRAME_TAG_W-1:0] frame,
-                                       input logic [LINE_W-1:0] line);
-    return data_seen_q && (((frame == data_frame_q) && (line <= data_line_q)) ||
-                           (frame == data_frame_q - 1'b1));
-  endfunction
+  // A lookahead segment whose line the data stage has reached when it arrives,
+  // or whose frame is the one before the data stage's, is not probed. Demand
+  // has looked its tiles up, and a late probe would only take an MSHR from the
+  // lines ahead.
+  logic trace_passed;
+
+  assign trace_passed = !coord_cache_trace.flip && data_seen_q &&
+      (((coord_cache_trace.frame_tag == data_frame_q) && (coord_cache_trace.line <= data_line_q)) ||
+       (coord_cache_trace.frame_tag == data_frame_q - 1'b1));
 
   // ---------------------------------------------------------------------------
   // Trace input buffer
@@ -185,6 +185,7 @@ module vgm_cache_prefetch
   logic                   trace_head_valid;
   logic                   trace_head_take;
   trace_seg_t             trace_head;
+  logic                   head_passed;
   logic       [IN_CW-1:0] trace_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -198,17 +199,17 @@ module vgm_cache_prefetch
   assign cache_coord_trace_ready = trace_open_q && trace_push_ready;
 
   vgm_fifo #(
-      .WIDTH(SEG_BITS),
+      .WIDTH(SEG_BITS + 1),
       .DEPTH(IN_DEPTH)
   ) u_trace_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(coord_cache_trace_valid && trace_open_q),
       .push_ready(trace_push_ready),
-      .push_data (coord_cache_trace),
+      .push_data ({trace_passed, coord_cache_trace}),
       .pop_valid (trace_head_valid),
       .pop_ready (trace_head_take),
-      .pop_data  (trace_head),
+      .pop_data  ({head_passed, trace_head}),
       .fifo_count(trace_count)
   );
 
@@ -237,9 +238,12 @@ module vgm_cache_prefetch
                            trace_head.segment >= line_segments_q[head_store];
   assign store_addr = {trace_head.segment, head_store};
 
+  // A passed segment leaves its stored ranges as they were, so the next line
+  // is compared with an older one and probes a superset. Within a restart it
+  // voids them instead, because the older ranges belong to the previous run.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      store_wdata[c].valid = trace_head.chan_valid[c];
+      store_wdata[c].valid = trace_head.chan_valid[c] && !head_passed;
       store_wdata[c].range = trace_head.range[c];
     end
   end
@@ -275,7 +279,7 @@ module vgm_cache_prefetch
       .WIDTH(STORE_W)
   ) u_range_store (
       .clk      (clk),
-      .ram_we   (trace_head_take && head_stored),
+      .ram_we   (trace_head_take && head_stored && (!head_passed || head_restart)),
       .ram_waddr(store_addr),
       .ram_wdata(store_wdata),
       .ram_re   (trace_head_take && head_stored),
@@ -286,16 +290,15 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   // Stage 1: added rectangles per channel
   // ---------------------------------------------------------------------------
-  logic                          s1_valid_q;
-  logic                          s1_flip_q;
-  logic        [FRAME_TAG_W-1:0] s1_frame_q;
-  logic        [     LINE_W-1:0] s1_line_q;
-  logic        [      SEG_W-1:0] s1_segment_q;
-  logic                          s1_restart_q;
-  store_word_t                   s1_new_q;
-  logic                          s1_advance;
-  store_word_t                   s1_old;
-  rect_t       [   RECT_NUM-1:0] s1_rect;
+  logic                       s1_valid_q;
+  logic                       s1_flip_q;
+  logic                       s1_passed_q;
+  logic        [   SEG_W-1:0] s1_segment_q;
+  logic                       s1_restart_q;
+  store_word_t                s1_new_q;
+  logic                       s1_advance;
+  store_word_t                s1_old;
+  rect_t       [RECT_NUM-1:0] s1_rect;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,8 +311,7 @@ module vgm_cache_prefetch
   always_ff @(posedge clk) begin
     if (trace_head_take) begin
       s1_flip_q    <= trace_head.flip;
-      s1_frame_q   <= trace_head.frame_tag;
-      s1_line_q    <= trace_head.line;
+      s1_passed_q  <= head_passed;
       s1_segment_q <= trace_head.segment;
       s1_restart_q <= head_restart;
       s1_new_q     <= store_wdata;
@@ -336,24 +338,22 @@ module vgm_cache_prefetch
   // skips the tiles that the previous segment of its line probed. A rectangle
   // that lies wholly within tiles to skip is dropped here at no cost. Partial
   // overlaps are dropped tile by tile in the sequencer, one cycle each.
-  logic                          s2_valid_q;
-  logic                          s2_flip_q;
-  logic        [FRAME_TAG_W-1:0] s2_frame_q;
-  logic        [     LINE_W-1:0] s2_line_q;
-  logic                          s2_passed;
-  logic        [      SEG_W-1:0] s2_segment_q;
-  logic                          s2_neighbor;
-  logic                          neighbor_valid_q;
-  logic        [      SEG_W-1:0] neighbor_segment_q;
-  store_word_t                   neighbor_new_q;
-  store_word_t                   neighbor_old_q;
-  store_word_t                   s2_new_q;
-  store_word_t                   s2_old_q;
-  rect_t       [   RECT_NUM-1:0] s2_rect_q;
-  logic        [   RECT_NUM-1:0] s2_mask;
-  logic                          s2_advance;
-  logic                          s2_load;
-  logic                          seq_free;
+  logic                       s2_valid_q;
+  logic                       s2_flip_q;
+  logic                       s2_passed_q;
+  logic        [   SEG_W-1:0] s2_segment_q;
+  logic                       s2_neighbor;
+  logic                       neighbor_valid_q;
+  logic        [   SEG_W-1:0] neighbor_segment_q;
+  store_word_t                neighbor_new_q;
+  store_word_t                neighbor_old_q;
+  store_word_t                s2_new_q;
+  store_word_t                s2_old_q;
+  rect_t       [RECT_NUM-1:0] s2_rect_q;
+  logic        [RECT_NUM-1:0] s2_mask;
+  logic                       s2_advance;
+  logic                       s2_load;
+  logic                       seq_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,8 +366,7 @@ module vgm_cache_prefetch
   always_ff @(posedge clk) begin
     if (s1_valid_q && s1_advance) begin
       s2_flip_q    <= s1_flip_q;
-      s2_frame_q   <= s1_frame_q;
-      s2_line_q    <= s1_line_q;
+      s2_passed_q  <= s1_passed_q;
       s2_segment_q <= s1_segment_q;
       s2_new_q     <= s1_new_q;
       s2_old_q     <= s1_old;
@@ -376,12 +375,13 @@ module vgm_cache_prefetch
   end
 
   // Only lookahead segments serve as neighbours, because a flip segment's
-  // probes can be cancelled. Any flip segment in between breaks the chain.
+  // probes can be cancelled. Any flip or passed segment in between breaks the
+  // chain.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       neighbor_valid_q <= 1'b0;
     end else if (s2_valid_q && s2_advance) begin
-      neighbor_valid_q <= !s2_flip_q;
+      neighbor_valid_q <= !s2_flip_q && !s2_passed_q;
     end
   end
 
@@ -393,7 +393,6 @@ module vgm_cache_prefetch
     end
   end
 
-  assign s2_passed   = !s2_flip_q && line_passed(s2_frame_q, s2_line_q);
   assign s2_neighbor = neighbor_valid_q && !s2_flip_q && s2_segment_q == neighbor_segment_q + 1'b1;
 
   always_comb begin
@@ -415,7 +414,7 @@ module vgm_cache_prefetch
         neighbor_clear = neighbor_clear && rect_clear_of(s2_rect_q[r].box, neighbor_old_q[c]);
       end
       covered    = covered || (s2_neighbor && neighbor_new && neighbor_clear);
-      s2_mask[r] = s2_rect_q[r].any && !covered && !s2_passed;
+      s2_mask[r] = s2_rect_q[r].any && !covered && !s2_passed_q;
     end
   end
 
@@ -428,8 +427,6 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   logic                           seq_active_q;
   logic                           seq_flip_q;
-  logic        [ FRAME_TAG_W-1:0] seq_frame_q;
-  logic        [      LINE_W-1:0] seq_line_q;
   store_word_t                    seq_new_q;
   store_word_t                    seq_old_q;
   logic                           seq_neighbor_q;
@@ -444,7 +441,6 @@ module vgm_cache_prefetch
   logic                           probe_push_ready;
   logic                           seq_step;
   logic                           seq_cancel;
-  logic                           seq_passed;
   logic                           seq_done;
   tile_range_t                    seq_box;
   logic                           row_end;
@@ -460,10 +456,8 @@ module vgm_cache_prefetch
   assign next_index = first_rect(seq_pending_q);
   assign load_index = first_rect(s2_mask);
 
-  // Flip probes stop as soon as the flip band has issued or the flip is gone,
-  // lookahead probes once the data stage reaches their line
-  assign seq_passed = !seq_flip_q && line_passed(seq_frame_q, seq_line_q);
-  assign seq_cancel = seq_active_q && ((seq_flip_q && !timing_flip_valid) || seq_passed);
+  // Flip probes stop as soon as the flip band has issued or the flip is gone
+  assign seq_cancel = seq_active_q && seq_flip_q && !timing_flip_valid;
   assign seq_step   = seq_active_q && probe_push_ready && !seq_cancel;
   assign seq_done   = seq_cancel || (seq_step && rect_end && (seq_pending_q == '0));
   assign seq_free   = !seq_active_q || seq_done;
@@ -509,8 +503,6 @@ module vgm_cache_prefetch
   always_ff @(posedge clk) begin
     if (s2_load) begin
       seq_flip_q         <= s2_flip_q;
-      seq_frame_q        <= s2_frame_q;
-      seq_line_q         <= s2_line_q;
       seq_new_q          <= s2_new_q;
       seq_old_q          <= s2_old_q;
       seq_neighbor_q     <= s2_neighbor;
@@ -595,8 +587,9 @@ module vgm_cache_prefetch
       .prefetch_tag_unpin      (prefetch_tag_unpin)
   );
 
-  // FIFO occupancies are not needed
-  logic unused_count;
-  assign unused_count = ^{trace_count, probe_count};
+  // The frame tag and line are judged at the trace port, and FIFO
+  // occupancies are not needed
+  logic unused_trace;
+  assign unused_trace = ^{trace_head.frame_tag, trace_head.line, trace_count, probe_count};
 
 endmodule
