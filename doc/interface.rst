@@ -542,6 +542,19 @@ segments never use this neighbour rule, because their probes can be
 cancelled. The engine issues at most one probe per cycle, in trace order, and
 holds the trace back while its probe output is blocked.
 
+A lookahead segment is skipped, and makes no probe, when the data stage has
+already reached its line in the cycle in which the segment is accepted,
+because demand has looked up the line's tiles by then. The line counts as
+reached when the last pair that left the data stage before that cycle carries
+the segment's frame tag and a line at or after the segment's line, or carries
+the frame tag that follows the segment's. A skipped segment leaves the stored
+ranges of its index unchanged, so the next line is compared with an older line
+and probes a superset of its added tiles. Where the previous ranges would be
+void (the restart cases above), a skipped segment voids the stored ranges
+instead. The segment after a skipped one does not use the neighbour rule. A
+segment accepted before its line is reached is probed in full, and flip
+segments are never skipped.
+
 The following table gives the probe flags by trace.
 
 ==================  ===========  =====  =====================================

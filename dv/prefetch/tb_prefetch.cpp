@@ -117,7 +117,7 @@ struct Config {
         "pairs",          "pair_valid_prob", "miss_prob",    "replace_prob",   "double_issue_prob",
         "bands",          "watchdog",       "report_lines",  "expect_unpins",  "expect_flip_probes",
         "expect_dedup",   "row_entry_line", "max_segments",  "channel_overlap_prob",
-        "neighbor_prob",  "expect_neighbor"};
+        "neighbor_prob",  "expect_neighbor", "expect_passed"};
     bool bad = false;
     for (const auto& entry : values) {
       bool known = false;
@@ -173,6 +173,19 @@ class AddedTileModel {
     pending_[0] = pending_[1] = true;
     segments_[0] = segments_[1] = 0;
     neighbor_valid_ = false;
+  }
+
+  // A lookahead segment whose line the data stage has reached makes no probe.
+  // It keeps the stored ranges, or voids them within a restart, and it breaks
+  // the neighbour chain.
+  void skip(const Segment& seg) {
+    const bool restart = seg.restart || pending_[0] || seg.segment >= segments_[0];
+    if (restart) {
+      for (int c = 0; c < kChannels; c++) previous_[0][seg.segment][c] = Range();
+    }
+    neighbor_valid_ = false;
+    pending_[0] = restart && !seg.last;
+    if (seg.last) segments_[0] = seg.segment + 1;
   }
 
   std::vector<uint32_t> probes(const Segment& seg, int& dedup, int& repeated) {
@@ -630,17 +643,20 @@ class Bench {
     if (pairs_per_line_ && !data_done() && chance(pair_valid_prob_)) {
       pair_valid_ = true;
       pair_line_ = data_line_;
+      pair_frame_ = int(data_frame_count_ & 3);
       pair_last_ = data_pair_ == pairs_per_line_ - 1;
       uint32_t tag = 0;
       tag |= uint32_t(pair_last_ ? 1 : 0) << layout::kTagLast;
       tag |= uint32_t(2 * data_pair_ & 0xfff) << layout::kTagX;
       tag |= uint32_t(pair_line_ & 0xfff) << layout::kTagLine;
-      tag |= rng_() & 0x7e;  // frame tag and epoch
+      tag |= rng_() & 0x78;  // epoch
+      tag |= uint32_t(data_frame_count_ & 3) << 1;
       top_->data_prefetch_pair_tag = tag;
       data_pair_++;
       if (pair_last_ || (data_pair_ > 1 && chance(miss_prob_ / 100.0))) {
         data_pair_ = 0;
         data_line_ = (data_line_ + 1) % (16 * bands_);
+        if (data_line_ == 0) data_frame_count_++;
         data_lines_done_++;
       }
     } else {
@@ -690,6 +706,13 @@ class Bench {
       for (Expected& e : expected_)
         if (e.seg.flip) e.tolerant = true;
     }
+    // The segment is judged against the pairs that left before this cycle
+    const bool seg_passed = trace_fire && line_passed(seg);
+    if (pair_valid_) {
+      data_seen_ = true;
+      data_frame_ = pair_frame_;
+      data_pos_line_ = pair_line_;
+    }
     if (probe_fire) check_probe(top_->prefetch_tag_probe);
     check_unpin();
     if (flip_valid_) flip_low_probes_ = 0;
@@ -703,7 +726,10 @@ class Bench {
                                         pair_last_, cause);
     if (cause) unpin_causes_[cause]++;
 
-    if (trace_fire) {
+    if (trace_fire && seg_passed) {
+      model_.skip(seg);
+      passed_segments_++;
+    } else if (trace_fire) {
       Expected e;
       e.seg = seg;
       int dedup = 0, repeated = 0;
@@ -713,6 +739,8 @@ class Bench {
       e.tolerant = seg.flip && !flip_valid_;
       expected_.push_back(e);
       expected_probes_ += e.left.size();
+    }
+    if (trace_fire) {
       source_.consume();
       presenting_ = false;
       accepted_++;
@@ -740,9 +768,18 @@ class Bench {
 
   void drain_tolerant() {
     while (!expected_.empty() && (expected_.front().left.empty() || expected_.front().tolerant)) {
-      if (!expected_.front().left.empty()) tolerated_ += expected_.front().left.size();
+      tolerated_ += expected_.front().left.size();
       expected_.pop_front();
     }
+  }
+
+  // A lookahead line is passed once the data stage has reached it, or when the
+  // data stage is in the frame after the line's (the interface specification,
+  // 6.4)
+  bool line_passed(const Segment& seg) const {
+    if (seg.flip || !data_seen_) return false;
+    return (seg.frame_tag == data_frame_ && seg.line <= data_pos_line_) ||
+           seg.frame_tag == ((data_frame_ + 3) & 3);
   }
 
   void check_probe(uint32_t probe) {
@@ -798,9 +835,11 @@ class Bench {
 
   int summarize() {
     std::printf("probes: %llu issued, %llu flip, %llu expected, %llu tolerated after a flip "
-                "drop, %llu dropped across channels, %llu left to the previous segment\n",
+                "drop, %llu passed segments, %llu dropped across channels, %llu left to "
+                "the previous segment\n",
                 (unsigned long long)probes_, (unsigned long long)flip_probes_,
                 (unsigned long long)expected_probes_, (unsigned long long)tolerated_,
+                (unsigned long long)passed_segments_,
                 (unsigned long long)dedup_, (unsigned long long)repeated_);
     std::printf("unpins: %llu (first line %llu, later line %llu, second issue %llu), flips "
                 "dropped %d, replaced %d\n",
@@ -862,6 +901,8 @@ class Bench {
       return fail("no flip probe"), 1;
     if (cfg_.num("expect_dedup", 0) > 0 && dedup_ == 0)
       return fail("no tile was dropped across channels"), 1;
+    if (cfg_.num("expect_passed", 0) > 0 && passed_segments_ == 0)
+      return fail("no segment arrived for a passed line"), 1;
     if (cfg_.num("expect_neighbor", 0) > 0 && repeated_ == 0)
       return fail("no tile was left to the previous segment"), 1;
     if (cfg_.num("expect_unpins", 0) > 0) {
@@ -899,6 +940,7 @@ class Bench {
         fail("trace ready, probe valid or unpin high in reset");
     }
     expected_.clear();
+    data_seen_ = false;
     probes_since_reset_ = 0;
     source_.reset();
     model_.reset();
@@ -968,6 +1010,10 @@ class Bench {
   int flip_band_ = 0, flip_hold_ = 0, drops_ = 0, replaced_ = 0, flip_low_probes_ = 0;
   bool pair_valid_ = false, pair_last_ = false, unpin_expected_ = false;
   int pair_line_ = 0, data_line_ = 0, data_pair_ = 0;
+  bool data_seen_ = false;
+  int data_frame_ = 0, data_pos_line_ = 0, pair_frame_ = 0;
+  uint64_t data_frame_count_ = 0;
+  uint64_t passed_segments_ = 0;
   uint64_t data_lines_done_ = 0;
   uint64_t unpin_causes_[4] = {0, 0, 0, 0};
 

@@ -147,6 +147,35 @@ module vgm_cache_prefetch
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Data-stage position
+  // ---------------------------------------------------------------------------
+  logic                   data_seen_q;
+  logic [FRAME_TAG_W-1:0] data_frame_q;
+  logic [     LINE_W-1:0] data_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_seen_q  <= 1'b0;
+      data_frame_q <= '0;
+      data_line_q  <= '0;
+    end else if (data_prefetch_pair_valid) begin
+      data_seen_q  <= 1'b1;
+      data_frame_q <= data_prefetch_pair_tag.frame_tag;
+      data_line_q  <= data_prefetch_pair_tag.line;
+    end
+  end
+
+  // A lookahead segment whose line the data stage has reached when it arrives,
+  // or whose frame is the one before the data stage's, is not probed. Demand
+  // has looked its tiles up, and a late probe would only take an MSHR from the
+  // lines ahead.
+  logic trace_passed;
+
+  assign trace_passed = !coord_cache_trace.flip && data_seen_q &&
+      (((coord_cache_trace.frame_tag == data_frame_q) && (coord_cache_trace.line <= data_line_q)) ||
+       (coord_cache_trace.frame_tag == data_frame_q - 1'b1));
+
+  // ---------------------------------------------------------------------------
   // Trace input buffer
   // ---------------------------------------------------------------------------
   // The buffer keeps the trace ready a flop, away from the probe handshake.
@@ -156,6 +185,7 @@ module vgm_cache_prefetch
   logic                   trace_head_valid;
   logic                   trace_head_take;
   trace_seg_t             trace_head;
+  logic                   head_passed;
   logic       [IN_CW-1:0] trace_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,17 +199,17 @@ module vgm_cache_prefetch
   assign cache_coord_trace_ready = trace_open_q && trace_push_ready;
 
   vgm_fifo #(
-      .WIDTH(SEG_BITS),
+      .WIDTH(SEG_BITS + 1),
       .DEPTH(IN_DEPTH)
   ) u_trace_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(coord_cache_trace_valid && trace_open_q),
       .push_ready(trace_push_ready),
-      .push_data (coord_cache_trace),
+      .push_data ({trace_passed, coord_cache_trace}),
       .pop_valid (trace_head_valid),
       .pop_ready (trace_head_take),
-      .pop_data  (trace_head),
+      .pop_data  ({head_passed, trace_head}),
       .fifo_count(trace_count)
   );
 
@@ -208,9 +238,12 @@ module vgm_cache_prefetch
                            trace_head.segment >= line_segments_q[head_store];
   assign store_addr = {trace_head.segment, head_store};
 
+  // A passed segment leaves its stored ranges as they were, so the next line
+  // is compared with an older one and probes a superset. Within a restart it
+  // voids them instead, because the older ranges belong to the previous run.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      store_wdata[c].valid = trace_head.chan_valid[c];
+      store_wdata[c].valid = trace_head.chan_valid[c] && !head_passed;
       store_wdata[c].range = trace_head.range[c];
     end
   end
@@ -246,7 +279,7 @@ module vgm_cache_prefetch
       .WIDTH(STORE_W)
   ) u_range_store (
       .clk      (clk),
-      .ram_we   (trace_head_take && head_stored),
+      .ram_we   (trace_head_take && head_stored && (!head_passed || head_restart)),
       .ram_waddr(store_addr),
       .ram_wdata(store_wdata),
       .ram_re   (trace_head_take && head_stored),
@@ -259,6 +292,7 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   logic                       s1_valid_q;
   logic                       s1_flip_q;
+  logic                       s1_passed_q;
   logic        [   SEG_W-1:0] s1_segment_q;
   logic                       s1_restart_q;
   store_word_t                s1_new_q;
@@ -277,6 +311,7 @@ module vgm_cache_prefetch
   always_ff @(posedge clk) begin
     if (trace_head_take) begin
       s1_flip_q    <= trace_head.flip;
+      s1_passed_q  <= head_passed;
       s1_segment_q <= trace_head.segment;
       s1_restart_q <= head_restart;
       s1_new_q     <= store_wdata;
@@ -305,6 +340,7 @@ module vgm_cache_prefetch
   // overlaps are dropped tile by tile in the sequencer, one cycle each.
   logic                       s2_valid_q;
   logic                       s2_flip_q;
+  logic                       s2_passed_q;
   logic        [   SEG_W-1:0] s2_segment_q;
   logic                       s2_neighbor;
   logic                       neighbor_valid_q;
@@ -330,6 +366,7 @@ module vgm_cache_prefetch
   always_ff @(posedge clk) begin
     if (s1_valid_q && s1_advance) begin
       s2_flip_q    <= s1_flip_q;
+      s2_passed_q  <= s1_passed_q;
       s2_segment_q <= s1_segment_q;
       s2_new_q     <= s1_new_q;
       s2_old_q     <= s1_old;
@@ -338,12 +375,13 @@ module vgm_cache_prefetch
   end
 
   // Only lookahead segments serve as neighbours, because a flip segment's
-  // probes can be cancelled. Any flip segment in between breaks the chain.
+  // probes can be cancelled. Any flip or passed segment in between breaks the
+  // chain.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       neighbor_valid_q <= 1'b0;
     end else if (s2_valid_q && s2_advance) begin
-      neighbor_valid_q <= !s2_flip_q;
+      neighbor_valid_q <= !s2_flip_q && !s2_passed_q;
     end
   end
 
@@ -376,7 +414,7 @@ module vgm_cache_prefetch
         neighbor_clear = neighbor_clear && rect_clear_of(s2_rect_q[r].box, neighbor_old_q[c]);
       end
       covered    = covered || (s2_neighbor && neighbor_new && neighbor_clear);
-      s2_mask[r] = s2_rect_q[r].any && !covered;
+      s2_mask[r] = s2_rect_q[r].any && !covered && !s2_passed_q;
     end
   end
 
@@ -549,7 +587,8 @@ module vgm_cache_prefetch
       .prefetch_tag_unpin      (prefetch_tag_unpin)
   );
 
-  // Frame tag and line only group the trace for the testbench
+  // The frame tag and line are judged at the trace port, and FIFO
+  // occupancies are not needed
   logic unused_trace;
   assign unused_trace = ^{trace_head.frame_tag, trace_head.line, trace_count, probe_count};
 
