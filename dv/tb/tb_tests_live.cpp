@@ -2,7 +2,9 @@
 // tb_tests_live.cpp : top-level tests of changes in operation
 // =============================================================================
 #include <algorithm>
+#include <array>
 #include <cmath>
+#include <map>
 #include <random>
 
 #include "tb_bench.h"
@@ -987,6 +989,48 @@ TB_TEST(reconfig) {
 // -----------------------------------------------------------------------------
 // Full-size run for the performance targets
 // -----------------------------------------------------------------------------
+// Head motion for the full-size run. Each eye's warp starts between three
+// quarters of max_degrees and max_degrees and turns by at most per_band from
+// one band's pose to the next, staying within max_degrees, while its shift and
+// perspective drift in proportion. A late pose is a newer sample of the same
+// band and differs from the band's first pose by up to per_band again.
+struct HeadPath {
+  double per_band = 0.0;
+  double degrees = 0.0, shift_x = 0.0, shift_y = 0.0, p20 = 0.0, p21 = 0.0;
+  std::map<std::pair<int, int>, std::array<double, 5>> bands;
+
+  vgm::Homography pose(const PosePlan& plan, const EyeSetup& setup, std::mt19937_64& random, int frame, int band,
+                       bool late) {
+    std::uniform_real_distribution<double> unit(-1.0, 1.0);
+    auto step = [&](double value, double limit, double size) {
+      return std::clamp(value + size * unit(random), -limit, limit);
+    };
+    double fraction = per_band / plan.max_degrees;
+    auto   found    = bands.find({frame, band});
+    if (found == bands.end()) {
+      if (bands.empty())
+        degrees = (unit(random) < 0.0 ? -1.0 : 1.0) * plan.max_degrees * (0.875 + 0.125 * unit(random));
+      else
+        degrees = step(degrees, plan.max_degrees, per_band);
+      shift_x = step(shift_x, plan.max_shift, plan.max_shift * fraction);
+      shift_y = step(shift_y, plan.max_shift, plan.max_shift * fraction);
+      p20     = step(p20, plan.max_perspective, plan.max_perspective * fraction);
+      p21     = step(p21, plan.max_perspective, plan.max_perspective * fraction);
+      found   = bands.insert({{frame, band}, {degrees, shift_x, shift_y, p20, p21}}).first;
+    }
+    std::array<double, 5> at = found->second;
+    if (late) at[0] = step(at[0], plan.max_degrees, per_band);
+
+    double m[9];
+    vgm::homography_to_real(vgm::perspective_homography(at[0], setup.src_width / 2.0, setup.src_height / 2.0, at[3],
+                                                        at[4]),
+                            m);
+    m[2] += at[1];
+    m[5] += at[2];
+    return vgm::homography_from_real(m);
+  }
+};
+
 TB_TEST(perf) {
   Bench      bench(context);
   Env&       env       = bench.env;
@@ -1007,10 +1051,19 @@ TB_TEST(perf) {
   bench.start(both(), uint64_t(context.cases.number("stagger", 1000)));
   bench.calibrate(both());
 
-  // Poses on every band, every late_every-th band at the last cycle it can take
+  // Poses on every band, every late_every-th band at the last cycle it can take.
+  // Without max_degrees_per_band every pose is drawn afresh.
+  HeadPath head[2];
+  double   per_band = context.cases.real("max_degrees_per_band", 0.0);
+  auto     band_pose = [&](int eye, int frame, int band, bool late) {
+    if (per_band <= 0.0) return plan_homography(bench.pose_plan(eye), bench.setup[eye], bench.random);
+    head[eye].per_band = per_band;
+    return head[eye].pose(bench.pose_plan(eye), bench.setup[eye], bench.random, frame, band, late);
+  };
   PoseFeeder feeder(bench);
   feeder.fraction   = 1.0;
   feeder.last_frame = frames;
+  feeder.make       = [&](int eye, int frame, int band) { return band_pose(eye, frame, band, false); };
   feeder.attach(both());
   // Flips still standing, with the first pose accepted for their band or later
   struct FlipRecord {
@@ -1040,8 +1093,7 @@ TB_TEST(perf) {
       predictor.advance(eye, info.cycle);
       auto [frame, band] = predictor.next_band(eye);
       if (band % late == late - 1 && predictor.issue_cycle(eye, frame, band) == info.cycle + 2)
-        env.pose.queue(make_pose(eye, band, ++bench.seq[eye],
-                                 plan_homography(bench.pose_plan(eye), bench.setup[eye], bench.random), info.cycle + 1));
+        env.pose.queue(make_pose(eye, band, ++bench.seq[eye], band_pose(eye, frame, band, true), info.cycle + 1));
     }
   });
 
