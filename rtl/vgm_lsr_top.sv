@@ -77,7 +77,11 @@ module vgm_lsr_top
   output logic                   stat_eye0_lb_blocked,
   output logic                   stat_eye1_pair_offered,
   output logic                   stat_eye1_pair_taken,
-  output logic                   stat_eye1_lb_blocked
+  output logic                   stat_eye1_lb_blocked,
+  output logic [            2:0] stat_eye0_probe_tiles,
+  output logic [            2:0] stat_eye1_probe_tiles,
+  output logic [vgm_cache_pkg::MCOUNT_W-1:0] stat_eye0_mshr_busy,
+  output logic [vgm_cache_pkg::MCOUNT_W-1:0] stat_eye1_mshr_busy
 `endif
 );
 
@@ -326,6 +330,12 @@ module vgm_lsr_top
   assign stat_eye1_pair_offered = eye_stats[1].pair_offered;
   assign stat_eye1_pair_taken   = eye_stats[1].pair_accepted;
   assign stat_eye1_lb_blocked   = eye_stats[1].lb_blocked;
+
+  // A probe looks up one tile
+  assign stat_eye0_probe_tiles  = 3'(eye_stats[0].probe_issued);
+  assign stat_eye1_probe_tiles  = 3'(eye_stats[1].probe_issued);
+  assign stat_eye0_mshr_busy    = eye_stats[0].mshr_busy;
+  assign stat_eye1_mshr_busy    = eye_stats[1].mshr_busy;
 `else
   // Statistics reach the ports of a performance build only
   eye_stats_t [NUM_EYES-1:0] unused_stats;
