@@ -345,6 +345,31 @@ the rounding of step 6 by the sign test at the midpoint. It transforms with
 format, so its U, V and W are 16 times the values above. The quotients are
 unchanged, and the validity test compares 16 W with 16 W_MIN × 2^-16.
 
+The divide normalizes W, takes an estimate k of floor(256 U / W) from a
+reciprocal of W's leading bits, and picks k or k + 1 by the sign of
+512 U − (2k + 1) W. That choice is correct whenever the estimate lies within
+1/2 code of 256 U / W. Every error of the estimate is bounded relative to
+the quotient, and an unsaturated quotient is below 2^23 codes, so the budget
+in the following table holds for every code that is not saturated. Larger
+quotients saturate, and the same relative errors keep k at or beyond the
+saturation limit.
+
+=========================================================  ============
+Error source                                               Bound, codes
+=========================================================  ============
+W truncated to its leading 27 bits M (relative 2^-26)      1/8
+Reciprocal R of M, 28 bits, with abs(R M − 2^54) < 2 M     1/8
+U and V truncated to 30 bits after the shift of W          1/16
+Total                                                      5/16
+=========================================================  ============
+
+The reciprocal takes a 10-bit seed from the mantissa's leading 7 fraction
+bits and two Newton-Raphson steps. With m = M × 2^-26, abs(1 − m r1) is below
+2^-15 after the first step, so the second step keeps m r1 only modulo 2^36
+and the residual only to 2^-30, and multiplies it by r1 rounded down to
+2^-14. The coordinate generator's checker asserts the reciprocal bound on
+every valid W.
+
 5.3 Homography Selection
 ------------------------
 

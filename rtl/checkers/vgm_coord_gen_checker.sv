@@ -5,41 +5,45 @@ module vgm_coord_gen_checker
   import vgm_pkg::*;
   import vgm_coord_pkg::*;
 (
-  input logic                          clk,
-  input logic                          rst_n,
-  input logic                          pose_coord_line_valid,
-  input logic                          coord_pose_line_ready,
-  input coord_line_t                   pose_coord_line,
-  input logic                          line_receive_open,
+  input logic                                clk,
+  input logic                                rst_n,
+  input logic                                pose_coord_line_valid,
+  input logic                                coord_pose_line_ready,
+  input coord_line_t                         pose_coord_line,
+  input logic                                line_receive_open,
   /* verilator lint_off UNUSEDSIGNAL */
-  input band_entry_t                   line_receive_entry,
+  input band_entry_t                         line_receive_entry,
   /* verilator lint_on UNUSEDSIGNAL */
-  input logic                          uv_cell_load,
-  input logic                          uv_cell_live,
-  input logic                          w_cell_pop,
-  input logic                          w_cell_valid,
-  input logic                          setup_cell_push,
-  input logic                          cell_push_ready,
-  input logic        [ CELL_SLOTS-1:0] cell_full,
-  input logic        [ CELL_PTR_W-1:0] cell_write,
-  input logic                          coord_mesh_line_valid,
-  input logic        [     LINE_W-1:0] coord_mesh_line,
-  input logic        [FRAME_TAG_W-1:0] coord_mesh_frame_tag,
-  input logic                          mesh_coord_ready,
-  input logic                          coord_mesh_rd_en,
-  input logic                          coord_mesh_rd_trace,
-  input logic                          coord_mesh_trace_line_valid,
-  input logic                          mesh_coord_trace_ready,
-  input logic                          coord_cache_trace_valid,
-  input logic                          cache_coord_trace_ready,
-  input trace_seg_t                    coord_cache_trace,
-  input logic                          trace_push,
-  input logic                          trace_push_ready,
-  input logic                          coord_cache_valid,
-  input logic                          cache_coord_ready,
-  input coord_pair_t                   coord_cache_pair,
-  input logic                          xform_start,
-  input logic                          xform_running
+  input logic                                uv_cell_load,
+  input logic                                uv_cell_live,
+  input logic                                w_cell_pop,
+  input logic                                w_cell_valid,
+  input logic                                setup_cell_push,
+  input logic                                cell_push_ready,
+  input logic        [ CELL_SLOTS-1:0]       cell_full,
+  input logic        [ CELL_PTR_W-1:0]       cell_write,
+  input logic                                coord_mesh_line_valid,
+  input logic        [     LINE_W-1:0]       coord_mesh_line,
+  input logic        [FRAME_TAG_W-1:0]       coord_mesh_frame_tag,
+  input logic                                mesh_coord_ready,
+  input logic                                coord_mesh_rd_en,
+  input logic                                coord_mesh_rd_trace,
+  input logic                                coord_mesh_trace_line_valid,
+  input logic                                mesh_coord_trace_ready,
+  input logic                                coord_cache_trace_valid,
+  input logic                                cache_coord_trace_ready,
+  input trace_seg_t                          coord_cache_trace,
+  input logic                                trace_push,
+  input logic                                trace_push_ready,
+  input logic                                coord_cache_valid,
+  input logic                                cache_coord_ready,
+  input coord_pair_t                         coord_cache_pair,
+  input logic                                xform_start,
+  input logic                                xform_running,
+  input logic                                advance,
+  input logic        [ FOOTPRINTS-1:0]       recip_w_valid,
+  input logic        [ FOOTPRINTS-1:0][26:0] recip_mant,
+  input logic        [ FOOTPRINTS-1:0][27:0] recip_value
 );
 
   // ---------------------------------------------------------------------------
@@ -194,6 +198,46 @@ module vgm_coord_gen_checker
       coord_mesh_frame_tag, 2
   )));
 
+  // ---------------------------------------------------------------------------
+  // Reciprocal error bound
+  // ---------------------------------------------------------------------------
+  // |R M - 2^54| < 2 M for a normalized 27-bit mantissa M and the 0.28
+  // reciprocal R. Checked once every pipeline stage has been loaded since reset.
+  localparam int unsigned FLUSH_W = $clog2(RECIP_LAT + 4);
+
+  logic [FLUSH_W-1:0] flushed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q <= '0;
+    end else if (advance && (flushed_q != FLUSH_W'(RECIP_LAT + 3))) begin
+      flushed_q <= flushed_q + 1'b1;
+    end
+  end
+
+  for (genvar d = 0; d < FOOTPRINTS; d++) begin : g_recip
+    logic [26:0] mant_q  [RECIP_LAT];
+    logic [55:0] product;
+    logic [55:0] margin;
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        mant_q[0] <= recip_mant[d];
+        for (int stage = 1; stage < RECIP_LAT; stage++) begin
+          mant_q[stage] <= mant_q[stage-1];
+        end
+      end
+    end
+
+    assign product = 56'(mant_q[RECIP_LAT-1]) * 56'(recip_value[d]);
+    assign margin  = 56'(mant_q[RECIP_LAT-1]) << 1;
+
+    a_recip_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (flushed_q == FLUSH_W'(RECIP_LAT + 3)) && recip_w_valid[d] |->
+        (product < (56'(1) << 54) + margin) && (product + margin > (56'(1) << 54)));
+  end
+
   a_line_valid_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     coord_mesh_line_valid |=> coord_mesh_line_valid);
@@ -233,5 +277,30 @@ bind vgm_coord_gen vgm_coord_gen_checker u_coord_gen_checker (
   .cache_coord_ready(cache_coord_ready),
   .coord_cache_pair(coord_cache_pair),
   .xform_start(u_setup.qpos_valid_q),
-  .xform_running(u_setup.xform_running_q)
+  .xform_running(u_setup.xform_running_q),
+  .advance(advance),
+  .recip_w_valid({
+    g_div_pixel[1].g_div_chan[2].u_divide.valid_r,
+    g_div_pixel[1].g_div_chan[1].u_divide.valid_r,
+    g_div_pixel[1].g_div_chan[0].u_divide.valid_r,
+    g_div_pixel[0].g_div_chan[2].u_divide.valid_r,
+    g_div_pixel[0].g_div_chan[1].u_divide.valid_r,
+    g_div_pixel[0].g_div_chan[0].u_divide.valid_r
+  }),
+  .recip_mant({
+    g_div_pixel[1].g_div_chan[2].u_divide.mant2_q,
+    g_div_pixel[1].g_div_chan[1].u_divide.mant2_q,
+    g_div_pixel[1].g_div_chan[0].u_divide.mant2_q,
+    g_div_pixel[0].g_div_chan[2].u_divide.mant2_q,
+    g_div_pixel[0].g_div_chan[1].u_divide.mant2_q,
+    g_div_pixel[0].g_div_chan[0].u_divide.mant2_q
+  }),
+  .recip_value({
+    g_div_pixel[1].g_div_chan[2].u_divide.recip,
+    g_div_pixel[1].g_div_chan[1].u_divide.recip,
+    g_div_pixel[1].g_div_chan[0].u_divide.recip,
+    g_div_pixel[0].g_div_chan[2].u_divide.recip,
+    g_div_pixel[0].g_div_chan[1].u_divide.recip,
+    g_div_pixel[0].g_div_chan[0].u_divide.recip
+  })
 );

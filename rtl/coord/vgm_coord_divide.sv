@@ -7,10 +7,11 @@ module vgm_coord_divide
 (
   input  logic                     clk,
   input  logic                     div_en,
-  input  logic signed  [PIX_W-1:0] div_u,      // 2^-58 texel, UV_LAG after W
+  input  logic signed  [PIX_W-1:0] div_u,       // 2^-58 texel, UV_LAG after W
   input  logic signed  [PIX_W-1:0] div_v,
-  input  logic signed  [PIX_W-1:0] div_w,      // 2^-70
-  input  logic         [     31:0] div_w_min,  // unsigned 16.16
+  input  logic signed  [PIX_W-1:0] div_w,       // 2^-70
+  input  logic         [PIX_W-2:0] div_w_late,  // W again, with U and V
+  input  logic         [     31:0] div_w_min,   // unsigned 16.16
   input  logic                     div_error,
   output logic                     div_valid,
   output texel_coord_t             div_coord
@@ -20,13 +21,16 @@ module vgm_coord_divide
   // is normalized, the reciprocal gives k = floor(estimate) with an error
   // below 1/2, and the sign of 2^21 U - (2k + 1) W picks k or k + 1. That
   // difference is below 2W < 2^(PIX_W) in magnitude, so PIX_W + 2 bits of it
-  // suffice.
+  // suffice. The estimate's error budget is in the interface specification,
+  // section 5.2.
   localparam int unsigned WMAG_W = PIX_W - 1;  // W magnitude when positive
   localparam int unsigned NORM_W = PIX_W + 4;  // shifted U and V
   localparam int unsigned SHIFT_W = 7;
-  localparam int unsigned TOP_W = 34;  // top bits of the shifted U and V
-  localparam int unsigned EST_W = TOP_W + 33;
-  localparam int unsigned K_W = EST_W - 38;
+  localparam int unsigned RECIP_W = 28;  // 0.28 reciprocal
+  localparam int unsigned TOP_W = 30;  // top bits of the shifted U and V
+  localparam int unsigned EST_W = TOP_W + RECIP_W + 1;
+  localparam int unsigned EST_SHIFT = 32;  // estimate to code units
+  localparam int unsigned K_W = EST_W - EST_SHIFT;
   localparam int unsigned LOW_U_W = PIX_W + 2 - 21;
 
   typedef struct packed {
@@ -88,7 +92,6 @@ module vgm_coord_divide
   logic [WMAG_W-1:0] w_norm;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [      26:0] mant2_q;
-  logic [WMAG_W-1:0] w2_q;
   logic              valid2_q;
 
   assign w_norm = w1_q << shift1_q;
@@ -96,7 +99,6 @@ module vgm_coord_divide
   always_ff @(posedge clk) begin
     if (div_en) begin
       mant2_q  <= w_norm[WMAG_W-1-:27];
-      w2_q     <= w1_q;
       valid2_q <= valid1_q;
     end
   end
@@ -104,7 +106,7 @@ module vgm_coord_divide
   // ---------------------------------------------------------------------------
   // Reciprocal, with W carried beside it
   // ---------------------------------------------------------------------------
-  logic [       31:0] recip;
+  logic [RECIP_W-1:0] recip;
   logic [ WMAG_W-1:0] w_r;
   logic               valid_r;
   logic [SHIFT_W-1:0] shift_uv;
@@ -117,13 +119,13 @@ module vgm_coord_divide
   );
 
   vgm_coord_delay #(
-    .WIDTH(1 + WMAG_W),
+    .WIDTH(1),
     .DEPTH(RECIP_LAT)
   ) u_delay_recip (
     .clk      (clk),
     .delay_en (div_en),
-    .delay_in ({valid2_q, w2_q}),
-    .delay_out({valid_r, w_r})
+    .delay_in (valid2_q),
+    .delay_out(valid_r)
   );
 
   // The shift meets U and V, which arrive UV_LAG advances after their W
@@ -144,13 +146,15 @@ module vgm_coord_divide
   logic        [SHIFT_W-1:0] run_v1_q;
   logic signed [  PIX_W-1:0] u1_q;
   logic signed [  PIX_W-1:0] v1_q;
+  logic        [ WMAG_W-1:0] w_late1_q;
 
   always_ff @(posedge clk) begin
     if (div_en) begin
-      run_u1_q <= sign_run(div_u);
-      run_v1_q <= sign_run(div_v);
-      u1_q     <= div_u;
-      v1_q     <= div_v;
+      run_u1_q  <= sign_run(div_u);
+      run_v1_q  <= sign_run(div_v);
+      u1_q      <= div_u;
+      v1_q      <= div_v;
+      w_late1_q <= div_w_late;
     end
   end
 
@@ -182,6 +186,7 @@ module vgm_coord_divide
       numer_v2_q.low  <= v1_q[LOW_U_W-1:0];
       top_u_r         <= u_norm[NORM_W-1-:TOP_W];
       top_v_r         <= v_norm[NORM_W-1-:TOP_W];
+      w_r             <= w_late1_q;
     end
   end
 
@@ -200,9 +205,9 @@ module vgm_coord_divide
 
   vgm_coord_mul #(
     .A_W    (TOP_W),
-    .B_W    (33),
+    .B_W    (RECIP_W + 1),
     .P_W    (EST_W),
-    .CHUNK_W(11)
+    .CHUNK_W(10)
   ) u_mul_est_u (
     .clk   (clk),
     .mul_en(div_en),
@@ -213,9 +218,9 @@ module vgm_coord_divide
 
   vgm_coord_mul #(
     .A_W    (TOP_W),
-    .B_W    (33),
+    .B_W    (RECIP_W + 1),
     .P_W    (EST_W),
-    .CHUNK_W(11)
+    .CHUNK_W(10)
   ) u_mul_est_v (
     .clk   (clk),
     .mul_en(div_en),
@@ -235,10 +240,11 @@ module vgm_coord_divide
   );
 
   vgm_coord_round #(
-    .K_W    (K_W),
-    .EST_W  (EST_W),
-    .WMAG_W (WMAG_W),
-    .LOW_U_W(LOW_U_W)
+    .K_W      (K_W),
+    .EST_W    (EST_W),
+    .EST_SHIFT(EST_SHIFT),
+    .WMAG_W   (WMAG_W),
+    .LOW_U_W  (LOW_U_W)
   ) u_round_u (
     .clk        (clk),
     .round_en   (div_en),
@@ -252,10 +258,11 @@ module vgm_coord_divide
   );
 
   vgm_coord_round #(
-    .K_W    (K_W),
-    .EST_W  (EST_W),
-    .WMAG_W (WMAG_W),
-    .LOW_U_W(LOW_U_W)
+    .K_W      (K_W),
+    .EST_W    (EST_W),
+    .EST_SHIFT(EST_SHIFT),
+    .WMAG_W   (WMAG_W),
+    .LOW_U_W  (LOW_U_W)
   ) u_round_v (
     .clk        (clk),
     .round_en   (div_en),

@@ -180,10 +180,7 @@ module vgm_coord_gen
   cell_t head_cell;
   logic cell_unused;
   logic uv_cell_load;
-  // The U and V steppers read their own quantities of the cell.
-  /* verilator lint_off UNUSEDSIGNAL */
   cell_step_t [NUM_QTY-1:0] uv_step;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   vgm_coord_cells u_cells (
     .clk             (clk),
@@ -309,14 +306,20 @@ module vgm_coord_gen
   // ---------------------------------------------------------------------------
   // Stepping across the cell
   // ---------------------------------------------------------------------------
-  logic signed [ PIX_W-1:0] pix_value  [2][NUM_QTY];
+  logic signed [ PIX_W-1:0] pix_value  [2][ NUM_QTY];
+  // The sign of W is taken from the first stepper.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ PIX_W-1:0] late_w     [2][NUM_CHAN];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [UV_LAG-1:0] uv_issue_q;
   logic        [UV_LAG-1:0] uv_load_q;
   logic                     uv_issue;
   logic                     uv_load;
 
   // The U and V steppers repeat the W steppers' issue UV_LAG advances later,
-  // so U and V meet their reciprocal without riding beside it.
+  // so U and V meet their reciprocal without riding beside it. A second W
+  // stepper per channel runs with them, because stepping W again is smaller
+  // than delaying it for the reciprocal's latency.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       uv_issue_q <= '0;
@@ -331,6 +334,13 @@ module vgm_coord_gen
   assign uv_load      = uv_load_q[UV_LAG-1];
   assign uv_cell_load = advance && uv_issue && uv_load;
 
+  function automatic logic signed [PIX_W-1:0] pixel_base(input cell_step_t step, input logic odd);
+    pixel_base = PIX_W'(step.vertex) <<< 5;
+    if (odd) begin
+      pixel_base = pixel_base + PIX_W'(step.delta);
+    end
+  endfunction
+
   for (genvar p = 0; p < 2; p++) begin : g_step_pixel
     for (genvar q = 0; q < NUM_QTY; q++) begin : g_step_qty
       if (q % 3 == 2) begin : g_w
@@ -344,10 +354,24 @@ module vgm_coord_gen
           .step_advance(advance),
           .step_valid(cell_avail && !drop),
           .step_load(pair_index_q == '0),
-          .step_base   ((p == 0) ? head_cell.step[q].base :
-                                   head_cell.step[q].base + (PIX_W'(head_cell.step[q].inc) >>> 1)),
-          .step_inc(head_cell.step[q].inc),
+          .step_base(pixel_base(head_cell.step[q], p == 1)),
+          .step_inc(INC_W'(head_cell.step[q].delta) <<< 1),
           .step_value(pix_value[p][q])
+        );
+
+        vgm_coord_step #(
+          .VALUE_W(PIX_W),
+          .INC_W  (INC_W),
+          .LOW_W  (PIX_W / 2)
+        ) u_step_late (
+          .clk(clk),
+          .rst_n(rst_n),
+          .step_advance(advance),
+          .step_valid(uv_issue),
+          .step_load(uv_load),
+          .step_base(pixel_base(uv_step[q], p == 1)),
+          .step_inc(INC_W'(uv_step[q].delta) <<< 1),
+          .step_value(late_w[p][q/3])
         );
       end else begin : g_uv
         vgm_coord_step #(
@@ -360,8 +384,8 @@ module vgm_coord_gen
           .step_advance(advance),
           .step_valid(uv_issue),
           .step_load(uv_load),
-          .step_base((p == 0) ? uv_step[q].base : uv_step[q].base + (PIX_W'(uv_step[q].inc) >>> 1)),
-          .step_inc(uv_step[q].inc),
+          .step_base(pixel_base(uv_step[q], p == 1)),
+          .step_inc(INC_W'(uv_step[q].delta) <<< 1),
           .step_value(pix_value[p][q])
         );
       end
@@ -405,15 +429,16 @@ module vgm_coord_gen
   for (genvar p = 0; p < 2; p++) begin : g_div_pixel
     for (genvar c = 0; c < NUM_CHAN; c++) begin : g_div_chan
       vgm_coord_divide u_divide (
-        .clk      (clk),
-        .div_en   (advance),
-        .div_u    (pix_value[p][3*c]),
-        .div_v    (pix_value[p][3*c+1]),
-        .div_w    (pix_value[p][3*c+2]),
-        .div_w_min(div_ctx_q[STEP_LAT-1].w_min),
-        .div_error(div_ctx_q[STEP_LAT-1].error),
-        .div_valid(out_valid[3*p+c]),
-        .div_coord(out_coord[3*p+c])
+        .clk       (clk),
+        .div_en    (advance),
+        .div_u     (pix_value[p][3*c]),
+        .div_v     (pix_value[p][3*c+1]),
+        .div_w     (pix_value[p][3*c+2]),
+        .div_w_late(late_w[p][c][PIX_W-2:0]),
+        .div_w_min (div_ctx_q[STEP_LAT-1].w_min),
+        .div_error (div_ctx_q[STEP_LAT-1].error),
+        .div_valid (out_valid[3*p+c]),
+        .div_coord (out_coord[3*p+c])
       );
     end
   end

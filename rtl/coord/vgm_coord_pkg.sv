@@ -43,9 +43,10 @@ package vgm_coord_pkg;
   // ---------------------------------------------------------------------------
   // Cell record, setup to pixel path
   // ---------------------------------------------------------------------------
+  // The per-pixel value at b is 32 vertex + b delta.
   typedef struct packed {
-    logic signed [PIX_W-1:0] base;  // value at b = 0
-    logic signed [INC_W-1:0] inc;   // step per pair
+    logic signed [VTX_W-1:0]   vertex;  // left column
+    logic signed [DELTA_W-1:0] delta;   // right column minus left
   } cell_step_t;
 
   typedef struct packed {

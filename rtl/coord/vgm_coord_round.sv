@@ -5,17 +5,18 @@ module vgm_coord_round
   import vgm_pkg::*;
   import vgm_coord_pkg::*;
 #(
-  parameter int unsigned K_W     = 29,
-  parameter int unsigned EST_W   = 67,
-  parameter int unsigned WMAG_W  = 79,
-  parameter int unsigned LOW_U_W = 61
+  parameter int unsigned K_W       = 27,
+  parameter int unsigned EST_W     = 59,
+  parameter int unsigned EST_SHIFT = 32,
+  parameter int unsigned WMAG_W    = 79,
+  parameter int unsigned LOW_U_W   = 61
 ) (
   input  logic                      clk,
   input  logic                      round_en,
   input  logic                      round_valid,
   input  logic                      round_ovf,    // |U / W| beyond the estimate range
   input  logic                      round_sign,   // sign of U
-  input  logic signed [  EST_W-1:0] round_est,    // 2^38 x estimate of 2^20 U / W
+  input  logic signed [  EST_W-1:0] round_est,    // 2^EST_SHIFT x estimate of 2^20 U / W
   input  logic        [LOW_U_W-1:0] round_low,    // low bits of U
   input  logic        [ WMAG_W-1:0] round_w,
   output logic signed [COORD_W-1:0] round_coord
@@ -47,7 +48,7 @@ module vgm_coord_round
   logic        [LOW_U_W-1:0] low_k_q;
   logic        [ WMAG_W-1:0] w_k_q;
 
-  assign k = K_W'(round_est >>> 38);
+  assign k = K_W'(round_est >>> EST_SHIFT);
 
   always_ff @(posedge clk) begin
     if (round_en) begin

@@ -349,8 +349,8 @@ module vgm_coord_setup
   assign xform_valid = qpos_valid_q || xform_running_q;
   assign xform_step  = qpos_valid_q ? '0 : xform_step_q;
 
-  assign xform_chan = qty_chan(xform_step);
-  assign xform_row  = qty_row(xform_step);
+  assign xform_chan  = qty_chan(xform_step);
+  assign xform_row   = qty_row(xform_step);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,7 +460,7 @@ module vgm_coord_setup
   logic        [  QTY_W-1:0] delta_qty_q;
   col_tok_t                  delta_tok_q;
   logic signed [DELTA_W-1:0] delta_q;
-  logic signed [  PIX_W-1:0] base_q;
+  logic signed [  VTX_W-1:0] left_q;
   logic                      prev_col_err_q;
   cell_step_t  [NUM_QTY-1:0] cell_step_q;
   cell_head_t                cell_head_q;
@@ -485,12 +485,12 @@ module vgm_coord_setup
       delta_qty_q           <= vtx_qty_q;
       delta_tok_q           <= vtx_tok_q;
       delta_q               <= DELTA_W'(vtx_q) - DELTA_W'(prev_vtx_q[vtx_qty_q]);
-      base_q                <= PIX_W'(prev_vtx_q[vtx_qty_q]) <<< 5;
+      left_q                <= prev_vtx_q[vtx_qty_q];
       prev_vtx_q[vtx_qty_q] <= vtx_q;
     end
     if (delta_valid_q) begin
-      cell_step_q[delta_qty_q].base <= base_q;
-      cell_step_q[delta_qty_q].inc  <= INC_W'(delta_q) <<< 1;
+      cell_step_q[delta_qty_q].vertex <= left_q;
+      cell_step_q[delta_qty_q].delta  <= delta_q;
       if (delta_qty_q == QTY_W'(NUM_QTY - 1)) begin
         prev_col_err_q <= delta_tok_q.error;
         cell_head_q.line <= delta_tok_q.line;
