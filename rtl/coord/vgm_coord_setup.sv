@@ -216,21 +216,25 @@ module vgm_coord_setup
   assign coord_mesh_rd_col   = col_q;
 
   // ---------------------------------------------------------------------------
-  // Channel positions of both rows
+  // Channel positions, upper row and row difference
   // ---------------------------------------------------------------------------
-  logic                     rd_row0_q;
-  logic                     rd_row1_q;
-  col_tok_t                 rd_tok_q;
-  mesh_vertex_t             row0_q;
-  logic                     row0_err_q;
-  logic                     pos_valid_q;
-  col_tok_t                 pos_tok_q;
-  logic signed  [POS_W-1:0] pos_q       [2][NUM_CHAN][2];  // row, channel, x/y
+  logic                    rd_row0_q;
+  logic                    rd_row1_q;
+  col_tok_t                rd_tok_q;
+  logic                    row0_err_q;
+  logic signed [POS_W-1:0] row0_pos_q  [NUM_CHAN][2];  // channel, x/y
+  logic                    pos_valid_q;
+  col_tok_t                pos_tok_q;
+  logic signed [POS_W-1:0] pos_q       [NUM_CHAN][2];
+  logic signed [  POS_W:0] pos_diff_q  [NUM_CHAN][2];
 
-  function automatic logic signed [POS_W-1:0] chan_pos(
-      input logic signed [31:0] green, input logic signed [15:0] offset, input logic use_offset);
-    chan_pos = POS_W'(green);
-    if (use_offset) begin
+  function automatic logic signed [POS_W-1:0] chan_pos(input mesh_vertex_t vertex, input int chan,
+                                                       input int dim);
+    logic signed [15:0] offset;
+    offset   = (chan == 0) ? ((dim == 0) ? vertex.du_red : vertex.dv_red) :
+                             ((dim == 0) ? vertex.du_blue : vertex.dv_blue);
+    chan_pos = POS_W'((dim == 0) ? vertex.u : vertex.v);
+    if (chan != 1) begin
       chan_pos = chan_pos + (POS_W'(offset) <<< 8);
     end
   endfunction
@@ -255,42 +259,40 @@ module vgm_coord_setup
       rd_tok_q.error    <= 1'b0;
     end
     if (rd_row0_q) begin
-      row0_q     <= mesh_coord_rd_vertex;
       row0_err_q <= mesh_coord_rd_error;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        for (int d = 0; d < 2; d++) begin
+          row0_pos_q[c][d] <= chan_pos(mesh_coord_rd_vertex, c, d);
+        end
+      end
     end
     if (rd_row1_q) begin
       pos_tok_q       <= rd_tok_q;
       pos_tok_q.error <= row0_err_q || mesh_coord_rd_error;
       for (int c = 0; c < NUM_CHAN; c++) begin
-        pos_q[0][c][0] <= chan_pos(row0_q.u, (c == 0) ? row0_q.du_red : row0_q.du_blue, c != 1);
-        pos_q[0][c][1] <= chan_pos(row0_q.v, (c == 0) ? row0_q.dv_red : row0_q.dv_blue, c != 1);
-        pos_q[1][c][0] <= chan_pos(
-            mesh_coord_rd_vertex.u,
-            (c == 0) ? mesh_coord_rd_vertex.du_red : mesh_coord_rd_vertex.du_blue,
-            c != 1
-        );
-        pos_q[1][c][1] <= chan_pos(
-            mesh_coord_rd_vertex.v,
-            (c == 0) ? mesh_coord_rd_vertex.dv_red : mesh_coord_rd_vertex.dv_blue,
-            c != 1
-        );
+        for (int d = 0; d < 2; d++) begin
+          pos_q[c][d] <= row0_pos_q[c][d];
+          pos_diff_q[c][d] <= (POS_W + 1)'(chan_pos(
+              mesh_coord_rd_vertex, c, d
+          )) - (POS_W + 1)'(row0_pos_q[c][d]);
+        end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Vertical interpolation, 32 Q = (32 - a) P0 + a P1
+  // Vertical interpolation, 32 Q = (32 - a) P0 + a P1 = 32 P0 + a (P1 - P0)
   // ---------------------------------------------------------------------------
   logic                       wprod_valid_q;
   col_tok_t                   wprod_tok_q;
-  logic signed [ WPROD_W-1:0] wprod_q       [2] [NUM_CHAN][2];
-  logic signed [  WEIGHT_W:0] weight        [2];
+  logic signed [ WPROD_W-1:0] wprod_q       [NUM_CHAN][2];
+  logic signed [   POS_W-1:0] upper_q       [NUM_CHAN][2];
+  logic signed [  WEIGHT_W:0] weight;
   logic                       qpos_valid_q;
   col_tok_t                   qpos_tok_q;
   qpos_t       [NUM_CHAN-1:0] qpos_q;
 
-  assign weight[1] = $signed({2'b0, pos_tok_q.line[4:0]});
-  assign weight[0] = $signed(7'd32) - weight[1];
+  assign weight = $signed({2'b0, pos_tok_q.line[4:0]});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,19 +307,18 @@ module vgm_coord_setup
   always_ff @(posedge clk) begin
     if (pos_valid_q) begin
       wprod_tok_q <= pos_tok_q;
-      for (int r = 0; r < 2; r++) begin
-        for (int c = 0; c < NUM_CHAN; c++) begin
-          for (int d = 0; d < 2; d++) begin
-            wprod_q[r][c][d] <= WPROD_W'(pos_q[r][c][d]) * WPROD_W'(weight[r]);
-          end
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        for (int d = 0; d < 2; d++) begin
+          wprod_q[c][d] <= WPROD_W'(pos_diff_q[c][d]) * WPROD_W'(weight);
+          upper_q[c][d] <= pos_q[c][d];
         end
       end
     end
     if (wprod_valid_q) begin
       qpos_tok_q <= wprod_tok_q;
       for (int c = 0; c < NUM_CHAN; c++) begin
-        qpos_q[c].x <= QPOS_W'(wprod_q[0][c][0] + wprod_q[1][c][0]);
-        qpos_q[c].y <= QPOS_W'(wprod_q[0][c][1] + wprod_q[1][c][1]);
+        qpos_q[c].x <= QPOS_W'((WPROD_W'(upper_q[c][0]) <<< 5) + wprod_q[c][0]);
+        qpos_q[c].y <= QPOS_W'((WPROD_W'(upper_q[c][1]) <<< 5) + wprod_q[c][1]);
       end
     end
   end

@@ -65,16 +65,18 @@ module vgm_coord_trace_column
   logic         [MESH_COL_W-1:0]                pos_col_q;
   logic                                         pos_err_q;
   pos8_t                                        pos0_q;
-  pos8_t                                        pos1_q;
+  logic signed  [  NUM_CHAN-1:0][1:0][POS8_W:0] diff_q;
   logic                                         qpos_valid_q;
   logic         [MESH_COL_W-1:0]                qpos_col_q;
   logic                                         qpos_err_q;
   logic signed  [  NUM_CHAN-1:0][1:0][QT_W-1:0] qpos_q;
-  logic signed  [           6:0]                weight_low;
-  logic signed  [           6:0]                weight_high;
+  logic signed  [           6:0]                weight;
+  pos8_t                                        row0_pos;
+  pos8_t                                        row1_pos;
 
-  assign weight_high = $signed({2'b0, line_weight});
-  assign weight_low  = $signed(7'd32) - weight_high;
+  assign weight   = $signed({2'b0, line_weight});
+  assign row0_pos = chan_pos8(row0_q);
+  assign row1_pos = chan_pos8(mesh_coord_rd_vertex);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,17 +103,21 @@ module vgm_coord_trace_column
     if (rd_second_q) begin
       pos_col_q <= rd_col_q;
       pos_err_q <= row0_err_q || mesh_coord_rd_error;
-      pos0_q    <= chan_pos8(row0_q);
-      pos1_q    <= chan_pos8(mesh_coord_rd_vertex);
+      pos0_q    <= row0_pos;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        for (int d = 0; d < 2; d++) begin
+          diff_q[c][d] <= (POS8_W + 1)'($signed(row1_pos[c][d])) -
+              (POS8_W + 1)'($signed(row0_pos[c][d]));
+        end
+      end
     end
     if (pos_valid_q) begin
       qpos_col_q <= pos_col_q;
       qpos_err_q <= pos_err_q;
       for (int c = 0; c < NUM_CHAN; c++) begin
         for (int d = 0; d < 2; d++) begin
-          qpos_q[c][d] <=
-              QT_W'(((POS8_W + 7)'($signed(pos0_q[c][d])) * (POS8_W + 7)'(weight_low) +
-                     (POS8_W + 7)'($signed(pos1_q[c][d])) * (POS8_W + 7)'(weight_high)) >>> 5);
+          qpos_q[c][d] <= QT_W'((((POS8_W + 7)'($signed(pos0_q[c][d])) <<< 5) + (POS8_W + 7)
+                                 '($signed(diff_q[c][d])) * (POS8_W + 7)'(weight)) >>> 5);
         end
       end
     end
@@ -146,8 +152,8 @@ module vgm_coord_trace_column
   assign xform_valid = qpos_valid_q || xform_running_q;
   assign xform_step  = qpos_valid_q ? '0 : xform_step_q;
 
-  assign xform_chan = qty_chan(xform_step);
-  assign xform_row  = qty_row(xform_step);
+  assign xform_chan  = qty_chan(xform_step);
+  assign xform_row   = qty_row(xform_step);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
