@@ -89,7 +89,7 @@ module vgm_coord_gen
   logic  [FRAME_TAG_W-1:0] setup_trace_tag;
   logic                    abort_valid_q;
   logic  [     LINE_W-1:0] abort_line_q;
-  logic  [            2:0] cell_count;
+  logic  [ CELL_CNT_W-1:0] cell_count;
   logic                    setup_cell_push;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                    cell_push_ready;

@@ -40,9 +40,9 @@ module vgm_coord_setup
   output logic [FRAME_TAG_W-1:0] setup_trace_tag,
 
   // Cell queue
-  input  logic  [2:0] cell_setup_count,
-  output logic        setup_cell_push,
-  output cell_t       setup_cell
+  input  logic  [CELL_CNT_W-1:0] cell_setup_count,
+  output logic                   setup_cell_push,
+  output cell_t                  setup_cell
 );
 
   localparam int unsigned COL_PERIOD = NUM_QTY;
