@@ -360,15 +360,18 @@ Error source                                               Bound, codes
 W truncated to its leading 27 bits M (relative 2^-26)      1/8
 Reciprocal R of M, 28 bits, with abs(R M − 2^54) < 2 M     1/8
 U and V truncated to 30 bits after the shift of W          1/16
-Total                                                      5/16
+Estimate products below 2^-4 code left out                 1/8
+Total                                                      7/16
 =========================================================  ============
 
 The reciprocal takes a 10-bit seed from the mantissa's leading 7 fraction
 bits and two Newton-Raphson steps. With m = M × 2^-26, abs(1 − m r1) is below
 2^-15 after the first step, so the second step keeps m r1 only modulo 2^36
 and the residual only to 2^-30, and multiplies it by r1 rounded down to
-2^-14. The coordinate generator's checker asserts the reciprocal bound on
-every valid W.
+2^-14. The estimate multiplier leaves out the partial products that lie
+wholly below 2^-4 code in its two low 10-bit chunks of R, so it is low by less
+than 2 × 2^-4 code. The coordinate generator's checker asserts the reciprocal
+bound on every valid W and the estimate bound on every estimate.
 
 5.3 Homography Selection
 ------------------------

@@ -5,45 +5,47 @@ module vgm_coord_gen_checker
   import vgm_pkg::*;
   import vgm_coord_pkg::*;
 (
-  input logic                                clk,
-  input logic                                rst_n,
-  input logic                                pose_coord_line_valid,
-  input logic                                coord_pose_line_ready,
-  input coord_line_t                         pose_coord_line,
-  input logic                                line_receive_open,
+  input logic                                 clk,
+  input logic                                 rst_n,
+  input logic                                 pose_coord_line_valid,
+  input logic                                 coord_pose_line_ready,
+  input coord_line_t                          pose_coord_line,
+  input logic                                 line_receive_open,
   /* verilator lint_off UNUSEDSIGNAL */
-  input band_entry_t                         line_receive_entry,
+  input band_entry_t                          line_receive_entry,
   /* verilator lint_on UNUSEDSIGNAL */
-  input logic                                uv_cell_load,
-  input logic                                uv_cell_live,
-  input logic                                w_cell_pop,
-  input logic                                w_cell_valid,
-  input logic                                setup_cell_push,
-  input logic                                cell_push_ready,
-  input logic        [ CELL_SLOTS-1:0]       cell_full,
-  input logic        [ CELL_PTR_W-1:0]       cell_write,
-  input logic                                coord_mesh_line_valid,
-  input logic        [     LINE_W-1:0]       coord_mesh_line,
-  input logic        [FRAME_TAG_W-1:0]       coord_mesh_frame_tag,
-  input logic                                mesh_coord_ready,
-  input logic                                coord_mesh_rd_en,
-  input logic                                coord_mesh_rd_trace,
-  input logic                                coord_mesh_trace_line_valid,
-  input logic                                mesh_coord_trace_ready,
-  input logic                                coord_cache_trace_valid,
-  input logic                                cache_coord_trace_ready,
-  input trace_seg_t                          coord_cache_trace,
-  input logic                                trace_push,
-  input logic                                trace_push_ready,
-  input logic                                coord_cache_valid,
-  input logic                                cache_coord_ready,
-  input coord_pair_t                         coord_cache_pair,
-  input logic                                xform_start,
-  input logic                                xform_running,
-  input logic                                advance,
-  input logic        [ FOOTPRINTS-1:0]       recip_w_valid,
-  input logic        [ FOOTPRINTS-1:0][26:0] recip_mant,
-  input logic        [ FOOTPRINTS-1:0][27:0] recip_value
+  input logic                                 uv_cell_load,
+  input logic                                 uv_cell_live,
+  input logic                                 w_cell_pop,
+  input logic                                 w_cell_valid,
+  input logic                                 setup_cell_push,
+  input logic                                 cell_push_ready,
+  input logic        [  CELL_SLOTS-1:0]       cell_full,
+  input logic        [  CELL_PTR_W-1:0]       cell_write,
+  input logic                                 coord_mesh_line_valid,
+  input logic        [      LINE_W-1:0]       coord_mesh_line,
+  input logic        [ FRAME_TAG_W-1:0]       coord_mesh_frame_tag,
+  input logic                                 mesh_coord_ready,
+  input logic                                 coord_mesh_rd_en,
+  input logic                                 coord_mesh_rd_trace,
+  input logic                                 coord_mesh_trace_line_valid,
+  input logic                                 mesh_coord_trace_ready,
+  input logic                                 coord_cache_trace_valid,
+  input logic                                 cache_coord_trace_ready,
+  input trace_seg_t                           coord_cache_trace,
+  input logic                                 trace_push,
+  input logic                                 trace_push_ready,
+  input logic                                 coord_cache_valid,
+  input logic                                 cache_coord_ready,
+  input coord_pair_t                          coord_cache_pair,
+  input logic                                 xform_start,
+  input logic                                 xform_running,
+  input logic                                 advance,
+  input logic        [  FOOTPRINTS-1:0]       recip_w_valid,
+  input logic        [  FOOTPRINTS-1:0][26:0] recip_mant,
+  input logic        [  FOOTPRINTS-1:0][27:0] recip_value,
+  input logic        [2*FOOTPRINTS-1:0][29:0] est_top,
+  input logic        [2*FOOTPRINTS-1:0][58:0] est_value
 );
 
   // ---------------------------------------------------------------------------
@@ -238,6 +240,32 @@ module vgm_coord_gen_checker
         (product < (56'(1) << 54) + margin) && (product + margin > (56'(1) << 54)));
   end
 
+  // ---------------------------------------------------------------------------
+  // Quotient estimate with left-out partial products
+  // ---------------------------------------------------------------------------
+  // The estimate is at most the exact product of its operands and less than
+  // 2^29 below it.
+  for (genvar e = 0; e < 2 * FOOTPRINTS; e++) begin : g_est
+    logic signed [58:0] exact_q[MUL_LAT];
+    logic signed [58:0] shortfall;
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        exact_q[0] <= 59'($signed(est_top[e])) * 59'($signed({1'b0, recip_value[e/2]}));
+        for (int stage = 1; stage < MUL_LAT; stage++) begin
+          exact_q[stage] <= exact_q[stage-1];
+        end
+      end
+    end
+
+    assign shortfall = exact_q[MUL_LAT-1] - $signed(est_value[e]);
+
+    a_est_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (flushed_q == FLUSH_W'(RECIP_LAT + 3)) |->
+        (shortfall >= 0) && (shortfall < (59'sd1 <<< 29)));
+  end
+
   a_line_valid_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     coord_mesh_line_valid |=> coord_mesh_line_valid);
@@ -302,5 +330,33 @@ bind vgm_coord_gen vgm_coord_gen_checker u_coord_gen_checker (
     g_div_pixel[0].g_div_chan[2].u_divide.recip,
     g_div_pixel[0].g_div_chan[1].u_divide.recip,
     g_div_pixel[0].g_div_chan[0].u_divide.recip
+  }),
+  .est_top({
+    g_div_pixel[1].g_div_chan[2].u_divide.top_v_r,
+    g_div_pixel[1].g_div_chan[2].u_divide.top_u_r,
+    g_div_pixel[1].g_div_chan[1].u_divide.top_v_r,
+    g_div_pixel[1].g_div_chan[1].u_divide.top_u_r,
+    g_div_pixel[1].g_div_chan[0].u_divide.top_v_r,
+    g_div_pixel[1].g_div_chan[0].u_divide.top_u_r,
+    g_div_pixel[0].g_div_chan[2].u_divide.top_v_r,
+    g_div_pixel[0].g_div_chan[2].u_divide.top_u_r,
+    g_div_pixel[0].g_div_chan[1].u_divide.top_v_r,
+    g_div_pixel[0].g_div_chan[1].u_divide.top_u_r,
+    g_div_pixel[0].g_div_chan[0].u_divide.top_v_r,
+    g_div_pixel[0].g_div_chan[0].u_divide.top_u_r
+  }),
+  .est_value({
+    g_div_pixel[1].g_div_chan[2].u_divide.est_v,
+    g_div_pixel[1].g_div_chan[2].u_divide.est_u,
+    g_div_pixel[1].g_div_chan[1].u_divide.est_v,
+    g_div_pixel[1].g_div_chan[1].u_divide.est_u,
+    g_div_pixel[1].g_div_chan[0].u_divide.est_v,
+    g_div_pixel[1].g_div_chan[0].u_divide.est_u,
+    g_div_pixel[0].g_div_chan[2].u_divide.est_v,
+    g_div_pixel[0].g_div_chan[2].u_divide.est_u,
+    g_div_pixel[0].g_div_chan[1].u_divide.est_v,
+    g_div_pixel[0].g_div_chan[1].u_divide.est_u,
+    g_div_pixel[0].g_div_chan[0].u_divide.est_v,
+    g_div_pixel[0].g_div_chan[0].u_divide.est_u
   })
 );

@@ -30,6 +30,7 @@ module vgm_coord_divide
   localparam int unsigned TOP_W = 30;  // top bits of the shifted U and V
   localparam int unsigned EST_W = TOP_W + RECIP_W + 1;
   localparam int unsigned EST_SHIFT = 32;  // estimate to code units
+  localparam int unsigned EST_DROP = 28;  // estimate products left out below 2^28
   localparam int unsigned K_W = EST_W - EST_SHIFT;
   localparam int unsigned LOW_U_W = PIX_W + 2 - 21;
 
@@ -207,7 +208,8 @@ module vgm_coord_divide
     .A_W    (TOP_W),
     .B_W    (RECIP_W + 1),
     .P_W    (EST_W),
-    .CHUNK_W(10)
+    .CHUNK_W(10),
+    .DROP_W (EST_DROP)
   ) u_mul_est_u (
     .clk   (clk),
     .mul_en(div_en),
@@ -220,7 +222,8 @@ module vgm_coord_divide
     .A_W    (TOP_W),
     .B_W    (RECIP_W + 1),
     .P_W    (EST_W),
-    .CHUNK_W(10)
+    .CHUNK_W(10),
+    .DROP_W (EST_DROP)
   ) u_mul_est_v (
     .clk   (clk),
     .mul_en(div_en),

@@ -5,7 +5,8 @@ module vgm_coord_mul #(
   parameter int unsigned A_W     = 32,
   parameter int unsigned B_W     = 38,
   parameter int unsigned P_W     = 70,
-  parameter int unsigned CHUNK_W = 19
+  parameter int unsigned CHUNK_W = 19,
+  parameter int unsigned DROP_W  = 0
 ) (
   input  logic                  clk,
   input  logic                  mul_en,
@@ -15,6 +16,9 @@ module vgm_coord_mul #(
 );
 
   // The product is taken modulo 2^P_W, so a narrow P_W gives the low bits.
+  // Partial products of the unsigned chunks that lie wholly below bit DROP_W
+  // are left out, which makes the product low by less than 2^DROP_W for each
+  // chunk shortened.
   localparam int unsigned NUM_CHUNKS = (B_W + CHUNK_W - 1) / CHUNK_W;
   localparam int unsigned EXT_W = NUM_CHUNKS * CHUNK_W;
   localparam int unsigned PART_W = A_W + CHUNK_W + 1;
@@ -28,6 +32,18 @@ module vgm_coord_mul #(
 
   assign b_ext = EXT_W'(mul_b);
 
+  function automatic logic signed [A_W-1:0] chunk_a(input logic signed [A_W-1:0] a,
+                                                    input int chunk);
+    int cut;
+    cut     = int'(DROP_W) - (chunk + 1) * int'(CHUNK_W);
+    chunk_a = a;
+    for (int j = 0; j < A_W; j++) begin
+      if ((chunk < int'(NUM_CHUNKS) - 1) && (j < cut)) begin
+        chunk_a[j] = 1'b0;
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Partial products, low chunks unsigned and the top chunk signed
   // ---------------------------------------------------------------------------
@@ -37,7 +53,7 @@ module vgm_coord_mul #(
         if (i == NUM_CHUNKS - 1) begin
           part_q[i] <= PART_W'(mul_a) * PART_W'($signed(b_ext[i*CHUNK_W+:CHUNK_W]));
         end else begin
-          part_q[i] <= PART_W'(mul_a) * $signed({1'b0, b_ext[i*CHUNK_W+:CHUNK_W]});
+          part_q[i] <= PART_W'(chunk_a(mul_a, i)) * $signed({1'b0, b_ext[i*CHUNK_W+:CHUNK_W]});
         end
       end
     end

@@ -39,8 +39,8 @@ module vgm_coord_recip (
   logic        [    R1_W-1:0] r1_q;
   logic signed [    P2_W-1:0] prod2;
   logic signed [ DELTA_W-1:0] delta_q;
-  logic        [    R1_W-1:0] r1_pipe_q  [R1_HOLD];
-  logic        [R1_TOP_W-1:0] r1_top;
+  logic        [    R1_W-1:0] r1_pipe_q   [R1_HOLD];
+  logic        [R1_TOP_W-1:0] r1_at_delta;
   logic        [    R1_W-1:0] r1_at_corr;
 
   // ---------------------------------------------------------------------------
@@ -112,8 +112,8 @@ module vgm_coord_recip (
     end
   end
 
-  assign r1_top     = r1_pipe_q[MUL_LAT][R1_W-1-:R1_TOP_W];
-  assign r1_at_corr = r1_pipe_q[R1_HOLD-1];
+  assign r1_at_delta = r1_pipe_q[MUL_LAT][R1_W-1-:R1_TOP_W];
+  assign r1_at_corr  = r1_pipe_q[R1_HOLD-1];
 
   vgm_coord_mul #(
     .A_W    (DELTA_W),
@@ -124,7 +124,7 @@ module vgm_coord_recip (
     .clk   (clk),
     .mul_en(recip_en),
     .mul_a (delta_q),
-    .mul_b ({1'b0, r1_top}),
+    .mul_b ({1'b0, r1_at_delta}),
     .mul_p (corr)
   );
 
