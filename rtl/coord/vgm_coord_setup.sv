@@ -283,43 +283,59 @@ module vgm_coord_setup
   // ---------------------------------------------------------------------------
   // Vertical interpolation, 32 Q = (32 - a) P0 + a P1 = 32 P0 + a (P1 - P0)
   // ---------------------------------------------------------------------------
+  // One channel per cycle shares the multipliers. Channel c is ready c cycles
+  // after the column, before the transform reads it at step 3c.
+  logic                       interp_busy_q;
+  logic        [         1:0] interp_chan_q;
+  logic                       interp_active;
+  logic        [         1:0] interp_chan;
   logic                       wprod_valid_q;
+  logic        [         1:0] wprod_chan_q;
   col_tok_t                   wprod_tok_q;
-  logic signed [ WPROD_W-1:0] wprod_q       [NUM_CHAN][2];
-  logic signed [   POS_W-1:0] upper_q       [NUM_CHAN][2];
+  logic signed [ WPROD_W-1:0] wprod_q       [2];
+  logic signed [   POS_W-1:0] upper_q       [2];
   logic signed [  WEIGHT_W:0] weight;
   logic                       qpos_valid_q;
   col_tok_t                   qpos_tok_q;
   qpos_t       [NUM_CHAN-1:0] qpos_q;
 
-  assign weight = $signed({2'b0, pos_tok_q.line[4:0]});
+  assign weight        = $signed({2'b0, pos_tok_q.line[4:0]});
+  assign interp_active = pos_valid_q || interp_busy_q;
+  assign interp_chan   = pos_valid_q ? 2'd0 : interp_chan_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      interp_busy_q <= 1'b0;
+      interp_chan_q <= '0;
       wprod_valid_q <= 1'b0;
       qpos_valid_q  <= 1'b0;
     end else begin
-      wprod_valid_q <= pos_valid_q;
-      qpos_valid_q  <= wprod_valid_q;
+      if (interp_active) begin
+        interp_busy_q <= (interp_chan != 2'(NUM_CHAN - 1));
+        interp_chan_q <= interp_chan + 1'b1;
+      end
+      wprod_valid_q <= interp_active;
+      qpos_valid_q  <= wprod_valid_q && (wprod_chan_q == '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (pos_valid_q) begin
       wprod_tok_q <= pos_tok_q;
-      for (int c = 0; c < NUM_CHAN; c++) begin
-        for (int d = 0; d < 2; d++) begin
-          wprod_q[c][d] <= WPROD_W'(pos_diff_q[c][d]) * WPROD_W'(weight);
-          upper_q[c][d] <= pos_q[c][d];
-        end
+    end
+    if (interp_active) begin
+      wprod_chan_q <= interp_chan;
+      for (int d = 0; d < 2; d++) begin
+        wprod_q[d] <= WPROD_W'(pos_diff_q[interp_chan][d]) * WPROD_W'(weight);
+        upper_q[d] <= pos_q[interp_chan][d];
       end
     end
     if (wprod_valid_q) begin
-      qpos_tok_q <= wprod_tok_q;
-      for (int c = 0; c < NUM_CHAN; c++) begin
-        qpos_q[c].x <= QPOS_W'((WPROD_W'(upper_q[c][0]) <<< 5) + wprod_q[c][0]);
-        qpos_q[c].y <= QPOS_W'((WPROD_W'(upper_q[c][1]) <<< 5) + wprod_q[c][1]);
+      if (wprod_chan_q == '0) begin
+        qpos_tok_q <= wprod_tok_q;
       end
+      qpos_q[wprod_chan_q].x <= QPOS_W'((WPROD_W'(upper_q[0]) <<< 5) + wprod_q[0]);
+      qpos_q[wprod_chan_q].y <= QPOS_W'((WPROD_W'(upper_q[1]) <<< 5) + wprod_q[1]);
     end
   end
 

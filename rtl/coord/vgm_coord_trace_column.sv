@@ -71,24 +71,51 @@ module vgm_coord_trace_column
   logic                                         qpos_err_q;
   logic signed  [  NUM_CHAN-1:0][1:0][QT_W-1:0] qpos_q;
   logic signed  [           6:0]                weight;
+  logic signed  [           6:0]                weight_q;
+  logic signed  [           6:0]                interp_weight;
   pos8_t                                        row0_pos;
   pos8_t                                        row1_pos;
+  logic                                         interp_busy_q;
+  logic         [           1:0]                interp_chan_q;
+  logic                                         interp_active;
+  logic         [           1:0]                interp_chan;
 
-  assign weight   = $signed({2'b0, line_weight});
+  // 32 Q = (32 - a) P0 + a P1 = 32 P0 + a (P1 - P0), floored to 2^-8
+  function automatic logic signed [QT_W-1:0] interp(input logic signed [POS8_W-1:0] upper,
+                                                    input logic signed [POS8_W:0] diff,
+                                                    input logic signed [6:0] scale);
+    logic signed [POS8_W+6:0] sum;
+    sum    = ((POS8_W + 7)'(upper) <<< 5) + (POS8_W + 7)'(diff) * (POS8_W + 7)'(scale);
+    interp = QT_W'(sum >>> 5);
+  endfunction
+
+  assign weight = $signed({2'b0, line_weight});
   assign row0_pos = chan_pos8(row0_q);
   assign row1_pos = chan_pos8(mesh_coord_rd_vertex);
 
+  // One channel per cycle shares the multipliers. Channel c is ready c cycles
+  // after the column, before the transform reads it at step 3c.
+  assign interp_active = pos_valid_q || interp_busy_q;
+  assign interp_chan = pos_valid_q ? 2'd0 : interp_chan_q;
+  assign interp_weight = pos_valid_q ? weight : weight_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_first_q   <= 1'b0;
-      rd_second_q  <= 1'b0;
-      pos_valid_q  <= 1'b0;
-      qpos_valid_q <= 1'b0;
+      rd_first_q    <= 1'b0;
+      rd_second_q   <= 1'b0;
+      pos_valid_q   <= 1'b0;
+      qpos_valid_q  <= 1'b0;
+      interp_busy_q <= 1'b0;
+      interp_chan_q <= '0;
     end else begin
       rd_first_q   <= read_first;
       rd_second_q  <= read_second;
       pos_valid_q  <= rd_second_q;
       qpos_valid_q <= pos_valid_q;
+      if (interp_active) begin
+        interp_busy_q <= (interp_chan != 2'(NUM_CHAN - 1));
+        interp_chan_q <= interp_chan + 1'b1;
+      end
     end
   end
 
@@ -114,11 +141,12 @@ module vgm_coord_trace_column
     if (pos_valid_q) begin
       qpos_col_q <= pos_col_q;
       qpos_err_q <= pos_err_q;
-      for (int c = 0; c < NUM_CHAN; c++) begin
-        for (int d = 0; d < 2; d++) begin
-          qpos_q[c][d] <= QT_W'((((POS8_W + 7)'($signed(pos0_q[c][d])) <<< 5) + (POS8_W + 7)
-                                 '($signed(diff_q[c][d])) * (POS8_W + 7)'(weight)) >>> 5);
-        end
+      weight_q   <= weight;
+    end
+    if (interp_active) begin
+      for (int d = 0; d < 2; d++) begin
+        qpos_q[interp_chan][d] <=
+            interp($signed(pos0_q[interp_chan][d]), $signed(diff_q[interp_chan][d]), interp_weight);
       end
     end
   end
