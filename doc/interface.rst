@@ -348,11 +348,11 @@ unchanged, and the validity test compares 16 W with 16 W_MIN × 2^-16.
 The divide normalizes W, takes an estimate k of floor(256 U / W) from a
 reciprocal of W's leading bits, and picks k or k + 1 by the sign of
 512 U − (2k + 1) W. That choice is correct whenever the estimate lies within
-1/2 code of 256 U / W. Every error of the estimate is bounded relative to
-the quotient, and an unsaturated quotient is below 2^23 codes, so the budget
-in the following table holds for every code that is not saturated. Larger
-quotients saturate, and the same relative errors keep k at or beyond the
-saturation limit.
+1/2 code of 256 U / W. The first two errors in the following table are
+relative to the quotient and the others are absolute. An unsaturated quotient
+is below 2^23 codes, so the budget holds for every code that is not
+saturated. Larger quotients saturate, and the same errors keep k at or beyond
+the saturation limit.
 
 =========================================================  ============
 Error source                                               Bound, codes
