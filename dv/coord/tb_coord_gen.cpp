@@ -426,6 +426,41 @@ std::vector<Scenario> build_scenarios() {
     s.abort_stall = 300;
     list.push_back(s);
   }
+  {
+    // Every field at the end of its format: the widest U, V and W, W through
+    // zero and a W of one step, with no W_MIN. No random draws, so the other
+    // scenarios keep their sequences.
+    Scenario s;
+    s.name = "extremes";
+    s.h = 128;
+    s.w_min = 0;
+    s.mesh = make_mesh(s.h, s.v);
+    for (int r = 0; r < s.mesh.rows; r++)
+      for (int c = 0; c < s.mesh.cols; c++) {
+        auto& vertex = s.mesh.at(r, c);
+        vertex.u = ((r + c) % 2) ? INT32_MAX : INT32_MIN;
+        vertex.v = (r % 2) ? INT32_MIN : INT32_MAX;
+        vertex.du_r = (c % 2) ? INT16_MAX : INT16_MIN;
+        vertex.dv_r = (r % 2) ? INT16_MIN : INT16_MAX;
+        vertex.du_b = (c % 2) ? INT16_MIN : INT16_MAX;
+        vertex.dv_b = ((r + c) % 2) ? INT16_MAX : INT16_MIN;
+      }
+    vgm::Homography widest{}, through_zero{}, one_step{}, sign_flip{};
+    for (int i = 0; i < 9; i++) widest.h[i] = (i % 2) ? INT32_MIN : INT32_MAX;
+    widest.h[6] = widest.h[7] = widest.h[8] = INT32_MAX;
+    through_zero = widest;
+    through_zero.h[6] = through_zero.h[7] = INT32_MIN;
+    one_step.h[0] = one_step.h[4] = INT32_MAX;
+    one_step.h[2] = INT32_MIN;
+    one_step.h[5] = INT32_MAX;
+    one_step.h[8] = 1;
+    sign_flip.h[0] = sign_flip.h[4] = INT32_MIN;
+    sign_flip.h[6] = 1;
+    sign_flip.h[7] = -1;
+    s.hom = {widest, through_zero, one_step, sign_flip};
+    s.saturated = 1;
+    list.push_back(s);
+  }
   return list;
 }
 
