@@ -3,7 +3,9 @@
 # =============================================================================
 BACKEND_BUILD  := $(BUILD)/backend
 BACKEND_CASES  := dv/tests/cases
-BACKEND_CFLAGS := -CFLAGS -I$(abspath dv/backend) -CFLAGS -I$(abspath sw/include)
+BACKEND_CFLAGS := -CFLAGS -I$(abspath dv/backend) -CFLAGS -I$(abspath dv/common) \
+                  -CFLAGS -I$(abspath sw/include)
+BACKEND_TB_H   := dv/backend/tb_util.h dv/common/tb_common.h
 BACKEND_COMMON := rtl/vgm_pkg.sv rtl/common/vgm_ram_1p.sv rtl/common/vgm_ram_1r1w.sv \
                   rtl/common/vgm_fifo.sv rtl/checkers/vgm_fifo_checker.sv
 
@@ -25,17 +27,17 @@ test-backend: test-regs test-packer test-line-buffer
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
-$(BACKEND_BUILD)/regs/Vvgm_regs: $(REGS_RTL) dv/regs/tb_regs.cpp dv/backend/tb_util.h sw/include/vgm_regs.h
+$(BACKEND_BUILD)/regs/Vvgm_regs: $(REGS_RTL) dv/regs/tb_regs.cpp $(BACKEND_TB_H) sw/include/vgm_regs.h
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VSIM_FLAGS) $(BACKEND_CFLAGS) --public-flat-rw --top-module vgm_regs \
 	  --Mdir $(BACKEND_BUILD)/regs -o Vvgm_regs $(REGS_RTL) dv/regs/tb_regs.cpp
 
-$(BACKEND_BUILD)/packer/Vvgm_packer: $(PACKER_RTL) dv/backend/tb_packer.cpp dv/backend/tb_util.h
+$(BACKEND_BUILD)/packer/Vvgm_packer: $(PACKER_RTL) dv/backend/tb_packer.cpp $(BACKEND_TB_H)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VSIM_FLAGS) $(BACKEND_CFLAGS) --top-module vgm_packer \
 	  --Mdir $(BACKEND_BUILD)/packer -o Vvgm_packer $(PACKER_RTL) dv/backend/tb_packer.cpp
 
-$(BACKEND_BUILD)/line_buffer/Vvgm_line_buffer: $(LINEBUF_RTL) dv/backend/tb_line_buffer.cpp dv/backend/tb_util.h
+$(BACKEND_BUILD)/line_buffer/Vvgm_line_buffer: $(LINEBUF_RTL) dv/backend/tb_line_buffer.cpp $(BACKEND_TB_H)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VSIM_FLAGS) $(BACKEND_CFLAGS) --top-module vgm_line_buffer \
 	  --Mdir $(BACKEND_BUILD)/line_buffer -o Vvgm_line_buffer $(LINEBUF_RTL) dv/backend/tb_line_buffer.cpp

@@ -16,7 +16,7 @@ ENC_CHECKERS := rtl/checkers/vgm_slice_enc_checker.sv $(wildcard rtl/checkers/vg
 ENC_TB_SRC   := $(wildcard dv/enc/*.cpp)
 # model.mk is read after this file, so its MODEL_SRCS is not yet set here
 ENC_MODEL    := $(wildcard dv/model/*.cpp)
-ENC_HEADERS  := $(wildcard dv/enc/*.h dv/model/*.h)
+ENC_HEADERS  := $(wildcard dv/enc/*.h dv/model/*.h) dv/common/tb_common.h
 
 .PHONY: test-enc enc-build lint-enc
 TEST_TARGETS += test-enc
@@ -27,7 +27,7 @@ TEST_TARGETS += test-enc
 $(ENC_BIN): $(ENC_RTL) $(ENC_CHECKERS) $(ENC_TB_SRC) $(ENC_MODEL) $(ENC_HEADERS) dv/enc/tb_slice_enc.vlt
 	@mkdir -p $(ENC_BUILD)
 	$(VERILATOR) $(VSIM_FLAGS) --top-module vgm_slice_enc -Mdir $(ENC_BUILD)/obj -o Venc \
-	  -CFLAGS -I$(CURDIR)/dv/enc -CFLAGS -I$(CURDIR)/dv/model \
+	  -CFLAGS -I$(CURDIR)/dv/enc -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/common \
 	  dv/enc/tb_slice_enc.vlt $(ENC_RTL) $(ENC_CHECKERS) $(abspath $(ENC_TB_SRC) $(ENC_MODEL)) \
 	  > $(ENC_BUILD)/build.log 2>&1 || { tail -n 40 $(ENC_BUILD)/build.log; exit 1; }
 

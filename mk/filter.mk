@@ -5,6 +5,7 @@ FILTER_BUILD    := $(BUILD)/filter
 FILTER_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_fifo.sv rtl/filter/vgm_filter.sv
 FILTER_CHECKERS := rtl/checkers/vgm_fifo_checker.sv rtl/checkers/vgm_filter_checker.sv
 FILTER_TB       := dv/filter/tb_filter.cpp
+FILTER_TB_H     := dv/common/tb_common.h
 FILTER_CASES    := $(sort $(wildcard dv/tests/cases/filter_*.txt))
 FILTER_BIN      := $(FILTER_BUILD)/obj/Vvgm_filter
 
@@ -12,9 +13,9 @@ TEST_TARGETS += test-filter
 
 .PHONY: test-filter lint-filter
 
-$(FILTER_BIN): $(FILTER_RTL) $(FILTER_CHECKERS) $(FILTER_TB)
+$(FILTER_BIN): $(FILTER_RTL) $(FILTER_CHECKERS) $(FILTER_TB) $(FILTER_TB_H)
 	@mkdir -p $(FILTER_BUILD)
-	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(FILTER_BUILD)/obj \
+	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(FILTER_BUILD)/obj -CFLAGS -I$(abspath dv/common) \
 	  --top-module vgm_filter $(FILTER_RTL) $(FILTER_CHECKERS) $(abspath $(FILTER_TB)) \
 	  > $(FILTER_BUILD)/build.log 2>&1 || (tail -40 $(FILTER_BUILD)/build.log; exit 1)
 

@@ -30,24 +30,24 @@ $(FRONTCTL_TIMING_BIN): $(FRONTCTL_PKG) $(FRONTCTL_TIMING_RTL) $(wildcard dv/tim
 	  -CFLAGS -I$(abspath dv/timing) $(FRONTCTL_PKG) $(FRONTCTL_TIMING_RTL) \
 	  $(abspath dv/timing/tb_timing.cpp)
 
-$(FRONTCTL_POSE_BIN): $(FRONTCTL_PKG) $(FRONTCTL_POSE_RTL) $(wildcard dv/pose/*) dv/timing/tb_fields.h
+$(FRONTCTL_POSE_BIN): $(FRONTCTL_PKG) $(FRONTCTL_POSE_RTL) $(wildcard dv/pose/*) dv/common/tb_common.h
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VSIM_FLAGS) --top-module vgm_pose --Mdir $(dir $@) \
-	  -CFLAGS -I$(abspath dv/timing) -CFLAGS -I$(abspath dv/pose) $(FRONTCTL_PKG) \
+	  -CFLAGS -I$(abspath dv/common) -CFLAGS -I$(abspath dv/pose) $(FRONTCTL_PKG) \
 	  $(FRONTCTL_POSE_RTL) $(abspath dv/pose/tb_pose.cpp)
 
-$(FRONTCTL_AXI_BIN): $(FRONTCTL_PKG) $(FRONTCTL_AXI_RTL) $(wildcard dv/axi/*) dv/timing/tb_fields.h
+$(FRONTCTL_AXI_BIN): $(FRONTCTL_PKG) $(FRONTCTL_AXI_RTL) $(wildcard dv/axi/*) dv/common/tb_common.h
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VSIM_FLAGS) --top-module vgm_axi_rd --Mdir $(dir $@) \
-	  -CFLAGS -I$(abspath dv/timing) -CFLAGS -I$(abspath dv/axi) $(FRONTCTL_PKG) \
+	  -CFLAGS -I$(abspath dv/common) -CFLAGS -I$(abspath dv/axi) $(FRONTCTL_PKG) \
 	  $(FRONTCTL_AXI_RTL) $(abspath dv/axi/tb_axi_rd.cpp)
 
 $(FRONTCTL_REGS_BIN): $(FRONTCTL_PKG) $(FRONTCTL_REGS_RTL) dv/regs/tb_regs.cpp dv/backend/tb_util.h \
-                      sw/include/vgm_regs.h
+                      dv/common/tb_common.h sw/include/vgm_regs.h
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VSIM_FLAGS) --public-flat-rw --top-module vgm_regs --Mdir $(dir $@) \
-	  -CFLAGS -I$(abspath dv/backend) -CFLAGS -I$(abspath sw/include) $(FRONTCTL_PKG) \
-	  $(FRONTCTL_REGS_RTL) $(abspath dv/regs/tb_regs.cpp)
+	  -CFLAGS -I$(abspath dv/backend) -CFLAGS -I$(abspath dv/common) -CFLAGS -I$(abspath sw/include) \
+	  $(FRONTCTL_PKG) $(FRONTCTL_REGS_RTL) $(abspath dv/regs/tb_regs.cpp)
 
 $(FRONTCTL_CTRL_BIN): $(FRONTCTL_PKG) $(FRONTCTL_REGS_RTL) $(FRONTCTL_TIMING_RTL) dv/timing/vgm_ctrl_harness.sv \
                       dv/timing/tb_ctrl.cpp dv/timing/tb_fields.h sw/include/vgm_regs.h

@@ -12,7 +12,7 @@
 #include <vector>
 
 #include "Vvgm_axi_rd.h"
-#include "tb_fields.h"
+#include "tb_common.h"
 #include "verilated.h"
 
 namespace {
@@ -199,12 +199,12 @@ class Bench {
     dut_->mesh_axi_req_valid = (mesh_[0].valid ? 1 : 0) | (mesh_[1].valid ? 2 : 0);
     for (int eye = 0; eye < 2; ++eye) {
       int base = eye * kFillReqWidth;
-      FieldMap::set_bits(fill_words, base, 6, fill_[eye].index);
-      FieldMap::set_bits(fill_words, base + 6, 34, fill_[eye].addr >> 6);
+      put_bits(fill_words, base, 6, fill_[eye].index);
+      put_bits(fill_words, base + 6, 34, fill_[eye].addr >> 6);
       base = eye * kMeshReqWidth;
-      FieldMap::set_bits(mesh_words, base, 4, mesh_[eye].index);
-      FieldMap::set_bits(mesh_words, base + 4, 4, mesh_[eye].len);
-      FieldMap::set_bits(mesh_words, base + 8, 40, mesh_[eye].addr);
+      put_bits(mesh_words, base, 4, mesh_[eye].index);
+      put_bits(mesh_words, base + 4, 4, mesh_[eye].len);
+      put_bits(mesh_words, base + 8, 40, mesh_[eye].addr);
     }
     for (int word = 0; word < 3; ++word) dut_->cache_axi_fill[word] = fill_words[word];
     for (int word = 0; word < 3; ++word) dut_->mesh_axi_req[word] = mesh_words[word];
@@ -380,24 +380,21 @@ class Bench {
     if (!is_mesh) {
       words = dut_->axi_cache_beat.data();
       base = eye * kFillBeatWidth;
-      check_.expect(FieldMap::get_bits(words, base + 256 + 2, 6), want.id & 63u, "fill mshr",
-                    cycle_);
-      check_.expect(FieldMap::get_bits(words, base + 256 + 1, 1), want.last, "fill beat index",
-                    cycle_);
-      check_.expect(FieldMap::get_bits(words, base + 256, 1), want.error, "fill error", cycle_);
+      check_.expect(get_bits(words, base + 256 + 2, 6), want.id & 63u, "fill mshr", cycle_);
+      check_.expect(get_bits(words, base + 256 + 1, 1), want.last, "fill beat index", cycle_);
+      check_.expect(get_bits(words, base + 256, 1), want.error, "fill error", cycle_);
       if (want.last) mshr_busy_[eye][want.id & 63u] = false;
     } else {
       words = dut_->axi_mesh_beat.data();
       base = eye * kMeshBeatWidth;
-      check_.expect(FieldMap::get_bits(words, base + 256 + 2, 4), want.id & 15u, "mesh tag",
-                    cycle_);
-      check_.expect(FieldMap::get_bits(words, base + 256 + 1, 1), want.last, "mesh last", cycle_);
-      check_.expect(FieldMap::get_bits(words, base + 256, 1), want.error, "mesh error", cycle_);
+      check_.expect(get_bits(words, base + 256 + 2, 4), want.id & 15u, "mesh tag", cycle_);
+      check_.expect(get_bits(words, base + 256 + 1, 1), want.last, "mesh last", cycle_);
+      check_.expect(get_bits(words, base + 256, 1), want.error, "mesh error", cycle_);
       if (want.last) tag_busy_[eye][want.id & 15u] = false;
     }
     for (int word = 0; word < 8; ++word) {
-      check_.expect(FieldMap::get_bits(words, base + 32 * word, 32),
-                    memory_word(want.addr, word), "beat data", cycle_);
+      check_.expect(get_bits(words, base + 32 * word, 32), memory_word(want.addr, word),
+                    "beat data", cycle_);
     }
   }
 

@@ -176,13 +176,13 @@ class LineBufferBench {
     unsigned line = injecting ? cfg.v_active - 1 : src_line;
     unsigned x = injecting ? held_x : src_x;
     const LineData &data = lines[{frame, line}];
-    set_bits(pair, 0, 30, data.rgb[x]);
-    set_bits(pair, 30, 30, data.rgb[x + 1]);
-    set_bits(pair, 60, 1, x + 2 == cfg.h_active);
-    set_bits(pair, 61, 2, frame_tag(frame));
-    set_bits(pair, 63, 4, frame_epoch(frame));
-    set_bits(pair, 67, 12, x);
-    set_bits(pair, 79, 12, line);
+    put_bits(pair, 0, 30, data.rgb[x]);
+    put_bits(pair, 30, 30, data.rgb[x + 1]);
+    put_bits(pair, 60, 1, x + 2 == cfg.h_active);
+    put_bits(pair, 61, 2, frame_tag(frame));
+    put_bits(pair, 63, 4, frame_epoch(frame));
+    put_bits(pair, 67, 12, x);
+    put_bits(pair, 79, 12, line);
     dut->filter_lb_valid = 1;
   }
 
@@ -392,8 +392,6 @@ class LineBufferBench {
     }
   }
 
-  static uint64_t cmd_field(uint64_t cmd, unsigned lsb, unsigned width) { return get_bits64(cmd, lsb, width); }
-
   void check_outputs() {
     bool line_valid = dut->lb_enc_line_valid;
     bool pack_valid = dut->lb_pack_line_valid;
@@ -411,12 +409,13 @@ class LineBufferBench {
         slots_pending.pop_front();
         ++slots_seen;
         long latency = cycle - s.cycle;
-        unsigned line = unsigned(cmd_field(enc_cmd, 22, 12));
-        bool first = cmd_field(enc_cmd, 21, 1), last = cmd_field(enc_cmd, 20, 1);
-        unsigned tag = unsigned(cmd_field(enc_cmd, 18, 2));
-        bool copy = cmd_field(enc_cmd, 17, 1);
-        bool bpp10 = cmd_field(enc_cmd, 16, 1);
-        unsigned epoch = unsigned(cmd_field(enc_cmd, 12, 4)), width = unsigned(cmd_field(enc_cmd, 0, 12));
+        const FieldMap &map = line_cmd_map();
+        unsigned line = unsigned(map.get(enc_cmd, "line"));
+        bool first = map.get(enc_cmd, "first_line"), last = map.get(enc_cmd, "last_line");
+        unsigned tag = unsigned(map.get(enc_cmd, "frame_tag"));
+        bool copy = map.get(enc_cmd, "copy_above");
+        bool bpp10 = map.get(enc_cmd, "bpp10");
+        unsigned epoch = unsigned(map.get(enc_cmd, "epoch")), width = unsigned(map.get(enc_cmd, "slice_width"));
         if (latency < 1 || latency > 3 || line != s.line || first != s.first || last != s.last ||
             tag != s.tag || copy == s.coded || bpp10 != s.bpp10 || epoch != s.epoch ||
             width != cfg.h_active / 4) {

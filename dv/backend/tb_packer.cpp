@@ -24,14 +24,16 @@ struct LineCmd {
 };
 
 static uint64_t pack_cmd(const LineCmd &c) {
-  uint64_t v = c.line & 0xFFF;
-  v = (v << 1) | c.first;
-  v = (v << 1) | c.last;
-  v = (v << 2) | (c.frame & 3);
-  v = (v << 1) | c.copy;
-  v = (v << 1) | c.bpp10;
-  v = (v << 4) | (c.epoch & 0xF);
-  v = (v << 12) | (c.slice_width & 0xFFF);
+  const FieldMap &map = line_cmd_map();
+  uint64_t v = 0;
+  map.set(v, "line", c.line);
+  map.set(v, "first_line", c.first);
+  map.set(v, "last_line", c.last);
+  map.set(v, "frame_tag", c.frame);
+  map.set(v, "copy_above", c.copy);
+  map.set(v, "bpp10", c.bpp10);
+  map.set(v, "epoch", c.epoch);
+  map.set(v, "slice_width", c.slice_width);
   return v;
 }
 

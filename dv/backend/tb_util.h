@@ -14,6 +14,8 @@
 #include <string>
 #include <vector>
 
+#include "tb_common.h"
+
 // -----------------------------------------------------------------------------
 // Failure accounting
 // -----------------------------------------------------------------------------
@@ -33,67 +35,6 @@ inline void TbErrors::fail(const char *fmt, ...) {
   std::fputs("\n", stdout);
   va_end(args);
 }
-
-// -----------------------------------------------------------------------------
-// Bit fields of packed vectors, bit 0 is the least significant
-// -----------------------------------------------------------------------------
-template <typename Words>
-inline uint64_t get_bits(const Words &words, unsigned lsb, unsigned width) {
-  uint64_t value = 0;
-  for (unsigned i = 0; i < width; ++i) {
-    unsigned bit = lsb + i;
-    uint64_t b = (uint64_t(words[bit / 32]) >> (bit % 32)) & 1u;
-    value |= b << i;
-  }
-  return value;
-}
-
-template <typename Words>
-inline void set_bits(Words &words, unsigned lsb, unsigned width, uint64_t value) {
-  for (unsigned i = 0; i < width; ++i) {
-    unsigned bit = lsb + i;
-    uint32_t mask = uint32_t(1) << (bit % 32);
-    if ((value >> i) & 1u) {
-      words[bit / 32] |= mask;
-    } else {
-      words[bit / 32] &= ~mask;
-    }
-  }
-}
-
-inline uint64_t get_bits64(uint64_t word, unsigned lsb, unsigned width) {
-  uint64_t mask = width >= 64 ? ~0ull : ((1ull << width) - 1);
-  return (word >> lsb) & mask;
-}
-
-// Field layout of a packed struct, first field most significant
-struct FieldLayout {
-  std::vector<std::string> names;
-  std::vector<unsigned> widths;
-  std::vector<unsigned> lsbs;
-  unsigned total = 0;
-
-  void build(const std::vector<std::pair<std::string, unsigned>> &fields) {
-    total = 0;
-    for (auto &f : fields) total += f.second;
-    unsigned top = total;
-    for (auto &f : fields) {
-      top -= f.second;
-      names.push_back(f.first);
-      widths.push_back(f.second);
-      lsbs.push_back(top);
-    }
-  }
-  unsigned index(const std::string &name) const {
-    for (unsigned i = 0; i < names.size(); ++i) {
-      if (names[i] == name) return i;
-    }
-    std::fprintf(stderr, "unknown field %s\n", name.c_str());
-    std::exit(2);
-  }
-  unsigned lsb(const std::string &name) const { return lsbs[index(name)]; }
-  unsigned width(const std::string &name) const { return widths[index(name)]; }
-};
 
 // -----------------------------------------------------------------------------
 // Test case files: one case per line, '#' starts a comment

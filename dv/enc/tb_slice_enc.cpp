@@ -14,6 +14,7 @@
 
 #include "Vvgm_slice_enc.h"
 #include "Vvgm_slice_enc___024root.h"
+#include "tb_common.h"
 #include "tb_enc_case.h"
 #include "verilated.h"
 #include "vgm_codec.h"
@@ -265,16 +266,15 @@ void EncBench::issue_line(int frame, int line) {
   rec->width = frame_width_;
 
   dut_->lb_enc_line_valid = 1;
-  // line_cmd_t, most significant field first
-  uint64_t cmd = 0;
-  cmd = (cmd << 12) | uint64_t(line & 0xfff);
-  cmd = (cmd << 1) | uint64_t(rec->first_line);
-  cmd = (cmd << 1) | uint64_t(line == case_.lines - 1);
-  cmd = (cmd << 2) | uint64_t(frame & 3);
-  cmd = (cmd << 1) | uint64_t(copy);
-  cmd = (cmd << 1) | uint64_t(rec->bpp10);
-  cmd = (cmd << 4) | 0u;
-  cmd = (cmd << 12) | uint64_t(frame_width_);
+  const FieldMap& cmd_map = line_cmd_map();
+  uint64_t        cmd = 0;
+  cmd_map.set(cmd, "line", uint64_t(line));
+  cmd_map.set(cmd, "first_line", rec->first_line);
+  cmd_map.set(cmd, "last_line", line == case_.lines - 1);
+  cmd_map.set(cmd, "frame_tag", uint64_t(frame));
+  cmd_map.set(cmd, "copy_above", copy);
+  cmd_map.set(cmd, "bpp10", rec->bpp10);
+  cmd_map.set(cmd, "slice_width", uint64_t(frame_width_));
   dut_->lb_enc_line = cmd;
 
   if (copy) {

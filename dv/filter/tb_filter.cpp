@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vvgm_filter.h"
+#include "tb_common.h"
 #include "verilated.h"
 
 // -----------------------------------------------------------------------------
@@ -45,29 +46,6 @@ constexpr int kPairRgb1 = 30;
 constexpr int kPairTag = 60;
 constexpr int kTagW = 31;
 }  // namespace layout
-
-template <typename W>
-static void put_bits(W& w, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    const uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1) {
-      w[bit / 32] |= mask;
-    } else {
-      w[bit / 32] &= ~mask;
-    }
-  }
-}
-
-template <typename W>
-static uint64_t get_bits(const W& w, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    value |= static_cast<uint64_t>((w[bit / 32] >> (bit % 32)) & 1) << i;
-  }
-  return value;
-}
 
 // -----------------------------------------------------------------------------
 // Test configuration, key = value lines

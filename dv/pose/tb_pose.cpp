@@ -13,7 +13,7 @@
 
 #include "Vvgm_pose.h"
 #include "pose_model.h"
-#include "tb_fields.h"
+#include "tb_common.h"
 #include "verilated.h"
 
 namespace {
@@ -23,22 +23,12 @@ constexpr int kLineHomWidth = 9 * 36;
 constexpr int kLineWidth = kJobWidth + 4 + kLineHomWidth;
 constexpr int kHomWidth = 288;
 
-// band_job_t fields, most significant first
-constexpr int kJobBand = kJobWidth - 8;
-constexpr int kJobLastBand = kJobWidth - 9;
-constexpr int kJobFlip = kJobWidth - 16;
-
 struct Stats {
   long accepted = 0, rejected = 0, dropped = 0, jobs = 0, full_cycles = 0, blocked = 0;
   long late_offers = 0, resets = 0, rollover_offers = 0, lines = 0, restarts = 0;
   long flip_poses = 0, enables = 0, removals = 0;
   long backlog_cycles = 0, backlog_lines = 0;
 };
-
-int64_t sign_extend(uint64_t value, int width) {
-  uint64_t sign = uint64_t(1) << (width - 1);
-  return int64_t((value ^ sign) - sign);
-}
 
 // One cycle of stimulus and the checks against the model
 class Harness {
@@ -72,16 +62,17 @@ class Harness {
     dut_->pose_band = xfer.band;
     dut_->pose_seq = xfer.seq;
     for (int word = 0; word < 9; ++word) dut_->pose_coeff[word] = xfer.hom[word];
+    const FieldMap& job_map = band_job_map();
     uint32_t job_words[12] = {0};
     uint32_t next_band = 0, num_bands = 0, flip_band = 0;
     for (int eye = 0; eye < 2; ++eye) {
       const JobIn& job = timing[eye].job;
       int base = eye * kJobWidth;
-      FieldMap::set_bits(job_words, base + kJobBand, 8, job.band);
-      FieldMap::set_bits(job_words, base + kJobLastBand, 1, job.last_band);
-      FieldMap::set_bits(job_words, base + kJobFlip, 1, job.flip);
-      FieldMap::set_bits(job_words, base, 32, job.tag);
-      FieldMap::set_bits(job_words, base + 32, 32, job.tag * 2654435761u);
+      job_map.set(job_words, eye, "band", job.band);
+      job_map.set(job_words, eye, "last_band", job.last_band);
+      job_map.set(job_words, eye, "flip", job.flip);
+      put_bits(job_words, base, 32, job.tag);
+      put_bits(job_words, base + 32, 32, job.tag * 2654435761u);
       next_band |= (timing[eye].next_band & 0xFF) << (8 * eye);
       num_bands |= (timing[eye].num_bands & 0xFF) << (8 * eye);
       flip_band |= (timing[eye].flip_band & 0xFF) << (8 * eye);
@@ -161,7 +152,7 @@ class Harness {
     check.expect(peek_valid, since_reset_ >= 1, "peek_valid", cycle);
     const uint32_t* peek = dut_->pose_coord_peek_hom.data();
     for (int index = 0; index < 9; ++index) {
-      check.expect(FieldMap::get_bits(peek, eye * kHomWidth + 32 * index, 32),
+      check.expect(get_bits(peek, eye * kHomWidth + 32 * index, 32),
                    model_.peek(eye)[index], eye ? "peek_hom[1]" : "peek_hom[0]", cycle);
     }
     bool flip_valid = (dut_->pose_coord_flip_valid >> eye) & 1;
@@ -172,7 +163,7 @@ class Harness {
     if (model_.flip_valid(eye)) {
       const uint32_t* hom = dut_->pose_coord_flip_hom.data();
       for (int index = 0; index < 9; ++index) {
-        check.expect(FieldMap::get_bits(hom, eye * kHomWidth + 32 * index, 32),
+        check.expect(get_bits(hom, eye * kHomWidth + 32 * index, 32),
                      model_.flip_hom(eye)[index], "flip_hom", cycle);
       }
     }
@@ -199,20 +190,21 @@ class Harness {
     int base = eye * kLineWidth;
     LineOut got;
     for (int index = 0; index < 9; ++index) {
-      got.hom[index] = sign_extend(FieldMap::get_bits(words, base + 36 * index, 36), 36);
+      got.hom[index] = sign_extend(get_bits(words, base + 36 * index, 36), 36);
       check.expect(uint64_t(got.hom[index]), uint64_t(expected.hom[index]), "line hom", cycle);
     }
-    got.line = uint32_t(FieldMap::get_bits(words, base + kLineHomWidth, 4));
+    got.line = uint32_t(get_bits(words, base + kLineHomWidth, 4));
     check.expect(got.line, expected.line, "line_in_band", cycle);
     int job_base = base + kLineHomWidth + 4;
-    got.job.band = uint32_t(FieldMap::get_bits(words, job_base + kJobBand, 8));
-    got.job.flip = FieldMap::get_bits(words, job_base + kJobFlip, 1);
+    const FieldMap& job_map = band_job_map();
+    got.job.band = uint32_t(get_bits(words, job_base + job_map.lsb("band"), 8));
+    got.job.flip = get_bits(words, job_base + job_map.lsb("flip"), 1);
     check.expect(got.job.band, expected.job.band, "line job band", cycle);
-    check.expect(FieldMap::get_bits(words, job_base + kJobLastBand, 1), expected.job.last_band,
+    check.expect(get_bits(words, job_base + job_map.lsb("last_band"), 1), expected.job.last_band,
                  "line job last_band", cycle);
     check.expect(got.job.flip, expected.job.flip, "line job flip", cycle);
-    check.expect(FieldMap::get_bits(words, job_base, 32), expected.job.tag, "line job w_min", cycle);
-    check.expect(FieldMap::get_bits(words, job_base + 32, 32), expected.job.tag * 2654435761u,
+    check.expect(get_bits(words, job_base, 32), expected.job.tag, "line job w_min", cycle);
+    check.expect(get_bits(words, job_base + 32, 32), expected.job.tag * 2654435761u,
                  "line job src", cycle);
     ++stats.lines;
     got.cycle = cycle;

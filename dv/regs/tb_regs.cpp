@@ -369,17 +369,6 @@ struct Model {
 // -----------------------------------------------------------------------------
 // Expected eye configuration, fields of eye_cfg_t
 // -----------------------------------------------------------------------------
-static FieldLayout cfg_layout() {
-  FieldLayout layout;
-  layout.build({{"enable", 1},      {"border_mode", 1},  {"bpp10", 1},       {"refresh72", 1},
-                {"h_total", 12},    {"v_total_90", 12},  {"v_total_72", 12}, {"h_active", 12},
-                {"v_active", 12},   {"job_lead", 16},    {"flip_lead", 24},  {"lookahead_lines", 4},
-                {"src_width", 12},  {"src_height", 12},  {"src_pitch", 16},  {"buf_base", 34},
-                {"mesh_base", 35},  {"mesh_pitch", 16},  {"border_color", 30}, {"w_min", 32},
-                {"epoch", 4}});
-  return layout;
-}
-
 static uint32_t bank_word(const Bank &bank, uint32_t offset) {
   for (unsigned i = 0; i < EYE_RW_NUM; ++i) {
     if (EYE_RW_OFFSET[i] == offset) return bank.rw[i];
@@ -436,10 +425,10 @@ struct ReadReq {
 
 class RegsBench {
  public:
-  RegsBench(VerilatedContext *context) : dut(new Vvgm_regs(context)), layout(cfg_layout()) {}
+  RegsBench(VerilatedContext *context) : dut(new Vvgm_regs(context)) {}
 
   std::unique_ptr<Vvgm_regs> dut;
-  FieldLayout layout;
+  const FieldMap &layout = eye_cfg_map();
   TbErrors errors;
   Model model;
   std::mt19937_64 rng;
@@ -462,7 +451,7 @@ class RegsBench {
   long last_rollover_cycle[NUM_EYES] = {-1, -1};
 
   uint64_t cfg_field(unsigned e, const char *name) {
-    return get_bits(dut->regs_eye_cfg, e * layout.total + layout.lsb(name), layout.width(name));
+    return layout.get(dut->regs_eye_cfg, int(e), name);
   }
 
   // Read one register to completion and return its value
@@ -638,8 +627,7 @@ class RegsBench {
     // Configuration and flip arm
     for (unsigned e = 0; e < NUM_EYES; ++e) {
       for (auto &f : expected_cfg(model, e)) {
-        uint64_t got = get_bits(dut->regs_eye_cfg, e * layout.total + layout.lsb(f.first),
-                                layout.width(f.first));
+        uint64_t got = layout.get(dut->regs_eye_cfg, int(e), f.first);
         if (got != f.second) {
           errors.fail("cycle %ld: eye %u cfg.%s = 0x%llx, expected 0x%llx", cycle, e, f.first.c_str(),
                       (unsigned long long)got, (unsigned long long)f.second);
