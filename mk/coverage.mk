@@ -32,7 +32,12 @@ coverage_top    = $(word 2,$(subst :, ,$(filter $(1):%,$(COVERAGE_RUNS))))
 coverage_flags  = +define+VGM_COVERAGE_TOP=$(call coverage_top,$(1)) \
                   $(if $(filter top,$(1)),,$(COVERAGE_POINTS))
 
-COVERAGE_VSIM_FLAGS := $(VSIM_FLAGS) --coverage-line --coverage-user $(COVERAGE_SOURCES)
+# Verilator joins its output into one C++ file per build job, and the top
+# registers its 56,000 coverage points in a function of 40,000 calls. The
+# compiler had not finished that part of the top build after 43 minutes, so
+# long functions are split and every file is compiled alone.
+COVERAGE_SPLIT      := --output-split-cfuncs 1000 --output-groups 0
+COVERAGE_VSIM_FLAGS := $(VSIM_FLAGS) --coverage-line --coverage-user $(COVERAGE_SPLIT) $(COVERAGE_SOURCES)
 
 .PHONY: coverage coverage-runs coverage-report
 
