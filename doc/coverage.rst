@@ -20,9 +20,9 @@ The testbenches do not write coverage data themselves. The coverage builds
 therefore bind ``vgm_coverage_dump`` (``dv/coverage``) into the simulated top.
 Its ``final`` block calls a DPI-C function that writes the model's counters to
 a file of its own, per instance, and then clears them. The counters are
-cleared because they live in the model, which the testbench deletes next. One file is written per model, because
-several testbenches build a new model for every case in one context and some
-run one binary several times in parallel.
+cleared because they live in the model, which the testbench deletes next. One
+file is written per model, because several testbenches build a new model for
+every case in one context and some run one binary several times in parallel.
 
 The data files of all runs are merged by ``verilator_coverage --write``, which
 also writes the lcov tracefile (``--write-info``) and the annotated sources
@@ -48,8 +48,8 @@ Cover point    One ``cover property`` of ``rtl/checkers/vgm_cover_points.sv``
 =============  ================================================================
 
 Verilator gives other continuous assignments and port connections no point.
-The packages, ``vgm_cache_fill_buffer.sv``, ``vgm_cache_prefetch_if.sv`` and
-``vgm_eye.sv`` hold nothing else, so they do not appear in the results.
+The packages, ``vgm_cache_fill_buffer.sv`` and ``vgm_eye.sv`` hold nothing
+else, so they do not appear in the results.
 
 2. Running
 ==========
@@ -61,6 +61,15 @@ not part of ``make test``. ``make coverage-report`` repeats the merge and the
 report on the data already in ``build/coverage``, for example after an
 exclusion is changed.
 
+Every coverage build also passes ``--output-split-cfuncs 1000`` and
+``--output-groups 0`` to Verilator. The instrumented top level registers
+56,101 coverage points, and Verilator writes most of them as one function of
+40,000 calls. By default it also joins its C++ output into one file per
+compile job, and the top-level build did not finish with that code. The
+options split generated functions after about 1,000 statements and compile
+every file alone. They change the C++ code only, not the points or their
+counts. Section 6 gives the build times before and after.
+
 The runs that contribute are listed in the following table. Each reuses the
 test target of its own make fragment, with ``BUILD``, ``VSIM_FLAGS`` and
 ``SIM_RUN`` overridden.
@@ -68,19 +77,19 @@ test target of its own make fragment, with ``BUILD``, ``VSIM_FLAGS`` and
 ======================  ==========================  ==========
 Test target             Simulated top               Models
 ======================  ==========================  ==========
-``test-top``            ``vgm_lsr_top``             11
-``test-cache``          ``vgm_texel_cache``         16
-``test-enc``            ``vgm_slice_enc``           10
+``test-top``            ``vgm_lsr_top``             23
+``test-cache``          ``vgm_texel_cache``         31
+``test-enc``            ``vgm_slice_enc``           13
 ``test-coord-gen``      ``vgm_coord_gen``           1
 ``test-coord-mesh``     ``vgm_coord_mesh_harness``  1
 ``test-mesh-fetch``     ``vgm_mesh_fetch``          1
 ``test-filter``         ``vgm_filter``              5
-``test-timing``         ``vgm_timing``              4
-``test-pose``           ``vgm_pose``                4
+``test-timing``         ``vgm_timing``              5
+``test-pose``           ``vgm_pose``                10
 ``test-axi-rd``         ``vgm_axi_rd``              3
 ``test-regs``           ``vgm_regs``                12
-``test-packer``         ``vgm_packer``              13
-``test-line-buffer``    ``vgm_line_buffer``         12
+``test-packer``         ``vgm_packer``              19
+``test-line-buffer``    ``vgm_line_buffer``         15
 ======================  ==========================  ==========
 
 ``test-model`` runs the C++ reference model alone and holds no RTL, so it
@@ -127,44 +136,70 @@ exclusions of section 4. The ``top`` row holds ``vgm_lsr_top.sv``.
 Unit         Lines hit        Lines     Branches hit     Branches
 ===========  ===============  ========  ===============  ========
 axi          49 / 49          100.0%    44 / 44          100.0%
-cache        554 / 557        99.5%     399 / 411        97.1%
+cache        965 / 969        99.6%     660 / 674        97.9%
 common       35 / 36          97.2%     36 / 38          94.7%
-coord        508 / 508        100.0%    493 / 493        100.0%
-enc          261 / 261        100.0%    267 / 272        98.2%
+coord        1062 / 1070      99.3%     1015 / 1027      98.8%
+enc          524 / 525        99.8%     459 / 467        98.3%
 filter       109 / 109        100.0%    62 / 62          100.0%
-linebuf      113 / 113        100.0%    107 / 107        100.0%
-mesh         134 / 134        100.0%    130 / 130        100.0%
-packer       102 / 102        100.0%    85 / 85          100.0%
-pose         82 / 82          100.0%    63 / 63          100.0%
-regs         173 / 173        100.0%    135 / 135        100.0%
-timing       215 / 215        100.0%    187 / 187        100.0%
+linebuf      117 / 117        100.0%    110 / 110        100.0%
+mesh         143 / 143        100.0%    138 / 138        100.0%
+packer       174 / 174        100.0%    140 / 140        100.0%
+pose         175 / 175        100.0%    152 / 152        100.0%
+regs         253 / 258        98.1%     191 / 191        100.0%
+timing       237 / 237        100.0%    204 / 204        100.0%
 top          4 / 4            100.0%    0 / 0            n/a
-**Total**    2339 / 2343      99.8%     2008 / 2027      99.1%
+**Total**    3847 / 3866      99.5%     3211 / 3247      98.9%
 ===========  ===============  ========  ===============  ========
 
-Both targets are met in every unit, so there is no gap to the 90% target.
+Both targets are met in every unit.
 
 3.1 Points Not Hit
 ------------------
 
-The 23 points not hit (4 lines and 19 branch arms) all lie in an ``if`` arm
-of a function whose body ends in a ``return``. They are marked in the annotated
-sources and listed in the following table.
+The 55 points not hit (19 lines and 36 branch arms) are marked in the
+annotated sources. Most lie in an ``if`` arm of a function whose body ends in
+a ``return``. They are listed in the following table.
 
-==================================  =================================================
-Source                              Points
-==================================  =================================================
-``rtl/cache/vgm_cache_tag.sv``      Lines 207 to 222, victim choice (1 line, 8 arms)
-``rtl/cache/vgm_cache_window.sv``   Lines 47 to 51, index clamp (2 lines, 4 arms)
-``rtl/common/vgm_fifo.sv``          Lines 36 and 37, pointer wrap (1 line, 2 arms)
-``rtl/enc/vgm_enc_predict.sv``      Lines 34 to 38, MED predictor (5 arms)
-==================================  =================================================
+========================================  ======================================
+Source                                    Points
+========================================  ======================================
+``rtl/cache/vgm_cache_tag.sv``            Lines 131 to 146, victim choice, and 222
+                                          to 223, row update (2 lines, 10 arms)
+``rtl/cache/vgm_cache_window.sv``         Lines 57 to 61, index clamp (2 lines,
+                                          4 arms)
+``rtl/common/vgm_fifo.sv``                Lines 36 and 37, pointer wrap (1 line,
+                                          2 arms)
+``rtl/coord/vgm_coord_trace.sv``          Lines 548 to 551, clip (3 lines, 4 arms)
+``rtl/coord/vgm_coord_trace_point.sv``    Lines 185 to 190, saturation (4 lines,
+                                          6 arms)
+``rtl/enc/vgm_enc_predict.sv``            Lines 26 to 30, MED predictor (5 arms)
+========================================  ======================================
 
 Verilator 5.052 does not count such an arm. In a six-line function of the same
 shape, driven so that the ``return`` arm is taken 6 times in 32 calls, the arm
 and its line are reported with a count of 0. The arms above are therefore not
-known to be missed, but they cannot be shown as hit either. They are left in
-the totals rather than excluded, so the figures above are a lower bound.
+known to be missed, but they cannot be shown as hit either.
+
+The other points not hit are listed in the following table. Their cause was
+not investigated in this release.
+
+========================================  ======================================
+Source                                    Points
+========================================  ======================================
+``rtl/coord/vgm_coord_trace.sv``          Line 236, tag wrap of a look-behind jump
+                                          (1 arm)
+``rtl/coord/vgm_coord_trace.sv``          Line 456, default of the state case
+                                          (1 line, 1 arm)
+``rtl/enc/vgm_enc_bitpack.sv``            Line 79, chunk whose first field is its
+                                          last (1 arm)
+``rtl/enc/vgm_enc_rate_ctl.sv``           Lines 70 and 71, qp clamp at ``QP_MAX``
+                                          (1 line, 2 arms)
+``rtl/regs/vgm_regs.sv``                  Lines 329 to 334, function
+                                          ``eye_words_reset`` (5 lines)
+========================================  ======================================
+
+All 55 points are left in the totals rather than excluded, so the figures
+above are a lower bound.
 
 4. Exclusions
 =============
@@ -177,15 +212,15 @@ the following table.
 =================================================  ======  ==============================================
 Exclusion                                          Points  Reason
 =================================================  ======  ==============================================
-``rtl/checkers/*.sv``                              147     Bound assertion and cover-point modules, which
+``rtl/checkers/*.sv``                              296     Bound assertion and cover-point modules, which
                                                            are verification code and are not taped out
 ``rtl/common/vgm_ram_*_asap7.sv``                  0       Macro wrappers read by synthesis only. The
                                                            simulation uses the behavioral RAMs
 ``rtl/coord/vgm_coord_recip_table.sv`` line 140    2       Default of a case that lists all 128 values
                                                            of the 7-bit seed index
-``rtl/coord/vgm_coord_setup.sv`` line 141          2       Default for the three unused encodings of the
+``rtl/coord/vgm_coord_setup.sv`` line 160          2       Default for the three unused encodings of the
                                                            reset 3-bit state, which no transition reaches
-``rtl/enc/vgm_enc_bitpack.sv`` lines 113 and 114   4       Default of a case whose four states fill the
+``rtl/enc/vgm_enc_bitpack.sv`` lines 94 and 95     4       Default of a case whose four states fill the
                                                            2-bit encoding
 =================================================  ======  ==============================================
 
@@ -201,26 +236,25 @@ the file to their sources. The top-level build reads it with the other
 checkers, so the points also run in ``test-top``, and ``make lint`` reads it. The
 points and their hits over all runs are listed in the following table.
 
-==========================  =======================  ==============================================  =======
+==========================  =======================  ==============================================  ========
 Instance                    Unit                     Event                                           Hits
-==========================  =======================  ==============================================  =======
-``u_cover_pose_late``       ``vgm_pose``             Pose accepted for the band issued in that        13294
+==========================  =======================  ==============================================  ========
+``u_cover_pose_late``       ``vgm_pose``             Pose accepted for the band issued in that           2321
                                                      cycle, so rejected as late
-``u_cover_flip_taken``      ``vgm_timing``           Armed flip taken at its band                       122
-``u_cover_mesh_error_row``  ``vgm_mesh_fetch``       Row with a read error read by the coordinate      1414
+``u_cover_flip_taken``      ``vgm_timing``           Armed flip taken at its band                         275
+``u_cover_mesh_error_row``  ``vgm_mesh_fetch``       Row with a read error read by the coordinate        2721
                                                      generator
-``u_cover_split_pair``      ``vgm_cache_window``     Window accepted that is not the last of its      90615
+``u_cover_split_pair``      ``vgm_cache_window``     Window accepted that is not the last of its         4713
                                                      pixel pair
-``u_cover_mshr_exhausted``  ``vgm_cache_mshr``       No MSHR free                                     89499
-``u_cover_queue_full``      ``vgm_cache_queue``      Request queue holding 512 entries               930842
-``u_cover_copy_above``      ``vgm_line_buffer``      Slot issued as a copy-above line                    57
-``u_cover_rate_no_room``    ``vgm_enc_rate_buffer``  Rate buffer without room for a chunk            119573
-==========================  =======================  ==============================================  =======
+``u_cover_mshr_exhausted``  ``vgm_cache_mshr``       No MSHR free                                      295022
+``u_cover_queue_full``      ``vgm_cache_queue``      Request queue holding 512 entries               10473753
+``u_cover_copy_above``      ``vgm_line_buffer``      Slot issued as a copy-above line                    2634
+``u_cover_rate_no_room``    ``vgm_enc_rate_buffer``  Rate buffer without room for a chunk             4859366
+==========================  =======================  ==============================================  ========
 
 All eight cover points are hit. A hit is a cycle in which the event holds.
-Every point except ``u_cover_rate_no_room`` is also hit in ``test-top`` alone.
-No top-level test runs a rate buffer out of room, which only ``test-enc``
-does.
+Every point except ``u_cover_split_pair`` is also hit in ``test-top`` alone.
+That point is hit only by ``test-cache``.
 
 6. Limitations
 ==============
@@ -232,7 +266,16 @@ exclusion. Expression, toggle and FSM-arc coverage are not measured. Two arms
 of the same name on one source line are counted as one, because the lcov output
 of ``verilator_coverage`` tells them apart by line and name only.
 
-``make coverage COVERAGE_JOBS=2`` took 12 min 13 s on a shared 8-core host
-under a load of about 13. The top-level run took 655 s of it, mainly in the
-C++ compile of the instrumented model, while the unit runs finished alongside
-it. The merge and report take about 5 s.
+``make coverage JOBS=2`` took 71 min 24 s on a shared 8-core host under a load of
+about 10 to 20 from other work. The top-level run took 4,277 s of it. Its
+build took 1,024 s by Verilator's report (61 s to verilate and 952 s to
+compile at two jobs), and its 22 tests took 59 to 1,133 s each, two at a time.
+The unit runs finished alongside it, the texel cache's in 1,211 s. The merge
+and report take about 9 s.
+
+The top-level build was also timed alone with ``make coverage-run-top
+JOBS=2``, before and after the options of section 2, on the same host. Before,
+it was stopped unfinished after 61 minutes. Its two joined fast-path files had
+compiled in about 10 minutes, and the joined slow-path file that holds the
+coverage registration had compiled for 43 minutes. After, Verilator reported
+890 s for the build (79 s to verilate and 811 s to compile).
