@@ -164,6 +164,7 @@ struct Pair {
   Source src;
   uint32_t chan_valid = 0;
   uint64_t offer_cycle = 0;  // first cycle the pair may be offered
+  bool lead_in = false;      // previous frame's line, outside the figures
   int32_t cu[6] = {};
   int32_t cv[6] = {};
 
@@ -412,6 +413,10 @@ class Bench {
     pending_.push_back(p);
     if (line_report_) note_tile_use(p);
   }
+  void offer_lead_in(const Pair& p) {
+    pending_.push_back(p);
+    lead_in_pending_++;
+  }
   void probe(const Probe& p) { probes_.push_back(p); }
   void trace(const TraceSeg& t) { trace_.push_back(t); }
   void set_trace_lookahead(int lines) { trace_lookahead_ = lines; }
@@ -446,6 +451,7 @@ class Bench {
     // Drive inputs for this cycle
     top_->clk = 0;
     const bool in_valid = input_enable_ && !pending_.empty() && pending_.front().offer_cycle <= cycle_;
+    const bool in_counted = in_valid && !pending_.front().lead_in;
     top_->coord_cache_valid = in_valid;
     if (in_valid) pack_pair(pending_.front());
     bool filter_ready;
@@ -477,9 +483,9 @@ class Bench {
     const bool out_fire = top_->cache_filter_valid && filter_ready;
     const bool req_fire = top_->cache_axi_fill_valid && top_->axi_cache_fill_ready;
     const bool blocked = top_->cache_filter_valid && !filter_ready;
-    if (in_valid && !blocked) offered_cycles_++;
-    if (in_valid && !blocked && static_cast<int>(pending_.front().line) >= measure_line_) offered_late_++;
-    if (in_fire && static_cast<int>(pending_.front().line) >= measure_line_) accepted_late_++;
+    if (in_counted && !blocked) offered_cycles_++;
+    if (in_counted && !blocked && static_cast<int>(pending_.front().line) >= measure_line_) offered_late_++;
+    if (in_fire && in_counted && static_cast<int>(pending_.front().line) >= measure_line_) accepted_late_++;
     if (top_->cache_stats_pair_offered != static_cast<uint8_t>(in_valid && !blocked)) fail("pair-offered statistic");
     if (top_->cache_stats_pair_accepted != static_cast<uint8_t>(in_valid && top_->cache_coord_ready)) {
       fail("pair-accepted statistic");
@@ -493,7 +499,8 @@ class Bench {
       trace_line_ = trace_.front().line;
       trace_.pop_front();
     }
-    if (in_fire) accepted_line_ = std::max(accepted_line_, static_cast<int>(pending_.front().line));
+    if (in_fire && in_counted) accepted_line_ = std::max(accepted_line_, static_cast<int>(pending_.front().line));
+    if (in_fire && !in_counted) lead_in_pending_--;
 #else
     const bool probe_fire = top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid &&
                             top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready;
@@ -522,7 +529,7 @@ class Bench {
     if (in_fire) {
       expected_.push_back(pending_.front());
       pending_.pop_front();
-      accepted_++;
+      if (in_counted) accepted_++;
     }
     if (in_fire || out_fire) last_progress_ = cycle_;
 
@@ -806,7 +813,7 @@ class Bench {
   // accepted pair's line, so the trace follows the pixel path
   void drive_probe() {
     top_->coord_cache_trace_valid = 0;
-    if (trace_.empty() || trace_.front().line > accepted_line_ + trace_lookahead_) return;
+    if (lead_in_pending_ > 0 || trace_.empty() || trace_.front().line > accepted_line_ + trace_lookahead_) return;
     const TraceSeg& t = trace_.front();
     auto& w = top_->coord_cache_trace;
     for (int c = 0; c < 3; c++) {
@@ -1045,6 +1052,7 @@ class Bench {
   std::deque<Probe> probes_;
   std::deque<TraceSeg> trace_;
   int accepted_line_ = 0;
+  int lead_in_pending_ = 0;
   int trace_lookahead_ = 3;
   uint64_t line_period_ = 0;
   int measure_line_ = 0;
@@ -1273,6 +1281,9 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   // Lines paced at the line time, as the line buffer releases them
   const uint64_t line_period = static_cast<uint64_t>(cfg.num("line_period", 0));
   bench.set_line_period(line_period);
+  // Cycles of vertical blanking before line 0, in which the trace of the
+  // first lookahead + 1 lines is already released
+  const uint64_t blanking = static_cast<uint64_t>(cfg.num("blanking", 0));
   // Clocks per pair are also measured from this line on, past the cold start
   const int measure_line = static_cast<int>(cfg.num("measure_from_line", 0));
   bench.set_measure_line(measure_line);
@@ -1287,6 +1298,19 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
     const int lines = (pairs + walk.out_width / 2 - 1) / (walk.out_width / 2);
     for (int l = 0; l < lines + trace_lines; l++) {
       walk_trace(bench, walk, sources[0], l, l == 0);
+    }
+  }
+
+  // Lead-in: the last line of the previous frame, read from lower rows of the
+  // same buffer, so that the cache knows the buffer when the blanking starts
+  const int lead_in_line = static_cast<int>(cfg.num("lead_in_walk_line", -1));
+  if (lead_in_line >= 0) {
+    for (int x = 0; x < walk.out_width; x += 2) {
+      Pair p = walk_pair(bench, walk, sources[0], lead_in_line, x);
+      p.line = static_cast<uint32_t>(cfg.num("lead_in_line", 2159));
+      p.frame_tag = 3;
+      p.lead_in = true;
+      bench.offer_lead_in(p);
     }
   }
 
@@ -1317,7 +1341,7 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
     } else {
       p = walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line));
     }
-    p.offer_cycle = bench.cycle_ + line_period * static_cast<uint64_t>(i / per_line);
+    p.offer_cycle = bench.cycle_ + blanking + line_period * static_cast<uint64_t>(i / per_line);
     bench.offer(p);
     // Probes to tiles of the same set, and of the set's neighbours
     if (bench.uniform() < probe_prob) {

@@ -1182,6 +1182,17 @@ TB_TEST(perf) {
     std::snprintf(buffer, sizeof(buffer), format, values...);
     return std::string(buffer);
   };
+  // Raster start and band 0 against the cache's line report, and every missed line
+  for (int eye = 0; eye < 2; ++eye) {
+    const PredictorStats& stats = predictor.stats(eye);
+    TB_INFO("perf eye %d  rollover %llu, band 0 issue %llu, line 0 slot %llu", eye,
+            (unsigned long long)predictor.rollover_cycle(eye, 0), (unsigned long long)predictor.issue_cycle(eye, 0, 0),
+            (unsigned long long)predictor.slot_cycle(eye, 0, 0));
+    std::string missed;
+    for (const auto& [frame, line] : stats.copy_above) missed += " " + std::to_string(frame) + ":" + std::to_string(line);
+    TB_INFO("perf eye %d  missed lines (frame:line):%s", eye, missed.empty() ? " none" : missed.c_str());
+  }
+
   TB_INFO("perf eye    %-48s %-26s %-14s %s", "figure", "result", "target", "verdict");
   for (int eye = 0; eye < 2; ++eye) {
     const PredictorStats& stats = predictor.stats(eye);
