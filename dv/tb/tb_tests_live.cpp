@@ -1049,7 +1049,6 @@ TB_TEST(perf) {
                                              context.cases.text("content_b" + suffix, "ramp")}, 2.0);
   }
   bench.start(both(), uint64_t(context.cases.number("stagger", 1000)));
-  bench.calibrate(both());
 
   // Poses on every band, every late_every-th band at the last cycle it can take.
   // Without max_degrees_per_band every pose is drawn afresh.
@@ -1060,6 +1059,12 @@ TB_TEST(perf) {
     head[eye].per_band = per_band;
     return head[eye].pose(bench.pose_plan(eye), bench.setup[eye], bench.random, frame, band, late);
   };
+
+  // The calibration poses are frame 0's first nine bands, on the head path too
+  std::vector<vgm::Homography> first_poses[2];
+  for (int eye = 0; eye < 2; ++eye)
+    for (int band = 0; band < 9; ++band) first_poses[eye].push_back(band_pose(eye, 0, band, false));
+  calibrate(env, predictor, both(), first_poses, bench.seq);
   PoseFeeder feeder(bench);
   feeder.fraction   = 1.0;
   feeder.last_frame = frames;

@@ -435,6 +435,21 @@ module vgm_texel_cache
         end
       end
 
+      // Green range of the middle segment against the green tile of the
+      // middle pair, to compare the trace with the pixel path
+      if (coord_cache_trace_valid && cache_coord_trace_ready && coord_cache_trace.segment == SEG_W'(67)) begin
+        $display(
+            "cache trace middle %m frame_tag %0d line %0d flip %0d at %0d: green tiles %0d..%0d, %0d..%0d",
+            coord_cache_trace.frame_tag, coord_cache_trace.line, coord_cache_trace.flip, $time / 2,
+            coord_cache_trace.range[1].lo.tx, coord_cache_trace.range[1].hi.tx,
+            coord_cache_trace.range[1].lo.ty, coord_cache_trace.range[1].hi.ty);
+      end
+      if (cache_stats_pair_accepted && coord_cache_pair.tag.x == LINE_W'(1080)) begin
+        $display("cache pair middle %m frame_tag %0d line %0d at %0d: green tile %0d, %0d",
+                 coord_cache_pair.tag.frame_tag, coord_cache_pair.tag.line, $time / 2,
+                 coord_cache_pair.coord[1].u >>> 10, coord_cache_pair.coord[1].v >>> 10);
+      end
+
       if (coord_cache_trace_valid && cache_coord_trace_ready && coord_cache_trace.segment == '0) begin
         $display("cache trace %m frame_tag %0d line %0d flip %0d restart %0d at %0d: mshr %0d",
                  coord_cache_trace.frame_tag, coord_cache_trace.line, coord_cache_trace.flip,
