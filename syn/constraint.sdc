@@ -37,6 +37,10 @@ set_load 4 [all_outputs]
 # -----------------------------------------------------------------------------
 # Exceptions
 # -----------------------------------------------------------------------------
-# The reset is asserted asynchronously. Its release is retimed by the reset
-# synchronizer at the top level, whose output is timed as a normal launch.
-set_false_path -from [get_ports rst_n]
+# At the top level rst_n is asynchronous and reaches only the reset
+# synchronizer, so the port is cut there. A unit's rst_n is the output of that
+# synchronizer and stays timed, which gives the layout run its recovery and
+# removal checks.
+if {[llength [get_cells -quiet u_reset_sync.*]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}

@@ -28,12 +28,15 @@ set sta_recovery_removal_checks_enabled 0
 
 # The synchronized reset also gates ready outputs, but before placement it
 # drives thousands of pins from one cell, and its delay and slew mean nothing.
-# The synchronizer's arcs are disabled rather than its paths cut, because a
-# false path would still spread the reset's slew into every gate it meets.
-# The layout run times the buffered net.
+# At the top the synchronizer's arcs are disabled rather than its paths cut,
+# because a false path would still spread the reset's slew into every gate it
+# meets. In a unit run the reset is the rst_n port, which is cut instead. The
+# layout run times the buffered net.
 set reset_sync [get_cells -quiet u_reset_sync.*]
 if {[llength $reset_sync] > 0} {
   set_disable_timing $reset_sync
+} else {
+  set_false_path -from [get_ports rst_n]
 }
 
 proc path_text {path} {
