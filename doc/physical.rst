@@ -18,12 +18,11 @@ synthesis versions that build every array above 4,096 bits from the
 platform's SRAM and register-file macros, so synthesis sees no inferred
 memory.
 
-Every unit is synthesized on its own. Nine units are flattened and mapped by
-one ABC run each. The texel cache and the coordinate generator keep their
-large submodules, and ABC maps each of those separately. The top level is
-never synthesized as a whole. Its glue logic (the eye wrappers and the reset
-synchronizer) is synthesized with every unit as a black box, and OpenSTA links
-the glue to the unit netlists. Every path between units is therefore timed
+Every unit is synthesized on its own. Ten units are flattened and mapped by
+one ABC run each. The texel cache keeps its large submodules, and ABC maps
+each of those separately. The top level is never synthesized as a whole. Its
+glue logic (the eye wrappers and the reset synchronizer) is synthesized with
+every unit as a black box, and OpenSTA links the glue to the unit netlists. Every path between units is therefore timed
 through the gates of the units it crosses.
 
 The flow is installed outside the repository and is found through
@@ -71,18 +70,20 @@ Variable           Default   Effect
 ``SYN_UNITS``      all 11    Units of ``make synth`` and of the top-level netlist
 =================  ========  ==================================================================
 
-``make -j2 synth`` runs two units at once. The run times of the released
-design on a shared eight-core machine, with two threads per run and other
-runs going, are listed in the following table.
+``make -j2 synth`` runs two units at once. The Yosys step of each unit of
+this release took the times in the following table, on a shared eight-core
+machine with other runs going.
 
-==============================  ==========  ============================================
+==============================  ==========  ==================================================
 Target                          Time (min)  Note
-==============================  ==========  ============================================
-``make syn-vgm_coord_gen``      33          29 of them in Yosys and ABC
-``make syn-vgm_texel_cache``    23          21 of them in Yosys and ABC
-Nine other ``syn-<unit>``       15          In sequence, ``vgm_filter`` longest at 5
-``make syn-vgm_lsr_top``        41          Almost all in OpenSTA, 11 GB of memory
-==============================  ==========  ============================================
+==============================  ==========  ==================================================
+``make syn-vgm_coord_gen``      32          Flat, area script
+``make syn-vgm_texel_cache``    no figure   Stopped after more than 24 min in ABC on the tag
+                                            stage (section 5.3)
+Nine other ``syn-<unit>``       17          In sequence, ``vgm_pose`` longest at 7
+``make syn-vgm_lsr_top``        no figure   Needs the texel cache. The previous release took
+                                            41 min, almost all in OpenSTA, with 11 GB
+==============================  ==========  ==================================================
 
 Each design leaves one summary line in ``build/syn/sta/<design>.sum``, next to
 the flow log and the full timing report. The line holds either the figures of
@@ -142,22 +143,17 @@ limit no longer catches a large array written outside a wrapper, so such an
 array shows up only as a rise in flop count.
 
 Flat runs of ``vgm_texel_cache`` and ``vgm_coord_gen`` spend most of their
-time in one ABC run over the whole design, whose input has about 218,000 and
-539,000 gates, and ABC's run time grows faster than its input. Both designs
-were therefore synthesized hierarchically in the previous release
-(``VGM_HIERARCHICAL`` in ``syn/config.mk``). The current coordinate generator
-runs flat again, because its hierarchical run stops with a segmentation fault
-in Yosys (section 5.4). Every submodule above 1,000 NAND2 equivalents keeps its
-own module and ABC run, smaller ones are flattened into their parent, and the
-netlist keeps the hierarchy. The cache is then mapped in 33 runs, of which
-the tag stage (108,403 gates) is the largest, and the coordinate generator in
-78. The coordinate generator is also mapped with the flow's area script
-(``VGM_ABC_AREA``), because the speed script repeats resynthesis and mapping
-five times. On the ABC input of the cache's tag stage the area script took
-6 minutes and reached a mapped delay of 1,036 ps, while the speed script took
-more than 15 minutes.
+time in one ABC run over the whole design, and ABC's run time grows faster
+than its input. The texel cache is therefore synthesized hierarchically
+(``VGM_HIERARCHICAL`` in ``syn/config.mk``). Every submodule above 1,000 NAND2
+equivalents keeps its own module and ABC run, smaller ones are flattened into
+their parent, and the netlist keeps the hierarchy. The coordinate generator
+runs flat, because its hierarchical run stops with a segmentation fault in
+Yosys. It is mapped with the flow's area script (``VGM_ABC_AREA``), because
+the speed script repeats resynthesis and mapping five times. The tag stage of
+the cache is now the largest single ABC input of the design (section 5.3).
 
-The released design was synthesized both ways, and the results are compared
+The previous release was synthesized both ways, and the results are compared
 in the following table. Synthesis time is that of the Yosys step on a shared
 machine, with other runs going. An empty ``VGM_HIERARCHICAL`` and
 ``VGM_ABC_AREA`` in the environment select the flat runs.
@@ -171,12 +167,10 @@ Design               Synthesis     Time (min)  Cells      Area (um2)  Slack (ps)
 ``vgm_coord_gen``    hierarchical  29          920,514    112,674     1,270.6
 ===================  ============  ==========  =========  ==========  ==========
 
-The hierarchical runs take well under half the time. Earlier flat runs on a
-busier machine were stopped in ABC after 88 and 10 minutes without a result.
-Module boundaries stop constant propagation and logic sharing, so the
-hierarchical coordinate generator has 63% more cells than the flat one, and
-the cache loses 271 ps of slack. Both still meet timing. A flat run gives the
-better netlist for layout wherever its time can be afforded.
+The hierarchical runs took well under half the time. Module boundaries stop
+constant propagation and logic sharing, so the hierarchical coordinate
+generator had 63% more cells than the flat one, and the cache lost 271 ps of
+slack.
 
 2.3 Top Level
 -------------
@@ -220,22 +214,23 @@ Input drive                 BUFx2
 Output load                 4 fF
 ==========================  ==========  ===========================================================
 
-The only exception in the SDC is a false path from ``rst_n``. The reset is
-asserted asynchronously, and its release is retimed by ``vgm_reset_sync`` at
-the top level. A unit run therefore does not time its own reset release.
+The SDC holds one exception, a false path from ``rst_n`` that applies only
+where the design contains ``vgm_reset_sync``. At the top level the port is
+asynchronous and reaches nothing but that synchronizer. In a unit run
+``rst_n`` is the synchronizer's output, a normal launch at the top level, so
+the SDC leaves it timed against the port budgets. The layout run therefore
+checks recovery and removal at every asynchronous reset pin of the unit.
 
 Timing after synthesis checks data pins only. The reset net has no buffer
-tree before placement, so recovery and removal checks are disabled in
-``syn/scripts/sta_synth.tcl`` and left to the layout run. For the same reason
-that script disables the timing arcs of ``vgm_reset_sync`` at the top level.
-The synchronized reset also gates the ready outputs of several units, but
-before placement it drives thousands of pins from one inverter, with more
-than 7 ns of delay and a slew that spreads into every gate it reaches. Only
-the buffered net of the layout run gives a meaningful figure. After
-synthesis, reset is therefore the start of no timed path, at the top level as
-in the unit runs. In a unit run ``rst_n`` is still driven like every other
-input, so its slew reaches the gates that it shares with data paths, and those
-paths come out slightly pessimistic.
+tree before placement, so ``syn/scripts/sta_synth.tcl`` disables recovery and
+removal checks. The synchronized reset also gates ``pose_ready`` and
+``m_axi_rready``, but before placement it drives thousands of pins from one
+cell, with more than 7 ns of delay and a slew that spreads into every gate it
+reaches. The same script therefore cuts ``rst_n`` in a unit run and disables
+the timing arcs of ``vgm_reset_sync`` at the top level. After synthesis,
+reset is the start of no timed path. In a unit run its slew still reaches the
+gates that it shares with data paths, so those paths come out slightly
+pessimistic.
 
 4. RAM Mapping
 ==============
@@ -305,137 +300,197 @@ shape passed.
 5.1 Synthesis and Timing
 ------------------------
 
-The table below gives the design of the previous release, before the
-channel-window cache, the prefetch trace and engine, the full codec and the
-register banks were added. Each unit row of the table was produced by
-``make syn-<unit>`` for that unit, and the top row by
-``make syn-vgm_lsr_top``. The results of the current design are in section
-5.4. The cell count
-includes macros, and the area is the Liberty area of cells and macros before
-placement. The slack is the worst setup slack at the slow corner with ideal
-clocks and without wire load, and its path is given by start and end point.
-Failing counts the endpoints with negative slack. Internal is the worst slack
-between flops and macros alone, away from the port budgets of section 3.
+The units of this release were synthesized on two commits whose RTL differs
+only in the coordinate generator. The results are listed in the following
+table, taken from the summary of each finished run. The cell count includes
+macros. The slack is the worst setup slack at the slow corner with ideal
+clocks and without wire load. A design without a finished run has no
+figures.
 
-===================  =========  =======  ======  ==========  ==========  =======  =============  ================================================================
-Design               Cells      Flops    Macros  Area (um2)  Slack (ps)  Failing  Internal (ps)  Critical path
-===================  =========  =======  ======  ==========  ==========  =======  =============  ================================================================
-``vgm_timing``       6,483      669      0       841         482.6       0        1,680.6        ``regs_timing_cfg[236]`` to ``timing_rollover``
-``vgm_pose``         29,768     6,748    0       4,652       730.1       0        1,998.9        ``pose_eye`` to ``pose_ready``
-``vgm_axi_rd``       2,208      321      0       272         677.4       0        2,516.5        ``mesh_axi_req_valid[0]`` to ``axi_cache_fill_ready[1]``
-``vgm_mesh_fetch``   4,864      697      8       2,834       1,056.1     0        2,061.0        ``axi_mesh_beat[260]`` to ``tag_word_q[47]/D``
-``vgm_coord_gen``    920,514    69,103   0       112,674     1,270.6     0        1,744.6        ``cache_coord_ready`` to ``u_divide/shift1_q[5]/D``
-``vgm_texel_cache``  320,555    42,382   78      143,479     365.1       0        365.1          ``u_window/s_fp_q[136]`` to ``u_tag/line_valid_q[1214]/D``
-``vgm_filter``       58,842     1,748    0       6,305       1,468.5     0        1,517.1        ``cache_filter_window[2110]`` to ``texel_s1[218]/D``
-``vgm_line_buffer``  6,975      1,143    24      9,227       696.1       0        2,174.5        ``filter_lb_pair[78]`` to ``lb_filter_ready``
-``vgm_slice_enc``    5,487      770      5       2,328       1,067.5     0        1,613.7        ``lb_enc_line[3]`` to ``chunk_words_q[7]/D``
-``vgm_packer``       6,882      866      0       909         748.5       0        930.6          ``enc_pack_chunk_avail[0]`` to ``pack_enc_rd_en[0]``
-``vgm_regs``         6,934      1,150    0       978         1,416.0     0        2,172.6        ``s_axil_awaddr[9]`` to ``epoch_q[31]/D``
-``vgm_lsr_top``      2,733,041  247,597  260     577,065     365.1       0        365.1          same path in ``g_eye[0].u_eye.u_texel_cache``
-===================  =========  =======  ======  ==========  ==========  =======  =============  ================================================================
+===================  ==============================  ========  ============  =======  ======  ==========
+Design               Make target                     Commit    Cells         Flops    Macros  Slack (ps)
+===================  ==============================  ========  ============  =======  ======  ==========
+``vgm_timing``       ``make syn-vgm_timing``         fa6744d   6,706         681      0       444.0
+``vgm_pose``         ``make syn-vgm_pose``           fa6744d   69,220        13,165   0       513.3
+``vgm_axi_rd``       ``make syn-vgm_axi_rd``         fa6744d   2,208         321      0       677.4
+``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     fa6744d   4,912         721      8       1,070.4
+``vgm_coord_gen``    ``make syn-vgm_coord_gen``      b36c7db   591,530       58,411   0       908.7
+``vgm_texel_cache``  ``make syn-vgm_texel_cache``    fa6744d   not finished
+``vgm_filter``       ``make syn-vgm_filter``         b36c7db   58,253        1,757    0       1,450.5
+``vgm_line_buffer``  ``make syn-vgm_line_buffer``    b36c7db   7,017         1,149    24      693.3
+``vgm_slice_enc``    ``make syn-vgm_slice_enc``      b36c7db   24,485        3,079    4       1,076.0
+``vgm_packer``       ``make syn-vgm_packer``         b36c7db   8,388         1,006    0       733.9
+``vgm_regs``         ``make syn-vgm_regs``           b36c7db   15,706        2,715    0       1,319.1
+``vgm_lsr_top``      ``make syn-vgm_lsr_top``        fa6744d   not finished
+===================  ==============================  ========  ============  =======  ======  ==========
 
-Every design meets 3,000 ps at this stage. The tightest path runs inside the
-texel cache, from the window stage to the line valid bits of the tag stage,
-and it is also the worst path of the top level. The coordinate generator's
-worst path starts at ``cache_coord_ready``, which stalls every stage of its
-pipeline and comes from a flop in the cache. In the top-level netlist the
-coordinate generator appears twice and holds about two thirds of the
-design's cells.
+Every finished unit meets 3,000 ps. The worst, 444.0 ps in ``vgm_timing``,
+runs from the configuration input to ``timing_vblank_tag`` and uses both
+port budgets of section 3. The coordinate generator's row is of commit
+b36c7db, before the last change to its RTL, because its run on fa6744d had
+not finished. The texel cache and therefore the top level have no finished
+run of this release.
 
 5.2 Paths Between Units
 -----------------------
 
-The worst path through each unit instance of eye 0 and of the shared units,
-entering the unit and leaving it without passing a flop, is listed in the
-following table from ``make syn-vgm_lsr_top``. Eye 1 gives the same paths
-within 5 ps. The register block, coordinate generator, texel cache, filter,
-mesh fetcher and slice encoders have no such path.
+A path that enters a unit and leaves it without passing a flop continues in
+the units on either side, so only the top level can time it. Such paths were
+found from the RTL of every unit with Yosys. Each unit was flattened, its
+flops and macros were deleted, and the input cone of every output port was
+traced to the input ports. Five units have such paths, and the paths that
+they form at the top level are listed in the following table. The texel
+cache's only ones end at its statistics outputs, which reach ports only in a
+performance build.
 
-=======================  ==========  ===============================================================================================
-Unit instance            Slack (ps)  Path
-=======================  ==========  ===============================================================================================
-``u_pose``               758.7       ``pose_eye`` port to the ``pose_ready`` port
-``u_axi_rd``             1,280.5     ``m_axi_arready`` port through the arbiter to ``u_texel_cache/u_mshr/issue_count_q[6]/D``
-``u_timing``             1,635.7     ``u_regs/regs_eye_cfg[236]`` through the band outputs to ``u_pose/u_table.newer_q[12]/D``
-``u_line_buffer``        1,881.8     ``u_filter/u_out_fifo.rd_ptr_q[1]`` through ``lb_filter_ready`` to ``u_filter/filter_cache_ready/D``
-``u_packer``             2,130.6     ``u_slice_enc/enc_pack_chunk_avail`` through ``pack_enc_rd_en`` to ``u_rate_buffer.read_ptr_q[7]/D``
-=======================  ==========  ===============================================================================================
+The slack of each path was timed by OpenSTA from the unit netlists of section
+5.1 and the glue of ``make syn-vgm_lsr_top``, linked as that target does. The
+coordinate generator and the texel cache have no finished run of this
+release, so they were linked as stand-ins with ports and no logic, and paths
+that start or end in them are not timed. The figure is the worst over both
+eyes.
 
-Every path between units meets timing with at least 758.7 ps of slack. The
-ready of the pose unit is a path from port to port, which the port budgets of
-section 3 and the clock uncertainty limit to 1,100 ps of logic. The ready of
-the line buffer and the read enables of the packer leave 1,881.8 ps and
-2,130.6 ps, so no RTL change is needed for timing after synthesis.
+==========================================================  ========================================  ==========
+Path                                                        Units crossed                             Slack (ps)
+==========================================================  ========================================  ==========
+``pose_eye``, ``pose_band`` to ``pose_ready``               ``vgm_pose``                              523.2
+Register bank enable to ``pose_ready``                      ``vgm_regs``, ``vgm_pose``                1,355.8
+Active configuration to the pose table                      ``vgm_regs``, ``vgm_timing``,             1,191.3
+                                                            ``vgm_pose``
+Active configuration to the register bank                   ``vgm_regs``, ``vgm_timing``              1,397.0
+Active configuration to the mesh fetcher                    ``vgm_regs``, ``vgm_timing``,             1,472.8
+                                                            ``vgm_mesh_fetch``
+Active configuration to the line buffer                     ``vgm_regs``, ``vgm_timing``,             1,671.0
+                                                            ``vgm_line_buffer``
+``m_axi_arready`` to the mesh fetchers                      ``vgm_axi_rd``, ``vgm_mesh_fetch``        1,394.3
+Mesh request of either eye to both mesh fetchers            ``vgm_mesh_fetch``, ``vgm_axi_rd``        2,041.5
+Deadline slack to the mesh fetchers                         ``vgm_timing``, ``vgm_axi_rd``,           2,062.0
+                                                            ``vgm_mesh_fetch``
+Fill request to ``axi_cache_fill_ready`` of both eyes       ``vgm_texel_cache``, ``vgm_axi_rd``       not timed
+Filter output queue to ``filter_cache_ready``               ``vgm_filter``, ``vgm_line_buffer``       1,843.8
+Encode slot and blanking to ``filter_cache_ready``          ``vgm_timing``, ``vgm_line_buffer``,      1,957.0
+                                                            ``vgm_filter``
+``enc_pack_chunk_avail`` to the rate buffer read            ``vgm_slice_enc``, ``vgm_packer``         1,999.9
+==========================================================  ========================================  ==========
 
-5.3 Place and Route
+Every timed path between units has at least 1,191.3 ps of slack, and the
+only path under 1,000 ps is the pose unit's port-to-port path, which the port
+budgets of section 3 hold to 1,100 ps of logic. No unit was changed for
+timing. The arbiter of ``vgm_axi_rd`` joins the two eyes, so a mesh request
+of one eye reaches the other eye's mesh fetcher in the same cycle. Its fill
+path to the texel caches has not been timed at the top level in this release.
+In the unit run, the arbiter's own part of that path is the worst path of
+``vgm_axi_rd``, with 677.4 ps of slack against both port budgets.
+
+5.3 Texel Cache Synthesis Time
+------------------------------
+
+Each submodule of the texel cache was read as ``make elab`` reads the design,
+with the synthesis RAM wrappers, and taken through Yosys's generic synthesis
+without ABC (``synth -flatten -noabc``), one module at a time. The generic
+cells of each module are listed in the following table. ABC receives all of
+them except the flops and macros. Multiplexers are 2-input.
+
+=========================  =========  =======  ============  ======  ========
+Module                     Cells      Flops    Multiplexers  Macros  Time (s)
+=========================  =========  =======  ============  ======  ========
+``vgm_cache_tag``          479,918    43,099   323,589       24      712
+``vgm_cache_queue``        35,270     7,209    27,641        30      31
+``vgm_cache_mshr``         34,248     3,374    25,586        0       38
+``vgm_cache_data``         28,479     7,161    19,877        144     45
+``vgm_cache_prefetch``     23,787     2,070    2,039         10      32
+``vgm_cache_window``       8,982      696      2,306         0       12
+``vgm_cache_fill_buffer``  1,036      513      512           8       1
+=========================  =========  =======  ============  ======  ========
+
+The tag stage gives ABC 436,795 gates, 80% of the cache's and about four
+times the 108,403 of the previous release's tag stage. Its flops keep the
+line state of all 1,024 sets (valid, busy, pin, last-reference bit and
+generation, buffer number and PLRU, 39 bits each), because a buffer-number
+claim, a generation restart or an unpin changes every set in one cycle. The tag stage's gates are
+split by the RTL line they come from in the following table.
+
+======================================================================  =========  =====
+Logic                                                                   Gates      Share
+======================================================================  =========  =====
+Line-state reads of the 13 lookup slots (``line_state_q[bank][set]``)   159,237    33%
+Last-reference and PLRU update at the queue push, per set               114,824    24%
+Claim and generation-restart clears, per set and way                    58,800     12%
+Line-state flops                                                        39,936     8%
+Gates that Yosys left without a source line                             34,837     7%
+Fill, tag write and unpin updates, per set                              28,579     6%
+Busy queries of the data stage                                          12,276     3%
+Rest of the tag stage                                                   31,429     7%
+======================================================================  =========  =====
+
+The read multiplexers are 13 copies of a 39-bit selector over the 256 sets of
+a bank, one per lookup slot, and the probe slot's copy selects among all
+1,024 sets. The update function that the RTL applies to a set's state is
+built 1,050 times, once per set and twice per slot register. ABC's area
+script was run on the read multiplexers alone and was stopped after 10
+minutes at 2.6 GB without a result, to leave memory to the other runs on the
+machine. The same script had mapped the whole tag stage of the previous
+release in 6 minutes. The Yosys steps before ABC also take 12 minutes for the
+tag stage alone, 60% of them in ``opt_expr`` and ``opt_clean``.
+
+5.4 Place and Route
 -------------------
 
-``make pnr`` ran ``vgm_regs`` through floorplan, placement, clock tree
-synthesis and global routing with the configuration and constraints above.
-The results after global routing are listed in the following table. The slack
-figures are the worst over the WC and BC corners, with parasitics estimated
-from the global routes.
+``make pnr`` took ``vgm_regs`` through floorplan, placement, clock tree
+synthesis and global routing with ``SYN_THREADS=1``, using the configuration
+and constraints above. The results after global routing are listed in the
+following table. Slack is the worst over the WC and BC corners, with
+parasitics estimated from the global routes, and recovery and removal are
+those of the asynchronous reset pins.
 
-==================================  ==============
-Quantity                            Value
-==================================  ==============
-Die area                            2,856 um2
-Standard-cell area                  1,149 um2
-Utilization                         47%
-Instances                           9,564
-Global route wirelength             52,038 um
-Global route overflow               0
-Worst setup slack                   1,178.4 ps
-Worst hold slack                    10.6 ps
-Slew and capacitance violations     0
-==================================  ==============
+====================================  ==============
+Quantity                              Value
+====================================  ==============
+Die area                              6,217 um2
+Standard-cell area                    2,552 um2
+Utilization                           46%
+Instances                             20,459
+Global route wirelength               124,730 um
+Global route overflow                 0
+Worst setup slack                     990.9 ps
+Worst hold slack                      14.0 ps
+Worst recovery slack                  1,282.1 ps
+Worst removal slack                   18.8 ps
+Slew, capacitance, fanout violations  0
+====================================  ==============
 
-Detailed routing did not finish in the time available, so the routed
-wirelength, the final timing and the router DRC count are not known.
+After clock tree synthesis 1,112 endpoints had hold violations, which the
+flow repaired with 1,173 buffers. Detailed routing was still running when
+this document was written, so the routed wirelength, the final timing and
+the router DRC count are not known.
 
-5.4 Current Design
-------------------
+5.5 Previous Release
+--------------------
 
-The units of the current design were synthesized with the same targets and
-settings, and the results are listed in the following table. The texel cache
-runs hierarchically and the coordinate generator flat, because the
-hierarchical run of the current coordinate generator stopped with a
-segmentation fault in Yosys, so ``syn/config.mk`` now names the texel cache
-alone for hierarchical synthesis. The texel cache's run had not finished when
-this document was written, so the top level was not timed for the current
-design.
-
-===================  =========  =======  ======  ==========  ==========  =======  =============
-Design               Cells      Flops    Macros  Area (um2)  Slack (ps)  Failing  Internal (ps)
-===================  =========  =======  ======  ==========  ==========  =======  =============
-``vgm_timing``       6,706      681      0       860         444.0       0        1,756.7
-``vgm_pose``         69,220     13,165   0       10,112      513.3       0        1,635.9
-``vgm_axi_rd``       2,208      321      0       272         677.4       0        2,516.5
-``vgm_mesh_fetch``   4,912      721      8       2,860       1,070.4     0        2,061.3
-``vgm_coord_gen``    591,530    58,411   0       78,521      908.7       0        1,361.8
-``vgm_texel_cache``  running
-``vgm_filter``       58,253     1,757    0       6,240       1,450.5     0        1,456.3
-``vgm_line_buffer``  7,017      1,149    24      9,233       693.3       0        2,186.3
-``vgm_slice_enc``    24,485     3,079    4       4,934       1,076.0     0        1,076.0
-``vgm_packer``       8,388      1,006    0       1,087       733.9       0        952.6
-``vgm_regs``         15,706     2,715    0       2,241       1,319.1     0        2,100.9
-===================  =========  =======  ======  ==========  ==========  =======  =============
-
-The pose unit more than doubled with its two line interpolators and prefetch
-outputs, and its worst path still runs from ``pose_eye`` to ``pose_ready``.
+The previous release, before the channel-window cache, the prefetch trace and
+engine, the full codec and the register banks were added, was synthesized and
+timed whole with ``make synth``. Every unit and the top met 3,000 ps. The top
+had 2,733,041 cells and 247,597 flops, its worst path (365.1 ps) lay inside
+the texel cache, and every path between units had at least 758.7 ps of
+slack.
 
 6. Not Run
 ==========
 
 The following were not run or did not complete:
 
-- ``make syn-vgm_texel_cache`` for the current design, which was still
-  running, and therefore ``make syn-vgm_lsr_top``, which needs every unit's
-  result first (section 5.4).
-- Hold timing after synthesis. Hold is checked at the fast corner in the
-  layout run only.
+- ``make syn-vgm_texel_cache`` of this release. The run on b36c7db was
+  stopped after more than 24 minutes in ABC on the tag stage, and the runs on
+  fa6744d, one with the speed script and one with the area script, had not
+  finished when this document was written (section 5.3).
+- ``make syn-vgm_lsr_top`` of this release, which needs every unit first, and
+  with it the paths between units that start or end in the texel cache or
+  the coordinate generator (section 5.2).
+- ``make syn-vgm_coord_gen`` on fa6744d, which had not finished.
 - Detailed routing, the final timing at both corners and the router DRC count
   of ``make pnr``.
+- Hold timing after synthesis. Hold is checked at the fast corner in the
+  layout run only.
 - A gate-level simulation of a synthesized netlist. The macro models that
   ``make syn-ramcheck`` builds are for that check only. The flow's own
   Verilog views of the macros do not match their Liberty and LEF pins for the
