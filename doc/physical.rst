@@ -460,9 +460,10 @@ Slew, capacitance, fanout violations  0
 ====================================  ==============
 
 After clock tree synthesis 1,112 endpoints had hold violations, which the
-flow repaired with 1,173 buffers. Detailed routing was still running when
-this document was written, so the routed wirelength, the final timing and
-the router DRC count are not known.
+flow repaired with 1,173 buffers. Detailed routing was stopped 8 minutes into
+its first iteration, when it reported 20% done and used 3.6 GB, to leave
+memory to two synthesis runs on the same machine. The routed wirelength, the
+final timing and the router DRC count are therefore not known.
 
 5.5 Previous Release
 --------------------
@@ -487,8 +488,9 @@ The following were not run or did not complete:
   with it the paths between units that start or end in the texel cache or
   the coordinate generator (section 5.2).
 - ``make syn-vgm_coord_gen`` on fa6744d, which had not finished.
-- Detailed routing, the final timing at both corners and the router DRC count
-  of ``make pnr``.
+- Detailed routing of ``make pnr``, which was stopped in its first iteration
+  (section 5.4), and with it the final timing at both corners and the router
+  DRC count.
 - Hold timing after synthesis. Hold is checked at the fast corner in the
   layout run only.
 - A gate-level simulation of a synthesized netlist. The macro models that
