@@ -48,6 +48,8 @@ Target                      Action
 ``make syn-vgm_lsr_top``    Synthesizes the top-level glue and times the whole design from
                             the unit netlists
 ``make syn-table``          Writes ``build/syn/summary.txt``, the tables of section 5
+``make syn-through``        Lists the unit outputs that an input reaches without a flop, from
+                            the RTL, in ``build/syn/through.txt``
 ``make pnr``                Runs ``PNR_DESIGN`` (default ``vgm_regs``) through floorplan,
                             placement, clock tree and routing
 ``make syn-ramcheck``       Runs random traffic through the synthesis RAM wrappers and the
@@ -335,11 +337,12 @@ run of this release.
 -----------------------
 
 A path that enters a unit and leaves it without passing a flop continues in
-the units on either side, so only the top level can time it. Such paths were
-found from the RTL of every unit with Yosys. Each unit was flattened, its
-flops and macros were deleted, and the input cone of every output port was
-traced to the input ports. Five units have such paths, and the paths that
-they form at the top level are listed in the following table. The texel
+the units on either side, so only the top level can time it. ``make
+syn-through`` finds such paths from the RTL of every unit with Yosys. Each
+unit is flattened, its flops and macros are deleted, and the input cone of
+every output port is traced to the input ports. Five units have such paths,
+and the paths that they form at the top level are listed in the following
+table. The texel
 cache's only ones end at its statistics outputs, which reach ports only in a
 performance build.
 

@@ -117,6 +117,20 @@ syn-table:
 	  > $(SYN_BUILD)/summary.txt; status=$$?; cat $(SYN_BUILD)/summary.txt; exit $$status
 
 # -----------------------------------------------------------------------------
+# Paths through units
+# -----------------------------------------------------------------------------
+# Lists, from the RTL, every unit output that an input reaches in the same
+# cycle. These paths continue in the neighbouring units, so only the top-level
+# run times them.
+.PHONY: syn-through
+syn-through: syn-filelist-check
+	@mkdir -p $(SYN_BUILD)
+	@set -o pipefail; for unit in $(SYN_UNITS); do \
+	  SYN_DESIGN=$$unit SYN_LIBS="$(call SYN_LIBS_OF,$$unit)" TMPDIR=/tmp \
+	    yosys -q -c syn/scripts/through.tcl || exit 1; \
+	done | tee $(SYN_BUILD)/through.txt
+
+# -----------------------------------------------------------------------------
 # Place and route of one small unit
 # -----------------------------------------------------------------------------
 pnr: syn-filelist-check
