@@ -80,8 +80,8 @@ machine with other runs going.
 Target                          Time (min)  Note
 ==============================  ==========  ==================================================
 ``make syn-vgm_coord_gen``      32          Flat, area script
-``make syn-vgm_texel_cache``    no figure   Stopped after more than 24 min in ABC on the tag
-                                            stage (section 5.3)
+``make syn-vgm_texel_cache``    no figure   Stopped twice in ABC on the tag stage, after 24 and
+                                            57 min (section 6)
 Nine other ``syn-<unit>``       17          In sequence, ``vgm_pose`` longest at 7
 ``make syn-vgm_lsr_top``        no figure   Needs the texel cache. The previous release took
                                             41 min, almost all in OpenSTA, with 11 GB
@@ -484,8 +484,9 @@ slack.
 The following were not run or did not complete:
 
 - ``make syn-vgm_texel_cache`` of this release. The run on b36c7db was
-  stopped after more than 24 minutes in ABC on the tag stage, and the runs on
-  fa6744d, one with the speed script and one with the area script, had not
+  stopped after more than 24 minutes in ABC on the tag stage. On fa6744d the
+  run with the speed script was stopped after 57 minutes in Yosys, in ABC on
+  the tag stage, and the run with the area script (``VGM_ABC_AREA``) had not
   finished when this document was written (section 5.3).
 - ``make syn-vgm_lsr_top`` of this release, which needs every unit first, and
   with it the paths between units that start or end in the texel cache or
