@@ -80,8 +80,7 @@ machine with other runs going.
 Target                          Time (min)  Note
 ==============================  ==========  ==================================================
 ``make syn-vgm_coord_gen``      32          Flat, area script
-``make syn-vgm_texel_cache``    no figure   Stopped twice in ABC on the tag stage, after 24 and
-                                            57 min (section 6)
+``make syn-vgm_texel_cache``    no figure   Stopped twice in ABC on the tag stage (section 6)
 Nine other ``syn-<unit>``       17          In sequence, ``vgm_pose`` longest at 7
 ``make syn-vgm_lsr_top``        no figure   Needs the texel cache. The previous release took
                                             41 min, almost all in OpenSTA, with 11 GB
