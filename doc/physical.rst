@@ -72,16 +72,16 @@ Variable           Default   Effect
 ``SYN_UNITS``      all 11    Units of ``make synth`` and of the top-level netlist
 =================  ========  ==================================================================
 
-``make -j2 synth`` runs two units at once. The Yosys step of each unit of
-this release took the times in the following table, on a shared eight-core
+``make -j2 synth`` runs two units at once. In the run of this release the
+Yosys steps took the times in the following table, on a shared eight-core
 machine with other runs going.
 
 ==============================  ==========  ==================================================
 Target                          Time (min)  Note
 ==============================  ==========  ==================================================
-``make syn-vgm_coord_gen``      32          Flat, area script
+``make syn-vgm_coord_gen``      78          Flat, area script
 ``make syn-vgm_texel_cache``    no figure   Stopped twice in ABC on the tag stage (section 6)
-Nine other ``syn-<unit>``       17          In sequence, ``vgm_pose`` longest at 7
+Nine other ``syn-<unit>``       19          In total, ``vgm_filter`` longest at 8
 ``make syn-vgm_lsr_top``        no figure   Needs the texel cache. The previous release took
                                             41 min, almost all in OpenSTA, with 11 GB
 ==============================  ==========  ==================================================
@@ -301,12 +301,11 @@ shape passed.
 5.1 Synthesis and Timing
 ------------------------
 
-The units of this release were synthesized on two commits whose RTL differs
-only in the coordinate generator. The results are listed in the following
-table, taken from the summary of each finished run. The cell count includes
-macros. The slack is the worst setup slack at the slow corner with ideal
-clocks and without wire load. A design without a finished run has no
-figures.
+The units of this release were synthesized by ``make -j2 synth`` on commit
+fa6744d. The results are listed in the following table, taken from the
+summary of each finished run. The cell count includes macros. The slack is
+the worst setup slack at the slow corner with ideal clocks and without wire
+load. A design without a finished run has no figures.
 
 ===================  ==============================  ========  ============  =======  ======  ==========
 Design               Make target                     Commit    Cells         Flops    Macros  Slack (ps)
@@ -315,22 +314,21 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_pose``         ``make syn-vgm_pose``           fa6744d   69,220        13,165   0       513.3
 ``vgm_axi_rd``       ``make syn-vgm_axi_rd``         fa6744d   2,208         321      0       677.4
 ``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     fa6744d   4,912         721      8       1,070.4
-``vgm_coord_gen``    ``make syn-vgm_coord_gen``      b36c7db   591,530       58,411   0       908.7
+``vgm_coord_gen``    ``make syn-vgm_coord_gen``      fa6744d   591,509       58,411   0       855.2
 ``vgm_texel_cache``  ``make syn-vgm_texel_cache``    fa6744d   not finished
-``vgm_filter``       ``make syn-vgm_filter``         b36c7db   58,253        1,757    0       1,450.5
-``vgm_line_buffer``  ``make syn-vgm_line_buffer``    b36c7db   7,017         1,149    24      693.3
-``vgm_slice_enc``    ``make syn-vgm_slice_enc``      b36c7db   24,485        3,079    4       1,076.0
-``vgm_packer``       ``make syn-vgm_packer``         b36c7db   8,388         1,006    0       733.9
-``vgm_regs``         ``make syn-vgm_regs``           b36c7db   15,706        2,715    0       1,319.1
-``vgm_lsr_top``      ``make syn-vgm_lsr_top``        fa6744d   not finished
+``vgm_filter``       ``make syn-vgm_filter``         fa6744d   58,253        1,757    0       1,450.5
+``vgm_line_buffer``  ``make syn-vgm_line_buffer``    fa6744d   7,017         1,149    24      693.3
+``vgm_slice_enc``    ``make syn-vgm_slice_enc``      fa6744d   24,485        3,079    4       1,076.0
+``vgm_packer``       ``make syn-vgm_packer``         fa6744d   8,388         1,006    0       733.9
+``vgm_regs``         ``make syn-vgm_regs``           fa6744d   15,706        2,715    0       1,319.1
+``vgm_lsr_top``      ``make syn-vgm_lsr_top``        fa6744d   not run
 ===================  ==============================  ========  ============  =======  ======  ==========
 
 Every finished unit meets 3,000 ps. The worst, 444.0 ps in ``vgm_timing``,
 runs from the configuration input to ``timing_vblank_tag`` and uses both
-port budgets of section 3. The coordinate generator's row is of commit
-b36c7db, before the last change to its RTL, because its run on fa6744d had
-not finished. The texel cache and therefore the top level have no finished
-run of this release.
+port budgets of section 3. The texel cache has no finished run of this
+release, so ``make syn-vgm_lsr_top`` stopped with ``units_missing`` and the
+top level was not timed as a whole.
 
 5.2 Paths Between Units
 -----------------------
@@ -347,10 +345,10 @@ performance build.
 
 The slack of each path was timed by OpenSTA from the unit netlists of section
 5.1 and the glue of ``make syn-vgm_lsr_top``, linked as that target does. The
-coordinate generator and the texel cache have no finished run of this
-release, so they were linked as stand-ins with ports and no logic, and paths
-that start or end in them are not timed. The figure is the worst over both
-eyes.
+texel cache has no finished run of this release, and the coordinate
+generator's had not finished when the paths were timed, so both were linked
+as stand-ins with ports and no logic. Paths that start or end in them are not
+timed. The figure is the worst over both eyes.
 
 ==========================================================  ========================================  ==========
 Path                                                        Units crossed                             Slack (ps)
@@ -490,7 +488,6 @@ The following were not run or did not complete:
 - ``make syn-vgm_lsr_top`` of this release, which needs every unit first, and
   with it the paths between units that start or end in the texel cache or
   the coordinate generator (section 5.2).
-- ``make syn-vgm_coord_gen`` on fa6744d, which had not finished.
 - Detailed routing of ``make pnr``, which was stopped in its first iteration
   (section 5.4), and with it the final timing at both corners and the router
   DRC count.
