@@ -345,9 +345,8 @@ performance build.
 
 The slack of each path was timed by OpenSTA from the unit netlists of section
 5.1 and the glue of ``make syn-vgm_lsr_top``, linked as that target does. The
-texel cache has no finished run of this release, and the coordinate
-generator's had not finished when the paths were timed, so both were linked
-as stand-ins with ports and no logic. Paths that start or end in them are not
+texel cache has no finished run of this release, so it was linked as a
+stand-in with ports and no logic, and paths that start or end in it are not
 timed. The figure is the worst over both eyes.
 
 ==========================================================  ========================================  ==========
@@ -362,6 +361,8 @@ Active configuration to the mesh fetcher                    ``vgm_regs``, ``vgm_
                                                             ``vgm_mesh_fetch``
 Active configuration to the line buffer                     ``vgm_regs``, ``vgm_timing``,             1,671.0
                                                             ``vgm_line_buffer``
+Active configuration to the coordinate generator            ``vgm_regs``, ``vgm_timing``,             1,913.1
+                                                            ``vgm_coord_gen``
 ``m_axi_arready`` to the mesh fetchers                      ``vgm_axi_rd``, ``vgm_mesh_fetch``        1,394.3
 Mesh request of either eye to both mesh fetchers            ``vgm_mesh_fetch``, ``vgm_axi_rd``        2,041.5
 Deadline slack to the mesh fetchers                         ``vgm_timing``, ``vgm_axi_rd``,           2,062.0
