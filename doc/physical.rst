@@ -487,8 +487,8 @@ The following were not run or did not complete:
   the tag stage, and the run with the area script (``VGM_ABC_AREA``) had not
   finished when this document was written (section 5.3).
 - ``make syn-vgm_lsr_top`` of this release, which needs every unit first, and
-  with it the paths between units that start or end in the texel cache or
-  the coordinate generator (section 5.2).
+  with it the paths between units that start or end in the texel cache
+  (section 5.2).
 - Detailed routing of ``make pnr``, which was stopped in its first iteration
   (section 5.4), and with it the final timing at both corners and the router
   DRC count.
