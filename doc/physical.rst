@@ -80,7 +80,7 @@ machine with other runs going.
 Target                          Time (min)  Note
 ==============================  ==========  ==================================================
 ``make syn-vgm_coord_gen``      78          Flat, area script
-``make syn-vgm_texel_cache``    no figure   Stopped twice in ABC on the tag stage (section 6)
+``make syn-vgm_texel_cache``    no figure   Did not finish ABC on the tag stage (section 6)
 Nine other ``syn-<unit>``       19          In total, ``vgm_filter`` longest at 8
 ``make syn-vgm_lsr_top``        no figure   Needs the texel cache. The previous release took
                                             41 min, almost all in OpenSTA, with 11 GB
@@ -431,7 +431,9 @@ built 1,050 times, once per set and twice per slot register. ABC's area
 script was run on the read multiplexers alone and was stopped after 10
 minutes at 2.6 GB without a result, to leave memory to the other runs on the
 machine. The same script had mapped the whole tag stage of the previous
-release in 6 minutes. The Yosys steps before ABC also take 12 minutes for the
+release in 6 minutes. In ``make syn-vgm_texel_cache`` with the area script
+(``VGM_ABC_AREA=vgm_texel_cache``), ABC ran 56 minutes on the tag stage, grew
+to 8.0 GB and was killed when the machine ran out of memory. The Yosys steps before ABC also take 12 minutes for the
 tag stage alone, 60% of them in ``opt_expr`` and ``opt_clean``.
 
 5.4 Place and Route
@@ -481,11 +483,11 @@ slack.
 
 The following were not run or did not complete:
 
-- ``make syn-vgm_texel_cache`` of this release. The run on b36c7db was
-  stopped after more than 24 minutes in ABC on the tag stage. On fa6744d the
-  run with the speed script was stopped after 57 minutes in Yosys, in ABC on
-  the tag stage, and the run with the area script (``VGM_ABC_AREA``) had not
-  finished when this document was written (section 5.3).
+- ``make syn-vgm_texel_cache`` of this release. Every run ended in ABC on
+  the tag stage. The run on b36c7db was stopped after more than 24 minutes
+  there. On fa6744d the run with the speed script was stopped after 57
+  minutes in Yosys, and ABC of the run with the area script was killed by the
+  operating system at 8.0 GB after 56 minutes (section 5.3).
 - ``make syn-vgm_lsr_top`` of this release, which needs every unit first, and
   with it the paths between units that start or end in the texel cache
   (section 5.2).
