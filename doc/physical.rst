@@ -374,10 +374,9 @@ Encode slot and blanking to ``filter_cache_ready``          ``vgm_timing``, ``vg
 ``enc_pack_chunk_avail`` to the rate buffer read            ``vgm_slice_enc``, ``vgm_packer``         1,999.9
 ==========================================================  ========================================  ==========
 
-Every timed path between units has at least 1,191.3 ps of slack, and the
-only path under 1,000 ps is the pose unit's port-to-port path, which the port
-budgets of section 3 hold to 1,100 ps of logic. No unit was changed for
-timing. The arbiter of ``vgm_axi_rd`` joins the two eyes, so a mesh request
+Apart from the pose unit's port-to-port path, which the port budgets of
+section 3 hold to 1,100 ps of logic, every timed path has at least 1,191.3 ps
+of slack. No unit was changed for timing. The arbiter of ``vgm_axi_rd`` joins the two eyes, so a mesh request
 of one eye reaches the other eye's mesh fetcher in the same cycle. Its fill
 path to the texel caches has not been timed at the top level in this release.
 In the unit run, the arbiter's own part of that path is the worst path of
