@@ -463,9 +463,12 @@ Slew, capacitance, fanout violations  0
 
 After clock tree synthesis 1,112 endpoints had hold violations, which the
 flow repaired with 1,173 buffers. Detailed routing was stopped 8 minutes into
-its first iteration, when it reported 20% done and used 3.6 GB, to leave
-memory to two synthesis runs on the same machine. The routed wirelength, the
-final timing and the router DRC count are therefore not known.
+its first iteration to leave memory to two synthesis runs on the same
+machine, and restarted from the global routes once memory was free. The
+restarted run had reached 80% of its first iteration with 3,031 open
+violations after 43 minutes, at 5.3 GB, when it was stopped at the end of the
+time for this release. The routed wirelength, the final timing and the
+router DRC count are therefore not known.
 
 5.5 Previous Release
 --------------------
