@@ -305,16 +305,19 @@ The units of this release were synthesized by ``make -j2 synth`` on commit
 fa6744d. The results are listed in the following table, taken from the
 summary of each finished run. The cell count includes macros. The slack is
 the worst setup slack at the slow corner with ideal clocks and without wire
-load. A design without a finished run has no figures.
+load. A design without a finished run has no figures. The timing unit and the
+coordinate generator changed after that commit and were synthesized again by
+their own targets, so their rows give the later commit, whose RTL is the
+release's.
 
 ===================  ==============================  ========  ============  =======  ======  ==========
 Design               Make target                     Commit    Cells         Flops    Macros  Slack (ps)
 ===================  ==============================  ========  ============  =======  ======  ==========
-``vgm_timing``       ``make syn-vgm_timing``         fa6744d   6,706         681      0       444.0
+``vgm_timing``       ``make syn-vgm_timing``         cd0d0e6   9,289         724      0       312.0
 ``vgm_pose``         ``make syn-vgm_pose``           fa6744d   69,220        13,165   0       513.3
 ``vgm_axi_rd``       ``make syn-vgm_axi_rd``         fa6744d   2,208         321      0       677.4
 ``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     fa6744d   4,912         721      8       1,070.4
-``vgm_coord_gen``    ``make syn-vgm_coord_gen``      fa6744d   591,509       58,411   0       855.2
+``vgm_coord_gen``    ``make syn-vgm_coord_gen``      4dbb19a   521,196       53,067   0       868.2
 ``vgm_texel_cache``  ``make syn-vgm_texel_cache``    fa6744d   not finished
 ``vgm_filter``       ``make syn-vgm_filter``         fa6744d   58,253        1,757    0       1,450.5
 ``vgm_line_buffer``  ``make syn-vgm_line_buffer``    fa6744d   7,017         1,149    24      693.3
@@ -324,7 +327,7 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_lsr_top``      ``make syn-vgm_lsr_top``        fa6744d   not run
 ===================  ==============================  ========  ============  =======  ======  ==========
 
-Every finished unit meets 3,000 ps. The worst, 444.0 ps in ``vgm_timing``,
+Every finished unit meets 3,000 ps. The worst, 312.0 ps in ``vgm_timing``,
 runs from the configuration input to ``timing_vblank_tag`` and uses both
 port budgets of section 3. The texel cache has no finished run of this
 release, so ``make syn-vgm_lsr_top`` stopped with ``units_missing`` and the
