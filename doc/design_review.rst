@@ -222,7 +222,7 @@ table.
      - Prefetch boxes per mesh cell exceed the tag cycles, the cache and the
        flip warm-up time at 20 degrees.
      - Segment trace and additions only (DR-11). A flip's first traced line
-       still costs 1,843 to 3,227 probes at 20 degrees, above the 700 to 1,400
+       still costs 1,843 to 3,899 probes at 20 degrees, above the 700 to 1,400
        of the architecture's budget (README known issues).
      - As DR-11.
    * - R-5
