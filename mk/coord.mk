@@ -7,7 +7,8 @@ COORD_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_fifo.sv rtl/coord/vgm_coord_pkg.
 COORD_CHECKERS := rtl/checkers/vgm_fifo_checker.sv rtl/checkers/vgm_coord_gen_checker.sv
 MESH_RTL       := rtl/vgm_pkg.sv rtl/common/vgm_ram_1r1w.sv rtl/mesh/vgm_mesh_fetch.sv
 MESH_CHECKERS  := rtl/checkers/vgm_mesh_fetch_checker.sv
-COORD_VFLAGS   := $(subst -j $(JOBS),-j 2,$(VSIM_FLAGS)) -CFLAGS -I$(CURDIR)/dv/coord -CFLAGS -I$(CURDIR)/dv/model
+COORD_VFLAGS   := $(subst -j $(JOBS),-j 2,$(VSIM_FLAGS)) -CFLAGS -I$(CURDIR)/dv/coord -CFLAGS -I$(CURDIR)/dv/model \
+                  -CFLAGS -I$(CURDIR)/dv/common
 
 COORD_GEN_BIN  := $(COORD_BUILD)/gen/Vvgm_coord_gen
 MESH_FETCH_BIN := $(COORD_BUILD)/mesh/Vvgm_mesh_fetch
@@ -17,14 +18,14 @@ TEST_TARGETS   += test-coord
 
 .PHONY: test-coord test-coord-gen test-mesh-fetch test-coord-mesh coord-table
 
-$(COORD_GEN_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/coord/tb_bits.h dv/coord/tb_coord_ref.h dv/coord/tb_trace_check.h \
+$(COORD_GEN_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/common/tb_common.h dv/coord/tb_coord_ref.h dv/coord/tb_trace_check.h \
                   dv/model/vgm_warp.cpp dv/model/vgm_warp.h
 	@mkdir -p $(COORD_BUILD)/gen
 	$(VERILATOR) $(COORD_VFLAGS) --top-module vgm_coord_gen -Mdir $(COORD_BUILD)/gen \
 	  $(COORD_RTL) $(COORD_CHECKERS) $(abspath dv/coord/tb_coord_gen.cpp dv/model/vgm_warp.cpp) \
 	  > $(COORD_BUILD)/gen.log 2>&1 || { tail -n 40 $(COORD_BUILD)/gen.log; exit 1; }
 
-$(MESH_FETCH_BIN): $(MESH_RTL) $(MESH_CHECKERS) dv/mesh/tb_mesh_fetch.cpp dv/coord/tb_bits.h
+$(MESH_FETCH_BIN): $(MESH_RTL) $(MESH_CHECKERS) dv/mesh/tb_mesh_fetch.cpp dv/common/tb_common.h
 	@mkdir -p $(COORD_BUILD)/mesh
 	$(VERILATOR) $(COORD_VFLAGS) --top-module vgm_mesh_fetch -Mdir $(COORD_BUILD)/mesh \
 	  $(MESH_RTL) $(MESH_CHECKERS) $(abspath dv/mesh/tb_mesh_fetch.cpp) \
@@ -32,7 +33,7 @@ $(MESH_FETCH_BIN): $(MESH_RTL) $(MESH_CHECKERS) dv/mesh/tb_mesh_fetch.cpp dv/coo
 
 $(COORD_MESH_BIN): $(COORD_RTL) $(COORD_CHECKERS) rtl/common/vgm_ram_1r1w.sv rtl/mesh/vgm_mesh_fetch.sv \
                    $(MESH_CHECKERS) dv/coord/vgm_coord_mesh_harness.sv dv/coord/tb_coord_mesh.cpp \
-                   dv/coord/tb_bits.h dv/coord/tb_coord_ref.h dv/model/vgm_warp.cpp dv/model/vgm_warp.h
+                   dv/common/tb_common.h dv/coord/tb_coord_ref.h dv/model/vgm_warp.cpp dv/model/vgm_warp.h
 	@mkdir -p $(COORD_BUILD)/pair
 	$(VERILATOR) $(COORD_VFLAGS) --top-module vgm_coord_mesh_harness -Mdir $(COORD_BUILD)/pair \
 	  $(COORD_RTL) rtl/common/vgm_ram_1r1w.sv rtl/mesh/vgm_mesh_fetch.sv $(COORD_CHECKERS) \
@@ -74,7 +75,7 @@ lint-coord:
 COORD_SEG8_BIN := $(COORD_BUILD)/seg8/Vvgm_coord_gen
 
 .PHONY: coord-trace-seg8
-$(COORD_SEG8_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/coord/tb_bits.h \
+$(COORD_SEG8_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/common/tb_common.h \
                    dv/coord/tb_coord_ref.h dv/coord/tb_trace_check.h dv/model/vgm_warp.cpp \
                    dv/model/vgm_warp.h
 	@mkdir -p $(COORD_BUILD)/seg8

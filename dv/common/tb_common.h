@@ -168,6 +168,33 @@ inline const FieldMap& line_cmd_map() {
   return map;
 }
 
+// Pose unit to coordinate generator, band_job_t flattened as above and the
+// per-line coefficients named hom8 down to hom0
+inline const FieldMap& coord_line_map() {
+  static const FieldMap map({{"band", 8},          {"last_band", 1},   {"frame_tag", 2},
+                             {"epoch", 4},         {"flip", 1},        {"h_active", 12},
+                             {"v_active", 12},     {"w_min", 32},      {"base", 34},
+                             {"pitch", 16},        {"width", 12},      {"height", 12},
+                             {"border_mode", 1},   {"border_color", 30}, {"line_in_band", 4},
+                             {"hom8", 36},         {"hom7", 36},       {"hom6", 36},
+                             {"hom5", 36},         {"hom4", 36},       {"hom3", 36},
+                             {"hom2", 36},         {"hom1", 36},       {"hom0", 36}});
+  return map;
+}
+
+// Coordinate generator to texel cache, footprint f as the fields uf and vf
+inline const FieldMap& coord_pair_map() {
+  static const FieldMap map({{"line", 12},        {"x", 12},          {"epoch", 4},
+                             {"frame_tag", 2},    {"last_in_line", 1}, {"base", 34},
+                             {"pitch", 16},       {"width", 12},      {"height", 12},
+                             {"border_mode", 1},  {"border_color", 30}, {"chan_valid", 6},
+                             {"u5", 24},          {"v5", 24},         {"u4", 24},
+                             {"v4", 24},          {"u3", 24},         {"v3", 24},
+                             {"u2", 24},          {"v2", 24},         {"u1", 24},
+                             {"v1", 24},          {"u0", 24},         {"v0", 24}});
+  return map;
+}
+
 // -----------------------------------------------------------------------------
 // Random numbers
 // -----------------------------------------------------------------------------

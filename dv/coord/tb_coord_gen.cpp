@@ -11,7 +11,7 @@
 #include <vector>
 
 #include "Vvgm_coord_gen.h"
-#include "tb_bits.h"
+#include "tb_common.h"
 #include "tb_coord_ref.h"
 #include "tb_trace_check.h"
 #include "verilated.h"
@@ -25,13 +25,11 @@ namespace {
 constexpr int kSegPixels = SEG_PIXELS;
 
 // -----------------------------------------------------------------------------
-// Port layouts, bit 0 first
+// Port layouts
 // -----------------------------------------------------------------------------
-constexpr int kLineHom = 0, kLineIndex = 324, kJobSrc = 328, kJobWMin = 433, kJobVActive = 465;
-constexpr int kJobHActive = 477, kJobFlip = 489, kJobEpoch = 490, kJobTag = 494, kJobLastBand = 496;
-constexpr int kJobBand = 497, kSrcW = 105, kLineWords = (505 + 31) / 32;
-constexpr int kPairValid = 288, kPairSrc = 294, kPairLast = 399, kPairTag = 400;
-constexpr int kPairEpoch = 402, kPairX = 406, kPairLine = 418, kPairWords = (430 + 31) / 32;
+const int kLineWords = (coord_line_map().width() + 31) / 32;
+const int kPairWords = (coord_pair_map().width() + 31) / 32;
+const char* const kSrcFields[] = {"base", "pitch", "width", "height", "border_mode", "border_color"};
 
 // -----------------------------------------------------------------------------
 // Scenarios
@@ -552,39 +550,33 @@ struct Bench {
 
   // Source descriptor of a band: base, pitch and border color vary with the
   // band, size and border mode come from the scenario
-  static uint64_t src_bits(const Scenario& s, int band, int lsb, int width) {
+  template <typename Words>
+  static void set_src(const Scenario& s, int band, const FieldMap& map, Words& words) {
     TraceBuffer buf = s.buffer();
-    uint32_t    words[4] = {0, 0, 0, 0};
-    put_bits(words, 0, 30, 0x2aaaaaaau ^ uint32_t(band));
-    put_bits(words, 30, 1, buf.border);
-    put_bits(words, 31, 12, uint32_t(buf.height));
-    put_bits(words, 43, 12, uint32_t(buf.width));
-    put_bits(words, 55, 16, 0x2a0u + uint32_t(band));
-    put_bits(words, 71, 34, 0x123456789ull ^ uint64_t(band) << 20);
-    uint64_t value = 0;
-    for (int i = 0; i < width; i++) value |= get_bits(words, lsb + i, 1) << i;
-    return value;
+    map.set(words, "border_color", 0x2aaaaaaau ^ uint32_t(band));
+    map.set(words, "border_mode", buf.border);
+    map.set(words, "height", uint32_t(buf.height));
+    map.set(words, "width", uint32_t(buf.width));
+    map.set(words, "pitch", 0x2a0u + uint32_t(band));
+    map.set(words, "base", 0x123456789ull ^ uint64_t(band) << 20);
   }
 
   void set_line(const Scenario& s, int band, int index, int tag, int epoch) {
     auto& line = top->pose_coord_line;
+    const FieldMap& map = coord_line_map();
     for (int i = 0; i < kLineWords; i++) line[i] = 0;
     LineHom hom = s.hom_of_line(16 * band + index);
-    for (int i = 0; i < 9; i++)
-      put_bits(line, kLineHom + 36 * i, 36, uint64_t(hom.l[i]) & ((uint64_t(1) << 36) - 1));
-    put_bits(line, kLineIndex, 4, index);
-    for (int lsb = 0; lsb < kSrcW; lsb += 32) {
-      int width = std::min(32, kSrcW - lsb);
-      put_bits(line, kJobSrc + lsb, width, src_bits(s, band, lsb, width));
-    }
-    put_bits(line, kJobWMin, 32, s.w_min);
-    put_bits(line, kJobVActive, 12, s.v);
-    put_bits(line, kJobHActive, 12, s.h);
-    put_bits(line, kJobFlip, 1, s.flip_bands.count(band) ? 1 : 0);
-    put_bits(line, kJobEpoch, 4, epoch);
-    put_bits(line, kJobTag, 2, tag);
-    put_bits(line, kJobLastBand, 1, band == s.v / 16 - 1);
-    put_bits(line, kJobBand, 8, band);
+    for (int i = 0; i < 9; i++) map.set(line, "hom" + std::to_string(i), uint64_t(hom.l[i]));
+    map.set(line, "line_in_band", index);
+    set_src(s, band, map, line);
+    map.set(line, "w_min", s.w_min);
+    map.set(line, "v_active", s.v);
+    map.set(line, "h_active", s.h);
+    map.set(line, "flip", s.flip_bands.count(band) ? 1 : 0);
+    map.set(line, "epoch", epoch);
+    map.set(line, "frame_tag", tag);
+    map.set(line, "last_band", band == s.v / 16 - 1);
+    map.set(line, "band", band);
   }
 
   void clock() {
@@ -675,10 +667,11 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
     {
       TraceBuffer fb = s.flip_buffer;
       for (int i = 0; i < 4; i++) top->timing_flip_src[i] = 0;
-      put_bits(top->timing_flip_src, 30, 1, fb.border);
-      put_bits(top->timing_flip_src, 31, 12, uint32_t(fb.height));
-      put_bits(top->timing_flip_src, 43, 12, uint32_t(fb.width));
-      put_bits(top->timing_flip_src, 71, 34, 0x3c0ffeeull);
+      const FieldMap& map = src_desc_map();
+      map.set(top->timing_flip_src, "border_mode", fb.border);
+      map.set(top->timing_flip_src, "height", uint32_t(fb.height));
+      map.set(top->timing_flip_src, "width", uint32_t(fb.width));
+      map.set(top->timing_flip_src, "base", 0x3c0ffeeull);
     }
     top->pose_coord_flip_valid = flip_armed && flip_pose;
     const vgm::Homography& flip_now = s.flip_hom[flip_pulsed ? 1 : 0];
@@ -846,14 +839,15 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
     // The issue stage, reported for the deadline slack, runs at most one line
     // ahead of the output because the pipeline holds fewer pairs than a line
     if (top->coord_cache_valid && top->coord_timing_line_valid) {
-      int ahead = (int(top->coord_timing_line) - int(get_bits(top->coord_cache_pair, kPairLine, 12))) & 4095;
+      int ahead = (int(top->coord_timing_line) - int(coord_pair_map().get(top->coord_cache_pair, "line"))) & 4095;
       if (ahead > 1 && !s.with_abort) tb.error("timing line far from the output line");
     }
     if (top->coord_cache_valid && !top->coord_timing_line_valid) tb.error("timing line not valid");
 
     if (top->coord_cache_valid && ready) {
-      const auto& pw = top->coord_cache_pair;
-      int line = int(get_bits(pw, kPairLine, 12)), x = int(get_bits(pw, kPairX, 12));
+      const auto&     pw = top->coord_cache_pair;
+      const FieldMap& pair = coord_pair_map();
+      int             line = int(pair.get(pw, "line")), x = int(pair.get(pw, "x"));
       int expect_line = 16 * cur_band + cur_line;
       if (!(line == expect_line && x == cur_x)) {
         int next_line = expect_line + 1;
@@ -877,13 +871,13 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
       pairs++;
 
       bool last = x == s.h - 2;
-      if (int(get_bits(pw, kPairLast, 1)) != last) tb.error("last_in_line");
-      if (int(get_bits(pw, kPairTag, 2)) != tag) tb.error("frame_tag");
-      if (int(get_bits(pw, kPairEpoch, 4)) != epoch) tb.error("epoch");
-      for (int lsb = 0; lsb < kSrcW; lsb += 32) {
-        int width = std::min(32, kSrcW - lsb);
-        if (get_bits(pw, kPairSrc + lsb, width) != Bench::src_bits(s, cur_band, lsb, width))
-          tb.error("src descriptor");
+      if (int(pair.get(pw, "last_in_line")) != last) tb.error("last_in_line");
+      if (int(pair.get(pw, "frame_tag")) != tag) tb.error("frame_tag");
+      if (int(pair.get(pw, "epoch")) != epoch) tb.error("epoch");
+      uint32_t src[4] = {0, 0, 0, 0};
+      Bench::set_src(s, cur_band, src_desc_map(), src);
+      for (const char* name : kSrcFields) {
+        if (pair.get(pw, name) != src_desc_map().get(src, name)) tb.error("src descriptor");
       }
 
       const LineHom   hom = s.hom_of_line(line);
@@ -905,9 +899,9 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
           }
           cross_checked++;
         }
-        bool    valid = (get_bits(pw, kPairValid + f, 1) != 0);
-        int32_t cu = int32_t(sign_extend(get_bits(pw, 48 * f + 24, 24), 24));
-        int32_t cv = int32_t(sign_extend(get_bits(pw, 48 * f, 24), 24));
+        bool    valid = ((pair.get(pw, "chan_valid") >> f) & 1) != 0;
+        int32_t cu = int32_t(sign_extend(pair.get(pw, "u" + std::to_string(f)), 24));
+        int32_t cv = int32_t(sign_extend(pair.get(pw, "v" + std::to_string(f)), 24));
         bool    ok = valid == ref.valid && (ref.valid ? (cu == ref.cu && cv == ref.cv) : (cu == 0 && cv == 0));
         if (!ok) {
           char text[240];

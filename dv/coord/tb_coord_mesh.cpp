@@ -7,19 +7,15 @@
 #include <vector>
 
 #include "Vvgm_coord_mesh_harness.h"
-#include "tb_bits.h"
+#include "tb_common.h"
 #include "tb_coord_ref.h"
 #include "verilated.h"
 #include "vgm_warp.h"
 
 namespace {
 
-constexpr int kLineHom = 0, kLineIndex = 324, kJobSrc = 328, kJobWMin = 433, kJobVActive = 465;
-constexpr int kJobHActive = 477, kJobEpoch = 490, kJobTag = 494, kJobLastBand = 496, kJobBand = 497;
-constexpr int kLineWords = (505 + 31) / 32;
-constexpr int kCfgPitch = 0, kCfgBase = 16, kCfgV = 51, kCfgH = 63, kCfgTag = 79;
+const int     kLineWords = (coord_line_map().width() + 31) / 32;
 constexpr int kBeatError = 256, kBeatLast = 257, kBeatTag = 258, kBeatWords = 9;
-constexpr int kPairValid = 288, kPairLast = 399, kPairTag = 400, kPairX = 406, kPairLine = 418;
 constexpr uint32_t kWMin = 0x1000;
 
 std::mt19937_64 rng(0xc0de5a7e);
@@ -113,27 +109,28 @@ int main(int argc, char** argv) {
 
   auto set_cfg = [&](const Frame& fr) {
     for (int i = 0; i < 3; i++) top->timing_mesh_frame[i] = 0;
-    put_bits(top->timing_mesh_frame, kCfgPitch, 16, fr.pitch);
-    put_bits(top->timing_mesh_frame, kCfgBase, 35, fr.base >> 5);
-    put_bits(top->timing_mesh_frame, kCfgV, 12, fr.v);
-    put_bits(top->timing_mesh_frame, kCfgH, 12, fr.h);
-    put_bits(top->timing_mesh_frame, kCfgTag, 2, fr.tag);
+    const FieldMap& map = frame_cfg_map();
+    map.set(top->timing_mesh_frame, "mesh_pitch", fr.pitch);
+    map.set(top->timing_mesh_frame, "mesh_base", fr.base >> 5);
+    map.set(top->timing_mesh_frame, "v_active", fr.v);
+    map.set(top->timing_mesh_frame, "h_active", fr.h);
+    map.set(top->timing_mesh_frame, "frame_tag", fr.tag);
   };
   auto set_line = [&](const Frame& fr, int band, int index) {
-    for (int i = 0; i < kLineWords; i++) top->pose_coord_line[i] = 0;
+    const FieldMap& map = coord_line_map();
+    auto&           line = top->pose_coord_line;
+    for (int i = 0; i < kLineWords; i++) line[i] = 0;
     LineHom hom = fr.hom_of_line(16 * band + index);
-    for (int i = 0; i < 9; i++)
-      put_bits(top->pose_coord_line, kLineHom + 36 * i, 36,
-               uint64_t(hom.l[i]) & ((uint64_t(1) << 36) - 1));
-    put_bits(top->pose_coord_line, kLineIndex, 4, index);
-    put_bits(top->pose_coord_line, kJobSrc, 32, 0x1234567);
-    put_bits(top->pose_coord_line, kJobWMin, 32, kWMin);
-    put_bits(top->pose_coord_line, kJobVActive, 12, fr.v);
-    put_bits(top->pose_coord_line, kJobHActive, 12, fr.h);
-    put_bits(top->pose_coord_line, kJobEpoch, 4, 0);
-    put_bits(top->pose_coord_line, kJobTag, 2, fr.tag);
-    put_bits(top->pose_coord_line, kJobLastBand, 1, band == fr.v / 16 - 1);
-    put_bits(top->pose_coord_line, kJobBand, 8, band);
+    for (int i = 0; i < 9; i++) map.set(line, "hom" + std::to_string(i), uint64_t(hom.l[i]));
+    map.set(line, "line_in_band", index);
+    map.set(line, "border_color", 0x1234567);
+    map.set(line, "w_min", kWMin);
+    map.set(line, "v_active", fr.v);
+    map.set(line, "h_active", fr.h);
+    map.set(line, "epoch", 0);
+    map.set(line, "frame_tag", fr.tag);
+    map.set(line, "last_band", band == fr.v / 16 - 1);
+    map.set(line, "band", band);
   };
 
   // Reset
@@ -240,21 +237,22 @@ int main(int argc, char** argv) {
 
     if (top->coord_cache_valid && ready) {
       const Frame& fr = frames[out_frame];
-      const auto&  pw = top->coord_cache_pair;
-      int          line = int(get_bits(pw, kPairLine, 12)), x = int(get_bits(pw, kPairX, 12));
-      if (line != out_line || x != out_x || int(get_bits(pw, kPairTag, 2)) != fr.tag) {
+      const auto&     pw = top->coord_cache_pair;
+      const FieldMap& pair = coord_pair_map();
+      int             line = int(pair.get(pw, "line")), x = int(pair.get(pw, "x"));
+      if (line != out_line || x != out_x || int(pair.get(pw, "frame_tag")) != fr.tag) {
         char text[120];
         std::snprintf(text, sizeof text, "pair (%d, %d) expected (%d, %d) of frame %d", line, x,
                       out_line, out_x, out_frame);
         error(text);
         break;
       }
-      if (bool(get_bits(pw, kPairLast, 1)) != (x == fr.h - 2)) error("last_in_line");
+      if (bool(pair.get(pw, "last_in_line")) != (x == fr.h - 2)) error("last_in_line");
       for (int f = 0; f < 6; f++) {
         RefCoord   model = ref_coord(fr.mesh, fr.hom_of_line(line), x + f / 3, line, f % 3, kWMin);
-        bool       valid = get_bits(pw, kPairValid + f, 1) != 0;
-        int32_t    cu = int32_t(sign_extend(get_bits(pw, 48 * f + 24, 24), 24));
-        int32_t    cv = int32_t(sign_extend(get_bits(pw, 48 * f, 24), 24));
+        bool       valid = ((pair.get(pw, "chan_valid") >> f) & 1) != 0;
+        int32_t    cu = int32_t(sign_extend(pair.get(pw, "u" + std::to_string(f)), 24));
+        int32_t    cv = int32_t(sign_extend(pair.get(pw, "v" + std::to_string(f)), 24));
         if (valid != model.valid || (valid && (cu != model.cu || cv != model.cv))) {
           char text[160];
           std::snprintf(text, sizeof text, "frame %d (%d, %d) ch %d got %d (%d, %d) expected %d (%d, %d)",

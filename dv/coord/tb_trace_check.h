@@ -7,7 +7,7 @@
 #include <cstdint>
 #include <vector>
 
-#include "tb_bits.h"
+#include "tb_common.h"
 #include "tb_coord_ref.h"
 
 // -----------------------------------------------------------------------------

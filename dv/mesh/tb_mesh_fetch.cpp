@@ -9,7 +9,7 @@
 #include <vector>
 
 #include "Vvgm_mesh_fetch.h"
-#include "tb_bits.h"
+#include "tb_common.h"
 #include "verilated.h"
 
 namespace {
@@ -17,7 +17,6 @@ namespace {
 // -----------------------------------------------------------------------------
 // Port layouts, bit 0 first
 // -----------------------------------------------------------------------------
-constexpr int kCfgPitch = 0, kCfgBase = 16, kCfgV = 51, kCfgH = 63, kCfgEpoch = 75, kCfgTag = 79;
 constexpr int kBeatError = 256, kBeatLast = 257, kBeatTag = 258, kBeatWords = 9;
 constexpr uint64_t kMemBytes = 1 << 22;
 
@@ -112,12 +111,13 @@ int main(int argc, char** argv) {
 
   auto set_cfg = [&](const Frame& f) {
     for (int i = 0; i < 3; i++) top->timing_mesh_frame[i] = 0;
-    put_bits(top->timing_mesh_frame, kCfgPitch, 16, f.pitch);
-    put_bits(top->timing_mesh_frame, kCfgBase, 35, f.base >> 5);
-    put_bits(top->timing_mesh_frame, kCfgV, 12, f.v);
-    put_bits(top->timing_mesh_frame, kCfgH, 12, f.h);
-    put_bits(top->timing_mesh_frame, kCfgEpoch, 4, 0);
-    put_bits(top->timing_mesh_frame, kCfgTag, 2, f.tag);
+    const FieldMap& map = frame_cfg_map();
+    map.set(top->timing_mesh_frame, "mesh_pitch", f.pitch);
+    map.set(top->timing_mesh_frame, "mesh_base", f.base >> 5);
+    map.set(top->timing_mesh_frame, "v_active", f.v);
+    map.set(top->timing_mesh_frame, "h_active", f.h);
+    map.set(top->timing_mesh_frame, "epoch", 0);
+    map.set(top->timing_mesh_frame, "frame_tag", f.tag);
   };
 
   // Reset
