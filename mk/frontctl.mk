@@ -24,10 +24,10 @@ TEST_TARGETS += test-frontctl
 .PHONY: test-frontctl test-timing test-regs-commit test-ctrl test-pose test-pose-dr1 test-axi-rd
 test-frontctl: test-timing test-regs-commit test-ctrl test-pose test-axi-rd
 
-$(FRONTCTL_TIMING_BIN): $(FRONTCTL_PKG) $(FRONTCTL_TIMING_RTL) $(wildcard dv/timing/*)
+$(FRONTCTL_TIMING_BIN): $(FRONTCTL_PKG) $(FRONTCTL_TIMING_RTL) $(wildcard dv/timing/*) dv/common/tb_common.h
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VSIM_FLAGS) --top-module vgm_timing --Mdir $(dir $@) \
-	  -CFLAGS -I$(abspath dv/timing) $(FRONTCTL_PKG) $(FRONTCTL_TIMING_RTL) \
+	  -CFLAGS -I$(abspath dv/timing) -CFLAGS -I$(abspath dv/common) $(FRONTCTL_PKG) $(FRONTCTL_TIMING_RTL) \
 	  $(abspath dv/timing/tb_timing.cpp)
 
 $(FRONTCTL_POSE_BIN): $(FRONTCTL_PKG) $(FRONTCTL_POSE_RTL) $(wildcard dv/pose/*) dv/common/tb_common.h
@@ -50,11 +50,11 @@ $(FRONTCTL_REGS_BIN): $(FRONTCTL_PKG) $(FRONTCTL_REGS_RTL) dv/regs/tb_regs.cpp d
 	  $(FRONTCTL_PKG) $(FRONTCTL_REGS_RTL) $(abspath dv/regs/tb_regs.cpp)
 
 $(FRONTCTL_CTRL_BIN): $(FRONTCTL_PKG) $(FRONTCTL_REGS_RTL) $(FRONTCTL_TIMING_RTL) dv/timing/vgm_ctrl_harness.sv \
-                      dv/timing/tb_ctrl.cpp dv/timing/tb_fields.h sw/include/vgm_regs.h
+                      dv/timing/tb_ctrl.cpp dv/common/tb_common.h sw/include/vgm_regs.h
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VSIM_FLAGS) --top-module vgm_ctrl_harness --Mdir $(dir $@) \
-	  -CFLAGS -I$(abspath dv/timing) -CFLAGS -I$(abspath sw/include) $(FRONTCTL_PKG) \
-	  $(FRONTCTL_REGS_RTL) $(FRONTCTL_TIMING_RTL) dv/timing/vgm_ctrl_harness.sv \
+	  -CFLAGS -I$(abspath dv/timing) -CFLAGS -I$(abspath dv/common) -CFLAGS -I$(abspath sw/include) \
+	  $(FRONTCTL_PKG) $(FRONTCTL_REGS_RTL) $(FRONTCTL_TIMING_RTL) dv/timing/vgm_ctrl_harness.sv \
 	  $(abspath dv/timing/tb_ctrl.cpp)
 
 test-timing: $(FRONTCTL_TIMING_BIN)

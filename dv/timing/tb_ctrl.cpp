@@ -10,7 +10,7 @@
 #include <vector>
 
 #include "Vvgm_ctrl_harness.h"
-#include "tb_fields.h"
+#include "tb_common.h"
 #include "timing_model.h"
 #include "verilated.h"
 #include "vgm_regs.h"

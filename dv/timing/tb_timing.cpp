@@ -12,7 +12,7 @@
 #include <vector>
 
 #include "Vvgm_timing.h"
-#include "tb_fields.h"
+#include "tb_common.h"
 #include "timing_model.h"
 #include "verilated.h"
 
@@ -139,9 +139,9 @@ void scramble_live(EyeConfig& cfg, Rng& rng) {
   cfg.src_width = uint32_t(rng.below(4096));
   cfg.src_height = uint32_t(rng.below(4096));
   cfg.src_pitch = uint32_t(rng.below(65536));
-  cfg.mesh_base = rng.next() & ((uint64_t(1) << 35) - 1);
+  cfg.mesh_base = rng.next() & field_mask(35);
   cfg.mesh_pitch = uint32_t(rng.below(65536)) & ~31u;
-  cfg.border_color = uint32_t(rng.next()) & ((1u << 30) - 1);
+  cfg.border_color = uint32_t(rng.next() & field_mask(30));
   cfg.w_min = uint32_t(rng.next());
   cfg.epoch = uint32_t(rng.below(16));
 }
@@ -273,7 +273,7 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
   in.cfg = scenario.configs[0];
   scramble_live(in.cfg, rng);
   in.cfg.enable = true;
-  in.cfg.buf_base = rng.next() & ((uint64_t(1) << 34) - 1);
+  in.cfg.buf_base = rng.next() & field_mask(34);
 
   // Reset with enable already high, so the first cycle after reset starts
   int reset_cycles = 4;
@@ -369,7 +369,7 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
       in.flip_arm = false;
       ++counts.start_skips;
     }
-    if (in.flip_arm) in.cfg.buf_base = rng.next() & ((uint64_t(1) << 34) - 1);
+    if (in.flip_arm) in.cfg.buf_base = rng.next() & field_mask(34);
 
     // Warp line, usually just ahead of the raster
     if (rng.chance(1)) in.line_valid = !in.line_valid;
