@@ -30,15 +30,16 @@ TEST_TARGETS += test-cache
 
 .PHONY: test-cache lint-cache
 
-$(CACHE_BIN): $(CACHE_RTL) $(CACHE_PREFETCH) $(CACHE_CHECKERS) $(CACHE_TB) $(CACHE_TB_VLT)
+$(CACHE_BIN): $(CACHE_RTL) $(CACHE_PREFETCH) $(CACHE_CHECKERS) $(CACHE_TB) $(CACHE_TB_VLT) dv/common/tb_common.h
 	@mkdir -p $(CACHE_BUILD)
-	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(CACHE_BUILD)/obj --top-module vgm_texel_cache \
+	$(VERILATOR) $(VSIM_FLAGS) -CFLAGS -I$(abspath dv/common) -Mdir $(CACHE_BUILD)/obj --top-module vgm_texel_cache \
 	  $(CACHE_TB_VLT) $(CACHE_RTL) $(CACHE_PREFETCH) $(CACHE_CHECKERS) $(abspath $(CACHE_TB)) > $(CACHE_BUILD)/build.log 2>&1 || \
 	  (tail -40 $(CACHE_BUILD)/build.log; exit 1)
 
-$(CACHE_PF_BIN): $(CACHE_RTL) $(CACHE_PF_RTL) $(CACHE_CHECKERS) $(CACHE_PF_CHK) $(CACHE_TB) $(CACHE_PF_VLT)
+$(CACHE_PF_BIN): $(CACHE_RTL) $(CACHE_PF_RTL) $(CACHE_CHECKERS) $(CACHE_PF_CHK) $(CACHE_TB) $(CACHE_PF_VLT) \
+                 dv/common/tb_common.h
 	@mkdir -p $(CACHE_PF_BUILD)
-	$(VERILATOR) $(VSIM_FLAGS) -CFLAGS -DCACHE_PREFETCH_ENGINE -Mdir $(CACHE_PF_BUILD)/obj \
+	$(VERILATOR) $(VSIM_FLAGS) -CFLAGS -DCACHE_PREFETCH_ENGINE -CFLAGS -I$(abspath dv/common) -Mdir $(CACHE_PF_BUILD)/obj \
 	  --top-module vgm_texel_cache $(CACHE_PF_VLT) $(CACHE_RTL) $(CACHE_PF_RTL) $(CACHE_CHECKERS) \
 	  $(CACHE_PF_CHK) $(abspath $(CACHE_TB)) > $(CACHE_PF_BUILD)/build.log 2>&1 || \
 	  (tail -40 $(CACHE_PF_BUILD)/build.log; exit 1)

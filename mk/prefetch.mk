@@ -15,9 +15,9 @@ TEST_TARGETS += test-prefetch
 
 .PHONY: test-prefetch lint-prefetch
 
-$(PREFETCH_BIN): $(PREFETCH_RTL) $(PREFETCH_CHECKERS) $(PREFETCH_TB) $(PREFETCH_TB_VLT)
+$(PREFETCH_BIN): $(PREFETCH_RTL) $(PREFETCH_CHECKERS) $(PREFETCH_TB) $(PREFETCH_TB_VLT) dv/common/tb_common.h
 	@mkdir -p $(PREFETCH_BUILD)
-	$(VERILATOR) $(VSIM_FLAGS) -Mdir $(PREFETCH_BUILD)/obj --top-module vgm_cache_prefetch \
+	$(VERILATOR) $(VSIM_FLAGS) -CFLAGS -I$(abspath dv/common) -Mdir $(PREFETCH_BUILD)/obj --top-module vgm_cache_prefetch \
 	  $(PREFETCH_TB_VLT) $(PREFETCH_RTL) $(PREFETCH_CHECKERS) $(abspath $(PREFETCH_TB)) \
 	  > $(PREFETCH_BUILD)/build.log 2>&1 || (tail -40 $(PREFETCH_BUILD)/build.log; exit 1)
 

@@ -20,6 +20,7 @@
 
 #include "Vvgm_texel_cache.h"
 #include "Vvgm_texel_cache___024root.h"
+#include "tb_common.h"
 #include "verilated.h"
 
 // -----------------------------------------------------------------------------
@@ -56,29 +57,6 @@ constexpr int kBeatError = 256;
 constexpr int kBeatHalf = 257;
 constexpr int kBeatMshr = 258;
 }  // namespace layout
-
-template <typename W>
-static void put_bits(W& w, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    const uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1) {
-      w[bit / 32] |= mask;
-    } else {
-      w[bit / 32] &= ~mask;
-    }
-  }
-}
-
-template <typename W>
-static uint64_t get_bits(const W& w, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    value |= static_cast<uint64_t>((w[bit / 32] >> (bit % 32)) & 1) << i;
-  }
-  return value;
-}
 
 // -----------------------------------------------------------------------------
 // Test configuration

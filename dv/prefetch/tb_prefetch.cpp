@@ -16,6 +16,7 @@
 #include <vector>
 
 #include "Vvgm_cache_prefetch.h"
+#include "tb_common.h"
 #include "verilated.h"
 
 // -----------------------------------------------------------------------------
@@ -47,23 +48,6 @@ constexpr int kChannels = 3;
 constexpr int kStoreSegments = 270;
 constexpr int kTileMax = 1023;
 constexpr int kProbeBuffer = 2;  // flip probes that may still leave after a fall
-
-template <typename W>
-static void put_bits(W& w, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    const int bit = lsb + i;
-    const uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1) {
-      w[bit / 32] |= mask;
-    } else {
-      w[bit / 32] &= ~mask;
-    }
-  }
-}
-
-static uint64_t field(uint64_t word, int lsb, int width) {
-  return (word >> lsb) & ((1ull << width) - 1);
-}
 
 // -----------------------------------------------------------------------------
 // Test configuration, key = value lines
@@ -783,10 +767,10 @@ class Bench {
   }
 
   void check_probe(uint32_t probe) {
-    const int tx = int(field(probe, layout::kProbeTx, 10));
-    const int ty = int(field(probe, layout::kProbeTy, 10));
-    const bool pin = field(probe, layout::kProbePin, 1);
-    const bool next = field(probe, layout::kProbeNext, 1);
+    const int tx = int(get_bits(probe, layout::kProbeTx, 10));
+    const int ty = int(get_bits(probe, layout::kProbeTy, 10));
+    const bool pin = get_bits(probe, layout::kProbePin, 1);
+    const bool next = get_bits(probe, layout::kProbeNext, 1);
     probes_++;
     probes_since_reset_++;
     if (pin != next) return fail("probe with pin and next_buffer unequal");
