@@ -120,7 +120,7 @@ Variable                     Value                            Reason
 ``SYNTH_SLANG_ARGS``         ``--no-implicit-memories``       Shift registers stay flops, see below
 ``SYNTH_HIERARCHICAL``       1 for ``vgm_texel_cache``        One ABC run per large submodule, see below
 ``SYNTH_MINIMUM_KEEP_SIZE``  1,000 for the same               Submodules kept, in NAND2 equivalents
-``ABC_AREA``                 1 for ``vgm_coord_gen``          One mapping pass instead of five, see below
+``ABC_AREA``                 1 for ``vgm_coord_gen``, cache   One mapping pass instead of five, see below
 ``CORNER``, ``CORNERS``      ``WC``, ``WC BC``                Setup at SS, hold at FF
 ``WC_LIB_FILES``             SS cells and macros
 ``BC_LIB_FILES``             FF cells and macros
@@ -150,8 +150,9 @@ than its input. The texel cache is therefore synthesized hierarchically
 equivalents keeps its own module and ABC run, smaller ones are flattened into
 their parent, and the netlist keeps the hierarchy. The coordinate generator
 runs flat, because its hierarchical run stops with a segmentation fault in
-Yosys. It is mapped with the flow's area script (``VGM_ABC_AREA``), because
-the speed script repeats resynthesis and mapping five times. The tag stage of
+Yosys. It and the texel cache are mapped with the flow's area script
+(``VGM_ABC_AREA``), because the speed script repeats resynthesis and mapping
+five times. The tag stage of
 the cache is now the largest single ABC input of the design (section 5.3).
 
 The previous release was synthesized both ways, and the results are compared
@@ -308,7 +309,9 @@ the worst setup slack at the slow corner with ideal clocks and without wire
 load. A design without a finished run has no figures. The timing unit and the
 coordinate generator changed after that commit and were synthesized again by
 their own targets, so their rows give the later commit, whose RTL is the
-release's.
+release's. The texel cache finished only in a later run with the area script
+(section 5.3). Its RTL changed after 3a9ea7f only in a report that a
+performance build prints.
 
 ===================  ==============================  ========  ============  =======  ======  ==========
 Design               Make target                     Commit    Cells         Flops    Macros  Slack (ps)
@@ -318,7 +321,7 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_axi_rd``       ``make syn-vgm_axi_rd``         fa6744d   2,208         321      0       677.4
 ``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     fa6744d   4,912         721      8       1,070.4
 ``vgm_coord_gen``    ``make syn-vgm_coord_gen``      4dbb19a   521,196       53,067   0       868.2
-``vgm_texel_cache``  ``make syn-vgm_texel_cache``    fa6744d   not finished
+``vgm_texel_cache``  ``make syn-vgm_texel_cache``    3a9ea7f   755,675       66,108   216     506.0
 ``vgm_filter``       ``make syn-vgm_filter``         fa6744d   58,253        1,757    0       1,450.5
 ``vgm_line_buffer``  ``make syn-vgm_line_buffer``    fa6744d   7,017         1,149    24      693.3
 ``vgm_slice_enc``    ``make syn-vgm_slice_enc``      fa6744d   24,485        3,079    4       1,076.0
@@ -436,7 +439,9 @@ machine. The same script had mapped the whole tag stage of the previous
 release in 6 minutes. In ``make syn-vgm_texel_cache`` with the area script
 (``VGM_ABC_AREA=vgm_texel_cache``), ABC ran 56 minutes on the tag stage, grew
 to 8.0 GB and was killed when the machine ran out of memory. The Yosys steps before ABC also take 12 minutes for the
-tag stage alone, 60% of them in ``opt_expr`` and ``opt_clean``.
+tag stage alone, 60% of them in ``opt_expr`` and ``opt_clean``. A third run
+with the area script on commit 3a9ea7f, with more memory free, finished in 64
+minutes at a peak of 8.0 GB. Its result is in section 5.1.
 
 5.4 Place and Route
 -------------------
