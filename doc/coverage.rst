@@ -136,9 +136,9 @@ exclusions of section 4. The ``top`` row holds ``vgm_lsr_top.sv``.
 Unit         Lines hit        Lines     Branches hit     Branches
 ===========  ===============  ========  ===============  ========
 axi          49 / 49          100.0%    44 / 44          100.0%
-cache        965 / 969        99.6%     660 / 674        97.9%
+cache        985 / 989        99.6%     675 / 689        98.0%
 common       35 / 36          97.2%     36 / 38          94.7%
-coord        1062 / 1070      99.3%     1015 / 1027      98.8%
+coord        1095 / 1103      99.3%     1055 / 1067      98.9%
 enc          524 / 525        99.8%     459 / 467        98.3%
 filter       109 / 109        100.0%    62 / 62          100.0%
 linebuf      117 / 117        100.0%    110 / 110        100.0%
@@ -146,9 +146,9 @@ mesh         143 / 143        100.0%    138 / 138        100.0%
 packer       174 / 174        100.0%    140 / 140        100.0%
 pose         175 / 175        100.0%    152 / 152        100.0%
 regs         253 / 258        98.1%     191 / 191        100.0%
-timing       237 / 237        100.0%    204 / 204        100.0%
+timing       329 / 329        100.0%    284 / 284        100.0%
 top          4 / 4            100.0%    0 / 0            n/a
-**Total**    3847 / 3866      99.5%     3211 / 3247      98.9%
+**Total**    3992 / 4011      99.5%     3346 / 3382      98.9%
 ===========  ===============  ========  ===============  ========
 
 Both targets are met in every unit.
@@ -241,15 +241,15 @@ Instance                    Unit                     Event                      
 ==========================  =======================  ==============================================  ========
 ``u_cover_pose_late``       ``vgm_pose``             Pose accepted for the band issued in that           2321
                                                      cycle, so rejected as late
-``u_cover_flip_taken``      ``vgm_timing``           Armed flip taken at its band                         275
+``u_cover_flip_taken``      ``vgm_timing``           Armed flip taken at its band                         548
 ``u_cover_mesh_error_row``  ``vgm_mesh_fetch``       Row with a read error read by the coordinate        2721
                                                      generator
-``u_cover_split_pair``      ``vgm_cache_window``     Window accepted that is not the last of its         4713
+``u_cover_split_pair``      ``vgm_cache_window``     Window accepted that is not the last of its         4588
                                                      pixel pair
-``u_cover_mshr_exhausted``  ``vgm_cache_mshr``       No MSHR free                                      295022
-``u_cover_queue_full``      ``vgm_cache_queue``      Request queue holding 512 entries               10473753
-``u_cover_copy_above``      ``vgm_line_buffer``      Slot issued as a copy-above line                    2634
-``u_cover_rate_no_room``    ``vgm_enc_rate_buffer``  Rate buffer without room for a chunk             4859366
+``u_cover_mshr_exhausted``  ``vgm_cache_mshr``       No MSHR free                                      273588
+``u_cover_queue_full``      ``vgm_cache_queue``      Request queue holding 512 entries               11588846
+``u_cover_copy_above``      ``vgm_line_buffer``      Slot issued as a copy-above line                    2633
+``u_cover_rate_no_room``    ``vgm_enc_rate_buffer``  Rate buffer without room for a chunk             4857464
 ==========================  =======================  ==============================================  ========
 
 All eight cover points are hit. A hit is a cycle in which the event holds.
@@ -266,12 +266,11 @@ exclusion. Expression, toggle and FSM-arc coverage are not measured. Two arms
 of the same name on one source line are counted as one, because the lcov output
 of ``verilator_coverage`` tells them apart by line and name only.
 
-``make coverage JOBS=2`` took 71 min 24 s on a shared 8-core host under a load of
-about 10 to 20 from other work. The top-level run took 4,277 s of it. Its
-build took 1,024 s by Verilator's report (61 s to verilate and 952 s to
-compile at two jobs), and its 22 tests took 59 to 1,133 s each, two at a time.
-The unit runs finished alongside it, the texel cache's in 1,211 s. The merge
-and report take about 9 s.
+``make coverage JOBS=2`` took about 68 minutes on a shared 8-core host under a
+load of about 10 from other work. The top-level run took 3,949 s of it, about
+1,000 s of which is its build (verilating and compiling at two jobs), and its
+24 tests ran two at a time. The unit runs finished alongside it, the texel
+cache's in 1,313 s. The merge and report take about 9 s.
 
 The top-level build was also timed alone with ``make coverage-run-top
 JOBS=2``, before and after the options of section 2, on the same host. Before,
