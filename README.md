@@ -35,8 +35,8 @@ in the ASAP7 reference flow.
 
 ## Features
 
-The table below lists what this release holds. Every item is built; the
-known-issues list says where a target is missed or a run was not made.
+The table below lists what this release holds. Every item but one is built;
+the known-issues list says where a target is missed or a run was not made.
 
 | Feature | State |
 |---|---|
@@ -49,6 +49,7 @@ known-issues list says where a target is missed or a run was not made.
 | Prefetch trace of 16-pixel segments per channel, lookahead lines ahead and for an armed flip | built |
 | Texel cache, 4,096 shared tags, three channel arrays (240 KiB), three channel windows per pair, 64 pooled MSHRs | built |
 | Lookahead and flip prefetch with pins, tile poisoning | built |
+| Warm-up of band 0 at a raster start | not built (known issues) |
 | Bilinear filter per channel window with clamp and border modes | built |
 | Line buffer with deadline check, copy-above on a miss, stale-pair discard | built |
 | Slice encoder: YCoCg-R, MED, adaptive quantizer, predicted, midpoint and flat modes, VLC, rate control | built |
@@ -78,6 +79,7 @@ in the table below.
 | `make model` | Murphi models of the texel cache (not in CI) |
 | `make perf` | Full-size run (not in CI) |
 | `make synth` | ASAP7 synthesis and timing per unit and of the top (not in CI) |
+| `make syn-through` | Lists every unit output that a unit input reaches without a flop (not in CI) |
 | `make pnr` | Place and route of one unit through the OpenROAD flow (not in CI) |
 
 The interface is specified in `doc/interface.rst`, the review findings and
@@ -100,18 +102,21 @@ the requirements.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Both panel streams against the model, 23 top-level tests, 1 to 12 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
+| Both panel streams against the model, 24 top-level tests, 1 to 12 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
 | Model decoder on the design's streams, every top-level test | encoder reconstruction | 0 decoder desyncs | `make test-top` |
-| Random reconfigurations in operation, commits, flips, mesh swaps, rate, border and refresh changes | 0 torn frames, 0 desyncs | 100 changes: 0 and 0; 500 changes: 1 torn frame (missed) | `make top-run-reconfig`, `RECONFIGS=500` |
+| Random reconfigurations in operation, commits, flips, mesh swaps, rate, border and refresh changes | 0 torn frames, 0 desyncs | 100 changes: 0 and 0; 500 changes: 0 and 0 (6,314,091 cycles, 30 minutes) | `make top-run-reconfig`, `RECONFIGS=500` |
+| Flip band with FLIP_LEAD + JOB_LEAD above and below the blanking, armed across the window after a rollover | interface specification, section 8.4 | every FLIP_STATUS and flip band as predicted | `make test-top` (`flip_window`), `make test-timing` |
+| Raster start after the enabling COMMIT | the next cycle (section 8.1) | exact, band 0 at +0 cycles from the predicted raster | `make test-top`, `make test-ctrl` |
 | Fixed-point warp model against the double-precision model, 7 images of 2.56 M components | 99.9% within 1 LSB, never over 2 | 100% at 0 LSB | `make test-model` |
-| Coordinate generator against exact rational arithmetic, 704,532 coordinates, interpolated homographies | correctly rounded | all exact | `make test-coord` |
+| Coordinate generator against exact rational arithmetic, 828,318 coordinates, interpolated homographies, every field at the end of its format | correctly rounded | all exact | `make test-coord` |
 | Coordinate generator throughput without backpressure, up to 2160 wide | 1 pair per clock | 1.0000 pairs per clock | `make test-coord` |
-| Prefetch trace, 14,138 segments of 16 pixels | every footprint inside its range | all inside, ranges 1.3 to 1.6 times the exact tile count | `make test-coord` |
+| Prefetch trace, 16,428 segments of 16 pixels | every footprint inside its range | all inside | `make test-coord` |
 | Texel cache hits at every request-queue occupancy (DR-9) | 1 pair per clock | 1.000 clocks per pair | `make test-cache` |
 | Texel cache hits, red-to-blue separation 0, 4, 16 and 32 texels, 0 and 20 degrees | 1 request per pair | 1.000 clocks per pair each | `make test-cache` |
-| Texel cache, 2160-wide lines from cold, latency 100 to 600, 0 and 20 degrees | at most 1.15 clocks per pair | 2.035 and 1.446 without prefetch, 2.039 and 1.455 with it (missed) | `make test-cache` |
-| Texel cache, 32 lines paced at 1,665 cycles, from line 12, 0 and 20 degrees, with prefetch | at most 1.15 clocks per pair | 1.839 and 1.161 (missed) | `make test-cache` |
-| Lookahead probes per 2160-wide line, unrotated, 20 degrees with 16 texels of chromatic offset | a few hundred (architecture budget) | 207.7 mean (675 on a new tile row), 397 | `make test-prefetch` |
+| Texel cache, a frame start: lines 0 to 3 probed in a 62-line blanking, then 32 lines paced at 1,665 cycles, 0 and 20 degrees | at most 1.15 clocks per pair from line 0 | 1.019 and 1.054 | `make test-cache` (`cache_pf_frame_start_*`) |
+| Texel cache, 32 lines paced at 1,665 cycles from an empty cache, measured from line 12, 0 and 20 degrees | at most 1.15 clocks per pair | 1.277 (missed) and 1.082 | `make test-cache` (`cache_pf_perf_steady_*`) |
+| Texel cache, 2160-wide lines from an empty cache, latency 100 to 600, 0 and 20 degrees, with prefetch | at most 1.15 clocks per pair | 1.715 and 1.488 (missed) | `make test-cache` (`cache_pf_perf_rot*`) |
+| Lookahead probes per 2160-wide line, unrotated, 20 degrees with 16 texels of chromatic offset | a few hundred (architecture budget) | 207.7 mean (675 on a new tile row), 396.8 | `make test-prefetch` |
 | Slice encoder against the model encoder, every mode and coded qp, W 64 and 540, both rates | bit for bit | 0 differences in 39,996 groups | `make test-enc` |
 | Slice encoder loop and chunk completion | 1 pixel per 2 cycles per slice | held, chunk complete at most 22 cycles after the last pixel | `make test-enc` |
 | Chunk size on adversarial content (noise, extremes, noise beside flat) | never over bpp x W | never over | `make test-enc`, `make test-model` |
@@ -119,68 +124,81 @@ the requirements.
 | Codec PSNR, the same set at full slice width (W 540) | 40 dB at 8 bpp, 46 dB at 10 bpp | 54.45 dB and 58.29 dB | `make psnr` |
 | Encode slot to the last chunk of a line | none at 256x256 | 196 cycles | `make test-top` (`e2e`) |
 | Packer stall with no dropped chunk | at least two frames | 3.0 frames held, 8 and 10 frames drop whole frames | `make test-packer` |
-| Full size, 8 lines, both eyes, latency 100 to 600, 10% backpressure | no missed line, 1.15 clocks per pair | no assertion; eye 0 missed 9 of 9 lines at 3.425 clocks per pair, eye 1 3 of 8 at 1.332 (missed) | `make perf PERF_STATS=1 PERF_LINES=8` |
-| Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
-| RTL line and branch coverage over every RTL test | 90% | no figure: the run was stopped unfinished (known issues) | `make coverage` |
+| Full size, two frames, both eyes, head path up to 20 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, a flip per frame per eye | no missed line | eye 0 missed 3,019 of 4,320 lines, eye 1 2,974 (missed); 0 torn frames, 0 decoder desyncs (7,399,159 cycles, 36 minutes) | `make perf PERF_STATS=1` |
+| The same run, clocks per pair in the cache | at most 1.15 | 1.703 and 1.701 (missed) | `make perf PERF_STATS=1` |
+| The same run, fills and prefetch probes per line, peak MSHRs, R beats per cycle per eye | reported | 280.2 and 280.9 fills, 141.1 and 141.6 probes, 64 of 64, 0.332 and 0.333 | `make perf PERF_STATS=1` |
+| The same run, flip warm-up from the new buffer's first pose | the flip band's first L + 1 lines in time | 9.5 lines, first pose 49,614 to 65,268 cycles after arming; the first 4 lines missed on all 4 flips (missed) | `make perf PERF_STATS=1` |
+| The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,926 and 3,998 cycles worst, over the 11 and 12 such lines that were coded | `make perf PERF_STATS=1` |
+| Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 28 killed, 2 waived as equivalent (M33, M36); one timing row redrawn where its line was rewritten | `make mutants` |
+| RTL line and branch coverage over every RTL test | 90% | 99.5% of lines (3,992 of 4,011), 98.9% of branches (3,346 of 3,382), all 8 cover points hit | `make coverage` |
 | MSHR file: no fill lost or duplicated, at 4 and 8 MSHRs | proved | proved by k-induction | `make formal` |
 | Rate buffer bounds of the one-port writer, at 8 words and at the real 256 words | proved | proved by k-induction | `make formal` |
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
 | EPOCH counts applied commits, one AXI burst per ARID | proved | proved, full size | `make formal` |
 | Every proof against its broken copies, 20 copies | each copy fails | all 20 fail | `make formal-broken` |
 | Murphi models of the cache, messages and tag-stage pipeline | no violation, drains | 181,628 and 593,801 states, pass | `make model` |
-| Slow-corner setup slack before placement, 10 of 11 units of this release | at least 0 at 3.0 ns | worst 444.0 ps (`vgm_timing`), texel cache and top not finished | `make syn-<unit>` |
-| Slow-corner setup slack, every unit and the whole top of the previous release | at least 0 at 3.0 ns | worst 365.1 ps, paths between units at least 758.7 ps | `make synth` |
+| Slow-corner setup slack before placement, every unit of this release | at least 0 at 3.0 ns | worst 312.0 ps (`vgm_timing`), texel cache 506.0 ps (755,675 cells, 66,108 flops, 216 macros) | `make syn-<unit>` |
+| Slow-corner setup slack of the whole top, paths between units included | at least 0 at 3.0 ns | not finished when this release was made, no figure | `make syn-vgm_lsr_top` |
+| Coordinate generator per eye, flat | no larger than the rest of the eye | 521,196 cells and 53,067 flops, against 941,210 standard cells for the other units of an eye, 755,459 of them in the texel cache | `make syn-vgm_coord_gen`, `make syn-<unit>` |
 
 ## Known issues
 
-- Full-size operation misses lines (`make perf PERF_STATS=1 PERF_LINES=8`):
-  eye 0 misses every line at 3.4 clocks per pair and eye 1 three of eight at
-  1.3. A 40-line run of the same build missed 40 and 26 lines at 4.07 and 1.74
-  clocks per pair with all 64 MSHRs busy. The cycles counted exclude those
-  blocked by the line buffer, so the texel cache is refusing pairs. The cause is
-  not diagnosed.
-- The full 500 random reconfigurations (`make top-run-reconfig RECONFIGS=500`,
-  about 30 minutes) tear one frame: eye 0's frame 28 differs from the model
-  from line 0 over 211 chunks, and the decoder follows the design's stream.
-  The 100-reconfiguration CI case passes. The cause is a timing-unit fault: a
-  flip armed after a rollover but before the blanking's band schedule is
-  loaded is given band 0, although band 0 issues less than FLIP_LEAD cycles
-  later and the interface specification, section 8.4, gives band 1. It occurs
-  only when FLIP_LEAD + JOB_LEAD exceeds the blanking time (FLIP_LEAD 20,954
-  and a flip 6,979 cycles after the rollover in that run). The fix needs the
-  next frame's shadow schedule before its load and is not built.
-- The texel cache misses the 1.15 clocks-per-pair target on cold full-width
-  lines (2.035 at 0 degrees, 1.446 at 20 degrees, `make test-cache`), and
-  prefetch does not improve it there. Probes get MSHRs only above the demand
-  reserve, demand keeps nearly all of them busy, and the engine falls behind
-  the pixel path, so many probes fetch tiles of lines already passed (8,697 of
-  16,359 fills in the 20-degree run). Skipping trace lines that the data stage
-  has passed is the likely fix and is not built.
-- A flip's first traced line costs 1,843 to 3,227 probes at 20 degrees
+- Full-size operation misses most lines. The two-frame run (`make perf
+  PERF_STATS=1`) missed 3,019 and 2,974 of 4,320 lines at 1.703 and 1.701
+  clocks per pair, with all 64 MSHRs busy, and missed the first four lines of
+  every flip band. Two causes are known. A raster start is cold: nothing is
+  traced or probed in the blanking before band 0, because the trace starts only
+  with band 0's job and never traces the line the pixel path is on, and the
+  cache drops lookahead probes until its first pair gives it a buffer number
+  (doc/cache_protocol.rst, section 2.4). The architecture warms band 0 at every
+  rollover, and a raster start is one. Once the pixel path is behind, it never
+  idles again, because each missed line is cut at its deadline, so every MSHR
+  stays busy with demand fills (230 to 280 per line against 5 to 90 probe
+  fills) and the trace falls behind the pixel path. The design makes about 0.4
+  fills per pair where the architecture budgets about 0.21, and the cause is
+  not found. At a normal rollover, lines 0 to 2 of the next frame are traced
+  during the last band, but line 3 waits for band 0's job.
+- The texel cache from an empty state misses 1.15 clocks per pair: 1.277 at 0
+  degrees for 32 paced lines measured from line 12, and 1.715 and 1.488 for
+  full-width lines (`make test-cache`). Fifteen lines from empty need about
+  4,050 fills, which 64 MSHRs at a 362-cycle mean hold cannot deliver at more
+  than one pair per 1.41 clocks. Started as a frame start, with lines 0 to 3
+  probed in the blanking, the same cache gives 1.019 and 1.054.
+- The commit-to-last-chunk figure of the full-size run covers only the 11 and
+  12 late-pose bands whose first line was coded; the others were missed.
+- A flip's first traced line costs 1,843 to 3,899 probes at 20 degrees
   (`make test-prefetch`), above the 700 to 1,400 tiles of the architecture's
-  warm-up budget, because segment ranges over-cover rotated footprints.
-- No two-frame full-size run was made, so zero missed lines over two frames,
-  fills per line and port use over a frame, the flip warm-up and the
-  5,000-cycle commit-to-last-chunk latency are not measured.
-- Synthesis of this release is incomplete. Ten units meet 3.0 ns
-  (`make syn-<unit>`, worst 444.0 ps), but the texel cache's run had not
-  finished when this release was made, so the top level of this release has
-  no timing and its paths between units are untimed. The hierarchical run of
-  the coordinate generator stopped with a segmentation fault in Yosys, so it
-  was synthesized flat (591,530 cells, 908.7 ps). The previous release's
-  units and top met timing (doc/physical.rst, section 5.1).
-- `make coverage` was started at the end of this release's work and stopped
-  unfinished: the unit runs completed, but the coverage build of the top-level
-  testbench was still compiling after 50 minutes. No coverage figure is given
-  for this release. The previous release measured 99.8% of lines and 99.1% of
-  branches.
-- The coordinate generator is larger than the rest of an eye's standard-cell
-  logic: 591,530 cells and 58,411 flops (`make syn-vgm_coord_gen`, flat)
-  against about 404,000 cells for the other units of an eye. The flops fell by about
-  7,600, but the 36-bit line homographies and the trace hardware added cells.
-- An eye's raster starts in the second cycle after the COMMIT that enables it,
-  one cycle later than the interface specification, section 8.1, says. The
-  top-level tests allow the offset.
+  warm-up budget, because segment ranges cover about 1.7 times the tiles a
+  rotated line touches. Eight-pixel segments raise the tile count instead
+  (16% more at 20 degrees, `make test-coord`).
+- The texel cache synthesizes only with the area script: the speed-script run
+  was stopped after 57 minutes in ABC on the tag stage, and an area-script run
+  was killed for memory at 8 GB there when other runs shared the machine. The
+  run that finished took 64 minutes and 8.0 GB (doc/physical.rst, section
+  5.3). The cache has 755,675 cells where the previous release's had about
+  320,000. A generic Yosys count gives the tag stage 479,918 cells, 80% of the
+  cache, mostly read multiplexers of the per-line state held in flops and an
+  update built once per set. The tag stage must shrink.
+- The top-level timing run (`make syn-vgm_lsr_top`, OpenSTA over every unit
+  netlist) had not finished when this release was made, so it gives no
+  figure. Timed by hand with OpenSTA and a ports-only stand-in for the texel
+  cache, the paths between units other than the cache's met 3.0 ns by at least
+  523.2 ps (doc/physical.rst, section 5.2); no make target gives that figure.
+- The coordinate generator (521,196 cells, 53,067 flops, `make
+  syn-vgm_coord_gen`) is smaller than the rest of an eye only because the
+  texel cache grew. Against the previous release's cache, about 404,000 cells
+  for the other units of an eye, it would be larger. The largest remaining part
+  is the exact midpoint test, twelve 25 x 80 bit products, which about 60% of
+  coordinates need.
+- A flip armed in an eye's start cycle or the 16 cycles after it is given band
+  0 of the first frame, because the band schedule is not loaded yet.
+- The flip band past a rollover is searched among that frame's bands 0 to 6
+  only, so FLIP_LEAD is limited as the interface specification, section 8.4,
+  states. The timing checker flags an arming outside that range.
+- `make pnr` of `vgm_regs` stopped in detailed routing (80% of the first
+  iteration after 43 minutes), so there is no post-route slack or DRC count.
+  After global routing setup slack was 990.9 ps and hold 14.0 ps. The ASAP7
+  macro Liberty files are typical-corner only.
 - The prefetch trace is guaranteed to contain every footprint only while w' is
   at least 1/4 at both segment ends. A flip trace starts only once the flip
   band is less than 64 lines ahead of the pixel path, because its mesh rows
@@ -194,6 +212,13 @@ the requirements.
   models written by the designer of the unit, so they are not independent. The
   top-level predictor, written from the specification alone, covers the same
   rules except the prefetch engine's, which no top-level figure checks yet.
+- The cache's flip-probe case now allows one fill for a tile whose probe the
+  tag stage dropped for lack of a legal way, since probes share demand cycles.
+  It checks less than before.
+- The Murphi pipeline model was left as it was when probes began to share
+  demand cycles through a free tag read copy, because it already lets a request
+  and a probe enter in the same cycle. It leaves out flips, poison, the third
+  channel and two-beat fills, which the message model covers.
 - In the codec test set, `grain_scene` is impulse noise (lavfi's geq wraps
   instead of clipping, 14.7 to 21.5 dB) and the grain and noise items carry no
   chroma noise. The set was kept as fixed. Rate control never codes a group at
@@ -202,17 +227,22 @@ the requirements.
   that the assignment truncates back to the same bits. M36 was proved
   equivalent with Yosys's equivalence passes. M33 is argued from the
   declarations only, because slang rejects its out-of-range select.
-- The Murphi pipeline model leaves out flips, poison, the third channel and
-  two-beat fills. The message model covers them.
 - The MSHR proof runs at 4 and 8 MSHRs, not at 64. The EPOCH proof relies on
   invariants that name register-block internals, so those invariants are not
   run against the broken copies. The MSHR properties of distinct free-list
   entries and one fill request per allocation have no concurrent SVA twin.
-- The `put_bits`/`get_bits` and configuration helpers are still repeated
-  across the unit testbenches, and the trace's vertex transform repeats code
-  of the cell setup. Neither was folded into a shared piece.
-- `make pnr` was not rerun for this release. Reset release and the ready
-  gating by reset are timed only in layout, and the ASAP7 macro Liberty files
-  are typical-corner only.
+- The bit-field and configuration helpers of the unit testbenches are in
+  `dv/common/tb_common.h`. The trace segment, mesh beat and mesh vertex layouts
+  are still set at named offsets in the coordinate and mesh testbenches, and the
+  case readers are still repeated across the unit testbenches.
+- `make coord-trace-seg8`, the 8-pixel trace variant outside `make test`, fails
+  one check (`trace last segment`). It failed the same way before this
+  release's testbench changes; the cause is not investigated.
+- Coverage leaves 55 points not hit. Ten of them have no known cause:
+  look-behind tag wrap and a state default in the prefetch trace, a chunk whose
+  first field is its last in the bit packer, the qp clamp at QP_MAX in rate
+  control, and the register block's word reset.
 - Verilator 5.052 does not count an `if` arm that ends in a `return` inside a
   function, so the branch coverage figure is a lower bound.
+- A performance build of the texel cache prints a report line per output line
+  and per trace line.
