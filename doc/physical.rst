@@ -327,14 +327,15 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_slice_enc``    ``make syn-vgm_slice_enc``      fa6744d   24,485        3,079    4       1,076.0
 ``vgm_packer``       ``make syn-vgm_packer``         fa6744d   8,388         1,006    0       733.9
 ``vgm_regs``         ``make syn-vgm_regs``           fa6744d   15,706        2,715    0       1,319.1
-``vgm_lsr_top``      ``make syn-vgm_lsr_top``        fa6744d   not run
+``vgm_lsr_top``      ``make syn-vgm_lsr_top``        3a9ea7f   not finished
 ===================  ==============================  ========  ============  =======  ======  ==========
 
 Every finished unit meets 3,000 ps. The worst, 312.0 ps in ``vgm_timing``,
 runs from the configuration input to ``timing_vblank_tag`` and uses both
-port budgets of section 3. The texel cache has no finished run of this
-release, so ``make syn-vgm_lsr_top`` stopped with ``units_missing`` and the
-top level was not timed as a whole.
+port budgets of section 3. In the run on fa6744d the texel cache did not
+finish, so ``make syn-vgm_lsr_top`` stopped with ``units_missing``. A later
+run on 3a9ea7f, linking the netlists of this table, had not finished its
+timing when this release was made, so the top level has no figure.
 
 5.2 Paths Between Units
 -----------------------
