@@ -55,16 +55,23 @@ Homography rotation_homography(double degrees, double cx, double cy) {
   return perspective_homography(degrees, cx, cy, 0.0, 0.0);
 }
 
+Homography shifted_homography(double degrees, double cx, double cy, double p20, double p21, double shift_x,
+                              double shift_y) {
+  double m[9];
+  homography_to_real(perspective_homography(degrees, cx, cy, p20, p21), m);
+  m[2] += shift_x;
+  m[5] += shift_y;
+  return homography_from_real(m);
+}
+
 Homography random_homography(std::mt19937_64& random, double max_degrees, double max_shift,
                              double max_perspective, double cx, double cy) {
   double degrees = uniform(random, -max_degrees, max_degrees);
   double p20 = uniform(random, -max_perspective, max_perspective);
   double p21 = uniform(random, -max_perspective, max_perspective);
-  double m[9];
-  homography_to_real(perspective_homography(degrees, cx, cy, p20, p21), m);
-  m[2] += uniform(random, -max_shift, max_shift);
-  m[5] += uniform(random, -max_shift, max_shift);
-  return homography_from_real(m);
+  double shift_x = uniform(random, -max_shift, max_shift);
+  double shift_y = uniform(random, -max_shift, max_shift);
+  return shifted_homography(degrees, cx, cy, p20, p21, shift_x, shift_y);
 }
 
 // -----------------------------------------------------------------------------

@@ -25,6 +25,10 @@ Homography rotation_homography(double degrees, double cx, double cy);
 // set so that w' = 1 at the center.
 Homography perspective_homography(double degrees, double cx, double cy, double p20, double p21);
 
+// Perspective homography moved by (shift_x, shift_y) texels
+Homography shifted_homography(double degrees, double cx, double cy, double p20, double p21, double shift_x,
+                              double shift_y);
+
 // Rotation in [-max_degrees, max_degrees], translation in [-max_shift,
 // max_shift] texels and perspective terms in [-max_perspective, max_perspective]
 Homography random_homography(std::mt19937_64& random, double max_degrees, double max_shift,

@@ -1021,13 +1021,7 @@ struct HeadPath {
     std::array<double, 5> at = found->second;
     if (late) at[0] = step(at[0], plan.max_degrees, per_band);
 
-    double m[9];
-    vgm::homography_to_real(vgm::perspective_homography(at[0], setup.src_width / 2.0, setup.src_height / 2.0, at[3],
-                                                        at[4]),
-                            m);
-    m[2] += at[1];
-    m[5] += at[2];
-    return vgm::homography_from_real(m);
+    return vgm::shifted_homography(at[0], setup.src_width / 2.0, setup.src_height / 2.0, at[3], at[4], at[1], at[2]);
   }
 };
 
