@@ -42,3 +42,19 @@ test-model: $(MODEL_TEST_BINS)
 	echo "PASS test-model"
 
 model-selftest: test-model
+
+# -----------------------------------------------------------------------------
+# Texel cache fill model on the full-size scenario, outside CI
+# -----------------------------------------------------------------------------
+FILL_MODEL_BIN  := $(MODEL_BUILD)/cache_fill_model
+FILL_MODEL_CASE := dv/tests/cases/top_perf.txt
+FILL_MODEL_ARGS ?=
+
+.PHONY: perf-model
+
+$(FILL_MODEL_BIN): $(MODEL_DIR)/tests/cache_fill_model.cpp $(MODEL_LIB)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_LIB) -o $@
+
+# Prints the fill table and writes every line's figures to a CSV file
+perf-model: $(FILL_MODEL_BIN)
+	$(FILL_MODEL_BIN) --case $(FILL_MODEL_CASE) --csv $(MODEL_BUILD)/cache_fill_model.csv $(FILL_MODEL_ARGS)

@@ -1,0 +1,345 @@
+// =============================================================================
+// model_cache_test.cpp : invariants of the texel cache fill model
+// =============================================================================
+#include <cstdio>
+#include <exception>
+#include <string>
+#include <vector>
+
+#include "model_check.h"
+#include "vgm_cache_model.h"
+#include "vgm_gen.h"
+#include "vgm_warp.h"
+
+using namespace vgm;
+
+namespace {
+
+CacheRequest single(uint32_t key, int channel = 0) {
+  CacheRequest request{};
+  request.tile[channel][0] = key;
+  request.count[channel]   = 1;
+  return request;
+}
+
+// Five tiles of bank 0, set 0, found through the index function
+std::vector<uint32_t> same_set_tiles(const CacheOrganization& organization, int count) {
+  std::vector<uint32_t> keys;
+  for (uint32_t key = 0; key < uint32_t(kTileKeys) && int(keys.size()) < count; ++key)
+    if (cache_bank(key) == 0 && cache_set(key, organization) == 0) keys.push_back(key);
+  return keys;
+}
+
+std::string text(long long value) { return std::to_string(value); }
+
+// -----------------------------------------------------------------------------
+// Directed cases
+// -----------------------------------------------------------------------------
+void index_cases(CheckLog& log) {
+  CacheOrganization folded, plain;
+  plain.fold = false;
+  // tx 37, ty 70: ty[4:1] 3 ^ tx[8:5] 1 = 2, tx[4:1] 2 ^ ty[8:5] 2 = 0
+  log.check(cache_set(tile_key(37, 70), folded) == 0x20, "folded set of tile (37, 70)",
+            text(cache_set(tile_key(37, 70), folded)));
+  log.check(cache_set(tile_key(37, 70), plain) == 0x32, "plain set of tile (37, 70)",
+            text(cache_set(tile_key(37, 70), plain)));
+  log.check(cache_bank(tile_key(37, 70)) == 1 && cache_bank(tile_key(4, 9)) == 2, "bank by tile parity");
+  // A walk down one tile column spreads over every set of its bank
+  std::vector<int> hits(256, 0);
+  for (int ty = 0; ty < 512; ty += 2) ++hits[size_t(cache_set(tile_key(6, ty), folded))];
+  int empty = 0;
+  for (int count : hits) empty += count == 0;
+  log.check(empty == 0, "column walk reaches every set", text(empty) + " sets empty");
+}
+
+void replacement_cases(CheckLog& log) {
+  CacheOrganization organization;
+  organization.queue_depth = 1;
+  std::vector<uint32_t> key = same_set_tiles(organization, 5);
+  if (!log.check(key.size() == 5, "five tiles in one set")) return;
+
+  // A B C D E A B C: E takes A's way, A then takes C's, B hits
+  SetCache set(organization);
+  LruCache lru(4);
+  int64_t  fills[kChannels] = {};
+  int      order[] = {0, 1, 2, 3, 4, 0, 1, 2};
+  int      lru_fills = 0;
+  for (int i : order) {
+    set.request(single(key[size_t(i)]), fills);
+    lru_fills += lru.access(key[size_t(i)]);
+  }
+  log.check(set.fills() == 7 && fills[0] == 7, "pseudo-LRU fills of A B C D E A B C", text(set.fills()));
+  log.check(set.holds(key[0]) && set.holds(key[1]) && set.holds(key[2]) && set.holds(key[4]) && !set.holds(key[3]),
+            "pseudo-LRU keeps A B C E");
+  log.check(lru_fills == 8 && lru.evictions() == 4, "fully associative LRU of 4 lines thrashes",
+            text(lru_fills));
+
+  // The victim skips a way that the same request hits, although pseudo-LRU
+  // points to it
+  SetCache exclude(organization);
+  for (int i = 0; i < 4; ++i) exclude.request(single(key[size_t(i)]), fills);
+  CacheRequest both{};
+  both.tile[0][0] = key[0];
+  both.count[0]   = 1;
+  both.tile[1][0] = key[4];
+  both.count[1]   = 1;
+  int64_t channel_fills[kChannels] = {};
+  exclude.request(both, channel_fills);
+  log.check(exclude.holds(key[0]) && exclude.holds(key[4]) && !exclude.holds(key[1]) && channel_fills[1] == 1 &&
+                channel_fills[0] == 0,
+            "victim excludes the way the request hits");
+
+  // Equal tiles of three channels allocate once, on red
+  SetCache merge(organization);
+  CacheRequest three{};
+  for (int k = 0; k < kChannels; ++k) {
+    three.tile[k][0] = key[0];
+    three.count[k]   = 1;
+  }
+  int64_t merged[kChannels] = {};
+  merge.request(three, merged);
+  log.check(merge.fills() == 1 && merged[0] == 1 && merged[1] == 0 && merged[2] == 0, "equal tiles merged on red");
+}
+
+void queue_cases(CheckLog& log) {
+  // Generation of one entry: E waits until A's entry leaves, then takes its way
+  CacheOrganization exact;
+  exact.queue_depth = 8;
+  exact.generation  = 1;
+  std::vector<uint32_t> key = same_set_tiles(exact, 5);
+  if (!log.check(key.size() == 5, "five tiles in one set, queue cases")) return;
+  int64_t  fills[kChannels] = {};
+  SetCache one(exact);
+  for (int i = 0; i < 5; ++i) one.request(single(key[size_t(i)]), fills);
+  log.check(one.stall_pops() == 1 && one.holds(key[4]) && !one.holds(key[0]) && one.queued_evictions() == 0,
+            "queued lines are not victims", "stall pops " + text(one.stall_pops()));
+
+  // Generation of four entries: A stays referenced until its whole generation left
+  CacheOrganization coarse = exact;
+  coarse.generation = 4;
+  SetCache four(coarse);
+  for (int i = 0; i < 5; ++i) four.request(single(key[size_t(i)]), fills);
+  log.check(four.stall_pops() == 4 && four.holds(key[4]), "a generation leaves as a whole",
+            "stall pops " + text(four.stall_pops()));
+
+  // A probe takes no referenced way and is dropped instead
+  SetCache probed(exact);
+  for (int i = 0; i < 4; ++i) probed.request(single(key[size_t(i)]), fills);
+  bool allocated = probed.probe(key[4]);
+  log.check(!allocated && probed.probe_drops() == 1 && !probed.holds(key[4]), "probe dropped without a legal way");
+  CacheOrganization open = exact;
+  open.queue_depth = 1;
+  SetCache later(open);
+  later.probe(key[0]);
+  int64_t demand[kChannels] = {};
+  later.request(single(key[0]), demand);
+  log.check(later.fills() == 1 && demand[0] == 0, "probed tile hits on demand");
+}
+
+void pair_cases(CheckLog& log) {
+  auto at = [](double u, double v) { return Coord{true, int32_t(u * 256), int32_t(v * 256)}; };
+  Coord        near0[3] = {at(10.5, 20.5), at(10.5, 20.5), at(10.5, 20.5)};
+  Coord        near1[3] = {at(11.7, 20.5), at(11.7, 20.5), at(11.7, 20.5)};
+  CacheRequest requests[2];
+  int          count = pair_requests(near0, near1, 320, 320, requests);
+  log.check(count == 1 && requests[0].count[1] == 2, "close footprints share one window",
+            text(count) + " requests, " + text(requests[0].count[1]) + " green tiles");
+  Coord far1[3] = {at(11.7, 20.5), at(19.0, 20.5), at(11.7, 20.5)};
+  count = pair_requests(near0, far1, 320, 320, requests);
+  log.check(count == 2 && requests[1].count[1] == 2 && requests[1].count[0] == 0 && requests[0].count[1] == 1 &&
+                requests[0].count[0] == 2,
+            "footprints over three tile columns split the pair");
+  Coord edge[3] = {at(-3.0, -3.0), at(400.0, 5.0), {false, 0, 0}};
+  count = pair_requests(edge, edge, 320, 320, requests);
+  log.check(count == 1 && requests[0].count[0] == 1 && requests[0].tile[0][0] == tile_key(0, 0) &&
+                requests[0].tile[1][0] == tile_key(79, 1) && requests[0].count[2] == 0,
+            "clamped and invalid footprints");
+}
+
+void lookahead_cases(CheckLog& log) {
+  // Footprint widened by one texel on each side, limited to the buffer
+  auto      at    = [](double u, double v) { return Coord{true, int32_t(u * 256), int32_t(v * 256)}; };
+  TileRange inner = trace_range(at(4.0, 8.5), at(14.0, 9.0), 320, 320);
+  log.check(inner.valid && inner.tx_lo == 0 && inner.tx_hi == 4 && inner.ty_lo == 1 && inner.ty_hi == 2,
+            "trace range widened by one texel",
+            text(inner.tx_lo) + ".." + text(inner.tx_hi) + ", " + text(inner.ty_lo) + ".." + text(inner.ty_hi));
+  TileRange edge = trace_range(at(-20.0, 318.9), at(330.0, 319.5), 320, 320);
+  log.check(edge.valid && edge.tx_lo == 0 && edge.tx_hi == 79 && edge.ty_lo == 79 && edge.ty_hi == 79,
+            "trace range limited to the buffer");
+  log.check(!trace_range(at(4.0, 8.5), Coord{false, 0, 0}, 320, 320).valid, "trace range of an invalid end point");
+
+  auto range = [](int lo, int hi) {
+    TileRange r;
+    r.valid = true;
+    r.tx_lo = lo;
+    r.tx_hi = hi;
+    r.ty_lo = 0;
+    r.ty_hi = 0;
+    return r;
+  };
+  LookaheadStore        store(2);
+  std::vector<uint32_t> probes;
+  store.segment(0, {range(0, 1), TileRange{}, TileRange{}}, true, probes);
+  log.check(probes == std::vector<uint32_t>{tile_key(0, 0), tile_key(1, 0)}, "restart line probed in full");
+  store.segment(1, {range(1, 2), TileRange{}, TileRange{}}, false, probes);
+  log.check(probes == std::vector<uint32_t>{tile_key(2, 0)}, "neighbour segment skips its chosen tiles");
+  store.segment(0, {range(0, 2), TileRange{}, range(0, 0)}, false, probes);
+  log.check(probes == std::vector<uint32_t>{tile_key(2, 0)}, "next line probes added tiles only");
+  store.segment(1, {range(2, 3), TileRange{}, TileRange{}}, false, probes);
+  log.check(probes == std::vector<uint32_t>{tile_key(3, 0)}, "previous range of the same segment");
+}
+
+// -----------------------------------------------------------------------------
+// Short scenario
+// -----------------------------------------------------------------------------
+struct FrameTotals {
+  LineFigures sum;
+  int64_t     outside_trace = 0;
+};
+
+FrameTotals run_frame(FillModel& model, const Mesh& mesh, const Homography& hom, int h_active, int v_active,
+                      int width, int height) {
+  FrameTotals totals;
+  LineHomography line_hom = LineHomography::from(hom);
+  auto coords_of = [&](int y) {
+    std::vector<Coord> coords(size_t(3 * h_active));
+    for (int x = 0; x < h_active; ++x)
+      for (int k = 0; k < kChannels; ++k) coords[size_t(3 * x + k)] = warp_coord(mesh, line_hom, x, y, k, 0x1000);
+    return coords;
+  };
+  Mesh padded = trace_mesh(mesh);
+  auto trace_of = [&](int y) {
+    int                        segments = h_active / kTraceSegment;
+    std::vector<SegmentRanges> trace(static_cast<size_t>(segments));
+    for (int s = 0; s < segments; ++s)
+      for (int k = 0; k < kChannels; ++k)
+        trace[size_t(s)][size_t(k)] =
+            trace_range(warp_coord(padded, line_hom, s * kTraceSegment, y, k, 0x1000),
+                        warp_coord(padded, line_hom, std::min((s + 1) * kTraceSegment, h_active), y, k, 0x1000),
+                        width, height);
+    return trace;
+  };
+
+  model.new_frame();
+  for (int y = 0; y < 3; ++y) {
+    LineFigures warm = model.trace_only(trace_of(y), y == 0);
+    totals.sum.probes += warm.probes;
+    totals.sum.probe_fills += warm.probe_fills;
+  }
+  for (int y = 0; y < v_active; ++y) {
+    std::vector<Coord>         coords = coords_of(y);
+    std::vector<SegmentRanges> own    = trace_of(y);
+    std::vector<SegmentRanges> ahead  = trace_of(std::min(y + 3, v_active - 1));
+    LineFigures                line   = model.line(coords, y + 3 < v_active ? &ahead : nullptr, false);
+
+    // Every footprint tile lies in its segment's trace range
+    for (int x = 0; x < h_active; x += 2) {
+      CacheRequest requests[2];
+      int          count = pair_requests(&coords[size_t(3 * x)], &coords[size_t(3 * x + 3)], width, height, requests);
+      for (int r = 0; r < count; ++r)
+        for (int k = 0; k < kChannels; ++k)
+          for (int i = 0; i < requests[r].count[k]; ++i) {
+            uint32_t key = requests[r].tile[k][i];
+            totals.outside_trace += !own[size_t(x / kTraceSegment)][size_t(k)].contains(tile_x(key), tile_y(key));
+          }
+    }
+
+    LineFigures& t = totals.sum;
+    t.pairs += line.pairs;
+    t.requests += line.requests;
+    for (int i = 0; i <= kChannels; ++i) {
+      t.touched[i] += line.touched[i];
+      t.fresh[i] += line.fresh[i];
+      t.lru_fills[i] += line.lru_fills[i];
+      t.set_fills[i] += line.set_fills[i];
+      t.demand_fills[i] += line.demand_fills[i];
+    }
+    t.probes += line.probes;
+    t.probe_fills += line.probe_fills;
+  }
+  return totals;
+}
+
+void check_caches(CheckLog& log, const std::string& name, const FillModel& model) {
+  for (const SetCache* cache : {&model.set_cache(), &model.prefetch_cache()}) {
+    std::string which = name + (cache == &model.set_cache() ? ", demand cache" : ", prefetch cache");
+    log.check(cache->queued_evictions() == 0, which + ": no queued line evicted", text(cache->queued_evictions()));
+    log.check(cache->duplicate_tiles() == 0 && cache->misplaced_tiles() == 0, which + ": each tile once, in its set");
+    log.check(cache->fills() == cache->evictions() + cache->resident() && cache->fills() == cache->tag_writes(),
+              which + ": every fill counted once",
+              text(cache->fills()) + " fills, " + text(cache->evictions()) + " evictions, " +
+                  text(cache->resident()) + " resident");
+  }
+  const LruCache& lru = model.lru_cache();
+  log.check(lru.fills() == lru.evictions() + lru.resident(), name + ": fully associative fills counted once");
+}
+
+void scenario_cases(CheckLog& log) {
+  // Rotated chromatic lens at the CI size
+  {
+    int               h_active = 256, v_active = 256, width = 320, height = 320;
+    Mesh              mesh = chromatic_mesh(h_active, v_active, width, height, 16.0 * width / 2700.0);
+    Homography        hom  = rotation_homography(20.0, width / 2.0, height / 2.0);
+    CacheOrganization organization;
+    FillModel         model(width, height, h_active, organization, 4096);
+    FrameTotals       totals = run_frame(model, mesh, hom, h_active, v_active, width, height);
+    const LineFigures& t     = totals.sum;
+    std::string        figures = text(t.fresh[kShared]) + " compulsory, " + text(t.lru_fills[kShared]) +
+                          " fully associative, " + text(t.set_fills[kShared]) + " set associative, " +
+                          text(t.prefetch_total()) + " with lookahead";
+    log.check(t.fresh[kShared] > 0 && t.pairs == int64_t(h_active / 2) * v_active, "20 degrees: pairs and tiles seen",
+              figures);
+    log.check(t.fresh[kShared] <= t.lru_fills[kShared], "20 degrees: compulsory <= fully associative");
+    log.check(t.fresh[kShared] <= t.set_fills[kShared], "20 degrees: compulsory <= set associative");
+    log.check(t.lru_fills[kShared] <= t.set_fills[kShared],
+              "20 degrees: fully associative <= set associative on this scenario");
+    log.check(t.fresh[kShared] <= t.demand_fills[kShared] + t.probe_fills,
+              "20 degrees: compulsory <= fills with lookahead");
+    bool sums = true;
+    for (const int64_t* values : {t.lru_fills, t.set_fills, t.demand_fills})
+      sums &= values[0] + values[1] + values[2] == values[kShared];
+    log.check(sums, "20 degrees: channel fills add up to the shared fills");
+    for (int k = 0; k < kChannels; ++k)
+      sums &= t.fresh[k] <= t.fresh[kShared] && t.touched[k] <= t.touched[kShared];
+    log.check(sums, "20 degrees: no channel touches more than the union");
+    log.check(totals.outside_trace == 0, "20 degrees: every footprint inside its trace range",
+              text(totals.outside_trace) + " tiles outside");
+    log.check(t.probes > 0 && t.probe_fills > 0, "20 degrees: lookahead probes and fills",
+              text(t.probes) + " probes, " + text(t.probe_fills) + " fills");
+    check_caches(log, "20 degrees", model);
+  }
+
+  // A source of 32 x 32 tiles gives every tile its own bank and set, so the
+  // specified organization fetches each tile exactly once
+  {
+    int               h_active = 256, v_active = 256, width = 128, height = 128;
+    Mesh              mesh = identity_mesh(h_active, v_active, 0.5);
+    Homography        hom  = rotation_homography(30.0, width / 2.0, height / 2.0);
+    CacheOrganization organization;
+    FillModel         model(width, height, h_active, organization, 4096);
+    FrameTotals       totals = run_frame(model, mesh, hom, h_active, v_active, width, height);
+    const LineFigures& t     = totals.sum;
+    log.check(t.fresh[kShared] > 512 && t.set_fills[kShared] == t.fresh[kShared] &&
+                  t.lru_fills[kShared] == t.fresh[kShared] && model.set_cache().stall_pops() == 0,
+              "one tile per set: fills equal compulsory",
+              text(t.fresh[kShared]) + " compulsory, " + text(t.set_fills[kShared]) + " set associative");
+    check_caches(log, "one tile per set", model);
+  }
+}
+
+}  // namespace
+
+int main() {
+  CheckLog log("model_cache");
+  try {
+    index_cases(log);
+    replacement_cases(log);
+    queue_cases(log);
+    pair_cases(log);
+    lookahead_cases(log);
+    scenario_cases(log);
+  } catch (const std::exception& error) {
+    log.check(false, "exception", error.what());
+  }
+  return log.finish();
+}

@@ -1,0 +1,457 @@
+// =============================================================================
+// vgm_cache_model.cpp : trace-driven texel cache fill model
+// =============================================================================
+#include "vgm_cache_model.h"
+
+#include <algorithm>
+#include <stdexcept>
+
+namespace vgm {
+
+namespace {
+
+int clamp_index(int value, int limit) { return std::min(std::max(value, 0), limit - 1); }
+
+// Tile span of one footprint, clamp mode
+struct Span {
+  bool valid = false;
+  int  tx_lo, tx_hi, ty_lo, ty_hi;
+};
+
+Span footprint_span(const Coord& coord, int width, int height) {
+  Span span;
+  if (!coord.valid) return span;
+  int x0 = coord.cu >> 8, y0 = coord.cv >> 8;
+  span.valid = true;
+  span.tx_lo = clamp_index(x0, width) >> 2;
+  span.tx_hi = clamp_index(x0 + 1, width) >> 2;
+  span.ty_lo = clamp_index(y0, height) >> 2;
+  span.ty_hi = clamp_index(y0 + 1, height) >> 2;
+  return span;
+}
+
+void add_span(CacheRequest& request, int channel, const Span& span) {
+  for (int ty = span.ty_lo; ty <= span.ty_hi; ++ty)
+    for (int tx = span.tx_lo; tx <= span.tx_hi; ++tx) {
+      uint32_t key = tile_key(tx, ty);
+      bool     known = false;
+      for (int i = 0; i < request.count[channel]; ++i) known |= request.tile[channel][i] == key;
+      if (!known) request.tile[channel][request.count[channel]++] = key;
+    }
+}
+
+}  // namespace
+
+// -----------------------------------------------------------------------------
+// Requests of a pair
+// -----------------------------------------------------------------------------
+int pair_requests(const Coord pixel0[kChannels], const Coord pixel1[kChannels], int width, int height,
+                  CacheRequest out[2]) {
+  Span spans[kChannels][2];
+  bool split = false;
+  for (int k = 0; k < kChannels; ++k) {
+    spans[k][0] = footprint_span(pixel0[k], width, height);
+    spans[k][1] = footprint_span(pixel1[k], width, height);
+    const Span& a = spans[k][0];
+    const Span& b = spans[k][1];
+    if (a.valid && b.valid) {
+      int origin_x = std::min(a.tx_lo, b.tx_lo), origin_y = std::min(a.ty_lo, b.ty_lo);
+      int far_x = std::max(a.tx_hi, b.tx_hi), far_y = std::max(a.ty_hi, b.ty_hi);
+      split |= far_x - origin_x > 1 || far_y - origin_y > 1;
+    }
+  }
+
+  for (int r = 0; r < 2; ++r)
+    for (int k = 0; k < kChannels; ++k) out[r].count[k] = 0;
+  for (int k = 0; k < kChannels; ++k) {
+    const Span& a = spans[k][0];
+    const Span& b = spans[k][1];
+    int         far_x = a.valid && b.valid ? std::max(a.tx_hi, b.tx_hi) - std::min(a.tx_lo, b.tx_lo) : 0;
+    int         far_y = a.valid && b.valid ? std::max(a.ty_hi, b.ty_hi) - std::min(a.ty_lo, b.ty_lo) : 0;
+    bool        two = far_x > 1 || far_y > 1;
+    if (a.valid) add_span(out[0], k, a);
+    if (b.valid) add_span(out[two ? 1 : 0], k, b);
+  }
+  return split ? 2 : 1;
+}
+
+// -----------------------------------------------------------------------------
+// Compulsory and fully associative
+// -----------------------------------------------------------------------------
+bool TileSeen::touch(uint32_t key) {
+  if (seen_[key] == epoch_) return false;
+  seen_[key] = epoch_;
+  return true;
+}
+
+LruCache::LruCache(int capacity)
+    : capacity_(capacity), previous_(kTileKeys, -1), next_(kTileKeys, -1), present_(kTileKeys, 0) {}
+
+void LruCache::unlink(uint32_t key) {
+  int32_t before = previous_[key], after = next_[key];
+  if (before >= 0) next_[before] = after; else head_ = after;
+  if (after >= 0) previous_[after] = before; else tail_ = before;
+}
+
+void LruCache::push_front(uint32_t key) {
+  previous_[key] = -1;
+  next_[key]     = head_;
+  if (head_ >= 0) previous_[head_] = int32_t(key); else tail_ = int32_t(key);
+  head_ = int32_t(key);
+}
+
+bool LruCache::access(uint32_t key) {
+  if (present_[key]) {
+    unlink(key);
+    push_front(key);
+    return false;
+  }
+  if (size_ == capacity_) {
+    uint32_t oldest = uint32_t(tail_);
+    unlink(oldest);
+    present_[oldest] = 0;
+    --size_;
+    ++evictions_;
+  }
+  present_[key] = 1;
+  push_front(key);
+  ++size_;
+  ++fills_;
+  return true;
+}
+
+// -----------------------------------------------------------------------------
+// Specified organization
+// -----------------------------------------------------------------------------
+int cache_bank(uint32_t key) { return (tile_y(key) & 1) << 1 | (tile_x(key) & 1); }
+
+int cache_set(uint32_t key, const CacheOrganization& organization) {
+  int tx = tile_x(key), ty = tile_y(key);
+  int high = (ty >> 1) & 15, low = (tx >> 1) & 15;
+  if (organization.fold) {
+    high ^= (tx >> 5) & 15;
+    low ^= (ty >> 5) & 15;
+  }
+  return high << 4 | low;
+}
+
+SetCache::SetCache(const CacheOrganization& organization)
+    : organization_(organization),
+      way_(size_t(4) * organization.sets * organization.ways),
+      plru_(size_t(4) * organization.sets, 0),
+      queue_count_(kTileKeys, 0) {
+  if (organization.sets != 256 || organization.ways != 4)
+    throw std::invalid_argument("SetCache: 256 sets of 4 ways per bank only");
+  if (organization.generation < 1) throw std::invalid_argument("SetCache: generation below 1");
+}
+
+int SetCache::slot_of(uint32_t key) const {
+  return cache_bank(key) * organization_.sets + cache_set(key, organization_);
+}
+
+// The last reference is compared by generation, as the tag stage keeps it, so
+// a line can stay referenced up to one generation after its entry has left.
+bool SetCache::referenced(const Way& way) const {
+  if (!way.valid || way.last < 0 || head_ >= next_sequence_) return false;
+  return way.last / organization_.generation >= head_ / organization_.generation;
+}
+
+// Tree pseudo-LRU over four ways. Bit 0 points to the victim half, bit 1 into
+// ways 0 and 1, bit 2 into ways 2 and 3. A pointer to a half without a
+// candidate is overruled.
+int SetCache::victim(int slot, uint32_t exclude) const {
+  const Way* ways = &way_[size_t(slot) * organization_.ways];
+  uint32_t   candidate = 0;
+  for (int w = 0; w < 4; ++w)
+    if (!(exclude >> w & 1) && !referenced(ways[w])) candidate |= 1u << w;
+  if (!candidate) return -1;
+  for (int w = 0; w < 4; ++w)
+    if ((candidate >> w & 1) && !ways[w].valid) return w;
+
+  uint8_t bits = plru_[size_t(slot)];
+  int     half = bits & 1;
+  if (!(candidate >> (2 * half) & 3)) half ^= 1;
+  int pick = (bits >> (1 + half)) & 1;
+  if (!(candidate >> (2 * half + pick) & 1)) pick ^= 1;
+  return 2 * half + pick;
+}
+
+void SetCache::touch(int slot, int way) {
+  uint8_t& bits = plru_[size_t(slot)];
+  int      half = way >> 1, pick = way & 1;
+  bits = uint8_t((bits & ~1) | (half ^ 1));
+  bits = uint8_t((bits & ~(2 << half)) | ((pick ^ 1) << (1 + half)));
+}
+
+void SetCache::pop() {
+  for (uint32_t key : queue_tiles_.front()) --queue_count_[key];
+  queue_tiles_.pop_front();
+  ++head_;
+}
+
+bool SetCache::queued(uint32_t key) const { return queue_count_[key] > 0; }
+
+bool SetCache::holds(uint32_t key) const {
+  const Way* ways = &way_[size_t(slot_of(key)) * organization_.ways];
+  for (int w = 0; w < organization_.ways; ++w)
+    if (ways[w].valid && ways[w].key == key) return true;
+  return false;
+}
+
+int SetCache::request(const CacheRequest& request, int64_t fills[kChannels]) {
+  int64_t sequence = next_sequence_;
+  while (next_sequence_ - head_ >= organization_.queue_depth && head_ < next_sequence_) pop();
+
+  // Lookup and allocation in channel order, equal tiles merged
+  struct Use {
+    int slot, way;
+  };
+  Use      uses[kChannels * 4];
+  uint32_t keys[kChannels * 4];
+  int      used = 0, made = 0;
+  for (int k = 0; k < kChannels; ++k)
+    for (int i = 0; i < request.count[k]; ++i) {
+      uint32_t key = request.tile[k][i];
+      bool     merged = false;
+      for (int j = 0; j < used; ++j) merged |= keys[j] == key;
+      if (merged) continue;
+
+      int  slot = slot_of(key);
+      Way* ways = &way_[size_t(slot) * organization_.ways];
+      int  way = -1;
+      for (int w = 0; w < organization_.ways; ++w)
+        if (ways[w].valid && ways[w].key == key) way = w;
+
+      if (way < 0) {
+        uint32_t exclude = 0;
+        for (int j = 0; j < used; ++j)
+          if (uses[j].slot == slot) exclude |= 1u << uses[j].way;
+        way = victim(slot, exclude);
+        while (way < 0 && head_ < next_sequence_) {
+          pop();
+          ++stall_pops_;
+          way = victim(slot, exclude);
+        }
+        if (way < 0) throw std::logic_error("SetCache: no victim with an empty queue");
+        if (ways[way].valid) {
+          ++evictions_;
+          if (queued(ways[way].key)) ++queued_evictions_;
+        }
+        ways[way].valid = true;
+        ways[way].key   = key;
+        ++tag_writes_;
+        ++fills_;
+        ++fills[k];
+        ++made;
+      }
+      uses[used] = {slot, way};
+      keys[used] = key;
+      ++used;
+    }
+
+  // Last reference and replacement state
+  for (int j = 0; j < used; ++j) {
+    way_[size_t(uses[j].slot) * organization_.ways + uses[j].way].last = sequence;
+    touch(uses[j].slot, uses[j].way);
+  }
+  queue_tiles_.emplace_back(keys, keys + used);
+  for (int j = 0; j < used; ++j) ++queue_count_[keys[j]];
+  ++next_sequence_;
+  return made;
+}
+
+bool SetCache::probe(uint32_t key) {
+  int  slot = slot_of(key);
+  Way* ways = &way_[size_t(slot) * organization_.ways];
+  for (int w = 0; w < organization_.ways; ++w)
+    if (ways[w].valid && ways[w].key == key) return false;
+  int way = victim(slot, 0);
+  if (way < 0) {
+    ++probe_drops_;
+    return false;
+  }
+  if (ways[way].valid) {
+    ++evictions_;
+    if (queued(ways[way].key)) ++queued_evictions_;
+  }
+  ways[way].valid = true;
+  ways[way].key   = key;
+  touch(slot, way);
+  ++tag_writes_;
+  ++fills_;
+  return true;
+}
+
+int SetCache::resident() const {
+  int count = 0;
+  for (const Way& way : way_) count += way.valid;
+  return count;
+}
+
+int SetCache::duplicate_tiles() const {
+  int count = 0;
+  for (size_t slot = 0; slot < plru_.size(); ++slot) {
+    const Way* ways = &way_[slot * organization_.ways];
+    for (int a = 0; a < organization_.ways; ++a)
+      for (int b = a + 1; b < organization_.ways; ++b)
+        count += ways[a].valid && ways[b].valid && ways[a].key == ways[b].key;
+  }
+  return count;
+}
+
+int SetCache::misplaced_tiles() const {
+  int count = 0;
+  for (size_t slot = 0; slot < plru_.size(); ++slot)
+    for (int w = 0; w < organization_.ways; ++w) {
+      const Way& way = way_[slot * organization_.ways + w];
+      count += way.valid && slot_of(way.key) != int(slot);
+    }
+  return count;
+}
+
+// -----------------------------------------------------------------------------
+// Lookahead trace
+// -----------------------------------------------------------------------------
+TileRange trace_range(const Coord& start, const Coord& end, int width, int height) {
+  TileRange range;
+  if (!start.valid || !end.valid) return range;
+  int u0 = start.cu >> 8, u1 = end.cu >> 8, v0 = start.cv >> 8, v1 = end.cv >> 8;
+  int columns = (width + 3) / 4, rows = (height + 3) / 4;
+  range.valid = true;
+  range.tx_lo = std::min(std::max((std::min(u0, u1) - 1) >> 2, 0), columns - 1);
+  range.tx_hi = std::min(std::max((std::max(u0, u1) + 2) >> 2, 0), columns - 1);
+  range.ty_lo = std::min(std::max((std::min(v0, v1) - 1) >> 2, 0), rows - 1);
+  range.ty_hi = std::min(std::max((std::max(v0, v1) + 2) >> 2, 0), rows - 1);
+  return range;
+}
+
+Mesh trace_mesh(const Mesh& mesh) {
+  Mesh padded;
+  padded.rows = mesh.rows;
+  padded.cols = mesh.cols + 1;
+  padded.row_error = mesh.row_error;
+  padded.v.resize(size_t(padded.rows) * padded.cols);
+  for (int r = 0; r < mesh.rows; ++r)
+    for (int c = 0; c < padded.cols; ++c) padded.at(r, c) = mesh.at(r, std::min(c, mesh.cols - 1));
+  return padded;
+}
+
+void LookaheadStore::segment(int s, const SegmentRanges& ranges, bool restart, std::vector<uint32_t>& probes) {
+  restart_line_ = s == 0 ? restart : (restart_line_ || restart);
+  bool void_previous = restart_line_ || !had_[size_t(s)];
+  bool neighbour = s > 0 && last_segment_ == s - 1;
+  const SegmentRanges& previous = previous_[size_t(s)];
+
+  probes.clear();
+  for (int k = 0; k < kChannels; ++k) {
+    const TileRange& range = ranges[size_t(k)];
+    if (!range.valid) continue;
+    for (int ty = range.ty_lo; ty <= range.ty_hi; ++ty)
+      for (int tx = range.tx_lo; tx <= range.tx_hi; ++tx) {
+        bool old = false;
+        if (!void_previous)
+          for (const TileRange& before : previous) old |= before.contains(tx, ty);
+        if (old) continue;
+        uint32_t key = tile_key(tx, ty);
+        if (neighbour && std::find(chosen_.begin(), chosen_.end(), key) != chosen_.end()) continue;
+        if (std::find(probes.begin(), probes.end(), key) != probes.end()) continue;
+        probes.push_back(key);
+      }
+  }
+  previous_[size_t(s)] = ranges;
+  had_[size_t(s)]      = 1;
+  chosen_              = probes;
+  last_segment_        = s;
+}
+
+// -----------------------------------------------------------------------------
+// Policies side by side
+// -----------------------------------------------------------------------------
+FillModel::FillModel(int width, int height, int h_active, const CacheOrganization& organization, int lru_capacity)
+    : width_(width),
+      height_(height),
+      h_active_(h_active),
+      lru_(lru_capacity),
+      set_(organization),
+      prefetch_(organization),
+      store_(h_active / kTraceSegment) {
+  for (auto& stamp : stamp_) stamp.assign(kTileKeys, 0);
+}
+
+void FillModel::new_frame() {
+  for (auto& seen : seen_) seen.clear();
+}
+
+void FillModel::probe_segment(int s, const SegmentRanges& ranges, bool restart, LineFigures& figures) {
+  store_.segment(s, ranges, restart, probes_);
+  for (uint32_t key : probes_) {
+    ++figures.probes;
+    figures.probe_fills += prefetch_.probe(key);
+  }
+}
+
+LineFigures FillModel::trace_only(const std::vector<SegmentRanges>& trace, bool restart) {
+  LineFigures figures;
+  for (size_t s = 0; s < trace.size(); ++s) probe_segment(int(s), trace[s], restart, figures);
+  return figures;
+}
+
+LineFigures FillModel::line(const std::vector<Coord>& coords, const std::vector<SegmentRanges>* trace,
+                            bool restart) {
+  LineFigures figures;
+  ++line_count_;
+  for (int x = 0; x < h_active_; x += 2) {
+    int s = x / kTraceSegment;
+    if (trace && x % kTraceSegment == 0 && size_t(s) < trace->size())
+      probe_segment(s, (*trace)[size_t(s)], restart, figures);
+
+    CacheRequest requests[2];
+    int          count = pair_requests(&coords[size_t(3 * x)], &coords[size_t(3 * x + 3)], width_, height_, requests);
+    ++figures.pairs;
+    figures.requests += count;
+
+    for (int r = 0; r < count; ++r) {
+      const CacheRequest& request = requests[r];
+
+      // Touched and compulsory, per channel and shared
+      for (int k = 0; k < kChannels; ++k)
+        for (int i = 0; i < request.count[k]; ++i) {
+          uint32_t key = request.tile[k][i];
+          for (int index : {k, kShared}) {
+            if (stamp_[index][key] != line_count_) {
+              stamp_[index][key] = line_count_;
+              ++figures.touched[index];
+            }
+            figures.fresh[index] += seen_[index].touch(key);
+          }
+        }
+
+      // Fully associative, merged in channel order like the set cache
+      uint32_t merged[kChannels * 4];
+      int      used = 0;
+      for (int k = 0; k < kChannels; ++k)
+        for (int i = 0; i < request.count[k]; ++i) {
+          uint32_t key = request.tile[k][i];
+          if (std::find(merged, merged + used, key) != merged + used) continue;
+          merged[used++] = key;
+          if (lru_.access(key)) {
+            ++figures.lru_fills[k];
+            ++figures.lru_fills[kShared];
+          }
+        }
+
+      int64_t set_fills[kChannels] = {}, demand_fills[kChannels] = {};
+      set_.request(request, set_fills);
+      prefetch_.request(request, demand_fills);
+      for (int k = 0; k < kChannels; ++k) {
+        figures.set_fills[k] += set_fills[k];
+        figures.set_fills[kShared] += set_fills[k];
+        figures.demand_fills[k] += demand_fills[k];
+        figures.demand_fills[kShared] += demand_fills[k];
+      }
+    }
+  }
+  return figures;
+}
+
+}  // namespace vgm

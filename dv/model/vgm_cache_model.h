@@ -1,0 +1,218 @@
+// =============================================================================
+// vgm_cache_model.h : trace-driven texel cache fill model
+// =============================================================================
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "vgm_warp.h"
+
+namespace vgm {
+
+// -----------------------------------------------------------------------------
+// Tiles
+// -----------------------------------------------------------------------------
+constexpr int kTileCoordBits = 10;
+constexpr int kTileKeys      = 1 << (2 * kTileCoordBits);
+constexpr int kChannels      = 3;
+constexpr int kTraceSegment  = 16;
+
+inline uint32_t tile_key(int tx, int ty) { return uint32_t(ty) << kTileCoordBits | uint32_t(tx); }
+inline int      tile_x(uint32_t key) { return int(key & ((1u << kTileCoordBits) - 1)); }
+inline int      tile_y(uint32_t key) { return int(key >> kTileCoordBits); }
+
+// Tiles of one cache request per channel, each tile once per channel. The
+// consumers merge a tile named by several channels onto the lowest one.
+struct CacheRequest {
+  uint32_t tile[kChannels][4];
+  int      count[kChannels];
+};
+
+// Requests of one pixel pair in clamp mode. A channel whose two footprints do
+// not fit one aligned 2x2-tile window splits the pair into two requests.
+int pair_requests(const Coord pixel0[kChannels], const Coord pixel1[kChannels], int width, int height,
+                  CacheRequest out[2]);
+
+// -----------------------------------------------------------------------------
+// Compulsory and fully associative
+// -----------------------------------------------------------------------------
+// First touch of a tile since the last clear, per channel and shared
+class TileSeen {
+ public:
+  TileSeen() : seen_(kTileKeys, 0) {}
+  void clear() { ++epoch_; }
+  bool touch(uint32_t key);  // true on the first touch
+ private:
+  std::vector<uint32_t> seen_;
+  uint32_t              epoch_ = 1;
+};
+
+class LruCache {
+ public:
+  explicit LruCache(int capacity);
+  bool access(uint32_t key);  // true on a fill
+  int  resident() const { return size_; }
+  int64_t fills() const { return fills_; }
+  int64_t evictions() const { return evictions_; }
+
+ private:
+  void unlink(uint32_t key);
+  void push_front(uint32_t key);
+
+  int                   capacity_;
+  int                   size_ = 0;
+  int64_t               fills_ = 0, evictions_ = 0;
+  std::vector<int32_t>  previous_, next_;
+  std::vector<uint8_t>  present_;
+  int32_t               head_ = -1, tail_ = -1;
+};
+
+// -----------------------------------------------------------------------------
+// Specified organization
+// -----------------------------------------------------------------------------
+struct CacheOrganization {
+  int  sets        = 256;  // per bank
+  int  ways        = 4;
+  int  queue_depth = 512;  // entries whose lines stay referenced
+  int  generation  = 128;  // entries per last-reference generation
+  bool fold        = true; // upper tile bits folded into the set index
+};
+
+int cache_bank(uint32_t key);
+int cache_set(uint32_t key, const CacheOrganization& organization);
+
+class SetCache {
+ public:
+  explicit SetCache(const CacheOrganization& organization);
+
+  // Demand request; fills per channel are added to fills[k]. Returns the fills.
+  int request(const CacheRequest& request, int64_t fills[kChannels]);
+  // Lookahead probe; true when it allocated a line
+  bool probe(uint32_t key);
+
+  bool    holds(uint32_t key) const;
+  int     resident() const;
+  int64_t fills() const { return fills_; }
+  int64_t evictions() const { return evictions_; }
+  int64_t stall_pops() const { return stall_pops_; }
+  int64_t probe_drops() const { return probe_drops_; }
+  int64_t tag_writes() const { return tag_writes_; }
+  // Evictions of a tile named by an entry still in the queue, counted
+  // against an exact copy of the queue (must stay zero)
+  int64_t queued_evictions() const { return queued_evictions_; }
+  // Tiles held by more than one way (must stay zero)
+  int     duplicate_tiles() const;
+  // Tiles held in a set other than their own (must stay zero)
+  int     misplaced_tiles() const;
+
+ private:
+  struct Way {
+    bool     valid = false;
+    uint32_t key = 0;
+    int64_t  last = -1;  // sequence number of the last queue entry naming it
+  };
+
+  Way*  ways_of(uint32_t key) { return &way_[size_t(slot_of(key)) * organization_.ways]; }
+  int   slot_of(uint32_t key) const;
+  bool  referenced(const Way& way) const;
+  int   victim(int slot, uint32_t exclude) const;
+  void  touch(int slot, int way);
+  void  pop();
+  bool  queued(uint32_t key) const;
+
+  CacheOrganization     organization_;
+  std::vector<Way>      way_;
+  std::vector<uint8_t>  plru_;
+  int64_t               next_sequence_ = 0, head_ = 0;
+  std::deque<std::vector<uint32_t>> queue_tiles_;
+  std::vector<int32_t>  queue_count_;
+  int64_t fills_ = 0, evictions_ = 0, stall_pops_ = 0, probe_drops_ = 0, tag_writes_ = 0;
+  int64_t queued_evictions_ = 0;
+};
+
+// -----------------------------------------------------------------------------
+// Lookahead trace
+// -----------------------------------------------------------------------------
+struct TileRange {
+  bool valid = false;
+  int  tx_lo = 0, ty_lo = 0, tx_hi = -1, ty_hi = -1;
+  bool contains(int tx, int ty) const {
+    return valid && tx >= tx_lo && tx <= tx_hi && ty >= ty_lo && ty <= ty_hi;
+  }
+};
+
+using SegmentRanges = std::array<TileRange, kChannels>;
+
+// Range of one channel from the coordinates at the segment's two end points
+TileRange trace_range(const Coord& start, const Coord& end, int width, int height);
+
+// Mesh with its last column repeated. The end point x = h_active of the last
+// segment has weight zero on the column after it, which the mesh lacks when
+// h_active is a multiple of 32.
+Mesh trace_mesh(const Mesh& mesh);
+
+// Lookahead store and probe choice of the prefetch engine
+class LookaheadStore {
+ public:
+  explicit LookaheadStore(int segments) : previous_(size_t(segments)), had_(size_t(segments), 0) {}
+  // Tiles that segment s of the new trace line probes, in order
+  void segment(int s, const SegmentRanges& ranges, bool restart, std::vector<uint32_t>& probes);
+
+ private:
+  std::vector<SegmentRanges> previous_;
+  std::vector<uint8_t>       had_;
+  bool                       restart_line_ = false;
+  int                        last_segment_ = -2;
+  std::vector<uint32_t>      chosen_;
+};
+
+// -----------------------------------------------------------------------------
+// Policies side by side
+// -----------------------------------------------------------------------------
+// Index 0 to 2 is the channel, kShared the union of the channels
+constexpr int kShared = kChannels;
+
+struct LineFigures {
+  int64_t pairs = 0, requests = 0;
+  int64_t touched[kChannels + 1] = {};
+  int64_t fresh[kChannels + 1] = {};        // compulsory fills
+  int64_t lru_fills[kChannels + 1] = {};    // fully associative LRU
+  int64_t set_fills[kChannels + 1] = {};    // specified organization
+  int64_t demand_fills[kChannels + 1] = {}; // specified organization with lookahead
+  int64_t probes = 0, probe_fills = 0;
+  int64_t prefetch_total() const { return demand_fills[kShared] + probe_fills; }
+};
+
+class FillModel {
+ public:
+  FillModel(int width, int height, int h_active, const CacheOrganization& organization, int lru_capacity);
+
+  void new_frame();
+  // Probes of a trace line with no demand, as at a warm-up
+  LineFigures trace_only(const std::vector<SegmentRanges>& trace, bool restart);
+  // One output line, coords[3 x + k], with the probes of a trace line segment
+  // by segment ahead of the demand pairs of the same segment, or no trace
+  LineFigures line(const std::vector<Coord>& coords, const std::vector<SegmentRanges>* trace,
+                   bool restart);
+
+  const SetCache& set_cache() const { return set_; }
+  const SetCache& prefetch_cache() const { return prefetch_; }
+  const LruCache& lru_cache() const { return lru_; }
+
+ private:
+  void probe_segment(int s, const SegmentRanges& ranges, bool restart, LineFigures& figures);
+
+  int                   width_, height_, h_active_;
+  LruCache              lru_;
+  SetCache              set_, prefetch_;
+  LookaheadStore        store_;
+  TileSeen              seen_[kChannels + 1];
+  std::vector<uint32_t> stamp_[kChannels + 1];
+  uint32_t              line_count_ = 0;
+  std::vector<uint32_t> probes_;
+};
+
+}  // namespace vgm
