@@ -397,13 +397,15 @@ LineFigures FillModel::trace_only(const std::vector<SegmentRanges>& trace, bool 
 }
 
 LineFigures FillModel::line(const std::vector<Coord>& coords, const std::vector<SegmentRanges>* trace,
-                            bool restart) {
+                            bool restart, int pair_limit) {
   LineFigures figures;
   ++line_count_;
+  line_tiles_.clear();
   for (int x = 0; x < h_active_; x += 2) {
     int s = x / kTraceSegment;
     if (trace && x % kTraceSegment == 0 && size_t(s) < trace->size())
       probe_segment(s, (*trace)[size_t(s)], restart, figures);
+    if (pair_limit >= 0 && x / 2 >= pair_limit) continue;
 
     CacheRequest requests[2];
     int          count = pair_requests(&coords[size_t(3 * x)], &coords[size_t(3 * x + 3)], width_, height_, requests);
@@ -421,6 +423,7 @@ LineFigures FillModel::line(const std::vector<Coord>& coords, const std::vector<
             if (stamp_[index][key] != line_count_) {
               stamp_[index][key] = line_count_;
               ++figures.touched[index];
+              if (index == kShared) line_tiles_.push_back(key);
             }
             figures.fresh[index] += seen_[index].touch(key);
           }

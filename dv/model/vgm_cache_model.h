@@ -194,10 +194,14 @@ class FillModel {
   // Probes of a trace line with no demand, as at a warm-up
   LineFigures trace_only(const std::vector<SegmentRanges>& trace, bool restart);
   // One output line, coords[3 x + k], with the probes of a trace line segment
-  // by segment ahead of the demand pairs of the same segment, or no trace
+  // by segment ahead of the demand pairs of the same segment, or no trace.
+  // Pairs from pair_limit on are dropped as on a missed line, while the trace
+  // is still probed.
   LineFigures line(const std::vector<Coord>& coords, const std::vector<SegmentRanges>* trace,
-                   bool restart);
+                   bool restart, int pair_limit = -1);
 
+  // Distinct tiles of the last line, any channel
+  const std::vector<uint32_t>& line_tiles() const { return line_tiles_; }
   const SetCache& set_cache() const { return set_; }
   const SetCache& prefetch_cache() const { return prefetch_; }
   const LruCache& lru_cache() const { return lru_; }
@@ -213,6 +217,7 @@ class FillModel {
   std::vector<uint32_t> stamp_[kChannels + 1];
   uint32_t              line_count_ = 0;
   std::vector<uint32_t> probes_;
+  std::vector<uint32_t> line_tiles_;
 };
 
 }  // namespace vgm

@@ -5,6 +5,7 @@
 #include <array>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <fstream>
 #include <map>
 #include <random>
@@ -63,6 +64,7 @@ class Cases {
 // band takes a late pose, a further step of up to per_band.
 struct HeadPath {
   double max_degrees, per_band, max_shift, max_perspective;
+  double start_sign = 0.0;  // the drawn sign when zero
   bool   started = false;
   double degrees = 0, shift_x = 0, shift_y = 0, p20 = 0, p21 = 0;
 
@@ -72,8 +74,10 @@ struct HeadPath {
       return std::clamp(value + size * unit(random), -limit, limit);
     };
     double fraction = per_band / max_degrees;
-    if (!started)
-      degrees = (unit(random) < 0.0 ? -1.0 : 1.0) * max_degrees * (0.875 + 0.125 * unit(random));
+    if (!started) {
+      double sign = unit(random) < 0.0 ? -1.0 : 1.0;
+      degrees     = (start_sign != 0.0 ? start_sign : sign) * max_degrees * (0.875 + 0.125 * unit(random));
+    }
     else
       degrees = step(degrees, max_degrees, per_band);
     started = true;
@@ -139,6 +143,53 @@ void line_trace(const Scenario& scenario, int line, std::vector<SegmentRanges>& 
 }
 
 // -----------------------------------------------------------------------------
+// Set pressure
+// -----------------------------------------------------------------------------
+// Tiles of the last four lines counted per bank and set. Tiles of a set beyond
+// its ways are refetched within four lines whatever the replacement does.
+class SetPressure {
+ public:
+  explicit SetPressure(const CacheOrganization& organization)
+      : organization_(organization), stamp_(kTileKeys, 0), count_(size_t(4 * organization.sets), 0) {}
+
+  void add(const std::vector<uint32_t>& tiles) {
+    history_.push_back(tiles);
+    if (history_.size() > 4) history_.pop_front();
+    if (history_.size() < 4) return;
+    ++epoch_;
+    std::fill(count_.begin(), count_.end(), 0);
+    for (const auto& line : history_)
+      for (uint32_t key : line)
+        if (stamp_[key] != epoch_) {
+          stamp_[key] = epoch_;
+          ++window_;
+          ++count_[size_t(cache_bank(key) * organization_.sets + cache_set(key, organization_))];
+        }
+    for (int count : count_)
+      if (count > organization_.ways) {
+        ++over_;
+        excess_ += count - organization_.ways;
+      }
+    ++samples_;
+  }
+
+  void print() const {
+    double samples = double(std::max<int64_t>(1, samples_));
+    std::printf("  set pressure over lines y-3..y: %.1f tiles, %.1f of %d sets above %d ways, %.1f tiles beyond "
+                "the ways\n",
+                window_ / samples, over_ / samples, 4 * organization_.sets, organization_.ways, excess_ / samples);
+  }
+
+ private:
+  CacheOrganization                 organization_;
+  std::vector<uint32_t>             stamp_;
+  std::vector<int>                  count_;
+  std::deque<std::vector<uint32_t>> history_;
+  uint32_t                          epoch_ = 0;
+  int64_t                           samples_ = 0, window_ = 0, over_ = 0, excess_ = 0;
+};
+
+// -----------------------------------------------------------------------------
 // Run and report
 // -----------------------------------------------------------------------------
 struct Summary {
@@ -192,7 +243,7 @@ void print_summary(const Scenario& scenario, int frame, const Summary& summary) 
 }
 
 int run(const Scenario& scenario, const CacheOrganization& organization, bool warm, int first_lines,
-        FILE* csv) {
+        const std::map<int, int>& pair_limits, FILE* csv) {
   FillModel model(scenario.width, scenario.height, scenario.h_active, organization, 4096);
   std::vector<Coord>         coords;
   std::vector<SegmentRanges> trace;
@@ -210,9 +261,10 @@ int run(const Scenario& scenario, const CacheOrganization& organization, bool wa
     }
 
   std::vector<Summary> frames(size_t(scenario.frames));
+  SetPressure          pressure(organization);
   std::printf("\n%s, first %d lines of frame 0\n", scenario.name.c_str(), first_lines);
-  std::printf("  %5s %8s %8s %8s %8s %8s %8s %8s %8s\n", "line", "degrees", "touched", "new", "(b)", "(c)",
-              "(d) dem", "(d) prb", "(d) all");
+  std::printf("  %5s %8s %6s %8s %8s %8s %8s %8s %8s %8s\n", "line", "degrees", "pairs", "touched", "new", "(b)",
+              "(c)", "(d) dem", "(d) prb", "(d) all");
   for (int line = 0; line < total; ++line) {
     int frame = line / scenario.v_active, y = line % scenario.v_active;
     if (y == 0) model.new_frame();
@@ -220,13 +272,16 @@ int run(const Scenario& scenario, const CacheOrganization& organization, bool wa
     bool traced = line + lookahead < total;
     if (traced) line_trace(scenario, line + lookahead, trace);
     bool        restart = (line + lookahead) % scenario.v_active == 0;
-    LineFigures figures = model.line(coords, traced ? &trace : nullptr, restart);
+    auto        limit   = pair_limits.find(line);
+    LineFigures figures = model.line(coords, traced ? &trace : nullptr, restart,
+                                     limit == pair_limits.end() ? -1 : limit->second);
     add(frames[size_t(frame)], figures);
+    pressure.add(model.line_tiles());
 
     double degrees = scenario.band_degrees[size_t(line / kBandLines)];
     if (line < first_lines)
-      std::printf("  %5d %8.3f %8lld %8lld %8lld %8lld %8lld %8lld %8lld\n", y, degrees,
-                  (long long)figures.touched[kShared], (long long)figures.fresh[kShared],
+      std::printf("  %5d %8.3f %6lld %8lld %8lld %8lld %8lld %8lld %8lld %8lld\n", y, degrees,
+                  (long long)figures.pairs, (long long)figures.touched[kShared], (long long)figures.fresh[kShared],
                   (long long)figures.lru_fills[kShared], (long long)figures.set_fills[kShared],
                   (long long)figures.demand_fills[kShared], (long long)figures.probe_fills,
                   (long long)figures.prefetch_total());
@@ -240,6 +295,7 @@ int run(const Scenario& scenario, const CacheOrganization& organization, bool wa
     }
   }
   for (int frame = 0; frame < scenario.frames; ++frame) print_summary(scenario, frame, frames[size_t(frame)]);
+  pressure.print();
   std::printf("  warm-up before line 0: %lld probes, %lld probe fills (not in the line figures)\n",
               (long long)warm_up.probes, (long long)warm_up.probe_fills);
 
@@ -265,7 +321,7 @@ int run(const Scenario& scenario, const CacheOrganization& organization, bool wa
 }
 
 Scenario make_scenario(const Cases& cases, const std::string& name, bool head_path, int eye, int frames_limit,
-                       int lines_limit) {
+                       int lines_limit, double start_sign) {
   Scenario scenario;
   scenario.name      = name;
   scenario.h_active  = cases.number("h_active", 2160);
@@ -284,7 +340,7 @@ Scenario make_scenario(const Cases& cases, const std::string& name, bool head_pa
   int            late  = cases.number("late_every", 8);
   std::mt19937_64 random(uint64_t(cases.number("seed", 1)) * 2 + uint64_t(eye));
   HeadPath       head{cases.real("max_degrees", 20.0), cases.real("max_degrees_per_band", 0.05),
-                      cases.real("max_shift", 8.0), cases.real("max_perspective", 2e-5)};
+                      cases.real("max_shift", 8.0), cases.real("max_perspective", 2e-5), start_sign};
   for (int frame = 0; frame < scenario.frames; ++frame)
     for (int b = 0; b < bands; ++b) {
       bool late_band = b % late == late - 1;
@@ -301,9 +357,10 @@ Scenario make_scenario(const Cases& cases, const std::string& name, bool head_pa
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::string case_path = "dv/tests/cases/top_perf.txt", csv_path;
-  int         frames = 0, lines = 0, eyes = 1, first_lines = 32;
+  std::string case_path = "dv/tests/cases/top_perf.txt", csv_path, pairs_path;
+  int         frames = 0, lines = 0, eyes = 2, first_lines = 32;
   bool        warm = true;
+  double      start_sign = 0.0;
   CacheOrganization organization;
   for (int i = 1; i < argc; ++i) {
     std::string option = argv[i];
@@ -320,6 +377,8 @@ int main(int argc, char** argv) {
     else if (option == "--queue") organization.queue_depth = std::stoi(value());
     else if (option == "--no-fold") organization.fold = false;
     else if (option == "--cold") warm = false;
+    else if (option == "--pairs") pairs_path = value();
+    else if (option == "--start-sign") start_sign = std::stod(value());
     else {
       std::fprintf(stderr, "unknown option %s\n", option.c_str());
       return 2;
@@ -342,12 +401,25 @@ int main(int argc, char** argv) {
                 organization.queue_depth, organization.generation, cases.number("lookahead", 3),
                 warm ? "warmed" : "cold");
 
+    // Pairs kept per line of the head path, as "line pairs" rows, to match
+    // the lines that a run cut at their deadlines
+    std::map<int, int> pair_limits;
+    if (!pairs_path.empty()) {
+      std::ifstream file(pairs_path);
+      if (!file) throw std::runtime_error("cannot read " + pairs_path);
+      int line, pairs;
+      while (file >> line >> pairs) pair_limits[line] = pairs;
+      if (!file.eof()) throw std::runtime_error("unparsed row in " + pairs_path);
+      std::printf("Head path lines cut to the pair counts of %zu rows\n", pair_limits.size());
+    }
+
     int failures = 0;
-    Scenario still = make_scenario(cases, "0 degrees", false, 0, 1, lines);
-    failures += run(still, organization, warm, first_lines, csv);
+    Scenario still = make_scenario(cases, "0 degrees", false, 0, 1, lines, 0.0);
+    failures += run(still, organization, warm, first_lines, {}, csv);
     for (int eye = 0; eye < eyes; ++eye) {
-      Scenario moving = make_scenario(cases, "head path eye " + std::to_string(eye), true, eye, frames, lines);
-      failures += run(moving, organization, warm, first_lines, csv);
+      Scenario moving =
+          make_scenario(cases, "head path eye " + std::to_string(eye), true, eye, frames, lines, start_sign);
+      failures += run(moving, organization, warm, first_lines, pair_limits, csv);
     }
     if (csv) std::fclose(csv);
     std::printf("%s cache_fill_model\n", failures ? "FAIL" : "DONE");

@@ -1,0 +1,283 @@
+..
+   ============================================================================
+   cache_model.rst : texel cache fills of the full-size scenario
+   ============================================================================
+
+##############################################
+Vignemale-LSR Texel Cache Fill Model
+##############################################
+
+1. Description
+==============
+
+The fill model counts the tile fills that a texel cache of the specified
+organization makes on the full-size performance scenario, next to the fills
+of an ideal cache of the same size. It is a C++ program on the transaction
+model (``dv/model/vgm_cache_model.cpp`` and
+``dv/model/tests/cache_fill_model.cpp``) and has no notion of time. Every output
+pixel of every line is mapped by the bit-exact warp model, so the source
+coordinates are those that the coordinate generator must produce. The model
+was written from the interface specification and Vignemale-LSR Texel Cache
+Protocol and reads no RTL. Its set index and line tag are those of the cache package
+(``vgm_cache_pkg``), because neither document states them.
+
+``make perf-model`` builds the program, prints the tables of section 4 and
+writes every line's figures to ``build/model/cache_fill_model.csv``. It takes
+about 45 s. ``make test-model`` runs the model's self-test (section 3).
+
+2. Model
+========
+
+2.1 Workload
+------------
+
+The scenario is read from ``dv/tests/cases/top_perf.txt``: 2160 x 2160 output
+pixels from a 2700 x 2700 source, clamp mode, W_MIN of 0x1000 and the
+chromatic barrel mesh of ``chromatic_mesh`` with 16 texels of red-to-blue
+separation at the edge. Two workloads are run. The first holds every band at
+0 degrees for one frame. The second follows the head path of the top-level
+performance test for two frames and each eye. Its first band turns by 15 to
+20 degrees and each later band by at most 0.05 degrees more, with shift and
+perspective drifting in proportion, and every eighth band takes a late pose.
+The homographies come from ``perspective_homography`` and the line
+homographies from ``interpolate_line``, restarting at band 0.
+
+The head path is a new draw of the same random walk, not the draw of a
+particular performance run, because that draw depends on every other use of
+the testbench's random generator.
+
+2.2 Requests
+------------
+
+Each pixel pair makes one request, or two when a channel's footprints do not
+fit one aligned 2x2-tile window (Vignemale-LSR Texel Cache Protocol, section
+2.1). A
+channel's tiles are those of the texels (x0, y0) to (x0 + 1, y0 + 1) of each
+footprint after clamping, including texels of zero weight. Equal tiles of the
+three channels are merged onto the lowest channel, which is charged with the
+fill.
+
+2.3 Policies
+------------
+
+The four policies are listed in the following table. Each runs on the same
+request stream, and the lookahead trace is processed segment by segment just
+ahead of the demand pairs of the same segment.
+
+======  ====================  ==================================================================
+Policy  Name                  Rule
+======  ====================  ==================================================================
+(a)     Compulsory            Each tile once per frame, per channel and shared
+(b)     Fully associative     4,096 lines, least recently used, no other restriction
+(c)     Specified             4 banks by (tx[0], ty[0]), 256 sets of 4 ways, set
+                              {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]}, tree pseudo-LRU with an
+                              invalid way first, victim excludes ways the request hits or chose,
+                              a way is no victim while its last reference generation (128
+                              entries) is not older than the head of a 512-entry queue
+(d)     Specified, lookahead  (c) plus probes of the trace line 3 lines ahead, 16-pixel
+                              segments, probe rules of the interface specification, section 6.4
+======  ====================  ==================================================================
+
+In (c) and (d) the queue always holds the last 512 entries, as it does when the
+data stage waits on fills. A request that finds no legal way retires the
+oldest entries until one is legal, which stands for the tag stage's stall. A
+probe allocates like a demand miss, takes no queue entry, keeps the victim's
+last reference, enters as most recently used and is dropped when no way is
+legal. The trace range of a segment is computed from the exact coordinates at
+its end points and widened by one texel. Lines 0 to 2 are probed before line 0,
+which is the warm-up that the architecture gives band 0 at a rollover.
+
+2.4 Limits
+----------
+
+The model leaves out everything that depends on time: fill latency, the 64
+MSHRs and their probe reserve, busy lines, tag-stage probe cycles and lines cut
+at their deadlines. Flips, pins and poisoned tiles are not modeled. A
+lookahead line is traced with its own line homography, where the design uses
+the newest accepted pose for a band not yet issued. The pseudo-LRU choice when
+the pointed-to way is not a candidate is the model's own, because rule P-9 of
+Vignemale-LSR Texel Cache Protocol leaves victim choice free.
+
+3. Running
+==========
+
+3.1 Options
+-----------
+
+``make perf-model`` passes ``FILL_MODEL_ARGS`` to the program. Its options
+are listed in the following table.
+
+=====================  ==============================================================
+Option                 Effect
+=====================  ==============================================================
+``--case FILE``        Scenario file, ``dv/tests/cases/top_perf.txt`` by default
+``--csv FILE``         Figures of every line, per channel and shared
+``--eyes N``           Head paths modeled, 2 by default
+``--frames N``         Frames of the head path, the scenario's count by default
+``--lines N``          First N lines of one frame only
+``--first-lines N``    Lines of frame 0 printed one by one, 32 by default
+``--queue N``          Queue entries whose lines stay referenced, 512 by default
+``--no-fold``          Set index {ty[4:1], tx[4:1]} without the fold
+``--cold``             No probes before line 0
+``--pairs FILE``       Rows of a line and its pair count, the pairs that line keeps
+``--start-sign S``     Sign of the head path's first turn, +1 or -1
+=====================  ==============================================================
+
+3.2 Self-Test
+-------------
+
+``model_cache_test`` runs in ``make test-model`` and checks the model against
+cases worked by hand and against invariants that hold by construction. It is
+listed below.
+
+==============================  ==========================================================
+Group                           Checks
+==============================  ==========================================================
+Index                           Set and bank of a worked tile, folded and plain, and a tile
+                                column that reaches every set
+Replacement                     Pseudo-LRU victims of A B C D E A B C in one set, a fully
+                                associative cache of 4 lines on the same stream, exclusion
+                                of a way the request hits, merged channel tiles
+Queue                           A referenced way is no victim, a generation of 4 entries
+                                leaves as a whole, a probe without a legal way is dropped,
+                                a probed tile hits on demand
+Pairs                           One window, a split pair, clamped and invalid footprints
+Trace                           Widening and limits of a range, probe choice on a restart
+                                line, after a previous line and with the neighbour rule
+20 degrees, 256 x 256           Compulsory fills at most those of (b), (c) and (d), channel
+                                fills adding up, every footprint inside its trace range,
+                                no queued line evicted, each tile once and in its own set,
+                                fills equal to evictions plus resident lines
+32 x 32-tile source             Every tile has its own set, so (b) and (c) fetch each tile
+                                exactly once
+==============================  ==========================================================
+
+The check that (b) fetches no more than (c) is a property of the 20-degree
+case, not a theorem, because a set-associative cache can beat LRU on some
+streams. Five changes to a copy of the model (no generation check, no way
+exclusion, fills charged to red, a narrower trace range and a wrong fold) were
+each caught by at least one check.
+
+4. Results
+==========
+
+4.1 Fills per Line
+------------------
+
+The shared figures per line, averaged over each frame, are listed in the
+following table. Touched counts the distinct tiles of a line, and (d) counts
+demand and probe fills together.
+
+===========================  =======  =====  =====  =====  =====
+Workload                     Touched  (a)    (b)    (c)    (d)
+===========================  =======  =====  =====  =====  =====
+0 degrees                    1,975.7  210.9  215.0  547.6  830.2
+Head path, eye 0, frame 0    1,939.2  193.6  193.6  362.6  582.3
+Head path, eye 0, frame 1    1,939.1  193.7  193.7  364.9  583.5
+Head path, eye 1, frame 0    1,946.6  197.6  197.6  393.5  612.1
+Head path, eye 1, frame 1    1,946.0  197.2  197.2  395.1  615.1
+===========================  =======  =====  =====  =====  =====
+
+The same figures per pixel pair (1,080 per line) are listed in the following
+table.
+
+===========================  =====  =====  =====  =====
+Workload                     (a)    (b)    (c)    (d)
+===========================  =====  =====  =====  =====
+0 degrees                    0.195  0.199  0.507  0.769
+Head path, eye 0, frame 0    0.179  0.179  0.336  0.539
+Head path, eye 1, frame 0    0.183  0.183  0.364  0.567
+===========================  =====  =====  =====  =====
+
+The per-channel figures are listed in the following table for 0 degrees and
+for frame 0 of eye 0 on the head path. A channel counts a tile once per line,
+and a fill is charged to the lowest channel that names the tile in its
+request, so green, lying between red and blue, is charged few fills.
+
+=================  ==================  ==================
+Figure per line    0 degrees, R/G/B    Head path, R/G/B
+=================  ==================  ==================
+Tiles touched      904 / 904 / 902     953 / 955 / 959
+(a) new tiles      211 / 211 / 211     191 / 192 / 194
+(b) fills          103 / 6 / 106       94 / 4 / 96
+(c) fills          208 / 114 / 225     148 / 57 / 157
+(d) demand fills   199 / 149 / 216     125 / 76 / 135
+=================  ==================  ==================
+
+With lookahead the model probes 381 tiles per line at 0 degrees and 361 on the
+head path, of which 266 and 246 allocate a line. Demand fills stay close to
+those of (c), which suggests that most probed lines are evicted before their
+pixels arrive. The model does not record the reason for an eviction.
+
+4.2 Conflicts
+-------------
+
+A fully associative cache of 4,096 lines fetches every tile once per frame,
+so the excess of (c) comes from set conflicts. The following table counts the
+distinct tiles of lines y − 3 to y per bank and set, averaged over every line.
+
+=======================  =====================  =====================  ====================
+Workload                 Tiles in 4 lines       Sets above 4 ways      Tiles beyond the ways
+=======================  =====================  =====================  ====================
+0 degrees                2,773.9                178.0 of 1,024         309.0
+Head path, eye 0         2,640.5                100.5 of 1,024         137.1
+Head path, eye 1         2,670.8                110.7 of 1,024         169.7
+=======================  =====================  =====================  ====================
+
+The last-reference rule and the index fold are not the cause. The following
+table gives the (c) fills per line of frame 0, eye 0, with other settings
+(``FILL_MODEL_ARGS``).
+
+===============================  =========  =========
+Setting, frame 0                 0 degrees  Head path
+===============================  =========  =========
+Specified, queue of 512 entries  547.6      362.6
+Queue of 64 entries              548.3      363.0
+Queue of 1 entry                 548.3      363.0
+Plain index {ty[4:1], tx[4:1]}   654.3      360.1
+===============================  =========  =========
+
+4.3 Comparison with the Design
+------------------------------
+
+The full-size run (``make perf PERF_STATS=1 PERF_LINES=32``) missed all of its
+first 32 lines and coded 367 to 953 of the 1,080 pairs of each. Its cache line
+reports give the pairs, demand fills and probe fills per line. The model was
+run over the same lines from an empty cache with each line cut to the same
+pair count (``--cold --lines 48 --pairs``), once for each sign of the head
+path's first turn, because the sign of the run's draw is not known. The sums
+over lines 0 to 31 of eye 0 are listed in the following table.
+
+==================================  ======  =========  ============  ===========  ========
+Source                              Pairs   New tiles  Demand fills  Probe fills  Per pair
+==================================  ======  =========  ============  ===========  ========
+Design                              20,368  unknown    7,848         1,148        0.442
+Model (c), first turn positive      20,368  4,415      4,624         0            0.227
+Model (d), first turn positive      20,368  4,415      1,329         7,831        0.450
+Model (c), first turn negative      20,368  6,072      7,226         0            0.355
+Model (d), first turn negative      20,368  6,072      4,185         7,672        0.582
+==================================  ======  =========  ============  ===========  ========
+
+The model's probes are not limited by MSHRs or tag-stage cycles, so its (d)
+fills are an upper bound for the design's. The design's two-frame figure of
+280 fills per line is taken over lines that were mostly cut short, and its 0.4
+fills per pair lies between the model's (c) and (d) on whole lines. Neither
+comparison shows the design fetching more than the specified organization.
+Because the head path differs from the run's, no line-by-line case can be
+given.
+
+4.4 Conclusion
+--------------
+
+The specified organization itself needs 363 to 395 fills per line on the head
+path and 548 at 0 degrees, 1.9 to 2.6 times the compulsory fills, and 582 to
+830 with lookahead as specified. The compulsory figures agree with the
+budget of 211 new tiles per line in Vignemale-LSR Architecture, section 13, so
+the scenario is not harder than budgeted. The budget is wrong where it
+assumes that a 4-way cache of 4,096 lines fetches only those tiles. Its rows
+that disagree are "Fills per line with lookahead" (211 to 250, where the model
+gives 582 to 830) and "Cache capacity needed" (4,096 lines are enough only fully
+associative). Both results exceed the "Fill capacity per eye" of 305 fills per
+line time. The same section and section 6 give about 1,100 tiles touched per
+line at 20 degrees, where the model gives about 955 per channel and 1,940 for
+the three channels together.
