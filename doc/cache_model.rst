@@ -121,6 +121,7 @@ Option                 Effect
 ``--cold``             No probes before line 0
 ``--pairs FILE``       Rows of a line and its pair count, the pairs that line keeps
 ``--start-sign S``     Sign of the head path's first turn, +1 or -1
+``--lookahead N``      Trace distance in lines, the scenario's or 3 by default
 =====================  ==============================================================
 
 3.2 Self-Test
@@ -205,9 +206,21 @@ Tiles touched      904 / 904 / 902     953 / 955 / 959
 =================  ==================  ==================
 
 With lookahead the model probes 381 tiles per line at 0 degrees and 361 on the
-head path, of which 266 and 246 allocate a line. Demand fills stay close to
-those of (c), which suggests that most probed lines are evicted before their
-pixels arrive. The model does not record the reason for an eviction.
+head path, of which 266 and 246 allocate a line. These exceed the new tiles
+because a segment's range is a widened box. Demand fills stay close to those
+of (c) at every lookahead distance, as the following table of frame 0, eye 0
+shows (``--lookahead``). A probe names only the tiles that a trace line adds
+to the previous one, so a tile that a set conflict evicts between two uses is
+never probed again and comes back as a demand fill.
+
+=========  ====================================  ====================================
+LOOKAHEAD  0 degrees, demand + probe fills       Head path, demand + probe fills
+=========  ====================================  ====================================
+0          480.3 + 251.8 = 732.2                 268.0 + 227.3 = 495.3
+1          527.7 + 259.7 = 787.4                 297.3 + 233.1 = 530.4
+2          550.9 + 262.1 = 813.0                 318.4 + 238.5 = 556.9
+3          563.9 + 266.3 = 830.2                 335.9 + 246.4 = 582.3
+=========  ====================================  ====================================
 
 4.2 Conflicts
 -------------

@@ -361,6 +361,7 @@ int main(int argc, char** argv) {
   int         frames = 0, lines = 0, eyes = 2, first_lines = 32;
   bool        warm = true;
   double      start_sign = 0.0;
+  int         lookahead = -1;
   CacheOrganization organization;
   for (int i = 1; i < argc; ++i) {
     std::string option = argv[i];
@@ -379,6 +380,7 @@ int main(int argc, char** argv) {
     else if (option == "--cold") warm = false;
     else if (option == "--pairs") pairs_path = value();
     else if (option == "--start-sign") start_sign = std::stod(value());
+    else if (option == "--lookahead") lookahead = std::stoi(value());
     else {
       std::fprintf(stderr, "unknown option %s\n", option.c_str());
       return 2;
@@ -398,7 +400,8 @@ int main(int argc, char** argv) {
     std::printf("Cache of 4 banks x %d sets x %d ways, %s set index, queue of %d entries, generation %d, "
                 "lookahead %d lines, %s start\n",
                 organization.sets, organization.ways, organization.fold ? "folded" : "plain",
-                organization.queue_depth, organization.generation, cases.number("lookahead", 3),
+                organization.queue_depth, organization.generation,
+                lookahead >= 0 ? lookahead : cases.number("lookahead", 3),
                 warm ? "warmed" : "cold");
 
     // Pairs kept per line of the head path, as "line pairs" rows, to match
@@ -415,10 +418,12 @@ int main(int argc, char** argv) {
 
     int failures = 0;
     Scenario still = make_scenario(cases, "0 degrees", false, 0, 1, lines, 0.0);
+    if (lookahead >= 0) still.lookahead = lookahead;
     failures += run(still, organization, warm, first_lines, {}, csv);
     for (int eye = 0; eye < eyes; ++eye) {
       Scenario moving =
           make_scenario(cases, "head path eye " + std::to_string(eye), true, eye, frames, lines, start_sign);
+      if (lookahead >= 0) moving.lookahead = lookahead;
       failures += run(moving, organization, warm, first_lines, pair_limits, csv);
     }
     if (csv) std::fclose(csv);
