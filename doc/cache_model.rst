@@ -117,7 +117,9 @@ Option                 Effect
 ``--lines N``          First N lines of one frame only
 ``--first-lines N``    Lines of frame 0 printed one by one, 32 by default
 ``--queue N``          Queue entries whose lines stay referenced, 512 by default
-``--no-fold``          Set index {ty[4:1], tx[4:1]} without the fold
+``--index NAME``       Set index: folded (specified), plain {ty[..:1], tx[..:1]} or hashed
+``--sets N``           Sets per bank, 256 by default
+``--ways N``           Ways per set, 4 by default
 ``--cold``             No probes before line 0
 ``--pairs FILE``       Rows of a line and its pair count, the pairs that line keeps
 ``--start-sign S``     Sign of the head path's first turn, +1 or -1

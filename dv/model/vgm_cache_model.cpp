@@ -127,12 +127,24 @@ int cache_bank(uint32_t key) { return (tile_y(key) & 1) << 1 | (tile_x(key) & 1)
 
 int cache_set(uint32_t key, const CacheOrganization& organization) {
   int tx = tile_x(key), ty = tile_y(key);
-  int high = (ty >> 1) & 15, low = (tx >> 1) & 15;
-  if (organization.fold) {
-    high ^= (tx >> 5) & 15;
-    low ^= (ty >> 5) & 15;
+  int bits = 0;
+  while ((1 << bits) < organization.sets) ++bits;
+  switch (organization.index) {
+    case SetIndex::kFolded: {
+      int high = ((ty >> 1) ^ (tx >> 5)) & 15, low = ((tx >> 1) ^ (ty >> 5)) & 15;
+      return high << 4 | low;
+    }
+    case SetIndex::kPlain: {
+      int low_bits = bits - bits / 2;
+      int high     = (ty >> 1) & ((1 << (bits / 2)) - 1);
+      return high << low_bits | ((tx >> 1) & ((1 << low_bits) - 1));
+    }
+    case SetIndex::kHashed: {
+      uint32_t pair = tile_key(tx >> 1, ty >> 1);
+      return bits ? int((pair * 0x9E3779B1u) >> (32 - bits)) : 0;
+    }
   }
-  return high << 4 | low;
+  return 0;
 }
 
 SetCache::SetCache(const CacheOrganization& organization)
@@ -140,8 +152,12 @@ SetCache::SetCache(const CacheOrganization& organization)
       way_(size_t(4) * organization.sets * organization.ways),
       plru_(size_t(4) * organization.sets, 0),
       queue_count_(kTileKeys, 0) {
-  if (organization.sets != 256 || organization.ways != 4)
-    throw std::invalid_argument("SetCache: 256 sets of 4 ways per bank only");
+  auto power_of_two = [](int value) { return value > 0 && (value & (value - 1)) == 0; };
+  if (!power_of_two(organization.sets) || !power_of_two(organization.ways) || organization.ways < 2 ||
+      organization.ways > 16)
+    throw std::invalid_argument("SetCache: sets and 2 to 16 ways must be powers of two");
+  if (organization.index == SetIndex::kFolded && organization.sets != 256)
+    throw std::invalid_argument("SetCache: the folded index needs 256 sets");
   if (organization.generation < 1) throw std::invalid_argument("SetCache: generation below 1");
 }
 
@@ -156,31 +172,42 @@ bool SetCache::referenced(const Way& way) const {
   return way.last / organization_.generation >= head_ / organization_.generation;
 }
 
-// Tree pseudo-LRU over four ways. Bit 0 points to the victim half, bit 1 into
-// ways 0 and 1, bit 2 into ways 2 and 3. A pointer to a half without a
-// candidate is overruled.
+// Tree pseudo-LRU. Node n has children 2n and 2n + 1, the ways are the leaves
+// ways to 2 ways - 1, and bit n - 1 points to the child holding the victim
+// (0 left, 1 right). A pointer to a subtree without a candidate is overruled.
 int SetCache::victim(int slot, uint32_t exclude) const {
-  const Way* ways = &way_[size_t(slot) * organization_.ways];
+  int        count = organization_.ways;
+  const Way* ways  = &way_[size_t(slot) * count];
   uint32_t   candidate = 0;
-  for (int w = 0; w < 4; ++w)
+  for (int w = 0; w < count; ++w)
     if (!(exclude >> w & 1) && !referenced(ways[w])) candidate |= 1u << w;
   if (!candidate) return -1;
-  for (int w = 0; w < 4; ++w)
+  for (int w = 0; w < count; ++w)
     if ((candidate >> w & 1) && !ways[w].valid) return w;
 
-  uint8_t bits = plru_[size_t(slot)];
-  int     half = bits & 1;
-  if (!(candidate >> (2 * half) & 3)) half ^= 1;
-  int pick = (bits >> (1 + half)) & 1;
-  if (!(candidate >> (2 * half + pick) & 1)) pick ^= 1;
-  return 2 * half + pick;
+  uint32_t bits = plru_[size_t(slot)];
+  int      node = 1, first = 0, span = count;
+  while (node < count) {
+    span /= 2;
+    uint32_t left  = candidate >> first & ((1u << span) - 1);
+    int      right = (bits >> (node - 1) & 1) ? 1 : 0;
+    if (right && !(candidate >> (first + span) & ((1u << span) - 1))) right = 0;
+    if (!right && !left) right = 1;
+    node = 2 * node + right;
+    first += right * span;
+  }
+  return first;
 }
 
 void SetCache::touch(int slot, int way) {
-  uint8_t& bits = plru_[size_t(slot)];
-  int      half = way >> 1, pick = way & 1;
-  bits = uint8_t((bits & ~1) | (half ^ 1));
-  bits = uint8_t((bits & ~(2 << half)) | ((pick ^ 1) << (1 + half)));
+  uint32_t& bits = plru_[size_t(slot)];
+  for (int node = way + organization_.ways; node > 1; node /= 2) {
+    int parent = node / 2;
+    if (node % 2 == 0)
+      bits |= 1u << (parent - 1);
+    else
+      bits &= ~(1u << (parent - 1));
+  }
 }
 
 void SetCache::pop() {

@@ -73,12 +73,17 @@ class LruCache {
 // -----------------------------------------------------------------------------
 // Specified organization
 // -----------------------------------------------------------------------------
+// Set index within a bank. Folded is the specified one and needs 256 sets.
+// Plain takes the low bits of ty[..:1] and tx[..:1], hashed spreads them by a
+// multiplicative hash.
+enum class SetIndex { kFolded, kPlain, kHashed };
+
 struct CacheOrganization {
-  int  sets        = 256;  // per bank
-  int  ways        = 4;
-  int  queue_depth = 512;  // entries whose lines stay referenced
-  int  generation  = 128;  // entries per last-reference generation
-  bool fold        = true; // upper tile bits folded into the set index
+  int      sets        = 256;  // per bank
+  int      ways        = 4;
+  int      queue_depth = 512;  // entries whose lines stay referenced
+  int      generation  = 128;  // entries per last-reference generation
+  SetIndex index       = SetIndex::kFolded;
 };
 
 int cache_bank(uint32_t key);
@@ -125,7 +130,8 @@ class SetCache {
 
   CacheOrganization     organization_;
   std::vector<Way>      way_;
-  std::vector<uint8_t>  plru_;
+  std::vector<uint32_t> plru_;
+  int                   set_bits_ = 0;
   int64_t               next_sequence_ = 0, head_ = 0;
   std::deque<std::vector<uint32_t>> queue_tiles_;
   std::vector<int32_t>  queue_count_;

@@ -376,7 +376,15 @@ int main(int argc, char** argv) {
     else if (option == "--eyes") eyes = std::stoi(value());
     else if (option == "--first-lines") first_lines = std::stoi(value());
     else if (option == "--queue") organization.queue_depth = std::stoi(value());
-    else if (option == "--no-fold") organization.fold = false;
+    else if (option == "--index") {
+      std::string name = value();
+      if (name == "folded") organization.index = SetIndex::kFolded;
+      else if (name == "plain") organization.index = SetIndex::kPlain;
+      else if (name == "hashed") organization.index = SetIndex::kHashed;
+      else throw std::runtime_error("unknown index " + name);
+    }
+    else if (option == "--sets") organization.sets = std::stoi(value());
+    else if (option == "--ways") organization.ways = std::stoi(value());
     else if (option == "--cold") warm = false;
     else if (option == "--pairs") pairs_path = value();
     else if (option == "--start-sign") start_sign = std::stod(value());
@@ -397,9 +405,12 @@ int main(int argc, char** argv) {
         for (const char* channel : {"red", "green", "blue", "shared"}) std::fprintf(csv, ",%s_%s", name, channel);
       std::fprintf(csv, ",probes,probe_fills\n");
     }
+    const char* index_name = organization.index == SetIndex::kFolded  ? "folded"
+                             : organization.index == SetIndex::kPlain ? "plain"
+                                                                      : "hashed";
     std::printf("Cache of 4 banks x %d sets x %d ways, %s set index, queue of %d entries, generation %d, "
                 "lookahead %d lines, %s start\n",
-                organization.sets, organization.ways, organization.fold ? "folded" : "plain",
+                organization.sets, organization.ways, index_name,
                 organization.queue_depth, organization.generation,
                 lookahead >= 0 ? lookahead : cases.number("lookahead", 3),
                 warm ? "warmed" : "cold");

@@ -37,7 +37,7 @@ std::string text(long long value) { return std::to_string(value); }
 // -----------------------------------------------------------------------------
 void index_cases(CheckLog& log) {
   CacheOrganization folded, plain;
-  plain.fold = false;
+  plain.index = SetIndex::kPlain;
   // tx 37, ty 70: ty[4:1] 3 ^ tx[8:5] 1 = 2, tx[4:1] 2 ^ ty[8:5] 2 = 0
   log.check(cache_set(tile_key(37, 70), folded) == 0x20, "folded set of tile (37, 70)",
             text(cache_set(tile_key(37, 70), folded)));
@@ -88,6 +88,17 @@ void replacement_cases(CheckLog& log) {
   log.check(exclude.holds(key[0]) && exclude.holds(key[4]) && !exclude.holds(key[1]) && channel_fills[1] == 1 &&
                 channel_fills[0] == 0,
             "victim excludes the way the request hits");
+
+  // Eight ways filled in order: the ninth tile takes the first way
+  CacheOrganization eight = organization;
+  eight.ways  = 8;
+  eight.index = SetIndex::kPlain;
+  std::vector<uint32_t> nine = same_set_tiles(eight, 9);
+  SetCache              wide(eight);
+  for (uint32_t tile : nine) wide.request(single(tile), fills);
+  bool kept = nine.size() == 9 && !wide.holds(nine[0]);
+  for (size_t i = 1; i < nine.size(); ++i) kept &= wide.holds(nine[i]);
+  log.check(kept && wide.fills() == 9, "pseudo-LRU of 8 ways evicts the oldest after a fill in order");
 
   // Equal tiles of three channels allocate once, on red
   SetCache merge(organization);
