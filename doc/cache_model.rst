@@ -18,12 +18,12 @@ model (``dv/model/vgm_cache_model.cpp`` and
 pixel of every line is mapped by the bit-exact warp model, so the source
 coordinates are those that the coordinate generator must produce. The model
 was written from the interface specification and Vignemale-LSR Texel Cache
-Protocol and reads no RTL. Its set index and line tag are those of the cache package
-(``vgm_cache_pkg``), because neither document states them.
+Protocol and reads no RTL. Its set index and line tag are those of the cache
+package (``vgm_cache_pkg``), because neither document states them.
 
 ``make perf-model`` builds the program, prints the tables of section 4 and
 writes every line's figures to ``build/model/cache_fill_model.csv``. It takes
-about 45 s. ``make test-model`` runs the model's self-test (section 3).
+about 45 s. ``make test-model`` runs the model's self-test (section 3.2).
 
 2. Model
 ========
@@ -51,11 +51,10 @@ the testbench's random generator.
 
 Each pixel pair makes one request, or two when a channel's footprints do not
 fit one aligned 2x2-tile window (Vignemale-LSR Texel Cache Protocol, section
-2.1). A
-channel's tiles are those of the texels (x0, y0) to (x0 + 1, y0 + 1) of each
-footprint after clamping, including texels of zero weight. Equal tiles of the
-three channels are merged onto the lowest channel, which is charged with the
-fill.
+2.1). A channel's tiles are those of the texels (x0, y0) to (x0 + 1, y0 + 1)
+of each footprint after clamping, including texels of zero weight. Equal tiles
+of the three channels are merged onto the lowest channel, which is charged
+with the fill.
 
 2.3 Policies
 ------------
@@ -84,15 +83,18 @@ oldest entries until one is legal, which stands for the tag stage's stall. A
 probe allocates like a demand miss, takes no queue entry, keeps the victim's
 last reference, enters as most recently used and is dropped when no way is
 legal. The trace range of a segment is computed from the exact coordinates at
-its end points and widened by one texel. Lines 0 to 2 are probed before line 0,
-which is the warm-up that the architecture gives band 0 at a rollover.
+its end points and widened by one texel. Lines 0 to 2 are probed before line
+0, as the warm-up of band 0 at a rollover (Vignemale-LSR Architecture, section
+4).
 
 2.4 Limits
 ----------
 
 The model leaves out everything that depends on time: fill latency, the 64
 MSHRs and their probe reserve, busy lines, tag-stage probe cycles and lines cut
-at their deadlines. Flips, pins and poisoned tiles are not modeled. A
+at their deadlines, which only ``--pairs`` imitates. Flips, pins and poisoned
+tiles are not modeled, although the performance run flips once per frame and
+eye. A
 lookahead line is traced with its own line homography, where the design uses
 the newest accepted pose for a band not yet issued. The pseudo-LRU choice when
 the pointed-to way is not a candidate is the model's own, because rule P-9 of
@@ -281,18 +283,42 @@ comparison shows the design fetching more than the specified organization.
 Because the head path differs from the run's, no line-by-line case can be
 given.
 
-4.4 Conclusion
+4.4 Other Organizations
+-----------------------
+
+Other organizations were run on frame 0 of each workload (eye 0) with
+``--sets``, ``--ways`` and ``--index``, keeping the four parity banks, the
+queue rule and lookahead of 3 lines. None of them is specified. The hashed
+index is the model's own, the upper 32-bit word of (ty[9:1], tx[9:1]) times
+0x9E3779B1, to show the effect of an even spread. The fills per line are
+listed in the following table, whose first row is the specified organization.
+
+============================  ==========  =========  ==========  =========
+Organization per eye          (c), 0 deg  (c), head  (d), 0 deg  (d), head
+============================  ==========  =========  ==========  =========
+4,096 lines, 4 ways, folded   547.6       362.6      830.2       582.3
+4,096 lines, 4 ways, hashed   423.7       562.3      658.0       785.9
+4,096 lines, 8 ways, plain    398.1       337.4      657.8       530.6
+4,096 lines, 8 ways, hashed   320.6       398.4      550.9       603.9
+4,096 lines, 16 ways, hashed  278.7       237.0      491.7       417.1
+8,192 lines, 4 ways, hashed   236.4       239.2      286.0       299.3
+============================  ==========  =========  ==========  =========
+
+4.5 Conclusion
 --------------
 
 The specified organization itself needs 363 to 395 fills per line on the head
 path and 548 at 0 degrees, 1.9 to 2.6 times the compulsory fills, and 582 to
-830 with lookahead as specified. The compulsory figures agree with the
-budget of 211 new tiles per line in Vignemale-LSR Architecture, section 13, so
-the scenario is not harder than budgeted. The budget is wrong where it
-assumes that a 4-way cache of 4,096 lines fetches only those tiles. Its rows
-that disagree are "Fills per line with lookahead" (211 to 250, where the model
-gives 582 to 830) and "Cache capacity needed" (4,096 lines are enough only fully
-associative). Both results exceed the "Fill capacity per eye" of 305 fills per
-line time. The same section and section 6 give about 1,100 tiles touched per
-line at 20 degrees, where the model gives about 955 per channel and 1,940 for
-the three channels together.
+830 with lookahead as specified. The compulsory fills (194 to 211 per line)
+agree with the row "New tiles per line per eye" of Vignemale-LSR Architecture,
+section 13, so the scenario is not harder than budgeted. The budget is wrong
+where it takes those tiles as the fills of a 4-way cache of 4,096 lines, which
+only a fully associative cache of that size achieves here. The rows that
+disagree are "Fills per line with lookahead" (211 to 250, where the model
+gives 582 to 830) and "Cache capacity needed" (4,096 lines). With or without
+lookahead the fills exceed the row "Fill capacity per eye", 305 fills per line
+time for 64 MSHRs at a mean latency of 350 cycles. Section 6 of the same
+document gives about 1,100 tiles touched per line at 20 degrees, where the
+model gives about 955 per channel and 1,940 for the three channels together.
+Of the organizations of section 4.4, only the one of 8,192 lines came near the
+budget, with 286 and 299 fills per line including lookahead.
