@@ -123,8 +123,9 @@ Option                 Effect
 ``--sets N``           Sets per bank, 256 by default
 ``--ways N``           Ways per set, 4 by default
 ``--cold``             No probes before line 0
-``--pairs FILE``       Rows of a line and its pair count, the pairs that line keeps
+``--pairs FILE``       Rows of a line and its pair count, one file per eye, comma list
 ``--start-sign S``     Sign of the head path's first turn, +1 or -1
+``--start-degrees D``  First turn of each eye's head path, a comma list
 ``--lookahead N``      Trace distance in lines, the scenario's or 3 by default
 =====================  ==============================================================
 
@@ -258,30 +259,40 @@ Plain index {ty[4:1], tx[4:1]}   654.3      360.1
 ------------------------------
 
 The full-size run (``make perf PERF_STATS=1 PERF_LINES=32``) missed all of its
-first 32 lines and coded 367 to 953 of the 1,080 pairs of each. Its cache line
-reports give the pairs, demand fills and probe fills per line. The model was
-run over the same lines from an empty cache with each line cut to the same
-pair count (``--cold --lines 48 --pairs``), once for each sign of the head
-path's first turn, because the sign of the run's draw is not known. The sums
-over lines 0 to 31 of eye 0 are listed in the following table.
+first 32 lines and coded 366 to 953 of the 1,080 pairs of each. Its cache line
+reports give the pairs, demand fills and probe fills per line, and its trace
+reports give the green tile range of the middle segment (segment 67) of some
+lines. The model was run over the same lines from an empty cache, with each
+line cut to the run's pair count (``--cold --lines 48 --pairs``) and the head
+path's first turn set to the angle whose middle-segment ranges match the run's
+(``--start-degrees``). That angle is −17.24 degrees for eye 0, matching all 7
+lines tried, and −16.78 degrees for eye 1, matching 14 of 16. The head path
+barely moves within two bands, so the model then sees nearly the run's
+coordinates. The sums over lines 0 to 31 are listed in the following table.
 
-==================================  ======  =========  ============  ===========  ========
-Source                              Pairs   New tiles  Demand fills  Probe fills  Per pair
-==================================  ======  =========  ============  ===========  ========
-Design                              20,368  unknown    7,848         1,148        0.442
-Model (c), first turn positive      20,368  4,415      4,624         0            0.227
-Model (d), first turn positive      20,368  4,415      1,329         7,831        0.450
-Model (c), first turn negative      20,368  6,072      7,226         0            0.355
-Model (d), first turn negative      20,368  6,072      4,185         7,672        0.582
-==================================  ======  =========  ============  ===========  ========
+====================================  ========  ========  ========
+Figure, lines 0 to 31                 Eye 0     Eye 1     Per pair
+====================================  ========  ========  ========
+Pairs coded by the run                20,368    19,324
+Run, demand fills                     7,848     7,702
+Run, probe fills                      1,148     1,324
+Run, all fills                        8,996     9,026     0.44, 0.47
+Model, new tiles (a)                  6,239     6,126
+Model, specified organization (c)     8,696     8,712     0.43, 0.45
+Model, demand fills of (d)            5,733     5,505
+Model, probe fills of (d)             7,648     7,771
+Model, all fills of (d)               13,381    13,276    0.66, 0.69
+====================================  ========  ========  ========
 
-The model's probes are not limited by MSHRs or tag-stage cycles, so its (d)
-fills are an upper bound for the design's. The design's two-frame figure of
-280 fills per line is taken over lines that were mostly cut short, and its 0.4
-fills per pair lies between the model's (c) and (d) on whole lines. Neither
-comparison shows the design fetching more than the specified organization.
-Because the head path differs from the run's, no line-by-line case can be
-given.
+The run fetches 3.5% more than the model of the specified organization
+without prefetch, and line by line the two agree within 64 fills from
+line 3 on, where the cache is no longer empty. The model's probes are limited
+neither by MSHRs nor by tag-stage cycles, so its (d) is an upper bound that the
+run, with every MSHR busy on demand, does not approach. The design therefore
+does not fetch more than the specified organization needs, and no case of
+excess fills can be given. The run's two-frame figure of 280 fills per line is
+taken over lines that were mostly cut short, and its 0.4 fills per pair lies
+between the model's (c) and (d) on whole lines.
 
 4.4 Other Organizations
 -----------------------

@@ -65,6 +65,8 @@ class Cases {
 struct HeadPath {
   double max_degrees, per_band, max_shift, max_perspective;
   double start_sign = 0.0;  // the drawn sign when zero
+  bool   start_given = false;
+  double start_degrees = 0.0;
   bool   started = false;
   double degrees = 0, shift_x = 0, shift_y = 0, p20 = 0, p21 = 0;
 
@@ -77,6 +79,7 @@ struct HeadPath {
     if (!started) {
       double sign = unit(random) < 0.0 ? -1.0 : 1.0;
       degrees     = (start_sign != 0.0 ? start_sign : sign) * max_degrees * (0.875 + 0.125 * unit(random));
+      if (start_given) degrees = start_degrees;
     }
     else
       degrees = step(degrees, max_degrees, per_band);
@@ -321,7 +324,7 @@ int run(const Scenario& scenario, const CacheOrganization& organization, bool wa
 }
 
 Scenario make_scenario(const Cases& cases, const std::string& name, bool head_path, int eye, int frames_limit,
-                       int lines_limit, double start_sign) {
+                       int lines_limit, double start_sign, const std::vector<double>& start_degrees) {
   Scenario scenario;
   scenario.name      = name;
   scenario.h_active  = cases.number("h_active", 2160);
@@ -341,6 +344,10 @@ Scenario make_scenario(const Cases& cases, const std::string& name, bool head_pa
   std::mt19937_64 random(uint64_t(cases.number("seed", 1)) * 2 + uint64_t(eye));
   HeadPath       head{cases.real("max_degrees", 20.0), cases.real("max_degrees_per_band", 0.05),
                       cases.real("max_shift", 8.0), cases.real("max_perspective", 2e-5), start_sign};
+  if (size_t(eye) < start_degrees.size()) {
+    head.start_given   = true;
+    head.start_degrees = start_degrees[size_t(eye)];
+  }
   for (int frame = 0; frame < scenario.frames; ++frame)
     for (int b = 0; b < bands; ++b) {
       bool late_band = b % late == late - 1;
@@ -362,6 +369,7 @@ int main(int argc, char** argv) {
   bool        warm = true;
   double      start_sign = 0.0;
   int         lookahead = -1;
+  std::vector<double> start_degrees;
   CacheOrganization organization;
   for (int i = 1; i < argc; ++i) {
     std::string option = argv[i];
@@ -389,6 +397,11 @@ int main(int argc, char** argv) {
     else if (option == "--pairs") pairs_path = value();
     else if (option == "--start-sign") start_sign = std::stod(value());
     else if (option == "--lookahead") lookahead = std::stoi(value());
+    else if (option == "--start-degrees") {
+      std::stringstream list(value());
+      std::string       item;
+      while (std::getline(list, item, ',')) start_degrees.push_back(std::stod(item));
+    }
     else {
       std::fprintf(stderr, "unknown option %s\n", option.c_str());
       return 2;
@@ -415,27 +428,33 @@ int main(int argc, char** argv) {
                 lookahead >= 0 ? lookahead : cases.number("lookahead", 3),
                 warm ? "warmed" : "cold");
 
-    // Pairs kept per line of the head path, as "line pairs" rows, to match
-    // the lines that a run cut at their deadlines
-    std::map<int, int> pair_limits;
-    if (!pairs_path.empty()) {
-      std::ifstream file(pairs_path);
-      if (!file) throw std::runtime_error("cannot read " + pairs_path);
-      int line, pairs;
-      while (file >> line >> pairs) pair_limits[line] = pairs;
-      if (!file.eof()) throw std::runtime_error("unparsed row in " + pairs_path);
-      std::printf("Head path lines cut to the pair counts of %zu rows\n", pair_limits.size());
+    // Pairs kept per line of the head path, as "line pairs" rows, one file
+    // per eye, to match the lines that a run cut at their deadlines
+    std::vector<std::map<int, int>> pair_limits;
+    std::stringstream               paths(pairs_path);
+    std::string                     path;
+    while (std::getline(paths, path, ',')) {
+      std::ifstream file(path);
+      if (!file) throw std::runtime_error("cannot read " + path);
+      std::map<int, int> limits;
+      int                line, pairs;
+      while (file >> line >> pairs) limits[line] = pairs;
+      if (!file.eof()) throw std::runtime_error("unparsed row in " + path);
+      std::printf("Head path eye %zu cut to the pair counts of %zu lines\n", pair_limits.size(), limits.size());
+      pair_limits.push_back(limits);
     }
 
     int failures = 0;
-    Scenario still = make_scenario(cases, "0 degrees", false, 0, 1, lines, 0.0);
+    Scenario still = make_scenario(cases, "0 degrees", false, 0, 1, lines, 0.0, {});
     if (lookahead >= 0) still.lookahead = lookahead;
     failures += run(still, organization, warm, first_lines, {}, csv);
     for (int eye = 0; eye < eyes; ++eye) {
       Scenario moving =
-          make_scenario(cases, "head path eye " + std::to_string(eye), true, eye, frames, lines, start_sign);
+          make_scenario(cases, "head path eye " + std::to_string(eye), true, eye, frames, lines, start_sign,
+                        start_degrees);
       if (lookahead >= 0) moving.lookahead = lookahead;
-      failures += run(moving, organization, warm, first_lines, pair_limits, csv);
+      failures += run(moving, organization, warm, first_lines,
+                      size_t(eye) < pair_limits.size() ? pair_limits[size_t(eye)] : std::map<int, int>{}, csv);
     }
     if (csv) std::fclose(csv);
     std::printf("%s cache_fill_model\n", failures ? "FAIL" : "DONE");
