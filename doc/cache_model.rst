@@ -23,7 +23,7 @@ package (``vgm_cache_pkg``), because neither document states them.
 
 ``make perf-model`` builds the program, prints the tables of section 4 and
 writes every line's figures to ``build/model/cache_fill_model.csv``. It takes
-about 45 s. ``make test-model`` runs the model's self-test (section 3.2).
+about 70 s from a clean build. ``make test-model`` runs the model's self-test (section 3.2).
 
 2. Model
 ========
@@ -331,5 +331,8 @@ lookahead the fills exceed the row "Fill capacity per eye", 305 fills per line
 time for 64 MSHRs at a mean latency of 350 cycles. Section 6 of the same
 document gives about 1,100 tiles touched per line at 20 degrees, where the
 model gives about 955 per channel and 1,940 for the three channels together.
-Of the organizations of section 4.4, only the one of 8,192 lines came near the
-budget, with 286 and 299 fills per line including lookahead.
+Over the first 32 lines of the full-size run the design fetched within 3.5%
+of the model's (c) on the same pairs (section 4.3), so the excess over the
+budget lies in the organization and not in the RTL. Of the organizations of
+section 4.4, only the one of 8,192 lines came near the budget, with 286 and 299
+fills per line including lookahead.

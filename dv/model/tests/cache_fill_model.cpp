@@ -34,7 +34,7 @@ class Cases {
     while (std::getline(file, line)) {
       if (line.empty() || line[0] == '#') continue;
       std::istringstream fields(line);
-      std::string key, value, more;
+      std::string key, value;
       if (!(fields >> key)) continue;
       std::getline(fields, value);
       value.erase(0, value.find_first_not_of(" \t"));
