@@ -261,8 +261,9 @@ Plain index {ty[4:1], tx[4:1]}   654.3      360.1
 The full-size run (``make perf PERF_STATS=1 PERF_LINES=32``) missed all of its
 first 32 lines and coded 366 to 953 of the 1,080 pairs of each. Its cache line
 reports give the pairs, demand fills and probe fills per line, and its trace
-reports give the green tile range of the middle segment (segment 67) of some
-lines. The model was run over the same lines from an empty cache, with each
+reports give the green tile range of a middle segment of some lines. That
+segment was taken to be segment 67, the only one for which one angle matched
+every line tried. The model was run over the same lines from an empty cache, with each
 line cut to the run's pair count (``--cold --lines 48 --pairs``) and the head
 path's first turn set to the angle whose middle-segment ranges match the run's
 (``--start-degrees``). That angle is −17.24 degrees for eye 0, matching all 7
@@ -270,9 +271,9 @@ lines tried, and −16.78 degrees for eye 1, matching 14 of 16. The head path
 barely moves within two bands, so the model then sees nearly the run's
 coordinates. The sums over lines 0 to 31 are listed in the following table.
 
-====================================  ========  ========  ========
-Figure, lines 0 to 31                 Eye 0     Eye 1     Per pair
-====================================  ========  ========  ========
+====================================  ========  ========  ============
+Figure, lines 0 to 31                 Eye 0     Eye 1     Per pair 0/1
+====================================  ========  ========  ============
 Pairs coded by the run                20,368    19,324
 Run, demand fills                     7,848     7,702
 Run, probe fills                      1,148     1,324
@@ -282,7 +283,7 @@ Model, specified organization (c)     8,696     8,712     0.43, 0.45
 Model, demand fills of (d)            5,733     5,505
 Model, probe fills of (d)             7,648     7,771
 Model, all fills of (d)               13,381    13,276    0.66, 0.69
-====================================  ========  ========  ========
+====================================  ========  ========  ============
 
 The run fetches 3.5% more than the model of the specified organization
 without prefetch, and line by line the two agree within 64 fills from
@@ -300,20 +301,21 @@ between the model's (c) and (d) on whole lines.
 Other organizations were run on frame 0 of each workload (eye 0) with
 ``--sets``, ``--ways`` and ``--index``, keeping the four parity banks, the
 queue rule and lookahead of 3 lines. None of them is specified. The hashed
-index is the model's own, the upper 32-bit word of (ty[9:1], tx[9:1]) times
-0x9E3779B1, to show the effect of an even spread. The fills per line are
+index is the model's own, the top set bits of the 32-bit product of
+1024 (ty >> 1) + (tx >> 1) and 0x9E3779B1, to show the effect of an even
+spread. The fills per line are
 listed in the following table, whose first row is the specified organization.
 
-============================  ==========  =========  ==========  =========
-Organization per eye          (c), 0 deg  (c), head  (d), 0 deg  (d), head
-============================  ==========  =========  ==========  =========
-4,096 lines, 4 ways, folded   547.6       362.6      830.2       582.3
-4,096 lines, 4 ways, hashed   423.7       562.3      658.0       785.9
-4,096 lines, 8 ways, plain    398.1       337.4      657.8       530.6
-4,096 lines, 8 ways, hashed   320.6       398.4      550.9       603.9
-4,096 lines, 16 ways, hashed  278.7       237.0      491.7       417.1
-8,192 lines, 4 ways, hashed   236.4       239.2      286.0       299.3
-============================  ==========  =========  ==========  =========
+============================  =============  =============  =============  =============
+Organization per eye          (c) 0 degrees  (c) head path  (d) 0 degrees  (d) head path
+============================  =============  =============  =============  =============
+4,096 lines, 4 ways, folded   547.6          362.6          830.2          582.3
+4,096 lines, 4 ways, hashed   423.7          562.3          658.0          785.9
+4,096 lines, 8 ways, plain    398.1          337.4          657.8          530.6
+4,096 lines, 8 ways, hashed   320.6          398.4          550.9          603.9
+4,096 lines, 16 ways, hashed  278.7          237.0          491.7          417.1
+8,192 lines, 4 ways, hashed   236.4          239.2          286.0          299.3
+============================  =============  =============  =============  =============
 
 4.5 Conclusion
 --------------
