@@ -142,8 +142,9 @@ Group                           Checks
 Index                           Set and bank of a worked tile, folded and plain, and a tile
                                 column that reaches every set
 Replacement                     Pseudo-LRU victims of A B C D E A B C in one set, a fully
-                                associative cache of 4 lines on the same stream, exclusion
-                                of a way the request hits, merged channel tiles
+                                associative cache of 4 lines on the same stream, 8 ways
+                                filled in order, exclusion of a way the request hits,
+                                merged channel tiles
 Queue                           A referenced way is no victim, a generation of 4 entries
                                 leaves as a whole, a probe without a legal way is dropped,
                                 a probed tile hits on demand
@@ -160,9 +161,9 @@ Trace                           Widening and limits of a range, probe choice on 
 
 The check that (b) fetches no more than (c) is a property of the 20-degree
 case, not a theorem, because a set-associative cache can beat LRU on some
-streams. Five changes to a copy of the model (no generation check, no way
-exclusion, fills charged to red, a narrower trace range and a wrong fold) were
-each caught by at least one check.
+streams. Six changes to a copy of the model (no generation check, no way
+exclusion, fills charged to red, a narrower trace range, a wrong fold and a
+wrong pseudo-LRU update) were each caught by at least one check.
 
 4. Results
 ==========
