@@ -243,8 +243,9 @@ Head path, eye 0         2,640.5                100.5 of 1,024         137.1
 Head path, eye 1         2,670.8                110.7 of 1,024         169.7
 =======================  =====================  =====================  ====================
 
-The last-reference rule and the index fold are not the cause. The following
-table gives the (c) fills per line of frame 0, eye 0, with other settings
+Neither the last-reference rule nor the index fold causes the excess, because
+without them the fills stay as high or rise. The following table gives the
+(c) fills per line of frame 0, eye 0, with other settings
 (``FILL_MODEL_ARGS``).
 
 ===============================  =========  =========
