@@ -262,6 +262,13 @@ int main(int argc, char** argv) {
       drain_end = cycle + config.drain_cycles;
     }
     if (draining && cycle >= drain_end) break;
+
+    // A scoreboard out of step reports little more after this many
+    if (reference.errors().total() > 2000) {
+      std::printf("FAIL %s: over 2000 differences by cycle %llu, run stopped\n",
+                  config.name.c_str(), (unsigned long long)cycle);
+      break;
+    }
     if (cycle > cycle_limit || context->gotFinish()) {
       std::printf("FAIL run did not finish within %llu cycles\n", (unsigned long long)cycle_limit);
       return 1;
@@ -277,8 +284,10 @@ int main(int argc, char** argv) {
               "resets %d\n",
               counts.lines, counts.flip_lines, counts.segments, counts.skipped, counts.neighbour,
               (unsigned long long)cycle, config.resets);
-  std::printf("probes %ld flip_probes %ld expected %ld cut %ld unpins %ld engine_count %llu\n",
-              counts.probes, counts.flip_probes, counts.expected, counts.cut, counts.unpins,
+  std::printf("probes %ld flip_probes %ld expected %ld cut %ld most_after_fall %ld unpins %ld "
+              "engine_count %llu\n",
+              counts.probes, counts.flip_probes, counts.expected, counts.cut,
+              counts.most_after_fall, counts.unpins,
               (unsigned long long)top->prefetch_cache_probe_count);
   std::printf("line_repeats lookahead %ld flip %ld previous_line_tiles lookahead %ld flip %ld\n",
               counts.line_repeats[0], counts.line_repeats[1], counts.previous_line[0],

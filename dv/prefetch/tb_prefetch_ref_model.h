@@ -3,6 +3,7 @@
 // =============================================================================
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -35,6 +36,7 @@ class ProbeReference {
     long longest_idle       = 0;
     long ready_unused       = 0;
     long late_behind_flip   = 0;
+    long most_after_fall    = 0;
     long line_repeats[2]    = {0, 0};  // lookahead, flip
     long previous_line[2]   = {0, 0};
   };
@@ -294,7 +296,9 @@ class ProbeReference {
     }
 
     if (pin && flip_fallen_ && !flip_valid_) {
-      if (++flip_after_fall_ > 2) {
+      ++flip_after_fall_;
+      counts_.most_after_fall = std::max<long>(counts_.most_after_fall, flip_after_fall_);
+      if (flip_after_fall_ > 2) {
         ++errors_.flip_after_fall;
         note("fall", "cycle %llu: flip probe (%d,%d) is number %d after the flip signals fell\n",
              (unsigned long long)cycle, tx, ty, flip_after_fall_);

@@ -6,6 +6,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
+#include <cstdio>
 #include <map>
 #include <vector>
 
@@ -163,6 +164,7 @@ class Stimulus {
         flip_.buffer.angle = buffer_.angle + signed_unit() * config_.flip_angle;
         flip_valid_ = true;
         ++flips_armed;
+        event(cycle, "armed");
       }
       return;
     }
@@ -173,6 +175,7 @@ class Stimulus {
       flip_.next_line = 0;
       flip_.restart = true;
       ++flips_reposed;
+      event(cycle, "new pose");
     }
 
     // a second arming replaces the flip with a later band
@@ -184,10 +187,12 @@ class Stimulus {
       flip_.replaced = true;
       schedule_flip(cycle);
       ++flips_replaced;
+      event(cycle, "replaced");
     }
 
     if (!flip_.tracing && cycle >= flip_.pose_cycle) {
       flip_.tracing = true;
+      event(cycle, "first pose");
       flip_.next_line = 0;
       flip_.restart = true;
     }
@@ -202,6 +207,7 @@ class Stimulus {
       buffer_ = flip_.buffer;
       watch_until_ = first_flip_line() + kBandLines;
       ++flips_issued;
+      event(cycle, "band issued");
     }
   }
 
@@ -220,6 +226,12 @@ class Stimulus {
     if (!flip_.replaced && rng_.chance(config_.flip_replace)) {
       flip_.replace_cycle = cycle + 1 + rng_.below(flip_.fall_cycle - cycle);
     }
+  }
+
+  void event(uint64_t cycle, const char* what) {
+    std::printf("flip %s cycle %llu band %d frame_tag %d, pixel path on line %ld\n", what,
+                (unsigned long long)cycle, flip_.band, tag_of(flip_.frame),
+                pixel_line() % config_.v_active);
   }
 
   long first_flip_line() const { return flip_.frame * config_.v_active + flip_.band * kBandLines; }
