@@ -69,6 +69,7 @@ static bool read_config(const char* path, Config& config) {
     else if (key == "flip_drop") config.flip_drop = int(number);
     else if (key == "flip_repose") config.flip_repose = int(number);
     else if (key == "flip_replace") config.flip_replace = int(number);
+    else if (key == "flip_overlap") config.flip_overlap = int(number);
     else if (key == "flip_angle") config.flip_angle = number;
     else if (key == "flip_shift") config.flip_shift = number;
     else if (key == "resets") config.resets = int(number);

@@ -73,6 +73,7 @@ struct Config {
   int flip_drop          = 0;
   int flip_repose        = 0;
   int flip_replace       = 0;
+  int flip_overlap       = 0;
   double flip_angle      = 2.0;
   double flip_shift      = 20.0;
   int resets             = 0;

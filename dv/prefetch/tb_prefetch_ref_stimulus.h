@@ -152,7 +152,8 @@ class Stimulus {
     if (!flip_.armed) {
       // arm at most once per line slot, a few bands ahead of the pixel path
       if (slot_ >= 0 && cycle == slot_start(slot_) && line + 3 * kBandLines < total_lines() &&
-          rng_.below(1000) < uint64_t(config_.flip_percent) && line > watch_until_) {
+          rng_.below(1000) < uint64_t(config_.flip_percent) &&
+          (config_.flip_overlap || line > watch_until_)) {
         const long band_line = (line / kBandLines + 2) * kBandLines;
         flip_ = Flip();
         flip_.armed = true;
