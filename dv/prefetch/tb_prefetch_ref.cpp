@@ -161,6 +161,7 @@ int main(int argc, char** argv) {
   top->rst_n = 1;
   top->eval();
 
+  // PREFETCH_REF_DEBUG=cycle prints every port for 400 cycles from that cycle
   const char* debug_text = std::getenv("PREFETCH_REF_DEBUG");
   const uint64_t debug_from = debug_text ? std::strtoull(debug_text, nullptr, 0) : 0;
   uint64_t cycle = 0;
@@ -295,6 +296,7 @@ int main(int argc, char** argv) {
               counts.previous_line[1]);
   std::printf("flips armed %ld new_pose %ld replaced %ld issued %ld\n", stimulus.flips_armed,
               stimulus.flips_reposed, stimulus.flips_replaced, stimulus.flips_issued);
+  std::printf("lines_not_traced %ld\n", stimulus.lines_passed);
   std::printf("segments_on_time %ld segments_late %ld late_behind_flip %ld idle_with_work %ld "
               "ready_unused %ld longest_idle %ld\n",
               counts.on_time, counts.late, counts.late_behind_flip, counts.idle_with_work,
@@ -310,8 +312,11 @@ int main(int argc, char** argv) {
     std::printf("FAIL %s: nothing was checked\n", config.name.c_str());
     return 1;
   }
-  if (errors.total() != 0) {
-    std::printf("FAIL %s: %ld differences\n", config.name.c_str(), errors.total());
+  // Lines the trace never offered were not probed ahead either
+  const long passed_errors = config.on_time ? stimulus.lines_passed : 0;
+  if (errors.total() + passed_errors != 0) {
+    std::printf("FAIL %s: %ld differences\n", config.name.c_str(),
+                errors.total() + passed_errors);
     return 1;
   }
   std::printf("PASS %s\n", config.name.c_str());

@@ -486,6 +486,7 @@ class ProbeReference {
   long idle_run_ = 0;
   uint64_t last_flip_probe_ = 0;
   std::map<std::string, long> notes_;
+  // PREFETCH_REF_NOTES=1 prints every difference instead of eight of each kind
   long note_limit_ = std::getenv("PREFETCH_REF_NOTES") ? 1000000 : 8;
   Counts counts_;
   Errors errors_;

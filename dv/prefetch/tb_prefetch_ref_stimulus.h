@@ -254,7 +254,10 @@ class Stimulus {
 
   void choose_line() {
     const long pixel = pixel_line();
-    if (!config_.trace_behind) next_lookahead_ = std::max(next_lookahead_, pixel);
+    if (!config_.trace_behind && next_lookahead_ < pixel) {
+      lines_passed += std::max(0L, std::min(pixel, total_lines()) - next_lookahead_);
+      next_lookahead_ = pixel;
+    }
     const long line = next_lookahead_;
     const bool held = flip_.armed && line >= first_flip_line() &&
                       line < first_flip_line() + kBandLines;
@@ -477,5 +480,6 @@ class Stimulus {
   long flips_reposed = 0;
   long flips_replaced = 0;
   long flips_issued = 0;
+  long lines_passed = 0;  // lookahead lines the pixel path reached before they were traced
 };
 
