@@ -82,6 +82,19 @@ void AxiMemory::check_request(const AxiReadPins& axi, uint64_t cycle) {
   }
 
   if (bursts_.count(axi.arid)) TB_ERROR(cycle, "axi: second burst on ARID 0x%02x while one is outstanding", axi.arid);
+
+  // One fill per tile and eye while it is outstanding
+  if (!mesh) {
+    int eye = (axi.arid >> 6) & 1;
+    for (const auto& [id, burst] : bursts_)
+      if (!(id & 0x80) && ((id >> 6) & 1) == eye && burst.address == axi.araddr) {
+        ++stats_.repeated_fills[eye];
+        if (single_fill_per_tile)
+          TB_ERROR_QUIET(cycle, stats_.repeated_fills[eye] > 8,
+                         "axi: eye %d fills tile 0x%llx on ARID 0x%02x while ARID 0x%02x fills it since %llu", eye,
+                         (unsigned long long)axi.araddr, axi.arid, id, (unsigned long long)burst.accept_cycle);
+      }
+  }
 }
 
 uint8_t AxiMemory::beat_resp(uint64_t address) const {

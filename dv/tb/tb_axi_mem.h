@@ -75,6 +75,7 @@ struct AxiMemStats {
   uint64_t cycles           = 0;
   uint64_t error_fills[2]   = {};  // bursts with SLVERR or DECERR on a beat
   uint64_t error_meshes[2]  = {};
+  uint64_t repeated_fills[2] = {};  // fills of a tile whose earlier fill was still outstanding
 };
 
 class AxiMemory : public Component {
@@ -89,6 +90,10 @@ class AxiMemory : public Component {
   std::vector<ErrorRange>& errors() { return error_ranges_; }
   // When not empty, every burst must lie in a range of its own eye and kind
   std::vector<LegalRange>& legal() { return legal_ranges_; }
+  // A second fill of one tile by one eye while the first is outstanding is an
+  // error. Off by default, because a tile read again after a flip back to its
+  // buffer may legally overlap the old buffer's fill.
+  bool                     single_fill_per_tile = false;
   const AxiMemStats&       stats() const { return stats_; }
   void                     clear_stats() { stats_ = AxiMemStats(); }
   size_t                   outstanding() const { return bursts_.size(); }

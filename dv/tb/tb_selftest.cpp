@@ -47,6 +47,7 @@ struct Faults {
   bool pose_blocked  = false;  // pose_ready low for a disabled eye
   bool drop_frames   = false;  // eye 0 leaves out frames 1 and 2 whole, as after a long stall
   bool no_poison     = false;  // data of the tile answered with SLVERR is used
+  bool repeated_fill = false;  // a second fill of a tile whose fill is outstanding
 };
 
 class MockDevice : public Device {
@@ -234,6 +235,13 @@ class MockDevice : public Device {
       } else {
         o.arlen  = faults_.fill_arlen && requests_ == 40 ? 3 : 1;
         o.araddr = 0x10000000ull + 64ull * uint64_t(rng_.range(0, 6000));
+        if (faults_.repeated_fill && requests_ >= 70 && !repeated_)
+          for (const auto& [other, burst] : outstanding_)
+            if (!(other & 0x80) && (other & 0x40) == (id & 0x40)) {
+              o.araddr  = burst.first;
+              repeated_ = true;
+              break;
+            }
       }
       ++requests_;
     }
@@ -347,6 +355,7 @@ class MockDevice : public Device {
   int      commits_  = 0;
   std::vector<uint64_t> commit_cycles_;
   bool     crossed_  = false;
+  bool     repeated_ = false;
   std::map<uint32_t, uint32_t> registers_;
   bool     aw_ = false, w_ = false;
   uint32_t aw_address_ = 0, w_data_ = 0;
@@ -398,6 +407,7 @@ RunResult run_mock(const Faults& faults) {
 
   env.axi.config().latency_min = 5;
   env.axi.config().latency_max = 120;
+  env.axi.single_fill_per_tile = faults.repeated_fill;
   env.axi.errors().push_back({0x10000400, 0x10000440, 2});
   for (int eye = 0; eye < 2; ++eye) {
     env.sink(eye).ready_chance = 0.6;
@@ -645,6 +655,7 @@ int main() {
   add("pose_blocked", &Faults::pose_blocked, "pose: pose_ready 0 for eye 1, expected 1");
   add("drop_frames", &Faults::drop_frames, "");
   add("no_poison", &Faults::no_poison, "line 0 slice 0 differs from the model");
+  add("repeated_fill", &Faults::repeated_fill, "while ARID");
 
   int failures = 0;
   for (const Case& item : cases) {
