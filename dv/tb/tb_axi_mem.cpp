@@ -182,10 +182,12 @@ void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
     burst.id          = axi.arid;
     burst.address     = axi.araddr;
     burst.beats       = axi.arlen + 1;
-    burst.ready_cycle = info.cycle + uint64_t(rng_.range(config_.latency_min, config_.latency_max));
+    bool eye          = axi.arid & 0x40;
+    bool own          = config_.eye_latency_min[eye] >= 0;
+    burst.ready_cycle = info.cycle + uint64_t(rng_.range(own ? config_.eye_latency_min[eye] : config_.latency_min,
+                                                         own ? config_.eye_latency_max[eye] : config_.latency_max));
     burst.order       = accepted_++;
     burst.accept_cycle = info.cycle;
-    bool eye          = axi.arid & 0x40;
     if (axi.arid & 0x80) {
       ++stats_.mesh_bursts[eye];
     } else {

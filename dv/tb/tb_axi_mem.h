@@ -43,6 +43,9 @@ struct AxiMemConfig {
   double arready_chance = 0.8;
   double rvalid_chance  = 0.9;  // a ready beat is offered in a cycle
   int    beat_gap_max   = 0;    // extra random cycles between beats of a burst
+  // Latency of one eye's bursts, in place of the above while min is not negative
+  int    eye_latency_min[2] = {-1, -1};
+  int    eye_latency_max[2] = {-1, -1};
 };
 
 struct ErrorRange {

@@ -1,0 +1,547 @@
+// =============================================================================
+// tb_tests_deadline.cpp : line deadlines, misses and their interrupt
+// =============================================================================
+#include <algorithm>
+#include <cmath>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "tb_bench.h"
+
+namespace tb {
+
+namespace {
+
+// -----------------------------------------------------------------------------
+// Head motion and buffers
+// -----------------------------------------------------------------------------
+// The warp angle follows a triangle wave between three quarters of
+// max_degrees and max_degrees, turning by per_band from one band to the next.
+// It is a function of the band index alone, so a pose sent early for a flip
+// band is the one the band would get in its own window.
+struct HeadMotion {
+  double max_degrees = 20.0;
+  double per_band    = 0.0;
+  double sign        = 1.0;
+  double phase       = 0.0;
+
+  double degrees(int bands, int frame, int band) const {
+    double low = 0.75 * max_degrees, span = max_degrees - low;
+    if (per_band <= 0.0 || span <= 0.0) return sign * max_degrees;
+    double travel = std::fmod(phase + per_band * double(frame * bands + band), 2.0 * span);
+    return sign * (travel < span ? max_degrees - travel : low + travel - span);
+  }
+};
+
+struct EyeBuffers {
+  uint64_t base[2]   = {};
+  double   render[2] = {};  // render pose of the buffer, subtracted from the head angle
+  int      count     = 1;
+  std::map<std::pair<int, int>, int> flip_at;  // flip band to buffer index
+
+  int buffer_of(int frame, int band) const {
+    int index = 0;
+    for (const auto& [at, buffer] : flip_at)
+      if (at <= std::make_pair(frame, band)) index = buffer;
+    return index;
+  }
+};
+
+struct MissRecord {
+  uint64_t slot = 0, first_cycle = 0;
+  bool     stream_idle = false;  // every earlier chunk had left before the slot
+};
+
+std::string line_ranges(const std::vector<std::pair<int, int>>& lines) {
+  std::string text;
+  for (size_t i = 0; i < lines.size();) {
+    size_t j = i;
+    while (j + 1 < lines.size() && lines[j + 1].first == lines[i].first && lines[j + 1].second == lines[j].second + 1)
+      ++j;
+    text += " " + std::to_string(lines[i].first) + ":" + std::to_string(lines[i].second);
+    if (j > i) text += "-" + std::to_string(lines[j].second);
+    i = j + 1;
+  }
+  return text.empty() ? " none" : text;
+}
+
+// -----------------------------------------------------------------------------
+// Scaled raster run
+// -----------------------------------------------------------------------------
+struct DeadlineRun {
+  Bench&      bench;
+  Env&        env;
+  Predictor&  predictor;
+  int         frames    = 1;
+  uint32_t    lookahead = 3;
+  HeadMotion  motion[2];
+  EyeBuffers  buffers[2];
+  uint64_t    irq_first = 0;
+  std::vector<std::tuple<int, int, int>> flips;  // eye, frame, band
+  struct FlipPose {
+    uint64_t cycle;
+    int      eye, frame, band;
+  };
+  std::vector<FlipPose> flip_poses;
+
+  explicit DeadlineRun(Bench& owner)
+      : bench(owner), env(owner.env), predictor(owner.predictor) {
+    const CaseFile& cases = bench.context.cases;
+    frames    = int(cases.number("frames", 1));
+    lookahead = uint32_t(cases.number("lookahead", 3));
+    for (int eye = 0; eye < 2; ++eye) {
+      motion[eye].max_degrees = cases.real("max_degrees", 20.0);
+      motion[eye].per_band    = cases.real("degrees_per_band", 0.0);
+      motion[eye].sign        = eye ? -1.0 : 1.0;
+      motion[eye].phase       = cases.real("motion_phase" + std::to_string(eye), 0.0);
+    }
+    predictor.allow_copy_above = true;  // misses are counted against zero at the end
+    bench.irq_allowed          = true;
+    env.axi.single_fill_per_tile = true;
+  }
+
+  vgm::Homography pose(int eye, int frame, int band) const {
+    const EyeSetup& setup = bench.setup[eye];
+    double angle = motion[eye].degrees(predictor.bands(eye), frame, band) -
+                   buffers[eye].render[buffers[eye].buffer_of(frame, band)];
+    return vgm::rotation_homography(angle, setup.src_width / 2.0, setup.src_height / 2.0);
+  }
+
+  void load() {
+    const CaseFile& cases  = bench.context.cases;
+    double          spread = cases.real("buffer_degrees", 2.0);
+    for (int eye = 0; eye < 2; ++eye) {
+      std::string suffix = std::to_string(eye);
+      load_mesh(bench.context, bench.setup[eye], bench.setup[eye].mesh_base, bench.setup[eye].mesh);
+      std::vector<std::string> contents = {cases.text("content_a" + suffix, "zoneplate"),
+                                           cases.text("content_b" + suffix, "ramp")};
+      buffers[eye].count = cases.has("flip_band" + suffix) ? 2 : 1;
+      for (int k = 0; k < buffers[eye].count; ++k) {
+        EyeSetup buffer      = bench.setup[eye];
+        buffer.buffer_base   = bench.setup[eye].buffer_base + 0x2000000ull * uint64_t(k);
+        buffer.content       = contents[size_t(k)];
+        buffers[eye].base[k] = buffer.buffer_base;
+        buffers[eye].render[k] = k ? spread * motion[eye].sign : 0.0;
+        load_content(bench.context, buffer);
+      }
+    }
+  }
+
+  // LOOKAHEAD joins the enabling commit, so the first frame already uses it
+  void start() {
+    for (int eye = 0; eye < 2; ++eye) program_eye(env, predictor, eye, bench.setup[eye]);
+    env.write(reg::kIrqEnable, 0x3);
+    for (int eye = 0; eye < 2; ++eye) {
+      env.write(reg::eye(eye, reg::kLookahead), lookahead);
+      enable_eye(env, predictor, eye, bench.setup[eye]);
+      env.run(uint64_t(bench.context.cases.number("stagger", 1000)));
+    }
+    env.monitors.push_back([this](const TopPins& pins, const CycleInfo& info) {
+      if (pins.axil.irq && irq_first == 0) irq_first = info.cycle;
+      if (!flip_poses.empty()) send_flip_poses(info.cycle);
+    });
+
+    std::vector<vgm::Homography> first[2];
+    for (int eye = 0; eye < 2; ++eye)
+      for (int band = 0; band < 9; ++band) first[eye].push_back(pose(eye, 0, band));
+    calibrate(env, predictor, {0, 1}, first, bench.seq);
+  }
+
+  // Arms the eye's flip so that its flip band is the case file's, and sends
+  // the new buffer's first pose at once, as the pose source must
+  void schedule_flips() {
+    const CaseFile& cases = bench.context.cases;
+    struct Arm {
+      uint64_t cycle;
+      int      eye, frame, band;
+    };
+    std::vector<Arm> arms;
+    for (int eye = 0; eye < 2; ++eye) {
+      std::vector<double> at = cases.list("flip_band" + std::to_string(eye));
+      if (at.size() != 2) continue;
+      int frame = int(at[0]), band = int(at[1]);
+      // Half a band inside the window that gives this flip band
+      uint64_t lead  = bench.setup[eye].flip_lead;
+      uint64_t issue = predictor.issue_cycle(eye, frame, band);
+      uint64_t prior = band ? predictor.issue_cycle(eye, frame, band - 1) : predictor.rollover_cycle(eye, frame);
+      uint64_t cycle = std::min(issue - lead, prior - lead + (issue - prior) / 2);
+      arms.push_back({cycle, eye, frame, band});
+    }
+    std::sort(arms.begin(), arms.end(), [](const Arm& a, const Arm& b) { return a.cycle < b.cycle; });
+
+    for (const Arm& arm : arms) {
+      if (!env.run_until([&] { return env.cycle() >= arm.cycle; }, bench.frame_cycles(arm.eye) * 3, "flip time"))
+        return;
+      EyeBuffers& eye_buffers = buffers[arm.eye];
+      uint64_t    address     = eye_buffers.base[1];
+      env.write(reg::eye(arm.eye, reg::kBufBaseLo), uint32_t(address));
+      AxiLiteOpPtr op;
+      env.write(reg::eye(arm.eye, reg::kBufBaseHi), uint32_t(address >> 32), 0, &op);
+      if (env.aborted()) return;
+      auto     target = predictor.flip_band(arm.eye, op->accept_cycle);
+      uint32_t status = env.read(reg::eye(arm.eye, reg::kFlipStatus));
+      TB_INFO("deadline: eye %d armed at %llu, flip band %d of frame %d, FLIP_STATUS 0x%03x", arm.eye,
+              (unsigned long long)op->accept_cycle, target.second, target.first, status);
+      if (target != std::make_pair(arm.frame, arm.band))
+        TB_ERROR(env.cycle(), "deadline: eye %d flip band %d of frame %d, the case asks for band %d of frame %d",
+                 arm.eye, target.second, target.first, arm.band, arm.frame);
+      if ((status & 0xFF) != uint32_t(target.second) || !(status & 0x100))
+        TB_ERROR(env.cycle(), "deadline: eye %d FLIP_STATUS 0x%03x, expected band %d with FLIP_PENDING", arm.eye,
+                 status, target.second);
+      eye_buffers.flip_at[target] = 1;
+      flips.push_back({arm.eye, target.first, target.second});
+
+      // A pose for a band of the next frame is taken only after the rollover.
+      // It is queued then, because the pose queue is sent in order.
+      int      eye  = arm.eye;
+      uint64_t when = env.cycle();
+      predictor.advance(eye, when);
+      if (predictor.next_band(eye).first < target.first) when = predictor.rollover_cycle(eye, target.first) + 1;
+      flip_poses.push_back({when, eye, target.first, target.second});
+    }
+  }
+
+  void send_flip_poses(uint64_t cycle) {
+    for (auto it = flip_poses.begin(); it != flip_poses.end();) {
+      if (it->cycle > cycle) {
+        ++it;
+        continue;
+      }
+      env.pose.queue(make_pose(it->eye, it->band, ++bench.seq[it->eye], pose(it->eye, it->frame, it->band), cycle));
+      it = flip_poses.erase(it);
+    }
+  }
+
+  // Misses, MISSED_LINES and the line-missed interrupt against zero
+  void check(const char* name) {
+    predictor.final_checks(frames);
+    bench.check_counters({0, 1});
+    bench.check_integrity({0, 1});
+    if (env.aborted()) return;
+
+    uint32_t status = env.read(reg::kIrqStatus);
+    uint64_t first_slot = ~0ull;
+    for (int eye = 0; eye < 2; ++eye) {
+      const PredictorStats& stats = predictor.stats(eye);
+      uint32_t counted = env.read(reg::eye(eye, reg::kMissedLines));
+      uint64_t lines   = stats.chunks / 4;
+      int      bands   = predictor.bands(eye);
+
+      // Where the misses are
+      std::vector<int> per_band(size_t(bands), 0);
+      int cold = 0, after_rollover = 0, flip_start = 0;
+      for (const auto& [frame, line] : stats.copy_above) {
+        first_slot = std::min(first_slot, predictor.slot_cycle(eye, frame, line));
+        ++per_band[size_t(line / vgm::kBandLines)];
+        if (line < vgm::kBandLines) ++(frame == 0 ? cold : after_rollover);
+        for (const auto& [flip_eye, flip_frame, flip_band] : flips)
+          if (flip_eye == eye && flip_frame == frame && line >= flip_band * vgm::kBandLines &&
+              line <= flip_band * vgm::kBandLines + int(lookahead))
+            ++flip_start;
+      }
+      std::string bands_text;
+      for (int count : per_band) bands_text += " " + std::to_string(count);
+      std::string first = stats.copy_above.empty()
+                              ? "none"
+                              : std::to_string(stats.copy_above.front().first) + ":" +
+                                    std::to_string(stats.copy_above.front().second);
+      TB_INFO("%s eye %d: %llu of %llu lines missed, MISSED_LINES %u, first missed line (frame:line) %s", name, eye,
+              (unsigned long long)stats.copy_above_lines, (unsigned long long)lines, counted, first.c_str());
+      TB_INFO("%s eye %d: missed lines (frame:line)%s", name, eye, line_ranges(stats.copy_above).c_str());
+      TB_INFO("%s eye %d: misses per band over all frames:%s", name, eye, bands_text.c_str());
+      TB_INFO("%s eye %d: %d in band 0 after the raster start, %d in band 0 after a rollover, %d in the first %u "
+              "lines of a flip band",
+              name, eye, cold, after_rollover, flip_start, lookahead + 1);
+
+      if (stats.copy_above_lines != 0)
+        TB_ERROR(env.cycle(), "%s: eye %d missed %llu lines, the requirement is none", name, eye,
+                 (unsigned long long)stats.copy_above_lines);
+      if (counted != stats.copy_above_lines)
+        TB_ERROR(env.cycle(), "%s: eye %d MISSED_LINES %u, copy-above lines on the stream %llu", name, eye, counted,
+                 (unsigned long long)stats.copy_above_lines);
+      if (bool(status & (1u << eye)) != (stats.copy_above_lines > 0))
+        TB_ERROR(env.cycle(), "%s: IRQ_STATUS 0x%03x, eye %d line-missed bit expected %d", name, status, eye,
+                 stats.copy_above_lines > 0);
+      TB_INFO("%s eye %d: %llu fills, %llu of them of a tile already being filled", name, eye,
+              (unsigned long long)env.axi.stats().fills[eye], (unsigned long long)env.axi.stats().repeated_fills[eye]);
+    }
+
+    // IRQ_ENABLE holds both line-missed bits and nothing else
+    TB_INFO("%s: first missed slot %llu, irq first high at %llu", name,
+            first_slot == ~0ull ? 0ull : (unsigned long long)first_slot, (unsigned long long)irq_first);
+    if (first_slot == ~0ull && irq_first != 0)
+      TB_ERROR(env.cycle(), "%s: irq rose at %llu with no line missed", name, (unsigned long long)irq_first);
+    if (first_slot != ~0ull && (irq_first < first_slot || irq_first > first_slot + 16))
+      TB_ERROR(env.cycle(), "%s: irq first high at %llu, the first missed slot is %llu", name,
+               (unsigned long long)irq_first, (unsigned long long)first_slot);
+    bench.report_memory();
+  }
+};
+
+}  // namespace
+
+// -----------------------------------------------------------------------------
+// Deadlines from a cold raster start, one or more frames
+// -----------------------------------------------------------------------------
+TB_TEST(deadline_start) {
+  Bench       bench(context);
+  DeadlineRun run(bench);
+
+  reset_block(bench.env, bench.predictor);
+  run.load();
+  run.start();
+  PoseFeeder feeder(bench);
+  feeder.fraction   = 1.0;
+  feeder.last_frame = run.frames;
+  feeder.make       = [&](int eye, int frame, int band) { return run.pose(eye, frame, band); };
+  feeder.attach({0, 1});
+
+  run_frames(bench.env, bench.predictor, {0, 1}, run.frames, bench.frame_cycles(0) * uint64_t(run.frames + 2));
+  run.check("deadline_start");
+}
+
+// -----------------------------------------------------------------------------
+// Deadlines across a rollover and a flip per eye
+// -----------------------------------------------------------------------------
+TB_TEST(deadline_flip) {
+  Bench       bench(context);
+  DeadlineRun run(bench);
+
+  reset_block(bench.env, bench.predictor);
+  run.load();
+  run.start();
+  PoseFeeder feeder(bench);
+  feeder.fraction   = 1.0;
+  feeder.last_frame = run.frames;
+  feeder.make       = [&](int eye, int frame, int band) { return run.pose(eye, frame, band); };
+  feeder.attach({0, 1});
+  run.schedule_flips();
+
+  run_frames(bench.env, bench.predictor, {0, 1}, run.frames, bench.frame_cycles(0) * uint64_t(run.frames + 2));
+  run.check("deadline_flip");
+
+  // Every flip band read the new buffer, or the flip proved nothing
+  for (const auto& [eye, frame, band] : run.flips) {
+    uint64_t base = 0;
+    if (!bench.predictor.band_buffer(eye, frame, band, &base) || base != run.buffers[eye].base[1])
+      TB_ERROR(bench.env.cycle(), "deadline_flip: eye %d band %d of frame %d did not read the new buffer", eye, band,
+               frame);
+  }
+  if (run.flips.empty()) TB_ERROR(bench.env.cycle(), "deadline_flip: no flip was armed");
+}
+
+// -----------------------------------------------------------------------------
+// Forced misses: MISSED_LINES, IRQ_STATUS, IRQ_ENABLE and copy-above timing
+// -----------------------------------------------------------------------------
+TB_TEST(miss_irq) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  int        frames    = int(context.cases.number("frames", 2));
+  int        recovery  = int(context.cases.number("recovery_lines", 48));
+  predictor.allow_copy_above = true;
+  bench.irq_allowed          = true;
+
+  reset_block(env, predictor);
+  bench.load(0);
+  bench.load(1);
+  bench.start({0, 1}, 2000);
+  bench.queue_poses(frames);
+
+  // Every change of irq
+  std::vector<std::pair<uint64_t, bool>> edges;
+  env.monitors.push_back([&](const TopPins& pins, const CycleInfo& info) {
+    bool level = !edges.empty() && edges.back().second;
+    if (pins.axil.irq != level) edges.push_back({info.cycle, pins.axil.irq});
+  });
+
+  // First chunk of every copy-above line, and whether the stream was idle at its slot
+  std::map<std::tuple<int, int, int>, MissRecord> copies;
+  int      frame_seen[2] = {-1, -1};
+  uint64_t last_beat[2]  = {0, 0};
+  for (int eye = 0; eye < 2; ++eye) {
+    auto forward = env.sink(eye).on_chunk;
+    env.sink(eye).on_chunk = [&, eye, forward](const Chunk& chunk) {
+      if (chunk.user.start_of_frame) ++frame_seen[eye];
+      if (chunk.user.copy_above && chunk.user.slice == 0 && frame_seen[eye] >= 0) {
+        MissRecord record;
+        record.slot        = predictor.slot_cycle(eye, frame_seen[eye], chunk.user.line);
+        record.first_cycle = chunk.first_cycle;
+        record.stream_idle = last_beat[eye] < record.slot;
+        copies[{eye, frame_seen[eye], chunk.user.line}] = record;
+      }
+      last_beat[eye] = chunk.last_cycle;
+      forward(chunk);
+    };
+  }
+
+  // Windows of slow memory for the listed eyes, each opening JOB_LEAD before
+  // the given line of its own raster
+  std::vector<double> slow   = context.cases.list("slow_latency");
+  uint64_t            window = uint64_t(context.cases.number("slow_cycles", 1600));
+  struct Slow {
+    int      eye;
+    uint64_t open, close;
+  };
+  std::vector<Slow> slow_times;
+  env.monitors.push_back([&](const TopPins&, const CycleInfo& info) {
+    for (int eye = 0; eye < 2; ++eye) {
+      bool inside = false;
+      for (const Slow& at : slow_times) inside |= at.eye == eye && info.cycle >= at.open && info.cycle < at.close;
+      env.axi.config().eye_latency_min[eye] = inside ? (slow.size() == 2 ? int(slow[0]) : 3000) : -1;
+      env.axi.config().eye_latency_max[eye] = inside ? (slow.size() == 2 ? int(slow[1]) : 3500) : -1;
+    }
+  });
+  auto slow_window = [&](const std::vector<double>& at) {
+    int frame = int(at[0]), line = int(at[1]);
+    uint64_t settled = 0;
+    for (size_t k = 2; k < at.size(); ++k) {
+      int      eye  = int(at[k]);
+      uint64_t open = predictor.slot_cycle(eye, frame, line) - uint64_t(bench.setup[eye].job_lead);
+      slow_times.push_back({eye, open, open + window});
+      settled = std::max(settled, predictor.slot_cycle(eye, frame, line + recovery));
+    }
+    env.run_until([&] { return env.cycle() >= settled; }, bench.frame_cycles(0) * 4, "recovery after the window");
+  };
+  auto irq_edges_after = [&](uint64_t cycle) {
+    std::vector<std::pair<uint64_t, bool>> after;
+    for (const auto& edge : edges)
+      if (edge.first > cycle) after.push_back(edge);
+    return after;
+  };
+
+  // Misses with every interrupt disabled
+  std::vector<double> first_window  = context.cases.list("window0");
+  std::vector<double> second_window = context.cases.list("window1");
+  if (first_window.size() != 4 || second_window.size() != 3 || second_window[2] != 0) {
+    TB_ERROR(env.cycle(), "miss_irq: the case needs window0 as frame, line and both eyes, window1 for eye 0");
+    return;
+  }
+  slow_window(first_window);
+  if (env.aborted()) return;
+  uint64_t missed_before[2] = {predictor.stats(0).copy_above_lines, predictor.stats(1).copy_above_lines};
+  uint32_t status = env.read(reg::kIrqStatus);
+  TB_INFO("miss_irq: first window missed %llu and %llu lines, IRQ_STATUS 0x%03x", (unsigned long long)missed_before[0],
+          (unsigned long long)missed_before[1], status);
+  if (missed_before[0] == 0 || missed_before[1] == 0) {
+    TB_ERROR(env.cycle(), "miss_irq: the first window forced no miss on one of the eyes, the test proves nothing");
+    return;
+  }
+  if (!edges.empty())
+    TB_ERROR(env.cycle(), "miss_irq: irq rose at %llu with IRQ_ENABLE zero", (unsigned long long)edges.front().first);
+  for (int eye = 0; eye < 2; ++eye) {
+    uint32_t counted = env.read(reg::eye(eye, reg::kMissedLines));
+    if (counted != predictor.stats(eye).copy_above_lines)
+      TB_ERROR(env.cycle(), "miss_irq: eye %d MISSED_LINES %u after the first window, copy-above lines %llu", eye,
+               counted, (unsigned long long)predictor.stats(eye).copy_above_lines);
+    if (bool(status & (1u << eye)) != (predictor.stats(eye).copy_above_lines > 0))
+      TB_ERROR(env.cycle(), "miss_irq: IRQ_STATUS 0x%03x, eye %d line-missed bit expected %d", status, eye,
+               predictor.stats(eye).copy_above_lines > 0);
+  }
+
+  // Enabling a set bit raises irq two cycles after the write, one for the
+  // register and one for the registered output
+  AxiLiteOpPtr op;
+  env.write(reg::kIrqEnable, 0x1, 0, &op);
+  env.run(8);
+  uint64_t enabled = op->accept_cycle;
+  auto     rise    = irq_edges_after(0);
+  TB_INFO("miss_irq: IRQ_ENABLE written at %llu, irq first high at %llu", (unsigned long long)enabled,
+          rise.empty() ? 0ull : (unsigned long long)rise.front().first);
+  if (rise.size() != 1 || !rise.front().second || rise.front().first != enabled + 2)
+    TB_ERROR(env.cycle(), "miss_irq: irq after IRQ_ENABLE written at %llu: %zu changes, first at %llu, expected one "
+             "rise at %llu", (unsigned long long)enabled, rise.size(),
+             rise.empty() ? 0ull : (unsigned long long)rise.front().first, (unsigned long long)(enabled + 2));
+
+  // Clearing bit 0 drops irq and leaves bit 1
+  env.write(reg::kIrqStatus, 0x1, 0, &op);
+  env.run(8);
+  uint64_t cleared = op->accept_cycle;
+  auto     fall    = irq_edges_after(enabled + 2);
+  if (fall.size() != 1 || fall.front().second || fall.front().first != cleared + 2)
+    TB_ERROR(env.cycle(), "miss_irq: irq after bit 0 of IRQ_STATUS cleared at %llu: %zu changes, first at %llu, "
+             "expected one fall at %llu", (unsigned long long)cleared, fall.size(),
+             fall.empty() ? 0ull : (unsigned long long)fall.front().first, (unsigned long long)(cleared + 2));
+  uint32_t after = env.read(reg::kIrqStatus);
+  if ((after & 0x3) != (status & 0x2))
+    TB_ERROR(env.cycle(), "miss_irq: IRQ_STATUS 0x%03x after writing one to bit 0 of 0x%03x", after, status);
+
+  // Any write clears MISSED_LINES of its own eye only
+  env.write(reg::eye(0, reg::kMissedLines), 0x5A5A5A5A);
+  uint32_t zero  = env.read(reg::eye(0, reg::kMissedLines));
+  uint32_t other = env.read(reg::eye(1, reg::kMissedLines));
+  if (zero != 0) TB_ERROR(env.cycle(), "miss_irq: eye 0 MISSED_LINES %u after a write", zero);
+  if (other != predictor.stats(1).copy_above_lines)
+    TB_ERROR(env.cycle(), "miss_irq: eye 1 MISSED_LINES %u after a write to eye 0's, copy-above lines %llu", other,
+             (unsigned long long)predictor.stats(1).copy_above_lines);
+  uint64_t base0  = predictor.stats(0).copy_above_lines;
+  uint64_t quiet  = env.cycle();
+
+  // Second window with bit 0 enabled
+  slow_window(second_window);
+  run_frames(env, predictor, {0, 1}, frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  predictor.final_checks(frames);
+  bench.check_integrity({0, 1});
+  if (env.aborted()) return;
+
+  uint64_t second_slot = ~0ull;
+  for (const auto& [frame, line] : predictor.stats(0).copy_above)
+    if (predictor.slot_cycle(0, frame, line) > quiet)
+      second_slot = std::min(second_slot, predictor.slot_cycle(0, frame, line));
+  auto again = irq_edges_after(quiet);
+  TB_INFO("miss_irq: second window, first eye 0 missed slot %llu, irq first high at %llu",
+          (unsigned long long)second_slot, again.empty() ? 0ull : (unsigned long long)again.front().first);
+  if (second_slot == ~0ull)
+    TB_ERROR(env.cycle(), "miss_irq: the second window forced no miss on eye 0");
+  else if (again.empty() || !again.front().second || again.front().first < second_slot ||
+           again.front().first > second_slot + 16)
+    TB_ERROR(env.cycle(), "miss_irq: irq first high at %llu after the clear, the first missed slot is %llu",
+             again.empty() ? 0ull : (unsigned long long)again.front().first, (unsigned long long)second_slot);
+
+  uint32_t counted0 = env.read(reg::eye(0, reg::kMissedLines));
+  uint32_t counted1 = env.read(reg::eye(1, reg::kMissedLines));
+  TB_INFO("miss_irq: MISSED_LINES %u and %u, copy-above lines %llu since the clear and %llu", counted0, counted1,
+          (unsigned long long)(predictor.stats(0).copy_above_lines - base0),
+          (unsigned long long)predictor.stats(1).copy_above_lines);
+  if (counted0 != predictor.stats(0).copy_above_lines - base0)
+    TB_ERROR(env.cycle(), "miss_irq: eye 0 MISSED_LINES %u, copy-above lines since its clear %llu", counted0,
+             (unsigned long long)(predictor.stats(0).copy_above_lines - base0));
+  if (counted1 != predictor.stats(1).copy_above_lines)
+    TB_ERROR(env.cycle(), "miss_irq: eye 1 MISSED_LINES %u, copy-above lines %llu", counted1,
+             (unsigned long long)predictor.stats(1).copy_above_lines);
+
+  // Misses only inside the windows and their recovery
+  for (int eye = 0; eye < 2; ++eye) {
+    int outside = 0;
+    for (const auto& [frame, line] : predictor.stats(eye).copy_above) {
+      bool inside = false;
+      for (const auto& window_at : {first_window, second_window})
+        inside |= frame == int(window_at[0]) && line >= int(window_at[1]) - 8 && line < int(window_at[1]) + recovery;
+      if (!inside && ++outside <= 5)
+        TB_ERROR(env.cycle(), "miss_irq: eye %d frame %d line %d missed outside the slow windows", eye, frame, line);
+    }
+    TB_INFO("miss_irq eye %d: missed lines (frame:line)%s", eye, line_ranges(predictor.stats(eye).copy_above).c_str());
+  }
+
+  // A missed line goes out at once when nothing is waiting before it
+  uint64_t worst = 0;
+  int      idle  = 0;
+  for (const auto& [key, record] : copies) {
+    if (!record.stream_idle) continue;
+    ++idle;
+    uint64_t delay = record.first_cycle > record.slot ? record.first_cycle - record.slot : 0;
+    worst          = std::max(worst, delay);
+    if (delay > 32)
+      TB_ERROR(env.cycle(), "miss_irq: eye %d frame %d line %d copy-above chunk began %llu cycles after its slot",
+               std::get<0>(key), std::get<1>(key), std::get<2>(key), (unsigned long long)delay);
+  }
+  TB_INFO("miss_irq: %zu copy-above lines, %d on an idle stream, first chunk at most %llu cycles after the slot",
+          copies.size(), idle, (unsigned long long)worst);
+  if (idle == 0) TB_ERROR(env.cycle(), "miss_irq: no copy-above line found the stream idle");
+  bench.report_memory();
+}
+
+}  // namespace tb
