@@ -82,10 +82,12 @@ struct DeadlineRun {
   uint64_t    irq_first = 0;
   std::vector<std::tuple<int, int, int>> flips;  // eye, frame, band
   struct FlipPose {
-    uint64_t cycle;
-    int      eye, frame, band;
+    uint64_t    cycle;
+    int         eye, frame, band;
+    uint64_t    armed;
+    PoseXferPtr sent;
   };
-  std::vector<FlipPose> flip_poses;
+  std::vector<FlipPose> flip_poses, flip_sent;
 
   explicit DeadlineRun(Bench& owner)
       : bench(owner), env(owner.env), predictor(owner.predictor) {
@@ -118,7 +120,7 @@ struct DeadlineRun {
       load_mesh(bench.context, bench.setup[eye], bench.setup[eye].mesh_base, bench.setup[eye].mesh);
       std::vector<std::string> contents = {cases.text("content_a" + suffix, "zoneplate"),
                                            cases.text("content_b" + suffix, "ramp")};
-      buffers[eye].count = cases.has("flip_band" + suffix) ? 2 : 1;
+      buffers[eye].count = cases.list("flip_band" + suffix).size() == 3 ? 2 : 1;
       for (int k = 0; k < buffers[eye].count; ++k) {
         EyeSetup buffer      = bench.setup[eye];
         buffer.buffer_base   = bench.setup[eye].buffer_base + 0x2000000ull * uint64_t(k);
@@ -160,15 +162,15 @@ struct DeadlineRun {
     };
     std::vector<Arm> arms;
     for (int eye = 0; eye < 2; ++eye) {
+      // Frame, band and the cycles before the last arming that still gives that band
       std::vector<double> at = cases.list("flip_band" + std::to_string(eye));
-      if (at.size() != 2) continue;
-      int frame = int(at[0]), band = int(at[1]);
-      // Half a band inside the window that gives this flip band
+      if (at.size() != 3) continue;
+      int      frame = int(at[0]), band = int(at[1]);
       uint64_t lead  = bench.setup[eye].flip_lead;
       uint64_t issue = predictor.issue_cycle(eye, frame, band);
       uint64_t prior = band ? predictor.issue_cycle(eye, frame, band - 1) : predictor.rollover_cycle(eye, frame);
-      uint64_t cycle = std::min(issue - lead, prior - lead + (issue - prior) / 2);
-      arms.push_back({cycle, eye, frame, band});
+      uint64_t early = std::min(uint64_t(at[2]), issue - prior - 1);
+      arms.push_back({issue - lead - early, eye, frame, band});
     }
     std::sort(arms.begin(), arms.end(), [](const Arm& a, const Arm& b) { return a.cycle < b.cycle; });
 
@@ -200,7 +202,12 @@ struct DeadlineRun {
       uint64_t when = env.cycle();
       predictor.advance(eye, when);
       if (predictor.next_band(eye).first < target.first) when = predictor.rollover_cycle(eye, target.first) + 1;
-      flip_poses.push_back({when, eye, target.first, target.second});
+      // A slower pose source, given as the lines it leaves before the band's first slot
+      int64_t late_lines = cases.number("flip_pose_lines" + std::to_string(eye), -1);
+      if (late_lines >= 0)
+        when = std::max(when, predictor.slot_cycle(eye, target.first, target.second * vgm::kBandLines) -
+                                  uint64_t(late_lines) * uint64_t(bench.setup[eye].h_total));
+      flip_poses.push_back({when, eye, target.first, target.second, op->accept_cycle, nullptr});
     }
   }
 
@@ -210,7 +217,9 @@ struct DeadlineRun {
         ++it;
         continue;
       }
-      env.pose.queue(make_pose(it->eye, it->band, ++bench.seq[it->eye], pose(it->eye, it->frame, it->band), cycle));
+      it->sent =
+          env.pose.queue(make_pose(it->eye, it->band, ++bench.seq[it->eye], pose(it->eye, it->frame, it->band), cycle));
+      flip_sent.push_back(*it);
       it = flip_poses.erase(it);
     }
   }
@@ -267,6 +276,19 @@ struct DeadlineRun {
                  stats.copy_above_lines > 0);
       TB_INFO("%s eye %d: %llu fills, %llu of them of a tile already being filled", name, eye,
               (unsigned long long)env.axi.stats().fills[eye], (unsigned long long)env.axi.stats().repeated_fills[eye]);
+    }
+
+    // Warm-up time the flip prefetch had from the new buffer's first pose
+    for (const FlipPose& flip : flip_sent) {
+      if (!flip.sent->done) {
+        TB_ERROR(env.cycle(), "%s: eye %d pose for flip band %d was never taken", name, flip.eye, flip.band);
+        continue;
+      }
+      uint64_t slot = predictor.slot_cycle(flip.eye, flip.frame, flip.band * vgm::kBandLines);
+      TB_INFO("%s eye %d: flip band %d of frame %d, first pose taken %llu cycles after arming, %.1f lines before "
+              "the band's first slot",
+              name, flip.eye, flip.band, flip.frame, (unsigned long long)(flip.sent->accept_cycle - flip.armed),
+              double(slot - flip.sent->accept_cycle) / double(bench.setup[flip.eye].h_total));
     }
 
     // IRQ_ENABLE holds both line-missed bits and nothing else
@@ -342,8 +364,9 @@ TB_TEST(miss_irq) {
   Predictor& predictor = bench.predictor;
   int        frames    = int(context.cases.number("frames", 2));
   int        recovery  = int(context.cases.number("recovery_lines", 48));
-  predictor.allow_copy_above = true;
-  bench.irq_allowed          = true;
+  predictor.allow_copy_above  = true;
+  bench.irq_allowed           = true;
+  env.axi.single_fill_per_tile = true;
 
   reset_block(env, predictor);
   bench.load(0);
