@@ -4,8 +4,6 @@
 #include <algorithm>
 #include <cmath>
 #include <map>
-#include <random>
-#include <set>
 #include <string>
 #include <vector>
 
@@ -328,7 +326,9 @@ TB_TEST(deadline_start) {
 // -----------------------------------------------------------------------------
 // Deadlines across a rollover and a flip per eye
 // -----------------------------------------------------------------------------
-TB_TEST(deadline_flip) {
+namespace {
+
+void run_deadline_flip(TestContext& context, const char* name) {
   Bench       bench(context);
   DeadlineRun run(bench);
 
@@ -343,17 +343,23 @@ TB_TEST(deadline_flip) {
   run.schedule_flips();
 
   run_frames(bench.env, bench.predictor, {0, 1}, run.frames, bench.frame_cycles(0) * uint64_t(run.frames + 2));
-  run.check("deadline_flip");
+  run.check(name);
 
   // Every flip band read the new buffer, or the flip proved nothing
   for (const auto& [eye, frame, band] : run.flips) {
     uint64_t base = 0;
     if (!bench.predictor.band_buffer(eye, frame, band, &base) || base != run.buffers[eye].base[1])
-      TB_ERROR(bench.env.cycle(), "deadline_flip: eye %d band %d of frame %d did not read the new buffer", eye, band,
+      TB_ERROR(bench.env.cycle(), "%s: eye %d band %d of frame %d did not read the new buffer", name, eye, band,
                frame);
   }
-  if (run.flips.empty()) TB_ERROR(bench.env.cycle(), "deadline_flip: no flip was armed");
+  if (run.flips.empty()) TB_ERROR(bench.env.cycle(), "%s: no flip was armed", name);
 }
+
+}  // namespace
+
+TB_TEST(deadline_flip) { run_deadline_flip(context, "deadline_flip"); }
+
+TB_TEST(deadline_flip_wide) { run_deadline_flip(context, "deadline_flip_wide"); }
 
 // -----------------------------------------------------------------------------
 // Forced misses: MISSED_LINES, IRQ_STATUS, IRQ_ENABLE and copy-above timing
