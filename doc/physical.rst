@@ -327,15 +327,21 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_slice_enc``    ``make syn-vgm_slice_enc``      fa6744d   24,485        3,079    4       1,076.0
 ``vgm_packer``       ``make syn-vgm_packer``         fa6744d   8,388         1,006    0       733.9
 ``vgm_regs``         ``make syn-vgm_regs``           fa6744d   15,706        2,715    0       1,319.1
-``vgm_lsr_top``      ``make syn-vgm_lsr_top``        3a9ea7f   not finished
+``vgm_lsr_top``      ``make syn-vgm_lsr_top``        3a9ea7f   3,012,479     289,899  528     515.4
 ===================  ==============================  ========  ============  =======  ======  ==========
 
 Every finished unit meets 3,000 ps. The worst, 312.0 ps in ``vgm_timing``,
 runs from the configuration input to ``timing_vblank_tag`` and uses both
 port budgets of section 3. In the run on fa6744d the texel cache did not
 finish, so ``make syn-vgm_lsr_top`` stopped with ``units_missing``. A later
-run on 3a9ea7f, linking the netlists of this table, had not finished its
-timing when this release was made, so the top level has no figure.
+run on 3a9ea7f linked the netlists of this table, both eyes and the glue, and
+finished with ``SYN_THREADS=4`` after 1 hour 16 minutes of OpenSTA, which
+held more than 11 GB.
+It has no failing endpoint. Its worst path, 515.4 ps, is the texel cache's own
+worst internal path, from the request queue's read pointer through the tag
+stage's busy query to a channel RAM address, as in the cache's unit run. The
+top level's cells, flops and macros are those of its unit instances and the
+glue.
 
 5.2 Paths Between Units
 -----------------------
@@ -350,11 +356,12 @@ table. The texel
 cache's only ones end at its statistics outputs, which reach ports only in a
 performance build.
 
-The slack of each path was timed by OpenSTA from the unit netlists of section
-5.1 and the glue of ``make syn-vgm_lsr_top``, linked as that target does. The
-texel cache has no finished run of this release, so it was linked as a
-stand-in with ports and no logic, and paths that start or end in it are not
-timed. The figure is the worst over both eyes.
+The slack of each path was first timed by OpenSTA by hand, from the unit
+netlists of section 5.1 and the glue of ``make syn-vgm_lsr_top``, with a
+stand-in for the texel cache that had ports and no logic. ``make
+syn-vgm_lsr_top`` then timed the worst path through each unit instance over
+the real cache netlist, and its figures agree with the hand-timed ones. The
+figure is the worst over both eyes.
 
 ==========================================================  ========================================  ==========
 Path                                                        Units crossed                             Slack (ps)
@@ -374,7 +381,7 @@ Active configuration to the coordinate generator            ``vgm_regs``, ``vgm_
 Mesh request of either eye to both mesh fetchers            ``vgm_mesh_fetch``, ``vgm_axi_rd``        2,041.5
 Deadline slack to the mesh fetchers                         ``vgm_timing``, ``vgm_axi_rd``,           2,062.0
                                                             ``vgm_mesh_fetch``
-Fill request to ``axi_cache_fill_ready`` of both eyes       ``vgm_texel_cache``, ``vgm_axi_rd``       not timed
+Fill request to ``axi_cache_fill_ready`` of both eyes       ``vgm_texel_cache``, ``vgm_axi_rd``       1,252.8 or more
 Filter output queue to ``filter_cache_ready``               ``vgm_filter``, ``vgm_line_buffer``       1,843.8
 Encode slot and blanking to ``filter_cache_ready``          ``vgm_timing``, ``vgm_line_buffer``,      1,957.0
                                                             ``vgm_filter``
@@ -384,10 +391,12 @@ Encode slot and blanking to ``filter_cache_ready``          ``vgm_timing``, ``vg
 Apart from the pose unit's port-to-port path, which the port budgets of
 section 3 hold to 1,100 ps of logic, every timed path has at least 1,191.3 ps
 of slack. No unit was changed for timing. The arbiter of ``vgm_axi_rd`` joins the two eyes, so a mesh request
-of one eye reaches the other eye's mesh fetcher in the same cycle. Its fill
-path to the texel caches has not been timed at the top level in this release.
-In the unit run, the arbiter's own part of that path is the worst path of
-``vgm_axi_rd``, with 677.4 ps of slack against both port budgets.
+of one eye reaches the other eye's mesh fetcher in the same cycle. The worst
+path through ``vgm_axi_rd`` at the top level, 1,252.8 ps, runs from
+``m_axi_arready`` to a texel cache's MSHR issue counter. Every fill request
+path to ``axi_cache_fill_ready`` crosses the same unit, so none has less
+slack. In the unit run the arbiter's own part of that path is the worst path
+of ``vgm_axi_rd``, with 677.4 ps of slack against both port budgets.
 
 5.3 Texel Cache Synthesis Time
 ------------------------------
