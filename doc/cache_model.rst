@@ -109,25 +109,30 @@ Vignemale-LSR Texel Cache Protocol leaves victim choice free.
 ``make perf-model`` passes ``FILL_MODEL_ARGS`` to the program. Its options
 are listed in the following table.
 
-=====================  ==============================================================
-Option                 Effect
-=====================  ==============================================================
-``--case FILE``        Scenario file, ``dv/tests/cases/top_perf.txt`` by default
-``--csv FILE``         Figures of every line, per channel and shared
-``--eyes N``           Head paths modeled, 2 by default
-``--frames N``         Frames of the head path, the scenario's count by default
-``--lines N``          First N lines of one frame only
-``--first-lines N``    Lines of frame 0 printed one by one, 32 by default
-``--queue N``          Queue entries whose lines stay referenced, 512 by default
-``--index NAME``       Set index: folded (specified), plain {ty[..:1], tx[..:1]} or hashed
-``--sets N``           Sets per bank, 256 by default
-``--ways N``           Ways per set, 4 by default
-``--cold``             No probes before line 0
-``--pairs FILE``       Rows of a line and its pair count, one file per eye, comma list
-``--start-sign S``     Sign of the head path's first turn, +1 or -1
-``--start-degrees D``  First turn of each eye's head path, a comma list
-``--lookahead N``      Trace distance in lines, the scenario's or 3 by default
-=====================  ==============================================================
+========================  ==================================================================
+Option                    Effect
+========================  ==================================================================
+``--case FILE``           Scenario file, ``dv/tests/cases/top_perf.txt`` by default
+``--csv FILE``            Figures of every line, per channel and shared
+``--eyes N``              Head paths modeled, 2 by default
+``--frames N``            Frames of the head path, the scenario's count by default
+``--lines N``             First N lines of one frame only
+``--first-lines N``       Lines of frame 0 printed one by one, 32 by default
+``--queue N``             Queue entries whose lines stay referenced, 512 by default
+``--index NAME``          Set index: folded (specified), plain {ty[..:1], tx[..:1]}, hashed,
+                          linear, linear-folded or skewed (section 5.1)
+``--bank NAME``           Bank selection: parity (specified) or hashed (section 5.1)
+``--replacement NAME``    plru (tree pseudo-LRU, the default) or last-use, which a skewed
+                          index needs
+``--sets N``              Sets per bank, 256 by default
+``--ways N``              Ways per set, 4 by default
+``--source WxH``          Source size in texels, the scenario's by default
+``--cold``                No probes before line 0
+``--pairs FILE``          Rows of a line and its pair count, one file per eye, comma list
+``--start-sign S``        Sign of the head path's first turn, +1 or -1
+``--start-degrees D``     First turn of each eye's head path, a comma list
+``--lookahead N``         Trace distance in lines, the scenario's or 3 by default
+========================  ==================================================================
 
 3.2 Self-Test
 -------------
@@ -157,13 +162,33 @@ Trace                           Widening and limits of a range, probe choice on 
                                 fills equal to evictions plus resident lines
 32 x 32-tile source             Every tile has its own set, so (b) and (c) fetch each tile
                                 exactly once
+Organization index              Worked sets of tile (37, 70) at 128 and 64 sets, linear and
+                                linear folded at pitches of 338 and 256 pairs, and in the
+                                four skewed ways, with its hashed bank. Rows collapse onto
+                                one set at a power-of-two pitch only without the fold. Each
+                                skewed way spreads a row and a column over every set, and
+                                ways 0 and 1 share a set for exactly 3 other pairs. Every
+                                2x2-tile window reaches four hashed banks.
+Organization replacement        Last use evicts the oldest of A B C D A E, and a skewed
+                                cache keeps five tiles of one way-0 set
+Organizations, 20 degrees       For each of the seven organizations of section 5.1:
+                                compulsory fills at most the fills with and without
+                                lookahead, no queued line evicted, each tile once and in its
+                                own set and way, fills equal to evictions plus resident lines
+Organizations, 32 x 32 tiles    Each organization with sets fetches every tile once. The
+                                skewed one is left out, because skewed placement does not
+                                keep all 1,024 tiles of that source resident.
 ==============================  ==========================================================
 
 The check that (b) fetches no more than (c) is a property of the 20-degree
 case, not a theorem, because a set-associative cache can beat LRU on some
 streams. Six changes to a copy of the model (no generation check, no way
 exclusion, fills charged to red, a narrower trace range, a wrong fold and a
-wrong pseudo-LRU update) were each caught by at least one check.
+wrong pseudo-LRU update) were each caught by at least one check. So were
+seven changes to the organizations: a wrong skewed rotation, a bank hashed by
+tx, a linear fold reduced to its low chunk, last use choosing the newest line,
+one set for every skewed way, a lookup of way 0 only, and the folded index
+bits split the other way at 128 sets.
 
 4. Results
 ==========
@@ -340,3 +365,227 @@ of the model's (c) on the same pairs (section 4.3), so the excess over the
 budget lies in the organization and not in the RTL. Of the organizations of
 section 4.4, only the one of 8,192 lines came near the budget, with 286 and 299
 fills per line including lookahead.
+
+5. Organizations of 4,096 Lines
+===============================
+
+5.1 Organizations
+-----------------
+
+Seven organizations of 4,096 lines per eye are modeled. Each keeps the data
+arrays of Vignemale-LSR Architecture, section 12, and looks up one tag entry
+per channel and bank in a cycle. They are listed in the following table, in
+which A is tx[9:1] and B is ty[9:1], the tile pair coordinates within a bank.
+The names are those of ``mk/model.mk``.
+
+==================  ==========================  ========  ===========================================  ============
+Name                Bank                        Sets x    Set index                                    Replacement
+                                                ways
+==================  ==========================  ========  ===========================================  ============
+folded-4way         {ty[0], tx[0]}              256 x 4   {B[3:0] ^ A[7:4], A[3:0] ^ B[7:4]}           Pseudo-LRU
+folded-8way         {ty[0], tx[0]}              128 x 8   {B[2:0] ^ A[6:4], A[3:0] ^ B[6:3]}           Pseudo-LRU
+folded-16way        {ty[0], tx[0]}              64 x 16   {B[2:0] ^ A[5:3], A[2:0] ^ B[5:3]}           Pseudo-LRU
+skewed-4way         {ty[0], tx[0]}              256 x 4   Way w: rot(X, w) ^ rot(Y, 3w + 1)            Last use
+linear-4way         {ty[0], tx[0]}              256 x 4   (B x P + A) mod 256                          Pseudo-LRU
+linear-folded-4way  {ty[0], tx[0]}              256 x 4   XOR of the 8-bit chunks of B x P + A         Pseudo-LRU
+bank-hashed-4way    {ty[0], tx[0] ^ ^ty[9:1]}   256 x 4   As folded-4way                               Pseudo-LRU
+==================  ==========================  ========  ===========================================  ============
+
+The first row is the specified organization (``vgm_cache_pkg``). The folded
+index at 128 and 64 sets is built like the specified one, from the low bits of
+B and of A, each XORed with the next bits of the other coordinate. In the skewed
+index, X and Y are A and B folded to eight bits by an XOR of their 8-bit
+chunks, and rot rotates left within eight bits. Two ways therefore differ in
+the rotation of Y against X by an odd amount, so that two tiles sharing a set
+in one way seldom share one in another. A skewed cache has no common set for
+pseudo-LRU, and the model gives it an exact last-use stamp per line (the
+sequence of the last request or probe naming it). P is the pitch in tile pairs
+per row, taken from the buffer width (338 for 2,700 texels, 512 for 4,096 and
+256 for 2,048).
+
+The hashed bank changes only the x bit, and only by ty. The two tiles of a
+window row share ty and differ in tx[0], and the two rows differ in ty[0], so
+any 2x2-tile window still has one tile in each bank and the request split of
+section 2.2 is unchanged. Hashing both bank bits by the other coordinate
+breaks this for some windows that start at an odd tile in both directions.
+
+5.2 Fills per Line
+------------------
+
+The tables of sections 5.2 and 5.3 come from ``make -j2
+perf-model-organizations`` and the first table of section 5.5 from ``make -j2
+perf-model-sizes``. Each runs the program once per organization and source
+size with ``--frames 1 --eyes 1``, keeps the output in
+``build/model/organizations/``, prints a summary and fails if a run did not
+finish. The first target takes about 10 minutes with two jobs. Retired early
+is the "(c) stalls" count of a run divided by 2,160 lines.
+
+The shared fills per line on frame 0 of the 0-degree workload and of the head
+path of eye 0, with the 2,700 x 2,700 source, are listed in the following
+table. Here (c) is the organization named in the row and (d) is that
+organization with lookahead (demand and probe fills). Retired early counts
+the queue entries per line that the model retired before their time because
+no way was a legal victim. Each stands for an entry that the tag stage waits
+on, which shortens the queue's lead over the data stage.
+
+==========================  =========  =========  =========  =========  ==============
+Organization                (c) 0 deg  (c) head   (d) 0 deg  (d) head   Retired early
+                                       path                  path       0 deg / head
+==========================  =========  =========  =========  =========  ==============
+(a) compulsory              210.9      193.6
+(b) fully associative       215.0      193.6
+folded-4way (specified)     547.6      362.6      830.2      580.5      491 / 308
+folded-8way                 341.3      258.1      590.0      456.8      13 / 10
+folded-16way                320.6      236.0      566.5      416.9      11 / 0
+skewed-4way                 271.1      225.9      492.5      441.5      317 / 312
+linear-4way                 406.6      812.6      595.7      1,125.6    214 / 679
+linear-folded-4way          454.5      639.2      674.7      909.8      325 / 749
+bank-hashed-4way            548.0      362.8      830.7      580.7      495 / 309
+==========================  =========  =========  =========  =========  ==============
+
+No organization of 4,096 lines meets 250 fills per line with lookahead on
+either workload. The skewed cache comes closest to the fully associative one
+without lookahead, at 1.29 and 1.17 times the compulsory fills. Every (d)
+exceeds its (c), because the probes alone fill 242 to 271 lines per line
+while the demand fills stay within about 60 of (c). The linear index spreads
+an unrotated line well and a rotated one badly. The fold of the high bits
+lowers its head-path fills and raises its 0-degree ones, and both stay far
+above the budget. The hashed bank leaves the fills unchanged,
+because the four tiles of an aligned 2x2 quad share one set index in all four
+banks and the hash only exchanges them between banks.
+
+5.3 Other Source Sizes
+----------------------
+
+The same runs on sources of 4,096 x 4,096 and 2,048 x 2,048 texels, whose
+pitches of 512 and 256 pairs are powers of two, are listed in the following
+table. The chromatic separation scales with the source width.
+
+==========================  ===================  ===================  ===================  ===================
+Organization                4,096, (c) 0 / head  4,096, (d) 0 / head  2,048, (c) 0 / head  2,048, (d) 0 / head
+==========================  ===================  ===================  ===================  ===================
+(a) compulsory              485.5 / 445.4                             121.4 / 111.5
+(b) fully associative       1,727.7 / 1,267.7                         121.4 / 111.5
+folded-4way (specified)     1,970.6 / 1,657.7    2,920.1 / 2,638.0    234.9 / 134.3        321.0 / 174.7
+folded-8way                 1,832.9 / 1,569.0    2,930.7 / 2,650.5    129.5 / 115.5        163.8 / 141.3
+folded-16way                1,815.4 / 1,493.0    2,943.1 / 2,704.9    130.6 / 115.8        164.3 / 139.1
+skewed-4way                 1,468.6 / 1,329.3    2,588.1 / 2,437.4    124.6 / 113.8        149.6 / 141.9
+linear-4way                 1,431.2 / 1,254.4    2,522.0 / 2,316.2    128.8 / 115.3        135.3 / 133.7
+linear-folded-4way          1,787.2 / 2,137.6    2,694.0 / 2,932.5    161.4 / 267.3        225.1 / 409.5
+bank-hashed-4way            1,970.9 / 1,657.8    2,920.5 / 2,638.4    235.1 / 134.3        321.2 / 174.6
+==========================  ===================  ===================  ===================  ===================
+
+The 4,096-texel source is larger than the 2,700 texels of the requirements.
+Four of its lines touch 5,200 to 5,600 tiles, so no cache of 4,096 lines
+holds them, the fully associative one included. At 2,048 texels every organization
+except the specified one, the hashed bank and the folded linear index stays
+below 250 with lookahead. The unfolded linear index puts every row of a
+column on one set at a pitch of 256 pairs, which costs little here because a
+line crosses each column in a few tile rows. The fold of the high bits, meant
+to avoid that collapse, is worse on both workloads.
+
+5.4 Cost in the Tag Stage
+-------------------------
+
+The tag stage of Vignemale-LSR Architecture, section 6, reads up to three
+tiles per bank in a cycle through three read copies of the bank's tag RAM,
+written together on allocation, and keeps replacement state and last
+references in flops. What each organization needs there is listed in the
+following table, per bank. The replacement state is that of the model's tree
+pseudo-LRU (ways − 1 bits per set). The last-reference generation per line is
+the same in every row.
+
+==================  ========  ======  ====================================  ===========================  ====================================
+Organization        Tags per  Tag     Tag arrays (three read copies)        Replacement state            Index logic per tile
+                    lookup    bits
+==================  ========  ======  ====================================  ===========================  ====================================
+folded-4way         4         10      3 of 256 rows x 4 tags                256 x 3 = 768 bits           Two 4-bit XORs
+folded-8way         8         11      3 of 128 rows x 8 tags                128 x 7 = 896 bits           XORs of 3 and 4 bits
+folded-16way        16        12      3 of 64 rows x 16 tags                64 x 15 = 960 bits           Two 3-bit XORs
+skewed-4way         4         10      12 of 256 rows x 1 tag, one per way   1,024 stamps of k bits       Four 3-input 8-bit XORs of rotated
+                                      and copy                                                           fields
+linear-4way         4         10      As folded-4way                        768 bits                     8 x 8 multiply (low byte), an add
+                                                                                                         and a pitch register
+linear-folded-4way  4         10      As folded-4way                        768 bits                     9 x 10 multiply, 18-bit add and an
+                                                                                                         XOR of three chunks
+bank-hashed-4way    4         10      As folded-4way                        768 bits                     A 9-input XOR on the bank x bit
+==================  ========  ======  ====================================  ===========================  ====================================
+
+The tag bits are those that the set index leaves to identify the tile. The
+skewed tag holds B and A[8], from which each way's index gives back A[7:0].
+The linear tags hold (B x P + A) >> 8.
+
+The 8-way and 16-way caches compare 24 and 48 tags per bank and cycle instead
+of 12, and choose up to three victims per bank among 8 or 16 ways with the
+exclusions of finding DR-13 of Vignemale-LSR Design Review. That selection may
+need another tag-stage pipeline stage, which has not been estimated.
+
+The skewed cache needs its own row address per way, so a row can no longer
+hold a set. The same bits sit in four times as many arrays, and the 1R1W
+macros of the ASAP7 platform are 46 or 64 bits wide, so one-tag arrays either
+waste most of each macro or are built from flops. The
+DR-13 rule that misses in one set are allocated in order becomes a rule for
+misses that share an entry in any way, and the bypass of tag writes in flight
+compares four indexes per tile instead of one. The model's last-use stamp is
+exact. A stamp of k bits per line costs 1,024 k flops per bank, updated for up
+to three lines per bank per cycle like the last references, and a coarse stamp
+was not modeled.
+
+The linear indexes need the buffer pitch in tile pairs, which changes with the
+buffer width at a commit and must reach the prefetch engine too. The four
+tiles of a window take the base set plus 0, 1, P or P + 1, so one multiply per
+channel window (three per cycle) is enough.
+
+5.5 Larger Caches
+-----------------
+
+Caches of 8,192 to 65,536 lines per eye were run on the same frames to find
+the size that meets the budget. Their fills per line are listed in the
+following table. The compulsory and fully associative fills are those of
+section 5.2 and 5.3, the latter for 4,096 lines.
+
+=============================================  ===============  ===============  ===============
+Organization per eye                           2,700, (c)       2,700, (d)       2,048, (d)
+                                               0 / head         0 / head         0 / head
+=============================================  ===============  ===============  ===============
+skewed-4way-8k, 8,192 lines, 512 sets x 4      214.4 / 195.5    237.2 / 218.7    123.6 / 113.0
+folded-8way-8k, 8,192 lines, 256 sets x 8      218.6 / 195.7    253.8 / 210.5    127.7 / 112.5
+skewed-4way-16k, 16,384 lines, 1,024 sets x 4  211.4 / 193.8    214.1 / 195.2    121.4 / 111.1
+folded-16way-64k, 65,536 lines, 1,024 x 16     210.9 / 193.6    210.5 / 192.7    121.1 / 110.9
+=============================================  ===============  ===============  ===============
+
+The 65,536-line cache reaches the compulsory fills, so the lookahead as
+modeled adds no fills of its own once the cache is large enough. Its (d) is a
+little below (a) because the warm-up probes before line 0 are not counted in
+the lines. On the 4,096-texel source even the compulsory fills (485.5 and
+445.4) exceed 250, and the 8,192-line caches give 947 to 1,292 with lookahead.
+
+The skewed 8,192-line cache was also run on every workload of section 4.1
+(both eyes and both frames of the head path) with ``make perf-model
+FILL_MODEL_ARGS="--index skewed --sets 512"``. With lookahead it fetched
+237.2 lines per line at 0 degrees and 218.7 to 221.1 on the head path. The
+most in one line was 675 at 0 degrees. On the head path it was 2,561 and
+2,539 in line 2,157 of frame 0, which probes the next frame's first trace line
+in full, and at most 416 in lines 11 to 2,149.
+
+5.6 Recommendation
+------------------
+
+No organization of 4,096 lines meets 250 fills per line with lookahead on the
+workloads of the 2,700-texel source. The best of them, skewed-4way, fetches
+492.5 and 441.5, and 271.1 and 225.9 without lookahead. The budget needs
+8,192 lines per eye. A skewed 4-way cache of 512 sets per bank meets it on
+every workload with 237.2 at 0 degrees and at most 221.1 on the head path, and
+on the 2,048-texel source. An 8-way cache of 256 sets per bank with the folded
+index keeps the specified tag structure and misses by 4 fills at 0 degrees
+(253.8). A cache of 16,384 lines is within 2% of the compulsory fills.
+
+The skewed cache of 8,192 lines is therefore the recommended basis for a
+later change to Vignemale-LSR Architecture, sections 6, 12 and 13, which needs
+its own design review. It doubles the data arrays to 480 KiB per eye and the
+tag arrays and last references with them, and it needs the per-way tag arrays
+and last-use stamps of section 5.4. Its margin of 5% at 0 degrees was
+measured with an exact last-use stamp and with probes limited neither by
+MSHRs nor by tag-stage cycles, so a coarse stamp must be modeled before the
+margin is relied on. No cache meets the budget on a 4,096-texel source, which
+is larger than the requirements allow.

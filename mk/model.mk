@@ -58,3 +58,64 @@ $(FILL_MODEL_BIN): $(MODEL_DIR)/tests/cache_fill_model.cpp $(MODEL_LIB)
 # Prints the fill table and writes every line's figures to a CSV file
 perf-model: $(FILL_MODEL_BIN)
 	$(FILL_MODEL_BIN) --case $(FILL_MODEL_CASE) --csv $(MODEL_BUILD)/cache_fill_model.csv $(FILL_MODEL_ARGS)
+
+# -----------------------------------------------------------------------------
+# Organizations of 4,096 lines on three source sizes, outside CI
+# -----------------------------------------------------------------------------
+FILL_ORG_DIR     := $(MODEL_BUILD)/organizations
+FILL_ORG_SOURCES := 2700 4096 2048
+FILL_ORGS        := folded-4way folded-8way folded-16way skewed-4way linear-4way linear-folded-4way \
+                    bank-hashed-4way
+
+FILL_ORG_ARGS_folded-4way        := --index folded
+FILL_ORG_ARGS_folded-8way        := --index folded --sets 128 --ways 8
+FILL_ORG_ARGS_folded-16way       := --index folded --sets 64 --ways 16
+FILL_ORG_ARGS_skewed-4way        := --index skewed --replacement last-use
+FILL_ORG_ARGS_linear-4way        := --index linear
+FILL_ORG_ARGS_linear-folded-4way := --index linear-folded
+FILL_ORG_ARGS_bank-hashed-4way   := --index folded --bank hashed
+
+# Larger caches, to find the size that meets the budget
+FILL_SIZE_ORGS   := skewed-4way-8k folded-8way-8k skewed-4way-16k folded-16way-64k
+FILL_ORG_ARGS_skewed-4way-8k     := --index skewed --replacement last-use --sets 512
+FILL_ORG_ARGS_folded-8way-8k     := --index folded --sets 256 --ways 8
+FILL_ORG_ARGS_skewed-4way-16k    := --index skewed --replacement last-use --sets 1024
+FILL_ORG_ARGS_folded-16way-64k   := --index folded --sets 1024 --ways 16
+
+FILL_ORG_RUNS    := $(foreach org,$(FILL_ORGS),$(foreach source,$(FILL_ORG_SOURCES),$(FILL_ORG_DIR)/$(org)_$(source).txt))
+FILL_SIZE_RUNS   := $(foreach org,$(FILL_SIZE_ORGS),$(foreach source,$(FILL_ORG_SOURCES),$(FILL_ORG_DIR)/$(org)_$(source).txt))
+
+.PHONY: perf-model-organizations perf-model-sizes
+
+# One run per organization and source size: frame 0 of the head path of eye 0
+$(FILL_ORG_DIR)/%.txt: $(FILL_MODEL_BIN)
+	@mkdir -p $(dir $@)
+	$(FILL_MODEL_BIN) --case $(FILL_MODEL_CASE) --frames 1 --eyes 1 --first-lines 0 \
+	  $(FILL_ORG_ARGS_$(firstword $(subst _, ,$*))) \
+	  --source $(lastword $(subst _, ,$*))x$(lastword $(subst _, ,$*)) > $@.part
+	mv $@.part $@
+
+# Shared fills per line: compulsory (a), fully associative (b), the
+# organization (c) and the organization with lookahead (d)
+define fill_org_table
+	@printf '%-20s %6s %-10s %8s %8s %8s %8s\n' organization source workload '(a)' '(b)' '(c)' '(d)'
+	@for run in $(1); do \
+	  name=$$(basename $$run .txt); \
+	  awk -v org=$${name%_*} -v source=$${name##*_} ' \
+	    /^0 degrees, frame 0/ { workload = "0-degrees" } \
+	    /^head path eye 0, frame 0/ { workload = "head-path" } \
+	    /new tiles, \(a\)/ { a = $$(NF - 1) } \
+	    /\(b\) fully/ { b = $$(NF - 1) } \
+	    /\(c\) organization/ { c = $$(NF - 1) } \
+	    /\(d\) all fills/ { printf "%-20s %6s %-10s %8s %8s %8s %8s\n", org, source, workload, a, b, c, $$(NF - 1) } \
+	    /^FAIL/ { print; failed = 1 } \
+	    /^DONE cache_fill_model/ { done = 1 } \
+	    END { if (!done) print "FAIL " FILENAME ": run did not finish"; exit failed || !done }' $$run || exit 1; \
+	done
+endef
+
+perf-model-organizations: $(FILL_ORG_RUNS)
+	$(call fill_org_table,$^)
+
+perf-model-sizes: $(FILL_SIZE_RUNS)
+	$(call fill_org_table,$^)

@@ -123,25 +123,66 @@ bool LruCache::access(uint32_t key) {
 // -----------------------------------------------------------------------------
 // Specified organization
 // -----------------------------------------------------------------------------
+namespace {
+
+int index_bits(int sets) {
+  int bits = 0;
+  while ((1 << bits) < sets) ++bits;
+  return bits;
+}
+
+uint32_t low_mask(int bits) { return bits ? (1u << bits) - 1 : 0; }
+
+uint32_t rotate(uint32_t value, int amount, int bits) {
+  amount %= bits;
+  value &= low_mask(bits);
+  return amount ? ((value << amount) | (value >> (bits - amount))) & low_mask(bits) : value;
+}
+
+// XOR of every bits-wide chunk of the value
+uint32_t fold(uint32_t value, int bits) {
+  uint32_t result = 0;
+  for (; value; value >>= bits) result ^= value & low_mask(bits);
+  return result;
+}
+
+}  // namespace
+
 int cache_bank(uint32_t key) { return (tile_y(key) & 1) << 1 | (tile_x(key) & 1); }
 
-int cache_set(uint32_t key, const CacheOrganization& organization) {
+int cache_bank(uint32_t key, const CacheOrganization& organization) {
   int tx = tile_x(key), ty = tile_y(key);
-  int bits = 0;
-  while ((1 << bits) < organization.sets) ++bits;
+  if (organization.bank == BankSelect::kHashed) tx ^= __builtin_parity(unsigned(ty >> 1));
+  return (ty & 1) << 1 | (tx & 1);
+}
+
+int cache_set(uint32_t key, const CacheOrganization& organization, int way) {
+  uint32_t pair_x = uint32_t(tile_x(key) >> 1), pair_y = uint32_t(tile_y(key) >> 1);
+  int      bits = index_bits(organization.sets);
+  uint32_t mask = low_mask(bits);
   switch (organization.index) {
     case SetIndex::kFolded: {
-      int high = ((ty >> 1) ^ (tx >> 5)) & 15, low = ((tx >> 1) ^ (ty >> 5)) & 15;
-      return high << 4 | low;
+      int      high_bits = bits / 2, low_bits = bits - high_bits;
+      uint32_t high = (pair_y ^ (pair_x >> low_bits)) & low_mask(high_bits);
+      uint32_t low  = (pair_x ^ (pair_y >> high_bits)) & low_mask(low_bits);
+      return int(high << low_bits | low);
     }
     case SetIndex::kPlain: {
       int low_bits = bits - bits / 2;
-      int high     = (ty >> 1) & ((1 << (bits / 2)) - 1);
-      return high << low_bits | ((tx >> 1) & ((1 << low_bits) - 1));
+      int high     = int(pair_y) & int(low_mask(bits / 2));
+      return high << low_bits | (int(pair_x) & int(low_mask(low_bits)));
     }
-    case SetIndex::kHashed: {
-      uint32_t pair = tile_key(tx >> 1, ty >> 1);
-      return bits ? int((pair * 0x9E3779B1u) >> (32 - bits)) : 0;
+    case SetIndex::kHashed:
+      return bits ? int((tile_key(int(pair_x), int(pair_y)) * 0x9E3779B1u) >> (32 - bits)) : 0;
+    case SetIndex::kLinear:
+      return int((pair_y * uint32_t(organization.row_pairs) + pair_x) & mask);
+    case SetIndex::kLinearFolded:
+      return int(fold(pair_y * uint32_t(organization.row_pairs) + pair_x, bits));
+    case SetIndex::kSkewed: {
+      // Way w rotates x by w and y by 3w + 1, so two ways differ in their
+      // rotation of y against x by an odd amount
+      uint32_t x = fold(pair_x, bits), y = fold(pair_y, bits);
+      return int(rotate(x, way, bits) ^ rotate(y, 3 * way + 1, bits));
     }
   }
   return 0;
@@ -156,13 +197,24 @@ SetCache::SetCache(const CacheOrganization& organization)
   if (!power_of_two(organization.sets) || !power_of_two(organization.ways) || organization.ways < 2 ||
       organization.ways > 16)
     throw std::invalid_argument("SetCache: sets and 2 to 16 ways must be powers of two");
-  if (organization.index == SetIndex::kFolded && organization.sets != 256)
-    throw std::invalid_argument("SetCache: the folded index needs 256 sets");
+  if (organization.sets < 4) throw std::invalid_argument("SetCache: at least 4 sets per bank");
+  if (organization.index == SetIndex::kSkewed && organization.replacement != Replacement::kLastUse)
+    throw std::invalid_argument("SetCache: a skewed index has no sets for pseudo-LRU");
+  if (organization.row_pairs < 1) throw std::invalid_argument("SetCache: row_pairs below 1");
   if (organization.generation < 1) throw std::invalid_argument("SetCache: generation below 1");
 }
 
-int SetCache::slot_of(uint32_t key) const {
-  return cache_bank(key) * organization_.sets + cache_set(key, organization_);
+int SetCache::position(uint32_t key, int way) const {
+  int slot = cache_bank(key, organization_) * organization_.sets + cache_set(key, organization_, way);
+  return slot * organization_.ways + way;
+}
+
+int SetCache::lookup(uint32_t key) const {
+  for (int w = 0; w < organization_.ways; ++w) {
+    int p = position(key, w);
+    if (way_[size_t(p)].valid && way_[size_t(p)].key == key) return p;
+  }
+  return -1;
 }
 
 // The last reference is compared by generation, as the tag stage keeps it, so
@@ -172,20 +224,33 @@ bool SetCache::referenced(const Way& way) const {
   return way.last / organization_.generation >= head_ / organization_.generation;
 }
 
-// Tree pseudo-LRU. Node n has children 2n and 2n + 1, the ways are the leaves
+// Candidates are the tile's entries in every way that the request has not
+// used and no queued entry references. An invalid one goes first, lowest way.
+// Tree pseudo-LRU: node n has children 2n and 2n + 1, the ways are the leaves
 // ways to 2 ways - 1, and bit n - 1 points to the child holding the victim
 // (0 left, 1 right). A pointer to a subtree without a candidate is overruled.
-int SetCache::victim(int slot, uint32_t exclude) const {
-  int        count = organization_.ways;
-  const Way* ways  = &way_[size_t(slot) * count];
-  uint32_t   candidate = 0;
-  for (int w = 0; w < count; ++w)
-    if (!(exclude >> w & 1) && !referenced(ways[w])) candidate |= 1u << w;
+int SetCache::victim(uint32_t key, const int* exclude, int excluded) const {
+  int      count = organization_.ways;
+  int      entry[16];
+  uint32_t candidate = 0;
+  for (int w = 0; w < count; ++w) {
+    entry[w] = position(key, w);
+    bool used = std::find(exclude, exclude + excluded, entry[w]) != exclude + excluded;
+    if (!used && !referenced(way_[size_t(entry[w])])) candidate |= 1u << w;
+  }
   if (!candidate) return -1;
   for (int w = 0; w < count; ++w)
-    if ((candidate >> w & 1) && !ways[w].valid) return w;
+    if ((candidate >> w & 1) && !way_[size_t(entry[w])].valid) return entry[w];
 
-  uint32_t bits = plru_[size_t(slot)];
+  if (organization_.replacement == Replacement::kLastUse) {
+    int oldest = -1;
+    for (int w = 0; w < count; ++w)
+      if ((candidate >> w & 1) && (oldest < 0 || way_[size_t(entry[w])].used < way_[size_t(entry[oldest])].used))
+        oldest = w;
+    return entry[oldest];
+  }
+
+  uint32_t bits = plru_[size_t(entry[0] / count)];
   int      node = 1, first = 0, span = count;
   while (node < count) {
     span /= 2;
@@ -196,12 +261,14 @@ int SetCache::victim(int slot, uint32_t exclude) const {
     node = 2 * node + right;
     first += right * span;
   }
-  return first;
+  return entry[first];
 }
 
-void SetCache::touch(int slot, int way) {
-  uint32_t& bits = plru_[size_t(slot)];
-  for (int node = way + organization_.ways; node > 1; node /= 2) {
+void SetCache::touch(int position) {
+  way_[size_t(position)].used = ++clock_;
+  if (organization_.replacement != Replacement::kTreePlru) return;
+  uint32_t& bits = plru_[size_t(position / organization_.ways)];
+  for (int node = position % organization_.ways + organization_.ways; node > 1; node /= 2) {
     int parent = node / 2;
     if (node % 2 == 0)
       bits |= 1u << (parent - 1);
@@ -218,68 +285,51 @@ void SetCache::pop() {
 
 bool SetCache::queued(uint32_t key) const { return queue_count_[key] > 0; }
 
-bool SetCache::holds(uint32_t key) const {
-  const Way* ways = &way_[size_t(slot_of(key)) * organization_.ways];
-  for (int w = 0; w < organization_.ways; ++w)
-    if (ways[w].valid && ways[w].key == key) return true;
-  return false;
-}
+bool SetCache::holds(uint32_t key) const { return lookup(key) >= 0; }
 
 int SetCache::request(const CacheRequest& request, int64_t fills[kChannels]) {
   int64_t sequence = next_sequence_;
   while (next_sequence_ - head_ >= organization_.queue_depth && head_ < next_sequence_) pop();
 
   // Lookup and allocation in channel order, equal tiles merged
-  struct Use {
-    int slot, way;
-  };
-  Use      uses[kChannels * 4];
+  int      uses[kChannels * 4];
   uint32_t keys[kChannels * 4];
   int      used = 0, made = 0;
   for (int k = 0; k < kChannels; ++k)
     for (int i = 0; i < request.count[k]; ++i) {
       uint32_t key = request.tile[k][i];
-      bool     merged = false;
-      for (int j = 0; j < used; ++j) merged |= keys[j] == key;
-      if (merged) continue;
+      if (std::find(keys, keys + used, key) != keys + used) continue;
 
-      int  slot = slot_of(key);
-      Way* ways = &way_[size_t(slot) * organization_.ways];
-      int  way = -1;
-      for (int w = 0; w < organization_.ways; ++w)
-        if (ways[w].valid && ways[w].key == key) way = w;
-
-      if (way < 0) {
-        uint32_t exclude = 0;
-        for (int j = 0; j < used; ++j)
-          if (uses[j].slot == slot) exclude |= 1u << uses[j].way;
-        way = victim(slot, exclude);
-        while (way < 0 && head_ < next_sequence_) {
+      int entry = lookup(key);
+      if (entry < 0) {
+        entry = victim(key, uses, used);
+        while (entry < 0 && head_ < next_sequence_) {
           pop();
           ++stall_pops_;
-          way = victim(slot, exclude);
+          entry = victim(key, uses, used);
         }
-        if (way < 0) throw std::logic_error("SetCache: no victim with an empty queue");
-        if (ways[way].valid) {
+        if (entry < 0) throw std::logic_error("SetCache: no victim with an empty queue");
+        Way& way = way_[size_t(entry)];
+        if (way.valid) {
           ++evictions_;
-          if (queued(ways[way].key)) ++queued_evictions_;
+          if (queued(way.key)) ++queued_evictions_;
         }
-        ways[way].valid = true;
-        ways[way].key   = key;
+        way.valid = true;
+        way.key   = key;
         ++tag_writes_;
         ++fills_;
         ++fills[k];
         ++made;
       }
-      uses[used] = {slot, way};
+      uses[used] = entry;
       keys[used] = key;
       ++used;
     }
 
   // Last reference and replacement state
   for (int j = 0; j < used; ++j) {
-    way_[size_t(uses[j].slot) * organization_.ways + uses[j].way].last = sequence;
-    touch(uses[j].slot, uses[j].way);
+    way_[size_t(uses[j])].last = sequence;
+    touch(uses[j]);
   }
   queue_tiles_.emplace_back(keys, keys + used);
   for (int j = 0; j < used; ++j) ++queue_count_[keys[j]];
@@ -288,22 +338,20 @@ int SetCache::request(const CacheRequest& request, int64_t fills[kChannels]) {
 }
 
 bool SetCache::probe(uint32_t key) {
-  int  slot = slot_of(key);
-  Way* ways = &way_[size_t(slot) * organization_.ways];
-  for (int w = 0; w < organization_.ways; ++w)
-    if (ways[w].valid && ways[w].key == key) return false;
-  int way = victim(slot, 0);
-  if (way < 0) {
+  if (lookup(key) >= 0) return false;
+  int entry = victim(key, nullptr, 0);
+  if (entry < 0) {
     ++probe_drops_;
     return false;
   }
-  if (ways[way].valid) {
+  Way& way = way_[size_t(entry)];
+  if (way.valid) {
     ++evictions_;
-    if (queued(ways[way].key)) ++queued_evictions_;
+    if (queued(way.key)) ++queued_evictions_;
   }
-  ways[way].valid = true;
-  ways[way].key   = key;
-  touch(slot, way);
+  way.valid = true;
+  way.key   = key;
+  touch(entry);
   ++tag_writes_;
   ++fills_;
   return true;
@@ -316,23 +364,21 @@ int SetCache::resident() const {
 }
 
 int SetCache::duplicate_tiles() const {
+  std::vector<uint32_t> keys;
+  for (const Way& way : way_)
+    if (way.valid) keys.push_back(way.key);
+  std::sort(keys.begin(), keys.end());
   int count = 0;
-  for (size_t slot = 0; slot < plru_.size(); ++slot) {
-    const Way* ways = &way_[slot * organization_.ways];
-    for (int a = 0; a < organization_.ways; ++a)
-      for (int b = a + 1; b < organization_.ways; ++b)
-        count += ways[a].valid && ways[b].valid && ways[a].key == ways[b].key;
-  }
+  for (size_t i = 1; i < keys.size(); ++i) count += keys[i] == keys[i - 1];
   return count;
 }
 
 int SetCache::misplaced_tiles() const {
   int count = 0;
-  for (size_t slot = 0; slot < plru_.size(); ++slot)
-    for (int w = 0; w < organization_.ways; ++w) {
-      const Way& way = way_[slot * organization_.ways + w];
-      count += way.valid && slot_of(way.key) != int(slot);
-    }
+  for (size_t entry = 0; entry < way_.size(); ++entry) {
+    const Way& way = way_[entry];
+    count += way.valid && position(way.key, int(entry) % organization_.ways) != int(entry);
+  }
   return count;
 }
 

@@ -73,21 +73,39 @@ class LruCache {
 // -----------------------------------------------------------------------------
 // Specified organization
 // -----------------------------------------------------------------------------
-// Set index within a bank. Folded is the specified one and needs 256 sets.
-// Plain takes the low bits of ty[..:1] and tx[..:1], hashed spreads them by a
-// multiplicative hash.
-enum class SetIndex { kFolded, kPlain, kHashed };
+// Set index within a bank. Folded is the specified one at 256 sets and folds
+// the bits above the index once. Plain takes the low bits of ty[..:1] and
+// tx[..:1], hashed spreads them by a multiplicative hash. Linear lays a tile
+// row out at the pitch row_pairs, and linear folded XORs the pitch address's
+// upper chunks into it. Skewed gives each way its own XOR of rotations.
+enum class SetIndex { kFolded, kPlain, kHashed, kLinear, kLinearFolded, kSkewed };
+
+// Parity uses {ty[0], tx[0]}. Hashed uses {ty[0], tx[0] ^ ^ty[9:1]}, which
+// still puts any 2x2-tile window on four banks, because only the x bit is
+// hashed and only by ty.
+enum class BankSelect { kParity, kHashed };
+
+// Tree pseudo-LRU per set, or the oldest last use of the candidate lines
+enum class Replacement { kTreePlru, kLastUse };
 
 struct CacheOrganization {
-  int      sets        = 256;  // per bank
-  int      ways        = 4;
-  int      queue_depth = 512;  // entries whose lines stay referenced
-  int      generation  = 128;  // entries per last-reference generation
-  SetIndex index       = SetIndex::kFolded;
+  int         sets        = 256;  // per bank
+  int         ways        = 4;
+  int         queue_depth = 512;  // entries whose lines stay referenced
+  int         generation  = 128;  // entries per last-reference generation
+  int         row_pairs   = 338;  // tx[..:1] values per tile row, linear indexes
+  SetIndex    index       = SetIndex::kFolded;
+  BankSelect  bank        = BankSelect::kParity;
+  Replacement replacement = Replacement::kTreePlru;
 };
 
+// Tile pairs per row of a source width in texels
+inline int tile_row_pairs(int width) { return ((width + 3) / 4 + 1) / 2; }
+
 int cache_bank(uint32_t key);
-int cache_set(uint32_t key, const CacheOrganization& organization);
+int cache_bank(uint32_t key, const CacheOrganization& organization);
+// Set of the tile in the given way; only the skewed index depends on the way
+int cache_set(uint32_t key, const CacheOrganization& organization, int way = 0);
 
 class SetCache {
  public:
@@ -110,7 +128,7 @@ class SetCache {
   int64_t queued_evictions() const { return queued_evictions_; }
   // Tiles held by more than one way (must stay zero)
   int     duplicate_tiles() const;
-  // Tiles held in a set other than their own (must stay zero)
+  // Tiles held in a set other than their own in that way (must stay zero)
   int     misplaced_tiles() const;
 
  private:
@@ -118,21 +136,22 @@ class SetCache {
     bool     valid = false;
     uint32_t key = 0;
     int64_t  last = -1;  // sequence number of the last queue entry naming it
+    int64_t  used = 0;   // last use, request or probe
   };
 
-  Way*  ways_of(uint32_t key) { return &way_[size_t(slot_of(key)) * organization_.ways]; }
-  int   slot_of(uint32_t key) const;
+  // Entry of the tile's line in one way, bank-major then set then way
+  int   position(uint32_t key, int way) const;
+  int   lookup(uint32_t key) const;
   bool  referenced(const Way& way) const;
-  int   victim(int slot, uint32_t exclude) const;
-  void  touch(int slot, int way);
+  int   victim(uint32_t key, const int* exclude, int excluded) const;
+  void  touch(int position);
   void  pop();
   bool  queued(uint32_t key) const;
 
   CacheOrganization     organization_;
   std::vector<Way>      way_;
   std::vector<uint32_t> plru_;
-  int                   set_bits_ = 0;
-  int64_t               next_sequence_ = 0, head_ = 0;
+  int64_t               next_sequence_ = 0, head_ = 0, clock_ = 0;
   std::deque<std::vector<uint32_t>> queue_tiles_;
   std::vector<int32_t>  queue_count_;
   int64_t fills_ = 0, evictions_ = 0, stall_pops_ = 0, probe_drops_ = 0, tag_writes_ = 0;

@@ -166,7 +166,7 @@ class SetPressure {
         if (stamp_[key] != epoch_) {
           stamp_[key] = epoch_;
           ++window_;
-          ++count_[size_t(cache_bank(key) * organization_.sets + cache_set(key, organization_))];
+          ++count_[size_t(cache_bank(key, organization_) * organization_.sets + cache_set(key, organization_))];
         }
     for (int count : count_)
       if (count > organization_.ways) {
@@ -177,6 +177,10 @@ class SetPressure {
   }
 
   void print() const {
+    if (organization_.index == SetIndex::kSkewed) {
+      std::printf("  set pressure: not defined for a skewed index\n");
+      return;
+    }
     double samples = double(std::max<int64_t>(1, samples_));
     std::printf("  set pressure over lines y-3..y: %.1f tiles, %.1f of %d sets above %d ways, %.1f tiles beyond "
                 "the ways\n",
@@ -234,7 +238,7 @@ void print_summary(const Scenario& scenario, int frame, const Summary& summary) 
   row("tiles touched", t.touched);
   row("new tiles, (a) compulsory fills", t.fresh);
   row("(b) fully associative LRU fills", t.lru_fills);
-  row("(c) specified organization fills", t.set_fills);
+  row("(c) organization fills", t.set_fills);
   row("(d) demand fills with lookahead", t.demand_fills);
   std::printf("  %-34s %9s %9s %9s %9.1f %10.4f\n", "(d) probe fills", "", "", "", t.probe_fills / lines,
               t.probe_fills / pairs);
@@ -245,8 +249,9 @@ void print_summary(const Scenario& scenario, int frame, const Summary& summary) 
               (long long)summary.peak_set, (long long)summary.peak_prefetch);
 }
 
-int run(const Scenario& scenario, const CacheOrganization& organization, bool warm, int first_lines,
+int run(const Scenario& scenario, CacheOrganization organization, bool warm, int first_lines,
         const std::map<int, int>& pair_limits, FILE* csv) {
+  organization.row_pairs = tile_row_pairs(scenario.width);
   FillModel model(scenario.width, scenario.height, scenario.h_active, organization, 4096);
   std::vector<Coord>         coords;
   std::vector<SegmentRanges> trace;
@@ -324,13 +329,16 @@ int run(const Scenario& scenario, const CacheOrganization& organization, bool wa
 }
 
 Scenario make_scenario(const Cases& cases, const std::string& name, bool head_path, int eye, int frames_limit,
-                       int lines_limit, double start_sign, const std::vector<double>& start_degrees) {
+                       int lines_limit, double start_sign, const std::vector<double>& start_degrees,
+                       int source_width, int source_height) {
   Scenario scenario;
   scenario.name      = name;
   scenario.h_active  = cases.number("h_active", 2160);
   scenario.v_active  = cases.number("v_active", 2160);
-  scenario.width     = cases.number("src_width", 2700);
-  scenario.height    = cases.number("src_height", 2700);
+  scenario.width     = source_width > 0 ? source_width : cases.number("src_width", 2700);
+  scenario.height    = source_height > 0 ? source_height : cases.number("src_height", 2700);
+  if (scenario.width > 4 << kTileCoordBits || scenario.height > 4 << kTileCoordBits)
+    throw std::runtime_error("source larger than the tile coordinates");
   scenario.frames    = frames_limit > 0 ? frames_limit : cases.number("frames", 2);
   scenario.lookahead = cases.number("lookahead", 3);
   if (cases.text("mesh", "chromatic") != "chromatic") throw std::runtime_error("only the chromatic mesh is modeled");
@@ -369,6 +377,8 @@ int main(int argc, char** argv) {
   bool        warm = true;
   double      start_sign = 0.0;
   int         lookahead = -1;
+  int         source_width = 0, source_height = 0;
+  bool        replacement_given = false;
   std::vector<double> start_degrees;
   CacheOrganization organization;
   for (int i = 1; i < argc; ++i) {
@@ -389,7 +399,30 @@ int main(int argc, char** argv) {
       if (name == "folded") organization.index = SetIndex::kFolded;
       else if (name == "plain") organization.index = SetIndex::kPlain;
       else if (name == "hashed") organization.index = SetIndex::kHashed;
+      else if (name == "linear") organization.index = SetIndex::kLinear;
+      else if (name == "linear-folded") organization.index = SetIndex::kLinearFolded;
+      else if (name == "skewed") organization.index = SetIndex::kSkewed;
       else throw std::runtime_error("unknown index " + name);
+    }
+    else if (option == "--bank") {
+      std::string name = value();
+      if (name == "parity") organization.bank = BankSelect::kParity;
+      else if (name == "hashed") organization.bank = BankSelect::kHashed;
+      else throw std::runtime_error("unknown bank selection " + name);
+    }
+    else if (option == "--replacement") {
+      std::string name = value();
+      replacement_given = true;
+      if (name == "plru") organization.replacement = Replacement::kTreePlru;
+      else if (name == "last-use") organization.replacement = Replacement::kLastUse;
+      else throw std::runtime_error("unknown replacement " + name);
+    }
+    else if (option == "--source") {
+      std::string size = value();
+      size_t      cross = size.find('x');
+      if (cross == std::string::npos) throw std::runtime_error("source size must be WIDTHxHEIGHT");
+      source_width  = std::stoi(size.substr(0, cross));
+      source_height = std::stoi(size.substr(cross + 1));
     }
     else if (option == "--sets") organization.sets = std::stoi(value());
     else if (option == "--ways") organization.ways = std::stoi(value());
@@ -408,6 +441,10 @@ int main(int argc, char** argv) {
     }
   }
 
+  // A skewed index has no common set, so it takes last-use replacement
+  if (organization.index == SetIndex::kSkewed && !replacement_given)
+    organization.replacement = Replacement::kLastUse;
+
   try {
     Cases cases(case_path);
     FILE* csv = csv_path.empty() ? nullptr : std::fopen(csv_path.c_str(), "w");
@@ -418,12 +455,12 @@ int main(int argc, char** argv) {
         for (const char* channel : {"red", "green", "blue", "shared"}) std::fprintf(csv, ",%s_%s", name, channel);
       std::fprintf(csv, ",probes,probe_fills\n");
     }
-    const char* index_name = organization.index == SetIndex::kFolded  ? "folded"
-                             : organization.index == SetIndex::kPlain ? "plain"
-                                                                      : "hashed";
-    std::printf("Cache of 4 banks x %d sets x %d ways, %s set index, queue of %d entries, generation %d, "
-                "lookahead %d lines, %s start\n",
-                organization.sets, organization.ways, index_name,
+    const char* index_names[] = {"folded", "plain", "hashed", "linear", "linear-folded", "skewed"};
+    std::printf("Cache of 4 banks x %d sets x %d ways, %s set index, %s banks, %s replacement, queue of %d "
+                "entries, generation %d, lookahead %d lines, %s start\n",
+                organization.sets, organization.ways, index_names[int(organization.index)],
+                organization.bank == BankSelect::kHashed ? "hashed" : "parity",
+                organization.replacement == Replacement::kLastUse ? "last-use" : "pseudo-LRU",
                 organization.queue_depth, organization.generation,
                 lookahead >= 0 ? lookahead : cases.number("lookahead", 3),
                 warm ? "warmed" : "cold");
@@ -445,13 +482,13 @@ int main(int argc, char** argv) {
     }
 
     int failures = 0;
-    Scenario still = make_scenario(cases, "0 degrees", false, 0, 1, lines, 0.0, {});
+    Scenario still = make_scenario(cases, "0 degrees", false, 0, 1, lines, 0.0, {}, source_width, source_height);
     if (lookahead >= 0) still.lookahead = lookahead;
     failures += run(still, organization, warm, first_lines, {}, csv);
     for (int eye = 0; eye < eyes; ++eye) {
       Scenario moving =
           make_scenario(cases, "head path eye " + std::to_string(eye), true, eye, frames, lines, start_sign,
-                        start_degrees);
+                        start_degrees, source_width, source_height);
       if (lookahead >= 0) moving.lookahead = lookahead;
       failures += run(moving, organization, warm, first_lines,
                       size_t(eye) < pair_limits.size() ? pair_limits[size_t(eye)] : std::map<int, int>{}, csv);

@@ -52,6 +52,97 @@ void index_cases(CheckLog& log) {
   log.check(empty == 0, "column walk reaches every set", text(empty) + " sets empty");
 }
 
+void organization_index_cases(CheckLog& log) {
+  uint32_t tile = tile_key(37, 70);  // pair (18, 35)
+
+  // Folded at 128 and 64 sets
+  CacheOrganization eight, sixteen;
+  eight.sets    = 128;
+  eight.ways    = 8;
+  sixteen.sets  = 64;
+  sixteen.ways  = 16;
+  // 128 sets: high ty[3:1] 3 ^ tx[7:5] 1 = 2, low tx[4:1] 2 ^ ty[7:4] 4 = 6
+  log.check(cache_set(tile, eight) == 0x26, "folded set of tile (37, 70), 128 sets", text(cache_set(tile, eight)));
+  // 64 sets: high ty[3:1] 3 ^ tx[6:4] 2 = 1, low tx[3:1] 2 ^ ty[6:4] 4 = 6
+  log.check(cache_set(tile, sixteen) == 0x0E, "folded set of tile (37, 70), 64 sets",
+            text(cache_set(tile, sixteen)));
+
+  // Linear at a pitch of 338 pairs: 35 x 338 + 18 = 11,848 = 0x2E48
+  CacheOrganization linear, linear_folded;
+  linear.index        = SetIndex::kLinear;
+  linear_folded.index = SetIndex::kLinearFolded;
+  log.check(tile_row_pairs(2700) == 338 && tile_row_pairs(2048) == 256 && tile_row_pairs(4096) == 512,
+            "tile pairs per row of 2700, 2048 and 4096 texels");
+  log.check(cache_set(tile, linear) == 0x48, "linear set of tile (37, 70)", text(cache_set(tile, linear)));
+  log.check(cache_set(tile, linear_folded) == (0x48 ^ 0x2E), "linear folded set of tile (37, 70)",
+            text(cache_set(tile, linear_folded)));
+
+  // A power-of-two pitch: 35 x 256 + 18 = 0x2312
+  linear.row_pairs        = 256;
+  linear_folded.row_pairs = 256;
+  log.check(cache_set(tile, linear) == 0x12 && cache_set(tile, linear_folded) == (0x12 ^ 0x23),
+            "linear and folded sets at a pitch of 256 pairs");
+  int linear_rows = 0, folded_rows = 0;
+  for (int ty = 0; ty < 512; ty += 2) {
+    linear_rows += cache_set(tile_key(36, ty), linear) == cache_set(tile_key(36, 0), linear);
+    folded_rows += cache_set(tile_key(36, ty), linear_folded) == cache_set(tile_key(36, 0), linear_folded);
+  }
+  log.check(linear_rows == 256 && folded_rows == 1, "power-of-two pitch collapses the rows only unfolded",
+            text(linear_rows) + " and " + text(folded_rows) + " rows on one set");
+
+  // Skewed: way w gives rot(x, w) ^ rot(y, 3w + 1) of x = 0x12, y = 0x23
+  CacheOrganization skewed;
+  skewed.index       = SetIndex::kSkewed;
+  skewed.replacement = Replacement::kLastUse;
+  int expected[4] = {0x12 ^ 0x46, 0x24 ^ 0x32, 0x48 ^ 0x91, 0x90 ^ 0x8C};
+  bool ways_ok = true;
+  for (int w = 0; w < 4; ++w) ways_ok &= cache_set(tile, skewed, w) == expected[w];
+  log.check(ways_ok, "skewed sets of tile (37, 70) in ways 0 to 3",
+            text(cache_set(tile, skewed, 0)) + " " + text(cache_set(tile, skewed, 1)) + " " +
+                text(cache_set(tile, skewed, 2)) + " " + text(cache_set(tile, skewed, 3)));
+
+  // Every way spreads a row and a column of 256 pairs over all sets
+  bool spread = true;
+  for (int w = 0; w < 4; ++w) {
+    std::vector<int> row(256, 0), column(256, 0);
+    for (int pair = 0; pair < 256; ++pair) {
+      ++row[size_t(cache_set(tile_key(2 * pair, 70), skewed, w))];
+      ++column[size_t(cache_set(tile_key(36, 2 * pair), skewed, w))];
+    }
+    for (int set = 0; set < 256; ++set) spread &= row[size_t(set)] == 1 && column[size_t(set)] == 1;
+  }
+  log.check(spread, "skewed ways spread a row and a column over every set");
+
+  // Tiles sharing pair (18, 35)'s set in both way 0 and way 1 need a y
+  // difference that two-bit rotation keeps: 0x55, 0xAA or 0xFF
+  int both = 0;
+  for (int pair_y = 0; pair_y < 256; ++pair_y)
+    for (int pair_x = 0; pair_x < 256; ++pair_x) {
+      uint32_t other = tile_key(2 * pair_x + 1, 2 * pair_y);
+      if (other == tile) continue;
+      both += cache_set(other, skewed, 0) == cache_set(tile, skewed, 0) &&
+              cache_set(other, skewed, 1) == cache_set(tile, skewed, 1);
+    }
+  log.check(both == 3, "skewed ways 0 and 1 share a set for 3 of 65,535 other pairs", text(both));
+
+  // Hashed banks: tile (37, 70) has ^ty[9:1] = ^35 = 1, so tx[0] flips
+  CacheOrganization hashed;
+  hashed.bank = BankSelect::kHashed;
+  log.check(cache_bank(tile, hashed) == 0 && cache_bank(tile_key(37, 68), hashed) == 1,
+            "hashed bank of tiles (37, 70) and (37, 68)");
+  int broken = 0, moved = 0;
+  for (int ty = 0; ty < 1023; ++ty)
+    for (int tx = 0; tx < 1023; ++tx) {
+      int seen = 0;
+      for (int dy = 0; dy < 2; ++dy)
+        for (int dx = 0; dx < 2; ++dx) seen |= 1 << cache_bank(tile_key(tx + dx, ty + dy), hashed);
+      broken += seen != 15;
+      moved += cache_bank(tile_key(tx, ty), hashed) != cache_bank(tile_key(tx, ty));
+    }
+  log.check(broken == 0 && moved > 0, "hashed banks: every 2x2-tile window on four banks",
+            text(broken) + " windows broken, " + text(moved) + " tiles off parity");
+}
+
 void replacement_cases(CheckLog& log) {
   CacheOrganization organization;
   organization.queue_depth = 1;
@@ -110,6 +201,35 @@ void replacement_cases(CheckLog& log) {
   int64_t merged[kChannels] = {};
   merge.request(three, merged);
   log.check(merge.fills() == 1 && merged[0] == 1 && merged[1] == 0 && merged[2] == 0, "equal tiles merged on red");
+
+  // Last use: A B C D A E evicts B, the oldest
+  CacheOrganization last_use = organization;
+  last_use.replacement = Replacement::kLastUse;
+  SetCache oldest(last_use);
+  for (int i : {0, 1, 2, 3, 0, 4}) oldest.request(single(key[size_t(i)]), fills);
+  log.check(oldest.fills() == 5 && oldest.holds(key[0]) && !oldest.holds(key[1]) && oldest.holds(key[2]) &&
+                oldest.holds(key[3]) && oldest.holds(key[4]),
+            "last-use replacement evicts the oldest line");
+
+  // Five tiles on one way-0 set but apart in ways 1 to 3 all stay resident
+  CacheOrganization skewed = organization;
+  skewed.index       = SetIndex::kSkewed;
+  skewed.replacement = Replacement::kLastUse;
+  std::vector<uint32_t> crowd;
+  for (uint32_t tile = 0; tile < uint32_t(kTileKeys) && crowd.size() < 5; ++tile) {
+    if (cache_bank(tile) != 0 || cache_set(tile, skewed, 0) != 0) continue;
+    bool apart = true;
+    for (uint32_t other : crowd)
+      for (int w = 1; w < 4; ++w) apart &= cache_set(tile, skewed, w) != cache_set(other, skewed, w);
+    if (apart) crowd.push_back(tile);
+  }
+  SetCache skew(skewed);
+  for (uint32_t tile : crowd) skew.request(single(tile), fills);
+  bool all = crowd.size() == 5 && skew.fills() == 5 && skew.misplaced_tiles() == 0;
+  for (uint32_t tile : crowd) all &= skew.holds(tile);
+  log.check(all, "skewed cache keeps five tiles of one way-0 set", text(skew.fills()) + " fills");
+  for (uint32_t tile : crowd) skew.request(single(tile), fills);
+  log.check(skew.fills() == 5, "skewed cache hits all five again", text(skew.fills()) + " fills");
 }
 
 void queue_cases(CheckLog& log) {
@@ -285,6 +405,32 @@ void check_caches(CheckLog& log, const std::string& name, const FillModel& model
   log.check(lru.fills() == lru.evictions() + lru.resident(), name + ": fully associative fills counted once");
 }
 
+struct Named {
+  std::string       name;
+  CacheOrganization organization;
+};
+
+std::vector<Named> organizations() {
+  std::vector<Named> list(7);
+  list[0].name = "folded, 4 ways";
+  list[1].name = "folded, 8 ways";
+  list[1].organization.sets = 128;
+  list[1].organization.ways = 8;
+  list[2].name = "folded, 16 ways";
+  list[2].organization.sets = 64;
+  list[2].organization.ways = 16;
+  list[3].name = "skewed, 4 ways";
+  list[3].organization.index       = SetIndex::kSkewed;
+  list[3].organization.replacement = Replacement::kLastUse;
+  list[4].name = "linear, 4 ways";
+  list[4].organization.index = SetIndex::kLinear;
+  list[5].name = "linear folded, 4 ways";
+  list[5].organization.index = SetIndex::kLinearFolded;
+  list[6].name = "hashed banks, 4 ways";
+  list[6].organization.bank = BankSelect::kHashed;
+  return list;
+}
+
 void scenario_cases(CheckLog& log) {
   // Rotated chromatic lens at the CI size
   {
@@ -320,6 +466,42 @@ void scenario_cases(CheckLog& log) {
     check_caches(log, "20 degrees", model);
   }
 
+  // The same frame on every organization of 4,096 lines
+  for (const Named& named : organizations()) {
+    int               h_active = 256, v_active = 256, width = 320, height = 320;
+    Mesh              mesh = chromatic_mesh(h_active, v_active, width, height, 16.0 * width / 2700.0);
+    Homography        hom  = rotation_homography(20.0, width / 2.0, height / 2.0);
+    CacheOrganization organization = named.organization;
+    organization.row_pairs          = tile_row_pairs(width);
+    FillModel          model(width, height, h_active, organization, 4096);
+    FrameTotals        totals = run_frame(model, mesh, hom, h_active, v_active, width, height);
+    const LineFigures& t      = totals.sum;
+    std::string        name   = "20 degrees, " + named.name;
+    log.check(t.fresh[kShared] > 0 && t.fresh[kShared] <= t.set_fills[kShared] &&
+                  t.fresh[kShared] <= t.demand_fills[kShared] + t.probe_fills,
+              name + ": compulsory <= fills without and with lookahead",
+              text(t.fresh[kShared]) + " compulsory, " + text(t.set_fills[kShared]) + " and " +
+                  text(t.prefetch_total()));
+    check_caches(log, name, model);
+  }
+
+  // A source of 32 x 32 tiles fits every organization of 4,096 lines that
+  // has sets, because each set receives at most its ways of that source
+  for (const Named& named : organizations()) {
+    if (named.organization.index == SetIndex::kSkewed) continue;
+    int               h_active = 256, v_active = 256, width = 128, height = 128;
+    Mesh              mesh = identity_mesh(h_active, v_active, 0.5);
+    Homography        hom  = rotation_homography(30.0, width / 2.0, height / 2.0);
+    CacheOrganization organization = named.organization;
+    organization.row_pairs          = tile_row_pairs(width);
+    FillModel          model(width, height, h_active, organization, 4096);
+    FrameTotals        totals = run_frame(model, mesh, hom, h_active, v_active, width, height);
+    const LineFigures& t      = totals.sum;
+    log.check(t.fresh[kShared] > 512 && t.set_fills[kShared] == t.fresh[kShared],
+              "32 x 32 tiles, " + named.name + ": each tile fetched once",
+              text(t.fresh[kShared]) + " compulsory, " + text(t.set_fills[kShared]) + " fills");
+  }
+
   // A source of 32 x 32 tiles gives every tile its own bank and set, so the
   // specified organization fetches each tile exactly once
   {
@@ -344,6 +526,7 @@ int main() {
   CheckLog log("model_cache");
   try {
     index_cases(log);
+    organization_index_cases(log);
     replacement_cases(log);
     queue_cases(log);
     pair_cases(log);
