@@ -124,6 +124,8 @@ Option                    Effect
 ``--bank NAME``           Bank selection: parity (specified) or hashed (section 5.1)
 ``--replacement NAME``    plru (tree pseudo-LRU, the default) or last-use, which a skewed
                           index needs
+``--stamp-bits N``        Width of the last-use age, 0 (exact) by default
+``--stamp-period N``      Requests per step of a narrow last-use stamp, 128 by default
 ``--sets N``              Sets per bank, 256 by default
 ``--ways N``              Ways per set, 4 by default
 ``--source WxH``          Source size in texels, the scenario's by default
@@ -169,8 +171,9 @@ Organization index              Worked sets of tile (37, 70) at 128 and 64 sets,
                                 skewed way spreads a row and a column over every set, and
                                 ways 0 and 1 share a set for exactly 3 other pairs. Every
                                 2x2-tile window reaches four hashed banks.
-Organization replacement        Last use evicts the oldest of A B C D A E, and a skewed
-                                cache keeps five tiles of one way-0 set
+Organization replacement        Last use evicts the oldest of A B C D A E, a 1-bit stamp
+                                evicts the lowest way of the same stream instead, and a
+                                skewed cache keeps five tiles of one way-0 set
 Organizations, 20 degrees       For each of the seven organizations of section 5.1:
                                 compulsory fills at most the fills with and without
                                 lookahead, no queued line evicted, each tile once and in its
@@ -526,10 +529,9 @@ macros of the ASAP7 platform are 46 or 64 bits wide, so one-tag arrays either
 waste most of each macro or are built from flops. The
 DR-13 rule that misses in one set are allocated in order becomes a rule for
 misses that share an entry in any way, and the bypass of tag writes in flight
-compares four indexes per tile instead of one. The model's last-use stamp is
-exact. A stamp of k bits per line costs 1,024 k flops per bank, updated for up
-to three lines per bank per cycle like the last references, and a coarse stamp
-was not modeled.
+compares four indexes per tile instead of one. A last-use stamp of k bits per
+line costs 1,024 k flops per bank, updated for up to three lines per bank per
+cycle like the last references. Section 5.5 gives the width that is needed.
 
 The linear indexes need the buffer pitch in tile pairs, which changes with the
 buffer width at a commit and must reach the prefetch engine too. The four
@@ -540,19 +542,29 @@ channel window (three per cycle) is enough.
 -----------------
 
 Caches of 8,192 to 65,536 lines per eye were run on the same frames to find
-the size that meets the budget. Their fills per line are listed in the
-following table. The compulsory and fully associative fills are those of
+the size that meets the budget, the skewed one of 8,192 lines also with
+narrow last-use stamps (``--stamp-bits``, ``--stamp-period``). Their fills per
+line are listed in the following table. The compulsory and fully associative fills are those of
 section 5.2 and 5.3, the latter for 4,096 lines.
 
-=============================================  ===============  ===============  ===============
-Organization per eye                           2,700, (c)       2,700, (d)       2,048, (d)
-                                               0 / head         0 / head         0 / head
-=============================================  ===============  ===============  ===============
-skewed-4way-8k, 8,192 lines, 512 sets x 4      214.4 / 195.5    237.2 / 218.7    123.6 / 113.0
-folded-8way-8k, 8,192 lines, 256 sets x 8      218.6 / 195.7    253.8 / 210.5    127.7 / 112.5
-skewed-4way-16k, 16,384 lines, 1,024 sets x 4  211.4 / 193.8    214.1 / 195.2    121.4 / 111.1
-folded-16way-64k, 65,536 lines, 1,024 x 16     210.9 / 193.6    210.5 / 192.7    121.1 / 110.9
-=============================================  ===============  ===============  ===============
+=====================  ==============================  ===============  ===============  ===============
+Name                   Lines per eye, organization     2,700, (c)       2,700, (d)       2,048, (d)
+                                                       0 / head         0 / head         0 / head
+=====================  ==============================  ===============  ===============  ===============
+skewed-4way-8k         8,192, 512 sets x 4, exact      214.4 / 195.5    237.2 / 218.7    123.6 / 113.0
+skewed-4way-8k-stamp4  8,192, as above, 4-bit stamp    214.6 / 195.6    238.4 / 219.6    123.7 / 113.0
+skewed-4way-8k-stamp3  8,192, as above, 3-bit stamp    314.5 / 266.0    483.5 / 462.2    243.7 / 235.4
+folded-8way-8k         8,192, 256 sets x 8             218.6 / 195.7    253.8 / 210.5    127.7 / 112.5
+skewed-4way-16k        16,384, 1,024 sets x 4, exact   211.4 / 193.8    214.1 / 195.2    121.4 / 111.1
+folded-16way-64k       65,536, 1,024 sets x 16         210.9 / 193.6    210.5 / 192.7    121.1 / 110.9
+=====================  ==============================  ===============  ===============  ===============
+
+The 4-bit stamp steps once every 1,024 requests, so it tells apart the last 15
+steps, about 14 lines. The 3-bit stamp steps every 128 requests, the step of
+the model's last-reference generation, so that it could share that field. It
+sees every line older than about one output line as equally old. It loses the benefit of
+the larger cache. The 4-bit stamp gives the fills of the exact one within 1.2
+per line.
 
 The 65,536-line cache reaches the compulsory fills, so the lookahead as
 modeled adds no fills of its own once the cache is large enough. Its (d) is a
@@ -563,29 +575,34 @@ the lines. On the 4,096-texel source even the compulsory fills (485.5 and
 The skewed 8,192-line cache was also run on every workload of section 4.1
 (both eyes and both frames of the head path) with ``make perf-model
 FILL_MODEL_ARGS="--index skewed --sets 512"``. With lookahead it fetched
-237.2 lines per line at 0 degrees and 218.7 to 221.1 on the head path. The
-most in one line was 675 at 0 degrees. On the head path it was 2,561 and
-2,539 in line 2,157 of frame 0, which probes the next frame's first trace line
-in full, and at most 416 in lines 11 to 2,149.
+237.2 lines per line at 0 degrees and 219.3 to 221.1 on the head path. With
+the 4-bit stamp (adding ``--stamp-bits 4 --stamp-period 1024``) it fetched
+238.4 and 220.2 to 222.4. In the exact run the most fills in one line were
+675 at 0 degrees. On the head path they were 2,561 and 2,539 in line 2,157 of
+frame 0, which probes the next frame's first trace line in full, and at most
+416 in lines 11 to 2,149.
 
 5.6 Recommendation
 ------------------
 
 No organization of 4,096 lines meets 250 fills per line with lookahead on the
 workloads of the 2,700-texel source. The best of them, skewed-4way, fetches
-492.5 and 441.5, and 271.1 and 225.9 without lookahead. The budget needs
-8,192 lines per eye. A skewed 4-way cache of 512 sets per bank meets it on
+492.5 and 441.5, and 271.1 and 225.9 without lookahead. Of the sizes run,
+the budget needs 8,192 lines per eye. A skewed 4-way cache of 512 sets per bank meets it on
 every workload with 237.2 at 0 degrees and at most 221.1 on the head path, and
 on the 2,048-texel source. An 8-way cache of 256 sets per bank with the folded
 index keeps the specified tag structure and misses by 4 fills at 0 degrees
 (253.8). A cache of 16,384 lines is within 2% of the compulsory fills.
 
-The skewed cache of 8,192 lines is therefore the recommended basis for a
-later change to Vignemale-LSR Architecture, sections 6, 12 and 13, which needs
-its own design review. It doubles the data arrays to 480 KiB per eye and the
-tag arrays and last references with them, and it needs the per-way tag arrays
-and last-use stamps of section 5.4. Its margin of 5% at 0 degrees was
-measured with an exact last-use stamp and with probes limited neither by
-MSHRs nor by tag-stage cycles, so a coarse stamp must be modeled before the
-margin is relied on. No cache meets the budget on a 4,096-texel source, which
-is larger than the requirements allow.
+The skewed cache of 8,192 lines with a 4-bit last-use stamp that steps every
+1,024 requests is therefore the recommended basis for a later change to
+Vignemale-LSR Architecture, sections 6, 12 and 13, which needs its own design
+review. With that stamp it fetches 238.4 lines per line at 0 degrees and at
+most 222.4 on the head path. It doubles the data arrays to 480 KiB per eye and
+the tag arrays and last references with them. It needs the per-way tag arrays
+of section 5.4 and 8,192 stamp bits per bank in flops, because a 3-bit stamp
+sharing the last-reference generation is not enough. Its margin of 5% at 0 degrees
+was measured with probes limited neither by MSHRs nor by tag-stage cycles and
+without fill latency, so the full-size performance run must confirm it. No
+cache meets the budget on a 4,096-texel source, which is larger than the
+requirements allow.

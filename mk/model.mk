@@ -76,8 +76,13 @@ FILL_ORG_ARGS_linear-folded-4way := --index linear-folded
 FILL_ORG_ARGS_bank-hashed-4way   := --index folded --bank hashed
 
 # Larger caches, to find the size that meets the budget
-FILL_SIZE_ORGS   := skewed-4way-8k folded-8way-8k skewed-4way-16k folded-16way-64k
+FILL_SIZE_ORGS   := skewed-4way-8k skewed-4way-8k-stamp3 skewed-4way-8k-stamp4 folded-8way-8k skewed-4way-16k \
+                    folded-16way-64k
 FILL_ORG_ARGS_skewed-4way-8k     := --index skewed --replacement last-use --sets 512
+FILL_ORG_ARGS_skewed-4way-8k-stamp3 := --index skewed --replacement last-use --sets 512 --stamp-bits 3 \
+                                       --stamp-period 128
+FILL_ORG_ARGS_skewed-4way-8k-stamp4 := --index skewed --replacement last-use --sets 512 --stamp-bits 4 \
+                                       --stamp-period 1024
 FILL_ORG_ARGS_folded-8way-8k     := --index folded --sets 256 --ways 8
 FILL_ORG_ARGS_skewed-4way-16k    := --index skewed --replacement last-use --sets 1024
 FILL_ORG_ARGS_folded-16way-64k   := --index folded --sets 1024 --ways 16

@@ -202,6 +202,8 @@ SetCache::SetCache(const CacheOrganization& organization)
     throw std::invalid_argument("SetCache: a skewed index has no sets for pseudo-LRU");
   if (organization.row_pairs < 1) throw std::invalid_argument("SetCache: row_pairs below 1");
   if (organization.generation < 1) throw std::invalid_argument("SetCache: generation below 1");
+  if (organization.stamp_bits < 0 || organization.stamp_bits > 16 || organization.stamp_period < 1)
+    throw std::invalid_argument("SetCache: stamp of 0 to 16 bits and a period of at least 1");
 }
 
 int SetCache::position(uint32_t key, int way) const {
@@ -242,6 +244,22 @@ int SetCache::victim(uint32_t key, const int* exclude, int excluded) const {
   for (int w = 0; w < count; ++w)
     if ((candidate >> w & 1) && !way_[size_t(entry[w])].valid) return entry[w];
 
+  // A narrow stamp saturates its age, so lines older than its range tie and
+  // the lowest way among them goes
+  if (organization_.replacement == Replacement::kLastUse && organization_.stamp_bits > 0) {
+    int64_t now = next_sequence_ / organization_.stamp_period, limit = (int64_t(1) << organization_.stamp_bits) - 1;
+    int     oldest = -1;
+    int64_t oldest_age = -1;
+    for (int w = 0; w < count; ++w) {
+      if (!(candidate >> w & 1)) continue;
+      int64_t age = std::min(now - way_[size_t(entry[w])].stamp / organization_.stamp_period, limit);
+      if (age > oldest_age) {
+        oldest     = w;
+        oldest_age = age;
+      }
+    }
+    return entry[oldest];
+  }
   if (organization_.replacement == Replacement::kLastUse) {
     int oldest = -1;
     for (int w = 0; w < count; ++w)
@@ -265,7 +283,8 @@ int SetCache::victim(uint32_t key, const int* exclude, int excluded) const {
 }
 
 void SetCache::touch(int position) {
-  way_[size_t(position)].used = ++clock_;
+  way_[size_t(position)].used  = ++clock_;
+  way_[size_t(position)].stamp = next_sequence_;
   if (organization_.replacement != Replacement::kTreePlru) return;
   uint32_t& bits = plru_[size_t(position / organization_.ways)];
   for (int node = position % organization_.ways + organization_.ways; node > 1; node /= 2) {

@@ -94,6 +94,8 @@ struct CacheOrganization {
   int         queue_depth = 512;  // entries whose lines stay referenced
   int         generation  = 128;  // entries per last-reference generation
   int         row_pairs   = 338;  // tx[..:1] values per tile row, linear indexes
+  int         stamp_bits  = 0;    // last-use age width, 0 for an exact stamp
+  int         stamp_period = 128; // requests per step of a narrow stamp
   SetIndex    index       = SetIndex::kFolded;
   BankSelect  bank        = BankSelect::kParity;
   Replacement replacement = Replacement::kTreePlru;
@@ -137,6 +139,7 @@ class SetCache {
     uint32_t key = 0;
     int64_t  last = -1;  // sequence number of the last queue entry naming it
     int64_t  used = 0;   // last use, request or probe
+    int64_t  stamp = 0;  // request sequence at the last use
   };
 
   // Entry of the tile's line in one way, bank-major then set then way

@@ -417,6 +417,8 @@ int main(int argc, char** argv) {
       else if (name == "last-use") organization.replacement = Replacement::kLastUse;
       else throw std::runtime_error("unknown replacement " + name);
     }
+    else if (option == "--stamp-bits") organization.stamp_bits = std::stoi(value());
+    else if (option == "--stamp-period") organization.stamp_period = std::stoi(value());
     else if (option == "--source") {
       std::string size = value();
       size_t      cross = size.find('x');
@@ -460,7 +462,10 @@ int main(int argc, char** argv) {
                 "entries, generation %d, lookahead %d lines, %s start\n",
                 organization.sets, organization.ways, index_names[int(organization.index)],
                 organization.bank == BankSelect::kHashed ? "hashed" : "parity",
-                organization.replacement == Replacement::kLastUse ? "last-use" : "pseudo-LRU",
+                organization.replacement == Replacement::kTreePlru ? "pseudo-LRU"
+                : organization.stamp_bits == 0                    ? "exact last-use"
+                : ("last-use of " + std::to_string(organization.stamp_bits) + " bits per " +
+                   std::to_string(organization.stamp_period) + " requests").c_str(),
                 organization.queue_depth, organization.generation,
                 lookahead >= 0 ? lookahead : cases.number("lookahead", 3),
                 warm ? "warmed" : "cold");

@@ -211,6 +211,17 @@ void replacement_cases(CheckLog& log) {
                 oldest.holds(key[3]) && oldest.holds(key[4]),
             "last-use replacement evicts the oldest line");
 
+  // A 1-bit stamp of one request per step sees A B C D as equally old when
+  // E arrives, so the lowest way goes, which holds A
+  CacheOrganization narrow = last_use;
+  narrow.stamp_bits   = 1;
+  narrow.stamp_period = 1;
+  SetCache coarse(narrow);
+  for (int i : {0, 1, 2, 3, 0, 4}) coarse.request(single(key[size_t(i)]), fills);
+  log.check(coarse.fills() == 5 && !coarse.holds(key[0]) && coarse.holds(key[1]) && coarse.holds(key[2]) &&
+                coarse.holds(key[3]) && coarse.holds(key[4]),
+            "1-bit last-use stamp evicts the lowest of equally old ways");
+
   // Five tiles on one way-0 set but apart in ways 1 to 3 all stay resident
   CacheOrganization skewed = organization;
   skewed.index       = SetIndex::kSkewed;
