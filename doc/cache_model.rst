@@ -188,10 +188,11 @@ case, not a theorem, because a set-associative cache can beat LRU on some
 streams. Six changes to a copy of the model (no generation check, no way
 exclusion, fills charged to red, a narrower trace range, a wrong fold and a
 wrong pseudo-LRU update) were each caught by at least one check. So were
-seven changes to the organizations: a wrong skewed rotation, a bank hashed by
+eight changes to the organizations: a wrong skewed rotation, a bank hashed by
 tx, a linear fold reduced to its low chunk, last use choosing the newest line,
-one set for every skewed way, a lookup of way 0 only, and the folded index
-bits split the other way at 128 sets.
+a narrow stamp choosing the highest of equally old ways, one set for every
+skewed way, a lookup of way 0 only, and the folded index bits split the other
+way at 128 sets.
 
 4. Results
 ==========

@@ -67,32 +67,34 @@ FILL_ORG_SOURCES := 2700 4096 2048
 FILL_ORGS        := folded-4way folded-8way folded-16way skewed-4way linear-4way linear-folded-4way \
                     bank-hashed-4way
 
-FILL_ORG_ARGS_folded-4way        := --index folded
-FILL_ORG_ARGS_folded-8way        := --index folded --sets 128 --ways 8
-FILL_ORG_ARGS_folded-16way       := --index folded --sets 64 --ways 16
-FILL_ORG_ARGS_skewed-4way        := --index skewed --replacement last-use
-FILL_ORG_ARGS_linear-4way        := --index linear
-FILL_ORG_ARGS_linear-folded-4way := --index linear-folded
-FILL_ORG_ARGS_bank-hashed-4way   := --index folded --bank hashed
+FILL_ORG_ARGS_folded-4way           := --index folded
+FILL_ORG_ARGS_folded-8way           := --index folded --sets 128 --ways 8
+FILL_ORG_ARGS_folded-16way          := --index folded --sets 64 --ways 16
+FILL_ORG_ARGS_skewed-4way           := --index skewed --replacement last-use
+FILL_ORG_ARGS_linear-4way           := --index linear
+FILL_ORG_ARGS_linear-folded-4way    := --index linear-folded
+FILL_ORG_ARGS_bank-hashed-4way      := --index folded --bank hashed
 
 # Larger caches, to find the size that meets the budget
 FILL_SIZE_ORGS   := skewed-4way-8k skewed-4way-8k-stamp3 skewed-4way-8k-stamp4 folded-8way-8k skewed-4way-16k \
                     folded-16way-64k
-FILL_ORG_ARGS_skewed-4way-8k     := --index skewed --replacement last-use --sets 512
+
+FILL_ORG_ARGS_skewed-4way-8k        := --index skewed --replacement last-use --sets 512
 FILL_ORG_ARGS_skewed-4way-8k-stamp3 := --index skewed --replacement last-use --sets 512 --stamp-bits 3 \
                                        --stamp-period 128
 FILL_ORG_ARGS_skewed-4way-8k-stamp4 := --index skewed --replacement last-use --sets 512 --stamp-bits 4 \
                                        --stamp-period 1024
-FILL_ORG_ARGS_folded-8way-8k     := --index folded --sets 256 --ways 8
-FILL_ORG_ARGS_skewed-4way-16k    := --index skewed --replacement last-use --sets 1024
-FILL_ORG_ARGS_folded-16way-64k   := --index folded --sets 1024 --ways 16
+FILL_ORG_ARGS_folded-8way-8k        := --index folded --sets 256 --ways 8
+FILL_ORG_ARGS_skewed-4way-16k       := --index skewed --replacement last-use --sets 1024
+FILL_ORG_ARGS_folded-16way-64k      := --index folded --sets 1024 --ways 16
 
 FILL_ORG_RUNS    := $(foreach org,$(FILL_ORGS),$(foreach source,$(FILL_ORG_SOURCES),$(FILL_ORG_DIR)/$(org)_$(source).txt))
 FILL_SIZE_RUNS   := $(foreach org,$(FILL_SIZE_ORGS),$(foreach source,$(FILL_ORG_SOURCES),$(FILL_ORG_DIR)/$(org)_$(source).txt))
 
 .PHONY: perf-model-organizations perf-model-sizes
 
-# One run per organization and source size: frame 0 of the head path of eye 0
+# One run per organization and source size: frame 0 at 0 degrees and on the
+# head path of eye 0
 $(FILL_ORG_DIR)/%.txt: $(FILL_MODEL_BIN)
 	@mkdir -p $(dir $@)
 	$(FILL_MODEL_BIN) --case $(FILL_MODEL_CASE) --frames 1 --eyes 1 --first-lines 0 \
@@ -103,7 +105,7 @@ $(FILL_ORG_DIR)/%.txt: $(FILL_MODEL_BIN)
 # Shared fills per line: compulsory (a), fully associative (b), the
 # organization (c) and the organization with lookahead (d)
 define fill_org_table
-	@printf '%-20s %6s %-10s %8s %8s %8s %8s\n' organization source workload '(a)' '(b)' '(c)' '(d)'
+	@printf '%-22s %6s %-10s %8s %8s %8s %8s\n' organization source workload '(a)' '(b)' '(c)' '(d)'
 	@for run in $(1); do \
 	  name=$$(basename $$run .txt); \
 	  awk -v org=$${name%_*} -v source=$${name##*_} ' \
@@ -112,7 +114,7 @@ define fill_org_table
 	    /new tiles, \(a\)/ { a = $$(NF - 1) } \
 	    /\(b\) fully/ { b = $$(NF - 1) } \
 	    /\(c\) organization/ { c = $$(NF - 1) } \
-	    /\(d\) all fills/ { printf "%-20s %6s %-10s %8s %8s %8s %8s\n", org, source, workload, a, b, c, $$(NF - 1) } \
+	    /\(d\) all fills/ { printf "%-22s %6s %-10s %8s %8s %8s %8s\n", org, source, workload, a, b, c, $$(NF - 1) } \
 	    /^FAIL/ { print; failed = 1 } \
 	    /^DONE cache_fill_model/ { done = 1 } \
 	    END { if (!done) print "FAIL " FILENAME ": run did not finish"; exit failed || !done }' $$run || exit 1; \

@@ -121,7 +121,7 @@ bool LruCache::access(uint32_t key) {
 }
 
 // -----------------------------------------------------------------------------
-// Specified organization
+// Set-associative and skewed organizations
 // -----------------------------------------------------------------------------
 namespace {
 

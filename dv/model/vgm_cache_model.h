@@ -71,7 +71,7 @@ class LruCache {
 };
 
 // -----------------------------------------------------------------------------
-// Specified organization
+// Set-associative and skewed organizations
 // -----------------------------------------------------------------------------
 // Set index within a bank. Folded is the specified one at 256 sets and folds
 // the bits above the index once. Plain takes the low bits of ty[..:1] and
@@ -89,16 +89,16 @@ enum class BankSelect { kParity, kHashed };
 enum class Replacement { kTreePlru, kLastUse };
 
 struct CacheOrganization {
-  int         sets        = 256;  // per bank
-  int         ways        = 4;
-  int         queue_depth = 512;  // entries whose lines stay referenced
-  int         generation  = 128;  // entries per last-reference generation
-  int         row_pairs   = 338;  // tx[..:1] values per tile row, linear indexes
-  int         stamp_bits  = 0;    // last-use age width, 0 for an exact stamp
-  int         stamp_period = 128; // requests per step of a narrow stamp
-  SetIndex    index       = SetIndex::kFolded;
-  BankSelect  bank        = BankSelect::kParity;
-  Replacement replacement = Replacement::kTreePlru;
+  int         sets         = 256;  // per bank
+  int         ways         = 4;
+  int         queue_depth  = 512;  // entries whose lines stay referenced
+  int         generation   = 128;  // entries per last-reference generation
+  int         row_pairs    = 338;  // tx[..:1] values per tile row, linear indexes
+  int         stamp_bits   = 0;    // last-use age width, 0 for an exact stamp
+  int         stamp_period = 128;  // requests per step of a narrow stamp
+  SetIndex    index        = SetIndex::kFolded;
+  BankSelect  bank         = BankSelect::kParity;
+  Replacement replacement  = Replacement::kTreePlru;
 };
 
 // Tile pairs per row of a source width in texels
