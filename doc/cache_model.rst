@@ -506,13 +506,13 @@ Organization        Tags per  Tag     Tag arrays (three read copies)        Repl
 folded-4way         4         10      3 of 256 rows x 4 tags                256 x 3 = 768 bits           Two 4-bit XORs
 folded-8way         8         11      3 of 128 rows x 8 tags                128 x 7 = 896 bits           XORs of 3 and 4 bits
 folded-16way        16        12      3 of 64 rows x 16 tags                64 x 15 = 960 bits           Two 3-bit XORs
-skewed-4way         4         10      12 of 256 rows x 1 tag, one per way   1,024 stamps of k bits       Four 3-input 8-bit XORs of rotated
-                                      and copy                                                           fields
+skewed-4way         4         10      12 of 256 rows x 1 tag, one per way   1,024 stamps of k bits       Four indexes, each an XOR of two
+                                      and copy                                                           rotated 8-bit fields
 linear-4way         4         10      As folded-4way                        768 bits                     8 x 8 multiply (low byte), an add
                                                                                                          and a pitch register
 linear-folded-4way  4         10      As folded-4way                        768 bits                     9 x 10 multiply, 18-bit add and an
                                                                                                          XOR of three chunks
-bank-hashed-4way    4         10      As folded-4way                        768 bits                     A 9-input XOR on the bank x bit
+bank-hashed-4way    4         10      As folded-4way                        768 bits                     A 10-input XOR for the bank x bit
 ==================  ========  ======  ====================================  ===========================  ====================================
 
 The tag bits are those that the set index leaves to identify the tile. The
