@@ -275,3 +275,53 @@ them.
    * - CE-6
      - Pinned ways with no fallback for demand stop the cache (liveness).
      - ``make test-cache`` case ``cache_pin_limit``.
+
+4. Open Findings
+================
+
+The following findings were made after the design was built, by the texel
+cache fill model (``make perf-model``, Vignemale-LSR Texel Cache Fill Model)
+and by the independent prefetch reference (``make test-prefetch-ref``). They
+are not fixed in the architecture or the RTL of this release. Each is on the
+README's known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 26 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Proposed fix
+     - Evidence
+   * - DR-17
+     - high
+     - The specified cache of 4,096 lines in 4 ways fetches 363 to 548 lines
+       per output line on the full-size scenario, 1.9 to 2.6 times the
+       compulsory 194 to 211, and 582 to 830 with lookahead. Four consecutive
+       lines touch about 2,700 distinct tiles of the three channels, which
+       overflow 10 to 17% of the sets. A fully associative cache of the same
+       size fetches only the compulsory tiles. The architecture's budget of
+       211 to 250 fills per line with lookahead and 305 per line time cannot
+       be met by this organization, and no organization of 4,096 lines met it
+       in the model.
+     - A skewed 4-way cache of 8,192 lines per eye (512 sets per bank, one
+       index hash per way, a 4-bit last-use stamp per line), which gave 238.4
+       fills per line at 0 degrees and at most 222.4 on the head path with
+       lookahead. It doubles the channel arrays to 480 KiB per eye and needs
+       per-way tag arrays, so it needs its own review of sections 6, 12 and 13
+       of the architecture.
+     - ``make perf-model``, ``make perf-model-organizations`` and ``make
+       perf-model-sizes``. The design's first 32 lines of the full-size run
+       fetched within 3.5% of the model of the specified organization.
+   * - DR-18
+     - medium
+     - A flip's first traced line is probed in full, about 4,200 probes at
+       full width, and holds the trace for about 6.5 line times. Lookahead
+       lines behind it are skipped or probed after the pixel path has reached
+       them. The engine also offers no probe for 2.3 to 3.3 cycles per segment
+       while it owes probes.
+     - Interleave the flip line's probes with lookahead segments, or bound the
+       flip trace per line time, and remove the idle cycles between segments.
+     - ``make test-prefetch-ref`` cases ``prefetch_ref_flip`` and
+       ``prefetch_ref_reset`` fail on 376 and 328 late segments.
