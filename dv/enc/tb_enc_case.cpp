@@ -108,6 +108,8 @@ EncCase load_enc_case(const std::string& path) {
       c.psnr = to_int(v[0], key) != 0;
     } else if (key == "require_coverage") {
       c.require_coverage = to_int(v[0], key) != 0;
+    } else if (key == "require_rate_qp") {
+      for (const std::string& item : v) c.require_rate_qp.push_back(to_int(item, key));
     } else if (key == "check_rate") {
       c.check_rate = to_int(v[0], key) != 0;
     } else if (key == "seed") {
@@ -126,6 +128,8 @@ EncCase load_enc_case(const std::string& path) {
   for (int w : c.widths)
     if (w < 12 || w > 540 || w % 4 != 0)
       throw std::runtime_error(path + ": slice width must be a multiple of 4 in [12, 540]");
+  for (int qp : c.require_rate_qp)
+    if (qp < 0 || qp > 12) throw std::runtime_error(path + ": required qp must be in [0, 12]");
   if (c.pix_gap_min < 2 || c.pix_gap_max < c.pix_gap_min)
     throw std::runtime_error(path + ": pixel gap must be at least 2 cycles");
   return c;

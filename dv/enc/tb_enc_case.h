@@ -42,6 +42,7 @@ struct EncCase {
   bool                     all_slices = false;  // four frames per content item, one per slice
   bool                     psnr = false;        // decode the chunks and report PSNR per item
   bool                     require_coverage = false;  // every mode and qp must occur
+  std::vector<int>         require_rate_qp;     // rate-control qp values that must occur
   uint64_t                 seed = 1;
   std::vector<std::string> content_lists;
 };

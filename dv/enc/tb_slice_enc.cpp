@@ -2,6 +2,7 @@
 // tb_slice_enc.cpp : slice encoder testbench against the codec model
 // =============================================================================
 #include <algorithm>
+#include <climits>
 #include <cmath>
 #include <cstdio>
 #include <deque>
@@ -124,6 +125,7 @@ class EncBench {
   int      qp_hits_[vgm::kQpMax + 1] = {};        // rate-control qp of each group
   int      coded_qp_hits_[vgm::kQpMax + 1] = {};  // qp each group's quantizer used
   int      guard_raised_ = 0;                     // midpoint groups above their qp
+  int      peak_fullness_[2] = {INT_MIN, INT_MIN};  // model's lagged fullness at 8 and 10 bpp
 
   // Model state
   std::unique_ptr<vgm::SliceEncoder> encoder_;
@@ -516,6 +518,7 @@ void EncBench::retire_lines() {
         }
         ++mode_hits_[got.mode];
         ++qp_hits_[got.qp];
+        peak_fullness_[rec->bpp10] = std::max(peak_fullness_[rec->bpp10], want.fullness);
         ++coded_qp_hits_[mid ? got.midpoint_qp : got.qp];
         if (mid && got.midpoint_qp > got.qp) ++guard_raised_;
         ++groups_checked_;
@@ -608,7 +611,13 @@ int EncBench::run() {
   if (Verilated::gotFinish()) fail("simulation stopped, assertion failed");
   if (lines_checked_ == 0) fail("no coded line was checked");
   if (case_.require_coverage) check_coverage();
+  for (int qp : case_.require_rate_qp)
+    if (qp_hits_[qp] == 0) fail("no group had rate-control qp " + std::to_string(qp));
   if (case_.psnr) report_psnr();
+
+  for (int bpp10 = 0; bpp10 < 2; ++bpp10)
+    if (peak_fullness_[bpp10] != INT_MIN)
+      std::printf("largest lagged fullness at %d bpp: %d bits\n", bpp10 ? 10 : 8, peak_fullness_[bpp10]);
 
   dut_->final();
   std::printf(
