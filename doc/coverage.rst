@@ -180,8 +180,8 @@ shape, driven so that the ``return`` arm is taken 6 times in 32 calls, the arm
 and its line are reported with a count of 0. The arms above are therefore not
 known to be missed, but they cannot be shown as hit either.
 
-The other points not hit are listed in the following table. Their cause was
-not investigated in this release.
+The points of the coordinate trace listed in the following table were not
+investigated in this release.
 
 ========================================  ======================================
 Source                                    Points
@@ -190,16 +190,60 @@ Source                                    Points
                                           (1 arm)
 ``rtl/coord/vgm_coord_trace.sv``          Line 456, default of the state case
                                           (1 line, 1 arm)
-``rtl/enc/vgm_enc_bitpack.sv``            Line 79, chunk whose first field is its
-                                          last (1 arm)
-``rtl/enc/vgm_enc_rate_ctl.sv``           Lines 70 and 71, qp clamp at ``QP_MAX``
-                                          (1 line, 2 arms)
-``rtl/regs/vgm_regs.sv``                  Lines 329 to 334, function
-                                          ``eye_words_reset`` (5 lines)
 ========================================  ======================================
 
-All 55 points are left in the totals rather than excluded, so the figures
-above are a lower bound.
+The points of the encoder and the register bank cannot be reached. They are
+listed with their cause in the following table and are excluded in section 4.
+
+================================  ===================  ==========================================
+Source                            Points               Cause
+================================  ===================  ==========================================
+``rtl/enc/vgm_enc_bitpack.sv``    Line 79, chunk       The entropy coder raises
+                                  whose first field    ``vlc_bitpack_first`` with the Y field of a
+                                  is its last (1 arm)  line's first group and ``vlc_bitpack_last``
+                                                       with the Cg field of its last group, two
+                                                       cycles later. Groups start at least six
+                                                       cycles apart, so a chunk always holds three
+                                                       fields or more.
+``rtl/enc/vgm_enc_rate_ctl.sv``   Lines 70 and 71, qp  The fullness never passes 145 bits at 8 bpp
+                                  clamp at ``QP_MAX``  or 121 bits at 10 bpp, below the last
+                                  (1 line, 2 arms)     threshold of 192 bits. The base qp is thus
+                                                       at most 11, and with the activity step at
+                                                       most 12.
+``rtl/regs/vgm_regs.sv``          Lines 329 to 334,    The function is called only to form the
+                                  function             localparam ``BANK_RESET_EYE``, so it runs
+                                  ``eye_words_reset``  at elaboration and never in simulation.
+                                  (5 lines)
+================================  ===================  ==========================================
+
+The fullness bound is computed by ``dv/enc/vgm_rate_peak.py``. It enumerates
+every fullness that the rate control of the interface specification, section
+10.7, can reach in a line of 180 groups, with any activity step, any group of
+one to three pixels and any cost from 2 bits up to the midpoint cost at the
+group's qp. No group can cost more, so the set contains every fullness the
+encoder reaches. The script fails if the base qp plus the step can exceed 12.
+The test ``enc_qp_max`` drives the rate-control qp to 12 at 8 bpp (40 groups,
+model fullness up to 142 bits) and compares every group and chunk with the
+model encoder. At 10 bpp the highest rate-control qp is 11. The test
+``enc_short`` codes the shortest chunk the interface specification allows, at
+slice width 16, which ends in a group of one pixel.
+
+Verilator 5.052 reports the lines of a function evaluated only at elaboration
+with a count of 0. In a small module whose function forms a localparam read in
+the reset branch, the function's five lines had a count of 0 while the reset
+value was read correctly, and a second function called from the same
+``always_ff`` counted 33 calls. The coverage run of ``test-regs`` alone reports
+lines 329, 330, 331, 332 and 334 of ``vgm_regs.sv`` with a count of 0 and no
+other line of the file. The reset bank that ``eye_words_reset`` forms is
+compared with the register reset values of the interface specification,
+section 3.4, on every cycle after a reset by the register bank testbench. That
+testbench failed on a copy of the design whose function returned a wrong
+H_TOTAL.
+
+The nine points of the encoder and the register bank are excluded together
+with the hit points on the same lines. The other 46 points are left in the
+totals rather than excluded. The figures above were measured before these
+exclusions and are a lower bound.
 
 4. Exclusions
 =============
