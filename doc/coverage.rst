@@ -13,8 +13,9 @@ Vignemale-LSR Coverage
 Coverage of the RTL is measured with Verilator 5.052 on the existing unit and
 top-level tests. Every test binary is rebuilt with ``--coverage-line`` and
 ``--coverage-user`` and run with its own cases, seeds and plusargs, so the
-figures below come from exactly the stimulus that ``make test`` applies. No
-test is added or changed for coverage.
+figures below come from exactly the stimulus that ``make test`` applies. Two
+encoder cases (``enc_qp_max`` and ``enc_short``) were written while the
+coverage holes were examined, and they run in ``make test`` too.
 
 The testbenches do not write coverage data themselves. The coverage builds
 therefore bind ``vgm_coverage_dump`` (``dv/coverage``) into the simulated top.

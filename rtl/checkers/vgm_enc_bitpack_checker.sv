@@ -37,6 +37,10 @@ module vgm_enc_bitpack_checker
   a_last_valid :
   assert property (@(posedge clk) disable iff (!rst_n) vlc_bitpack_last |-> vlc_bitpack_valid);
 
+  // The coverage exclusion of a one-field chunk relies on this
+  a_first_not_last :
+  assert property (@(posedge clk) disable iff (!rst_n) !(vlc_bitpack_first && vlc_bitpack_last));
+
   a_field_len :
   assert property (@(posedge clk) disable iff (!rst_n)
     vlc_bitpack_valid |-> (vlc_bitpack_len <= FIELD_LEN_W'(FIELD_W)));
