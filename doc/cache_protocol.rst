@@ -146,7 +146,7 @@ follows.
 
 1. A probe for a buffer without a number is dropped: next_buffer while no
    flip is armed or no number is claimed for it, or the current buffer before
-   the first pixel pair after reset.
+   the first pixel pair or raster start after reset.
 2. A probe that hits changes nothing, neither the replacement state nor the
    pin.
 3. A probe for a tile that the demand request in the tag stage also names is
@@ -171,10 +171,20 @@ pin in the cycle it is high. A pin written in the same cycle stays.
 
 Tags carry a 2-bit buffer number. A buffer is named by its base and pitch. The
 window stage gives a pixel pair the number of its buffer, or claims a free
-number for a new buffer, which invalidates every way that carries it. While
-``timing_flip_valid`` is high the stage also claims a number for
-``timing_flip_src``, in the first cycle in which no pair claims one, and keeps
-that number from being claimed for anything else. A number is in use, and
+number for a new buffer, which invalidates every way that carries it. The
+current buffer, which lookahead probes use, is the buffer of the newest pair.
+
+At a raster start (``timing_frame_start``) the buffer that the first band will
+read (``timing_frame_src``) becomes the current buffer before any pair of the
+new frame arrives. The stage takes the number of that buffer if one is held
+and otherwise claims a free one in the first cycle in which no pair claims
+one. A pair that arrives first decides instead. Lookahead probes made between
+the start and the first pair are therefore allocated, not dropped.
+
+While ``timing_flip_valid`` is high the stage also claims a number for
+``timing_flip_src``, in the first cycle in which neither a pair nor a raster
+start claims one, and keeps that number from being claimed for anything else.
+The flip never takes the number of the current buffer. A number is in use, and
 cannot be claimed, while a request with it is between the window stage and the
 queue, while the queue holds the last entry that used it, and while any MSHR
 allocated under it is busy. The last condition keeps the fill address, which

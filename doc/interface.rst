@@ -735,7 +735,10 @@ issues JOB_LEAD cycles before the encode slot of line 16b. Band 0 therefore
 issues in the previous frame's blanking. The job issue of the frame's last band
 is the frame rollover: from that cycle the eye's next band to issue is band 0
 of the next frame, the live-per-frame registers and any pending commit are taken
-for the next frame, and the mesh fetcher starts on the next frame's rows.
+for the next frame, and the mesh fetcher starts on the next frame's rows. At a
+raster start the texel cache also takes the buffer that band 0 will read, so
+that lookahead probes of the first lines are not dropped before the first pixel
+pair arrives (the texel cache protocol, section 2.5).
 
 A raster configuration (H_TOTAL, V_TOTAL_90, V_TOTAL_72, ACTIVE, JOB_LEAD and
 REFRESH72) taken at a rollover applies from the first active line of the next
@@ -779,6 +782,11 @@ eye would take at a rollover in the arming cycle.
 FLIP_LEAD must be at most the frame time minus 17 cycles, and a flip band that
 falls past a rollover must be one of bands 0 to 6 of that frame. The timing
 checker flags an arming outside this range.
+
+A flip armed in the cycles after an eye's start follows the same rule, with the
+first frame's bands timed from the start cycle (section 8.1). No flip can be
+armed in the start cycle itself, because the COMMIT that starts the eye takes
+the write of the cycle before it, and the timing checker flags such an arming.
 
 The eye-buffer base in use when an eye starts is the last whole address
 written. FLIP_PENDING clears when the eye starts.

@@ -66,6 +66,8 @@ module vgm_eye
   band_job_t                    timing_job;
   logic                         timing_rollover;
   frame_cfg_t                   timing_frame_cfg;
+  logic                         timing_frame_start;
+  src_desc_t                    timing_frame_src;
   logic                         timing_slot_valid;
   encode_slot_t                 timing_slot;
   logic                         timing_vblank_start;
@@ -151,6 +153,8 @@ module vgm_eye
     .timing_num_bands        (eye_pose_num_bands),
     .timing_rollover         (timing_rollover),
     .timing_frame_cfg        (timing_frame_cfg),
+    .timing_frame_start      (timing_frame_start),
+    .timing_frame_src        (timing_frame_src),
     .timing_slot_valid       (timing_slot_valid),
     .timing_slot             (timing_slot),
     .timing_vblank_start     (timing_vblank_start),
@@ -257,6 +261,8 @@ module vgm_eye
     .timing_flip_valid    (timing_flip_valid),
     .timing_flip_band     (timing_flip_band),
     .timing_flip_src      (timing_flip_src),
+    .timing_frame_start   (timing_frame_start),
+    .timing_frame_src     (timing_frame_src),
     .cache_filter_valid   (cache_filter_valid),
     .filter_cache_ready   (filter_cache_ready),
     .cache_filter_window  (cache_filter_window),

@@ -101,6 +101,7 @@ package vgm_pkg;
 
   // Per-frame front-end configuration, taken at the frame rollover
   typedef struct packed {
+    logic [31:0]            w_min;
     logic [FRAME_TAG_W-1:0] frame_tag;     // tag of the frame being prepared
     logic [EPOCH_TAG_W-1:0] epoch;
     logic [LINE_W-1:0]      h_active;

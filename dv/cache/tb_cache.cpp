@@ -408,6 +408,11 @@ class Bench {
     flip_src_ = s;
   }
   void disarm_flip() { flip_valid_ = false; }
+  // A raster start in the next cycle, whose first band reads buffer s
+  void raster_start(const Source& s) {
+    start_pending_ = true;
+    start_src_ = s;
+  }
   size_t probes_pending() const { return probes_.size(); }
   uint64_t fills_of(uint64_t line_addr) const {
     auto it = fill_count_.find(line_addr);
@@ -445,6 +450,7 @@ class Bench {
     drive_beat();
     drive_probe();
     drive_flip();
+    drive_start();
     top_->eval();
 
     // Count of poisoned pixels of the pair whose last window left in the cycle before
@@ -780,6 +786,7 @@ class Bench {
     top_->axi_cache_beat_valid = 0;
     top_->coord_cache_trace_valid = 0;
     top_->timing_flip_valid = 0;
+    top_->timing_frame_start = 0;
 #ifndef CACHE_PREFETCH_ENGINE
     top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid = 0;
     top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = 0;
@@ -836,6 +843,18 @@ class Bench {
     put_bits(w, 43, 12, flip_src_.width);
     put_bits(w, 55, 16, flip_src_.pitch);
     put_bits(w, 71, 34, flip_src_.base);
+  }
+
+  void drive_start() {
+    top_->timing_frame_start = start_pending_;
+    auto& w = top_->timing_frame_src;
+    put_bits(w, 0, 30, start_src_.border_color);
+    put_bits(w, 30, 1, start_src_.border);
+    put_bits(w, 31, 12, start_src_.height);
+    put_bits(w, 43, 12, start_src_.width);
+    put_bits(w, 55, 16, start_src_.pitch);
+    put_bits(w, 71, 34, start_src_.base);
+    start_pending_ = false;
   }
 
   void pack_pair(const Pair& p) {
@@ -1038,6 +1057,8 @@ class Bench {
   std::map<uint64_t, uint64_t> fill_count_;
   bool unpin_ = false;
   bool flip_valid_ = false;
+  bool start_pending_ = false;
+  Source start_src_;
   Source flip_src_;
   int window_index_ = 0;
   uint32_t pair_poisoned_ = 0;
@@ -1278,6 +1299,9 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
       walk_trace(bench, walk, sources[0], l, l == 0);
     }
   }
+
+  // A raster start names the buffer of the first band before any pair
+  if (cfg.num("raster_start", 0) != 0) bench.raster_start(sources[0]);
 
   // Lead-in: the last line of the previous frame, read from lower rows of the
   // same buffer, so that the cache knows the buffer when the blanking starts

@@ -46,12 +46,14 @@ struct Scenario {
   std::vector<EyeConfig> configs;
   std::vector<DirectedArm> arms;
   std::vector<Window> windows;
+  bool start_sweep = false;
 };
 
 // Scenario file: "scenario <name> <seed> <cycles> <stop %> <mid reset>" then
 // "cfg h_active v_active h_total v_total_90 v_total_72 job_lead flip_lead"
 // lines, optional "quiet", "arm <rollover> <offset> <band> <frame>",
-// "sweep <lo> <hi>" and "boundary <band> <lo> <hi>" lines, and "end".
+// "sweep <lo> <hi>", "boundary <band> <lo> <hi>" and "startsweep" lines, and
+// "end".
 std::vector<Scenario> read_scenarios(const char* path) {
   std::ifstream file(path);
   if (!file) {
@@ -94,6 +96,8 @@ std::vector<Scenario> read_scenarios(const char* path) {
       ok = bool(words >> window.band >> window.lo >> window.hi) && window.band >= 0 &&
            window.lo <= window.hi && list.back().quiet;
       list.back().windows.push_back(window);
+    } else if (key == "startsweep" && !list.empty()) {
+      list.back().start_sweep = true;
     } else if (key != "end") {
       ok = false;
     }
@@ -151,6 +155,8 @@ struct Counts {
   long resets = 0, stops = 0, frames_72 = 0, frames_90 = 0, rollover_changes = 0;
   long old_rate_slots = 0, start_skips = 0, swept = 0, directed = 0, directed_taken = 0;
   long swept_frames = 0;
+  long starts = 0, start_arms = 0;
+  uint32_t start_offsets = 0;
 };
 
 // An arm planned for a given cycle, and what it must give when directed
@@ -158,6 +164,7 @@ struct PlannedArm {
   bool directed = false;
   uint32_t band = 0;
   uint32_t frame = 0;
+  bool start = false;
 };
 
 void compare(const Vvgm_timing& dut, const TimingOutputs& want, Checker& check, uint64_t cycle) {
@@ -207,6 +214,19 @@ void compare(const Vvgm_timing& dut, const TimingOutputs& want, Checker& check, 
     check.expect(map.get(words, "mesh_base"), want.frame_mesh_base, "frame_cfg.mesh_base", cycle);
     check.expect(map.get(words, "mesh_pitch"), want.frame_mesh_pitch, "frame_cfg.mesh_pitch",
                  cycle);
+    // W_MIN sits above the fields of the shared map
+    check.expect(get_bits(words, map.width(), 32), want.frame_w_min, "frame_cfg.w_min", cycle);
+    check.expect(dut.timing_frame_start, want.frame_start, "frame_start", cycle);
+    const FieldMap& src = src_desc_map();
+    const uint32_t* src_words = dut.timing_frame_src.data();
+    check.expect(src.get(src_words, "base"), want.frame_src.base, "frame_src.base", cycle);
+    check.expect(src.get(src_words, "pitch"), want.frame_src.pitch, "frame_src.pitch", cycle);
+    check.expect(src.get(src_words, "width"), want.frame_src.width, "frame_src.width", cycle);
+    check.expect(src.get(src_words, "height"), want.frame_src.height, "frame_src.height", cycle);
+    check.expect(src.get(src_words, "border_mode"), want.frame_src.border_mode,
+                 "frame_src.border_mode", cycle);
+    check.expect(src.get(src_words, "border_color"), want.frame_src.border_color,
+                 "frame_src.border_color", cycle);
   }
   check.expect(dut.timing_regs_flip_pending, want.flip_pending, "flip_pending", cycle);
   check.expect(dut.timing_flip_valid, want.flip_pending, "flip_valid", cycle);
@@ -228,8 +248,8 @@ void compare(const Vvgm_timing& dut, const TimingOutputs& want, Checker& check, 
   check.expect(dut.timing_axi_slack, want.slack, "axi_slack", cycle);
 }
 
-// The unit has no schedule in the start cycle and the 16 that follow it.
-constexpr uint64_t kStartCycles = 17;
+// Arms of a start sweep land 1 to kStartWindow cycles after the start cycle.
+constexpr uint32_t kStartWindow = 16;
 
 // Arms for rollover `index`, due at `rollover`. A boundary window is placed
 // from the frame gap of a steady raster, (v_total - v_active + 16) lines.
@@ -339,17 +359,17 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
     if (!in.cfg.enable && cycle >= enable_at) in.cfg.enable = true;
 
     // Planned arms first, then random ones in issue cycles and in replacing
-    // bursts. The unit places an arm only once a start has loaded its
-    // schedule, so no arm is made in the first cycles of a start.
+    // bursts. The register block cannot arm in an eye's start cycle, because
+    // the COMMIT that starts the eye takes that cycle's write.
     in.flip_arm = false;
-    bool near_start = (!model.running() && in.cfg.enable) || model.since_start() < kStartCycles;
+    bool start_cycle = !model.running() && in.cfg.enable;
     PlannedArm arm_now;
     auto found = planned.find(cycle);
     if (!in_reset && found != planned.end()) {
       arm_now = found->second;
       planned.erase(found);
-      in.flip_arm = !near_start;
-      counts.start_skips += near_start;
+      in.flip_arm = !start_cycle;
+      counts.start_skips += start_cycle;
       counts.swept += in.flip_arm && !arm_now.directed;
     } else if (!in_reset && !scenario.quiet) {
       int64_t issue_time = model.next_issue_time();
@@ -365,7 +385,7 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
         replace_burst = int(rng.below(3));
       }
     }
-    if (in.flip_arm && near_start && !arm_now.directed) {
+    if (in.flip_arm && start_cycle && !arm_now.directed) {
       in.flip_arm = false;
       ++counts.start_skips;
     }
@@ -413,6 +433,7 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
         directed_live = false;
       }
       if (in.flip_arm) {
+        counts.start_arms += arm_now.start;
         directed_live = arm_now.directed;
         check_directed = arm_now.directed;
         last_directed = arm_now;
@@ -440,6 +461,20 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
         std::fprintf(stderr, "tb_timing: scenario %s: %s at cycle %llu\n",
                      scenario.name.c_str(), error.what(), (unsigned long long)cycle);
         return false;
+      }
+
+      // One arm in the cycles after every start, each start one cycle later
+      if (want.rollover && start_cycle) {
+        ++counts.starts;
+        if (scenario.start_sweep) {
+          uint32_t offset = 1 + counts.start_offsets % kStartWindow;
+          PlannedArm arm;
+          arm.start = true;
+          if (!planned.count(cycle + offset)) {
+            planned[cycle + offset] = arm;
+            ++counts.start_offsets;
+          }
+        }
       }
 
       // Arms around the rollover that the model has just scheduled
@@ -472,9 +507,13 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
       counts.resets, scenario.name.c_str(), counts.frames_90, counts.frames_72,
       counts.rollover_changes, counts.old_rate_slots);
 
+  if (scenario.start_sweep) {
+    std::printf("tb_timing: %-10s %ld starts, %ld arms 1 to %u cycles after a start\n",
+                scenario.name.c_str(), counts.starts, counts.start_arms, kStartWindow);
+  }
   if (!scenario.arms.empty() || !scenario.windows.empty() || counts.start_skips) {
     std::printf("tb_timing: %-10s %ld directed arms, %ld of their flips taken, %ld swept arms, "
-                "%ld frames swept, %ld arms left out in the first cycles of a start\n",
+                "%ld frames swept, %ld arms left out in a start cycle\n",
                 scenario.name.c_str(), counts.directed, counts.directed_taken, counts.swept,
                 counts.swept_frames, counts.start_skips);
   }
@@ -489,6 +528,8 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
   long widest = 0;
   for (const Window& window : scenario.windows) widest = std::max(widest, long(window.hi - window.lo + 1));
   exercised = exercised && counts.swept_frames >= widest;
+  // A start sweep must have armed at every offset of the window
+  exercised = exercised && (!scenario.start_sweep || counts.start_arms >= long(kStartWindow));
   exercised = exercised && counts.directed == long(scenario.arms.size()) &&
               counts.directed_taken == long(scenario.arms.size()) &&
               (scenario.windows.empty() || counts.swept > 0);

@@ -79,6 +79,9 @@ struct TimingOutputs {
   uint32_t frame_v_active = 0;
   uint64_t frame_mesh_base = 0;
   uint32_t frame_mesh_pitch = 0;
+  bool frame_start = false;
+  uint32_t frame_w_min = 0;
+  JobOut frame_src;
   bool flip_pending = false;
   uint32_t flip_band = 0;
   bool flip_replaced = false;
@@ -149,6 +152,15 @@ class TimingModel {
     out.frame_v_active = in.cfg.v_active;
     out.frame_mesh_base = in.cfg.mesh_base;
     out.frame_mesh_pitch = in.cfg.mesh_pitch;
+    // Band 0's buffer as it stands after this cycle, with the new frame's sizes
+    out.frame_start = starting;
+    out.frame_w_min = in.cfg.w_min;
+    out.frame_src.base = starting ? in.cfg.buf_base : (issue && out.job.flip) ? flip_base_ : base_;
+    out.frame_src.pitch = in.cfg.src_pitch;
+    out.frame_src.width = in.cfg.src_width;
+    out.frame_src.height = in.cfg.src_height;
+    out.frame_src.border_mode = in.cfg.border_mode;
+    out.frame_src.border_color = in.cfg.border_color;
     out.flip_pending = flip_pending_;
     out.flip_band = flip_band_;
     out.flip_replaced = flip_replaced_;
@@ -191,7 +203,6 @@ class TimingModel {
     if (started) {
       running_ = true;
       stopping_ = false;
-      start_time_ = now_;
       h_ = 0;
       v_ = in.cfg.v_active;
       load_raster(in.cfg, (frame_.tag + 1) % 4);
@@ -269,9 +280,6 @@ class TimingModel {
     }
     ++now_;
   }
-
-  // Cycles since the raster started, for arms that the unit cannot place yet
-  uint64_t since_start() const { return running_ ? now_ - start_time_ : ~0ull; }
 
  private:
   struct Issue {
@@ -371,7 +379,6 @@ class TimingModel {
   }
 
   uint64_t now_ = 0;
-  uint64_t start_time_ = 0;
   bool running_ = false;
   bool stopping_ = false;
   uint32_t h_ = 0, v_ = 0;

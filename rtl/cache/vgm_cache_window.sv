@@ -16,6 +16,9 @@ module vgm_cache_window
     /* verilator lint_off UNUSEDSIGNAL */
     // A buffer is named by its base and pitch, the other fields are not needed
     input  src_desc_t                                     timing_flip_src,
+    // raster start and the buffer of its first band
+    input  logic                                          timing_frame_start,
+    input  src_desc_t                                     timing_frame_src,
     /* verilator lint_on UNUSEDSIGNAL */
     // buffer numbers
     input  logic        [BUFNUM_NUM-1:0]                  tag_window_num_busy,
@@ -108,40 +111,59 @@ module vgm_cache_window
   // Buffer number table
   // ---------------------------------------------------------------------------
   // The number of the armed flip buffer is claimed as soon as the flip is
-  // armed, so flip probes can allocate before its first pair arrives.
-  logic [BUFNUM_NUM-1:0]                  num_valid_q;
-  logic [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] num_base_q;
-  logic [BUFNUM_NUM-1:0][    PITCH_W-1:0] num_pitch_q;
-  logic [BUFNUM_NUM-1:0]                  num_match;
-  logic [BUFNUM_NUM-1:0]                  flip_match;
-  logic [BUFNUM_NUM-1:0]                  num_free;
-  logic                                   num_hit;
-  logic                                   flip_hit;
-  logic                                   num_any_free;
-  logic [  BUFNUM_W-1:0]                  num_hit_index;
-  logic [  BUFNUM_W-1:0]                  flip_hit_index;
-  logic [  BUFNUM_W-1:0]                  num_free_index;
-  logic [  BUFNUM_W-1:0]                  num_pick;
-  logic                                   flip_claim;
-  logic                                   newest_valid_q;
-  logic [  BUFNUM_W-1:0]                  newest_num_q;
+  // armed, and the buffer of a raster start's first band at the start, so
+  // probes can allocate before the first pair of either arrives.
+  logic [ BUFNUM_NUM-1:0]                  num_valid_q;
+  logic [ BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] num_base_q;
+  logic [ BUFNUM_NUM-1:0][    PITCH_W-1:0] num_pitch_q;
+  logic [ BUFNUM_NUM-1:0]                  num_match;
+  logic [ BUFNUM_NUM-1:0]                  flip_match;
+  logic [ BUFNUM_NUM-1:0]                  start_match;
+  logic [ BUFNUM_NUM-1:0]                  num_free;
+  logic                                    num_hit;
+  logic                                    flip_hit;
+  logic                                    start_hit;
+  logic                                    num_any_free;
+  logic                                    flip_any_free;
+  logic [   BUFNUM_W-1:0]                  num_hit_index;
+  logic [   BUFNUM_W-1:0]                  flip_hit_index;
+  logic [   BUFNUM_W-1:0]                  start_hit_index;
+  logic [   BUFNUM_W-1:0]                  num_free_index;
+  logic [   BUFNUM_W-1:0]                  flip_free_index;
+  logic [   BUFNUM_W-1:0]                  num_pick;
+  logic                                    pair_claim;
+  logic                                    start_claim;
+  logic                                    flip_claim;
+  logic                                    newest_valid_q;
+  logic [   BUFNUM_W-1:0]                  newest_num_q;
+  logic                                    start_pending_q;
+  logic [LINE_ADDR_W-1:0]                  start_base_q;
+  logic [    PITCH_W-1:0]                  start_pitch_q;
 
-  logic                                   s_valid_q;
-  logic [  BUFNUM_W-1:0]                  s_num_q;
+  logic                                    s_valid_q;
+  logic [   BUFNUM_W-1:0]                  s_num_q;
 
+  // The newest number is kept from a flip claim, because lookahead probes
+  // still name it while no pair has arrived after a raster start.
   always_comb begin
-    num_hit        = 1'b0;
-    flip_hit       = 1'b0;
-    num_any_free   = 1'b0;
-    num_hit_index  = '0;
-    flip_hit_index = '0;
-    num_free_index = '0;
+    num_hit         = 1'b0;
+    flip_hit        = 1'b0;
+    start_hit       = 1'b0;
+    num_any_free    = 1'b0;
+    flip_any_free   = 1'b0;
+    num_hit_index   = '0;
+    flip_hit_index  = '0;
+    start_hit_index = '0;
+    num_free_index  = '0;
+    flip_free_index = '0;
     for (int n = BUFNUM_NUM - 1; n >= 0; n--) begin
       num_match[n] = num_valid_q[n] && (num_base_q[n] == pair.src.base) &&
                      (num_pitch_q[n] == pair.src.pitch);
       flip_match[n] = timing_flip_valid && num_valid_q[n] &&
                       (num_base_q[n] == timing_flip_src.base) &&
                       (num_pitch_q[n] == timing_flip_src.pitch);
+      start_match[n] = num_valid_q[n] && (num_base_q[n] == start_base_q) &&
+                       (num_pitch_q[n] == start_pitch_q);
       num_free[n] = !tag_window_num_busy[n] && !(s_valid_q && (s_num_q == BUFNUM_W'(n))) &&
                     !flip_match[n];
       if (num_match[n]) begin
@@ -152,9 +174,17 @@ module vgm_cache_window
         flip_hit       = 1'b1;
         flip_hit_index = BUFNUM_W'(n);
       end
+      if (start_match[n]) begin
+        start_hit       = 1'b1;
+        start_hit_index = BUFNUM_W'(n);
+      end
       if (num_free[n]) begin
         num_any_free   = 1'b1;
         num_free_index = BUFNUM_W'(n);
+      end
+      if (num_free[n] && !(newest_valid_q && (newest_num_q == BUFNUM_W'(n)))) begin
+        flip_any_free   = 1'b1;
+        flip_free_index = BUFNUM_W'(n);
       end
     end
     num_pick = num_hit ? num_hit_index : num_free_index;
@@ -183,9 +213,29 @@ module vgm_cache_window
   assign s_load = pair_valid && (num_hit || num_any_free) && (!s_valid_q || s_done);
   assign pair_ready = s_load;
 
-  assign window_tag_num_claim = (s_load && !num_hit) || flip_claim;
-  assign window_tag_claim_num = num_free_index;
-  assign flip_claim = timing_flip_valid && !flip_hit && num_any_free && !(s_load && !num_hit);
+  // Claims in order of priority: a pair, a raster start, an armed flip
+  assign pair_claim = s_load && !num_hit;
+  assign start_claim = start_pending_q && !start_hit && num_any_free && !s_load;
+  assign flip_claim = timing_flip_valid && !flip_hit && flip_any_free && !pair_claim &&
+                      !start_claim;
+  assign window_tag_num_claim = pair_claim || start_claim || flip_claim;
+  assign window_tag_claim_num = flip_claim ? flip_free_index : num_free_index;
+
+  // Buffer of a raster start's first band, held until it has a number or a
+  // pair arrives
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_pending_q <= 1'b0;
+      start_base_q    <= '0;
+      start_pitch_q   <= '0;
+    end else if (timing_frame_start) begin
+      start_pending_q <= 1'b1;
+      start_base_q    <= timing_frame_src.base;
+      start_pitch_q   <= timing_frame_src.pitch;
+    end else if (s_load || start_hit || start_claim) begin
+      start_pending_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,14 +260,28 @@ module vgm_cache_window
         s_second_q <= 1'b1;
       end
 
-      if (s_load && !num_hit) begin
+      if (start_pending_q && !s_load && !timing_frame_start) begin
+        if (start_hit) begin
+          newest_valid_q <= 1'b1;
+          newest_num_q   <= start_hit_index;
+        end else if (start_claim) begin
+          newest_valid_q <= 1'b1;
+          newest_num_q   <= num_free_index;
+        end
+      end
+
+      if (pair_claim) begin
         num_valid_q[num_free_index] <= 1'b1;
         num_base_q[num_free_index]  <= pair.src.base;
         num_pitch_q[num_free_index] <= pair.src.pitch;
-      end else if (flip_claim) begin
+      end else if (start_claim) begin
         num_valid_q[num_free_index] <= 1'b1;
-        num_base_q[num_free_index]  <= timing_flip_src.base;
-        num_pitch_q[num_free_index] <= timing_flip_src.pitch;
+        num_base_q[num_free_index]  <= start_base_q;
+        num_pitch_q[num_free_index] <= start_pitch_q;
+      end else if (flip_claim) begin
+        num_valid_q[flip_free_index] <= 1'b1;
+        num_base_q[flip_free_index]  <= timing_flip_src.base;
+        num_pitch_q[flip_free_index] <= timing_flip_src.pitch;
       end
     end
   end

@@ -19,6 +19,9 @@ module vgm_texel_cache
     input  logic                         timing_flip_valid,
     input  logic          [  BAND_W-1:0] timing_flip_band,
     input  src_desc_t                    timing_flip_src,
+    // raster start
+    input  logic                         timing_frame_start,
+    input  src_desc_t                    timing_frame_src,
     // windows to the filter
     output logic                         cache_filter_valid,
     input  logic                         filter_cache_ready,
@@ -110,6 +113,8 @@ module vgm_texel_cache
       .pair                   (in_pair),
       .timing_flip_valid      (timing_flip_valid),
       .timing_flip_src        (timing_flip_src),
+      .timing_frame_start     (timing_frame_start),
+      .timing_frame_src       (timing_frame_src),
       .tag_window_num_busy    (window_num_busy),
       .window_tag_num_claim   (window_tag_num_claim),
       .window_tag_claim_num   (window_tag_claim_num),

@@ -123,6 +123,10 @@ module vgm_timing_checker
       timing_frame_tag
   ));
 
+  // The start cycle has no schedule to place an arm in
+  a_no_arm_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(regs_timing_flip_arm && timing_start));
+
   // The flip band search covers a limited number of bands past a rollover
   a_flip_band_found :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,6 +20,8 @@ module vgm_timing
     output logic         [     BAND_W-1:0] timing_num_bands,
     output logic                           timing_rollover,
     output frame_cfg_t                     timing_frame_cfg,
+    output logic                           timing_frame_start,
+    output src_desc_t                      timing_frame_src,
     output logic                           timing_slot_valid,
     output encode_slot_t                   timing_slot,
     output logic                           timing_vblank_start,
@@ -32,13 +34,7 @@ module vgm_timing
   localparam int unsigned COUNT_W = 28;
   localparam int unsigned BLANK_W = 2 * LINE_W;
   localparam int unsigned INTERVAL_W = LINE_W + 4;
-  localparam int unsigned MUL_STEPS = LINE_W;
-  localparam int unsigned STEP_W = $clog2(MUL_STEPS + 1);
   localparam int unsigned CANDIDATES = 7;
-
-  // A start loads its schedule 17 cycles after the start cycle, once the
-  // blanking product and the load offset are in, so its gap is taken short.
-  localparam int unsigned START_SKEW = 16;
 
   // Frame configuration taken at a rollover
   typedef struct packed {
@@ -90,22 +86,19 @@ module vgm_timing
   logic                                        rollover_q;
   logic                                        sched_clear;
 
-  logic                                        mul_busy_q;
-  logic         [     STEP_W-1:0]              mul_step_q;
-  logic         [    BLANK_W-1:0]              mul_a_q;
-  logic         [     LINE_W-1:0]              mul_b_q;
-  logic         [    BLANK_W-1:0]              mul_acc_q;
-  logic                                        mul_done;
-  logic                                        mul_valid_q;
+  logic         [     LINE_W-1:0]              blank_lines;
+  logic         [    BLANK_W-1:0]              blank_product_q;
+  logic                                        blank_valid_q;
   logic signed  [    COUNT_W-1:0]              gap_q;
   logic                                        gap_valid_q;
-  logic                                        offset_valid_q;
-  logic                                        start_wait_q;
   logic                                        load_next_q;
+  logic                                        load_start_q;
   logic                                        sched_load;
   logic         [           15:0]              offset_job_lead;
   logic         [           23:0]              offset_flip_lead;
   logic signed  [    COUNT_W-1:0]              load_offset_q;
+  logic signed  [    COUNT_W-1:0]              start_job_less_q;
+  logic signed  [ CANDIDATES-1:0][COUNT_W-1:0] start_flip_less_q;
   logic signed  [    COUNT_W-1:0]              job_load_count;
   logic         [ INTERVAL_W-1:0]              load_step;
   logic signed  [ CANDIDATES-1:0][COUNT_W-1:0] load_count;
@@ -187,9 +180,11 @@ module vgm_timing
       stop_q            <= 1'b0;
       rollover_q        <= 1'b0;
       load_next_q       <= 1'b0;
+      load_start_q      <= 1'b0;
     end else begin
-      rollover_q  <= rollover_now;
-      load_next_q <= rollover_now && !start_now && regs_timing_cfg.enable;
+      rollover_q   <= rollover_now;
+      load_next_q  <= rollover_now && regs_timing_cfg.enable;
+      load_start_q <= start_now;
       if (rollover_now) begin
         frame_q <= frame_sampled;
       end
@@ -259,68 +254,61 @@ module vgm_timing
   // ---------------------------------------------------------------------------
   // Frame gap
   // ---------------------------------------------------------------------------
-  // The frame copy's blanking plus its last band, (v_total - v_active + 16)
-  // lines, is multiplied out after each rollover. Band 0 of the next frame
-  // issues that many cycles plus the old JOB_LEAD minus the new one after the
-  // next rollover, so gap_q is ready long before it is needed.
-  assign mul_done = mul_busy_q && (mul_step_q == '0);
+  // The blanking plus the last band of the frame being prepared, (v_total -
+  // v_active + 16) lines, is multiplied out in the rollover cycle from the
+  // values the frame copy takes. Band 0 of the frame after it issues that many
+  // cycles plus the old JOB_LEAD minus the new one after the next rollover.
+  assign blank_lines = cfg_v_total - regs_timing_cfg.v_active + LINE_W'(16);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mul_busy_q  <= 1'b0;
-      mul_step_q  <= '0;
-      mul_a_q     <= '0;
-      mul_b_q     <= '0;
-      mul_acc_q   <= '0;
-      mul_valid_q <= 1'b0;
+      blank_product_q <= '0;
+      blank_valid_q   <= 1'b0;
+    end else if (rollover_now) begin
+      blank_product_q <= BLANK_W'(regs_timing_cfg.h_total) * BLANK_W'(blank_lines);
+      blank_valid_q   <= 1'b1;
     end else if (sched_clear) begin
-      mul_busy_q  <= 1'b0;
-      mul_step_q  <= '0;
-      mul_valid_q <= 1'b0;
-    end else if (rollover_q) begin
-      mul_busy_q  <= 1'b1;
-      mul_step_q  <= STEP_W'(MUL_STEPS);
-      mul_a_q     <= BLANK_W'(frame_q.h_total);
-      mul_b_q     <= frame_q.v_total - frame_q.v_active + LINE_W'(16);
-      mul_acc_q   <= '0;
-      mul_valid_q <= 1'b0;
-    end else if (mul_done) begin
-      mul_busy_q  <= 1'b0;
-      mul_valid_q <= 1'b1;
-    end else if (mul_busy_q) begin
-      mul_step_q <= mul_step_q - 1'b1;
-      mul_a_q    <= mul_a_q << 1;
-      mul_b_q    <= mul_b_q >> 1;
-      if (mul_b_q[0]) begin
-        mul_acc_q <= mul_acc_q + mul_a_q;
+      blank_valid_q <= 1'b0;
+    end
+  end
+
+  // The gap of the old frame copy stays in gap_q until the load after the
+  // rollover has used it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q       <= '0;
+      gap_valid_q <= 1'b0;
+    end else begin
+      gap_valid_q <= run_q && blank_valid_q && !rollover_q;
+      if (blank_valid_q && !rollover_q) begin
+        gap_q <= COUNT_W'(blank_product_q) + COUNT_W'(frame_q.job_lead);
       end
     end
   end
 
-  // A start has no previous frame, so its gap is the blanking alone. The
-  // product of the old frame copy stays in gap_q until the load after the
-  // rollover.
+  // Band offset of candidate b, shared by every candidate set
+  function automatic logic signed [COUNT_W-1:0] band_offset(input logic [INTERVAL_W-1:0] step,
+                                                            input logic [2:0] band);
+    return (band[0] ? COUNT_W'(step) : '0) + (band[1] ? COUNT_W'({step, 1'b0}) : '0) +
+        (band[2] ? COUNT_W'({step, 2'b00}) : '0);
+  endfunction
+
+  // A start has no old frame, so its band 0 issues (v_total - v_active) lines
+  // less JOB_LEAD after the start cycle. Everything but the product is summed
+  // per candidate in the start cycle, so the schedule loads in the next cycle
+  // with one subtraction on the path to the flip band.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_q          <= '0;
-      gap_valid_q    <= 1'b0;
-      offset_valid_q <= 1'b0;
-      start_wait_q   <= 1'b0;
-    end else begin
-      gap_valid_q    <= run_q && mul_valid_q && !rollover_q;
-      offset_valid_q <= run_q && gap_valid_q;
-      if (mul_valid_q && !rollover_q) begin
-        if (start_wait_q) begin
-          gap_q <= COUNT_W'(mul_acc_q) - COUNT_W'({frame_q.h_total, 4'b0000}) -
-              COUNT_W'(START_SKEW);
-        end else begin
-          gap_q <= COUNT_W'(mul_acc_q) + COUNT_W'(frame_q.job_lead);
-        end
-      end
-      if (start_now) begin
-        start_wait_q <= 1'b1;
-      end else if (sched_load || sched_clear) begin
-        start_wait_q <= 1'b0;
+      start_job_less_q  <= '0;
+      start_flip_less_q <= '0;
+    end else if (start_now) begin
+      start_job_less_q <= COUNT_W'({regs_timing_cfg.h_total, 4'b0000}) +
+          COUNT_W'(regs_timing_cfg.job_lead) + COUNT_W'(2);
+      for (int b = 0; b < CANDIDATES; b++) begin
+        start_flip_less_q[b] <= COUNT_W'({regs_timing_cfg.h_total, 4'b0000}) +
+            COUNT_W'(regs_timing_cfg.job_lead) + COUNT_W'(regs_timing_cfg.flip_lead) +
+            COUNT_W'((regs_timing_cfg.flip_lead == '0) ? 3 : 2) -
+            band_offset({regs_timing_cfg.h_total, 4'b0000}, 3'(b));
       end
     end
   end
@@ -328,10 +316,10 @@ module vgm_timing
   // ---------------------------------------------------------------------------
   // Schedule load
   // ---------------------------------------------------------------------------
-  // Both schedulers load in the cycle after a rollover, or once a start's gap
-  // is in. Candidate b is one less than the count, in the load cycle, to the
-  // cycle flip_lead ahead of band b's issue. The leads of the new frame come
-  // from the bank in the rollover cycle, before frame_q holds them.
+  // Both schedulers load in the cycle after a rollover. Candidate b is one
+  // less than the count, in the load cycle, to the cycle flip_lead ahead of
+  // band b's issue. The leads of the new frame come from the bank in the
+  // rollover cycle, before frame_q holds them.
   assign offset_job_lead  = rollover_now ? regs_timing_cfg.job_lead : frame_q.job_lead;
   assign offset_flip_lead = rollover_now ? regs_timing_cfg.flip_lead : frame_q.flip_lead;
 
@@ -344,9 +332,11 @@ module vgm_timing
     end
   end
 
-  assign sched_load     = load_next_q || (start_wait_q && offset_valid_q);
-  assign job_load_count = gap_q - COUNT_W'(frame_q.job_lead) - COUNT_W'(2);
-  assign load_step      = {frame_q.h_total, 4'b0000};
+  assign sched_load = load_next_q;
+  assign job_load_count = load_start_q ? COUNT_W'(blank_product_q) - start_job_less_q :
+                                         gap_q - COUNT_W'(frame_q.job_lead) - COUNT_W'(2);
+  assign load_step = {frame_q.h_total, 4'b0000};
+
 
   // An arm in the load cycle takes the first band not yet passed, one whose
   // candidate is at least -1. The shadow starts at the first band still ahead
@@ -354,8 +344,8 @@ module vgm_timing
   // reaches further.
   always_comb begin
     for (int b = 0; b < CANDIDATES; b++) begin
-      load_count[b] = load_offset_q + (b[0] ? COUNT_W'(load_step) : '0) +
-          (b[1] ? COUNT_W'({load_step, 1'b0}) : '0) + (b[2] ? COUNT_W'({load_step, 2'b00}) : '0);
+      load_count[b] = load_start_q ? COUNT_W'(blank_product_q) - start_flip_less_q[b] :
+          load_offset_q + band_offset(load_step, 3'(b));
       load_after[b] = !load_count[b][COUNT_W-1] && (BAND_W'(b) < num_bands);
       load_ready[b] = (!load_count[b][COUNT_W-1] || (&load_count[b])) && (BAND_W'(b) < num_bands);
     end
@@ -468,8 +458,7 @@ module vgm_timing
   always_comb begin
     for (int b = 0; b < CANDIDATES; b++) begin
       next_count[b] = next_base_q - COUNT_W'(regs_timing_cfg.job_lead) +
-          (b[0] ? COUNT_W'(next_step) : '0) + (b[1] ? COUNT_W'({next_step, 1'b0}) : '0) +
-          (b[2] ? COUNT_W'({next_step, 2'b00}) : '0);
+          band_offset(next_step, 3'(b));
       next_ready[b] = !next_count[b][COUNT_W-1] &&
           (BAND_W'(b) < regs_timing_cfg.v_active[LINE_W-1:4]);
     end
@@ -486,8 +475,9 @@ module vgm_timing
   // Flips
   // ---------------------------------------------------------------------------
   // Flip band of an arm in this cycle. An eye that is stopped or stopping
-  // issues nothing before its next start, which drops the flip. The first
-  // cycles of a start have no schedule yet and give band 0.
+  // issues nothing before its next start, which drops the flip. The start
+  // cycle has no schedule yet and gives band 0, but the register block cannot
+  // arm there because the COMMIT that starts the eye takes that cycle.
   always_comb begin
     flip_search_miss = 1'b0;
     if (start_now) begin
@@ -500,9 +490,6 @@ module vgm_timing
       arm_band         = load_band;
       arm_tag          = frame_q.frame_tag;
       flip_search_miss = load_miss;
-    end else if (start_wait_q) begin
-      arm_band = '0;
-      arm_tag  = frame_q.frame_tag;
     end else if (shadow_armed) begin
       arm_band         = shadow_band;
       arm_tag          = frame_q.frame_tag;
@@ -610,6 +597,27 @@ module vgm_timing
     timing_frame_cfg.v_active   = regs_timing_cfg.v_active;
     timing_frame_cfg.mesh_base  = regs_timing_cfg.mesh_base;
     timing_frame_cfg.mesh_pitch = regs_timing_cfg.mesh_pitch;
+    timing_frame_cfg.w_min      = regs_timing_cfg.w_min;
+  end
+
+  // Buffer of the next frame's band 0, for the band-0 warm-up. A flip still
+  // armed for that band is warmed by the flip trace instead.
+  assign timing_frame_start = start_now;
+
+  always_comb begin
+    timing_frame_src = '0;
+    if (start_now) begin
+      timing_frame_src.base = regs_timing_cfg.buf_base;
+    end else if (flip_take) begin
+      timing_frame_src.base = flip_base_q;
+    end else begin
+      timing_frame_src.base = base_q;
+    end
+    timing_frame_src.pitch = regs_timing_cfg.src_pitch;
+    timing_frame_src.width = regs_timing_cfg.src_width;
+    timing_frame_src.height = regs_timing_cfg.src_height;
+    timing_frame_src.border_mode = regs_timing_cfg.border_mode;
+    timing_frame_src.border_color = regs_timing_cfg.border_color;
   end
 
   // ---------------------------------------------------------------------------
