@@ -31,6 +31,15 @@ module vgm_coord_trace
   input homography_t pose_coord_flip_hom,
   input logic        pose_coord_flip_new,
 
+  // Raster start and the first frame's configuration. Left unconnected they
+  // read as no start, and a raster start is then traced from band 0's job.
+  // Only the sizes, W_MIN and border mode of the first band are needed.
+  input logic       timing_frame_start = 1'b0,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input frame_cfg_t timing_frame_cfg = '0,
+  input src_desc_t  timing_frame_src = '0,
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Armed flip
   input logic                   timing_flip_valid,
   input logic      [BAND_W-1:0] timing_flip_band,
@@ -117,13 +126,24 @@ module vgm_coord_trace
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       newest_valid_q <= 1'b0;
-    end else if (lines_trace_accept) begin
+    end else if (lines_trace_accept || timing_frame_start) begin
       newest_valid_q <= 1'b1;
     end
   end
 
+  // A raster start stands in for the last band of the frame before the
+  // first one, so the first frame's lines are traced as after a rollover.
   always_ff @(posedge clk) begin
-    if (lines_trace_accept) begin
+    if (timing_frame_start) begin
+      newest_job_q.frame_tag  <= timing_frame_cfg.frame_tag - 1'b1;
+      newest_job_q.band       <= timing_frame_cfg.v_active[LINE_W-1:LINE_IN_BAND_W] - 1'b1;
+      newest_job_q.h_active   <= timing_frame_cfg.h_active;
+      newest_job_q.v_active   <= timing_frame_cfg.v_active;
+      newest_job_q.w_min      <= timing_frame_cfg.w_min;
+      newest_job_q.src_width  <= timing_frame_src.width;
+      newest_job_q.src_height <= timing_frame_src.height;
+      newest_job_q.src_border <= timing_frame_src.border_mode;
+    end else if (lines_trace_accept) begin
       newest_job_q.frame_tag  <= pose_coord_line.job.frame_tag;
       newest_job_q.band       <= pose_coord_line.job.band;
       newest_job_q.h_active   <= pose_coord_line.job.h_active;
@@ -173,6 +193,37 @@ module vgm_coord_trace
   logic         [        LINE_W-1:0] jump_line;
   logic                              jump_wrap;
 
+  // Pixel path position. From a raster start until the pixel path takes a
+  // line of the first frame it counts as the last line of the frame before,
+  // and the blanking counts as one line, so lines 0 to LOOKAHEAD are traced
+  // before band 0 issues.
+  logic                              start_hold_q;
+  logic         [   FRAME_TAG_W-1:0] start_tag_q;
+  logic         [        LINE_W-1:0] start_line_q;
+  logic                              path_valid;
+  logic         [        LINE_W-1:0] path_line;
+  logic         [   FRAME_TAG_W-1:0] path_tag;
+  logic         [        LINE_W-1:0] look_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_hold_q <= 1'b0;
+      start_tag_q  <= '0;
+      start_line_q <= '0;
+    end else if (timing_frame_start) begin
+      start_hold_q <= 1'b1;
+      start_tag_q  <= timing_frame_cfg.frame_tag - 1'b1;
+      start_line_q <= timing_frame_cfg.v_active - 1'b1;
+    end else if (setup_trace_valid && (setup_trace_tag == start_tag_q + 1'b1)) begin
+      start_hold_q <= 1'b0;
+    end
+  end
+
+  assign path_valid = setup_trace_valid || start_hold_q;
+  assign path_line  = start_hold_q ? start_line_q : setup_trace_line;
+  assign path_tag   = start_hold_q ? start_tag_q : setup_trace_tag;
+  assign look_limit = LINE_W'(regs_coord_lookahead) + LINE_W'(start_hold_q);
+
   assign look_band  = look_line_q[LINE_W-1:LINE_IN_BAND_W];
   assign look_index = look_line_q[LINE_IN_BAND_W-1:0];
 
@@ -194,14 +245,14 @@ module vgm_coord_trace
   assign look_v_active = look_issued ? look_entry.job.v_active : newest_job_q.v_active;
 
   // Distance ahead of the pixel path, across one frame boundary at most
-  assign look_same = (look_tag_q == setup_trace_tag);
-  assign look_next = (look_tag_q == setup_trace_tag + 1'b1);
-  assign look_ahead  = look_same ? look_line_q - setup_trace_line :
-                                   look_line_q + newest_job_q.v_active - setup_trace_line;
-  assign look_behind = !look_started_q || (look_same && (look_line_q <= setup_trace_line)) ||
+  assign look_same = (look_tag_q == path_tag);
+  assign look_next = (look_tag_q == path_tag + 1'b1);
+  assign look_ahead  = look_same ? look_line_q - path_line :
+                                   look_line_q + newest_job_q.v_active - path_line;
+  assign look_behind = !look_started_q || (look_same && (look_line_q <= path_line)) ||
                        (!look_same && !look_next);
-  assign jump_wrap = (setup_trace_line + 1'b1 >= newest_job_q.v_active);
-  assign jump_line = jump_wrap ? '0 : setup_trace_line + 1'b1;
+  assign jump_wrap = (path_line + 1'b1 >= newest_job_q.v_active);
+  assign jump_line = jump_wrap ? '0 : path_line + 1'b1;
 
   // The flip band belongs to the newest band's frame when it lies after that
   // band, and to the next frame otherwise.
@@ -212,8 +263,8 @@ module vgm_coord_trace
   // issues, because its buffer and homography are not known before.
   assign look_blocked = !look_issued && timing_flip_valid && (timing_flip_band == look_band) &&
                         (flip_tag == look_tag_q);
-  assign look_ready = setup_trace_valid && newest_valid_q && !look_behind &&
-                      (look_ahead <= LINE_W'(regs_coord_lookahead)) && (look_ahead != '0) &&
+  assign look_ready = path_valid && newest_valid_q && !look_behind &&
+                      (look_ahead <= look_limit) && (look_ahead != '0) &&
                       (look_issued ? look_have : !look_blocked);
 
   // Band 0 and a flip band restart the cache's line store
@@ -230,10 +281,10 @@ module vgm_coord_trace
       look_last_tag_q  <= '0;
       look_first_q     <= 1'b1;
     end else if (state_q == TRACE_IDLE) begin
-      if (setup_trace_valid && newest_valid_q && look_behind) begin
+      if (path_valid && newest_valid_q && look_behind) begin
         look_started_q <= 1'b1;
         look_line_q    <= jump_line;
-        look_tag_q     <= jump_wrap ? setup_trace_tag + 1'b1 : setup_trace_tag;
+        look_tag_q     <= jump_wrap ? path_tag + 1'b1 : path_tag;
       end
     end else if (commit_look) begin
       look_last_band_q <= look_band;
