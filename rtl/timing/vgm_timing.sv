@@ -337,7 +337,6 @@ module vgm_timing
                                          gap_q - COUNT_W'(frame_q.job_lead) - COUNT_W'(2);
   assign load_step = {frame_q.h_total, 4'b0000};
 
-
   // An arm in the load cycle takes the first band not yet passed, one whose
   // candidate is at least -1. The shadow starts at the first band still ahead
   // after this cycle, or catches up from the last candidate when FLIP_LEAD
