@@ -149,7 +149,7 @@ inline const FieldMap& band_job_map() {
 }
 
 inline const FieldMap& frame_cfg_map() {
-  static const FieldMap map({{"frame_tag", 2},    {"epoch", 4},       {"h_active", 12},
+  static const FieldMap map({{"w_min", 32},       {"frame_tag", 2},   {"epoch", 4},       {"h_active", 12},
                              {"v_active", 12},    {"mesh_base", 35},  {"mesh_pitch", 16}});
   return map;
 }

@@ -271,10 +271,7 @@ class Bench {
 
   void check_outputs(const bool rollover[kEyes]) {
     const FieldMap& job_map = band_job_map();
-    // The shared map lacks W_MIN above its fields, which sets the element size
-    static const FieldMap frame_map({{"w_min", 32},     {"frame_tag", 2},  {"epoch", 4},
-                                     {"h_active", 12},  {"v_active", 12},  {"mesh_base", 35},
-                                     {"mesh_pitch", 16}});
+    const FieldMap& frame_map = frame_cfg_map();
     const FieldMap& slot_map = encode_slot_map();
     for (int eye = 0; eye < kEyes; ++eye) {
       if ((dut->timing_job_valid >> eye) & 1u) {

@@ -214,8 +214,7 @@ void compare(const Vvgm_timing& dut, const TimingOutputs& want, Checker& check, 
     check.expect(map.get(words, "mesh_base"), want.frame_mesh_base, "frame_cfg.mesh_base", cycle);
     check.expect(map.get(words, "mesh_pitch"), want.frame_mesh_pitch, "frame_cfg.mesh_pitch",
                  cycle);
-    // W_MIN sits above the fields of the shared map
-    check.expect(get_bits(words, map.width(), 32), want.frame_w_min, "frame_cfg.w_min", cycle);
+    check.expect(map.get(words, "w_min"), want.frame_w_min, "frame_cfg.w_min", cycle);
     check.expect(dut.timing_frame_start, want.frame_start, "frame_start", cycle);
     const FieldMap& src = src_desc_map();
     const uint32_t* src_words = dut.timing_frame_src.data();

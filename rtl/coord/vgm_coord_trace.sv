@@ -31,13 +31,12 @@ module vgm_coord_trace
   input homography_t pose_coord_flip_hom,
   input logic        pose_coord_flip_new,
 
-  // Raster start and the first frame's configuration. Left unconnected they
-  // read as no start, and a raster start is then traced from band 0's job.
-  // Only the sizes, W_MIN and border mode of the first band are needed.
-  input logic       timing_frame_start = 1'b0,
+  // Raster start and the first frame's configuration. Only the sizes, W_MIN
+  // and border mode of the first band are needed.
+  input logic       timing_frame_start,
   /* verilator lint_off UNUSEDSIGNAL */
-  input frame_cfg_t timing_frame_cfg = '0,
-  input src_desc_t  timing_frame_src = '0,
+  input frame_cfg_t timing_frame_cfg,
+  input src_desc_t  timing_frame_src,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Armed flip
