@@ -7,16 +7,15 @@ TOP_SELFTEST := $(TOP_BUILD)/tb_selftest
 TOP_CASES    := dv/tests/cases
 TOP_TESTS    := e2e decode misses backpressure outside reset pose mesh_swap flip frame_crc mesh_error \
                 flip_random poison column_walk live_rate disabled_pose blanking72 mesh_tear reset_seq \
-                stall_queue stall_bound corner_commit reconfig flip_window miss_irq deadline_flip
-# Line deadlines that the current design misses, outside make test
-TOP_PERF_TESTS := deadline_start deadline_flip_wide
+                stall_queue stall_bound corner_commit reconfig flip_window miss_irq deadline_flip \
+                deadline_start deadline_flip_wide
 
 TOP_TB_SRC    := $(filter-out dv/tb/tb_selftest.cpp,$(wildcard dv/tb/*.cpp))
 TOP_HARNESS   := $(filter-out dv/tb/tb_main.cpp dv/tb/tb_tests%.cpp,$(TOP_TB_SRC))
 TOP_MODEL_SRC := $(wildcard dv/model/*.cpp)
 TOP_HEADERS   := $(wildcard dv/tb/*.h dv/model/*.h)
 
-.PHONY: test-top test-top-perf top-build top-selftest perf
+.PHONY: test-top top-build top-selftest perf
 TEST_TARGETS += test-top
 
 # -----------------------------------------------------------------------------
@@ -56,10 +55,6 @@ top-run-%: $(TOP_BIN)
 test-top: top-selftest $(TOP_BIN)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix top-run-,$(TOP_TESTS)); status=$$?; \
 	  if [ $$status -ne 0 ]; then echo "test-top: failures, logs in $(TOP_BUILD)/logs"; fi; exit $$status
-
-test-top-perf: $(TOP_BIN)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix top-run-,$(TOP_PERF_TESTS)); status=$$?; \
-	  if [ $$status -ne 0 ]; then echo "test-top-perf: failures, logs in $(TOP_BUILD)/logs"; fi; exit $$status
 
 # -----------------------------------------------------------------------------
 # Full-size run, outside CI
