@@ -20,9 +20,9 @@ module vgm_coord_divide
   // The code is floor(2^20 U / W + 1/2). U and W are shifted together until W
   // is normalized, the reciprocal gives k = floor(estimate) with an error
   // below 1/2, and the sign of 2^21 U - (2k + 1) W picks k or k + 1. That
-  // difference is below 2W < 2^(PIX_W) in magnitude, so PIX_W + 2 bits of it
-  // suffice. The estimate's error budget is in the interface specification,
-  // section 5.2.
+  // difference is below 2W < 2^(WMAG_W + 1) in magnitude, so only the low
+  // WMAG_W - 19 bits of U reach the test. The estimate's error budget is in
+  // the interface specification, section 5.2.
   localparam int unsigned WMAG_W = PIX_W - 1;  // W magnitude when positive
   localparam int unsigned NORM_W = PIX_W + 4;  // shifted U and V
   localparam int unsigned SHIFT_W = 7;
@@ -32,7 +32,7 @@ module vgm_coord_divide
   localparam int unsigned EST_SHIFT = 32;  // estimate to code units
   localparam int unsigned EST_DROP = 28;  // estimate products left out below 2^28
   localparam int unsigned K_W = EST_W - EST_SHIFT;
-  localparam int unsigned LOW_U_W = PIX_W + 2 - 21;
+  localparam int unsigned LOW_U_W = WMAG_W + 2 - 21;
 
   typedef struct packed {
     logic               ovf;
@@ -242,6 +242,15 @@ module vgm_coord_divide
     .delay_out({numer_u_e, numer_v_e, w_e})
   );
 
+  // One copy of W serves both tests
+  logic [WMAG_W-1:0] w_k_q;
+
+  always_ff @(posedge clk) begin
+    if (div_en) begin
+      w_k_q <= w_e;
+    end
+  end
+
   vgm_coord_round #(
     .K_W      (K_W),
     .EST_W    (EST_W),
@@ -256,7 +265,7 @@ module vgm_coord_divide
     .round_sign (numer_u_e.bits.sign),
     .round_est  (est_u),
     .round_low  (numer_u_e.bits.low),
-    .round_w    (w_e),
+    .round_w    (w_k_q),
     .round_coord(div_coord.u)
   );
 
@@ -274,13 +283,13 @@ module vgm_coord_divide
     .round_sign (numer_v_e.bits.sign),
     .round_est  (est_v),
     .round_low  (numer_v_e.bits.low),
-    .round_w    (w_e),
+    .round_w    (w_k_q),
     .round_coord(div_coord.v)
   );
 
   vgm_coord_delay #(
     .WIDTH(1),
-    .DEPTH(1 + MUL_LAT + 3)
+    .DEPTH(ROUND_LAT)
   ) u_delay_valid (
     .clk      (clk),
     .delay_en (div_en),

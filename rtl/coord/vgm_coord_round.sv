@@ -9,7 +9,7 @@ module vgm_coord_round
   parameter int unsigned EST_W     = 59,
   parameter int unsigned EST_SHIFT = 32,
   parameter int unsigned WMAG_W    = 79,
-  parameter int unsigned LOW_U_W   = 61
+  parameter int unsigned LOW_U_W   = 60
 ) (
   input  logic                      clk,
   input  logic                      round_en,
@@ -18,14 +18,19 @@ module vgm_coord_round
   input  logic                      round_sign,   // sign of U
   input  logic signed [  EST_W-1:0] round_est,    // 2^EST_SHIFT x estimate of 2^20 U / W
   input  logic        [LOW_U_W-1:0] round_low,    // low bits of U
-  input  logic        [ WMAG_W-1:0] round_w,
+  input  logic        [ WMAG_W-1:0] round_w,      // W, one stage after the estimate
   output logic signed [COORD_W-1:0] round_coord
 );
 
-  localparam int unsigned ODD_W = COORD_W + 1;
-  localparam int unsigned TEST_W = LOW_U_W + 21;
-  localparam int unsigned HALF_W = TEST_W / 2;
-  localparam int unsigned HIGH_W = TEST_W - HALF_W;
+  // D = 2^21 U - (2k + 1) W lies strictly between -2W and 2W, so with W below
+  // 2^WMAG_W it is exact modulo 2^(WMAG_W + 2) and its top bit there is its
+  // sign. The product takes -(2k + 1) = {~k, 1} in radix-4 Booth digits, whose
+  // rows are cut at the top bit, so none needs sign extension.
+  localparam int unsigned TEST_W = WMAG_W + 2;
+  localparam int unsigned MULT_W = COORD_W + 1;
+  localparam int unsigned DIGITS = (MULT_W + 1) / 2;
+  localparam int unsigned ROWS = DIGITS + 2;
+  localparam int unsigned U_SHIFT = TEST_W - LOW_U_W;
 
   localparam logic signed [K_W-1:0] K_MAX = K_W'((1 << (COORD_W - 1)) - 1);
   localparam logic signed [K_W-1:0] K_MIN = -K_W'(1 << (COORD_W - 1));
@@ -39,14 +44,49 @@ module vgm_coord_round
     logic signed [COORD_W-1:0] k;
   } cand_t;
 
+  // Rows left by each 3:2 level, from ROWS down to two
+  function automatic int unsigned rows_at(input int unsigned level);
+    int unsigned count;
+    count = ROWS;
+    for (int unsigned l = 0; l < level; l++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned tree_levels();
+    int unsigned count;
+    int unsigned levels;
+    count  = ROWS;
+    levels = 0;
+    while (count > 2) begin
+      count  = 2 * (count / 3) + count % 3;
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned LEVELS = tree_levels();
+
+  // Booth digit d = -2 b2 + b1 + b0 times W, modulo 2^TEST_W before the +1
+  // that completes a negation
+  function automatic logic [TEST_W-1:0] booth_row(input logic [2:0] window,
+                                                  input logic [WMAG_W-1:0] w);
+    logic [TEST_W-1:0] magnitude;
+    unique case (window)
+      3'b001, 3'b010, 3'b101, 3'b110: magnitude = TEST_W'(w);
+      3'b011, 3'b100:                 magnitude = TEST_W'(w) << 1;
+      default:                        magnitude = '0;
+    endcase
+    return window[2] ? ~magnitude : magnitude;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Candidate k and saturation
   // ---------------------------------------------------------------------------
   logic signed [    K_W-1:0] k;
   cand_t                     cand_k_q;
-  logic signed [  ODD_W-1:0] odd_k_q;
   logic        [LOW_U_W-1:0] low_k_q;
-  logic        [ WMAG_W-1:0] w_k_q;
 
   assign k = K_W'(round_est >>> EST_SHIFT);
 
@@ -56,83 +96,96 @@ module vgm_coord_round
       cand_k_q.sat_high <= round_ovf ? !round_sign : (k >= K_MAX);
       cand_k_q.sat_low  <= round_ovf ? round_sign : (k < K_MIN);
       cand_k_q.k        <= COORD_W'(k);
-      odd_k_q           <= {k[ODD_W-2:0], 1'b1};
       low_k_q           <= round_low;
-      w_k_q             <= round_w;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // (2k + 1) W modulo 2^TEST_W
+  // Rows of 2^21 U - (2k + 1) W
   // ---------------------------------------------------------------------------
-  logic signed [ TEST_W-1:0] odd_w;
-  cand_t                     cand_m;
-  logic        [LOW_U_W-1:0] low_m;
+  logic [MULT_W:0]                    multiplier;
+  logic [  ROWS-1:0][TEST_W-1:0]      rows;
+  logic [  ROWS-1:0][TEST_W-1:0]      level_rows [LEVELS+1];
 
-  vgm_coord_mul #(
-    .A_W    (ODD_W),
-    .B_W    (WMAG_W + 1),
-    .P_W    (TEST_W),
-    .CHUNK_W(20)
-  ) u_mul_odd (
-    .clk   (clk),
-    .mul_en(round_en),
-    .mul_a (odd_k_q),
-    .mul_b ({1'b0, w_k_q}),
-    .mul_p (odd_w)
-  );
+  assign multiplier = {~cand_k_q.k[COORD_W-1], ~cand_k_q.k, 1'b1};
 
-  vgm_coord_delay #(
-    .WIDTH($bits(cand_t) + LOW_U_W),
-    .DEPTH(MUL_LAT)
-  ) u_delay_mul (
-    .clk      (clk),
-    .delay_en (round_en),
-    .delay_in ({cand_k_q, low_k_q}),
-    .delay_out({cand_m, low_m})
-  );
+  always_comb begin
+    rows = '0;
+    for (int d = 0; d < DIGITS; d++) begin
+      logic [2:0] window;
+      window = (d == 0) ? {multiplier[1:0], 1'b0} : multiplier[2*d+1-:3];
+      rows[d] = booth_row(window, round_w) << (2 * d);
+      rows[DIGITS][2*d] = window[2];
+    end
+    rows[DIGITS+1] = {low_k_q, U_SHIFT'(0)};
+  end
 
   // ---------------------------------------------------------------------------
-  // Sign of 2^21 U - (2k + 1) W, split in two halves
+  // Carry-save reduction
   // ---------------------------------------------------------------------------
-  logic  [TEST_W-1:0] scaled_u;
-  logic  [  HALF_W:0] low_diff;
-  logic               borrow_q;
-  logic  [HIGH_W-1:0] high_u_q;
-  logic  [HIGH_W-1:0] high_m_q;
-  logic  [HIGH_W-1:0] high_diff;
-  cand_t              cand_s1_q;
-  cand_t              cand_s2_q;
-  logic               up_s2_q;
+  assign level_rows[0] = rows;
 
-  assign scaled_u  = {low_m, 21'b0};
-  assign low_diff  = {1'b0, scaled_u[HALF_W-1:0]} - {1'b0, odd_w[HALF_W-1:0]};
-  assign high_diff = high_u_q - high_m_q - HIGH_W'(borrow_q);
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level
+    localparam int unsigned IN = rows_at(l);
+    localparam int unsigned GROUPS = IN / 3;
+    localparam int unsigned OUT = rows_at(l + 1);
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      logic [TEST_W-1:0] a;
+      logic [TEST_W-1:0] b;
+      logic [TEST_W-1:0] c;
+
+      assign a = level_rows[l][3*g];
+      assign b = level_rows[l][3*g+1];
+      assign c = level_rows[l][3*g+2];
+      assign level_rows[l+1][2*g] = a ^ b ^ c;
+      assign level_rows[l+1][2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+
+    for (genvar r = 0; r < IN - 3 * GROUPS; r++) begin : g_pass
+      assign level_rows[l+1][2*GROUPS+r] = level_rows[l][3*GROUPS+r];
+    end
+
+    for (genvar r = OUT; r < ROWS; r++) begin : g_unused
+      assign level_rows[l+1][r] = '0;
+    end
+  end
+
+  logic  [TEST_W-1:0] sum_c_q;
+  logic  [TEST_W-1:0] carry_c_q;
+  cand_t              cand_c_q;
 
   always_ff @(posedge clk) begin
     if (round_en) begin
-      borrow_q  <= low_diff[HALF_W];
-      high_u_q  <= scaled_u[TEST_W-1:HALF_W];
-      high_m_q  <= odd_w[TEST_W-1:HALF_W];
-      cand_s1_q <= cand_m;
-      up_s2_q   <= !high_diff[HIGH_W-1];
-      cand_s2_q <= cand_s1_q;
+      sum_c_q   <= level_rows[LEVELS][0];
+      carry_c_q <= level_rows[LEVELS][1];
+      cand_c_q  <= cand_k_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Result
+  // Sign and result
   // ---------------------------------------------------------------------------
+  // Only the top bit of the sum is used, so the adder reduces to its carry
+  // into that bit. k + 1 is formed beside it rather than after it.
+  logic [TEST_W-1:0] difference;
+  logic              up;
+
+  assign difference = sum_c_q + carry_c_q;
+  assign up         = !difference[TEST_W-1];
+
   always_ff @(posedge clk) begin
     if (round_en) begin
-      if (!cand_s2_q.valid) begin
+      if (!cand_c_q.valid) begin
         round_coord <= '0;
-      end else if (cand_s2_q.sat_high) begin
+      end else if (cand_c_q.sat_high) begin
         round_coord <= COORD_MAX;
-      end else if (cand_s2_q.sat_low) begin
+      end else if (cand_c_q.sat_low) begin
         round_coord <= COORD_MIN;
+      end else if (up) begin
+        round_coord <= cand_c_q.k + 1'b1;
       end else begin
-        round_coord <= cand_s2_q.k + COORD_W'(up_s2_q);
+        round_coord <= cand_c_q.k;
       end
     end
   end
