@@ -360,18 +360,31 @@ Error source                                               Bound, codes
 W truncated to its leading 27 bits M (relative 2^-26)      1/8
 Reciprocal R of M, 28 bits, with abs(R M − 2^54) < 2 M     1/8
 U and V truncated to 30 bits after the shift of W          1/16
-Estimate products below 2^-4 code left out                 1/8
+Estimate row bits below 2^-7 code left out                 1/8
 Total                                                      7/16
 =========================================================  ============
+
+The sign test itself is exact. Since 256 U / W lies within 1/2 code of an
+estimate whose floor is k, it lies between k − 1/2 and k + 3/2, and the
+difference D = 512 U − (2k + 1) W lies strictly between −2W and 2W. The
+generator holds W as a positive integer of at most 79 bits (16 W in units of
+2^-66), so D in the same units is below 2^80 in magnitude. D is therefore
+fully determined by its residue modulo 2^81, and bit 80 of that residue is its
+sign. The test forms only those 81 bits, from the low 60 bits of U and from W
+times −(2k + 1) in radix-4 Booth digits, which are reduced to a carry-save
+pair and added for the top bit alone. The coordinate generator's checker
+asserts on every coordinate that is neither invalid nor saturated that D,
+computed from the whole of U, lies strictly between −2W and 2W, and that the
+carry-save pair sums to D modulo 2^81.
 
 The reciprocal takes a 10-bit seed from the mantissa's leading 7 fraction
 bits and two Newton-Raphson steps. With m = M × 2^-26, abs(1 − m r1) is below
 2^-15 after the first step, so the second step keeps m r1 only modulo 2^36
 and the residual only to 2^-30, and multiplies it by r1 rounded down to
-2^-14. The estimate multiplier leaves out the partial products that lie
-wholly below 2^-4 code in its two low 10-bit chunks of R, so it is low by less
-than 2 × 2^-4 code. The coordinate generator's checker asserts the reciprocal
-bound on every valid W and the estimate bound on every estimate.
+2^-14. The estimate multiplier takes R in radix-4 Booth digits, 15 rows, and
+leaves out every row bit and negation bit below 2^-7 code, so it is low by
+less than 16 × 2^-7 code. The coordinate generator's checker asserts the
+reciprocal bound on every valid W and the estimate bound on every estimate.
 
 5.3 Homography Selection
 ------------------------

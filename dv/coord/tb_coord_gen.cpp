@@ -459,6 +459,78 @@ std::vector<Scenario> build_scenarios() {
     s.saturated = 1;
     list.push_back(s);
   }
+  {
+    // The midpoint test at its widest W, about 2^77 in the generator's units,
+    // with U = c W exactly. Odd multiples of 1/512 texel for c put every
+    // coordinate on a midpoint, positive ones rounding away from zero and
+    // negative ones towards it. Bands 2 and 3 move h02 by one step either
+    // way, so u lands just above or just below its midpoint by the smallest
+    // difference the format allows. The 144-pixel line ends in a half cell at
+    // the mesh's last column. No random draws.
+    Scenario s;
+    s.name = "ties_widest";
+    s.h = 144;
+    s.w_min = 0;
+    s.mesh = make_mesh(s.h, s.v);
+    for (int r = 0; r < s.mesh.rows; r++)
+      for (int c = 0; c < s.mesh.cols; c++) {
+        auto& vertex = s.mesh.at(r, c);
+        vertex.u = INT32_MAX - c * 1048577 - r * 3;
+        vertex.v = INT32_MAX - r * 1048579 - c * 5;
+        vertex.du_r = int16_t((c % 2) ? INT16_MIN : INT16_MAX);
+        vertex.dv_r = int16_t(-7 * c - r);
+        vertex.du_b = int16_t(13 * r);
+        vertex.dv_b = int16_t((r % 2) ? INT16_MIN : INT16_MAX);
+      }
+    // h20, h21 and h22 near their largest multiples of 2^21, and the u and v
+    // rows c_u and c_v times the w row
+    const int32_t step = 1 << 21, w_row = INT32_MAX / step * step;
+    const int     multiples[4][2] = {{2001, -4095}, {-1, 1}, {4093, -3}, {-2047, 8191}};
+    for (int b = 0; b < s.v / 16; b++) {
+      vgm::Homography hom{};
+      hom.h[6] = hom.h[7] = hom.h[8] = w_row;
+      for (int row = 0; row < 2; row++)
+        for (int col = 0; col < 3; col++)
+          hom.h[3 * row + col] = multiples[b][row] * (w_row / step);
+      s.hom.push_back(hom);
+    }
+    s.hom[2].h[2] += 1;
+    s.hom[3].h[2] -= 1;
+    s.flip_bands = {1, 2, 3};
+    s.ties = 1;
+    s.measure_rate = true;
+    list.push_back(s);
+  }
+  {
+    // W of one step of h22, 2^42 in the generator's units, with quotients of
+    // twice the mesh position, so u crosses the upper saturation limit at
+    // x = 84 and v the lower one at y = 24. Bands 2 and 3 tilt W by h20 and
+    // h21 of one step. No random draws.
+    Scenario s;
+    s.name = "w_tiny";
+    s.h = 144;
+    s.w_min = 0;
+    s.mesh = make_mesh(s.h, s.v);
+    for (int r = 0; r < s.mesh.rows; r++)
+      for (int c = 0; c < s.mesh.cols; c++) {
+        auto& vertex = s.mesh.at(r, c);
+        vertex.u = (16300 + 32 * c) << 16;
+        vertex.v = (16360 + 32 * r) << 16;
+        vertex.du_r = int16_t(c);
+        vertex.dv_b = int16_t(-r);
+      }
+    vgm::Homography tiny{}, tilted{};
+    tiny.h[0] = 2;
+    tiny.h[4] = -2;
+    tiny.h[8] = 1;
+    tilted = tiny;
+    tilted.h[6] = 1;
+    tilted.h[7] = -1;
+    s.hom = {tiny, tiny, tilted, tilted};
+    s.flip_bands = {2};
+    s.saturated = 1;
+    list.push_back(s);
+  }
   return list;
 }
 

@@ -45,7 +45,15 @@ module vgm_coord_gen_checker
   input logic        [  FOOTPRINTS-1:0][26:0] recip_mant,
   input logic        [  FOOTPRINTS-1:0][27:0] recip_value,
   input logic        [2*FOOTPRINTS-1:0][29:0] est_top,
-  input logic        [2*FOOTPRINTS-1:0][58:0] est_value
+  input logic        [2*FOOTPRINTS-1:0][58:0] est_value,
+  input logic        [  FOOTPRINTS-1:0][79:0] mid_u_full,
+  input logic        [  FOOTPRINTS-1:0][79:0] mid_v_full,
+  input logic        [  FOOTPRINTS-1:0][78:0] mid_w,
+  input logic        [2*FOOTPRINTS-1:0]       mid_live,
+  input logic        [2*FOOTPRINTS-1:0][23:0] mid_k,
+  input logic        [2*FOOTPRINTS-1:0][59:0] mid_low,
+  input logic        [2*FOOTPRINTS-1:0][80:0] mid_sum,
+  input logic        [2*FOOTPRINTS-1:0][80:0] mid_carry
 );
 
   // ---------------------------------------------------------------------------
@@ -246,24 +254,76 @@ module vgm_coord_gen_checker
   // The estimate is at most the exact product of its operands and less than
   // 2^29 below it.
   for (genvar e = 0; e < 2 * FOOTPRINTS; e++) begin : g_est
-    logic signed [58:0] exact_q[MUL_LAT];
+    logic signed [58:0] exact_q[EST_LAT];
     logic signed [58:0] shortfall;
 
     always_ff @(posedge clk) begin
       if (advance) begin
         exact_q[0] <= 59'($signed(est_top[e])) * 59'($signed({1'b0, recip_value[e/2]}));
-        for (int stage = 1; stage < MUL_LAT; stage++) begin
+        for (int stage = 1; stage < EST_LAT; stage++) begin
           exact_q[stage] <= exact_q[stage-1];
         end
       end
     end
 
-    assign shortfall = exact_q[MUL_LAT-1] - $signed(est_value[e]);
+    assign shortfall = exact_q[EST_LAT-1] - $signed(est_value[e]);
 
     a_est_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
       (flushed_q == FLUSH_W'(RECIP_LAT + 3)) |->
         (shortfall >= 0) && (shortfall < (59'sd1 <<< 29)));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Midpoint test
+  // ---------------------------------------------------------------------------
+  // The carry-save pair must equal 2^21 U - (2k + 1) W modulo 2^81, and for a
+  // candidate that is neither invalid nor saturated the whole difference must
+  // lie strictly between -2W and 2W, so that bit 80 is its sign. U reaches the
+  // candidate stage one divide stage, the estimate and the candidate register
+  // after the sign-run stage.
+  localparam int unsigned U_LAG = 2 + EST_LAT;
+  localparam int unsigned FULL_W = 110;
+
+  for (genvar e = 0; e < 2 * FOOTPRINTS; e++) begin : g_mid
+    logic        [79:0] u_q         [U_LAG];
+    logic        [80:0] expect_q;
+    logic signed [FULL_W-1:0] full_u;
+    logic signed [FULL_W-1:0] full_w;
+    logic signed [FULL_W-1:0] full_diff;
+    logic        [80:0] modular;
+    logic        [80:0] reduced;
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        u_q[0] <= (e % 2 == 0) ? mid_u_full[e/2] : mid_v_full[e/2];
+        for (int stage = 1; stage < U_LAG; stage++) begin
+          u_q[stage] <= u_q[stage-1];
+        end
+        expect_q <= modular;
+      end
+    end
+
+    assign full_u    = FULL_W'($signed(u_q[U_LAG-1]));
+    assign full_w    = FULL_W'($signed({1'b0, mid_w[e/2]}));
+    assign full_diff = (full_u <<< 21) - (FULL_W'($signed(mid_k[e])) * 2 + 1) * full_w;
+    assign modular   = 81'({mid_low[e], 21'b0}) -
+                       81'((FULL_W'($signed(mid_k[e])) * 2 + 1) * FULL_W'($signed({1'b0, mid_w[e/2]})));
+    assign reduced   = mid_sum[e] + mid_carry[e];
+
+    a_mid_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (flushed_q == FLUSH_W'(RECIP_LAT + 3)) && mid_live[e] |->
+        (full_diff < (full_w <<< 1)) && (full_diff > -(full_w <<< 1)));
+
+    a_mid_low_bits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (flushed_q == FLUSH_W'(RECIP_LAT + 3)) && mid_live[e] |->
+        (81'(full_diff) == modular));
+
+    a_mid_carry_save :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (flushed_q == FLUSH_W'(RECIP_LAT + 3)) |-> (reduced == expect_q));
   end
 
   a_line_valid_kept :
@@ -358,5 +418,99 @@ bind vgm_coord_gen vgm_coord_gen_checker u_coord_gen_checker (
     g_div_pixel[0].g_div_chan[1].u_divide.est_u,
     g_div_pixel[0].g_div_chan[0].u_divide.est_v,
     g_div_pixel[0].g_div_chan[0].u_divide.est_u
+  }),
+  .mid_u_full({
+    g_div_pixel[1].g_div_chan[2].u_divide.u1_q,
+    g_div_pixel[1].g_div_chan[1].u_divide.u1_q,
+    g_div_pixel[1].g_div_chan[0].u_divide.u1_q,
+    g_div_pixel[0].g_div_chan[2].u_divide.u1_q,
+    g_div_pixel[0].g_div_chan[1].u_divide.u1_q,
+    g_div_pixel[0].g_div_chan[0].u_divide.u1_q
+  }),
+  .mid_v_full({
+    g_div_pixel[1].g_div_chan[2].u_divide.v1_q,
+    g_div_pixel[1].g_div_chan[1].u_divide.v1_q,
+    g_div_pixel[1].g_div_chan[0].u_divide.v1_q,
+    g_div_pixel[0].g_div_chan[2].u_divide.v1_q,
+    g_div_pixel[0].g_div_chan[1].u_divide.v1_q,
+    g_div_pixel[0].g_div_chan[0].u_divide.v1_q
+  }),
+  .mid_w({
+    g_div_pixel[1].g_div_chan[2].u_divide.w_k_q,
+    g_div_pixel[1].g_div_chan[1].u_divide.w_k_q,
+    g_div_pixel[1].g_div_chan[0].u_divide.w_k_q,
+    g_div_pixel[0].g_div_chan[2].u_divide.w_k_q,
+    g_div_pixel[0].g_div_chan[1].u_divide.w_k_q,
+    g_div_pixel[0].g_div_chan[0].u_divide.w_k_q
+  }),
+  .mid_live({
+    g_div_pixel[1].g_div_chan[2].u_divide.u_round_v.cand_k_q.valid && !g_div_pixel[1].g_div_chan[2].u_divide.u_round_v.cand_k_q.sat_high && !g_div_pixel[1].g_div_chan[2].u_divide.u_round_v.cand_k_q.sat_low,
+    g_div_pixel[1].g_div_chan[2].u_divide.u_round_u.cand_k_q.valid && !g_div_pixel[1].g_div_chan[2].u_divide.u_round_u.cand_k_q.sat_high && !g_div_pixel[1].g_div_chan[2].u_divide.u_round_u.cand_k_q.sat_low,
+    g_div_pixel[1].g_div_chan[1].u_divide.u_round_v.cand_k_q.valid && !g_div_pixel[1].g_div_chan[1].u_divide.u_round_v.cand_k_q.sat_high && !g_div_pixel[1].g_div_chan[1].u_divide.u_round_v.cand_k_q.sat_low,
+    g_div_pixel[1].g_div_chan[1].u_divide.u_round_u.cand_k_q.valid && !g_div_pixel[1].g_div_chan[1].u_divide.u_round_u.cand_k_q.sat_high && !g_div_pixel[1].g_div_chan[1].u_divide.u_round_u.cand_k_q.sat_low,
+    g_div_pixel[1].g_div_chan[0].u_divide.u_round_v.cand_k_q.valid && !g_div_pixel[1].g_div_chan[0].u_divide.u_round_v.cand_k_q.sat_high && !g_div_pixel[1].g_div_chan[0].u_divide.u_round_v.cand_k_q.sat_low,
+    g_div_pixel[1].g_div_chan[0].u_divide.u_round_u.cand_k_q.valid && !g_div_pixel[1].g_div_chan[0].u_divide.u_round_u.cand_k_q.sat_high && !g_div_pixel[1].g_div_chan[0].u_divide.u_round_u.cand_k_q.sat_low,
+    g_div_pixel[0].g_div_chan[2].u_divide.u_round_v.cand_k_q.valid && !g_div_pixel[0].g_div_chan[2].u_divide.u_round_v.cand_k_q.sat_high && !g_div_pixel[0].g_div_chan[2].u_divide.u_round_v.cand_k_q.sat_low,
+    g_div_pixel[0].g_div_chan[2].u_divide.u_round_u.cand_k_q.valid && !g_div_pixel[0].g_div_chan[2].u_divide.u_round_u.cand_k_q.sat_high && !g_div_pixel[0].g_div_chan[2].u_divide.u_round_u.cand_k_q.sat_low,
+    g_div_pixel[0].g_div_chan[1].u_divide.u_round_v.cand_k_q.valid && !g_div_pixel[0].g_div_chan[1].u_divide.u_round_v.cand_k_q.sat_high && !g_div_pixel[0].g_div_chan[1].u_divide.u_round_v.cand_k_q.sat_low,
+    g_div_pixel[0].g_div_chan[1].u_divide.u_round_u.cand_k_q.valid && !g_div_pixel[0].g_div_chan[1].u_divide.u_round_u.cand_k_q.sat_high && !g_div_pixel[0].g_div_chan[1].u_divide.u_round_u.cand_k_q.sat_low,
+    g_div_pixel[0].g_div_chan[0].u_divide.u_round_v.cand_k_q.valid && !g_div_pixel[0].g_div_chan[0].u_divide.u_round_v.cand_k_q.sat_high && !g_div_pixel[0].g_div_chan[0].u_divide.u_round_v.cand_k_q.sat_low,
+    g_div_pixel[0].g_div_chan[0].u_divide.u_round_u.cand_k_q.valid && !g_div_pixel[0].g_div_chan[0].u_divide.u_round_u.cand_k_q.sat_high && !g_div_pixel[0].g_div_chan[0].u_divide.u_round_u.cand_k_q.sat_low
+  }),
+  .mid_k({
+    g_div_pixel[1].g_div_chan[2].u_divide.u_round_v.cand_k_q.k,
+    g_div_pixel[1].g_div_chan[2].u_divide.u_round_u.cand_k_q.k,
+    g_div_pixel[1].g_div_chan[1].u_divide.u_round_v.cand_k_q.k,
+    g_div_pixel[1].g_div_chan[1].u_divide.u_round_u.cand_k_q.k,
+    g_div_pixel[1].g_div_chan[0].u_divide.u_round_v.cand_k_q.k,
+    g_div_pixel[1].g_div_chan[0].u_divide.u_round_u.cand_k_q.k,
+    g_div_pixel[0].g_div_chan[2].u_divide.u_round_v.cand_k_q.k,
+    g_div_pixel[0].g_div_chan[2].u_divide.u_round_u.cand_k_q.k,
+    g_div_pixel[0].g_div_chan[1].u_divide.u_round_v.cand_k_q.k,
+    g_div_pixel[0].g_div_chan[1].u_divide.u_round_u.cand_k_q.k,
+    g_div_pixel[0].g_div_chan[0].u_divide.u_round_v.cand_k_q.k,
+    g_div_pixel[0].g_div_chan[0].u_divide.u_round_u.cand_k_q.k
+  }),
+  .mid_low({
+    g_div_pixel[1].g_div_chan[2].u_divide.u_round_v.low_k_q,
+    g_div_pixel[1].g_div_chan[2].u_divide.u_round_u.low_k_q,
+    g_div_pixel[1].g_div_chan[1].u_divide.u_round_v.low_k_q,
+    g_div_pixel[1].g_div_chan[1].u_divide.u_round_u.low_k_q,
+    g_div_pixel[1].g_div_chan[0].u_divide.u_round_v.low_k_q,
+    g_div_pixel[1].g_div_chan[0].u_divide.u_round_u.low_k_q,
+    g_div_pixel[0].g_div_chan[2].u_divide.u_round_v.low_k_q,
+    g_div_pixel[0].g_div_chan[2].u_divide.u_round_u.low_k_q,
+    g_div_pixel[0].g_div_chan[1].u_divide.u_round_v.low_k_q,
+    g_div_pixel[0].g_div_chan[1].u_divide.u_round_u.low_k_q,
+    g_div_pixel[0].g_div_chan[0].u_divide.u_round_v.low_k_q,
+    g_div_pixel[0].g_div_chan[0].u_divide.u_round_u.low_k_q
+  }),
+  .mid_sum({
+    g_div_pixel[1].g_div_chan[2].u_divide.u_round_v.sum_c_q,
+    g_div_pixel[1].g_div_chan[2].u_divide.u_round_u.sum_c_q,
+    g_div_pixel[1].g_div_chan[1].u_divide.u_round_v.sum_c_q,
+    g_div_pixel[1].g_div_chan[1].u_divide.u_round_u.sum_c_q,
+    g_div_pixel[1].g_div_chan[0].u_divide.u_round_v.sum_c_q,
+    g_div_pixel[1].g_div_chan[0].u_divide.u_round_u.sum_c_q,
+    g_div_pixel[0].g_div_chan[2].u_divide.u_round_v.sum_c_q,
+    g_div_pixel[0].g_div_chan[2].u_divide.u_round_u.sum_c_q,
+    g_div_pixel[0].g_div_chan[1].u_divide.u_round_v.sum_c_q,
+    g_div_pixel[0].g_div_chan[1].u_divide.u_round_u.sum_c_q,
+    g_div_pixel[0].g_div_chan[0].u_divide.u_round_v.sum_c_q,
+    g_div_pixel[0].g_div_chan[0].u_divide.u_round_u.sum_c_q
+  }),
+  .mid_carry({
+    g_div_pixel[1].g_div_chan[2].u_divide.u_round_v.carry_c_q,
+    g_div_pixel[1].g_div_chan[2].u_divide.u_round_u.carry_c_q,
+    g_div_pixel[1].g_div_chan[1].u_divide.u_round_v.carry_c_q,
+    g_div_pixel[1].g_div_chan[1].u_divide.u_round_u.carry_c_q,
+    g_div_pixel[1].g_div_chan[0].u_divide.u_round_v.carry_c_q,
+    g_div_pixel[1].g_div_chan[0].u_divide.u_round_u.carry_c_q,
+    g_div_pixel[0].g_div_chan[2].u_divide.u_round_v.carry_c_q,
+    g_div_pixel[0].g_div_chan[2].u_divide.u_round_u.carry_c_q,
+    g_div_pixel[0].g_div_chan[1].u_divide.u_round_v.carry_c_q,
+    g_div_pixel[0].g_div_chan[1].u_divide.u_round_u.carry_c_q,
+    g_div_pixel[0].g_div_chan[0].u_divide.u_round_v.carry_c_q,
+    g_div_pixel[0].g_div_chan[0].u_divide.u_round_u.carry_c_q
   })
 );

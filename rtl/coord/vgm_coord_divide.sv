@@ -30,7 +30,7 @@ module vgm_coord_divide
   localparam int unsigned TOP_W = 30;  // top bits of the shifted U and V
   localparam int unsigned EST_W = TOP_W + RECIP_W + 1;
   localparam int unsigned EST_SHIFT = 32;  // estimate to code units
-  localparam int unsigned EST_DROP = 28;  // estimate products left out below 2^28
+  localparam int unsigned EST_DROP = 25;  // estimate row bits left out below 2^25
   localparam int unsigned K_W = EST_W - EST_SHIFT;
   localparam int unsigned LOW_U_W = WMAG_W + 2 - 21;
 
@@ -196,45 +196,148 @@ module vgm_coord_divide
   assign numer_v_r = {valid_r, numer_v2_q};
 
   // ---------------------------------------------------------------------------
-  // Quotient estimates and midpoint tests, U and V
+  // Quotient estimates, U and V
   // ---------------------------------------------------------------------------
-  logic signed [ EST_W-1:0] est_u;
-  logic signed [ EST_W-1:0] est_v;
-  numer_t                   numer_u_e;
-  numer_t                   numer_v_e;
-  logic        [WMAG_W-1:0] w_e;
+  // R is taken in radix-4 Booth digits, which both estimates share. Each row
+  // has its sign bit inverted and one constant stands for the sign extension
+  // of all rows. Row bits below 2^EST_DROP are left out, which makes an
+  // estimate low by less than (EST_DIGITS + 1) 2^EST_DROP = 2^29.
+  localparam int unsigned EST_DIGITS = (RECIP_W + 2) / 2;
+  localparam int unsigned ROW_W = TOP_W + 2;
+  localparam int unsigned EST_ROWS = EST_DIGITS + 2;
+  localparam int unsigned KEEP_W = EST_W - EST_DROP;
 
-  vgm_coord_mul #(
-    .A_W    (TOP_W),
-    .B_W    (RECIP_W + 1),
-    .P_W    (EST_W),
-    .CHUNK_W(10),
-    .DROP_W (EST_DROP)
-  ) u_mul_est_u (
-    .clk   (clk),
-    .mul_en(div_en),
-    .mul_a (top_u_r),
-    .mul_b ({1'b0, recip}),
-    .mul_p (est_u)
-  );
+  function automatic int unsigned est_rows_at(input int unsigned level);
+    int unsigned count;
+    count = EST_ROWS;
+    for (int unsigned l = 0; l < level; l++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
 
-  vgm_coord_mul #(
-    .A_W    (TOP_W),
-    .B_W    (RECIP_W + 1),
-    .P_W    (EST_W),
-    .CHUNK_W(10),
-    .DROP_W (EST_DROP)
-  ) u_mul_est_v (
-    .clk   (clk),
-    .mul_en(div_en),
-    .mul_a (top_v_r),
-    .mul_b ({1'b0, recip}),
-    .mul_p (est_v)
-  );
+  function automatic int unsigned est_levels();
+    int unsigned count;
+    int unsigned levels;
+    count  = EST_ROWS;
+    levels = 0;
+    while (count > 2) begin
+      count  = 2 * (count / 3) + count % 3;
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
+  function automatic logic [EST_W-1:0] sign_constant();
+    logic [EST_W-1:0] total;
+    total = '0;
+    for (int d = 0; d < EST_DIGITS; d++) begin
+      total = total - (EST_W'(1) << (ROW_W - 1 + 2 * d));
+    end
+    return total;
+  endfunction
+
+  localparam int unsigned EST_LEVELS = est_levels();
+  localparam logic [EST_W-1:0] EST_CONST = sign_constant();
+
+  logic        [RECIP_W+1:0] recip_digits;
+  logic        [EST_DIGITS-1:0] digit_one;
+  logic        [EST_DIGITS-1:0] digit_two;
+  logic        [EST_DIGITS-1:0] digit_neg;
+  logic signed [   EST_W-1:0] est_u;
+  logic signed [   EST_W-1:0] est_v;
+  numer_t                     numer_u_e;
+  numer_t                     numer_v_e;
+  logic        [  WMAG_W-1:0] w_e;
+
+  assign recip_digits = {2'b0, recip};
+
+  always_comb begin
+    for (int d = 0; d < EST_DIGITS; d++) begin
+      logic [2:0] window;
+      window       = (d == 0) ? {recip_digits[1:0], 1'b0} : recip_digits[2*d+1-:3];
+      digit_one[d] = window[1] ^ window[0];
+      digit_two[d] = (window[2] & !window[1] & !window[0]) | (!window[2] & window[1] & window[0]);
+      digit_neg[d] = window[2];
+    end
+  end
+
+  for (genvar q = 0; q < 2; q++) begin : g_est
+    logic signed [TOP_W-1:0] top;
+    logic [EST_ROWS-1:0][EST_W-1:0] rows;
+    logic [EST_ROWS-1:0][EST_W-1:0] level_rows[EST_LEVELS+1];
+    logic [KEEP_W-1:0] sum_q;
+    logic [KEEP_W-1:0] carry_q;
+    logic [KEEP_W-1:0] est_high_q;
+
+    assign top = (q == 0) ? top_u_r : top_v_r;
+
+    always_comb begin
+      logic [ROW_W-1:0] single;
+      logic [ROW_W-1:0] double;
+      logic [ROW_W-1:0] pattern;
+      single = ROW_W'(top);
+      double = single << 1;
+      rows   = '0;
+      for (int d = 0; d < EST_DIGITS; d++) begin
+        pattern = ((digit_two[d] ? double : single) & {ROW_W{digit_one[d] | digit_two[d]}}) ^
+                  {ROW_W{digit_neg[d]}};
+        pattern[ROW_W-1] = !pattern[ROW_W-1];
+        rows[d] = EST_W'(pattern) << (2 * d);
+        rows[EST_DIGITS][2*d] = digit_neg[d];
+      end
+      rows[EST_DIGITS+1] = EST_CONST;
+      for (int r = 0; r < EST_ROWS; r++) begin
+        rows[r][EST_DROP-1:0] = '0;
+      end
+    end
+
+    assign level_rows[0] = rows;
+
+    for (genvar l = 0; l < EST_LEVELS; l++) begin : g_level
+      localparam int unsigned IN = est_rows_at(l);
+      localparam int unsigned GROUPS = IN / 3;
+      localparam int unsigned OUT = est_rows_at(l + 1);
+
+      for (genvar g = 0; g < GROUPS; g++) begin : g_group
+        logic [EST_W-1:0] a;
+        logic [EST_W-1:0] b;
+        logic [EST_W-1:0] c;
+
+        assign a = level_rows[l][3*g];
+        assign b = level_rows[l][3*g+1];
+        assign c = level_rows[l][3*g+2];
+        assign level_rows[l+1][2*g] = a ^ b ^ c;
+        assign level_rows[l+1][2*g+1] = ((a & b) | ((a ^ b) & c)) << 1;
+      end
+
+      for (genvar r = 0; r < IN - 3 * GROUPS; r++) begin : g_pass
+        assign level_rows[l+1][2*GROUPS+r] = level_rows[l][3*GROUPS+r];
+      end
+
+      for (genvar r = OUT; r < EST_ROWS; r++) begin : g_unused
+        assign level_rows[l+1][r] = '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (div_en) begin
+        sum_q      <= level_rows[EST_LEVELS][0][EST_W-1:EST_DROP];
+        carry_q    <= level_rows[EST_LEVELS][1][EST_W-1:EST_DROP];
+        est_high_q <= sum_q + carry_q;
+      end
+    end
+
+    if (q == 0) begin : g_u
+      assign est_u = {est_high_q, EST_DROP'(0)};
+    end else begin : g_v
+      assign est_v = {est_high_q, EST_DROP'(0)};
+    end
+  end
 
   vgm_coord_delay #(
     .WIDTH(2 * $bits(numer_t) + WMAG_W),
-    .DEPTH(MUL_LAT)
+    .DEPTH(EST_LAT)
   ) u_delay_est (
     .clk      (clk),
     .delay_en (div_en),

@@ -36,8 +36,9 @@ package vgm_coord_pkg;
   localparam int unsigned CELL_CNT_W = $clog2(CELL_DEPTH + 1);
   localparam int unsigned MUL_LAT = 3;
   localparam int unsigned RECIP_LAT = 4 + MUL_LAT + 1 + MUL_LAT + 1;
+  localparam int unsigned EST_LAT = 2;  // carry-save estimate, sum
   localparam int unsigned ROUND_LAT = 3;  // candidate, carry-save test, sign
-  localparam int unsigned DIV_LAT = 2 + RECIP_LAT + MUL_LAT + ROUND_LAT;
+  localparam int unsigned DIV_LAT = 2 + RECIP_LAT + EST_LAT + ROUND_LAT;
   localparam int unsigned STEP_LAT = 2;
   localparam int unsigned UV_LAG = RECIP_LAT;  // U and V steppers behind W
 

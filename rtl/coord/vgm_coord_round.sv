@@ -72,13 +72,15 @@ module vgm_coord_round
   // that completes a negation
   function automatic logic [TEST_W-1:0] booth_row(input logic [2:0] window,
                                                   input logic [WMAG_W-1:0] w);
-    logic [TEST_W-1:0] magnitude;
-    unique case (window)
-      3'b001, 3'b010, 3'b101, 3'b110: magnitude = TEST_W'(w);
-      3'b011, 3'b100:                 magnitude = TEST_W'(w) << 1;
-      default:                        magnitude = '0;
-    endcase
-    return window[2] ? ~magnitude : magnitude;
+    logic              one;
+    logic              two;
+    logic [TEST_W-1:0] single;
+    logic [TEST_W-1:0] double;
+    one    = window[1] ^ window[0];
+    two    = (window[2] & !window[1] & !window[0]) | (!window[2] & window[1] & window[0]);
+    single = TEST_W'(w);
+    double = TEST_W'(w) << 1;
+    return ((two ? double : single) & {TEST_W{one | two}}) ^ {TEST_W{window[2]}};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -139,7 +141,7 @@ module vgm_coord_round
       assign b = level_rows[l][3*g+1];
       assign c = level_rows[l][3*g+2];
       assign level_rows[l+1][2*g] = a ^ b ^ c;
-      assign level_rows[l+1][2*g+1] = ((a & b) | (a & c) | (b & c)) << 1;
+      assign level_rows[l+1][2*g+1] = ((a & b) | ((a ^ b) & c)) << 1;
     end
 
     for (genvar r = 0; r < IN - 3 * GROUPS; r++) begin : g_pass
