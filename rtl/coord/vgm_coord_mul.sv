@@ -5,8 +5,7 @@ module vgm_coord_mul #(
   parameter int unsigned A_W     = 32,
   parameter int unsigned B_W     = 38,
   parameter int unsigned P_W     = 70,
-  parameter int unsigned CHUNK_W = 19,
-  parameter int unsigned DROP_W  = 0
+  parameter int unsigned CHUNK_W = 19
 ) (
   input  logic                  clk,
   input  logic                  mul_en,
@@ -16,80 +15,140 @@ module vgm_coord_mul #(
 );
 
   // The product is taken modulo 2^P_W, so a narrow P_W gives the low bits.
-  // Partial products of the unsigned chunks that lie wholly below bit DROP_W
-  // are left out, which makes the product low by less than 2^DROP_W for each
-  // chunk shortened.
-  localparam int unsigned NUM_CHUNKS = (B_W + CHUNK_W - 1) / CHUNK_W;
-  localparam int unsigned EXT_W = NUM_CHUNKS * CHUNK_W;
-  localparam int unsigned PART_W = A_W + CHUNK_W + 1;
-  localparam int unsigned NUM_PAIRS = (NUM_CHUNKS + 1) / 2;
+  // b is taken in radix-4 Booth digits. Each row has its sign bit inverted
+  // and one constant stands for the sign extension of all rows. The rows are
+  // reduced to a carry-save pair in the first stage, the low CHUNK_W bits of
+  // the pair are added in the second and the rest in the third.
+  localparam int unsigned DIGITS = (B_W + 1) / 2;
+  localparam int unsigned ROW_W = A_W + 2;
+  localparam int unsigned ROWS = DIGITS + 2;
+  localparam int unsigned HIGH_W = P_W - CHUNK_W;
 
-  logic signed [EXT_W-1:0]  b_ext;
-  logic signed [PART_W-1:0] part_q [NUM_CHUNKS];
-  logic signed [P_W-1:0]    pair_sum [NUM_PAIRS];
-  logic signed [P_W-1:0]    pair_q [NUM_PAIRS];
-  logic signed [P_W-1:0]    total;
-
-  assign b_ext = EXT_W'(mul_b);
-
-  function automatic logic signed [A_W-1:0] chunk_a(input logic signed [A_W-1:0] a,
-                                                    input int chunk);
-    int cut;
-    cut     = int'(DROP_W) - (chunk + 1) * int'(CHUNK_W);
-    chunk_a = a;
-    for (int j = 0; j < A_W; j++) begin
-      if ((chunk < int'(NUM_CHUNKS) - 1) && (j < cut)) begin
-        chunk_a[j] = 1'b0;
-      end
+  function automatic int unsigned rows_at(input int unsigned level);
+    int unsigned count;
+    count = ROWS;
+    for (int unsigned l = 0; l < level; l++) begin
+      count = 2 * (count / 3) + count % 3;
     end
+    return count;
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Partial products, low chunks unsigned and the top chunk signed
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (mul_en) begin
-      for (int i = 0; i < NUM_CHUNKS; i++) begin
-        if (i == NUM_CHUNKS - 1) begin
-          part_q[i] <= PART_W'(mul_a) * PART_W'($signed(b_ext[i*CHUNK_W+:CHUNK_W]));
-        end else begin
-          part_q[i] <= PART_W'(chunk_a(mul_a, i)) * $signed({1'b0, b_ext[i*CHUNK_W+:CHUNK_W]});
-        end
-      end
+  function automatic int unsigned tree_levels();
+    int unsigned count;
+    int unsigned levels;
+    count  = ROWS;
+    levels = 0;
+    while (count > 2) begin
+      count  = 2 * (count / 3) + count % 3;
+      levels = levels + 1;
     end
-  end
+    return levels;
+  endfunction
 
-  // ---------------------------------------------------------------------------
-  // Pairwise sums
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      pair_sum[p] = P_W'(part_q[2*p]) <<< (2 * p * CHUNK_W);
-      if (2 * p + 1 < NUM_CHUNKS) begin
-        pair_sum[p] = pair_sum[p] + (P_W'(part_q[2*p+1]) <<< ((2 * p + 1) * CHUNK_W));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mul_en) begin
-      pair_q <= pair_sum;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Final sum
-  // ---------------------------------------------------------------------------
-  always_comb begin
+  function automatic logic [P_W-1:0] booth_constant();
+    logic [P_W-1:0] total;
     total = '0;
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      total = total + pair_q[p];
+    for (int d = 0; d < DIGITS; d++) begin
+      if (ROW_W - 1 + 2 * d < P_W) begin
+        total = total - (P_W'(1) << (ROW_W - 1 + 2 * d));
+      end
+    end
+    return total;
+  endfunction
+
+  localparam int unsigned LEVELS = tree_levels();
+  localparam logic [P_W-1:0] SIGN_CONST = booth_constant();
+
+  // ---------------------------------------------------------------------------
+  // Booth rows
+  // ---------------------------------------------------------------------------
+  logic [2*DIGITS:0]            b_ext;
+  logic [  ROWS-1:0][P_W-1:0]   rows;
+  logic [  ROWS-1:0][P_W-1:0]   level_rows [LEVELS+1];
+
+  assign b_ext = {(2 * DIGITS)'(mul_b), 1'b0};
+
+  always_comb begin
+    logic [ROW_W-1:0] single;
+    logic [ROW_W-1:0] double;
+    logic [ROW_W-1:0] pattern;
+    logic [      2:0] window;
+    logic             one;
+    logic             two;
+    single = ROW_W'(mul_a);
+    double = single << 1;
+    rows   = '0;
+    for (int d = 0; d < DIGITS; d++) begin
+      window  = b_ext[2*d+:3];
+      one     = window[1] ^ window[0];
+      two     = (window[2] & !window[1] & !window[0]) | (!window[2] & window[1] & window[0]);
+      pattern = ((two ? double : single) & {ROW_W{one | two}}) ^ {ROW_W{window[2]}};
+      pattern[ROW_W-1] = !pattern[ROW_W-1];
+      rows[d] = P_W'(pattern) << (2 * d);
+      rows[DIGITS][2*d] = window[2];
+    end
+    rows[DIGITS+1] = SIGN_CONST;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Carry-save reduction
+  // ---------------------------------------------------------------------------
+  assign level_rows[0] = rows;
+
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level
+    localparam int unsigned IN = rows_at(l);
+    localparam int unsigned GROUPS = IN / 3;
+    localparam int unsigned OUT = rows_at(l + 1);
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      logic [P_W-1:0] a;
+      logic [P_W-1:0] b;
+      logic [P_W-1:0] c;
+
+      assign a = level_rows[l][3*g];
+      assign b = level_rows[l][3*g+1];
+      assign c = level_rows[l][3*g+2];
+      assign level_rows[l+1][2*g] = a ^ b ^ c;
+      assign level_rows[l+1][2*g+1] = ((a & b) | ((a ^ b) & c)) << 1;
+    end
+
+    for (genvar r = 0; r < IN - 3 * GROUPS; r++) begin : g_pass
+      assign level_rows[l+1][2*GROUPS+r] = level_rows[l][3*GROUPS+r];
+    end
+
+    for (genvar r = OUT; r < ROWS; r++) begin : g_unused
+      assign level_rows[l+1][r] = '0;
     end
   end
 
+  logic [P_W-1:0] sum_q;
+  logic [P_W-1:0] carry_q;
+
   always_ff @(posedge clk) begin
     if (mul_en) begin
-      mul_p <= total;
+      sum_q   <= level_rows[LEVELS][0];
+      carry_q <= level_rows[LEVELS][1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Final sum, low part then high part
+  // ---------------------------------------------------------------------------
+  logic [ CHUNK_W:0] low_sum;
+  logic [CHUNK_W-1:0] low_q;
+  logic              low_carry_q;
+  logic [ HIGH_W-1:0] high_sum_q;
+  logic [ HIGH_W-1:0] high_carry_q;
+
+  assign low_sum = {1'b0, sum_q[CHUNK_W-1:0]} + {1'b0, carry_q[CHUNK_W-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (mul_en) begin
+      low_q        <= low_sum[CHUNK_W-1:0];
+      low_carry_q  <= low_sum[CHUNK_W];
+      high_sum_q   <= sum_q[P_W-1:CHUNK_W];
+      high_carry_q <= carry_q[P_W-1:CHUNK_W];
+      mul_p        <= {high_sum_q + high_carry_q + HIGH_W'(low_carry_q), low_q};
     end
   end
 
