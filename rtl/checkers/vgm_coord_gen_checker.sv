@@ -286,13 +286,13 @@ module vgm_coord_gen_checker
   localparam int unsigned FULL_W = 110;
 
   for (genvar e = 0; e < 2 * FOOTPRINTS; e++) begin : g_mid
-    logic        [79:0] u_q         [U_LAG];
-    logic        [80:0] expect_q;
+    logic        [      79:0] u_q       [U_LAG];
+    logic        [      80:0] expect_q;
     logic signed [FULL_W-1:0] full_u;
     logic signed [FULL_W-1:0] full_w;
     logic signed [FULL_W-1:0] full_diff;
-    logic        [80:0] modular;
-    logic        [80:0] reduced;
+    logic        [      80:0] modular;
+    logic        [      80:0] reduced;
 
     always_ff @(posedge clk) begin
       if (advance) begin
@@ -304,12 +304,15 @@ module vgm_coord_gen_checker
       end
     end
 
-    assign full_u    = FULL_W'($signed(u_q[U_LAG-1]));
-    assign full_w    = FULL_W'($signed({1'b0, mid_w[e/2]}));
+    assign full_u = FULL_W'($signed(u_q[U_LAG-1]));
+    assign full_w = FULL_W'($signed({1'b0, mid_w[e/2]}));
     assign full_diff = (full_u <<< 21) - (FULL_W'($signed(mid_k[e])) * 2 + 1) * full_w;
-    assign modular   = 81'({mid_low[e], 21'b0}) -
-                       81'((FULL_W'($signed(mid_k[e])) * 2 + 1) * FULL_W'($signed({1'b0, mid_w[e/2]})));
-    assign reduced   = mid_sum[e] + mid_carry[e];
+    assign modular = 81'({mid_low[e], 21'b0}) - 81'((FULL_W'($signed(
+        mid_k[e]
+    )) * 2 + 1) * FULL_W'($signed(
+        {1'b0, mid_w[e/2]}
+    )));
+    assign reduced = mid_sum[e] + mid_carry[e];
 
     a_mid_bound :
     assert property (@(posedge clk) disable iff (!rst_n)

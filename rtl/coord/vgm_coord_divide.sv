@@ -240,15 +240,15 @@ module vgm_coord_divide
   localparam int unsigned EST_LEVELS = est_levels();
   localparam logic [EST_W-1:0] EST_CONST = sign_constant();
 
-  logic        [RECIP_W+1:0] recip_digits;
+  logic        [   RECIP_W+1:0] recip_digits;
   logic        [EST_DIGITS-1:0] digit_one;
   logic        [EST_DIGITS-1:0] digit_two;
   logic        [EST_DIGITS-1:0] digit_neg;
-  logic signed [   EST_W-1:0] est_u;
-  logic signed [   EST_W-1:0] est_v;
-  numer_t                     numer_u_e;
-  numer_t                     numer_v_e;
-  logic        [  WMAG_W-1:0] w_e;
+  logic signed [     EST_W-1:0] est_u;
+  logic signed [     EST_W-1:0] est_v;
+  numer_t                       numer_u_e;
+  numer_t                       numer_v_e;
+  logic        [    WMAG_W-1:0] w_e;
 
   assign recip_digits = {2'b0, recip};
 

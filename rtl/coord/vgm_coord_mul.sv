@@ -62,9 +62,9 @@ module vgm_coord_mul #(
   // ---------------------------------------------------------------------------
   // Booth rows
   // ---------------------------------------------------------------------------
-  logic [2*DIGITS:0]            b_ext;
-  logic [  ROWS-1:0][P_W-1:0]   rows;
-  logic [  ROWS-1:0][P_W-1:0]   level_rows [LEVELS+1];
+  logic [2*DIGITS:0]          b_ext;
+  logic [  ROWS-1:0][P_W-1:0] rows;
+  logic [  ROWS-1:0][P_W-1:0] level_rows[LEVELS+1];
 
   assign b_ext = {(2 * DIGITS)'(mul_b), 1'b0};
 
@@ -79,9 +79,9 @@ module vgm_coord_mul #(
     double = single << 1;
     rows   = '0;
     for (int d = 0; d < DIGITS; d++) begin
-      window  = b_ext[2*d+:3];
-      one     = window[1] ^ window[0];
-      two     = (window[2] & !window[1] & !window[0]) | (!window[2] & window[1] & window[0]);
+      window = b_ext[2*d+:3];
+      one = window[1] ^ window[0];
+      two = (window[2] & !window[1] & !window[0]) | (!window[2] & window[1] & window[0]);
       pattern = ((two ? double : single) & {ROW_W{one | two}}) ^ {ROW_W{window[2]}};
       pattern[ROW_W-1] = !pattern[ROW_W-1];
       rows[d] = P_W'(pattern) << (2 * d);
@@ -134,9 +134,9 @@ module vgm_coord_mul #(
   // ---------------------------------------------------------------------------
   // Final sum, low part then high part
   // ---------------------------------------------------------------------------
-  logic [ CHUNK_W:0] low_sum;
+  logic [  CHUNK_W:0] low_sum;
   logic [CHUNK_W-1:0] low_q;
-  logic              low_carry_q;
+  logic               low_carry_q;
   logic [ HIGH_W-1:0] high_sum_q;
   logic [ HIGH_W-1:0] high_carry_q;
 

@@ -105,9 +105,9 @@ module vgm_coord_round
   // ---------------------------------------------------------------------------
   // Rows of 2^21 U - (2k + 1) W
   // ---------------------------------------------------------------------------
-  logic [MULT_W:0]                    multiplier;
-  logic [  ROWS-1:0][TEST_W-1:0]      rows;
-  logic [  ROWS-1:0][TEST_W-1:0]      level_rows [LEVELS+1];
+  logic [MULT_W:0]             multiplier;
+  logic [ROWS-1:0][TEST_W-1:0] rows;
+  logic [ROWS-1:0][TEST_W-1:0] level_rows [LEVELS+1];
 
   assign multiplier = {~cand_k_q.k[COORD_W-1], ~cand_k_q.k, 1'b1};
 
