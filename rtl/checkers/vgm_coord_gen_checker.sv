@@ -49,6 +49,7 @@ module vgm_coord_gen_checker
   input logic        [  FOOTPRINTS-1:0][79:0] mid_u_full,
   input logic        [  FOOTPRINTS-1:0][79:0] mid_v_full,
   input logic        [  FOOTPRINTS-1:0][78:0] mid_w,
+  input logic                                 mid_pair,
   input logic        [2*FOOTPRINTS-1:0]       mid_live,
   input logic        [2*FOOTPRINTS-1:0][23:0] mid_k,
   input logic        [2*FOOTPRINTS-1:0][59:0] mid_low,
@@ -278,10 +279,13 @@ module vgm_coord_gen_checker
   // Midpoint test
   // ---------------------------------------------------------------------------
   // The carry-save pair must equal 2^21 U - (2k + 1) W modulo 2^81, and for a
-  // candidate that is neither invalid nor saturated the whole difference must
-  // lie strictly between -2W and 2W, so that bit 80 is its sign. U reaches the
-  // candidate stage one divide stage, the estimate and the candidate register
-  // after the sign-run stage.
+  // candidate of an issued pair that is neither invalid nor saturated the
+  // whole difference must lie strictly between -2W and 2W, so that bit 80 is
+  // its sign. U reaches the candidate stage one divide stage, the estimate and
+  // the candidate register after the sign-run stage. The datapath is not
+  // reset, so after a reset its stages hold values of different pairs until
+  // issued pairs reach them, and only the reset pipeline valid tells them
+  // apart.
   localparam int unsigned U_LAG = 2 + EST_LAT;
   localparam int unsigned FULL_W = 110;
 
@@ -316,12 +320,12 @@ module vgm_coord_gen_checker
 
     a_mid_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (flushed_q == FLUSH_W'(RECIP_LAT + 3)) && mid_live[e] |->
+      (flushed_q == FLUSH_W'(RECIP_LAT + 3)) && mid_pair && mid_live[e] |->
         (full_diff < (full_w <<< 1)) && (full_diff > -(full_w <<< 1)));
 
     a_mid_low_bits :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (flushed_q == FLUSH_W'(RECIP_LAT + 3)) && mid_live[e] |->
+      (flushed_q == FLUSH_W'(RECIP_LAT + 3)) && mid_pair && mid_live[e] |->
         (81'(full_diff) == modular));
 
     a_mid_carry_save :
@@ -446,6 +450,7 @@ bind vgm_coord_gen vgm_coord_gen_checker u_coord_gen_checker (
     g_div_pixel[0].g_div_chan[1].u_divide.w_k_q,
     g_div_pixel[0].g_div_chan[0].u_divide.w_k_q
   }),
+  .mid_pair(pipe_valid_q[PIPE_LEN-vgm_coord_pkg::ROUND_LAT]),
   .mid_live({
     g_div_pixel[1].g_div_chan[2].u_divide.u_round_v.cand_k_q.valid && !g_div_pixel[1].g_div_chan[2].u_divide.u_round_v.cand_k_q.sat_high && !g_div_pixel[1].g_div_chan[2].u_divide.u_round_v.cand_k_q.sat_low,
     g_div_pixel[1].g_div_chan[2].u_divide.u_round_u.cand_k_q.valid && !g_div_pixel[1].g_div_chan[2].u_divide.u_round_u.cand_k_q.sat_high && !g_div_pixel[1].g_div_chan[2].u_divide.u_round_u.cand_k_q.sat_low,
