@@ -396,12 +396,14 @@ Each submodule of the texel cache was read as ``make elab`` reads the design,
 with the synthesis RAM wrappers, and taken through Yosys's generic synthesis
 without ABC (``synth -flatten -noabc``), one module at a time. The generic
 cells of each module are listed in the following table. ABC receives all of
-them except the flops and macros. Multiplexers are 2-input.
+them except the flops and macros. Multiplexers are 2-input. The tag stage row
+is for the restructured tag stage described below, and the other rows are
+from the earlier run.
 
 =========================  =========  =======  ============  ======  ========
 Module                     Cells      Flops    Multiplexers  Macros  Time (s)
 =========================  =========  =======  ============  ======  ========
-``vgm_cache_tag``          479,918    43,099   323,589       24      712
+``vgm_cache_tag``          299,560    43,116   180,464       24      553
 ``vgm_cache_queue``        35,270     7,209    27,641        30      31
 ``vgm_cache_mshr``         34,248     3,374    25,586        0       38
 ``vgm_cache_data``         28,479     7,161    19,877        144     45
@@ -410,39 +412,56 @@ Module                     Cells      Flops    Multiplexers  Macros  Time (s)
 ``vgm_cache_fill_buffer``  1,036      513      512           8       1
 =========================  =========  =======  ============  ======  ========
 
-The tag stage gives ABC 436,795 gates, 80% of the cache's and about four
-times the 108,403 of the previous release's tag stage. Its flops keep the
-line state of all 1,024 sets (valid, busy, pin, last-reference bit and
-generation, buffer number and PLRU, 39 bits each), because a buffer-number
-claim, a generation restart or an unpin changes every set in one cycle. The tag stage's gates are
-split by the RTL line they come from in the following table.
+The tag stage was read from ``syn/vgm_lsr_syn.f`` by Yosys 0.69 with the
+commands ``read_slang -f syn/vgm_lsr_syn.f --top vgm_cache_tag``,
+``hierarchy -top vgm_cache_tag``, ``synth -flatten -noabc -top
+vgm_cache_tag`` and ``stat``. The register-file macros were declared as black
+boxes, because the file list holds no model of them. The time is the one
+Yosys reports, and the run peaked at 862 MB. The same commands on the tag
+stage before the change gave 480,626 cells, 43,116 flops and 324,241
+multiplexers in 713 s. The earlier table had 479,918 cells and 43,099 flops
+for it, and the difference was not looked into.
 
-======================================================================  =========  =====
-Logic                                                                   Gates      Share
-======================================================================  =========  =====
-Line-state reads of the 13 lookup slots (``line_state_q[bank][set]``)   159,237    33%
-Last-reference and PLRU update at the queue push, per set               114,824    24%
-Claim and generation-restart clears, per set and way                    58,800     12%
-Line-state flops                                                        39,936     8%
-Gates that Yosys left without a source line                             34,837     7%
-Fill, tag write and unpin updates, per set                              28,579     6%
-Busy queries of the data stage                                          12,276     3%
-Rest of the tag stage                                                   31,429     7%
-======================================================================  =========  =====
+The flops keep the line state of all 1,024 sets (valid, busy, pin,
+last-reference bit and generation, buffer number and PLRU, 39 bits each).
+Every field has its own load enable. The tag write, the fill and the three
+queue-push touches of a bank are decoded from their set and way, and a
+buffer-number claim or a generation restart compares one field of every way
+with a broadcast value. A set's PLRU is loaded from the next state of a lookup
+slot that touches the set, which holds every touch of the cycle in channel
+order. A probe reads the line state through the read copy that it uses for the
+tag RAM, so the stage has 12 read selectors of 256 sets and none of 1,024. The
+gates are split by the RTL line they come from in the following table.
 
-The read multiplexers are 13 copies of a 39-bit selector over the 256 sets of
-a bank, one per lookup slot, and the probe slot's copy selects among all
-1,024 sets. The update function that the RTL applies to a set's state is
-built 1,050 times, once per set and twice per slot register. ABC's area
-script was run on the read multiplexers alone and was stopped after 10
-minutes at 2.6 GB without a result, to leave memory to the other runs on the
-machine. The same script had mapped the whole tag stage of the previous
-release in 6 minutes. In ``make syn-vgm_texel_cache`` with the area script
+===============================================  =========  =====
+Logic                                            Gates      Share
+===============================================  =========  =====
+Line-state reads of the 12 read copies           119,340    40%
+Line-state flops                                 39,936     13%
+Generation-restart clear, per way                24,576     8%
+Queue-push load enable, per way                  20,480     7%
+Tag write, fill and unpin enables, per way       20,480     7%
+Claim clear, per way                             16,384     5%
+PLRU load, per set                               13,312     4%
+Busy queries of the data stage                   12,276     4%
+Set decoders of the writers                      6,213      2%
+Rest of the tag stage                            26,563     9%
+===============================================  =========  =====
+
+The read selectors, the busy queries and the flops come to 174,732 cells and
+follow from the organization (12 lookups of 39 bits, 12 single-bit queries
+and 39,936 state bits). The load enables cost about 20 gates per way. The
+stage has not been mapped to ASAP7 since the change.
+
+The ASAP7 figures of section 5.1 are from commit 3a9ea7f, before the change.
+On that RTL the Yosys steps before ABC took 12 minutes for the tag stage
+alone, 60% of them in ``opt_expr`` and ``opt_clean``. ABC's area script was
+run on the 13 read selectors alone and was stopped after 10 minutes at 2.6 GB
+without a result. In ``make syn-vgm_texel_cache`` with the area script
 (``VGM_ABC_AREA=vgm_texel_cache``), ABC ran 56 minutes on the tag stage, grew
-to 8.0 GB and was killed when the machine ran out of memory. The Yosys steps before ABC also take 12 minutes for the
-tag stage alone, 60% of them in ``opt_expr`` and ``opt_clean``. A third run
-with the area script on commit 3a9ea7f, with more memory free, finished in 64
-minutes at a peak of 8.0 GB. Its result is in section 5.1.
+to 8.0 GB and was killed when the machine ran out of memory. A third run with
+the area script, with more memory free, finished in 64 minutes at a peak of
+8.0 GB.
 
 5.4 Place and Route
 -------------------

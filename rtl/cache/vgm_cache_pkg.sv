@@ -27,6 +27,8 @@ package vgm_cache_pkg;
   localparam int unsigned DATA_AW = SET_W + WAY_W;
   localparam int unsigned PIN_MAX = 2;  // pinned ways per set
   localparam int unsigned MSHR_RESERVE = 2;  // MSHRs kept free of probes
+  localparam int unsigned SET_HALF_W = SET_W / 2;
+  localparam int unsigned SET_HALF_NUM = 1 << SET_HALF_W;
 
   // ---------------------------------------------------------------------------
   // Structures
@@ -123,6 +125,38 @@ package vgm_cache_pkg;
 
   function automatic logic [BANK_W-1:0] tile_bank(input tile_t tile);
     return {tile.ty[0], tile.tx[0]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Line state helpers
+  // ---------------------------------------------------------------------------
+  // Tree pseudo-LRU: bit 0 points away from the half last used, bits 1 and 2
+  // away from the way last used within each half.
+  function automatic logic [2:0] plru_touch(input logic [2:0] plru, input logic [WAY_W-1:0] way);
+    logic [2:0] next;
+    next = plru;
+    if (way[1]) begin
+      next[0] = 1'b0;
+      next[2] = ~way[0];
+    end else begin
+      next[0] = 1'b1;
+      next[1] = ~way[0];
+    end
+    return next;
+  endfunction
+
+  // One-hot set select, decoded from two halves of the index
+  function automatic logic [SET_NUM-1:0] set_select(input logic enable,
+                                                    input logic [SET_W-1:0] set);
+    logic [SET_HALF_NUM-1:0] high;
+    logic [SET_HALF_NUM-1:0] low;
+    logic [SET_NUM-1:0] select;
+    high = SET_HALF_NUM'(enable) << set[SET_W-1:SET_HALF_W];
+    low  = SET_HALF_NUM'(1) << set[SET_HALF_W-1:0];
+    for (int s = 0; s < SET_NUM; s++) begin
+      select[s] = high[s/SET_HALF_NUM] && low[s%SET_HALF_NUM];
+    end
+    return select;
   endfunction
 
 endpackage

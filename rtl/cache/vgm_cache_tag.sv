@@ -60,7 +60,7 @@ module vgm_cache_tag
   // ---------------------------------------------------------------------------
   // Line state in flops
   // ---------------------------------------------------------------------------
-  set_state_t [BANK_NUM-1:0][ SET_NUM-1:0] line_state_q;  // one register per set below
+  set_state_t [BANK_NUM-1:0][ SET_NUM-1:0] line_state;
 
   // ---------------------------------------------------------------------------
   // Lookup stage registers
@@ -74,6 +74,8 @@ module vgm_cache_tag
   logic                                    p1_pin_q;
   logic       [BUFNUM_W-1:0]               p1_num_q;
 
+  set_state_t [   SLOTS-1:0]               slot_state_next;
+  set_state_t [   SLOTS-1:0]               slot_state_load;
   logic       [   SLOTS-1:0]               slot_need_q;
   tile_t      [   SLOTS-1:0]               slot_tile_q;
   logic       [   SLOTS-1:0][   SET_W-1:0] slot_set_q;
@@ -148,19 +150,6 @@ module vgm_cache_tag
     return legal[0] ? 2'd0 : 2'd1;
   endfunction
 
-  function automatic logic [2:0] plru_touch(input logic [2:0] plru, input logic [WAY_W-1:0] way);
-    logic [2:0] next;
-    next = plru;
-    if (way[1]) begin
-      next[0] = 1'b0;
-      next[2] = ~way[0];
-    end else begin
-      next[0] = 1'b1;
-      next[1] = ~way[0];
-    end
-    return next;
-  endfunction
-
   // A line is referenced while its last-reference generation lies between
   // the generations of the queue head and the newest entry.
   function automatic logic gen_live(input logic refd, input logic [GEN_W-1:0] gen);
@@ -174,9 +163,9 @@ module vgm_cache_tag
   // ---------------------------------------------------------------------------
   // Writes of this cycle applied to one set
   // ---------------------------------------------------------------------------
-  // Every copy of a set's state, the flops and the snapshots held by the
-  // lookup stage, goes through the same update, so a lookup never misses a
-  // write still in flight.
+  // The snapshots held by the lookup slots go through the whole update, so a
+  // lookup never misses a write still in flight. The flops below get the same
+  // result field by field.
   function automatic set_state_t state_update(input set_state_t state, input int unsigned bank,
                                               input logic [SET_W-1:0] set);
     set_state_t next;
@@ -235,6 +224,7 @@ module vgm_cache_tag
   logic     [             1:0]            probe_copy;
   logic                                   probe_port_free;
   logic     [      DSLOTS-1:0]            probe_read;
+  logic     [      DSLOTS-1:0][SET_W-1:0] copy_read_set;
   logic     [             1:0]            p1_copy_q;
 
   // Probe read copy
@@ -259,17 +249,16 @@ module vgm_cache_tag
       accept_set[k] = set_index(win.chan[k/BANK_NUM].tile[k%BANK_NUM]);
       probe_read[k] = probe_accept && (probe_bank == BANK_W'(k % BANK_NUM)) &&
                       (probe_copy == 2'(k / BANK_NUM));
+      copy_read_set[k] = probe_read[k] ? set_index(prefetch_tag_probe.tile) : accept_set[k];
     end
     accept_set[PSLOT] = set_index(prefetch_tag_probe.tile);
   end
 
   for (genvar k = 0; k < DSLOTS; k++) begin : g_tag_ram
     localparam int unsigned B = k % BANK_NUM;
-    logic             read_enable;
-    logic [SET_W-1:0] read_set;
+    logic read_enable;
 
     assign read_enable = win_accept || probe_read[k];
-    assign read_set    = probe_read[k] ? accept_set[PSLOT] : accept_set[k];
 
     vgm_ram_1r1w #(
         .DEPTH(SET_NUM),
@@ -280,7 +269,7 @@ module vgm_cache_tag
         .ram_waddr(bank_write_set[B]),
         .ram_wdata(bank_write_row[B]),
         .ram_re   (read_enable),
-        .ram_raddr(read_set),
+        .ram_raddr(copy_read_set[k]),
         .ram_rdata(ram_row[k])
     );
   end
@@ -351,6 +340,23 @@ module vgm_cache_tag
     end
   end
 
+  // Line state read through the copy that also reads the tag row
+  set_state_t [DSLOTS-1:0] copy_state;
+
+  always_comb begin
+    for (int k = 0; k < DSLOTS; k++) begin
+      copy_state[k]      = line_state[k%BANK_NUM][copy_read_set[k]];
+      slot_state_load[k] = state_update(copy_state[k], slot_bank(k), accept_set[k]);
+    end
+    slot_state_load[PSLOT] =
+        state_update(copy_state[{probe_copy, probe_bank}], int'(probe_bank), accept_set[PSLOT]);
+    for (int k = 0; k < SLOTS; k++) begin
+      int unsigned held_bank;
+      held_bank          = (k == PSLOT) ? int'(p1_bank_q) : slot_bank(k);
+      slot_state_next[k] = state_update(slot_state_q[k], held_bank, slot_set_q[k]);
+    end
+  end
+
   // Slot registers: loaded at accept, else kept up to date with every write
   tag_row_t [SLOTS-1:0] row;
 
@@ -381,14 +387,14 @@ module vgm_cache_tag
           slot_ltag_q[k] <= line_tag(win.chan[k/BANK_NUM].tile[k%BANK_NUM]);
         end
         slot_set_q[k]        <= set;
-        slot_state_q[k]      <= state_update(line_state_q[bank][set], bank, set);
+        slot_state_q[k]      <= slot_state_load[k];
         // The RAM returns the old row when this cycle writes the set being read
         slot_bypass_q[k]     <= bank_write[bank] && (bank_write_set[bank] == set);
         slot_bypass_row_q[k] <= bank_write_row[bank];
       end else begin
         int unsigned held_bank;
         held_bank = (k == PSLOT) ? int'(p1_bank_q) : slot_bank(k);
-        slot_state_q[k] <= state_update(slot_state_q[k], held_bank, slot_set_q[k]);
+        slot_state_q[k] <= slot_state_next[k];
         slot_row_q[k]   <= row_update(row[k], held_bank, slot_set_q[k]);
       end
     end
@@ -607,24 +613,83 @@ module vgm_cache_tag
   // ---------------------------------------------------------------------------
   // Line state flops
   // ---------------------------------------------------------------------------
-  // A claim, a generation restart or an unpin touches every set. Otherwise
-  // only the sets named by a write of this cycle change.
-  logic global_write;
-  assign global_write = window_tag_num_claim || gen_advance || prefetch_tag_unpin;
+  // Each field has its own load enable. Targeted writes are decoded from the
+  // set and way, and the global clears compare one field against a broadcast
+  // value. A set's PLRU takes the next state of a lookup slot that touches
+  // it, which already holds every touch of the cycle in order.
+  localparam int unsigned LOW_GEN_NUM = 1 << (GEN_W - 1);
+
+  // Global clears
+  logic [ BUFNUM_NUM-1:0] claim_select;
+  logic [LOW_GEN_NUM-1:0] restart_low;
+  logic                   restart_high;
+
+  always_comb begin
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
+      claim_select[n] = window_tag_num_claim && (window_tag_claim_num == BUFNUM_W'(n));
+    end
+    for (int g = 0; g < LOW_GEN_NUM; g++) begin
+      restart_low[g] = gen_advance && (next_gen[GEN_W-2:0] == (GEN_W - 1)'(g));
+    end
+    restart_high = next_gen[GEN_W-1];
+  end
 
   for (genvar b = 0; b < BANK_NUM; b++) begin : g_state_bank
+    logic [     SET_NUM-1:0]              write_set;
+    logic [     WAY_NUM-1:0]              write_way;
+    logic [     SET_NUM-1:0]              fill_set;
+    logic [     WAY_NUM-1:0]              fill_way;
+    logic [NUM_CHANNELS-1:0][SET_NUM-1:0] push_set;
+    logic [NUM_CHANNELS-1:0][WAY_NUM-1:0] push_way;
+    logic [  NUM_CHANNELS:0][        2:0] plru_final;
+    logic [     SET_NUM-1:0][WAY_NUM-1:0] busy_line;
+
+    // Writers of the bank
+    always_comb begin
+      write_set = set_select(bank_write[b], bank_write_set[b]);
+      write_way = WAY_NUM'(1) << bank_write_way[b];
+      fill_set =
+          set_select(data_tag_filled && (data_tag_filled_bank == BANK_W'(b)), data_tag_filled_set);
+      fill_way = WAY_NUM'(1) << data_tag_filled_way;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        push_set[c]   = set_select(push_touch[c*BANK_NUM+b], slot_set_q[c*BANK_NUM+b]);
+        push_way[c]   = WAY_NUM'(1) << use_way[c*BANK_NUM+b];
+        plru_final[c] = slot_state_next[c*BANK_NUM+b].plru;
+      end
+      plru_final[NUM_CHANNELS] = slot_state_next[PSLOT].plru;
+    end
+
     for (genvar s = 0; s < SET_NUM; s++) begin : g_state_set
-      set_state_t state_q;
-      logic       touch;
+      set_state_t               state_q;
+      logic       [WAY_NUM-1:0] write;
+      logic       [WAY_NUM-1:0] push;
+      logic       [WAY_NUM-1:0] valid_load;
+      logic       [WAY_NUM-1:0] busy_load;
+      logic       [WAY_NUM-1:0] pin_load;
+      logic       [WAY_NUM-1:0] refd_load;
+      logic                     plru_load;
+      logic       [        2:0] plru_next;
 
       always_comb begin
-        touch = global_write ||
-                (data_tag_filled && (data_tag_filled_bank == BANK_W'(b)) &&
-                 (data_tag_filled_set == SET_W'(s))) ||
-                (bank_write[b] && (bank_write_set[b] == SET_W'(s)));
-        for (int c = 0; c < NUM_CHANNELS; c++) begin
-          if (push_touch[c*BANK_NUM+b] && (slot_set_q[c*BANK_NUM+b] == SET_W'(s))) begin
-            touch = 1'b1;
+        for (int w = 0; w < WAY_NUM; w++) begin
+          write[w] = write_set[s] && write_way[w];
+          push[w]  = 1'b0;
+          for (int c = 0; c < NUM_CHANNELS; c++) begin
+            push[w] = push[w] || (push_set[c][s] && push_way[c][w]);
+          end
+          valid_load[w] = write[w] || claim_select[state_q.num[w]];
+          busy_load[w] = write[w] || (fill_set[s] && fill_way[w]);
+          pin_load[w] = write[w] || prefetch_tag_unpin;
+          refd_load[w] = push[w] || (restart_low[state_q.lastgen[w][GEN_W-2:0]] &&
+                                     (state_q.lastgen[w][GEN_W-1] ~^ restart_high));
+        end
+
+        plru_load = write_set[s] && bank_probe_touch[b];
+        plru_next = plru_final[NUM_CHANNELS];
+        for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+          if (push_set[c][s]) begin
+            plru_load = 1'b1;
+            plru_next = plru_final[c];
           end
         end
       end
@@ -632,21 +697,40 @@ module vgm_cache_tag
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           state_q <= '0;
-        end else if (touch) begin
-          state_q <= state_update(state_q, b, SET_W'(s));
+        end else begin
+          for (int w = 0; w < WAY_NUM; w++) begin
+            if (valid_load[w]) begin
+              state_q.valid[w] <= write[w];
+            end
+            if (busy_load[w]) begin
+              state_q.busy[w] <= write[w];
+            end
+            if (pin_load[w]) begin
+              state_q.pin[w] <= write[w] && bank_write_pin[b];
+            end
+            if (write[w]) begin
+              state_q.num[w] <= bank_write_num[b];
+            end
+            if (refd_load[w]) begin
+              state_q.refd[w] <= push[w];
+            end
+            if (push[w]) begin
+              state_q.lastgen[w] <= tail_gen;
+            end
+          end
+          if (plru_load) begin
+            state_q.plru <= plru_next;
+          end
         end
       end
 
-      assign line_state_q[b][s] = state_q;
+      assign line_state[b][s] = state_q;
+      assign busy_line[s]     = state_q.busy;
     end
-  end
 
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int b = 0; b < BANK_NUM; b++) begin
-        tag_data_query_busy[c][b] =
-            line_state_q[b][data_tag_query_set[c][b]].busy[data_tag_query_way[c][b]];
-      end
+    // Busy queries of the data stage
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_query
+      assign tag_data_query_busy[c][b] = busy_line[data_tag_query_set[c][b]][data_tag_query_way[c][b]];
     end
   end
 

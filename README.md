@@ -176,9 +176,10 @@ the requirements.
   was killed for memory at 8 GB there when other runs shared the machine. The
   run that finished took 64 minutes and 8.0 GB (doc/physical.rst, section
   5.3). The cache has 755,675 cells where the previous release's had about
-  320,000. A generic Yosys count gives the tag stage 479,918 cells, 80% of the
-  cache, mostly read multiplexers of the per-line state held in flops and an
-  update built once per set. The tag stage must shrink.
+  320,000. Those runs were made before the tag stage was restructured. A
+  generic Yosys count now gives the tag stage 299,560 cells, where it gave
+  480,626 before, and 171,552 of them are the line-state flops and the
+  selectors that read them. The cache has not been mapped to ASAP7 since.
 - The top-level timing run (`make syn-vgm_lsr_top`, OpenSTA over every unit
   netlist) had not finished when this release was made, so it gives no
   figure. Timed by hand with OpenSTA and a ports-only stand-in for the texel
