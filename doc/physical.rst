@@ -448,10 +448,10 @@ Set decoders of the writers                      6,213      2%
 Rest of the tag stage                            26,563     9%
 ===============================================  =========  =====
 
-The read selectors, the busy queries and the flops come to 174,732 cells and
-follow from the organization (12 lookups of 39 bits, 12 single-bit queries
-and 39,936 state bits). The load enables cost about 20 gates per way. The
-stage has not been mapped to ASAP7 since the change.
+The read selectors, the busy queries and the 43,116 flops come to 174,732
+cells and follow from the organization (12 lookups of 39 bits, 12 single-bit
+queries and 39,936 line-state bits). The load enables cost about 20 gates per
+way. The stage has not been mapped to ASAP7 since the change.
 
 The ASAP7 figures of section 5.1 are from commit 3a9ea7f, before the change.
 On that RTL the Yosys steps before ABC took 12 minutes for the tag stage
