@@ -61,6 +61,9 @@ and footprint f = 3 × pixel + channel reads window[channel].
 2.2 Tag Lookup
 --------------
 
+A tile (tx, ty) of the buffer lies in bank {ty[0], tx[0]}. Within the bank its
+set is {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]} and its line tag is
+{ty[9:5], tx[9:5]}, so the tiles of a 2x2 window always fall in four banks.
 The tag RAM of each bank has three read copies, one per channel, written
 together. A row holds the line tags and MSHR indices of the four ways of one
 set. The copies are read when a request enters the tag stage and written only

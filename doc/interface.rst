@@ -431,7 +431,10 @@ which is exact in 27-bit unsigned arithmetic and is always in [0, 1023].
 The coordinate generator sends each eye's texel cache a trace of the source
 tiles that the coming output lines will read, so that the cache can fetch them
 before the pixels arrive. A trace line is cut into segments of 16 output
-pixels, and segment k covers pixels 16k to 16k + 15. For each segment and
+pixels, and segment k covers pixels 16k to 16k + 15. The segment index field
+has room for the 270 segments of a 2160-pixel line cut into 8 pixels, a build
+option of the coordinate generator that the shipped configuration does not
+use. For each segment and
 channel the trace gives an inclusive tile range, lo to hi in both tile
 coordinates, that contains the tiles of every footprint of the segment's
 pixels (section 5.4).
@@ -466,7 +469,7 @@ frame_tag     2      Frame of the traced line
 flip          1      Traced in the armed next buffer
 restart       1      First line of a trace run, probed in full
 line          12     Output line
-segment       8      Segment index k
+segment       9      Segment index k
 last_segment  1      Last segment of the line, k = h_active / 16 − 1
 chan_valid    3      Channel has a range
 range         3×40   Per channel lo.tx, lo.ty, hi.tx, hi.ty, 10 bits each
@@ -578,7 +581,9 @@ and in the previous range of none of them, each tile once. Every tile of a
 previous range was chosen once since the last restart, so a tile that passes
 from one channel's range to another's is not probed again. A lookahead
 segment s also skips the tiles that segment s − 1 of the same line chose by
-this rule, when segment s − 1 was the segment accepted just before it. Flip
+this rule, when segment s − 1 was the segment accepted just before it. The
+tiles removed are those that segment s − 1 chose before its own neighbour
+rule was applied. Flip
 segments never use this neighbour rule, because their probes can be
 cancelled. The engine issues at most one probe per cycle, in trace order, and
 holds the trace back while its probe output is blocked.

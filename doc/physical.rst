@@ -306,22 +306,24 @@ The units of this release were synthesized by ``make -j2 synth`` on commit
 fa6744d. The results are listed in the following table, taken from the
 summary of each finished run. The cell count includes macros. The slack is
 the worst setup slack at the slow corner with ideal clocks and without wire
-load. A design without a finished run has no figures. The timing unit and the
-coordinate generator changed after that commit and were synthesized again by
-their own targets, so their rows give the later commit, whose RTL is the
-release's. The texel cache finished only in a later run with the area script
-(section 5.3). Its RTL changed after 3a9ea7f only in a report that a
-performance build prints.
+load. A design without a finished run has no figures. The timing unit, the
+coordinate generator, the mesh fetcher and the texel cache changed after that
+commit and were synthesized again by their own targets, so their rows give the
+later commit, whose RTL is the release's. The texel cache is mapped with the
+area script (section 5.3). Its row gives commit 76a6f21, which holds this
+release's tag stage but the window stage from before the raster-start change;
+a run on the release's RTL had not finished when the release was made. The
+run on 3a9ea7f gave 755,675 cells and 506.0 ps.
 
 ===================  ==============================  ========  ============  =======  ======  ==========
 Design               Make target                     Commit    Cells         Flops    Macros  Slack (ps)
 ===================  ==============================  ========  ============  =======  ======  ==========
-``vgm_timing``       ``make syn-vgm_timing``         cd0d0e6   9,289         724      0       312.0
+``vgm_timing``       ``make syn-vgm_timing``         fd3b0e9   12,658        862      0       262.6
 ``vgm_pose``         ``make syn-vgm_pose``           fa6744d   69,220        13,165   0       513.3
 ``vgm_axi_rd``       ``make syn-vgm_axi_rd``         fa6744d   2,208         321      0       677.4
-``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     fa6744d   4,912         721      8       1,070.4
-``vgm_coord_gen``    ``make syn-vgm_coord_gen``      4dbb19a   521,196       53,067   0       868.2
-``vgm_texel_cache``  ``make syn-vgm_texel_cache``    3a9ea7f   755,675       66,108   216     506.0
+``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     a81ec73   4,913         721      8       1,070.4
+``vgm_coord_gen``    ``make syn-vgm_coord_gen``      a81ec73   398,126       44,332   0       879.4
+``vgm_texel_cache``  ``make syn-vgm_texel_cache``    76a6f21   722,829       66,108   216     493.0
 ``vgm_filter``       ``make syn-vgm_filter``         fa6744d   58,253        1,757    0       1,450.5
 ``vgm_line_buffer``  ``make syn-vgm_line_buffer``    fa6744d   7,017         1,149    24      693.3
 ``vgm_slice_enc``    ``make syn-vgm_slice_enc``      fa6744d   24,485        3,079    4       1,076.0
@@ -330,14 +332,15 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_lsr_top``      ``make syn-vgm_lsr_top``        3a9ea7f   3,012,479     289,899  528     515.4
 ===================  ==============================  ========  ============  =======  ======  ==========
 
-Every finished unit meets 3,000 ps. The worst, 312.0 ps in ``vgm_timing``,
-runs from the configuration input to ``timing_vblank_tag`` and uses both
-port budgets of section 3. In the run on fa6744d the texel cache did not
-finish, so ``make syn-vgm_lsr_top`` stopped with ``units_missing``. A later
-run on 3a9ea7f linked the netlists of this table, both eyes and the glue, and
-finished with ``SYN_THREADS=4`` after 1 hour 16 minutes of OpenSTA, which
-held more than 11 GB.
-It has no failing endpoint. Its worst path, 515.4 ps, is the texel cache's own
+Every finished unit meets 3,000 ps. The worst, 262.6 ps in ``vgm_timing``,
+runs from the configuration input to ``timing_rollover`` and uses both port
+budgets of section 3. In the run on fa6744d the texel cache did not finish,
+so ``make syn-vgm_lsr_top`` stopped with ``units_missing``. A later run on
+3a9ea7f linked the unit netlists of that commit, both eyes and the glue, and
+finished with ``SYN_THREADS=4`` after 1 hour 16 minutes of OpenSTA, which held
+more than 11 GB. The timing unit, the coordinate generator, the mesh fetcher
+and the texel cache have changed since, and the top was not timed again with
+their new netlists. The run has no failing endpoint. Its worst path, 515.4 ps, is the texel cache's own
 worst internal path, from the request queue's read pointer through the tag
 stage's busy query to a channel RAM address, as in the cache's unit run. The
 top level's cells, flops and macros are those of its unit instances and the

@@ -35,8 +35,8 @@ in the ASAP7 reference flow.
 
 ## Features
 
-The table below lists what this release holds. Every item but one is built;
-the known-issues list says where a target is missed or a run was not made.
+The table below lists what this release holds. Every item is built; the
+known-issues list says where a target is missed or a run was not made.
 
 | Feature | State |
 |---|---|
@@ -49,7 +49,7 @@ the known-issues list says where a target is missed or a run was not made.
 | Prefetch trace of 16-pixel segments per channel, lookahead lines ahead and for an armed flip | built |
 | Texel cache, 4,096 shared tags, three channel arrays (240 KiB), three channel windows per pair, 64 pooled MSHRs | built |
 | Lookahead and flip prefetch with pins, tile poisoning | built |
-| Warm-up of band 0 at a raster start | not built (known issues) |
+| Warm-up of band 0 at a raster start: the cache takes the first band's buffer, the trace runs lines 0 to the lookahead in the blanking | built |
 | Bilinear filter per channel window with clamp and border modes | built |
 | Line buffer with deadline check, copy-above on a miss, stale-pair discard | built |
 | Slice encoder: YCoCg-R, MED, adaptive quantizer, predicted, midpoint and flat modes, VLC, rate control | built |
@@ -78,6 +78,8 @@ in the table below.
 | `make top-run-reconfig RECONFIGS=500` | The full 500 random reconfigurations (CI runs 100) |
 | `make model` | Murphi models of the texel cache (not in CI) |
 | `make perf` | Full-size run (not in CI) |
+| `make perf-model` | Fill model of the texel cache on the full-size scenario (`perf-model-organizations`, `perf-model-sizes` for other organizations; not in CI) |
+| `make test-prefetch-ref` | Prefetch engine against a reference written from the specification (not in CI, fails, known issues) |
 | `make synth` | ASAP7 synthesis and timing per unit and of the top (not in CI) |
 | `make syn-through` | Lists every unit output that a unit input reaches without a flop (not in CI) |
 | `make pnr` | Place and route of one unit through the OpenROAD flow (not in CI) |
@@ -108,14 +110,19 @@ the requirements.
 | Flip band with FLIP_LEAD + JOB_LEAD above and below the blanking, armed across the window after a rollover | interface specification, section 8.4 | every FLIP_STATUS and flip band as predicted | `make test-top` (`flip_window`), `make test-timing` |
 | Raster start after the enabling COMMIT | the next cycle (section 8.1) | exact, band 0 at +0 cycles from the predicted raster | `make test-top`, `make test-ctrl` |
 | Fixed-point warp model against the double-precision model, 7 images of 2.56 M components | 99.9% within 1 LSB, never over 2 | 100% at 0 LSB | `make test-model` |
-| Coordinate generator against exact rational arithmetic, 828,318 coordinates, interpolated homographies, every field at the end of its format | correctly rounded | all exact | `make test-coord` |
+| Coordinate generator against exact rational arithmetic, 883,548 coordinates, interpolated homographies, every field at the end of its format, midpoint ties at the widest W, tiny W | correctly rounded | all exact | `make test-coord` |
 | Coordinate generator throughput without backpressure, up to 2160 wide | 1 pair per clock | 1.0000 pairs per clock | `make test-coord` |
 | Prefetch trace, 16,428 segments of 16 pixels | every footprint inside its range | all inside | `make test-coord` |
 | Texel cache hits at every request-queue occupancy (DR-9) | 1 pair per clock | 1.000 clocks per pair | `make test-cache` |
 | Texel cache hits, red-to-blue separation 0, 4, 16 and 32 texels, 0 and 20 degrees | 1 request per pair | 1.000 clocks per pair each | `make test-cache` |
+| Texel cache, a raster start: the first band's buffer taken at the start, lines 0 to 3 probed in the blanking, 0 and 20 degrees | at most 1.15 clocks per pair from line 0 | 1.000 and 1.056 | `make test-cache` (`cache_pf_raster_start_*`) |
 | Texel cache, a frame start: lines 0 to 3 probed in a 62-line blanking, then 32 lines paced at 1,665 cycles, 0 and 20 degrees | at most 1.15 clocks per pair from line 0 | 1.019 and 1.054 | `make test-cache` (`cache_pf_frame_start_*`) |
 | Texel cache, 32 lines paced at 1,665 cycles from an empty cache, measured from line 12, 0 and 20 degrees | at most 1.15 clocks per pair | 1.277 (missed) and 1.082 | `make test-cache` (`cache_pf_perf_steady_*`) |
 | Texel cache, 2160-wide lines from an empty cache, latency 100 to 600, 0 and 20 degrees, with prefetch | at most 1.15 clocks per pair | 1.715 and 1.488 (missed) | `make test-cache` (`cache_pf_perf_rot*`) |
+| Top level at full-size clocks per pair (1,665 cycles per 1,080 pairs, scaled), latency 100 to 600, 10% backpressure, 15 to 20 degrees: cold raster start at 768 pixels, rollover and flips at 512 and 768 pixels | no missed line | 0 missed lines in each (`deadline_start`, `deadline_flip`, `deadline_flip_wide`) | `make test-top` |
+| Missed lines forced at 256x256: MISSED_LINES, status bits and interrupt timing, prompt copy-above chunks | interface specification, sections 3.4, 3.5, 7.2 and 9.1 | all as specified | `make test-top` (`miss_irq`) |
+| Prefetch engine against a reference from the specification, 8 cases, 2,047 lookahead and 60 flip lines, 1,157,181 probes | every probe and unpin as specified, in time | every tile set, flag and unpin equal; 2 of 8 cases late (704 segments after a flip's first line) | `make test-prefetch-ref` |
+| Fill model, specified cache organization, full-size scenario, 0 degrees and head path | architecture budget 211 to 250 fills per line with lookahead | 548 and 363 to 395 without prefetch, 830 and 582 to 615 with lookahead; fully associative 215 and 194 to 198 | `make perf-model` |
 | Lookahead probes per 2160-wide line, unrotated, 20 degrees with 16 texels of chromatic offset | a few hundred (architecture budget) | 207.7 mean (675 on a new tile row), 396.8 | `make test-prefetch` |
 | Slice encoder against the model encoder, every mode and coded qp, W 64 and 540, both rates | bit for bit | 0 differences in 39,996 groups | `make test-enc` |
 | Slice encoder loop and chunk completion | 1 pixel per 2 cycles per slice | held, chunk complete at most 22 cycles after the last pixel | `make test-enc` |
@@ -129,41 +136,54 @@ the requirements.
 | The same run, fills and prefetch probes per line, peak MSHRs, R beats per cycle per eye | reported | 280.2 and 280.9 fills, 141.1 and 141.6 probes, 64 of 64, 0.332 and 0.333 | `make perf PERF_STATS=1` |
 | The same run, flip warm-up from the new buffer's first pose | the flip band's first L + 1 lines in time | 9.5 lines, first pose 49,614 to 65,268 cycles after arming; the first 4 lines missed on all 4 flips (missed) | `make perf PERF_STATS=1` |
 | The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,926 and 3,998 cycles worst, over the 11 and 12 such lines that were coded | `make perf PERF_STATS=1` |
-| Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 28 killed, 2 waived as equivalent (M33, M36); one timing row redrawn where its line was rewritten | `make mutants` |
-| RTL line and branch coverage over every RTL test | 90% | 99.5% of lines (3,992 of 4,011), 98.9% of branches (3,346 of 3,382), all 8 cover points hit | `make coverage` |
+| Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | previous release: 28 killed, 2 waived as equivalent (M33, M36); this release: the timing and coordinate rows, whose lines moved or were rewritten, 6 of 6 killed (M39 drawn for M33) | `make mutants` |
+| RTL line and branch coverage over every RTL test, previous release's RTL | 90% | 99.5% of lines (3,992 of 4,011), 98.9% of branches (3,346 of 3,382), all 8 cover points hit; not finished on this release's RTL | `make coverage` |
 | MSHR file: no fill lost or duplicated, at 4 and 8 MSHRs | proved | proved by k-induction | `make formal` |
 | Rate buffer bounds of the one-port writer, at 8 words and at the real 256 words | proved | proved by k-induction | `make formal` |
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
 | EPOCH counts applied commits, one AXI burst per ARID | proved | proved, full size | `make formal` |
 | Every proof against its broken copies, 20 copies | each copy fails | all 20 fail | `make formal-broken` |
 | Murphi models of the cache, messages and tag-stage pipeline | no violation, drains | 181,628 and 593,801 states, pass | `make model` |
-| Slow-corner setup slack before placement, every unit of this release | at least 0 at 3.0 ns | worst 312.0 ps (`vgm_timing`), texel cache 506.0 ps (755,675 cells, 66,108 flops, 216 macros) | `make syn-<unit>` |
-| Slow-corner setup slack of the whole top, paths between units included | at least 0 at 3.0 ns | not finished when this release was made, no figure | `make syn-vgm_lsr_top` |
-| Coordinate generator per eye, flat | no larger than the rest of the eye | 521,196 cells and 53,067 flops, against 941,210 standard cells for the other units of an eye, 755,459 of them in the texel cache | `make syn-vgm_coord_gen`, `make syn-<unit>` |
+| Slow-corner setup slack before placement, every unit of this release | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`), texel cache 493.0 ps (722,829 cells, 66,108 flops, 216 macros, on 76a6f21, whose tag stage is this release's but whose window stage predates the raster-start change) | `make syn-<unit>` |
+| Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 3a9ea7f | at least 0 at 3.0 ns | 515.4 ps, 0 failing endpoints; 3,012,479 cells, 289,899 flops, 528 macros | `make syn-vgm_lsr_top` |
+| Coordinate generator per eye, flat | no larger than the rest of the eye | 398,126 cells and 44,332 flops, against 911,733 standard cells for the other units of an eye, 722,613 of them in the texel cache, and about 509,000 with the previous release's cache | `make syn-vgm_coord_gen`, `make syn-<unit>` |
 
 ## Known issues
 
-- Full-size operation misses most lines. The two-frame run (`make perf
-  PERF_STATS=1`) missed 3,019 and 2,974 of 4,320 lines at 1.703 and 1.701
-  clocks per pair, with all 64 MSHRs busy, and missed the first four lines of
-  every flip band. Two causes are known. A raster start is cold: nothing is
-  traced or probed in the blanking before band 0, because the trace starts only
-  with band 0's job and never traces the line the pixel path is on, and the
-  cache drops lookahead probes until its first pair gives it a buffer number
-  (doc/cache_protocol.rst, section 2.4). The architecture warms band 0 at every
-  rollover, and a raster start is one. Once the pixel path is behind, it never
-  idles again, because each missed line is cut at its deadline, so every MSHR
-  stays busy with demand fills (230 to 280 per line against 5 to 90 probe
-  fills) and the trace falls behind the pixel path. The design makes about 0.4
-  fills per pair where the architecture budgets about 0.21, and the cause is
-  not found. At a normal rollover, lines 0 to 2 of the next frame are traced
-  during the last band, but line 3 waits for band 0's job.
+- Full-size operation misses most lines. The last two-frame run (`make perf
+  PERF_STATS=1`, on the previous release's RTL) missed 3,019 and 2,974 of
+  4,320 lines at 1.703 and 1.701 clocks per pair, with all 64 MSHRs busy, and
+  missed the first four lines of every flip band. No two-frame run was made on
+  this release's RTL. With the raster-start warm-up, the first 64 lines (`make
+  perf PERF_STATS=1 PERF_LINES=64`, on the warm-up change before it was joined
+  to the coordinate generator's area change) missed 64 and 61 lines at 2.182
+  and 2.222 clocks per pair, where the previous RTL missed 64 and 64 at 2.483
+  and 2.590. The main cause is now known (doc/design_review.rst, DR-17): the
+  fill model (`make perf-model`) shows that the specified cache of 4,096 lines
+  in 4 ways itself needs 363 to 548 fills per line, 582 to 830 with
+  lookahead, from set conflicts, against 305 fills per line time for 64 MSHRs.
+  The design's first 32 lines fetched within 3.5% of the model. No
+  organization of 4,096 lines met the budget in the model. A skewed 4-way
+  cache of 8,192 lines did, which is an architecture change. Once the pixel
+  path is behind it never idles again, because each missed line is cut at its
+  deadline.
+- At a raster start the warm-up traces lines 0 to the lookahead before any
+  pose is stored, so the first trace uses the identity homography and probes
+  the wrong tiles at large rotations. Starting the warm-up over when a pose is
+  stored in the blanking, as the flip trace does, is not built. In the 64-line
+  run eye 0 missed line 0 although all its pairs had left the cache 394 cycles
+  before the deadline; the cause was not investigated.
+- At a normal rollover lines 0 to 2 of the next frame are traced during the
+  last band, but line 3 waits for band 0's job. When a commit changes the
+  pitch at a rollover, the cache probes the next frame's first lines under the
+  old buffer's number.
 - The texel cache from an empty state misses 1.15 clocks per pair: 1.277 at 0
   degrees for 32 paced lines measured from line 12, and 1.715 and 1.488 for
   full-width lines (`make test-cache`). Fifteen lines from empty need about
   4,050 fills, which 64 MSHRs at a 362-cycle mean hold cannot deliver at more
-  than one pair per 1.41 clocks. Started as a frame start, with lines 0 to 3
-  probed in the blanking, the same cache gives 1.019 and 1.054.
+  than one pair per 1.41 clocks. Started as a raster start or a frame start,
+  with lines 0 to 3 probed in the blanking, the same cache gives 1.000 to
+  1.056.
 - The commit-to-last-chunk figure of the full-size run covers only the 11 and
   12 late-pose bands whose first line was coded; the others were missed.
 - A flip's first traced line costs 1,843 to 3,899 probes at 20 degrees
@@ -171,28 +191,31 @@ the requirements.
   warm-up budget, because segment ranges cover about 1.7 times the tiles a
   rotated line touches. Eight-pixel segments raise the tile count instead
   (16% more at 20 degrees, `make test-coord`).
-- The texel cache synthesizes only with the area script: the speed-script run
-  was stopped after 57 minutes in ABC on the tag stage, and an area-script run
-  was killed for memory at 8 GB there when other runs shared the machine. The
-  run that finished took 64 minutes and 8.0 GB (doc/physical.rst, section
-  5.3). The cache has 755,675 cells where the previous release's had about
-  320,000. Those runs were made before the tag stage was restructured. A
-  generic Yosys count now gives the tag stage 299,560 cells, where it gave
-  480,626 before, and 171,552 of them are the line-state flops and the
-  selectors that read them. The cache has not been mapped to ASAP7 since.
-- The top-level timing run (`make syn-vgm_lsr_top`, OpenSTA over every unit
-  netlist) had not finished when this release was made, so it gives no
-  figure. Timed by hand with OpenSTA and a ports-only stand-in for the texel
-  cache, the paths between units other than the cache's met 3.0 ns by at least
-  523.2 ps (doc/physical.rst, section 5.2); no make target gives that figure.
-- The coordinate generator (521,196 cells, 53,067 flops, `make
-  syn-vgm_coord_gen`) is smaller than the rest of an eye only because the
-  texel cache grew. Against the previous release's cache, about 404,000 cells
-  for the other units of an eye, it would be larger. The largest remaining part
-  is the exact midpoint test, twelve 25 x 80 bit products, which about 60% of
-  coordinates need.
-- A flip armed in an eye's start cycle or the 16 cycles after it is given band
-  0 of the first frame, because the band schedule is not loaded yet.
+- `make test-prefetch-ref` fails 2 of its 8 cases (`prefetch_ref_flip`,
+  `prefetch_ref_reset`). A flip's first traced line holds the trace for about
+  6.5 line times, so lookahead segments behind it are probed after the pixel
+  path has reached their line (376 and 328 segments) or never traced, and the
+  engine offers no probe for 2.3 to 3.3 cycles per segment while it owes
+  probes (doc/design_review.rst, DR-18). The reference does not check the tag
+  stage's pin limit, MSHR reserve or probe slots, which are not visible at the
+  engine's ports.
+- The texel cache synthesizes only with the area script. Its tag stage was
+  restructured, which cut its generic Yosys count from 480,626 to 299,560
+  cells (doc/physical.rst, section 5.3), short of the aim of half. The ASAP7
+  count fell only from 755,675 to 722,829 cells, against about 320,000 in the
+  previous release. The twelve 39-bit line-state selectors over 256 sets
+  (119,340 generic cells) and the flops are fixed by the architecture; going
+  lower needs fewer line-state bits or read copies. The lookup slots' own
+  copies still use the full update function, and `vgm_cache_tag.sv` holds
+  about 650 lines of logic, above the guide of about 600.
+- The top-level timing figure (`make syn-vgm_lsr_top`, 515.4 ps) was timed
+  over the unit netlists of commit 3a9ea7f. The timing unit, the coordinate
+  generator and the texel cache changed since and were synthesized again on
+  their own, and each meets 3.0 ns, but the top was not timed again (1 hour 16
+  minutes of OpenSTA at more than 11 GB).
+- A flip armed in the very cycle of an eye's start is still given band 0. The
+  enabling COMMIT is taken from the previous cycle's register write, so this
+  is argued not to happen, but it is not proved; the timing checker flags it.
 - The flip band past a rollover is searched among that frame's bands 0 to 6
   only, so FLIP_LEAD is limited as the interface specification, section 8.4,
   states. The timing checker flags an arming outside that range.
@@ -209,10 +232,14 @@ the requirements.
   (interface specification, section 7.5).
 - Frame tags have two bits, so the line buffer recognizes a stale pair only up
   to two frames old.
-- The pose, packer, timing and prefetch-engine unit tests compare against
-  models written by the designer of the unit, so they are not independent. The
-  top-level predictor, written from the specification alone, covers the same
-  rules except the prefetch engine's, which no top-level figure checks yet.
+- The pose, packer and timing unit tests compare against models written by the
+  designer of the unit, so they are not independent. The top-level predictor,
+  written from the specification alone, covers the same rules, and the
+  prefetch engine now has its own reference (`make test-prefetch-ref`).
+- The top-level deadline tests at 512 pixels pass without any band-0 warm-up,
+  because the job lead and the request queue do not shrink with the width, and
+  neither flip test reproduces the full-size flip-band misses. Their head path
+  is rotation only, without late poses.
 - The cache's flip-probe case now allows one fill for a tile whose probe the
   tag stage dropped for lack of a legal way, since probes share demand cycles.
   It checks less than before.
@@ -222,12 +249,11 @@ the requirements.
   channel and two-beat fills, which the message model covers.
 - In the codec test set, `grain_scene` is impulse noise (lavfi's geq wraps
   instead of clipping, 14.7 to 21.5 dB) and the grain and noise items carry no
-  chroma noise. The set was kept as fixed. Rate control never codes a group at
-  qp 11 on the set and qp 12 rarely.
-- Two of the 30 mutants are waived as equivalent: each widens a part-select
-  that the assignment truncates back to the same bits. M36 was proved
-  equivalent with Yosys's equivalence passes. M33 is argued from the
-  declarations only, because slang rejects its out-of-range select.
+  chroma noise. The set was kept as fixed.
+- One of the 30 mutants is waived as equivalent (M36): it widens a
+  part-select that the assignment truncates back to the same bits, which
+  Yosys's equivalence passes proved. M33 left the table when its line was
+  rewritten, and M39 was drawn for the coordinate generator in its place.
 - The MSHR proof runs at 4 and 8 MSHRs, not at 64. The EPOCH proof relies on
   invariants that name register-block internals, so those invariants are not
   run against the broken copies. The MSHR properties of distinct free-list
@@ -236,14 +262,21 @@ the requirements.
   `dv/common/tb_common.h`. The trace segment, mesh beat and mesh vertex layouts
   are still set at named offsets in the coordinate and mesh testbenches, and the
   case readers are still repeated across the unit testbenches.
+- The radix-4 Booth rows and carry-save reduction of the coordinate
+  generator are written out in three modules (the divide, the multiplier and
+  the midpoint test); one shared module would serve all three. The tag stage's
+  state checker models the writes with the same sequential function that the
+  lookup slots use, so it checks the per-set flops against that function but
+  not the function itself.
 - `make coord-trace-seg8`, the 8-pixel trace variant outside `make test`, fails
-  one check (`trace last segment`). It failed the same way before this
-  release's testbench changes; the cause is not investigated.
-- Coverage leaves 55 points not hit. Ten of them have no known cause:
-  look-behind tag wrap and a state default in the prefetch trace, a chunk whose
-  first field is its last in the bit packer, the qp clamp at QP_MAX in rate
-  control, and the register block's word reset.
+  one check (`trace last segment`). The cause is not investigated.
+- `make coverage` was started on this release's RTL and had not finished
+  when the release was made, so the coverage row gives the previous release's
+  figures. Of the 55 points that run left unhit, the bit packer's one-field
+  chunk, the rate control's qp clamp at QP_MAX and the register block's word
+  reset are now excluded as unreachable, with their reasons in
+  `dv/coverage/vgm_coverage_exclusions.txt`. The look-behind tag wrap and a
+  state default in the prefetch trace still have no known cause.
 - Verilator 5.052 does not count an `if` arm that ends in a `return` inside a
-  function, so the branch coverage figure is a lower bound.
-- A performance build of the texel cache prints a report line per output line
-  and per trace line.
+  function, or the lines of a function evaluated only at elaboration, so the
+  coverage figures are a lower bound.
