@@ -88,8 +88,10 @@ make target and case, top-level tests by their ``make top-run-<test>`` name.
        flip-prefetched lines are pinned for the flip band, flip_lead of two
        band times.
      - ``make test-prefetch`` (cases ``flip``, ``flip_drop``, ``unpin``),
-       ``make test-cache`` cases ``cache_flip_probe`` and ``cache_pin_limit``.
-       The full-size flip run was not made.
+       ``make test-cache`` cases ``cache_flip_probe`` and ``cache_pin_limit``,
+       ``top-run-deadline_flip`` and ``top-run-deadline_flip_wide`` (no
+       flip-band line missed at 512 and 768 pixels). The full-size run of the
+       previous release missed the first four lines of every flip band.
    * - DR-7
      - high
      - One buffer-slot bit cannot tell three live buffers apart, so a second
