@@ -310,10 +310,8 @@ load. A design without a finished run has no figures. The timing unit, the
 coordinate generator, the mesh fetcher and the texel cache changed after that
 commit and were synthesized again by their own targets, so their rows give the
 later commit, whose RTL is the release's. The texel cache is mapped with the
-area script (section 5.3). Its row gives commit 76a6f21, which holds this
-release's tag stage but the window stage from before the raster-start change;
-a run on the release's RTL had not finished when the release was made. The
-run on 3a9ea7f gave 755,675 cells and 506.0 ps.
+area script (section 5.3). The run on 3a9ea7f, before the tag stage was
+restructured, gave 755,675 cells and 506.0 ps.
 
 ===================  ==============================  ========  ============  =======  ======  ==========
 Design               Make target                     Commit    Cells         Flops    Macros  Slack (ps)
@@ -323,7 +321,7 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_axi_rd``       ``make syn-vgm_axi_rd``         fa6744d   2,208         321      0       677.4
 ``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     a81ec73   4,913         721      8       1,070.4
 ``vgm_coord_gen``    ``make syn-vgm_coord_gen``      a81ec73   398,126       44,332   0       879.4
-``vgm_texel_cache``  ``make syn-vgm_texel_cache``    76a6f21   722,829       66,108   216     493.0
+``vgm_texel_cache``  ``make syn-vgm_texel_cache``    20c26a2   724,606       66,161   216     495.5
 ``vgm_filter``       ``make syn-vgm_filter``         fa6744d   58,253        1,757    0       1,450.5
 ``vgm_line_buffer``  ``make syn-vgm_line_buffer``    fa6744d   7,017         1,149    24      693.3
 ``vgm_slice_enc``    ``make syn-vgm_slice_enc``      fa6744d   24,485        3,079    4       1,076.0

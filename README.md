@@ -144,9 +144,9 @@ the requirements.
 | EPOCH counts applied commits, one AXI burst per ARID | proved | proved, full size | `make formal` |
 | Every proof against its broken copies, 20 copies | each copy fails | all 20 fail | `make formal-broken` |
 | Murphi models of the cache, messages and tag-stage pipeline | no violation, drains | 181,628 and 593,801 states, pass | `make model` |
-| Slow-corner setup slack before placement, every unit of this release | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`), texel cache 493.0 ps (722,829 cells, 66,108 flops, 216 macros, on 76a6f21, whose tag stage is this release's but whose window stage predates the raster-start change) | `make syn-<unit>` |
+| Slow-corner setup slack before placement, every unit of this release | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`), texel cache 495.5 ps (724,606 cells, 66,161 flops, 216 macros) | `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 3a9ea7f | at least 0 at 3.0 ns | 515.4 ps, 0 failing endpoints; 3,012,479 cells, 289,899 flops, 528 macros | `make syn-vgm_lsr_top` |
-| Coordinate generator per eye, flat | no larger than the rest of the eye | 398,126 cells and 44,332 flops, against 911,733 standard cells for the other units of an eye, 722,613 of them in the texel cache, and about 509,000 with the previous release's cache | `make syn-vgm_coord_gen`, `make syn-<unit>` |
+| Coordinate generator per eye, flat | no larger than the rest of the eye | 398,126 cells and 44,332 flops, against 913,510 standard cells for the other units of an eye, 724,390 of them in the texel cache, and about 509,000 with the previous release's cache | `make syn-vgm_coord_gen`, `make syn-<unit>` |
 
 ## Known issues
 
@@ -202,7 +202,7 @@ the requirements.
 - The texel cache synthesizes only with the area script. Its tag stage was
   restructured, which cut its generic Yosys count from 480,626 to 299,560
   cells (doc/physical.rst, section 5.3), short of the aim of half. The ASAP7
-  count fell only from 755,675 to 722,829 cells, against about 320,000 in the
+  count fell only from 755,675 to 724,606 cells, against about 320,000 in the
   previous release. The twelve 39-bit line-state selectors over 256 sets
   (119,340 generic cells) and the flops are fixed by the architecture; going
   lower needs fewer line-state bits or read copies. The lookup slots' own
