@@ -15,6 +15,7 @@ rtl/pose/vgm_pose_table.sv
 rtl/pose/vgm_pose.sv
 rtl/mesh/vgm_mesh_fetch.sv
 rtl/coord/vgm_coord_delay.sv
+rtl/coord/vgm_coord_csa.sv
 rtl/coord/vgm_coord_mul.sv
 rtl/coord/vgm_coord_recip_table.sv
 rtl/coord/vgm_coord_recip.sv

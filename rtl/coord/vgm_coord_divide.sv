@@ -207,27 +207,6 @@ module vgm_coord_divide
   localparam int unsigned EST_ROWS = EST_DIGITS + 2;
   localparam int unsigned KEEP_W = EST_W - EST_DROP;
 
-  function automatic int unsigned est_rows_at(input int unsigned level);
-    int unsigned count;
-    count = EST_ROWS;
-    for (int unsigned l = 0; l < level; l++) begin
-      count = 2 * (count / 3) + count % 3;
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned est_levels();
-    int unsigned count;
-    int unsigned levels;
-    count  = EST_ROWS;
-    levels = 0;
-    while (count > 2) begin
-      count  = 2 * (count / 3) + count % 3;
-      levels = levels + 1;
-    end
-    return levels;
-  endfunction
-
   function automatic logic [EST_W-1:0] sign_constant();
     logic [EST_W-1:0] total;
     total = '0;
@@ -237,35 +216,29 @@ module vgm_coord_divide
     return total;
   endfunction
 
-  localparam int unsigned EST_LEVELS = est_levels();
   localparam logic [EST_W-1:0] EST_CONST = sign_constant();
 
-  logic        [   RECIP_W+1:0] recip_digits;
-  logic        [EST_DIGITS-1:0] digit_one;
-  logic        [EST_DIGITS-1:0] digit_two;
-  logic        [EST_DIGITS-1:0] digit_neg;
-  logic signed [     EST_W-1:0] est_u;
-  logic signed [     EST_W-1:0] est_v;
-  numer_t                       numer_u_e;
-  numer_t                       numer_v_e;
-  logic        [    WMAG_W-1:0] w_e;
+  logic         [   RECIP_W+1:0] recip_digits;
+  booth_digit_t [EST_DIGITS-1:0] digits;
+  logic signed  [     EST_W-1:0] est_u;
+  logic signed  [     EST_W-1:0] est_v;
+  numer_t                        numer_u_e;
+  numer_t                        numer_v_e;
+  logic         [    WMAG_W-1:0] w_e;
 
   assign recip_digits = {2'b0, recip};
 
   always_comb begin
     for (int d = 0; d < EST_DIGITS; d++) begin
-      logic [2:0] window;
-      window       = (d == 0) ? {recip_digits[1:0], 1'b0} : recip_digits[2*d+1-:3];
-      digit_one[d] = window[1] ^ window[0];
-      digit_two[d] = (window[2] & !window[1] & !window[0]) | (!window[2] & window[1] & window[0]);
-      digit_neg[d] = window[2];
+      digits[d] = booth_digit((d == 0) ? {recip_digits[1:0], 1'b0} : recip_digits[2*d+1-:3]);
     end
   end
 
   for (genvar q = 0; q < 2; q++) begin : g_est
     logic signed [TOP_W-1:0] top;
-    logic [EST_ROWS-1:0][EST_W-1:0] rows;
-    logic [EST_ROWS-1:0][EST_W-1:0] level_rows[EST_LEVELS+1];
+    logic [EST_ROWS-1:0][KEEP_W-1:0] rows;
+    logic [KEEP_W-1:0] tree_sum;
+    logic [KEEP_W-1:0] tree_carry;
     logic [KEEP_W-1:0] sum_q;
     logic [KEEP_W-1:0] carry_q;
     logic [KEEP_W-1:0] est_high_q;
@@ -276,54 +249,34 @@ module vgm_coord_divide
       logic [ROW_W-1:0] single;
       logic [ROW_W-1:0] double;
       logic [ROW_W-1:0] pattern;
-      single = ROW_W'(top);
-      double = single << 1;
-      rows   = '0;
+      logic [EST_W-1:0] negatives;
+      single    = ROW_W'(top);
+      double    = single << 1;
+      negatives = '0;
       for (int d = 0; d < EST_DIGITS; d++) begin
-        pattern = ((digit_two[d] ? double : single) & {ROW_W{digit_one[d] | digit_two[d]}}) ^
-                  {ROW_W{digit_neg[d]}};
+        pattern = ((digits[d].two ? double : single) & {ROW_W{digits[d].one | digits[d].two}}) ^
+                  {ROW_W{digits[d].negative}};
         pattern[ROW_W-1] = !pattern[ROW_W-1];
-        rows[d] = EST_W'(pattern) << (2 * d);
-        rows[EST_DIGITS][2*d] = digit_neg[d];
+        rows[d] = KEEP_W'((EST_W'(pattern) << (2 * d)) >> EST_DROP);
+        negatives[2*d] = digits[d].negative;
       end
-      rows[EST_DIGITS+1] = EST_CONST;
-      for (int r = 0; r < EST_ROWS; r++) begin
-        rows[r][EST_DROP-1:0] = '0;
-      end
+      rows[EST_DIGITS]   = KEEP_W'(negatives >> EST_DROP);
+      rows[EST_DIGITS+1] = KEEP_W'(EST_CONST >> EST_DROP);
     end
 
-    assign level_rows[0] = rows;
-
-    for (genvar l = 0; l < EST_LEVELS; l++) begin : g_level
-      localparam int unsigned IN = est_rows_at(l);
-      localparam int unsigned GROUPS = IN / 3;
-      localparam int unsigned OUT = est_rows_at(l + 1);
-
-      for (genvar g = 0; g < GROUPS; g++) begin : g_group
-        logic [EST_W-1:0] a;
-        logic [EST_W-1:0] b;
-        logic [EST_W-1:0] c;
-
-        assign a = level_rows[l][3*g];
-        assign b = level_rows[l][3*g+1];
-        assign c = level_rows[l][3*g+2];
-        assign level_rows[l+1][2*g] = a ^ b ^ c;
-        assign level_rows[l+1][2*g+1] = ((a & b) | ((a ^ b) & c)) << 1;
-      end
-
-      for (genvar r = 0; r < IN - 3 * GROUPS; r++) begin : g_pass
-        assign level_rows[l+1][2*GROUPS+r] = level_rows[l][3*GROUPS+r];
-      end
-
-      for (genvar r = OUT; r < EST_ROWS; r++) begin : g_unused
-        assign level_rows[l+1][r] = '0;
-      end
-    end
+    vgm_coord_csa #(
+      .ROWS (EST_ROWS),
+      .WIDTH(KEEP_W)
+    ) u_csa (
+      .csa_rows (rows),
+      .csa_sum  (tree_sum),
+      .csa_carry(tree_carry)
+    );
 
     always_ff @(posedge clk) begin
       if (div_en) begin
-        sum_q      <= level_rows[EST_LEVELS][0][EST_W-1:EST_DROP];
-        carry_q    <= level_rows[EST_LEVELS][1][EST_W-1:EST_DROP];
+        sum_q      <= tree_sum;
+        carry_q    <= tree_carry;
         est_high_q <= sum_q + carry_q;
       end
     end

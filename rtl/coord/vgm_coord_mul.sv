@@ -1,7 +1,9 @@
 // =============================================================================
 // vgm_coord_mul.sv : pipelined signed multiplier, three stages
 // =============================================================================
-module vgm_coord_mul #(
+module vgm_coord_mul
+  import vgm_coord_pkg::*;
+#(
   parameter int unsigned A_W     = 32,
   parameter int unsigned B_W     = 38,
   parameter int unsigned P_W     = 70,
@@ -24,27 +26,6 @@ module vgm_coord_mul #(
   localparam int unsigned ROWS = DIGITS + 2;
   localparam int unsigned HIGH_W = P_W - CHUNK_W;
 
-  function automatic int unsigned rows_at(input int unsigned level);
-    int unsigned count;
-    count = ROWS;
-    for (int unsigned l = 0; l < level; l++) begin
-      count = 2 * (count / 3) + count % 3;
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned tree_levels();
-    int unsigned count;
-    int unsigned levels;
-    count  = ROWS;
-    levels = 0;
-    while (count > 2) begin
-      count  = 2 * (count / 3) + count % 3;
-      levels = levels + 1;
-    end
-    return levels;
-  endfunction
-
   function automatic logic [P_W-1:0] booth_constant();
     logic [P_W-1:0] total;
     total = '0;
@@ -56,7 +37,6 @@ module vgm_coord_mul #(
     return total;
   endfunction
 
-  localparam int unsigned LEVELS = tree_levels();
   localparam logic [P_W-1:0] SIGN_CONST = booth_constant();
 
   // ---------------------------------------------------------------------------
@@ -64,28 +44,24 @@ module vgm_coord_mul #(
   // ---------------------------------------------------------------------------
   logic [2*DIGITS:0]          b_ext;
   logic [  ROWS-1:0][P_W-1:0] rows;
-  logic [  ROWS-1:0][P_W-1:0] level_rows[LEVELS+1];
 
   assign b_ext = {(2 * DIGITS)'(mul_b), 1'b0};
 
   always_comb begin
-    logic [ROW_W-1:0] single;
-    logic [ROW_W-1:0] double;
-    logic [ROW_W-1:0] pattern;
-    logic [      2:0] window;
-    logic             one;
-    logic             two;
+    logic         [ROW_W-1:0] single;
+    logic         [ROW_W-1:0] double;
+    logic         [ROW_W-1:0] pattern;
+    booth_digit_t             digit;
     single = ROW_W'(mul_a);
     double = single << 1;
     rows   = '0;
     for (int d = 0; d < DIGITS; d++) begin
-      window = b_ext[2*d+:3];
-      one = window[1] ^ window[0];
-      two = (window[2] & !window[1] & !window[0]) | (!window[2] & window[1] & window[0]);
-      pattern = ((two ? double : single) & {ROW_W{one | two}}) ^ {ROW_W{window[2]}};
+      digit = booth_digit(b_ext[2*d+:3]);
+      pattern = ((digit.two ? double : single) & {ROW_W{digit.one | digit.two}}) ^
+                {ROW_W{digit.negative}};
       pattern[ROW_W-1] = !pattern[ROW_W-1];
       rows[d] = P_W'(pattern) << (2 * d);
-      rows[DIGITS][2*d] = window[2];
+      rows[DIGITS][2*d] = digit.negative;
     end
     rows[DIGITS+1] = SIGN_CONST;
   end
@@ -93,41 +69,24 @@ module vgm_coord_mul #(
   // ---------------------------------------------------------------------------
   // Carry-save reduction
   // ---------------------------------------------------------------------------
-  assign level_rows[0] = rows;
-
-  for (genvar l = 0; l < LEVELS; l++) begin : g_level
-    localparam int unsigned IN = rows_at(l);
-    localparam int unsigned GROUPS = IN / 3;
-    localparam int unsigned OUT = rows_at(l + 1);
-
-    for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      logic [P_W-1:0] a;
-      logic [P_W-1:0] b;
-      logic [P_W-1:0] c;
-
-      assign a = level_rows[l][3*g];
-      assign b = level_rows[l][3*g+1];
-      assign c = level_rows[l][3*g+2];
-      assign level_rows[l+1][2*g] = a ^ b ^ c;
-      assign level_rows[l+1][2*g+1] = ((a & b) | ((a ^ b) & c)) << 1;
-    end
-
-    for (genvar r = 0; r < IN - 3 * GROUPS; r++) begin : g_pass
-      assign level_rows[l+1][2*GROUPS+r] = level_rows[l][3*GROUPS+r];
-    end
-
-    for (genvar r = OUT; r < ROWS; r++) begin : g_unused
-      assign level_rows[l+1][r] = '0;
-    end
-  end
-
+  logic [P_W-1:0] tree_sum;
+  logic [P_W-1:0] tree_carry;
   logic [P_W-1:0] sum_q;
   logic [P_W-1:0] carry_q;
 
+  vgm_coord_csa #(
+    .ROWS (ROWS),
+    .WIDTH(P_W)
+  ) u_csa (
+    .csa_rows (rows),
+    .csa_sum  (tree_sum),
+    .csa_carry(tree_carry)
+  );
+
   always_ff @(posedge clk) begin
     if (mul_en) begin
-      sum_q   <= level_rows[LEVELS][0];
-      carry_q <= level_rows[LEVELS][1];
+      sum_q   <= tree_sum;
+      carry_q <= tree_carry;
     end
   end
 

@@ -131,6 +131,46 @@ package vgm_coord_pkg;
   } div_ctx_t;
 
   // ---------------------------------------------------------------------------
+  // Radix-4 Booth digits and carry-save row counts
+  // ---------------------------------------------------------------------------
+  // The digit of window {b[2i+1], b[2i], b[2i-1]} is -2 b[2i+1] + b[2i] + b[2i-1].
+  typedef struct packed {
+    logic one;       // magnitude 1
+    logic two;       // magnitude 2
+    logic negative;
+  } booth_digit_t;
+
+  function automatic booth_digit_t booth_digit(input logic [2:0] window);
+    booth_digit_t digit;
+    digit.one      = window[1] ^ window[0];
+    digit.two      = (window[2] & !window[1] & !window[0]) | (!window[2] & window[1] & window[0]);
+    digit.negative = window[2];
+    return digit;
+  endfunction
+
+  // Rows left after `level` 3:2 levels, and the levels that leave two
+  function automatic int unsigned csa_rows_at(input int unsigned rows, input int unsigned level);
+    int unsigned count;
+    count = rows;
+    for (int unsigned l = 0; l < level; l++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned csa_levels(input int unsigned rows);
+    int unsigned count;
+    int unsigned levels;
+    count  = rows;
+    levels = 0;
+    while (count > 2) begin
+      count  = 2 * (count / 3) + count % 3;
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Transform step decode, step = 3 * channel + homography row
   // ---------------------------------------------------------------------------
   function automatic logic [1:0] qty_chan(input logic [QTY_W-1:0] step);

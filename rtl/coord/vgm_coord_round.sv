@@ -44,43 +44,16 @@ module vgm_coord_round
     logic signed [COORD_W-1:0] k;
   } cand_t;
 
-  // Rows left by each 3:2 level, from ROWS down to two
-  function automatic int unsigned rows_at(input int unsigned level);
-    int unsigned count;
-    count = ROWS;
-    for (int unsigned l = 0; l < level; l++) begin
-      count = 2 * (count / 3) + count % 3;
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned tree_levels();
-    int unsigned count;
-    int unsigned levels;
-    count  = ROWS;
-    levels = 0;
-    while (count > 2) begin
-      count  = 2 * (count / 3) + count % 3;
-      levels = levels + 1;
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned LEVELS = tree_levels();
-
   // Booth digit d = -2 b2 + b1 + b0 times W, modulo 2^TEST_W before the +1
   // that completes a negation
-  function automatic logic [TEST_W-1:0] booth_row(input logic [2:0] window,
+  function automatic logic [TEST_W-1:0] booth_row(input booth_digit_t digit,
                                                   input logic [WMAG_W-1:0] w);
-    logic              one;
-    logic              two;
     logic [TEST_W-1:0] single;
     logic [TEST_W-1:0] double;
-    one    = window[1] ^ window[0];
-    two    = (window[2] & !window[1] & !window[0]) | (!window[2] & window[1] & window[0]);
     single = TEST_W'(w);
     double = TEST_W'(w) << 1;
-    return ((two ? double : single) & {TEST_W{one | two}}) ^ {TEST_W{window[2]}};
+    return ((digit.two ? double : single) & {TEST_W{digit.one | digit.two}}) ^
+           {TEST_W{digit.negative}};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -107,17 +80,16 @@ module vgm_coord_round
   // ---------------------------------------------------------------------------
   logic [MULT_W:0]             multiplier;
   logic [ROWS-1:0][TEST_W-1:0] rows;
-  logic [ROWS-1:0][TEST_W-1:0] level_rows [LEVELS+1];
 
   assign multiplier = {~cand_k_q.k[COORD_W-1], ~cand_k_q.k, 1'b1};
 
   always_comb begin
     rows = '0;
     for (int d = 0; d < DIGITS; d++) begin
-      logic [2:0] window;
-      window = (d == 0) ? {multiplier[1:0], 1'b0} : multiplier[2*d+1-:3];
-      rows[d] = booth_row(window, round_w) << (2 * d);
-      rows[DIGITS][2*d] = window[2];
+      booth_digit_t digit;
+      digit = booth_digit((d == 0) ? {multiplier[1:0], 1'b0} : multiplier[2*d+1-:3]);
+      rows[d] = booth_row(digit, round_w) << (2 * d);
+      rows[DIGITS][2*d] = digit.negative;
     end
     rows[DIGITS+1] = {low_k_q, U_SHIFT'(0)};
   end
@@ -125,33 +97,17 @@ module vgm_coord_round
   // ---------------------------------------------------------------------------
   // Carry-save reduction
   // ---------------------------------------------------------------------------
-  assign level_rows[0] = rows;
+  logic [TEST_W-1:0] tree_sum;
+  logic [TEST_W-1:0] tree_carry;
 
-  for (genvar l = 0; l < LEVELS; l++) begin : g_level
-    localparam int unsigned IN = rows_at(l);
-    localparam int unsigned GROUPS = IN / 3;
-    localparam int unsigned OUT = rows_at(l + 1);
-
-    for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      logic [TEST_W-1:0] a;
-      logic [TEST_W-1:0] b;
-      logic [TEST_W-1:0] c;
-
-      assign a = level_rows[l][3*g];
-      assign b = level_rows[l][3*g+1];
-      assign c = level_rows[l][3*g+2];
-      assign level_rows[l+1][2*g] = a ^ b ^ c;
-      assign level_rows[l+1][2*g+1] = ((a & b) | ((a ^ b) & c)) << 1;
-    end
-
-    for (genvar r = 0; r < IN - 3 * GROUPS; r++) begin : g_pass
-      assign level_rows[l+1][2*GROUPS+r] = level_rows[l][3*GROUPS+r];
-    end
-
-    for (genvar r = OUT; r < ROWS; r++) begin : g_unused
-      assign level_rows[l+1][r] = '0;
-    end
-  end
+  vgm_coord_csa #(
+    .ROWS (ROWS),
+    .WIDTH(TEST_W)
+  ) u_csa (
+    .csa_rows (rows),
+    .csa_sum  (tree_sum),
+    .csa_carry(tree_carry)
+  );
 
   logic  [TEST_W-1:0] sum_c_q;
   logic  [TEST_W-1:0] carry_c_q;
@@ -159,8 +115,8 @@ module vgm_coord_round
 
   always_ff @(posedge clk) begin
     if (round_en) begin
-      sum_c_q   <= level_rows[LEVELS][0];
-      carry_c_q <= level_rows[LEVELS][1];
+      sum_c_q   <= tree_sum;
+      carry_c_q <= tree_carry;
       cand_c_q  <= cand_k_q;
     end
   end
