@@ -117,9 +117,12 @@ While the logic is in reset, every valid and ready output is low:
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``,
 ``s_axil_rvalid``, ``m_axi_arvalid``, ``m_axi_rready``, ``pose_ready`` and both
 ``tvalid``. No transfer is accepted or presented on any port and ``irq`` is low.
-A reset discards all traffic in flight. The memory system must not return R
-beats for requests issued before the reset, so the environment resets the
-interconnect together with the block.
+A reset discards all traffic in flight. A reset of the block resets the
+interconnect's read path with it, as ARESETn does, so no R beat of a read issued
+before the reset returns after it. The read IDs of section 6.3 are reused from
+the first fill after the reset, and a beat of an earlier read would otherwise
+be taken for the new fill. Each texel cache clears its tags before its first
+lookup after the reset (section 6.5).
 
 Every register returns to its reset value, and so do the pending bank and both
 active banks (section 8.5), so the shadow, pending and active copies of every
@@ -210,7 +213,7 @@ Offset   Name                Access  Reset         Class        Fields
 0x30     MESH_PITCH          RW      0x00000460    Shadowed     15:5 row pitch in bytes (1120)
 0x34     LIVE_CTRL           RW      0x00000000    Live frame   0 BPP10, 1 REFRESH72
 0x38     BORDER_COLOR        RW      0x00000000    Live frame   29:0 RGB, R in 9:0
-0x3C     FLIP_LEAD           RW      0x0000D020    Shadowed     23:0 cycles (53280)
+0x3C     FLIP_LEAD           RW      0x00000000    Shadowed     23:0 cycles, 0 the next band boundary
 0x40     LOOKAHEAD           RW      0x00000003    Shadowed     3:0 lines
 0x44     FLIP_STATUS         RO      0x00000000    Status       7:0 flip band, 8 FLIP_PENDING
 0x48     MISSED_LINES        WC      0x00000000    Status       Lines that missed their slot
@@ -525,15 +528,19 @@ lines (section 8.3).
 6.3 IDs and Responses
 ---------------------
 
-The ID assignment is listed below. Each ID has at most one burst outstanding,
-and R beats of different IDs may arrive interleaved and in any order.
+Each eye has 64 read IDs for its texel fills. A fill takes a free read ID when
+its address is issued and frees it with the last beat of its burst, so an eye
+has at most 64 fills outstanding. The ID assignment is listed in the following
+table. Each ID has at most one burst
+outstanding, and R beats of different IDs may arrive interleaved and in any
+order.
 
-===========================  ====================================
+===========================  ========================================
 ARID                         Requester
-===========================  ====================================
-{0, eye, mshr[5:0]}          Texel fill of MSHR mshr of the eye
+===========================  ========================================
+{0, eye, id[5:0]}            Texel fill under read ID id of the eye
 {1, eye, 2'b00, slot[3:0]}   Mesh burst of the eye's fetch slot
-===========================  ====================================
+===========================  ========================================
 
 A fill response with SLVERR or DECERR on either beat counts one FILL_ERRORS
 and sets the eye's fill-error interrupt bit, whether the fill was made for a
@@ -564,7 +571,7 @@ channel lies outside the buffer. The engine keeps the ranges of the previous
 trace line per segment and channel, in two separate stores: one for the
 lookahead trace of the current buffer and one for the flip trace of an armed
 next buffer. A probe looks up one tile, and a probe that misses allocates a
-line and issues its fill like a demand miss, while a reserve of MSHRs stays
+line and issues its fill like a demand miss, while a reserve of read IDs stays
 free for demand misses.
 
 For segment s of a line, the previous range of channel k is the range of
@@ -628,6 +635,22 @@ A flip replaced while it is armed moves the watch to the new flip band. A flip
 band whose lines never reach the data stage keeps its pins until the next flip
 band issues, and a demand miss that finds no other legal way still evicts a
 pinned line.
+
+6.5 Buffer Numbers
+------------------
+
+Each eye's cache tells the buffers in use apart by a 2-bit buffer number in
+every tag, and a lookup hits only a line with its own buffer's number. The
+buffers in use are the one still read by queued pixel pairs of an older band,
+the current one and an armed next one. A number is given to a newly armed
+buffer only after the last pixel pair that used it has left the cache, and the
+cache then clears every line that carries it (the scrub), one set of each bank
+per cycle in which that bank's tags are not written. Every lookup under a
+number being scrubbed waits until the scrub is done, whether it comes from a
+pixel pair, a lookahead probe or a flip probe. A pixel therefore never reads a
+tile of a withdrawn buffer, and the scrub is visible only as latency at the
+cache input. A reset starts the same scrub over every line, and the first
+lookups after the reset wait for it.
 
 7. Panel Stream
 ===============
@@ -800,6 +823,28 @@ eye would take at a rollover in the arming cycle.
 FLIP_LEAD must be at most the frame time minus 17 cycles, and a flip band that
 falls past a rollover must be one of bands 0 to 6 of that frame. The timing
 checker flags an arming outside this range.
+
+FLIP_LEAD resets to zero, so a flip is taken at the next band boundary. The
+first lines of the flip band then read a cold buffer and can miss their
+deadlines. To take a flip without a missed line, software programs a lead in
+which the flip prefetch (section 6.4) warms those lines from the fill rate that
+the current buffer leaves spare. At full size and rotations of up to 20 degrees
+between poses that lead is three band times, a FLIP_LEAD of 79,920 cycles,
+provided that the pose source sends the flip band's first pose within one line
+time of the flip band being fixed. A later pose shortens the warm-up by its
+delay.
+
+Software flips an eye in the following order:
+
+1. After the renderer's fence on the new buffer, it writes BUF_BASE_LO and then
+   BUF_BASE_HI, which arms the flip.
+2. It reads FLIP_STATUS for the flip band.
+3. Within one line time (H_TOTAL cycles) of that read, it sends a pose for the
+   flip band computed for the new buffer. The flip trace starts with this pose
+   (section 5.7).
+4. It refines the pose on later bands with newer poses as usual. A newer pose
+   for the flip band or a later band, accepted before the flip band issues,
+   restarts the flip trace with that pose.
 
 A flip armed in the cycles after an eye's start follows the same rule, with the
 first frame's bands timed from the start cycle (section 8.1). No flip can be
@@ -1331,4 +1376,6 @@ Two misses on one tile                         One fill, both requests served fr
 Two channels of one pair on one tile           One fill, both channels served from it
 Prefetch probe and pixel miss on one tile      One fill
 Fill move and read of one channel array        Data-stage read first, that channel's move waits
+Lookup under a buffer number being scrubbed    Lookup waits until the scrub is done
+Reset with fills outstanding                   No R beat of a read issued before the reset returns
 =============================================  ===================================================

@@ -111,7 +111,7 @@
 #define VGM_MESH_PITCH_RESET            0x00000460u
 #define VGM_LIVE_CTRL_RESET             0x00000000u
 #define VGM_BORDER_COLOR_RESET          0x00000000u
-#define VGM_FLIP_LEAD_RESET             0x0000D020u
+#define VGM_FLIP_LEAD_RESET             0x00000000u
 #define VGM_LOOKAHEAD_RESET             0x00000003u
 #define VGM_FLIP_STATUS_RESET           0x00000000u
 #define VGM_MISSED_LINES_RESET          0x00000000u
