@@ -3,9 +3,7 @@
 // =============================================================================
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <deque>
-#include <fstream>
 #include <memory>
 #include <sstream>
 #include <string>
@@ -16,12 +14,6 @@
 #include "verilated.h"
 
 namespace {
-
-// Structures of the shared package, most significant field first
-constexpr int kFillReqWidth = 34 + 6;
-constexpr int kFillBeatWidth = 6 + 1 + 1 + 256;
-constexpr int kMeshReqWidth = 40 + 4 + 4;
-constexpr int kMeshBeatWidth = 4 + 1 + 1 + 256;
 
 struct Run {
   std::string name;
@@ -37,31 +29,18 @@ struct Run {
 };
 
 std::vector<Run> read_runs(const char* path) {
-  std::ifstream file(path);
-  if (!file) {
-    std::fprintf(stderr, "tb_axi_rd: cannot open %s\n", path);
-    std::exit(2);
-  }
   std::vector<Run> runs;
-  std::string line;
-  int number = 0;
-  while (std::getline(file, line)) {
-    ++number;
-    std::istringstream words(line);
-    std::string key;
-    if (!(words >> key) || key[0] == '#') continue;
+  read_case_lines("tb_axi_rd", path, [&runs](const std::string& key, std::istringstream& words) {
     Run run;
     int reset = 0;
     if (key != "run" ||
-        !(words >> run.name >> run.seed >> run.cycles >> run.arready_percent >>
-          run.rvalid_percent >> run.error_percent >> run.latency_min >> run.latency_max >>
-          run.request_percent >> reset)) {
-      std::fprintf(stderr, "tb_axi_rd: %s:%d: cannot parse '%s'\n", path, number, line.c_str());
-      std::exit(2);
-    }
+        !(words >> run.name >> run.seed >> run.cycles >> run.arready_percent >> run.rvalid_percent >>
+          run.error_percent >> run.latency_min >> run.latency_max >> run.request_percent >> reset))
+      return false;
     run.mid_reset = reset != 0;
     runs.push_back(run);
-  }
+    return true;
+  });
   return runs;
 }
 
@@ -198,13 +177,11 @@ class Bench {
     dut_->cache_axi_fill_valid = (fill_[0].valid ? 1 : 0) | (fill_[1].valid ? 2 : 0);
     dut_->mesh_axi_req_valid = (mesh_[0].valid ? 1 : 0) | (mesh_[1].valid ? 2 : 0);
     for (int eye = 0; eye < 2; ++eye) {
-      int base = eye * kFillReqWidth;
-      put_bits(fill_words, base, 6, fill_[eye].index);
-      put_bits(fill_words, base + 6, 34, fill_[eye].addr >> 6);
-      base = eye * kMeshReqWidth;
-      put_bits(mesh_words, base, 4, mesh_[eye].index);
-      put_bits(mesh_words, base + 4, 4, mesh_[eye].len);
-      put_bits(mesh_words, base + 8, 40, mesh_[eye].addr);
+      fill_req_map().set(fill_words, eye, "mshr", fill_[eye].index);
+      fill_req_map().set(fill_words, eye, "line_addr", fill_[eye].addr >> 6);
+      mesh_req_map().set(mesh_words, eye, "tag", mesh_[eye].index);
+      mesh_req_map().set(mesh_words, eye, "len", mesh_[eye].len);
+      mesh_req_map().set(mesh_words, eye, "addr", mesh_[eye].addr);
     }
     for (int word = 0; word < 3; ++word) dut_->cache_axi_fill[word] = fill_words[word];
     for (int word = 0; word < 3; ++word) dut_->mesh_axi_req[word] = mesh_words[word];
@@ -376,25 +353,26 @@ class Bench {
     }
     if (!want.valid) return;
     const uint32_t* words;
-    int base;
+    const FieldMap* map;
     if (!is_mesh) {
       words = dut_->axi_cache_beat.data();
-      base = eye * kFillBeatWidth;
-      check_.expect(get_bits(words, base + 256 + 2, 6), want.id & 63u, "fill mshr", cycle_);
-      check_.expect(get_bits(words, base + 256 + 1, 1), want.last, "fill beat index", cycle_);
-      check_.expect(get_bits(words, base + 256, 1), want.error, "fill error", cycle_);
+      map = &fill_beat_map();
+      check_.expect(map->get(words, eye, "mshr"), want.id & 63u, "fill mshr", cycle_);
+      check_.expect(map->get(words, eye, "beat"), want.last, "fill beat index", cycle_);
+      check_.expect(map->get(words, eye, "error"), want.error, "fill error", cycle_);
       if (want.last) mshr_busy_[eye][want.id & 63u] = false;
     } else {
       words = dut_->axi_mesh_beat.data();
-      base = eye * kMeshBeatWidth;
-      check_.expect(get_bits(words, base + 256 + 2, 4), want.id & 15u, "mesh tag", cycle_);
-      check_.expect(get_bits(words, base + 256 + 1, 1), want.last, "mesh last", cycle_);
-      check_.expect(get_bits(words, base + 256, 1), want.error, "mesh error", cycle_);
+      map = &mesh_beat_map();
+      check_.expect(map->get(words, eye, "tag"), want.id & 15u, "mesh tag", cycle_);
+      check_.expect(map->get(words, eye, "last"), want.last, "mesh last", cycle_);
+      check_.expect(map->get(words, eye, "error"), want.error, "mesh error", cycle_);
       if (want.last) tag_busy_[eye][want.id & 15u] = false;
     }
+    const int data = eye * map->width() + map->lsb("data");
     for (int word = 0; word < 8; ++word) {
-      check_.expect(get_bits(words, base + 32 * word, 32), memory_word(want.addr, word),
-                    "beat data", cycle_);
+      check_.expect(get_bits(words, data + 32 * word, 32), memory_word(want.addr, word), "beat data",
+                    cycle_);
     }
   }
 
@@ -421,10 +399,7 @@ class Bench {
 }  // namespace
 
 int main(int argc, char** argv) {
-  const char* path = "dv/tests/cases/axi_rd_runs.txt";
-  for (int index = 1; index < argc; ++index) {
-    if (std::strncmp(argv[index], "+cases=", 7) == 0) path = argv[index] + 7;
-  }
+  const char* path = case_path(argc, argv, "dv/tests/cases/axi_rd_runs.txt");
   std::vector<Run> runs = read_runs(path);
   if (runs.empty()) {
     std::fprintf(stderr, "tb_axi_rd: no runs in %s\n", path);

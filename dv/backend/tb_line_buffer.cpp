@@ -536,21 +536,8 @@ class LineBufferBench {
 int main(int argc, char **argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
-  const char *case_file = nullptr;
-  for (int i = 1; i < argc; ++i) {
-    if (argv[i][0] != '+') case_file = argv[i];
-  }
-  if (!case_file) {
-    std::fprintf(stderr, "usage: %s CASE_FILE [+verilator+...]\n", argv[0]);
-    return 2;
-  }
-
-  long total_errors = 0;
-  for (auto &tc : read_cases(case_file)) {
-    if (tc.name != "frames") {
-      std::fprintf(stderr, "unknown case %s\n", tc.name.c_str());
-      return 2;
-    }
+  return run_case_file(argc, argv, "tb_line_buffer", [&context](const TestCase &tc) {
+    if (tc.name != "frames") unknown_case(tc);
     Config cfg;
     cfg.seed = uint64_t(case_arg(tc, 0));
     cfg.h_active = unsigned(case_arg(tc, 1));
@@ -575,12 +562,6 @@ int main(int argc, char **argv) {
                 " late pair waited %ld %s\n",
                 tc.name.c_str(), long(cfg.seed), cfg.h_active, tb.cycle, tb.coded_lines, tb.missed_lines,
                 tb.pairs_written, tb.pairs_dropped, tb.held_wait, tb.errors.count ? "FAIL" : "ok");
-    total_errors += tb.errors.count;
-  }
-  if (total_errors) {
-    std::printf("FAIL: tb_line_buffer, %ld errors\n", total_errors);
-    return 1;
-  }
-  std::printf("PASS: tb_line_buffer\n");
-  return 0;
+    return tb.errors.count;
+  });
 }

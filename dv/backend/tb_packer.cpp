@@ -511,17 +511,7 @@ static void run_stall(PackerBench &tb, const TestCase &tc) {
 int main(int argc, char **argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
-  const char *case_file = nullptr;
-  for (int i = 1; i < argc; ++i) {
-    if (argv[i][0] != '+') case_file = argv[i];
-  }
-  if (!case_file) {
-    std::fprintf(stderr, "usage: %s CASE_FILE [+verilator+...]\n", argv[0]);
-    return 2;
-  }
-
-  long total_errors = 0;
-  for (auto &tc : read_cases(case_file)) {
+  return run_case_file(argc, argv, "tb_packer", [&context](const TestCase &tc) {
     PackerBench tb(context.get());
     tb.start(uint64_t(case_arg(tc, 0)));
     if (tc.name == "stream") {
@@ -529,19 +519,12 @@ int main(int argc, char **argv) {
     } else if (tc.name == "stall") {
       run_stall(tb, tc);
     } else {
-      std::fprintf(stderr, "unknown case %s\n", tc.name.c_str());
-      return 2;
+      unknown_case(tc);
     }
     tb.dut->final();
     std::printf("%-8s seed %-4ld width %-4ld bpp%-2d cycles %-7ld beats %-7ld chunks %-5ld frames %-3ld %s\n",
                 tc.name.c_str(), case_arg(tc, 0), case_arg(tc, 1), case_arg(tc, 2) ? 10 : 8, tb.cycle,
                 tb.beats_seen, tb.chunks_seen, tb.frames_done, tb.errors.count ? "FAIL" : "ok");
-    total_errors += tb.errors.count;
-  }
-  if (total_errors) {
-    std::printf("FAIL: tb_packer, %ld errors\n", total_errors);
-    return 1;
-  }
-  std::printf("PASS: tb_packer\n");
-  return 0;
+    return tb.errors.count;
+  });
 }

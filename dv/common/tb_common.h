@@ -6,7 +6,10 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <fstream>
 #include <initializer_list>
+#include <map>
+#include <sstream>
 #include <string>
 #include <type_traits>
 #include <utility>
@@ -196,6 +199,71 @@ inline const FieldMap& coord_pair_map() {
 }
 
 // -----------------------------------------------------------------------------
+// Mesh, fill and trace structs of vgm_pkg
+// -----------------------------------------------------------------------------
+inline const FieldMap& mesh_vertex_map() {
+  static const FieldMap map({{"dv_blue", 16},     {"du_blue", 16},    {"dv_red", 16},
+                             {"du_red", 16},      {"v", 32},          {"u", 32}});
+  return map;
+}
+
+inline const FieldMap& mesh_req_map() {
+  static const FieldMap map({{"addr", 40},        {"len", 4},         {"tag", 4}});
+  return map;
+}
+
+inline const FieldMap& mesh_beat_map() {
+  static const FieldMap map({{"tag", 4},          {"last", 1},        {"error", 1},
+                             {"data", 256}});
+  return map;
+}
+
+inline const FieldMap& fill_req_map() {
+  static const FieldMap map({{"line_addr", 34},   {"mshr", 6}});
+  return map;
+}
+
+inline const FieldMap& fill_beat_map() {
+  static const FieldMap map({{"mshr", 6},         {"beat", 1},        {"error", 1},
+                             {"data", 256}});
+  return map;
+}
+
+// Channel c's tile range as the fields lo_tx<c>, lo_ty<c>, hi_tx<c> and hi_ty<c>
+inline const FieldMap& trace_seg_map() {
+  static const FieldMap map({{"frame_tag", 2},    {"flip", 1},        {"restart", 1},
+                             {"line", 12},        {"segment", 9},     {"last_segment", 1},
+                             {"chan_valid", 3},   {"lo_tx2", 10},     {"lo_ty2", 10},
+                             {"hi_tx2", 10},      {"hi_ty2", 10},     {"lo_tx1", 10},
+                             {"lo_ty1", 10},      {"hi_tx1", 10},     {"hi_ty1", 10},
+                             {"lo_tx0", 10},      {"lo_ty0", 10},     {"hi_tx0", 10},
+                             {"hi_ty0", 10}});
+  return map;
+}
+
+// One beat of a mesh burst, data byte k in bits 8k+7:8k
+template <typename Words>
+inline void put_mesh_beat(Words& words, const uint8_t* bytes, bool error, bool last, int tag) {
+  const FieldMap& map = mesh_beat_map();
+  for (int k = 0; k < map.width("data") / 8; k++) put_bits(words, map.lsb("data") + 8 * k, 8, bytes[k]);
+  map.set(words, "error", error);
+  map.set(words, "last", last);
+  map.set(words, "tag", uint64_t(tag));
+}
+
+// Mesh fields of frame_cfg_t, the rest left as they are
+template <typename Words>
+inline void put_mesh_frame(Words& words, int frame_tag, int h_active, int v_active, uint64_t base,
+                           uint32_t pitch) {
+  const FieldMap& map = frame_cfg_map();
+  map.set(words, "mesh_pitch", pitch);
+  map.set(words, "mesh_base", base >> 5);
+  map.set(words, "v_active", uint64_t(v_active));
+  map.set(words, "h_active", uint64_t(h_active));
+  map.set(words, "frame_tag", uint64_t(frame_tag));
+}
+
+// -----------------------------------------------------------------------------
 // Random numbers
 // -----------------------------------------------------------------------------
 // Xorshift rather than a library engine, so a seed gives the same stimulus
@@ -236,4 +304,157 @@ struct Checker {
     }
     ++errors;
   }
+};
+
+// -----------------------------------------------------------------------------
+// Case files
+// -----------------------------------------------------------------------------
+// One entry per line, keyword first, and '#' starts a comment. parse(keyword,
+// words) reads the rest of the line and returns false if it cannot, which
+// stops the run with the file, line number and text.
+template <typename Parse>
+inline void read_case_lines(const char* bench, const char* path, Parse parse) {
+  std::ifstream file(path);
+  if (!file) {
+    std::fprintf(stderr, "%s: cannot open %s\n", bench, path);
+    std::exit(2);
+  }
+  std::string line;
+  for (int number = 1; std::getline(file, line); ++number) {
+    std::istringstream words(line.substr(0, line.find('#')));
+    std::string keyword;
+    if (!(words >> keyword)) continue;
+    if (!parse(keyword, words)) {
+      std::fprintf(stderr, "%s: %s:%d: cannot parse '%s'\n", bench, path, number, line.c_str());
+      std::exit(2);
+    }
+  }
+}
+
+// The file named by +cases=, or the default
+inline const char* case_path(int argc, char** argv, const char* fallback) {
+  const char* path = fallback;
+  for (int index = 1; index < argc; ++index) {
+    if (std::string(argv[index]).rfind("+cases=", 0) == 0) path = argv[index] + 7;
+  }
+  return path;
+}
+
+// A case name and its numbers
+struct TestCase {
+  std::string name;
+  std::vector<long> args;
+};
+
+inline std::vector<TestCase> read_cases(const char* path) {
+  std::vector<TestCase> cases;
+  read_case_lines("case file", path, [&cases](const std::string& name, std::istringstream& words) {
+    TestCase tc;
+    tc.name = name;
+    std::string word;
+    while (words >> word) {
+      char* end = nullptr;
+      const long value = std::strtol(word.c_str(), &end, 0);
+      if (end == word.c_str() || *end != '\0') return false;
+      tc.args.push_back(value);
+    }
+    cases.push_back(tc);
+    return true;
+  });
+  if (cases.empty()) {
+    std::fprintf(stderr, "no cases in %s\n", path);
+    std::exit(2);
+  }
+  return cases;
+}
+
+inline long case_arg(const TestCase& tc, unsigned i) {
+  if (i >= tc.args.size()) {
+    std::fprintf(stderr, "case %s needs argument %u\n", tc.name.c_str(), i);
+    std::exit(2);
+  }
+  return tc.args[i];
+}
+
+[[noreturn]] inline void unknown_case(const TestCase& tc) {
+  std::fprintf(stderr, "unknown case %s\n", tc.name.c_str());
+  std::exit(2);
+}
+
+// Runs every case of the file named on the command line. run_case returns
+// the errors of its case.
+template <typename RunCase>
+inline int run_case_file(int argc, char** argv, const char* bench, RunCase run_case) {
+  const char* path = nullptr;
+  for (int i = 1; i < argc; ++i) {
+    if (argv[i][0] != '+') path = argv[i];
+  }
+  if (!path) {
+    std::fprintf(stderr, "usage: %s CASE_FILE [+verilator+...]\n", argv[0]);
+    return 2;
+  }
+  long errors = 0;
+  for (const TestCase& tc : read_cases(path)) errors += run_case(tc);
+  if (errors) {
+    std::printf("FAIL: %s, %ld errors\n", bench, errors);
+    return 1;
+  }
+  std::printf("PASS: %s\n", bench);
+  return 0;
+}
+
+// key = value lines, '#' starts a comment
+class CaseSettings {
+ public:
+  bool load(const std::string& path) {
+    std::ifstream in(path);
+    if (!in) return false;
+    std::string line;
+    while (std::getline(in, line)) {
+      line = line.substr(0, line.find('#'));
+      const size_t equals = line.find('=');
+      if (equals == std::string::npos) {
+        if (!trim(line).empty()) {
+          std::printf("FAIL unparsed line: %s\n", line.c_str());
+          return false;
+        }
+        continue;
+      }
+      values_[trim(line.substr(0, equals))] = trim(line.substr(equals + 1));
+    }
+    return true;
+  }
+
+  double num(const std::string& key, double fallback) const {
+    auto it = values_.find(key);
+    return it == values_.end() ? fallback : std::stod(it->second);
+  }
+
+  std::string str(const std::string& key, const std::string& fallback) const {
+    auto it = values_.find(key);
+    return it == values_.end() ? fallback : it->second;
+  }
+
+  // A misspelt key would silently leave its default in place
+  bool unknown_keys(std::initializer_list<const char*> known) const {
+    bool bad = false;
+    for (const auto& entry : values_) {
+      bool found = false;
+      for (const char* key : known) found = found || entry.first == key;
+      if (!found) {
+        std::printf("FAIL unknown key %s\n", entry.first.c_str());
+        bad = true;
+      }
+    }
+    return bad;
+  }
+
+ private:
+  static std::string trim(const std::string& text) {
+    const size_t first = text.find_first_not_of(" \t\r");
+    const size_t last = text.find_last_not_of(" \t\r");
+    return first == std::string::npos ? std::string() : text.substr(first, last - first + 1);
+  }
+
+  std::map<std::string, std::string> values_;
 };

@@ -574,12 +574,13 @@ struct Bench {
     top->mesh_coord_rd_error = 0;
     if (!read_pending || !mesh || read_row >= mesh->rows || read_col >= mesh->cols) return;
     const vgm::MeshVertex& vx = mesh->at(read_row, read_col);
-    put_bits(top->mesh_coord_rd_vertex, 0, 32, uint32_t(vx.u));
-    put_bits(top->mesh_coord_rd_vertex, 32, 32, uint32_t(vx.v));
-    put_bits(top->mesh_coord_rd_vertex, 64, 16, uint16_t(vx.du_r));
-    put_bits(top->mesh_coord_rd_vertex, 80, 16, uint16_t(vx.dv_r));
-    put_bits(top->mesh_coord_rd_vertex, 96, 16, uint16_t(vx.du_b));
-    put_bits(top->mesh_coord_rd_vertex, 112, 16, uint16_t(vx.dv_b));
+    const FieldMap&        map = mesh_vertex_map();
+    map.set(top->mesh_coord_rd_vertex, "u", uint32_t(vx.u));
+    map.set(top->mesh_coord_rd_vertex, "v", uint32_t(vx.v));
+    map.set(top->mesh_coord_rd_vertex, "du_red", uint16_t(vx.du_r));
+    map.set(top->mesh_coord_rd_vertex, "dv_red", uint16_t(vx.dv_r));
+    map.set(top->mesh_coord_rd_vertex, "du_blue", uint16_t(vx.du_b));
+    map.set(top->mesh_coord_rd_vertex, "dv_blue", uint16_t(vx.dv_b));
     top->mesh_coord_rd_error = !mesh->row_error.empty() && mesh->row_error[read_row];
   }
 

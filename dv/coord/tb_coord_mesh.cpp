@@ -14,8 +14,7 @@
 
 namespace {
 
-const int     kLineWords = (coord_line_map().width() + 31) / 32;
-constexpr int kBeatError = 256, kBeatLast = 257, kBeatTag = 258, kBeatWords = 9;
+const int          kLineWords = (coord_line_map().width() + 31) / 32;
 constexpr uint32_t kWMin = 0x1000;
 
 std::mt19937_64 rng(0xc0de5a7e);
@@ -109,12 +108,7 @@ int main(int argc, char** argv) {
 
   auto set_cfg = [&](const Frame& fr) {
     for (int i = 0; i < 3; i++) top->timing_mesh_frame[i] = 0;
-    const FieldMap& map = frame_cfg_map();
-    map.set(top->timing_mesh_frame, "mesh_pitch", fr.pitch);
-    map.set(top->timing_mesh_frame, "mesh_base", fr.base >> 5);
-    map.set(top->timing_mesh_frame, "v_active", fr.v);
-    map.set(top->timing_mesh_frame, "h_active", fr.h);
-    map.set(top->timing_mesh_frame, "frame_tag", fr.tag);
+    put_mesh_frame(top->timing_mesh_frame, fr.tag, fr.h, fr.v, fr.base, fr.pitch);
   };
   auto set_line = [&](const Frame& fr, int band, int index) {
     const FieldMap& map = coord_line_map();
@@ -191,18 +185,14 @@ int main(int argc, char** argv) {
     if (!eligible.empty()) {
       int    pick = eligible[rand_int(0, int(eligible.size()) - 1)];
       Burst& b = bursts[pick];
-      for (int i = 0; i < kBeatWords; i++) top->axi_mesh_beat[i] = 0;
       uint64_t addr = b.addr + uint64_t(b.sent) * 32;
-      for (int k = 0; k < 32; k++) put_bits(top->axi_mesh_beat, 8 * k, 8, mem[addr + k]);
       bool bad = false;
       for (const Frame& fr : frames)
         if (fr.error_row >= 0 && addr >= fr.base + uint64_t(fr.error_row) * fr.pitch &&
             addr < fr.base + uint64_t(fr.error_row) * fr.pitch + 32)
           bad = true;
       bool last = b.sent == b.beats - 1;
-      put_bits(top->axi_mesh_beat, kBeatError, 1, bad);
-      put_bits(top->axi_mesh_beat, kBeatLast, 1, last);
-      put_bits(top->axi_mesh_beat, kBeatTag, 4, b.tag);
+      put_mesh_beat(top->axi_mesh_beat, &mem[addr], bad, last, b.tag);
       top->axi_mesh_beat_valid = 1;
       b.sent++;
       if (last) bursts.erase(bursts.begin() + pick);
@@ -215,8 +205,8 @@ int main(int argc, char** argv) {
     top->eval();
     if (top->coord_cache_trace_valid && trace_ready) {
       // Whole lines of segments, in order; the unit test checks the ranges
-      int segment = int(get_bits(top->coord_cache_trace, 124, 8));
-      bool last = get_bits(top->coord_cache_trace, 123, 1) != 0;
+      int segment = int(trace_seg_map().get(top->coord_cache_trace, "segment"));
+      bool last = trace_seg_map().get(top->coord_cache_trace, "last_segment") != 0;
       if (segment != trace_next_segment) error("trace segment out of order");
       trace_next_segment = last ? 0 : segment + 1;
       trace_segments++;
@@ -225,11 +215,11 @@ int main(int argc, char** argv) {
     bool line_taken = top->pose_coord_line_valid && top->coord_pose_line_ready;
 
     if (top->mesh_axi_req_valid && top->axi_mesh_req_ready) {
-      uint64_t req = top->mesh_axi_req;
-      Burst    b;
-      b.tag = int(req & 15);
-      b.beats = int((req >> 4) & 15) + 1;
-      b.addr = req >> 8;
+      const FieldMap& req = mesh_req_map();
+      Burst           b;
+      b.tag = int(req.get(top->mesh_axi_req, "tag"));
+      b.beats = int(req.get(top->mesh_axi_req, "len")) + 1;
+      b.addr = req.get(top->mesh_axi_req, "addr");
       b.ready_cycle = cycle + rand_int(30, 300);
       bursts.push_back(b);
     }

@@ -11,11 +11,8 @@
 #include "tb_coord_ref.h"
 
 // -----------------------------------------------------------------------------
-// trace_seg_t, bit 0 first
+// Trace segments
 // -----------------------------------------------------------------------------
-constexpr int kTraceRange = 0, kTraceChanValid = 120, kTraceLast = 123, kTraceSegment = 124, kTraceSegmentW = 9;
-constexpr int kTraceLine = 133, kTraceRestart = 145, kTraceFlip = 146, kTraceTag = 147;
-
 struct TraceSeg {
   int  tag, line, segment;
   bool flip, restart, last;
@@ -25,20 +22,21 @@ struct TraceSeg {
 
 template <typename Words>
 TraceSeg decode_trace(const Words& words) {
-  TraceSeg seg;
-  seg.tag = int(get_bits(words, kTraceTag, 2));
-  seg.flip = get_bits(words, kTraceFlip, 1) != 0;
-  seg.restart = get_bits(words, kTraceRestart, 1) != 0;
-  seg.line = int(get_bits(words, kTraceLine, 12));
-  seg.segment = int(get_bits(words, kTraceSegment, kTraceSegmentW));
-  seg.last = get_bits(words, kTraceLast, 1) != 0;
+  const FieldMap& map = trace_seg_map();
+  TraceSeg        seg;
+  seg.tag = int(map.get(words, "frame_tag"));
+  seg.flip = map.get(words, "flip") != 0;
+  seg.restart = map.get(words, "restart") != 0;
+  seg.line = int(map.get(words, "line"));
+  seg.segment = int(map.get(words, "segment"));
+  seg.last = map.get(words, "last_segment") != 0;
   for (int c = 0; c < 3; c++) {
-    int base = kTraceRange + 40 * c;
-    seg.valid[c] = get_bits(words, kTraceChanValid + c, 1) != 0;
-    seg.hi_y[c] = int(get_bits(words, base, 10));
-    seg.hi_x[c] = int(get_bits(words, base + 10, 10));
-    seg.lo_y[c] = int(get_bits(words, base + 20, 10));
-    seg.lo_x[c] = int(get_bits(words, base + 30, 10));
+    const std::string index = std::to_string(c);
+    seg.valid[c] = ((map.get(words, "chan_valid") >> c) & 1) != 0;
+    seg.hi_y[c] = int(map.get(words, "hi_ty" + index));
+    seg.hi_x[c] = int(map.get(words, "hi_tx" + index));
+    seg.lo_y[c] = int(map.get(words, "lo_ty" + index));
+    seg.lo_x[c] = int(map.get(words, "lo_tx" + index));
   }
   return seg;
 }

@@ -3,9 +3,10 @@
 // =============================================================================
 #include "tb_enc_case.h"
 
-#include <fstream>
 #include <sstream>
 #include <stdexcept>
+
+#include "tb_common.h"
 
 namespace tb {
 
@@ -14,10 +15,7 @@ namespace {
 std::vector<std::string> words_of(std::istringstream& fields) {
   std::vector<std::string> words;
   std::string              word;
-  while (fields >> word) {
-    if (word[0] == '#') break;
-    words.push_back(word);
-  }
+  while (fields >> word) words.push_back(word);
   return words;
 }
 
@@ -44,16 +42,9 @@ LinePoint to_point(const std::string& text, const std::string& key) {
 }  // namespace
 
 EncCase load_enc_case(const std::string& path) {
-  std::ifstream file(path);
-  if (!file) throw std::runtime_error("case file not found: " + path);
-
-  EncCase     c;
-  std::string line;
+  EncCase c;
   c.name = path.substr(path.find_last_of('/') + 1);
-  while (std::getline(file, line)) {
-    std::istringstream fields(line);
-    std::string        key;
-    if (!(fields >> key) || key[0] == '#') continue;
+  read_case_lines("tb_slice_enc", path.c_str(), [&](const std::string& key, std::istringstream& fields) {
     std::vector<std::string> v = words_of(fields);
     if (v.empty()) throw std::runtime_error("no value for " + key);
 
@@ -119,7 +110,8 @@ EncCase load_enc_case(const std::string& path) {
     } else {
       throw std::runtime_error("unknown key " + key + " in " + path);
     }
-  }
+    return true;
+  });
 
   if (c.widths.empty() || c.bpps.empty() || c.contents.empty())
     throw std::runtime_error(path + ": width, bpp and content are required");

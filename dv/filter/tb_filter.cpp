@@ -5,11 +5,8 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
-#include <fstream>
-#include <map>
 #include <memory>
 #include <random>
-#include <sstream>
 #include <string>
 #include <vector>
 
@@ -46,67 +43,6 @@ constexpr int kPairRgb1 = 30;
 constexpr int kPairTag = 60;
 constexpr int kTagW = 31;
 }  // namespace layout
-
-// -----------------------------------------------------------------------------
-// Test configuration, key = value lines
-// -----------------------------------------------------------------------------
-struct Config {
-  std::map<std::string, std::string> values;
-
-  bool load(const std::string& path) {
-    std::ifstream in(path);
-    if (!in) return false;
-    std::string line;
-    while (std::getline(in, line)) {
-      const size_t hash = line.find('#');
-      if (hash != std::string::npos) line.erase(hash);
-      const size_t eq = line.find('=');
-      if (eq == std::string::npos) {
-        if (line.find_first_not_of(" \t\r") != std::string::npos) {
-          std::printf("FAIL unparsed line: %s\n", line.c_str());
-          return false;
-        }
-        continue;
-      }
-      auto trim = [](std::string s) {
-        const size_t a = s.find_first_not_of(" \t\r");
-        const size_t b = s.find_last_not_of(" \t\r");
-        return a == std::string::npos ? std::string() : s.substr(a, b - a + 1);
-      };
-      values[trim(line.substr(0, eq))] = trim(line.substr(eq + 1));
-    }
-    return true;
-  }
-
-  double num(const std::string& key, double fallback) const {
-    auto it = values.find(key);
-    return it == values.end() ? fallback : std::stod(it->second);
-  }
-
-  // A misspelt key would silently leave its default in place
-  bool unknown_keys() const {
-    static const char* kKnown[] = {
-        "name",          "seed",          "pairs",         "windows_min",  "windows_max",
-        "in_valid_prob", "out_ready_prob", "outside_prob", "invalid_prob", "poison_prob",
-        "unserved_prob", "edge_prob",      "flat_prob",    "twice_prob",   "resets",
-        "check_throughput", "watchdog"};
-    bool bad = false;
-    for (const auto& entry : values) {
-      bool known = false;
-      for (const char* key : kKnown) known = known || entry.first == key;
-      if (!known) {
-        std::printf("FAIL unknown key %s\n", entry.first.c_str());
-        bad = true;
-      }
-    }
-    return bad;
-  }
-
-  std::string str(const std::string& key, const std::string& fallback) const {
-    auto it = values.find(key);
-    return it == values.end() ? fallback : it->second;
-  }
-};
 
 // -----------------------------------------------------------------------------
 // Stimulus
@@ -194,7 +130,7 @@ static Pair expected_pair(const std::vector<Window>& windows, Tally& tally) {
 
 class Stimulus {
  public:
-  Stimulus(const Config& cfg, uint32_t seed) : rng_(seed) {
+  Stimulus(const CaseSettings& cfg, uint32_t seed) : rng_(seed) {
     windows_min_ = int(cfg.num("windows_min", 1));
     windows_max_ = int(cfg.num("windows_max", 4));
     outside_prob_ = cfg.num("outside_prob", 0.1);
@@ -276,7 +212,7 @@ class Stimulus {
 // -----------------------------------------------------------------------------
 class Bench {
  public:
-  Bench(const Config& cfg, VerilatedContext* context)
+  Bench(const CaseSettings& cfg, VerilatedContext* context)
       : top_(new Vvgm_filter(context)), stim_(cfg, uint32_t(cfg.num("seed", 1))),
         rng_(uint32_t(cfg.num("seed", 1)) ^ 0x5a5a5a5au), cfg_(cfg) {
     pairs_ = int(cfg.num("pairs", 2000));
@@ -508,7 +444,7 @@ class Bench {
   std::unique_ptr<Vvgm_filter> top_;
   Stimulus stim_;
   std::mt19937 rng_;
-  const Config& cfg_;
+  const CaseSettings& cfg_;
   Tally tally_;
   int pairs_ = 0;
   double in_valid_prob_ = 1.0, out_ready_prob_ = 1.0;
@@ -535,12 +471,15 @@ int main(int argc, char** argv) {
     std::printf("FAIL usage: %s case.txt [+verilator+...]\n", argv[0]);
     return 1;
   }
-  Config cfg;
+  CaseSettings cfg;
   if (!cfg.load(argv[1])) {
     std::printf("FAIL cannot read case %s\n", argv[1]);
     return 1;
   }
-  if (cfg.unknown_keys()) return 1;
+  if (cfg.unknown_keys({"name", "seed", "pairs", "windows_min", "windows_max", "in_valid_prob",
+                        "out_ready_prob", "outside_prob", "invalid_prob", "poison_prob", "unserved_prob",
+                        "edge_prob", "flat_prob", "twice_prob", "resets", "check_throughput", "watchdog"}))
+    return 1;
   const int windows_min = int(cfg.num("windows_min", 1));
   const int windows_max = int(cfg.num("windows_max", 4));
   if (windows_min < 1 || windows_max > 4 || windows_min > windows_max) {

@@ -14,10 +14,6 @@
 
 namespace {
 
-// -----------------------------------------------------------------------------
-// Port layouts, bit 0 first
-// -----------------------------------------------------------------------------
-constexpr int kBeatError = 256, kBeatLast = 257, kBeatTag = 258, kBeatWords = 9;
 constexpr uint64_t kMemBytes = 1 << 22;
 
 std::mt19937_64 rng(0x3e5bf37c4);
@@ -111,13 +107,7 @@ int main(int argc, char** argv) {
 
   auto set_cfg = [&](const Frame& f) {
     for (int i = 0; i < 3; i++) top->timing_mesh_frame[i] = 0;
-    const FieldMap& map = frame_cfg_map();
-    map.set(top->timing_mesh_frame, "mesh_pitch", f.pitch);
-    map.set(top->timing_mesh_frame, "mesh_base", f.base >> 5);
-    map.set(top->timing_mesh_frame, "v_active", f.v);
-    map.set(top->timing_mesh_frame, "h_active", f.h);
-    map.set(top->timing_mesh_frame, "epoch", 0);
-    map.set(top->timing_mesh_frame, "frame_tag", f.tag);
+    put_mesh_frame(top->timing_mesh_frame, f.tag, f.h, f.v, f.base, f.pitch);
   };
 
   // Reset
@@ -197,13 +187,9 @@ int main(int argc, char** argv) {
     if (!eligible.empty() && rand_int(0, 99) < 85) {
       int    pick = eligible[rand_int(0, int(eligible.size()) - 1)];
       Burst& b = tb.bursts[pick];
-      for (int i = 0; i < kBeatWords; i++) top->axi_mesh_beat[i] = 0;
       uint64_t addr = b.addr + uint64_t(b.sent) * 32;
-      for (int k = 0; k < 32; k++) put_bits(top->axi_mesh_beat, 8 * k, 8, tb.mem[addr + k]);
       bool last = b.sent == b.beats - 1;
-      put_bits(top->axi_mesh_beat, kBeatError, 1, b.error && b.sent == 0);
-      put_bits(top->axi_mesh_beat, kBeatLast, 1, last);
-      put_bits(top->axi_mesh_beat, kBeatTag, 4, b.tag);
+      put_mesh_beat(top->axi_mesh_beat, &tb.mem[addr], b.error && b.sent == 0, last, b.tag);
       top->axi_mesh_beat_valid = 1;
       if (b.tag != tb.last_beat_tag) tb.tag_switches++;
       tb.last_beat_tag = b.tag;
@@ -276,7 +262,8 @@ int main(int argc, char** argv) {
       const Frame& pf = tb.frames[pend_frame];
       uint64_t     addr = pf.base + uint64_t(pend_row) * pf.pitch + uint64_t(pend_col) * 16;
       bool         match = true;
-      for (int k = 0; k < 16; k++)
+      // The vertex fields lie in memory byte order, byte k in bits 8k+7:8k
+      for (int k = 0; k < mesh_vertex_map().width() / 8; k++)
         if (get_bits(top->mesh_coord_rd_vertex, 8 * k, 8) != tb.mem[addr + k]) match = false;
       if (!match) {
         char text[120];
@@ -295,9 +282,9 @@ int main(int argc, char** argv) {
 
     // Address handshake
     if (top->mesh_axi_req_valid && top->axi_mesh_req_ready) {
-      uint64_t req = top->mesh_axi_req;
-      int      tag = int(req & 15), len = int((req >> 4) & 15);
-      uint64_t addr = req >> 8;
+      const FieldMap& req = mesh_req_map();
+      int             tag = int(req.get(top->mesh_axi_req, "tag")), len = int(req.get(top->mesh_axi_req, "len"));
+      uint64_t        addr = req.get(top->mesh_axi_req, "addr");
       int      f = -1, r = -1;
       tb.requests++;
       if (addr % 32) tb.error("unaligned burst");

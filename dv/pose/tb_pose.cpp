@@ -4,7 +4,6 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
-#include <fstream>
 #include <functional>
 #include <memory>
 #include <sstream>
@@ -294,30 +293,18 @@ struct Run {
 };
 
 std::vector<Run> read_runs(const char* path) {
-  std::ifstream file(path);
-  if (!file) {
-    std::fprintf(stderr, "tb_pose: cannot open %s\n", path);
-    std::exit(2);
-  }
   std::vector<Run> runs;
-  std::string line;
-  int number = 0;
-  while (std::getline(file, line)) {
-    ++number;
-    std::istringstream words(line);
-    std::string key;
-    if (!(words >> key) || key[0] == '#') continue;
+  read_case_lines("tb_pose", path, [&runs](const std::string& key, std::istringstream& words) {
     Run run;
     int reset = 0;
     if (key != "run" ||
         !(words >> run.name >> run.seed >> run.cycles >> run.offer_percent >> run.max_gap >> reset >>
-          run.line_ready_percent >> run.enable_toggle_permille >> run.flip_permille)) {
-      std::fprintf(stderr, "tb_pose: %s:%d: cannot parse '%s'\n", path, number, line.c_str());
-      std::exit(2);
-    }
+          run.line_ready_percent >> run.enable_toggle_permille >> run.flip_permille))
+      return false;
     run.mid_reset = reset != 0;
     runs.push_back(run);
-  }
+    return true;
+  });
   return runs;
 }
 
@@ -756,10 +743,9 @@ bool test_pose_blanking(int argc, char** argv) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  const char* path = "dv/tests/cases/pose_streams.txt";
+  const char* path = case_path(argc, argv, "dv/tests/cases/pose_streams.txt");
   std::string only;
   for (int index = 1; index < argc; ++index) {
-    if (std::strncmp(argv[index], "+cases=", 7) == 0) path = argv[index] + 7;
     if (std::strncmp(argv[index], "+test=", 6) == 0) only = argv[index] + 6;
   }
   bool ok = true;

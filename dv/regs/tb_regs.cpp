@@ -1148,17 +1148,7 @@ static void case_reset_first(RegsBench &tb, long rounds) {
 int main(int argc, char **argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
-  const char *case_file = nullptr;
-  for (int i = 1; i < argc; ++i) {
-    if (argv[i][0] != '+') case_file = argv[i];
-  }
-  if (!case_file) {
-    std::fprintf(stderr, "usage: %s CASE_FILE [+verilator+...]\n", argv[0]);
-    return 2;
-  }
-
-  long total_errors = 0;
-  for (auto &tc : read_cases(case_file)) {
+  return run_case_file(argc, argv, "tb_regs", [&context](const TestCase &tc) {
     RegsBench tb(context.get());
     tb.start(uint64_t(case_arg(tc, 0)));
     if (tc.name == "reset_values") {
@@ -1183,8 +1173,7 @@ int main(int argc, char **argv) {
     } else if (tc.name == "commit_traffic") {
       case_commit_traffic(tb, case_arg(tc, 1), int(case_arg(tc, 2)), int(case_arg(tc, 3)));
     } else {
-      std::fprintf(stderr, "unknown case %s\n", tc.name.c_str());
-      return 2;
+      unknown_case(tc);
     }
     tb.dut->final();
     std::printf("%-14s seed %-4ld cycles %-7ld writes %-6ld reads %-6ld commits applied %-4ld refused %-4ld "
@@ -1192,12 +1181,6 @@ int main(int argc, char **argv) {
                 tc.name.c_str(), case_arg(tc, 0), tb.cycle, tb.writes_done, tb.reads_done, tb.model.applied_count,
                 tb.model.reject_count, tb.model.at_once_count, tb.model.at_rollover_count,
                 tb.errors.count ? "FAIL" : "ok");
-    total_errors += tb.errors.count;
-  }
-  if (total_errors) {
-    std::printf("FAIL: tb_regs, %ld errors\n", total_errors);
-    return 1;
-  }
-  std::printf("PASS: tb_regs\n");
-  return 0;
+    return tb.errors.count;
+  });
 }

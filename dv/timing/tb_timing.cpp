@@ -3,8 +3,6 @@
 // =============================================================================
 #include <algorithm>
 #include <cstdio>
-#include <cstring>
-#include <fstream>
 #include <map>
 #include <memory>
 #include <sstream>
@@ -55,57 +53,56 @@ struct Scenario {
 // "sweep <lo> <hi>", "boundary <band> <lo> <hi>" and "startsweep" lines, and
 // "end".
 std::vector<Scenario> read_scenarios(const char* path) {
-  std::ifstream file(path);
-  if (!file) {
-    std::fprintf(stderr, "tb_timing: cannot open %s\n", path);
-    std::exit(2);
-  }
   std::vector<Scenario> list;
-  std::string line;
-  int number = 0;
-  while (std::getline(file, line)) {
-    ++number;
-    std::istringstream words(line);
-    std::string key;
-    if (!(words >> key) || key[0] == '#') continue;
-    bool ok = true;
+  read_case_lines("tb_timing", path, [&list](const std::string& key, std::istringstream& words) {
     if (key == "scenario") {
       Scenario scenario;
       int reset = 0;
-      ok = bool(words >> scenario.name >> scenario.seed >> scenario.cycles >>
-                scenario.stop_percent >> reset);
+      const bool ok = bool(words >> scenario.name >> scenario.seed >> scenario.cycles >>
+                           scenario.stop_percent >> reset);
       scenario.mid_reset = reset != 0;
       list.push_back(scenario);
-    } else if (key == "cfg" && !list.empty()) {
+      return ok;
+    }
+    if (key == "end") return true;
+    if (list.empty()) return false;
+    Scenario& scenario = list.back();
+    if (key == "cfg") {
       EyeConfig cfg;
-      ok = bool(words >> cfg.h_active >> cfg.v_active >> cfg.h_total >> cfg.v_total_90 >>
-                cfg.v_total_72 >> cfg.job_lead >> cfg.flip_lead);
-      list.back().configs.push_back(cfg);
-    } else if (key == "quiet" && !list.empty()) {
-      list.back().quiet = true;
-    } else if (key == "arm" && !list.empty()) {
+      const bool ok = bool(words >> cfg.h_active >> cfg.v_active >> cfg.h_total >> cfg.v_total_90 >>
+                           cfg.v_total_72 >> cfg.job_lead >> cfg.flip_lead);
+      scenario.configs.push_back(cfg);
+      return ok;
+    }
+    if (key == "quiet") {
+      scenario.quiet = true;
+      return true;
+    }
+    if (key == "arm") {
       DirectedArm arm;
-      ok = bool(words >> arm.rollover >> arm.offset >> arm.band >> arm.frame);
-      list.back().arms.push_back(arm);
-    } else if (key == "sweep" && !list.empty()) {
-      Window window;
-      ok = bool(words >> window.lo >> window.hi) && window.lo <= window.hi;
-      list.back().windows.push_back(window);
-    } else if (key == "boundary" && !list.empty()) {
-      Window window;
-      ok = bool(words >> window.band >> window.lo >> window.hi) && window.band >= 0 &&
-           window.lo <= window.hi && list.back().quiet;
-      list.back().windows.push_back(window);
-    } else if (key == "startsweep" && !list.empty()) {
-      list.back().start_sweep = true;
-    } else if (key != "end") {
-      ok = false;
+      const bool ok = bool(words >> arm.rollover >> arm.offset >> arm.band >> arm.frame);
+      scenario.arms.push_back(arm);
+      return ok;
     }
-    if (!ok) {
-      std::fprintf(stderr, "tb_timing: %s:%d: cannot parse '%s'\n", path, number, line.c_str());
-      std::exit(2);
+    if (key == "sweep") {
+      Window window;
+      const bool ok = bool(words >> window.lo >> window.hi) && window.lo <= window.hi;
+      scenario.windows.push_back(window);
+      return ok;
     }
-  }
+    if (key == "boundary") {
+      Window window;
+      const bool ok = bool(words >> window.band >> window.lo >> window.hi) && window.band >= 0 &&
+                      window.lo <= window.hi && scenario.quiet;
+      scenario.windows.push_back(window);
+      return ok;
+    }
+    if (key == "startsweep") {
+      scenario.start_sweep = true;
+      return true;
+    }
+    return false;
+  });
   return list;
 }
 
@@ -540,10 +537,7 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
 }  // namespace
 
 int main(int argc, char** argv) {
-  const char* path = "dv/tests/cases/timing_scenarios.txt";
-  for (int index = 1; index < argc; ++index) {
-    if (std::strncmp(argv[index], "+cases=", 7) == 0) path = argv[index] + 7;
-  }
+  const char* path = case_path(argc, argv, "dv/tests/cases/timing_scenarios.txt");
   std::vector<Scenario> scenarios = read_scenarios(path);
   if (scenarios.empty()) {
     std::fprintf(stderr, "tb_timing: no scenarios in %s\n", path);
