@@ -31,7 +31,7 @@ uint32_t reset_value(uint32_t address) {
     case reg::kSrcSize: return 0x0A8C0A8C;
     case reg::kSrcPitch: return 0x000002A3;
     case reg::kMeshPitch: return 0x00000460;
-    case reg::kFlipLead: return 0x0000D020;
+    case reg::kFlipLead: return 0x00000000;
     case reg::kLookahead: return 0x00000003;
     default: return 0;
   }
@@ -307,6 +307,8 @@ std::pair<int, int> Predictor::flip_band(int eye, uint64_t cycle) {
   uint64_t lead  = state.flip.pending && state.flip.arm_cycle == cycle ? state.flip.lead
                                                                        : state.configs.rbegin()->second.flip_lead;
   int      frame = state.next_frame, band = state.next_band;
+  // A lead of zero is taken as one, so an issue in the arming cycle never counts
+  lead = std::max<uint64_t>(lead, 1);
   while (issue_cycle(eye, frame, band) < cycle + lead) {
     if (++band == bands(eye)) {
       band = 0;
@@ -347,7 +349,7 @@ void Predictor::issue(int eye) {
   int       frame = state.next_frame, band = state.next_band;
   uint64_t  cycle = issue_cycle(eye, frame, band);
 
-  if (state.flip.pending && cycle >= state.flip.arm_cycle + state.flip.lead) {
+  if (state.flip.pending && cycle >= state.flip.arm_cycle + std::max<uint64_t>(state.flip.lead, 1)) {
     state.buffer       = state.flip.address;
     state.flip.pending = false;
     state.restart.insert({frame, band});

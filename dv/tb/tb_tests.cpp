@@ -336,7 +336,7 @@ TB_TEST(reset) {
       {reg::eye(0, reg::kHTotal), 0x681},    {reg::eye(1, reg::kActive), 0x08700870},
       {reg::eye(1, reg::kJobLead), 0x9C4},   {reg::eye(0, reg::kMissedLines), 0},
       {reg::eye(1, reg::kPoseRejects), 0},   {reg::eye(0, reg::kFrameCount), 0},
-      {reg::eye(1, reg::kFlipLead), 0xD020}, {reg::eye(0, reg::kBorderColor), border},
+      {reg::eye(1, reg::kFlipLead), 0},      {reg::eye(0, reg::kBorderColor), border},
   };
   for (const Expected& expected : values) {
     uint32_t value = env.read(expected.address);
