@@ -108,6 +108,7 @@ uint8_t AxiMemory::beat_resp(uint64_t address) const {
 // -----------------------------------------------------------------------------
 void AxiMemory::drive(TopPins& pins, const CycleInfo& info) {
   AxiReadPins& axi = pins.axi;
+  cycle_seen_      = info.cycle;
 
   if (info.in_reset) {
     axi.arready = false;
@@ -238,6 +239,15 @@ void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
 }
 
 void AxiMemory::reset() {
+  // The interconnect's read path is reset with the block, so no beat of
+  // these bursts ever returns
+  discarded_.clear();
+  for (const auto& [id, burst] : bursts_) {
+    discarded_.push_back({id, burst.address, burst.accept_cycle});
+    ++stats_.discarded_bursts;
+    stats_.discarded_beats += uint64_t(burst.beats - burst.next_beat);
+  }
+  last_reset_cycle_ = cycle_seen_ + 1;
   bursts_.clear();
   fills_out_[0] = fills_out_[1] = 0;
   current_         = -1;

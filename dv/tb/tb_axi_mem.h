@@ -79,6 +79,15 @@ struct AxiMemStats {
   uint64_t error_fills[2]   = {};  // bursts with SLVERR or DECERR on a beat
   uint64_t error_meshes[2]  = {};
   uint64_t repeated_fills[2] = {};  // fills of a tile whose earlier fill was still outstanding
+  uint64_t discarded_bursts = 0;   // bursts dropped by a block reset, as an interconnect reset drops them
+  uint64_t discarded_beats  = 0;
+};
+
+// Burst that a block reset discarded
+struct DiscardedBurst {
+  uint8_t  id;
+  uint64_t address;
+  uint64_t accept_cycle;
 };
 
 class AxiMemory : public Component {
@@ -100,6 +109,11 @@ class AxiMemory : public Component {
   const AxiMemStats&       stats() const { return stats_; }
   void                     clear_stats() { stats_ = AxiMemStats(); }
   size_t                   outstanding() const { return bursts_.size(); }
+  size_t                   fills_outstanding(int eye) const { return fills_out_[eye]; }
+
+  // Bursts outstanding at the last block reset, and the cycle of that reset
+  const std::vector<DiscardedBurst>& discarded() const { return discarded_; }
+  uint64_t                           last_reset_cycle() const { return last_reset_cycle_; }
 
  private:
   struct Burst {
@@ -130,6 +144,11 @@ class AxiMemory : public Component {
   AxiReadPins              offered_;
   AxiReadPins              last_request_;
   bool                     request_stalled_ = false;
+
+  // Reset of the read path
+  std::vector<DiscardedBurst> discarded_;
+  uint64_t                    last_reset_cycle_ = 0;
+  uint64_t                    cycle_seen_ = 0;
 };
 
 }  // namespace tb
