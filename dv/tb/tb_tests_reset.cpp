@@ -2,8 +2,6 @@
 // tb_tests_reset.cpp : resets in traffic, buffer-number reuse, miss recovery
 // =============================================================================
 #include <algorithm>
-#include <cmath>
-#include <map>
 #include <set>
 #include <string>
 #include <vector>
@@ -64,10 +62,7 @@ uint64_t arm_at(Bench& bench, int eye, uint64_t address, uint64_t cycle) {
   return op->accept_cycle;
 }
 
-// Stops a run that keeps going after an earlier step has already failed
-bool stopped(Env& env) { return env.aborted(); }
-
-// Bursts of one kind and eye, and per-ID outstanding state after a reset
+// Fill IDs and tiles discarded at a reset, and their reuse after it
 struct ReadWatch {
   std::set<uint8_t>  stale_ids[2];
   std::set<uint64_t> stale_tiles[2];
@@ -94,13 +89,15 @@ TB_TEST(reset_first) {
   bench.queue_poses(1);
 
   // Acceptance delays of the idle register slave, AW, W and AR presented together
+  int    skew  = env.axil.channel_skew_max;
+  double ready = env.axil.ready_chance;
   env.axil.channel_skew_max = 0;
   env.axil.ready_chance     = 1.0;
   uint64_t     probe_at = env.cycle() + 4;
   AxiLiteOpPtr probe_w  = env.axil.queue_write(reg::kIrqStatus, 0, 0xF, 0, probe_at);
   AxiLiteOpPtr probe_r  = env.axil.queue_read(reg::kId, 0, probe_at);
   env.run_until([&] { return probe_w->done && probe_r->done; }, 200, "idle access probe");
-  if (stopped(env)) return;
+  if (env.aborted()) return;
   uint64_t write_delay = probe_w->accept_cycle - probe_at;
   uint64_t read_delay  = probe_r->accept_cycle - probe_at;
   TB_INFO("reset_first: an idle write is taken %llu cycles and a read %llu cycles after it is presented",
@@ -115,7 +112,7 @@ TB_TEST(reset_first) {
                !env.pins().stream[0].tready;
       },
       bench.frame_cycles(0), "reset point with fills out and eye 0 stalled in a chunk");
-  if (stopped(env)) return;
+  if (env.aborted()) return;
 
   // A write and a pose in flight as rst_n falls
   env.axil.queue_write(reg::eye(0, reg::kBorderColor), 0x155AA, 0xF, -1, env.cycle());
@@ -154,7 +151,7 @@ TB_TEST(reset_first) {
   AxiLiteOpPtr read      = env.axil.queue_read(reg::eye(0, reg::kLookahead), 0, first);
   PoseXferPtr  pose      = env.pose.queue(make_pose(0, 0, 0x1234, vgm::rotation_homography(9.0, 160.0, 160.0), first));
   env.run_until([&] { return write->done && read->done && pose->done; }, 200, "accesses of the first cycle");
-  if (stopped(env)) return;
+  if (env.aborted()) return;
 
   if (env.reset_end_cycle() != first)
     TB_ERROR(env.cycle(), "reset_first: logic left reset at %llu, expected %llu",
@@ -179,8 +176,8 @@ TB_TEST(reset_first) {
   if (read->read_data != before)
     TB_ERROR(env.cycle(), "reset_first: LOOKAHEAD read 0x%08x in the first cycle, expected 0x%08x", read->read_data,
              before);
-  env.axil.channel_skew_max = 3;
-  env.axil.ready_chance     = 0.8;
+  env.axil.channel_skew_max = skew;
+  env.axil.ready_chance     = ready;
 
   // Reset values and the write of the first cycle in the shadow copy
   struct Expected {
@@ -223,7 +220,7 @@ TB_TEST(reset_first) {
   bench.check_counters(both_eyes());
   bench.check_integrity(both_eyes());
   bench.check_commits();
-  if (stopped(env)) return;
+  if (env.aborted()) return;
   vgm::Homography hom;
   if (predictor.selected(0, 0, 0, &hom) && hom == vgm::rotation_homography(9.0, 160.0, 160.0))
     TB_ERROR(env.cycle(), "reset_first: the predictor used the dropped pose for band 0");
@@ -253,7 +250,7 @@ TB_TEST(reset_fills) {
                env.axi.fills_outstanding(0) > 0 && env.axi.fills_outstanding(1) > 0;
       },
       bench.frame_cycles(0), "reset point with fills of both eyes outstanding");
-  if (stopped(env)) return;
+  if (env.aborted()) return;
   size_t out[2] = {env.axi.fills_outstanding(0), env.axi.fills_outstanding(1)};
 
   env.assert_reset();
@@ -298,7 +295,7 @@ TB_TEST(reset_fills) {
   bench.check_counters(both_eyes());
   bench.check_integrity(both_eyes());
   bench.report_memory();
-  if (stopped(env)) return;
+  if (env.aborted()) return;
 
   for (int eye = 0; eye < 2; ++eye) {
     TB_INFO("reset_fills eye %d: %zu fills discarded, %llu fills after the reset (first at %llu), %llu on an ID "
@@ -365,7 +362,7 @@ TB_TEST(flip_recycle) {
     int      eye   = arm.eye;
     int      next  = (current[eye] + 1) % int(buffers[eye].size());
     uint64_t taken = arm_at(bench, eye, buffers[eye][size_t(next)], arm.cycle);
-    if (stopped(env)) return;
+    if (env.aborted()) return;
     auto     target = predictor.flip_band(eye, taken);
     uint32_t status = env.read(reg::eye(eye, reg::kFlipStatus));
     TB_INFO("flip_recycle: eye %d armed at %llu, %llu cycles before the issue of band %d of frame %d, to buffer %d; "
@@ -387,7 +384,7 @@ TB_TEST(flip_recycle) {
   bench.check_counters(both_eyes());
   bench.check_integrity(both_eyes());
   bench.report_memory();
-  if (stopped(env)) return;
+  if (env.aborted()) return;
 
   // Each flip band read its new buffer from its first line
   int per_eye[2] = {0, 0};
@@ -473,7 +470,7 @@ TB_TEST(miss_recovery) {
   bench.check_counters(both_eyes());
   bench.check_integrity(both_eyes());
   bench.report_memory();
-  if (stopped(env)) return;
+  if (env.aborted()) return;
 
   for (int eye = 0; eye < 2; ++eye) {
     const PredictorStats& stats = predictor.stats(eye);
@@ -550,7 +547,7 @@ TB_TEST(flip_lead_default) {
                 "the flip band's last line on the stream");
   predictor.final_checks(0);
   bench.check_integrity({0});
-  if (stopped(env)) return;
+  if (env.aborted()) return;
   uint64_t base = 0;
   if (!predictor.band_buffer(0, 0, band, &base) || base != buffers[1])
     TB_ERROR(env.cycle(), "flip_lead_default: band %d did not read the new buffer", band);
