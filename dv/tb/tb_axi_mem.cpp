@@ -108,7 +108,6 @@ uint8_t AxiMemory::beat_resp(uint64_t address) const {
 // -----------------------------------------------------------------------------
 void AxiMemory::drive(TopPins& pins, const CycleInfo& info) {
   AxiReadPins& axi = pins.axi;
-  cycle_seen_      = info.cycle;
 
   if (info.in_reset) {
     axi.arready = false;
@@ -247,7 +246,6 @@ void AxiMemory::reset() {
     ++stats_.discarded_bursts;
     stats_.discarded_beats += uint64_t(burst.beats - burst.next_beat);
   }
-  last_reset_cycle_ = cycle_seen_ + 1;
   bursts_.clear();
   fills_out_[0] = fills_out_[1] = 0;
   current_         = -1;

@@ -111,9 +111,8 @@ class AxiMemory : public Component {
   size_t                   outstanding() const { return bursts_.size(); }
   size_t                   fills_outstanding(int eye) const { return fills_out_[eye]; }
 
-  // Bursts outstanding at the last block reset, and the cycle of that reset
+  // Bursts outstanding at the last block reset
   const std::vector<DiscardedBurst>& discarded() const { return discarded_; }
-  uint64_t                           last_reset_cycle() const { return last_reset_cycle_; }
 
  private:
   struct Burst {
@@ -145,10 +144,7 @@ class AxiMemory : public Component {
   AxiReadPins              last_request_;
   bool                     request_stalled_ = false;
 
-  // Reset of the read path
   std::vector<DiscardedBurst> discarded_;
-  uint64_t                    last_reset_cycle_ = 0;
-  uint64_t                    cycle_seen_ = 0;
 };
 
 }  // namespace tb
