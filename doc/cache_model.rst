@@ -12,18 +12,24 @@ Vignemale-LSR Texel Cache Fill Model
 
 The fill model counts the tile fills that a texel cache of the specified
 organization makes on the full-size performance scenario, next to the fills
-of an ideal cache of the same size. It is a C++ program on the transaction
+of an ideal cache. The specified organization is that of Vignemale-LSR
+Architecture, section 6: 8,192 lines per eye in four parity banks of 256 sets
+and 8 ways, the folded set index, round-robin replacement and the request-order
+rule, under which any way may be a victim. It is a C++ program on the transaction
 model (``dv/model/vgm_cache_model.cpp`` and
 ``dv/model/tests/cache_fill_model.cpp``) and has no notion of time. Every output
 pixel of every line is mapped by the bit-exact warp model, so the source
 coordinates are those that the coordinate generator must produce. The model
 was written from the interface specification and Vignemale-LSR Texel Cache
 Protocol and reads no RTL. Its set index and line tag are those of the cache
-package (``vgm_cache_pkg``), because neither document states them.
+package (``vgm_cache_pkg``), and the self-test compares the model's index with
+them bit by bit over every tile.
 
-``make perf-model`` builds the program, prints the tables of section 4 and
-writes every line's figures to ``build/model/cache_fill_model.csv``. It takes
-about 70 s from a clean build. ``make test-model`` runs the model's self-test (section 3.2).
+``make perf-model`` builds the program, prints the fill tables of the
+specified organization and writes every line's figures to
+``build/model/cache_fill_model.csv``. It takes about 40 s from a clean build.
+Sections 5 and 6 give the results of the first plan's organization of 4,096
+lines, which led to the present one. ``make test-model`` runs the model's self-test (section 3.2).
 
 2. Model
 ========
@@ -68,21 +74,27 @@ Policy  Name                  Rule
 ======  ====================  ==================================================================
 (a)     Compulsory            Each tile once per frame, per channel and shared
 (b)     Fully associative     4,096 lines, least recently used, no other restriction
-(c)     Specified             4 banks by (tx[0], ty[0]), 256 sets of 4 ways, set
-                              {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]}, tree pseudo-LRU with an
-                              invalid way first, victim excludes ways the request hits or chose,
-                              a way is no victim while its last reference generation (128
-                              entries) is not older than the head of a 512-entry queue
+(c)     Specified             4 banks by (tx[0], ty[0]), 256 sets of 8 ways, set
+                              {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]}, round-robin pointer per
+                              set, victim excludes ways the request hits or chose
 (d)     Specified, lookahead  (c) plus probes of the trace line 3 lines ahead, 16-pixel
                               segments, probe rules of the interface specification, section 6.4
 ======  ====================  ==================================================================
 
-In (c) and (d) the queue always holds the last 512 entries, as it does when the
-data stage waits on fills. A request that finds no legal way retires the
-oldest entries until one is legal, which stands for the tag stage's stall. A
-probe allocates like a demand miss, takes no queue entry, keeps the victim's
-last reference, enters as most recently used and is dropped when no way is
-legal. The trace range of a segment is computed from the exact coordinates at
+The round-robin pointer names the next victim. A miss takes the first way from
+the pointer on that the same request neither hits nor has chosen, and the
+pointer moves to the way after it, so two misses of one request in one set
+take consecutive ways. A hit changes nothing. A probe allocates like a demand
+miss and takes no queue entry.
+
+The first plan's organization is selected with ``--ways 4 --replacement plru
+--victim-rule last-reference``. Its pseudo-LRU takes an invalid way first and
+a probed line enters as most recently used. Under its last-reference rule the
+queue always holds the last 512 entries, as it does when the data stage waits
+on fills, and a way named by a queued entry (by generations of 128 entries) is
+no victim. A request that finds no legal way then retires the oldest entries
+until one is legal, which stands for the tag stage's stall, and a probe
+without a legal way is dropped. The trace range of a segment is computed from the exact coordinates at
 its end points and widened by one texel. Lines 0 to 2 are probed before line
 0, as the warm-up of band 0 at a rollover (Vignemale-LSR Architecture, section
 4).
@@ -91,14 +103,16 @@ its end points and widened by one texel. Lines 0 to 2 are probed before line
 ----------
 
 The model leaves out everything that depends on time: fill latency, the 64
-MSHRs and their probe reserve, busy lines, tag-stage probe cycles and lines cut
-at their deadlines, which only ``--pairs`` imitates. Flips, pins and poisoned
+read IDs, the 192 fill slots and the probe reserve, fills outstanding,
+tag-stage probe cycles, the probe write queue and lines cut at their
+deadlines, which only ``--pairs`` imitates. A way reallocated while its
+earlier fill is outstanding therefore cannot be told from one reallocated
+later. The model counts instead the lines reallocated while an entry among the
+last 512 names them, an upper bound of the case. Flips, pins and poisoned
 tiles are not modeled, although the performance run flips once per frame and
-eye. A
-lookahead line is traced with its own line homography, where the design uses
+eye. A lookahead line is traced with its own line homography, where the design uses
 the newest accepted pose for a band not yet issued. The pseudo-LRU choice when
-the pointed-to way is not a candidate is the model's own, because rule P-9 of
-Vignemale-LSR Texel Cache Protocol leaves victim choice free.
+the pointed-to way is not a candidate is the model's own.
 
 3. Running
 ==========
@@ -120,14 +134,15 @@ Option                    Effect
 ``--first-lines N``       Lines of frame 0 printed one by one, 32 by default
 ``--queue N``             Queue entries whose lines stay referenced, 512 by default
 ``--index NAME``          Set index: folded (specified), plain {ty[..:1], tx[..:1]}, hashed,
-                          linear, linear-folded or skewed (section 5.1)
-``--bank NAME``           Bank selection: parity (specified) or hashed (section 5.1)
-``--replacement NAME``    plru (tree pseudo-LRU, the default) or last-use, which a skewed
-                          index needs
+                          linear, linear-folded or skewed (section 6.1)
+``--bank NAME``           Bank selection: parity (specified) or hashed (section 6.1)
+``--replacement NAME``    round-robin (the default), plru (tree pseudo-LRU) or last-use,
+                          which a skewed index needs
+``--victim-rule NAME``    order (any way, the default) or last-reference (the first plan)
 ``--stamp-bits N``        Width of the last-use age, 0 (exact) by default
 ``--stamp-period N``      Requests per step of a narrow last-use stamp, 128 by default
 ``--sets N``              Sets per bank, 256 by default
-``--ways N``              Ways per set, 4 by default
+``--ways N``              Ways per set, 8 by default
 ``--source WxH``          Source size in texels, the scenario's by default
 ``--cold``                No probes before line 0
 ``--pairs FILE``          Rows of a line and its pair count, one file per eye, comma list
@@ -148,6 +163,13 @@ Group                           Checks
 ==============================  ==========================================================
 Index                           Set and bank of a worked tile, folded and plain, and a tile
                                 column that reaches every set
+Package index                   Over every tile, the folded index and bank equal
+                                {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]} and {ty[0], tx[0]},
+                                and bank, set and line tag {ty[9:5], tx[9:5]} name one tile
+Round-robin                     Way 0 goes after eight fills whatever the hits, a way the
+                                request hits is skipped and the pointer moves past the way
+                                taken, two misses take consecutive ways, queued lines go
+                                without a stall, a probe takes the pointer's way
 Replacement                     Pseudo-LRU victims of A B C D E A B C in one set, a fully
                                 associative cache of 4 lines on the same stream, 8 ways
                                 filled in order, exclusion of a way the request hits,
@@ -164,6 +186,9 @@ Trace                           Widening and limits of a range, probe choice on 
                                 fills equal to evictions plus resident lines
 32 x 32-tile source             Every tile has its own set, so (b) and (c) fetch each tile
                                 exactly once
+8,192 lines, 20 degrees         With round-robin and pseudo-LRU: compulsory fills at most
+                                the fills with and without lookahead, a victim always
+                                found, each tile once and in its own set
 Organization index              Worked sets of tile (37, 70) at 128 and 64 sets, linear and
                                 linear folded at pitches of 338 and 256 pairs, and in the
                                 four skewed ways, with its hashed bank. Rows collapse onto
@@ -174,7 +199,7 @@ Organization index              Worked sets of tile (37, 70) at 128 and 64 sets,
 Organization replacement        Last use evicts the oldest of A B C D A E, a 1-bit stamp
                                 evicts the lowest way of the same stream instead, and a
                                 skewed cache keeps five tiles of one way-0 set
-Organizations, 20 degrees       For each of the seven organizations of section 5.1:
+Organizations, 20 degrees       For each of the seven organizations of section 6.1:
                                 compulsory fills at most the fills with and without
                                 lookahead, no queued line evicted, each tile once and in its
                                 own set and way, fills equal to evictions plus resident lines
@@ -183,7 +208,8 @@ Organizations, 32 x 32 tiles    Each organization with sets fetches every tile o
                                 keep all 1,024 tiles of that source resident.
 ==============================  ==========================================================
 
-The check that (b) fetches no more than (c) is a property of the 20-degree
+Groups that name no organization run the first plan's, whose last-reference
+rule they also check. The check that (b) fetches no more than (c) is a property of the 20-degree
 case, not a theorem, because a set-associative cache can beat LRU on some
 streams. Six changes to a copy of the model (no generation check, no way
 exclusion, fills charged to red, a narrower trace range, a wrong fold and a
@@ -194,10 +220,85 @@ a narrow stamp choosing the highest of equally old ways, one set for every
 skewed way, a lookup of way 0 only, and the folded index bits split the other
 way at 128 sets.
 
-4. Results
-==========
+4. Organization of 8,192 Lines
+==============================
 
-4.1 Fills per Line
+4.1 Replacement
+---------------
+
+Round-robin replacement was run against tree pseudo-LRU on the organization of
+8,192 lines in 8 ways, and for comparison on 4,096 lines in 4 ways, both with
+the folded index, the parity banks and the request-order rule. ``make -j2
+perf-model-replacement`` runs the four combinations on every frame of both
+workloads, keeps the output in ``build/model/replacement/`` and prints the
+table and the decision below. It takes about 75 s with two jobs. Each figure is
+the shared fills per line averaged over one frame, without lookahead (c) and
+with lookahead (d, demand and probe fills). Excess is round-robin over
+pseudo-LRU.
+
+======  ======================  =====  =====  =====  ======  =====  =====  ======
+Lines   Workload                (a)    (c)    (c)    Excess  (d)    (d)    Excess
+                                       RR     PLRU           RR     PLRU
+======  ======================  =====  =====  =====  ======  =====  =====  ======
+8,192   0 degrees               210.9  213.1  219.2  −2.8%   233.2  254.3  −8.3%
+8,192   Head path, eye 0, f. 0  193.6  195.0  195.8  −0.4%   196.6  212.1  −7.3%
+8,192   Head path, eye 0, f. 1  193.7  195.0  195.9  −0.5%   195.2  210.8  −7.4%
+8,192   Head path, eye 1, f. 0  197.6  199.2  201.0  −0.9%   204.2  219.7  −7.1%
+8,192   Head path, eye 1, f. 1  197.2  199.0  200.8  −0.9%   203.0  218.1  −6.9%
+4,096   0 degrees               210.9  472.3  548.3  −13.9%  812.2  840.0  −3.3%
+4,096   Head path, eye 0, f. 0  193.6  309.7  363.0  −14.7%  587.3  587.8  −0.1%
+4,096   Head path, eye 0, f. 1  193.7  311.6  365.3  −14.7%  587.0  588.9  −0.3%
+4,096   Head path, eye 1, f. 0  197.6  340.8  394.0  −13.5%  610.6  617.4  −1.1%
+4,096   Head path, eye 1, f. 1  197.2  342.4  395.4  −13.4%  613.4  620.6  −1.2%
+======  ======================  =====  =====  =====  ======  =====  =====  ======
+
+Round-robin fetches fewer lines than pseudo-LRU in every row. With lookahead
+the difference lies in the demand fills. At 0 degrees pseudo-LRU makes 36.9
+demand fills per line against 21.5 for round-robin, and on the head path 13.7
+against 2.5. A probed line is used about three lines after its probe, while
+the tiles of the current line are hit again and again, so pseudo-LRU ranks the
+probed line oldest and often evicts it before its first use. Round-robin
+evicts by allocation order and keeps it.
+
+4.2 Decision
+------------
+
+The rule of Vignemale-LSR Architecture, section 6, keeps pseudo-LRU bits in
+flops only if round-robin costs more than 5% more fills. On the 8,192-line
+organization round-robin costs at most −0.4% (it saves 0.4% to 8.3%) on both
+workloads, with and without lookahead, so the round-robin pointer in the tag
+row is kept and no replacement state is held in flops. The target prints this
+decision from the table.
+
+4.3 Other Figures
+-----------------
+
+The 8,192-line organization with round-robin meets the row "Fills per line
+with lookahead" of Vignemale-LSR Architecture, section 13, with 233 fills per
+line at 0 degrees and 195 to 204 on the head path, against the fill capacity
+of 305 per line time. The model finds no allocation without a victim and no
+probe dropped. Of the tiles of four consecutive lines, 3.2 per line at 0
+degrees and 0.1 to 0.7 on the head path exceed the eight ways of their set,
+against 309 beyond the four ways of the first plan at 0 degrees (section
+5.2).
+
+With lookahead, round-robin reallocates 7.5 lines per line at 0 degrees while
+one of the last 512 entries still names them, and 1.2 and 2.4 per line on the
+head paths of eyes 0 and 1 (0.9, 0.7 and 0.7 without lookahead). Under the request-order rule
+this is correct. It bounds the case in which a way is reallocated while its
+earlier fill may still be outstanding, which the performance build counts.
+
+5. Results of the First Plan
+============================
+
+Sections 5 and 6 give the results of the first plan's organization, 4,096
+lines in 4 ways with pseudo-LRU and the last-reference rule. Its runs take the
+options of section 2.3 (``FILL_MODEL_ARGS="--ways 4 --replacement plru
+--victim-rule last-reference"`` for ``make perf-model``), which the targets of
+section 6 pass themselves. In these sections "specified" means that first
+plan.
+
+5.1 Fills per Line
 ------------------
 
 The shared figures per line, averaged over each frame, are listed in the
@@ -257,7 +358,7 @@ LOOKAHEAD  0 degrees, demand + probe fills       Head path, demand + probe fills
 3          563.9 + 266.3 = 830.2                 335.9 + 246.4 = 582.3
 =========  ====================================  ====================================
 
-4.2 Conflicts
+5.2 Conflicts
 -------------
 
 A fully associative cache of 4,096 lines fetches every tile once per frame,
@@ -286,7 +387,7 @@ Queue of 1 entry                 548.3      363.0
 Plain index {ty[4:1], tx[4:1]}   654.3      360.1
 ===============================  =========  =========
 
-4.3 Comparison with the Design
+5.3 Comparison with the Design
 ------------------------------
 
 The full-size run (``make perf PERF_STATS=1 PERF_LINES=32``) missed all of its
@@ -326,7 +427,7 @@ excess fills can be given. The run's two-frame figure of 280 fills per line is
 taken over lines that were mostly cut short, and its 0.4 fills per pair lies
 between the model's (c) and (d) on whole lines.
 
-4.4 Other Organizations
+5.4 Other Organizations
 -----------------------
 
 Other organizations were run on frame 0 of each workload (eye 0) with
@@ -348,7 +449,7 @@ Organization per eye          (c) 0 degrees  (c) head path  (d) 0 degrees  (d) h
 8,192 lines, 4 ways, hashed   236.4          239.2          286.0          299.3
 ============================  =============  =============  =============  =============
 
-4.5 Conclusion
+5.5 Conclusion
 --------------
 
 The specified organization itself needs 363 to 395 fills per line on the head
@@ -365,15 +466,15 @@ time for 64 MSHRs at a mean latency of 350 cycles. Section 6 of the same
 document gives about 1,100 tiles touched per line at 20 degrees, where the
 model gives about 955 per channel and 1,940 for the three channels together.
 Over the first 32 lines of the full-size run the design fetched within 3.5%
-of the model's (c) on the same pairs (section 4.3), so the excess over the
+of the model's (c) on the same pairs (section 5.3), so the excess over the
 budget lies in the organization and not in the RTL. Of the organizations of
-section 4.4, only the one of 8,192 lines came near the budget, with 286 and 299
+section 5.4, only the one of 8,192 lines came near the budget, with 286 and 299
 fills per line including lookahead.
 
-5. Organizations of 4,096 Lines
+6. Organizations of 4,096 Lines
 ===============================
 
-5.1 Organizations
+6.1 Organizations
 -----------------
 
 Seven organizations of 4,096 lines per eye are modeled. Each keeps the data
@@ -413,11 +514,11 @@ any 2x2-tile window still has one tile in each bank and the request split of
 section 2.2 is unchanged. Hashing both bank bits by the other coordinate
 breaks this for some windows that start at an odd tile in both directions.
 
-5.2 Fills per Line
+6.2 Fills per Line
 ------------------
 
-The tables of sections 5.2 and 5.3 come from ``make -j2
-perf-model-organizations`` and the first table of section 5.5 from ``make -j2
+The tables of sections 6.2 and 6.3 come from ``make -j2
+perf-model-organizations`` and the first table of section 6.5 from ``make -j2
 perf-model-sizes``. Each runs the program once per organization and source
 size with ``--frames 1 --eyes 1``, keeps the output in
 ``build/model/organizations/``, prints a summary and fails if a run did not
@@ -458,7 +559,7 @@ above the budget. The hashed bank leaves the fills unchanged,
 because the four tiles of an aligned 2x2 quad share one set index in all four
 banks and the hash only exchanges them between banks.
 
-5.3 Other Source Sizes
+6.3 Other Source Sizes
 ----------------------
 
 The same runs on sources of 4,096 x 4,096 and 2,048 x 2,048 texels, whose
@@ -488,7 +589,7 @@ column on one set at a pitch of 256 pairs, which costs little here because a
 line crosses each column in a few tile rows. The fold of the high bits, meant
 to avoid that collapse, is worse on both workloads.
 
-5.4 Cost in the Tag Stage
+6.4 Cost in the Tag Stage
 -------------------------
 
 The tag stage of Vignemale-LSR Architecture, section 6, reads up to three
@@ -539,14 +640,14 @@ buffer width at a commit and must reach the prefetch engine too. The four
 tiles of a window take the base set plus 0, 1, P or P + 1, so one multiply per
 channel window (three per cycle) is enough.
 
-5.5 Larger Caches
+6.5 Larger Caches
 -----------------
 
 Caches of 8,192 to 65,536 lines per eye were run on the same frames to find
 the size that meets the budget, the skewed one of 8,192 lines also with
 narrow last-use stamps (``--stamp-bits``, ``--stamp-period``). Their fills per
 line are listed in the following table. The compulsory and fully associative fills are those of
-section 5.2 and 5.3, the latter for 4,096 lines.
+sections 6.2 and 6.3, the latter for 4,096 lines.
 
 =====================  ==============================  ===============  ===============  ===============
 Name                   Lines per eye, organization     2,700, (c)       2,700, (d)       2,048, (d)
@@ -573,7 +674,7 @@ little below (a) because the warm-up probes before line 0 are not counted in
 the lines. On the 4,096-texel source even the compulsory fills (485.5 and
 445.4) exceed 250, and the 8,192-line caches give 947 to 1,292 with lookahead.
 
-The skewed 8,192-line cache was also run on every workload of section 4.1
+The skewed 8,192-line cache was also run on every workload of section 5.1
 (both eyes and both frames of the head path) with ``make perf-model
 FILL_MODEL_ARGS="--index skewed --sets 512"``. With lookahead it fetched
 237.2 lines per line at 0 degrees and 219.3 to 221.1 on the head path. With
@@ -583,7 +684,7 @@ the 4-bit stamp (adding ``--stamp-bits 4 --stamp-period 1024``) it fetched
 frame 0, which probes the next frame's first trace line in full, and at most
 416 in lines 11 to 2,149.
 
-5.6 Recommendation
+6.6 Recommendation
 ------------------
 
 No organization of 4,096 lines meets 250 fills per line with lookahead on the
@@ -601,7 +702,7 @@ Vignemale-LSR Architecture, sections 6, 12 and 13, which needs its own design
 review. With that stamp it fetches 238.4 lines per line at 0 degrees and at
 most 222.4 on the head path. It doubles the data arrays to 480 KiB per eye and
 the tag arrays and last references with them. It needs the per-way tag arrays
-of section 5.4 and 8,192 stamp bits per bank in flops, because a 3-bit stamp
+of section 6.4 and 8,192 stamp bits per bank in flops, because a 3-bit stamp
 sharing the last-reference generation is not enough. Its margin of 5% at 0 degrees
 was measured with probes limited neither by MSHRs nor by tag-stage cycles and
 without fill latency, so the full-size performance run must confirm it. No

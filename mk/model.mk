@@ -55,7 +55,8 @@ FILL_MODEL_ARGS ?=
 $(FILL_MODEL_BIN): $(MODEL_DIR)/tests/cache_fill_model.cpp $(MODEL_LIB)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_LIB) -o $@
 
-# Prints the fill table and writes every line's figures to a CSV file
+# Prints the fill table of the 8,192-line organization with round-robin
+# replacement and writes every line's figures to a CSV file
 perf-model: $(FILL_MODEL_BIN)
 	$(FILL_MODEL_BIN) --case $(FILL_MODEL_CASE) --csv $(MODEL_BUILD)/cache_fill_model.csv $(FILL_MODEL_ARGS)
 
@@ -66,6 +67,9 @@ FILL_ORG_DIR     := $(MODEL_BUILD)/organizations
 FILL_ORG_SOURCES := 2700 4096 2048
 FILL_ORGS        := folded-4way folded-8way folded-16way skewed-4way linear-4way linear-folded-4way \
                     bank-hashed-4way
+
+# The first plan's organization and victim rule, under every run below
+FILL_FIRST_PLAN  := --sets 256 --ways 4 --replacement plru --victim-rule last-reference
 
 FILL_ORG_ARGS_folded-4way           := --index folded
 FILL_ORG_ARGS_folded-8way           := --index folded --sets 128 --ways 8
@@ -97,7 +101,7 @@ FILL_SIZE_RUNS   := $(foreach org,$(FILL_SIZE_ORGS),$(foreach source,$(FILL_ORG_
 # head path of eye 0
 $(FILL_ORG_DIR)/%.txt: $(FILL_MODEL_BIN)
 	@mkdir -p $(dir $@)
-	$(FILL_MODEL_BIN) --case $(FILL_MODEL_CASE) --frames 1 --eyes 1 --first-lines 0 \
+	$(FILL_MODEL_BIN) --case $(FILL_MODEL_CASE) --frames 1 --eyes 1 --first-lines 0 $(FILL_FIRST_PLAN) \
 	  $(FILL_ORG_ARGS_$(firstword $(subst _, ,$*))) \
 	  --source $(lastword $(subst _, ,$*))x$(lastword $(subst _, ,$*)) > $@.part
 	mv $@.part $@
@@ -126,3 +130,60 @@ perf-model-organizations: $(FILL_ORG_RUNS)
 
 perf-model-sizes: $(FILL_SIZE_RUNS)
 	$(call fill_org_table,$^)
+
+# -----------------------------------------------------------------------------
+# Round-robin against pseudo-LRU under the request-order rule, outside CI
+# -----------------------------------------------------------------------------
+FILL_REPL_DIR    := $(MODEL_BUILD)/replacement
+FILL_REPL_ORGS   := 8192x8 4096x4
+FILL_REPL_KINDS  := round-robin plru
+FILL_REPL_LIMIT  := 5
+
+FILL_REPL_ARGS_8192x8 := --sets 256 --ways 8
+FILL_REPL_ARGS_4096x4 := --sets 256 --ways 4
+
+FILL_REPL_RUNS   := $(foreach org,$(FILL_REPL_ORGS),$(foreach kind,$(FILL_REPL_KINDS),$(FILL_REPL_DIR)/$(org)_$(kind).txt))
+
+.PHONY: perf-model-replacement
+
+# Both workloads of perf-model, every frame and eye, folded index and parity
+# banks, no last-reference rule
+$(FILL_REPL_DIR)/%.txt: $(FILL_MODEL_BIN)
+	@mkdir -p $(dir $@)
+	$(FILL_MODEL_BIN) --case $(FILL_MODEL_CASE) --first-lines 0 --victim-rule order --index folded \
+	  $(FILL_REPL_ARGS_$(firstword $(subst _, ,$*))) --replacement $(lastword $(subst _, ,$*)) > $@.part
+	mv $@.part $@
+
+# Shared fills per line without (c) and with (d) lookahead for each frame,
+# round-robin over pseudo-LRU, and the decision of the 8,192-line rows
+perf-model-replacement: $(FILL_REPL_RUNS)
+	@for run in $^; do \
+	  name=$$(basename $$run .txt); \
+	  awk -v org=$${name%_*} -v kind=$${name##*_} ' \
+	    /^0 degrees, frame/ { workload = "0-degrees-f" $$4 + 0 } \
+	    /^head path eye [01], frame/ { workload = "head-e" $$4 + 0 "-f" $$6 + 0 } \
+	    /new tiles, \(a\)/ { a = $$(NF - 1) } \
+	    /\(c\) organization/ { c = $$(NF - 1) } \
+	    /\(d\) all fills/ { print org, kind, workload, a, c, $$(NF - 1) } \
+	    /^FAIL/ { print "FAIL " FILENAME ": " $$0 > "/dev/stderr"; failed = 1 } \
+	    /^DONE cache_fill_model/ { done = 1 } \
+	    END { if (!done) print "FAIL " FILENAME ": run did not finish" > "/dev/stderr"; exit failed || !done }' \
+	    $$run || exit 1; \
+	done > $(FILL_REPL_DIR)/table.txt
+	@awk -v limit=$(FILL_REPL_LIMIT) ' \
+	  { key = $$1 " " $$3; a[key] = $$4; c[key, $$2] = $$5; d[key, $$2] = $$6; if (!(key in seen)) { seen[key] = 1; order[++n] = key } } \
+	  END { \
+	    printf "%-8s %-14s %8s %10s %10s %8s %10s %10s %8s\n", "lines", "workload", "(a)", "(c) rr", "(c) plru", "excess", "(d) rr", "(d) plru", "excess"; \
+	    worst = -100; rows = 0; \
+	    for (i = 1; i <= n; ++i) { \
+	      key = order[i]; split(key, part, " "); \
+	      if (!((key, "round-robin") in c) || !((key, "plru") in c)) { print "FAIL perf-model-replacement: " key " lacks a run"; exit 1 } \
+	      ec = 100 * (c[key, "round-robin"] / c[key, "plru"] - 1); ed = 100 * (d[key, "round-robin"] / d[key, "plru"] - 1); \
+	      printf "%-8s %-14s %8.1f %10.1f %10.1f %7.2f%% %10.1f %10.1f %7.2f%%\n", part[1], part[2], a[key], \
+	        c[key, "round-robin"], c[key, "plru"], ec, d[key, "round-robin"], d[key, "plru"], ed; \
+	      if (part[1] == "8192x8") { rows++; if (ec > worst) worst = ec; if (ed > worst) worst = ed } \
+	    } \
+	    if (rows == 0) { print "FAIL perf-model-replacement: no 8,192-line rows"; exit 1 } \
+	    printf "8,192 lines: round-robin costs at most %.2f%% more fills than pseudo-LRU (limit %d%%)\n", worst, limit; \
+	    if (worst > limit) print "DECISION pseudo-LRU bits per set in flops"; \
+	    else print "DECISION round-robin pointer in the tag row" }' $(FILL_REPL_DIR)/table.txt

@@ -148,6 +148,17 @@ uint32_t fold(uint32_t value, int bits) {
 
 }  // namespace
 
+CacheOrganization request_order_organization(Replacement replacement) {
+  CacheOrganization organization;
+  organization.sets        = 256;
+  organization.ways        = 8;
+  organization.index       = SetIndex::kFolded;
+  organization.bank        = BankSelect::kParity;
+  organization.replacement = replacement;
+  organization.victim_rule = VictimRule::kRequestOrder;
+  return organization;
+}
+
 int cache_bank(uint32_t key) { return (tile_y(key) & 1) << 1 | (tile_x(key) & 1); }
 
 int cache_bank(uint32_t key, const CacheOrganization& organization) {
@@ -191,7 +202,7 @@ int cache_set(uint32_t key, const CacheOrganization& organization, int way) {
 SetCache::SetCache(const CacheOrganization& organization)
     : organization_(organization),
       way_(size_t(4) * organization.sets * organization.ways),
-      plru_(size_t(4) * organization.sets, 0),
+      replacement_(size_t(4) * organization.sets, 0),
       queue_count_(kTileKeys, 0) {
   auto power_of_two = [](int value) { return value > 0 && (value & (value - 1)) == 0; };
   if (!power_of_two(organization.sets) || !power_of_two(organization.ways) || organization.ways < 2 ||
@@ -199,7 +210,7 @@ SetCache::SetCache(const CacheOrganization& organization)
     throw std::invalid_argument("SetCache: sets and 2 to 16 ways must be powers of two");
   if (organization.sets < 4) throw std::invalid_argument("SetCache: at least 4 sets per bank");
   if (organization.index == SetIndex::kSkewed && organization.replacement != Replacement::kLastUse)
-    throw std::invalid_argument("SetCache: a skewed index has no sets for pseudo-LRU");
+    throw std::invalid_argument("SetCache: a skewed index has no sets for pseudo-LRU or a pointer");
   if (organization.row_pairs < 1) throw std::invalid_argument("SetCache: row_pairs below 1");
   if (organization.generation < 1) throw std::invalid_argument("SetCache: generation below 1");
   if (organization.stamp_bits < 0 || organization.stamp_bits > 16 || organization.stamp_period < 1)
@@ -222,6 +233,7 @@ int SetCache::lookup(uint32_t key) const {
 // The last reference is compared by generation, as the tag stage keeps it, so
 // a line can stay referenced up to one generation after its entry has left.
 bool SetCache::referenced(const Way& way) const {
+  if (organization_.victim_rule == VictimRule::kRequestOrder) return false;
   if (!way.valid || way.last < 0 || head_ >= next_sequence_) return false;
   return way.last / organization_.generation >= head_ / organization_.generation;
 }
@@ -241,6 +253,16 @@ int SetCache::victim(uint32_t key, const int* exclude, int excluded) const {
     if (!used && !referenced(way_[size_t(entry[w])])) candidate |= 1u << w;
   }
   if (!candidate) return -1;
+
+  // Round-robin takes the first candidate from the pointer on, valid or not
+  if (organization_.replacement == Replacement::kRoundRobin) {
+    int start = int(replacement_[size_t(entry[0] / count)]);
+    for (int step = 0; step < count; ++step) {
+      int w = (start + step) % count;
+      if (candidate >> w & 1) return entry[w];
+    }
+  }
+
   for (int w = 0; w < count; ++w)
     if ((candidate >> w & 1) && !way_[size_t(entry[w])].valid) return entry[w];
 
@@ -268,7 +290,7 @@ int SetCache::victim(uint32_t key, const int* exclude, int excluded) const {
     return entry[oldest];
   }
 
-  uint32_t bits = plru_[size_t(entry[0] / count)];
+  uint32_t bits = replacement_[size_t(entry[0] / count)];
   int      node = 1, first = 0, span = count;
   while (node < count) {
     span /= 2;
@@ -286,7 +308,7 @@ void SetCache::touch(int position) {
   way_[size_t(position)].used  = ++clock_;
   way_[size_t(position)].stamp = next_sequence_;
   if (organization_.replacement != Replacement::kTreePlru) return;
-  uint32_t& bits = plru_[size_t(position / organization_.ways)];
+  uint32_t& bits = replacement_[size_t(position / organization_.ways)];
   for (int node = position % organization_.ways + organization_.ways; node > 1; node /= 2) {
     int parent = node / 2;
     if (node % 2 == 0)
@@ -294,6 +316,17 @@ void SetCache::touch(int position) {
     else
       bits &= ~(1u << (parent - 1));
   }
+}
+
+// The pointer moves to the way after the one allocated, so a way skipped for
+// the request is the first candidate of the next allocation
+void SetCache::allocate(int position) {
+  if (organization_.replacement != Replacement::kRoundRobin) return;
+  replacement_[size_t(position / organization_.ways)] = uint32_t((position % organization_.ways + 1) % organization_.ways);
+}
+
+int SetCache::pointer(uint32_t key) const {
+  return int(replacement_[size_t(position(key, 0) / organization_.ways)]);
 }
 
 void SetCache::pop() {
@@ -335,6 +368,7 @@ int SetCache::request(const CacheRequest& request, int64_t fills[kChannels]) {
         }
         way.valid = true;
         way.key   = key;
+        allocate(entry);
         ++tag_writes_;
         ++fills_;
         ++fills[k];
@@ -370,6 +404,7 @@ bool SetCache::probe(uint32_t key) {
   }
   way.valid = true;
   way.key   = key;
+  allocate(entry);
   touch(entry);
   ++tag_writes_;
   ++fills_;

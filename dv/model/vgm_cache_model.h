@@ -85,8 +85,14 @@ enum class SetIndex { kFolded, kPlain, kHashed, kLinear, kLinearFolded, kSkewed 
 // hashed and only by ty.
 enum class BankSelect { kParity, kHashed };
 
-// Tree pseudo-LRU per set, or the oldest last use of the candidate lines
-enum class Replacement { kTreePlru, kLastUse };
+// Tree pseudo-LRU per set, the oldest last use of the candidate lines, or a
+// pointer per set that moves past each way it allocates
+enum class Replacement { kTreePlru, kLastUse, kRoundRobin };
+
+// Last reference keeps a way named by a queued entry from being a victim.
+// Request order lets any way go, because the data arrays are written in the
+// order the tags were allocated.
+enum class VictimRule { kLastReference, kRequestOrder };
 
 struct CacheOrganization {
   int         sets         = 256;  // per bank
@@ -99,7 +105,12 @@ struct CacheOrganization {
   SetIndex    index        = SetIndex::kFolded;
   BankSelect  bank         = BankSelect::kParity;
   Replacement replacement  = Replacement::kTreePlru;
+  VictimRule  victim_rule  = VictimRule::kLastReference;
 };
+
+// Organization of Vignemale-LSR Architecture, section 6: 8,192 lines in 4
+// parity banks of 256 sets and 8 ways, folded index, request-order victims
+CacheOrganization request_order_organization(Replacement replacement = Replacement::kRoundRobin);
 
 // Tile pairs per row of a source width in texels
 inline int tile_row_pairs(int width) { return ((width + 3) / 4 + 1) / 2; }
@@ -126,8 +137,11 @@ class SetCache {
   int64_t probe_drops() const { return probe_drops_; }
   int64_t tag_writes() const { return tag_writes_; }
   // Evictions of a tile named by an entry still in the queue, counted
-  // against an exact copy of the queue (must stay zero)
+  // against an exact copy of the queue. Zero under the last-reference rule,
+  // a figure under the request-order rule.
   int64_t queued_evictions() const { return queued_evictions_; }
+  // Replacement pointer of the tile's set, round-robin only
+  int     pointer(uint32_t key) const;
   // Tiles held by more than one way (must stay zero)
   int     duplicate_tiles() const;
   // Tiles held in a set other than their own in that way (must stay zero)
@@ -148,12 +162,13 @@ class SetCache {
   bool  referenced(const Way& way) const;
   int   victim(uint32_t key, const int* exclude, int excluded) const;
   void  touch(int position);
+  void  allocate(int position);
   void  pop();
   bool  queued(uint32_t key) const;
 
   CacheOrganization     organization_;
   std::vector<Way>      way_;
-  std::vector<uint32_t> plru_;
+  std::vector<uint32_t> replacement_;  // tree bits or pointer, per set
   int64_t               next_sequence_ = 0, head_ = 0, clock_ = 0;
   std::deque<std::vector<uint32_t>> queue_tiles_;
   std::vector<int32_t>  queue_count_;

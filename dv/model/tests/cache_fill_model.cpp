@@ -314,9 +314,16 @@ int run(const Scenario& scenario, CacheOrganization organization, bool warm, int
               (long long)set.stall_pops(), (long long)set.resident());
   std::printf("  (d) stalls: %lld queue entries retired early, %lld probes dropped without a legal way\n",
               (long long)pf.stall_pops(), (long long)pf.probe_drops());
-  int failures = 0;
+  double lines = double(std::max(1, total));
+  std::printf("  lines reallocated while a queued entry names them: (c) %.2f, (d) %.2f per line\n",
+              set.queued_evictions() / lines, pf.queued_evictions() / lines);
+  bool last_reference = organization.victim_rule == VictimRule::kLastReference;
+  int  failures = 0;
   for (const SetCache* cache : {&set, &pf}) {
-    bool ok = cache->queued_evictions() == 0 && cache->duplicate_tiles() == 0 && cache->misplaced_tiles() == 0 &&
+    bool ok = (last_reference ? cache->queued_evictions() == 0
+                              : cache->stall_pops() == 0 && cache->probe_drops() == 0) &&
+              cache->duplicate_tiles() == 0 &&
+              cache->misplaced_tiles() == 0 &&
               cache->fills() == cache->evictions() + cache->resident() && cache->fills() == cache->tag_writes();
     if (!ok) {
       std::printf("FAIL %s: cache invariant broken (queued evictions %lld, duplicates %d, misplaced %d)\n",
@@ -380,7 +387,7 @@ int main(int argc, char** argv) {
   int         source_width = 0, source_height = 0;
   bool        replacement_given = false;
   std::vector<double> start_degrees;
-  CacheOrganization organization;
+  CacheOrganization organization = request_order_organization();
   for (int i = 1; i < argc; ++i) {
     std::string option = argv[i];
     auto        value  = [&]() -> std::string {
@@ -415,7 +422,14 @@ int main(int argc, char** argv) {
       replacement_given = true;
       if (name == "plru") organization.replacement = Replacement::kTreePlru;
       else if (name == "last-use") organization.replacement = Replacement::kLastUse;
+      else if (name == "round-robin") organization.replacement = Replacement::kRoundRobin;
       else throw std::runtime_error("unknown replacement " + name);
+    }
+    else if (option == "--victim-rule") {
+      std::string name = value();
+      if (name == "order") organization.victim_rule = VictimRule::kRequestOrder;
+      else if (name == "last-reference") organization.victim_rule = VictimRule::kLastReference;
+      else throw std::runtime_error("unknown victim rule " + name);
     }
     else if (option == "--stamp-bits") organization.stamp_bits = std::stoi(value());
     else if (option == "--stamp-period") organization.stamp_period = std::stoi(value());
@@ -458,15 +472,20 @@ int main(int argc, char** argv) {
       std::fprintf(csv, ",probes,probe_fills\n");
     }
     const char* index_names[] = {"folded", "plain", "hashed", "linear", "linear-folded", "skewed"};
+    std::string replacement_name =
+        organization.replacement == Replacement::kTreePlru     ? "pseudo-LRU"
+        : organization.replacement == Replacement::kRoundRobin ? "round-robin"
+        : organization.stamp_bits == 0                         ? "exact last-use"
+                                                               : "last-use of " + std::to_string(organization.stamp_bits) +
+                                           " bits per " + std::to_string(organization.stamp_period) + " requests";
+    std::string rule_name = organization.victim_rule == VictimRule::kRequestOrder
+                                ? "request-order victims"
+                                : "last-reference generation " + std::to_string(organization.generation);
     std::printf("Cache of 4 banks x %d sets x %d ways, %s set index, %s banks, %s replacement, queue of %d "
-                "entries, generation %d, lookahead %d lines, %s start\n",
+                "entries, %s, lookahead %d lines, %s start\n",
                 organization.sets, organization.ways, index_names[int(organization.index)],
-                organization.bank == BankSelect::kHashed ? "hashed" : "parity",
-                organization.replacement == Replacement::kTreePlru ? "pseudo-LRU"
-                : organization.stamp_bits == 0                    ? "exact last-use"
-                : ("last-use of " + std::to_string(organization.stamp_bits) + " bits per " +
-                   std::to_string(organization.stamp_period) + " requests").c_str(),
-                organization.queue_depth, organization.generation,
+                organization.bank == BankSelect::kHashed ? "hashed" : "parity", replacement_name.c_str(),
+                organization.queue_depth, rule_name.c_str(),
                 lookahead >= 0 ? lookahead : cases.number("lookahead", 3),
                 warm ? "warmed" : "cold");
 

@@ -52,6 +52,26 @@ void index_cases(CheckLog& log) {
   log.check(empty == 0, "column walk reaches every set", text(empty) + " sets empty");
 }
 
+// The set index, bank and line tag of the cache package, written out bit by
+// bit, against the model's folded index at 256 sets, over every tile
+void package_index_cases(CheckLog& log) {
+  CacheOrganization     organization = request_order_organization();
+  auto                  bits = [](int value, int high, int low) { return (value >> low) & ((1 << (high - low + 1)) - 1); };
+  int                   wrong = 0, shared = 0;
+  std::vector<uint8_t>  seen(size_t(kTileKeys), 0);
+  for (uint32_t key = 0; key < uint32_t(kTileKeys); ++key) {
+    int tx = tile_x(key), ty = tile_y(key);
+    int set  = (bits(ty, 4, 1) ^ bits(tx, 8, 5)) << 4 | (bits(tx, 4, 1) ^ bits(ty, 8, 5));
+    int bank = (ty & 1) << 1 | (tx & 1);
+    wrong += cache_set(key, organization) != set || cache_bank(key, organization) != bank;
+    uint32_t line = uint32_t(bits(ty, 9, 5) << 5 | bits(tx, 9, 5)) << 10 | uint32_t(bank << 8 | set);
+    shared += seen[line]++ != 0;
+  }
+  log.check(wrong == 0, "folded index equals {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]}, bank {ty[0], tx[0]}",
+            text(wrong) + " tiles differ");
+  log.check(shared == 0, "bank, set and line tag {ty[9:5], tx[9:5]} name one tile each", text(shared) + " shared");
+}
+
 void organization_index_cases(CheckLog& log) {
   uint32_t tile = tile_key(37, 70);  // pair (18, 35)
 
@@ -241,6 +261,65 @@ void replacement_cases(CheckLog& log) {
   log.check(all, "skewed cache keeps five tiles of one way-0 set", text(skew.fills()) + " fills");
   for (uint32_t tile : crowd) skew.request(single(tile), fills);
   log.check(skew.fills() == 5, "skewed cache hits all five again", text(skew.fills()) + " fills");
+}
+
+void round_robin_cases(CheckLog& log) {
+  CacheOrganization organization = request_order_organization();
+  std::vector<uint32_t> key = same_set_tiles(organization, 10);
+  if (!log.check(key.size() == 10, "ten tiles in one set of 8 ways")) return;
+  int64_t fills[kChannels] = {};
+
+  // Eight fills in order, then the ninth takes way 0 although the set's
+  // lines were all used again since
+  SetCache ring(organization);
+  for (int i = 0; i < 8; ++i) ring.request(single(key[size_t(i)]), fills);
+  log.check(ring.pointer(key[0]) == 0, "pointer wraps to way 0 after eight fills", text(ring.pointer(key[0])));
+  for (int i = 7; i >= 0; --i) ring.request(single(key[size_t(i)]), fills);
+  ring.request(single(key[8]), fills);
+  log.check(ring.fills() == 9 && !ring.holds(key[0]) && ring.pointer(key[0]) == 1,
+            "round-robin evicts way 0 whatever the hits", text(ring.fills()) + " fills");
+
+  // The pointer names way 1, which the request hits, so way 2 goes and the
+  // pointer moves past it
+  CacheRequest both{};
+  both.tile[0][0] = key[1];
+  both.count[0]   = 1;
+  both.tile[2][0] = key[9];
+  both.count[2]   = 1;
+  int64_t channel_fills[kChannels] = {};
+  ring.request(both, channel_fills);
+  log.check(ring.holds(key[1]) && !ring.holds(key[2]) && ring.holds(key[9]) && channel_fills[2] == 1 &&
+                ring.pointer(key[0]) == 3,
+            "round-robin skips the way the request hits, pointer after the way taken",
+            "pointer " + text(ring.pointer(key[0])));
+
+  // Two misses of one request in one set take consecutive ways
+  SetCache pair(organization);
+  for (int i = 0; i < 8; ++i) pair.request(single(key[size_t(i)]), fills);
+  CacheRequest two{};
+  two.tile[0][0] = key[8];
+  two.count[0]   = 1;
+  two.tile[1][0] = key[9];
+  two.count[1]   = 1;
+  pair.request(two, fills);
+  log.check(!pair.holds(key[0]) && !pair.holds(key[1]) && pair.holds(key[8]) && pair.holds(key[9]) &&
+                pair.pointer(key[0]) == 2,
+            "two misses in one set take ways 0 and 1");
+
+  // Request order lets a queued line go at once, where the last reference
+  // would have stalled
+  SetCache order(organization);
+  for (int i = 0; i < 10; ++i) order.request(single(key[size_t(i)]), fills);
+  log.check(order.stall_pops() == 0 && order.queued_evictions() == 2 && order.fills() == 10,
+            "request order reallocates queued lines without a stall",
+            text(order.queued_evictions()) + " queued lines reallocated");
+
+  // A probe advances the pointer like a demand miss
+  SetCache probed(organization);
+  for (int i = 0; i < 8; ++i) probed.probe(key[size_t(i)]);
+  bool allocated = probed.probe(key[8]);
+  log.check(allocated && !probed.holds(key[0]) && probed.pointer(key[0]) == 1 && probed.probe_drops() == 0,
+            "probe takes the pointer's way");
 }
 
 void queue_cases(CheckLog& log) {
@@ -496,6 +575,30 @@ void scenario_cases(CheckLog& log) {
     check_caches(log, name, model);
   }
 
+  // The 8,192-line organization with either replacement
+  for (Replacement replacement : {Replacement::kRoundRobin, Replacement::kTreePlru}) {
+    int               h_active = 256, v_active = 256, width = 320, height = 320;
+    Mesh              mesh = chromatic_mesh(h_active, v_active, width, height, 16.0 * width / 2700.0);
+    Homography        hom  = rotation_homography(20.0, width / 2.0, height / 2.0);
+    CacheOrganization organization = request_order_organization(replacement);
+    FillModel          model(width, height, h_active, organization, 4096);
+    FrameTotals        totals = run_frame(model, mesh, hom, h_active, v_active, width, height);
+    const LineFigures& t      = totals.sum;
+    std::string name = std::string("20 degrees, 8,192 lines, ") +
+                       (replacement == Replacement::kRoundRobin ? "round-robin" : "pseudo-LRU");
+    log.check(t.fresh[kShared] > 0 && t.fresh[kShared] <= t.set_fills[kShared] &&
+                  t.fresh[kShared] <= t.demand_fills[kShared] + t.probe_fills,
+              name + ": compulsory <= fills without and with lookahead",
+              text(t.fresh[kShared]) + " compulsory, " + text(t.set_fills[kShared]) + " and " +
+                  text(t.prefetch_total()));
+    for (const SetCache* cache : {&model.set_cache(), &model.prefetch_cache()}) {
+      log.check(cache->stall_pops() == 0 && cache->probe_drops() == 0, name + ": a victim always exists");
+      log.check(cache->duplicate_tiles() == 0 && cache->misplaced_tiles() == 0 &&
+                    cache->fills() == cache->evictions() + cache->resident(),
+                name + ": each tile once, in its set, fills counted once");
+    }
+  }
+
   // A source of 32 x 32 tiles fits every organization of 4,096 lines that
   // has sets, because each set receives at most its ways of that source
   for (const Named& named : organizations()) {
@@ -537,8 +640,10 @@ int main() {
   CheckLog log("model_cache");
   try {
     index_cases(log);
+    package_index_cases(log);
     organization_index_cases(log);
     replacement_cases(log);
+    round_robin_cases(log);
     queue_cases(log);
     pair_cases(log);
     lookahead_cases(log);
