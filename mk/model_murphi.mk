@@ -17,11 +17,14 @@ model:
 # Each rejected design choice must still give its counterexample
 model-cex:
 	@status=0; \
-	$(MURPHI_RUN) $(MURPHI_MSG) $(MURPHI_BUILD) expect-error VICTIM_AFTER_MOVE=false || status=1; \
-	$(MURPHI_RUN) $(MURPHI_MSG) $(MURPHI_BUILD) expect-error TAKE_INTERLOCK=false || status=1; \
-	$(MURPHI_RUN) $(MURPHI_MSG) $(MURPHI_BUILD) expect-error FLIP_CLEARS_PENDING=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_MSG) $(MURPHI_BUILD) expect-error SCRUB_WAIT=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_MSG) $(MURPHI_BUILD) expect-error PROBE_BEFORE_MARK=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_MSG) $(MURPHI_BUILD) expect-error SLOT_FREE_AT_WRITE=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_MSG) $(MURPHI_BUILD) expect-error PIN_SKIP_WHERE_LEFT=false || status=1; \
 	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error EXCLUDE_OWN_WAYS=false || status=1; \
-	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error ALLOCS_PER_CYCLE=2 \
-	  SECOND_EXCLUDES_FIRST=false || status=1; \
-	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error PIN_FALLBACK=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error PROBE_SKIPS_DEMAND_WAYS=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error OWN_AFTER_PROBE_LINES=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error WQ_FORWARD=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error WRITE_BEHIND_QUEUE=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error PIN_SKIP_WHERE_LEFT=false || status=1; \
 	exit $$status

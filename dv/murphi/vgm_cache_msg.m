@@ -1,443 +1,542 @@
 -- =============================================================================
--- vgm_cache_msg.m : texel cache miss, fill and move messages
+-- vgm_cache_msg.m : texel cache messages under the request-order rule
 -- =============================================================================
 
 -- -----------------------------------------------------------------------------
 -- Sizes and design choices
 -- -----------------------------------------------------------------------------
 const
-  NUM_WAYS     : 2;
-  NUM_MSHRS    : 2;
-  NUM_TILES    : 3;
-  QUEUE_DEPTH  : 3;
-  NUM_BUFNUMS  : 2;
-  NUM_IMAGES   : 3;
-  FILL_BEATS   : 2;
+  NUM_WAYS        : 2;
+  NUM_TILES       : 3;
+  NUM_CHANNELS    : 1;
+  NUM_IDS         : 2;
+  NUM_SLOTS       : 2;
+  QUEUE_DEPTH     : 2;
+  PWQ_DEPTH       : 1;
+  FILL_BEATS      : 1;
+  NUM_NUMS        : 2;
+  NUM_IMAGES      : 3;
+  PIN_LIMIT       : 1;
+  FLIP_LINE_PAIRS : 2;
 
-  -- A way stays out of victim choice until its fill has moved into the bank,
-  -- not only until the last beat has arrived.
-  VICTIM_AFTER_MOVE   : true;
-  -- The data stage never takes a fill-buffer line that the mover has read.
-  TAKE_INTERLOCK      : true;
-  -- A flip invalidates a way of the recycled number even while its fill is
-  -- outstanding.
-  FLIP_CLEARS_PENDING : true;
+  -- Flips, pins and scrubs take place.
+  FLIPS               : true;
+  -- Every lookup under a number being scrubbed waits for the scrub.
+  SCRUB_WAIT          : true;
+  -- The pair at a probe line's mark waits until that line is written.
+  PROBE_BEFORE_MARK   : true;
+  -- A fill slot is freed by the data stage's writes, not by the last beat.
+  SLOT_FREE_AT_WRITE  : true;
+  -- Pinned ways are skipped only where another way is left.
+  PIN_SKIP_WHERE_LEFT : true;
 
 type
-  way_t        : scalarset(NUM_WAYS);
-  mshr_t       : scalarset(NUM_MSHRS);
-  tile_t       : scalarset(NUM_TILES);
-  qidx_t       : 0..QUEUE_DEPTH-1;
-  qcount_t     : 0..QUEUE_DEPTH;
-  bufnum_t     : 0..NUM_BUFNUMS-1;
-  image_t      : 0..NUM_IMAGES-1;
-  beat_count_t : 0..FILL_BEATS;
+  way_t      : 0..NUM_WAYS-1;
+  tile_t     : scalarset(NUM_TILES);
+  chan_t     : 0..NUM_CHANNELS-1;
+  id_t       : scalarset(NUM_IDS);
+  slot_t     : scalarset(NUM_SLOTS);
+  qidx_t     : 0..QUEUE_DEPTH-1;
+  qcount_t   : 0..QUEUE_DEPTH;
+  pidx_t     : 0..PWQ_DEPTH-1;
+  pcount_t   : 0..PWQ_DEPTH;
+  beat_t     : 0..FILL_BEATS;
+  num_t      : 0..NUM_NUMS-1;
+  num_in_t   : 0..NUM_NUMS;      -- NUM_NUMS for none
+  image_t    : scalarset(NUM_IMAGES);
+  flip_cnt_t : 0..FLIP_LINE_PAIRS;
 
-  -- Contents of a line. The poisoned bit is the ghost of the fill response and
-  -- travels with the data, so a read can check the poison bit against it.
-  line_data_t : record
-    image : image_t;
+  -- Ghost contents of a line: the tile and the image of its buffer at issue
+  line_t : record
     tile  : tile_t;
-    poisoned : boolean;
+    image : image_t;
   end;
 
   tag_t : record
-    valid   : boolean;
-    tile    : tile_t;
-    bufnum  : bufnum_t;
-    filled  : boolean;
-    pending : boolean;
-    mshr    : mshr_t;
-    poison  : boolean;
-    refs    : qcount_t;
-  end;
-
-  mshr_state_t : enum { MSHR_FREE, MSHR_ADDR, MSHR_FILL, MSHR_DONE, MSHR_MOVE };
-
-  mshr_entry_t : record
-    state : mshr_state_t;
-    way   : way_t;
+    valid : boolean;
     tile  : tile_t;
-    image : image_t;
-    beats : beat_count_t;
-    poisoned : boolean;
-    data  : line_data_t;
+    num   : num_t;
   end;
 
-  burst_t : record
+  slot_rec_t : record
+    reserved : boolean;
+    full     : boolean;
+    data     : line_t;
+  end;
+
+  id_rec_t : record
     busy  : boolean;
-    beat  : beat_count_t;
-    image : image_t;
-    tile  : tile_t;
+    slot  : slot_t;
+    beats : beat_t;
   end;
 
-  mover_t : record
-    busy  : boolean;
-    mshr  : mshr_t;
-    way   : way_t;
-    data  : line_data_t;
-  end;
-
-  queue_entry_t : record
+  entry_t : record
     way    : way_t;
-    bufnum : bufnum_t;
-    image  : image_t;
-    tile   : tile_t;
+    num    : num_t;
+    own    : boolean;
+    slot   : slot_t;
+    expect : line_t;
+    flip   : boolean;
+  end;
+
+  pwq_entry_t : record
+    way  : way_t;
+    slot : slot_t;
+    mark : qcount_t;      -- pairs ahead of the mark still queued
   end;
 
 var
   tags        : array [way_t] of tag_t;
-  bank        : array [way_t] of line_data_t;
-  mshrs       : array [mshr_t] of mshr_entry_t;
-  axi         : array [mshr_t] of burst_t;
-  mover       : mover_t;
-  queue       : array [qidx_t] of queue_entry_t;
-  queue_head  : qidx_t;
+  pointer     : way_t;
+  arrays      : array [chan_t] of array [way_t] of line_t;
+  ids         : array [id_t] of id_rec_t;
+  slots       : array [slot_t] of slot_rec_t;
+  queue       : array [qidx_t] of entry_t;
   queue_count : qcount_t;
-  bufnum_uses : array [bufnum_t] of qcount_t;
-  bufnum_map  : array [bufnum_t] of image_t;
-  current     : bufnum_t;
-  next_image  : image_t;
+  pwq         : array [pidx_t] of pwq_entry_t;
+  pwq_count   : pcount_t;
+  request     : record
+    valid : boolean;
+    tile  : tile_t;
+    num   : num_t;
+  end;
+  current     : num_t;
+  armed       : num_in_t;
+  scrubbing   : num_in_t;
+  pin_num     : num_in_t;
+  flip_taken  : boolean;
+  flip_served : flip_cnt_t;
+  image       : array [num_t] of image_t;
+  uses        : array [num_t] of qcount_t;
 
 -- -----------------------------------------------------------------------------
 -- Helpers
 -- -----------------------------------------------------------------------------
-function legal_victim(w : way_t) : boolean;
+function hit_way(t : tile_t; n : num_t; w : way_t) : boolean;
 begin
-  if tags[w].refs != 0 then
-    return false;
-  end;
-  if !tags[w].pending then
+  return tags[w].valid & tags[w].tile = t & tags[w].num = n;
+end;
+
+function is_hit(t : tile_t; n : num_t) : boolean;
+begin
+  return exists w : way_t do hit_way(t, n, w) endexists;
+end;
+
+function pinned(w : way_t) : boolean;
+begin
+  return pin_num != NUM_NUMS & tags[w].valid & tags[w].num = pin_num;
+end;
+
+function candidate(w : way_t) : boolean;
+begin
+  if !pinned(w) then
     return true;
   end;
-  if VICTIM_AFTER_MOVE then
-    return false;
+  return PIN_SKIP_WHERE_LEFT & forall v : way_t do pinned(v) endforall;
+end;
+
+function any_candidate() : boolean;
+begin
+  return exists w : way_t do candidate(w) endexists;
+end;
+
+-- First candidate from the pointer on
+function victim() : way_t;
+var w     : way_t;
+var found : boolean;
+begin
+  w     := pointer;
+  found := false;
+  for step : way_t do
+    if !found & candidate((pointer + step) % NUM_WAYS) then
+      w     := (pointer + step) % NUM_WAYS;
+      found := true;
+    end;
   end;
-  return mshrs[tags[w].mshr].state = MSHR_DONE;
+  return w;
 end;
 
-function hit_way(t : tile_t; w : way_t) : boolean;
+function armed_lines() : 0..NUM_WAYS;
+var n : 0..NUM_WAYS;
 begin
-  return tags[w].valid & tags[w].tile = t & tags[w].bufnum = current;
-end;
-
-function queue_slot(offset : qcount_t) : qidx_t;
-begin
-  return (queue_head + offset) % QUEUE_DEPTH;
-end;
-
-procedure push_entry(w : way_t; t : tile_t);
-var slot : qidx_t;
-begin
-  slot                := queue_slot(queue_count);
-  queue[slot].way     := w;
-  queue[slot].bufnum  := current;
-  queue[slot].image   := bufnum_map[current];
-  queue[slot].tile    := t;
-  queue_count         := queue_count + 1;
-  tags[w].refs        := tags[w].refs + 1;
-  bufnum_uses[current] := bufnum_uses[current] + 1;
-end;
-
-procedure pop_entry();
-begin
-  tags[queue[queue_head].way].refs := tags[queue[queue_head].way].refs - 1;
-  bufnum_uses[queue[queue_head].bufnum] := bufnum_uses[queue[queue_head].bufnum] - 1;
-  undefine queue[queue_head];
-  queue_head  := queue_slot(1);
-  queue_count := queue_count - 1;
-end;
-
-procedure free_mshr(m : mshr_t);
-begin
-  undefine mshrs[m];
-  mshrs[m].state := MSHR_FREE;
-end;
-
-procedure check_read(data : line_data_t; poison : boolean);
-var e : queue_entry_t;
-begin
-  e := queue[queue_head];
-  if data.image != e.image | data.tile != e.tile then
-    error "data stage read a tile other than the one it asked for";
+  n := 0;
+  for w : way_t do
+    if pinned(w) then
+      n := n + 1;
+    end;
   end;
-  if poison != data.poisoned then
-    error "poison bit does not match the fill response";
+  return n;
+end;
+
+function waits_for_scrub(n : num_t) : boolean;
+begin
+  return SCRUB_WAIT & scrubbing = n;
+end;
+
+function in_use(n : num_t) : boolean;
+begin
+  return uses[n] != 0 | (request.valid & request.num = n);
+end;
+
+-- Allocation of way w to tile t under number n, with read ID i and slot s
+procedure allocate(w : way_t; t : tile_t; n : num_t; i : id_t; s : slot_t);
+begin
+  if ids[i].busy | slots[s].reserved then
+    error "allocation of a busy read ID or fill slot";
+  end;
+  tags[w].valid := true;
+  tags[w].tile  := t;
+  tags[w].num   := n;
+  pointer       := (w + 1) % NUM_WAYS;
+  ids[i].busy       := true;
+  ids[i].slot       := s;
+  ids[i].beats      := 0;
+  slots[s].reserved := true;
+  slots[s].full     := false;
+  slots[s].data.tile  := t;
+  slots[s].data.image := image[n];
+end;
+
+procedure push_entry(w : way_t; n : num_t; t : tile_t);
+begin
+  if queue_count = QUEUE_DEPTH then
+    error "push into a full request queue";
+  end;
+  queue[queue_count].way          := w;
+  queue[queue_count].num          := n;
+  queue[queue_count].own          := false;
+  queue[queue_count].expect.tile  := t;
+  queue[queue_count].expect.image := image[n];
+  queue[queue_count].flip         := flip_taken & n = pin_num;
+  queue_count := queue_count + 1;
+  uses[n]     := uses[n] + 1;
+end;
+
+-- A line is written into every channel's array, which frees its slot.
+procedure write_line(w : way_t; s : slot_t);
+begin
+  if !slots[s].full then
+    error "write of a fill that is not complete";
+  end;
+  for c : chan_t do
+    arrays[c][w] := slots[s].data;
+  end;
+  if SLOT_FREE_AT_WRITE then
+    undefine slots[s];
+    slots[s].reserved := false;
+    slots[s].full     := false;
   end;
 end;
 
--- Allocation of way w and MSHR m for tile t.
-procedure allocate(w : way_t; m : mshr_t; t : tile_t);
+function read_line(c : chan_t; w : way_t) : line_t;
 begin
-  if mshrs[m].state != MSHR_FREE then
-    error "allocation of a busy MSHR";
+  if isundefined(arrays[c][w].tile) then
+    error "read of a line never written";
   end;
-  tags[w].valid   := true;
-  tags[w].tile    := t;
-  tags[w].bufnum  := current;
-  tags[w].filled  := false;
-  tags[w].pending := true;
-  tags[w].mshr    := m;
-  tags[w].poison  := false;
-  undefine bank[w];
-  mshrs[m].state  := MSHR_ADDR;
-  mshrs[m].way    := w;
-  mshrs[m].tile   := t;
-  mshrs[m].image  := bufnum_map[current];
-  mshrs[m].beats  := 0;
-  mshrs[m].poisoned  := false;
+  return arrays[c][w];
 end;
 
 -- -----------------------------------------------------------------------------
 -- Tag stage
 -- -----------------------------------------------------------------------------
 ruleset t : tile_t do
-  rule "demand hit"
-    queue_count < QUEUE_DEPTH & exists w : way_t do hit_way(t, w) endexists
+  rule "pair enters the tag stage"
+    !request.valid
   ==>
   begin
-    for w : way_t do
-      if hit_way(t, w) then
-        push_entry(w, t);
-      end;
+    request.valid := true;
+    request.tile  := t;
+    request.num   := current;
+  end;
+end;
+
+rule "pair hits"
+  request.valid & queue_count < QUEUE_DEPTH & !waits_for_scrub(request.num)
+  & is_hit(request.tile, request.num)
+==>
+var w : way_t;
+begin
+  w := 0;
+  for v : way_t do
+    if hit_way(request.tile, request.num, v) then
+      w := v;
     end;
   end;
+  push_entry(w, request.num, request.tile);
+  undefine request;
+  request.valid := false;
 end;
 
-ruleset t : tile_t; w : way_t; m : mshr_t do
-  rule "demand miss"
-    queue_count < QUEUE_DEPTH
-    & !(exists v : way_t do hit_way(t, v) endexists)
-    & legal_victim(w)
-    & mshrs[m].state = MSHR_FREE
+ruleset i : id_t; s : slot_t do
+  rule "pair misses"
+    request.valid & queue_count < QUEUE_DEPTH & !waits_for_scrub(request.num)
+    & !is_hit(request.tile, request.num)
+    & !ids[i].busy & !slots[s].reserved & any_candidate()
   ==>
+  var w : way_t;
   begin
-    allocate(w, m, t);
-    push_entry(w, t);
-  end;
-
-  -- One MSHR stays in reserve for demand.
-  rule "prefetch miss"
-    !(exists v : way_t do hit_way(t, v) endexists)
-    & legal_victim(w)
-    & (forall n : mshr_t do mshrs[n].state = MSHR_FREE endforall)
-  ==>
-  begin
-    allocate(w, m, t);
+    w := victim();
+    allocate(w, request.tile, request.num, i, s);
+    push_entry(w, request.num, request.tile);
+    queue[queue_count - 1].own  := true;
+    queue[queue_count - 1].slot := s;
+    undefine request;
+    request.valid := false;
   end;
 end;
 
--- A flip takes a buffer number that no queued entry uses any more.
-ruleset n : bufnum_t do
-  rule "flip"
-    n != current & bufnum_uses[n] = 0
+-- A lookahead probe uses the current number, a flip probe the armed one and
+-- is dropped at the set's limit. A probe takes no queue entry, and its line
+-- goes into the probe write queue marked with the next pair's position.
+ruleset t : tile_t; i : id_t; s : slot_t; flip : boolean do
+  rule "probe allocates"
+    pwq_count < PWQ_DEPTH & !ids[i].busy & !slots[s].reserved & any_candidate()
+    & (flip -> (armed != NUM_NUMS & !waits_for_scrub(armed) & !is_hit(t, armed)
+                & armed_lines() < PIN_LIMIT))
+    & (!flip -> (!waits_for_scrub(current) & !is_hit(t, current)))
   ==>
+  var w : way_t;
+  var n : num_t;
   begin
-    for w : way_t do
-      if tags[w].valid & tags[w].bufnum = n
-         & (FLIP_CLEARS_PENDING | !tags[w].pending) then
-        tags[w].valid := false;
-        undefine tags[w].tile;
-        undefine tags[w].bufnum;
-      end;
-    end;
-    bufnum_map[n] := next_image;
-    next_image    := (next_image + 1) % NUM_IMAGES;
-    current       := n;
-  end;
-end;
-
--- -----------------------------------------------------------------------------
--- AXI read master and memory
--- -----------------------------------------------------------------------------
-ruleset m : mshr_t do
-  rule "address accepted"
-    mshrs[m].state = MSHR_ADDR
-  ==>
-  begin
-    if axi[m].busy then
-      error "second burst on one ID";
-    end;
-    axi[m].busy    := true;
-    axi[m].beat    := 0;
-    axi[m].image   := mshrs[m].image;
-    axi[m].tile    := mshrs[m].tile;
-    mshrs[m].state := MSHR_FILL;
-  end;
-end;
-
--- Beats of one ID arrive in order, and beats of different IDs in any order.
-ruleset m : mshr_t; response_error : boolean do
-  rule "read beat"
-    axi[m].busy
-  ==>
-  var beat : line_data_t;
-  begin
-    beat.image := axi[m].image;
-    beat.tile  := axi[m].tile;
-    beat.poisoned := response_error;
-    if axi[m].beat = FILL_BEATS - 1 then
-      undefine axi[m];
-      axi[m].busy := false;
+    if flip then
+      n := armed;
     else
-      axi[m].beat := axi[m].beat + 1;
+      n := current;
     end;
-
-    -- fill buffer slot
-    if mshrs[m].state != MSHR_FILL then
-      error "beat for an MSHR that expects none";
-    end;
-    if mshrs[m].beats = 0 then
-      mshrs[m].data := beat;
-    elsif mshrs[m].data.image != beat.image | mshrs[m].data.tile != beat.tile then
-      error "beats of one fill from two tiles";
-    end;
-    mshrs[m].poisoned      := mshrs[m].poisoned | response_error;
-    mshrs[m].data.poisoned := mshrs[m].poisoned;
-    mshrs[m].beats      := mshrs[m].beats + 1;
-    if mshrs[m].beats = FILL_BEATS then
-      mshrs[m].state := MSHR_DONE;
-    end;
+    w := victim();
+    allocate(w, t, n, i, s);
+    pwq[pwq_count].way  := w;
+    pwq[pwq_count].slot := s;
+    pwq[pwq_count].mark := queue_count;
+    pwq_count := pwq_count + 1;
   end;
 end;
 
 -- -----------------------------------------------------------------------------
--- Fill move, two steps because the fill buffer read is synchronous
+-- Buffer numbers
 -- -----------------------------------------------------------------------------
-ruleset m : mshr_t do
-  rule "move read"
-    !mover.busy & mshrs[m].state = MSHR_DONE
+-- A number is armed once no pair uses it, and its lines are scrubbed before
+-- any lookup under it. The new buffer's image is any that no number holds.
+ruleset n : num_t; m : image_t do
+  rule "flip armed"
+    FLIPS & armed = NUM_NUMS & pin_num = NUM_NUMS & scrubbing = NUM_NUMS
+    & n != current & !in_use(n)
+    & forall k : num_t do image[k] != m endforall
   ==>
   begin
-    mover.busy     := true;
-    mover.mshr     := m;
-    mover.way      := mshrs[m].way;
-    mover.data     := mshrs[m].data;
-    mshrs[m].state := MSHR_MOVE;
+    armed       := n;
+    pin_num     := n;
+    scrubbing   := n;
+    image[n]    := m;
+    flip_taken  := false;
+    flip_served := 0;
   end;
 end;
 
-rule "move write"
-  mover.busy
+-- The data of a scrubbed line that no queued pair names is dropped from the
+-- state, so that a read of it before a new fill is written stops the run.
+rule "scrub"
+  scrubbing != NUM_NUMS
 ==>
 begin
-  if mshrs[mover.mshr].state != MSHR_MOVE then
-    error "move write for an MSHR that is not moving";
+  for w : way_t do
+    if tags[w].valid & tags[w].num = scrubbing then
+      undefine tags[w];
+      tags[w].valid := false;
+      if !exists q : qidx_t do q < queue_count & queue[q].way = w endexists then
+        for c : chan_t do
+          undefine arrays[c][w];
+        end;
+      end;
+    end;
   end;
-  if !tags[mover.way].pending | tags[mover.way].mshr != mover.mshr then
-    error "move write into a way that waits for another fill";
+  scrubbing := NUM_NUMS;
+end;
+
+rule "flip band issues"
+  armed != NUM_NUMS
+==>
+begin
+  current    := armed;
+  armed      := NUM_NUMS;
+  flip_taken := true;
+end;
+
+rule "flip band's first line passed"
+  pin_num != NUM_NUMS & flip_taken & flip_served = FLIP_LINE_PAIRS
+==>
+begin
+  pin_num     := NUM_NUMS;
+  flip_taken  := false;
+  flip_served := 0;
+end;
+
+-- -----------------------------------------------------------------------------
+-- AXI read master
+-- -----------------------------------------------------------------------------
+-- Beats of one ID arrive in order, those of different IDs in any order. The
+-- last beat frees the read ID.
+ruleset i : id_t do
+  rule "read beat"
+    ids[i].busy
+  ==>
+  var s : slot_t;
+  begin
+    s := ids[i].slot;
+    if !slots[s].reserved | slots[s].full then
+      error "beat for a fill slot that expects none";
+    end;
+    ids[i].beats := ids[i].beats + 1;
+    if ids[i].beats = FILL_BEATS then
+      slots[s].full := true;
+      if !SLOT_FREE_AT_WRITE then
+        slots[s].reserved := false;
+      end;
+      undefine ids[i];
+      ids[i].busy := false;
+    end;
   end;
-  bank[mover.way]           := mover.data;
-  tags[mover.way].filled    := true;
-  tags[mover.way].pending   := false;
-  tags[mover.way].poison    := mover.data.poisoned;
-  undefine tags[mover.way].mshr;
-  free_mshr(mover.mshr);
-  undefine mover;
-  mover.busy := false;
 end;
 
 -- -----------------------------------------------------------------------------
 -- Data stage
 -- -----------------------------------------------------------------------------
-rule "head from bank"
-  queue_count > 0 & tags[queue[queue_head].way].filled
+rule "probe line written"
+  pwq_count > 0 & pwq[0].mark = 0 & slots[pwq[0].slot].full
 ==>
 begin
-  check_read(bank[queue[queue_head].way], tags[queue[queue_head].way].poison);
-  pop_entry();
+  write_line(pwq[0].way, pwq[0].slot);
+  for p : pidx_t do
+    if p + 1 < pwq_count then
+      pwq[p] := pwq[p + 1];
+    end;
+  end;
+  pwq_count := pwq_count - 1;
+  undefine pwq[pwq_count];
 end;
 
--- The head takes a complete fill from the fill buffer and writes it into its
--- bank in the same cycle, which frees the MSHR.
-rule "head from fill buffer"
+-- The head writes its own fill, then reads its line in every channel.
+rule "pair served"
   queue_count > 0
-  & tags[queue[queue_head].way].pending
-  & (mshrs[tags[queue[queue_head].way].mshr].state = MSHR_DONE
-     | (!TAKE_INTERLOCK
-        & mshrs[tags[queue[queue_head].way].mshr].state = MSHR_MOVE))
+  & !(PROBE_BEFORE_MARK & pwq_count > 0 & pwq[0].mark = 0)
+  & (!queue[0].own | slots[queue[0].slot].full)
 ==>
-var w : way_t;
-var m : mshr_t;
+var e    : entry_t;
+var data : line_t;
 begin
-  w := queue[queue_head].way;
-  m := tags[w].mshr;
-  check_read(mshrs[m].data, mshrs[m].poisoned);
-  bank[w]         := mshrs[m].data;
-  tags[w].filled  := true;
-  tags[w].pending := false;
-  tags[w].poison  := mshrs[m].poisoned;
-  undefine tags[w].mshr;
-  free_mshr(m);
-  pop_entry();
+  e := queue[0];
+  if e.own then
+    write_line(e.way, e.slot);
+  end;
+  for c : chan_t do
+    data := read_line(c, e.way);
+    if data.tile != e.expect.tile | data.image != e.expect.image then
+      error "data stage read a tile other than the one its lookup expected";
+    end;
+  end;
+
+  for q : qidx_t do
+    if q + 1 < queue_count then
+      queue[q] := queue[q + 1];
+    end;
+  end;
+  queue_count := queue_count - 1;
+  undefine queue[queue_count];
+  uses[e.num] := uses[e.num] - 1;
+  for p : pidx_t do
+    if p < pwq_count & pwq[p].mark > 0 then
+      pwq[p].mark := pwq[p].mark - 1;
+    end;
+  end;
+  if e.flip & flip_served < FLIP_LINE_PAIRS then
+    flip_served := flip_served + 1;
+  end;
 end;
 
 -- -----------------------------------------------------------------------------
 -- Start state
 -- -----------------------------------------------------------------------------
+-- The reset scrub has cleared every line.
 startstate
 begin
   for w : way_t do
     undefine tags[w];
-    tags[w].valid   := false;
-    tags[w].filled  := false;
-    tags[w].pending := false;
-    tags[w].refs    := 0;
-    undefine bank[w];
+    tags[w].valid := false;
   end;
-  for m : mshr_t do
-    free_mshr(m);
-    undefine axi[m];
-    axi[m].busy := false;
+  pointer := 0;
+  undefine arrays;
+  for i : id_t do
+    undefine ids[i];
+    ids[i].busy := false;
   end;
-  undefine mover;
-  mover.busy := false;
+  for s : slot_t do
+    undefine slots[s];
+    slots[s].reserved := false;
+    slots[s].full     := false;
+  end;
   undefine queue;
-  queue_head  := 0;
   queue_count := 0;
-  for n : bufnum_t do
-    bufnum_uses[n] := 0;
-    bufnum_map[n]  := n;
+  undefine pwq;
+  pwq_count := 0;
+  undefine request;
+  request.valid := false;
+  current     := 0;
+  armed       := NUM_NUMS;
+  scrubbing   := NUM_NUMS;
+  pin_num     := NUM_NUMS;
+  flip_taken  := false;
+  flip_served := 0;
+  undefine image;
+  for n : num_t do
+    uses[n] := 0;
   end;
-  current    := 0;
-  next_image := NUM_BUFNUMS % NUM_IMAGES;
+  for m : image_t do
+    for n : num_t do
+      if isundefined(image[n]) then
+        if forall k : num_t do isundefined(image[k]) | image[k] != m endforall then
+          image[n] := m;
+        end;
+      end;
+    end;
+  end;
 end;
 
 -- -----------------------------------------------------------------------------
 -- Properties
 -- -----------------------------------------------------------------------------
-invariant "one MSHR per pending way"
-  forall w : way_t do
-    tags[w].pending ->
-      (mshrs[tags[w].mshr].state != MSHR_FREE & mshrs[tags[w].mshr].way = w)
+invariant "a tile is held by one way"
+  forall v : way_t do forall w : way_t do
+    (v != w & tags[v].valid & tags[w].valid)
+      -> !(tags[v].tile = tags[w].tile & tags[v].num = tags[w].num)
+  endforall endforall;
+
+invariant "a busy read ID fills a reserved slot of its own"
+  forall i : id_t do
+    ids[i].busy ->
+      (slots[ids[i].slot].reserved & !slots[ids[i].slot].full
+       & forall j : id_t do (j != i & ids[j].busy) -> ids[j].slot != ids[i].slot endforall)
   endforall;
 
-invariant "every busy MSHR is named by its way"
-  forall m : mshr_t do
-    mshrs[m].state != MSHR_FREE ->
-      (tags[mshrs[m].way].pending & tags[mshrs[m].way].mshr = m)
+invariant "a reserved slot has exactly one consumer"
+  forall s : slot_t do
+    slots[s].reserved =
+      ((exists q : qidx_t do q < queue_count & queue[q].own & queue[q].slot = s endexists)
+       | (exists p : pidx_t do p < pwq_count & pwq[p].slot = s endexists))
+    & !exists q : qidx_t do exists p : pidx_t do
+        q < queue_count & queue[q].own & queue[q].slot = s & p < pwq_count & pwq[p].slot = s
+      endexists endexists
+    & !exists q : qidx_t do exists r : qidx_t do
+        q < r & r < queue_count & queue[q].own & queue[r].own & queue[q].slot = s & queue[r].slot = s
+      endexists endexists
   endforall;
 
-invariant "burst outstanding exactly while filling"
-  forall m : mshr_t do
-    axi[m].busy = (mshrs[m].state = MSHR_FILL)
+invariant "probe marks in order and within the queue"
+  forall p : pidx_t do
+    p < pwq_count ->
+      (pwq[p].mark <= queue_count & (p > 0 -> pwq[p - 1].mark <= pwq[p].mark))
   endforall;
 
-invariant "beats counted once"
-  forall m : mshr_t do
-    (mshrs[m].state = MSHR_FILL -> axi[m].beat = mshrs[m].beats)
-    & ((mshrs[m].state = MSHR_DONE | mshrs[m].state = MSHR_MOVE)
-       -> mshrs[m].beats = FILL_BEATS)
-  endforall;
-
-invariant "queued way is allocated to its tile"
-  forall i : qidx_t do
-    i < queue_count ->
-      (tags[queue[queue_slot(i)].way].tile = queue[queue_slot(i)].tile
-       & (tags[queue[queue_slot(i)].way].pending
-          | tags[queue[queue_slot(i)].way].filled))
-  endforall;
-
-liveness "queue and MSHRs drain"
-  queue_count = 0 & !mover.busy
-  & forall m : mshr_t do mshrs[m].state = MSHR_FREE endforall;
+liveness "queue, probe writes and fills drain"
+  queue_count = 0 & pwq_count = 0 & !request.valid
+  & (forall i : id_t do !ids[i].busy endforall)
+  & (forall s : slot_t do !slots[s].reserved endforall);
