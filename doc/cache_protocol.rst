@@ -26,12 +26,13 @@ moves are done. The data stage serves the request queue in order. Its head
 waits until every line it names is in its channel arrays or held in the move
 register, which it then reads in place of the array.
 
-The protocol was model-checked in Murphi at the smallest size at which
-requests collide. The two models in ``dv/murphi`` check that every data-stage
-read returns the tile it asked for, that no fill is lost or duplicated per
-MSHR, that a tile is never allocated twice, that entries leave in order and
-that the cache always drains. The rules of sections 2 and 3 were fixed while
-writing them, and the cache RTL follows these rules.
+The request-order protocol was model-checked in Murphi at the smallest size
+at which requests collide, before its RTL was written. The two models in
+``dv/murphi`` check that every data-stage read returns the tile that its
+lookup expected, that every read ID and fill slot has exactly one owner, that
+a tile is held by one way, that probe lines and pairs are written and served
+in request order and that the cache always drains. The rules of section 3.2
+were fixed while writing them.
 
 2. Request Processing
 =====================
@@ -257,59 +258,69 @@ MOVE        In the move register, channel writes pending        Last channel wri
 3.2 Rules Fixed by the Models
 -----------------------------
 
-The architecture leaves the rules below open. Each was fixed to write the
-models, and the rules marked with a counterexample fail when relaxed (section
-7).
+The architecture leaves the rules below open or states them only in part. Each
+was fixed to write the models, and each rule marked with a counterexample
+fails when it is relaxed (section 8).
 
 =====  ============================================================  ================
 Rule   Decision                                                      Counterexample
 =====  ============================================================  ================
-P-1    "No fill outstanding" in the victim rule means that the way   CE-1
-       is not busy. A way whose fill is complete in the fill buffer
-       but not yet moved into all three arrays is not a legal
-       victim.
-P-2    The fill buffer is read only into the move register, and the  CE-2
-       head is forwarded from that register. The message model's
-       variant, in which the head takes a DONE line itself, needs
-       the interlock that it never takes a line the mover has read.
-P-3    The invalidation at a claim clears valid on every way of the  CE-3
-       number, busy or not. A move clears busy and never writes
-       valid. In the RTL no busy way carries a claimed number
-       (section 2.5), so the rule is kept for safety.
-P-4    A fill is poisoned when either beat has SLVERR or DECERR.     None
-       The poison bit is written with the data into every channel
-       array and read from the same place as the data.
-P-5    The AXI ID of an MSHR is reused only after the MSHR is free,  None
-       so a beat always finds its MSHR in FILL.
-P-6    Last references are generations that restart only after       None
-       every entry of the generation has left (section 2.3), so a
-       stale reference never looks live.
-P-7    The tag stage decides on the tag, MSHR and queue state at     None
-       the start of its cycle. A way freed or an entry popped in
-       the same cycle is seen one cycle later.
-P-8    A channel's move waits while the data stage reads that        None
-       channel's array of the bank.
-P-9    Victim choice among the candidates is free. The models try    None
-       every candidate, so the results hold for any replacement
-       policy.
-P-10   A probe allocates only while more than the reserve of MSHRs   None
-       is free after the cycle's demand allocations, takes no queue
-       entry and leaves the last reference unchanged.
-P-11   The victim of a demand miss excludes every way that a tile    CE-4
-       of the same request in the same set hits.
-P-12   Equal tiles of one request allocate once. Without merging     None
-       the second channel hits the first one's line one cycle
-       later, which costs a cycle but stays correct.
-P-13   One allocation per bank and cycle. With two per cycle in one  CE-5
-       set, the second victim must exclude the first one's way.
-P-14   A demand miss with no other candidate takes a pinned way.     CE-6
-P-15   A probe never takes a pinned way and never a way that the     None
-       demand request in the tag stage hits.
-P-16   A probe for a tile that the demand request names is dropped.  None
-       The model passes without this rule too, because demand has
-       the bank's write port and a probe's candidates are a subset
-       of the demand's.
+P-1    The read ID is freed by the fill's last beat. The fill slot   CE-3
+       is freed when the data stage has put the line into every
+       channel array or its write queue, which holds the data. A
+       slot freed at the last beat can be reserved again while its
+       line still waits for its point in the request order.
+P-2    The pair at a probe line's mark is served only after that     CE-2
+       line is written.
+P-3    The pair at a probe line's mark also takes its own fill       CE-7
+       lines from the fill buffer only after that probe line is
+       written. The pair may have reallocated the probe's way, and
+       a head that writes its own lines while it waits for its
+       other fills would have them overwritten by the probe line.
+P-4    A request that waits in the tag stage (for a read ID, a fill  CE-6
+       slot or a queue entry) keeps the ways its channels hit or
+       chose. A probe handled in such a cycle skips those ways as
+       well as pinned ones, and is dropped when no way is left.
+       Otherwise the probe's line, written at the waiting pair's
+       mark, replaces a line that the pair reads.
+P-5    A waiting request looks up again in every cycle only the      None
+       channels still without a way, on the row as it stands, so a
+       tile that a probe allocated meanwhile is a hit.
+P-6    The victim skips every way that the same request hits or has  CE-5
+       chosen.
+P-7    The round-robin pointer moves to the way after the one        None
+       taken, so a way skipped for one request is the first
+       candidate of the next allocation.
+P-8    A line is written into an idle array directly only while the  CE-9
+       array's write queue is empty, and otherwise behind the
+       queue, so two writes of one way (a way reallocated while its
+       earlier line waits in the queue) land in request order.
+P-9    A read takes the newest entry of its line from the array's    CE-8
+       write queue.
+P-10   A line that meets a read of an array whose write queue is     None
+       full stays in the fill buffer for a cycle, and a head pair
+       that needs it waits with it.
+P-11   A probe line uses the fill-buffer port in the cycle that      None
+       serves the pair before its mark only when that pair takes no
+       line of its own, and it is written after that pair's reads.
+P-12   Pinned lines are the valid lines of the set that carry the    CE-4, CE-10
+       armed number, from arming until the flip band's first line
+       has passed the data stage. Lookahead and demand allocations
+       under that number after the flip are pinned too, and the
+       limit counts all of them. Pinned ways are skipped only where
+       another way is left.
+P-13   Every lookup under a number being scrubbed waits, demand and  CE-1
+       probe.
+P-14   A number is armed once no queued pair and no pair in the tag  None
+       stage uses it. Probe lines and fills of its old buffer may
+       still be outstanding, because they are written in request
+       order ahead of every later allocation of their ways.
 =====  ============================================================  ================
+
+Rules P-1, P-2, P-6, P-9, P-12 and P-13 restate Vignemale-LSR Architecture,
+section 6, where P-1 adds the write queues and P-12 the lines allocated after
+the flip. Rules P-3, P-4 and P-8 are missing from it, and the cache RTL needs
+all three.
 
 4. Models
 =========
@@ -317,52 +328,72 @@ P-16   A probe for a tile that the demand request names is dropped.  None
 4.1 Message Model
 -----------------
 
-``vgm_cache_msg.m`` has one rule per message between the tag stage, the MSHRs,
-the AXI read master, the fill buffer, the mover and the data stage, for one
-bank and one set of two ways, three tiles, two MSHRs, a request queue of three
-entries, two-beat fills and two buffer numbers. Rules fire in any order, so
-every interleaving of the units is explored. A message that arrives in a state
-that does not expect it stops the run with an ``error`` statement. The tag
-stage issues demand hits, demand misses and prefetch misses, a flip can take
-any buffer number that no queued entry uses, and beats of different IDs
-interleave with or without an error response. The message model checks the
-poison bit against a ghost copy of the error response and the flip rules
-against a ghost image number.
+``vgm_cache_msg.m`` has one rule per message between the tag stage, the AXI
+read master, the fill slots, the probe write queue and the data stage, for one
+set of two ways. Rules fire in any order, so every interleaving of the units is
+explored. A message that arrives in a state that does not expect it stops the
+run with an ``error`` statement. A pair enters the tag stage with the current
+buffer number and then hits or misses, a lookahead probe or a flip probe
+allocates, beats return for any busy read ID, the data stage writes a probe
+line or serves the head pair, and the flip rules arm a free number, scrub it,
+issue the flip band and release the pins once the flip band's first line has
+passed. Each line carries a ghost copy of its tile and of the image of its
+buffer at issue, and each entry the tile and image that its lookup expected.
+The size is listed in the following table.
+
+========================  =====  =================================================
+Item                      Size   Reason
+========================  =====  =================================================
+Sets and ways             1, 2   A hit way and a victim collide in one set
+Tiles                     3      One more than the ways, to force eviction
+Channels                  1      Channel arrays and their write queues are in the
+                                 pipeline model
+Read IDs and fill slots   2, 2   Two fills of one way outstanding at once
+Request queue             2      A pair ahead of a probe's mark and one at it
+Probe write queue         1      One probe line and its mark
+Buffer numbers, images    2, 3   Current and armed numbers, and a new image for
+                                 a recycled number
+Pin limit                 1      Half the ways, as four of eight in the RTL
+Pairs of the first line   2      A miss of the flip band's first line behind one
+                                 that allocated a pinned way
+Beats per fill            1      Beat order does not change the protocol
+========================  =====  =================================================
 
 4.2 Pipeline Model
 ------------------
 
-``vgm_cache_pipe.m`` models the tag stage, the probe slot, the MSHRs, the move
-register, the channel arrays and the queue clock by clock, at the size given in
+``vgm_cache_pipe.m`` models the tag stage, the probe register, the read IDs and
+fill slots, the probe write queue, the request queue, the fill-buffer port and
+the two channel arrays with their write queues clock by clock, at the size in
 the following table.
 
-=========================  =====  =================================================
-Item                       Size   Reason
-=========================  =====  =================================================
-Banks and sets             1      Collisions happen within one set
-Ways                       2      A hit way, a victim and a pinned way collide
-Channels per request       2      Two channels can hit and miss in one set
-Tiles of the set           3      One more than the ways, to force eviction
-MSHRs                      2      Two fills outstanding, moved in either order
-Request queue              2      Hits behind a miss and a full queue
-Generations                4      The fewest that restart safely with two entries
-Pins per set               1      Half the ways, as two of four in the RTL
-MSHR reserve               0      Probes need a free MSHR after demand
-Beats per fill             1      Beat order is covered by the message model
-=========================  =====  =================================================
+========================  =====  =================================================
+Item                      Size   Reason
+========================  =====  =================================================
+Sets and ways             1, 2   Collisions happen within one set
+Channels per request      2      Two channels hit and miss in one set
+Tiles                     3      One more than the ways
+Read IDs and fill slots   2, 2   Fills of a pair and of a probe outstanding together
+Request queue             2      A pair at the head and one behind it
+Probe write queue         1      One probe line and its mark
+Array write queues        1      One line waiting per array
+Pin limit                 1      Half the ways
+========================  =====  =================================================
 
-The placement rules fire independently, so a request and a probe can enter
-at the same clock edge, as they do in the RTL when the probe finds a free read
-copy. One rule is a clock cycle, whose parameters are the inputs of that cycle: an R
-beat, the filter's ready, the complete fill loaded into the move register, the
-victim among the candidates, the probe's victim and an unpin pulse. Two more
-rules place a new request (any two tiles, equal tiles included) or a new probe
-(any tile, pinned or not) into the empty tag-stage registers, as if accepted at
-the last clock edge. Within a cycle the data stage, the channel moves, the tag
-stage and the probe are evaluated on the state at the start of the cycle, and
-the writes are applied at its end. The model holds the tags with valid, tile,
-busy, MSHR, refd, lastgen and pin, the MSHRs, the move register with its
-pending channel writes, both channel arrays and the queue.
+One rule is a clock cycle, whose parameters are the inputs of that cycle: an R
+beat and its read ID, the filter's ready and an unpin pulse. Two more rules
+place a new pair (any two tiles, equal tiles included) or a new probe (any
+tile, flip or lookahead) into the empty tag-stage registers, as if accepted at
+the last clock edge. Within a cycle every unit works on the state at the start
+of the cycle, and the writes are applied at its end. In a cycle the data stage
+takes at most one line from the fill buffer, the head's own line or a probe
+line, writes it into both arrays, directly or through their write queues, and
+serves the head pair. The tag stage makes at most one allocation, or pushes the
+pair once each channel has its way, and a probe is handled in every cycle in
+which it does neither. Victims follow the round-robin pointer. An unpin is
+offered only while no pair waits in the tag stage, because the pins fall once
+the flip band's first line has passed the data stage, which can depend on that
+pair.
 
 5. Properties
 =============
@@ -372,51 +403,51 @@ The properties checked by each model are listed in the following table.
 ====================================  ====================================================  =========
 Property                              Check                                                 Models
 ====================================  ====================================================  =========
-Right tile                            Every data-stage read returns the tile its entry      Both
-                                      asked for, in the message model with the poison
-                                      bit of its fill
-Fill not lost or duplicated           Each busy way names one busy MSHR and each busy       Both
-                                      MSHR its way, allocation only of a free MSHR, beats
-                                      only into an MSHR in FILL
-Queued way holds its tile             Every queued entry's ways still hold its tiles        Both
-Last reference covers the queue       Every queued entry's ways read as referenced          Pipeline
-One way per tile                      No two valid ways hold the same tile                  Pipeline
-Pin limit                             No more pinned ways in a set than the limit           Pipeline
-In order                              The popped entry is the oldest                        Both
-Drains                                From every state a state is reachable with an empty   Both
-                                      queue, empty tag-stage registers and every MSHR
-                                      free (liveness)
+Data                                  Every read returns the tile (and in the message       Both
+                                      model the image) that its lookup expected, and never
+                                      a line that was never written
+Read ID ownership                     A busy read ID fills a reserved slot that no other    Both
+                                      busy ID fills, and a beat arrives only for a busy ID
+Slot ownership                        A reserved slot has exactly one consumer, a queued    Message
+                                      pair or a probe line
+One way per tile                      No two valid ways hold the same tile and number       Both
+Order                                 Probe marks lie within the queue and in order. The    Both
+                                      order of writes and reads is checked through the
+                                      data property.
+Pin limit                             No more flip-pinned ways in a set than the limit      Pipeline
+Deadlock                              No state without an enabled rule (message model),     Both
+                                      and from every state a state is reachable with the
+                                      queues, write queues and tag-stage registers empty
+                                      and every read ID and slot free (liveness)
+Collisions reached                    Cover properties, each of which fails the run when    Both
+                                      no state reaches it: a way reallocated while an
+                                      earlier line of it waits, a pair waiting for the
+                                      probe line at its mark, a lookup waiting for the
+                                      scrub, every way pinned, both queues full (message
+                                      model), a probe offered while a pair waits with a
+                                      way, a write queue holding a line that a queued pair
+                                      names and a pinned way beside one the waiting pair
+                                      hits (pipeline model)
 ====================================  ====================================================  =========
 
 5.1 Review Findings
 -------------------
 
-The architecture review findings on the cache are covered as listed in the
-following table.
+The models cover the review findings of Vignemale-LSR Design Review as listed
+in the following table.
 
 =====  ===========================================================================
 ID     Coverage
 =====  ===========================================================================
-DR-3   One pool of MSHRs for all banks with a reserve for demand (both models).
-       Clocks per pair of full-width cold lines are reported by
-       ``cache_perf_rot0`` and ``cache_perf_rot20``. With lookahead prefetch
-       over 32 paced lines, ``cache_pf_perf_steady_rot0`` and
-       ``cache_pf_perf_steady_rot20`` report them from line 12 on, with the
-       demand and probe fills, probe outcomes and MSHR occupancy per line.
-DR-4   Every beat has a slot, moves wait only for reads of their own array, and
-       the cache drains (both models, ``cache_dr4``).
-DR-7   Buffer numbers are recycled only when unused (message model,
-       ``cache_dr7``, ``cache_flip_probe``).
-DR-9   ``cache_dr9`` streams hits at every queue occupancy.
-DR-10  One request per pair with three channel windows (``cache_hit_separation``,
-       ``cache_hit_separation_rot20``).
-DR-12  Last references and replacement state in flops, three lookups per bank
-       per cycle (the same two cases, at 16 and 32 texels).
-DR-13  Victim exclusion, allocation in order, lookups that see writes in flight
-       and the pinned-way fallback (pipeline model, ``cache_hit_miss_set``,
-       ``cache_channel_set``, ``cache_probe_collide``, ``cache_pin_limit``).
-DR-15  Channel moves only into arrays not being read, one fill-buffer line per
-       cycle (pipeline model, ``cache_dr4``, ``cache_take_during_move``).
+DR-13  Victim exclusion, one allocation per cycle in channel order and a pin that
+       never stalls the tag stage (pipeline model, CE-5, CE-10).
+DR-19  Probes take no queue entry and their lines are written at their marks
+       (both models, CE-2, CE-7).
+DR-20  Pins skipped only where another way is left, with lookahead and demand
+       allocations under the pinned number (message model, CE-4).
+DR-21  Lookups under a number being scrubbed wait (message model, CE-1).
+DR-23  A probe line shares the fill-buffer port of the pair before its mark
+       (pipeline model, rule P-11).
 =====  ===========================================================================
 
 6. Omissions
@@ -427,23 +458,30 @@ The models leave out the parts of the cache listed in the following table.
 ==================================  =========  =====================================================
 Left out                            Models     Reason or coverage
 ==================================  =========  =====================================================
-Several banks and sets              Both       Banks share only the MSHR pool and the queue
+Several banks and sets              Both       Banks share only the read IDs, slots and queues
 Third channel                       Pipeline   Two channels collide in one set as three do
-Window computation, selection       Both       Datapath, covered by the cache testbench against its
-                                               own window rule
-Queue halves and pair access        Both       Throughput structure without protocol state,
-                                               covered by ``cache_dr9``
-Buffer numbers and flips            Pipeline   In the message model. The RTL keeps a number in use
-                                               while any fill for it is outstanding
-Poison                              Pipeline   In the message model
-Two-beat fills                      Pipeline   In the message model
-Address backpressure (ARREADY)      Pipeline   Addresses are accepted at once, the message model
-                                               accepts them at any later time
-Generation width of the RTL         Pipeline   One entry per generation modulo 4, against 128
-                                               entries modulo 8 in the RTL; the restart rule is
-                                               the same
-Reset                               Both       A reset clears every table, outside the protocol
+Channel arrays and write queues     Message    In the pipeline model
+Buffer numbers, flips and scrub     Pipeline   In the message model. Flip probes pin their line,
+                                               up to the limit, and the pipeline model has no
+                                               other pinned lines
+Scrub walking the sets              Message    One set is scrubbed in one step. The wait of
+                                               lookups under the number is modeled.
+Probe reserve of IDs and slots      Both       A reserve only delays probes
+Two-beat fills, AXI address         Both       The last beat frees the read ID, earlier beats and
+backpressure                                   the address channel change no protocol state
+Request-queue halves                Both       Throughput structure without protocol state
+Window computation, filter          Both       Datapath, checked by the cache testbench
+Poison                              Both       A bit that travels with the line
+Reset                               Both       A reset clears every table and the read path
+                                               (DR-22), outside the protocol
+Queue and probe write queue depth   Both       2 and 1 entries against 512 and 128. A full queue
+                                               and a full probe write queue are reached
 ==================================  =========  =====================================================
+
+With two channels, flips and write queues in one model, the message model ran
+past five minutes (more than 17 million states without an end). It was therefore
+cut to one channel without write queues, and the pipeline model was given no
+buffer numbers.
 
 7. Results
 ==========
@@ -451,93 +489,157 @@ Reset                               Both       A reset clears every table, outsi
 The runs of ``make model`` and ``make model-cex`` gave the results in the
 following table, measured with rumur 2025.02.02 on two threads. The verifier
 stops at the first error, so a run that finds a counterexample explores only
-part of the space, and its state count varies from run to run.
+part of the space, and its state count can vary from run to run.
 
 =========================================  ==========  ============  =========  ===============================
 Run                                        States      Rules fired   Time       Result
 =========================================  ==========  ============  =========  ===============================
-Message model                              181,628     768,698       12 s       No error, liveness proved
-Pipeline model                             593,801     2,306,172     205 s      No error, liveness proved
-Message model, P-1 relaxed                 459         974           below 1 s  CE-1
-Message model, P-2 relaxed                 771         1,716         below 1 s  CE-2
-Message model, P-3 relaxed                 5,807       14,731        below 1 s  CE-3
-Pipeline model, P-11 relaxed               1,981       3,874         below 1 s  CE-4
-Pipeline model, P-13 relaxed               11          37            1 s        CE-5
-Pipeline model, P-14 relaxed               593,801     2,306,172     173 s      CE-6, liveness violated
+Message model                              2,513,279   7,701,119     94 s       No error, liveness proved,
+                                                                                every cover reached
+Pipeline model                             1,313,848   9,431,169     128 s      No error, liveness proved,
+                                                                                every cover reached
+Message model, P-13 relaxed                252,925     695,366       4 s        CE-1
+Message model, P-2 relaxed                 51          167           below 1 s  CE-2
+Message model, P-1 relaxed                 9           38            below 1 s  CE-3
+Message model, P-12 relaxed                1,241       2,992         below 1 s  CE-4, deadlock
+Pipeline model, P-6 relaxed                17,247      54,942        below 1 s  CE-5
+Pipeline model, P-4 relaxed                38,345      130,440       1 s        CE-6
+Pipeline model, P-3 relaxed                40,001      128,055       1 s        CE-7
+Pipeline model, P-9 relaxed                1,183       3,507         below 1 s  CE-8
+Pipeline model, P-8 relaxed                42,714      146,541       1 s        CE-9
+Pipeline model, P-12 relaxed               1,314,842   9,436,641     158 s      CE-10, liveness violated
 =========================================  ==========  ============  =========  ===============================
 
-Rules P-12 and P-16 were also relaxed once each with ``run_model.sh``. Both
-runs pass, as section 3.2 says, with 578,753 states in 139 s and 610,937
-states in 141 s. The pipeline model offers an unpin only while
-no request waits in the tag stage, because the engine releases pins after the
-flip band's first line has passed the data stage, which can depend on that
-request. With unpin offered at any time, P-14 relaxed passes, since the unpin
-ends the wait.
+The constants that relax each rule are listed in ``mk/model_murphi.mk``.
 
 8. Counterexamples
 ==================
 
-Each counterexample is a stimulus for the cache testbench, whose expected
-outcome is the one that the rules give.
+Each counterexample is a case for the cache testbench. Its stimulus is given
+for the RTL, the expected outcome is the one that the rules give, and the
+observed outcome is the model's with the rule relaxed.
 
-8.1 CE-1, Victim Before the Move
---------------------------------
+8.1 CE-1, Lookup before the Scrub
+---------------------------------
 
-A prefetch allocates tile A to way 0 with MSHR 0. Both beats return, and the
-move is held off because the data stage keeps reading the arrays. A demand
-miss to tile B of the same set picks way 0, because its fill is no longer
-outstanding on the AXI port, and MSHR 0's move later writes tile A over tile
-B's line. Tests ``cache_victim_before_move`` and ``cache_probe_collide``:
-misses and probes on eight tiles of one set and bank with a ready filter, every
-pair reading its own tiles.
+A lookahead probe brings tile A of buffer number 0 into a way. Two flips later
+number 0 is armed again for a new image, and the flip band issues before the
+scrub has reached the set. A pair of the flip band looks up tile A under number
+0, hits the line of the withdrawn buffer and reads the old image. With rule
+P-13 the pair waits until the scrub is done, misses and fetches the new tile.
+Test: back-to-back flips that recycle a number with FLIP_LEAD of zero, the
+flip band issuing while the scrub runs, tiles of the recycled buffer resident
+in sets that the scrub reaches last. Expected: every pair of the flip band
+waits until the scrub is done and reads the new buffer, and the frames match
+the reference model.
 
-8.2 CE-2, Take During the Move
-------------------------------
-
-The head takes a complete line from the fill buffer in the cycle in which the
-mover reads it, writes it and frees the MSHR, and the mover's later write lands
-on a free or reallocated MSHR's way. Test ``cache_take_during_move``: misses
-whose fills return while their entries wait at the head.
-
-8.3 CE-3, Claim over a Pending Prefetch
+8.2 CE-2, Pair Served ahead of Its Mark
 ---------------------------------------
 
-A prefetch allocates tile A under buffer number 1 and its fill stays
-outstanding. The number is claimed for a new buffer, the invalidation skips the
-busy way, and a request for tile A of the new buffer hits it and reads the old
-buffer. Test ``cache_flip_probe``: probes into an armed flip that is replaced
-while their fills are outstanding, then probes and pairs of the new buffer at
-the same tiles, which must read the new buffer without a further fill. Only a
-tile whose probe was dropped for want of a legal way (rule 4 of section 2.4)
-may be fetched again by demand.
+A probe allocates tile B into a way, and its line waits for its fill. The next
+pair hits tile B and is served before the probe line is written, so it reads
+the line that the way held before. Test: a probe of tile B with a long fill
+latency, followed at once by a pair that uses tile B, while the data stage is
+idle. Expected: the pair waits for the probe line and reads tile B.
 
-8.4 CE-4, Victim Hit by the Same Request
+8.3 CE-3, Slot Freed by the Last Beat
+-------------------------------------
+
+A probe's fill completes in its slot. With the slot freed at the last beat,
+the slot is free while the probe line still waits for its mark, and the next
+allocation's beats overwrite it before it is written. Test: the data stage
+held (filter not ready, or a line-buffer hold) while more than 64 misses are
+made, so that read IDs are reused while their lines wait. Expected: allocation
+waits only when all 192 slots are reserved, no slot is reserved while its line
+waits, and every pair reads its tiles after the hold.
+
+8.4 CE-4, Pinned Set after the Flip
+-----------------------------------
+
+After the flip band issues, lookahead probes under the flip buffer's number,
+which is the pinned number, fill both ways of a set. A miss of the flip band's
+first line in that set finds only pinned ways. If pinned ways were always
+skipped, it would wait for the unpin, which waits for that line, and the eye
+would hang. With rule P-12 the miss takes a pinned way. Test: a flip whose
+band's first line misses twice in one set that already holds the limit of
+flip-prefetched lines and lookahead lines of the flip buffer in every other
+way. Expected: no stall, the texels match the reference model and the pins are
+released after the first line.
+
+8.5 CE-5, Victim Hit by the Same Request
 ----------------------------------------
 
-Channel 0 hits tile A in way 0, the least recently used way, and channel 1
-misses tile B of the same set. Way 0 is legal because the request has not yet
-written its last reference. Without P-11 tile B replaces tile A and channel 0
-reads tile B. Test ``cache_hit_miss_set``: red and green hit a set's
-replacement choice while blue misses in the set, and the reverse, with one fill
-for the missing tile and none for the hit one.
+Channel 0 of a pair hits tile A in the way that the round-robin pointer names,
+and channel 1 misses tile C in the same set. Without rule P-6 tile C replaces
+tile A, and channel 0 reads tile C. Test: pairs whose channels use tiles of one
+set (red and blue footprints 64 texels apart), with the pointer of that set
+naming the way that one channel hits. Expected: one fill for the missing tile
+and none for the hit one, every channel reading its own tile.
 
-8.5 CE-5, Two Allocations in One Cycle
---------------------------------------
+8.6 CE-6, Probe Takes a Waiting Pair's Way
+------------------------------------------
 
-With two allocations per set and cycle, two channels missing tiles A and B of
-one set both pick the only candidate way, and tile B's tag overwrites tile A's
-while both MSHRs are busy. The RTL makes one allocation per bank and cycle, and
-``cache_channel_set`` sends requests whose channels miss different tiles of one
-set.
+A pair in the tag stage hits tile A in way w with channel 0 and misses tile B
+with channel 1, and it waits because no fill slot (or read ID, or queue entry)
+is free. In a cycle of that wait the probe of tile C misses in the same set,
+the pointer names way w, and the probe takes it. Its line is marked with the
+waiting pair's position and written before the pair is served, so channel 0
+reads tile C. With rule P-4 the probe skips way w. Test: every fill slot
+reserved and the data stage held, a pair whose channels hit and miss in one
+set, and lookahead probes of other tiles of that set during the wait, the set's
+pointer naming the hit way. Expected: no probe takes a way the waiting pair
+hits or has chosen, and the pair reads tiles A and B.
 
-8.6 CE-6, Pinned Ways Block a Miss
-----------------------------------
+8.7 CE-7, Own Line Written before the Probe Line
+------------------------------------------------
 
-One way is pinned and the other is hit by the request itself, whose second
-channel misses. Without P-14 no way is ever a candidate, and the tag stage
-waits forever. Test ``cache_pin_limit``: pins at the limit of two of four ways,
-demand thrashing the unpinned ways, a request with three misses in the set, a
-third pin that is not kept and an unpin that releases the others.
+A probe allocates tile C into way 1 behind a pair at the head. The next pair
+hits tile A in way 0 and misses tile B, and its victim is way 1, the only way
+it has not used. When the first pair leaves, the second pair is at the probe's
+mark. It takes its own line B from the fill buffer and writes it into way 1,
+then the probe line C is written into way 1 at its mark, and the pair reads
+tile C for tile B. With rule P-3 the probe line is written first. Test: in one
+set, a probe whose fill returns late, then allocations that bring the set's
+pointer round to the probe's way, then a pair that reallocates that way while
+the probe line waits. Expected: the pair reads its own tile, and the tile of
+the probe is fetched again if a later pair needs it.
+
+8.8 CE-8, Read Past the Write Queue
+-----------------------------------
+
+A pair misses tile A. In the cycle it is served its line meets the pair's own
+reads and goes into the write queues. The next pair hits tile A and is served
+in the following cycle, which reads the arrays again, so the queue has not
+drained and the array still holds the way's old contents. Test: a stream of
+pairs on one tile at one pair per cycle after a miss, with the filter ready in
+every cycle. Expected: every read returns the tile, taken from the write queue
+until the queue has drained.
+
+8.9 CE-9, Write Overtakes the Write Queue
+-----------------------------------------
+
+A pair's own line B for way 1 goes into the write queues because the pair
+reads the arrays in that cycle. The next pair reallocated way 1 to tile C, and
+in the next cycle, with the arrays idle, its line C is written directly while
+line B still waits in the queue. The queue then writes B over C, and the
+second pair reads tile B. With rule P-8 line C goes behind B. Test: a way
+reallocated by the pair right behind the one whose fill it held, both fills
+complete, the filter ready on alternate cycles. Expected: each pair reads its
+own tile.
+
+8.10 CE-10, Pinned Ways Block a Miss
+------------------------------------
+
+One way is pinned by a flip probe and the other is hit by the request itself,
+whose second channel misses. If pinned ways were always skipped no way would be
+a candidate, and the tag stage would wait for an unpin that waits for the
+request. The pipeline model finds this as a liveness failure. In the RTL a
+request uses at most three ways, so the case needs more pinned lines than the
+limit of four, which lookahead and demand allocations under the flip buffer's
+number make after the flip (CE-4). Test: after a flip, a set holding six lines
+of the flip buffer before its first line has passed, the other two ways hit by
+a request whose third channel misses in the set. Expected: no stall, and the
+miss takes a pinned way.
 
 9. Running the Models
 =====================
@@ -547,5 +649,5 @@ a time-out of five minutes or a missing result. ``make model-cex`` runs each
 model with one rule relaxed and passes only if each run still finds its
 counterexample. The script ``dv/murphi/run_model.sh`` sets a design-choice
 constant in a copy of the model, for example ``dv/murphi/run_model.sh
-dv/murphi/vgm_cache_pipe.m build/murphi expect-error EXCLUDE_OWN_WAYS=false``.
+dv/murphi/vgm_cache_pipe.m build/murphi expect-error PROBE_SKIPS_DEMAND_WAYS=false``.
 Traces are written to ``build/murphi``. Neither target is part of CI.

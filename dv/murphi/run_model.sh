@@ -47,6 +47,11 @@ found=$(grep -A2 'error trace for the error' "$build/$name.out" | sed -n 3p | se
 if [ -z "$found" ]; then
   found=$(grep -Eo 'liveness property "[^"]+" violated' "$build/$name.out" | head -1 || true)
 fi
+# A cover that is never reached is an error without a trace
+uncovered=$(grep -Eo 'cover "[^"]+" not hit' "$build/$name.out" | paste -sd, - || true)
+if [ -z "$found" ] && [ -n "$uncovered" ]; then
+  found=$uncovered
+fi
 
 if [ $status -eq 124 ]; then
   echo "FAIL $name: time-out after 300 s"
@@ -63,7 +68,7 @@ if [ "$expect" = pass ]; then
   fi
   echo "PASS $name: $states in $elapsed s"
 else
-  if [ -z "$found" ]; then
+  if [ -z "$found" ] || [ "$found" = "$uncovered" ]; then
     echo "FAIL $name: expected a counterexample, none found ($states, $elapsed s)"
     exit 1
   fi

@@ -540,3 +540,40 @@ liveness "queue, probe writes and fills drain"
   queue_count = 0 & pwq_count = 0 & !request.valid
   & (forall i : id_t do !ids[i].busy endforall)
   & (forall s : slot_t do !slots[s].reserved endforall);
+
+-- Collisions the size must reach
+function pending_writes(w : way_t) : 0..QUEUE_DEPTH + PWQ_DEPTH;
+var n : 0..QUEUE_DEPTH + PWQ_DEPTH;
+begin
+  n := 0;
+  for q : qidx_t do
+    if q < queue_count then
+      if queue[q].own & queue[q].way = w then
+        n := n + 1;
+      end;
+    end;
+  end;
+  for p : pidx_t do
+    if p < pwq_count then
+      if pwq[p].way = w then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+cover "way reallocated while its earlier line waits"
+  exists w : way_t do pending_writes(w) >= 2 endexists;
+
+cover "pair waits for the probe line at its mark"
+  queue_count > 0 & pwq_count > 0 & pwq[0].mark = 0;
+
+cover "lookup waits for the scrub"
+  request.valid & scrubbing = request.num;
+
+cover "every way pinned"
+  forall w : way_t do pinned(w) endforall;
+
+cover "request queue and probe write queue full"
+  queue_count = QUEUE_DEPTH & pwq_count = PWQ_DEPTH;

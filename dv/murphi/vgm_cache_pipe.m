@@ -649,3 +649,54 @@ liveness "pipeline drains"
   & (forall i : id_t do !ids[i].busy endforall)
   & (forall s : slot_t do !slots[s].reserved endforall)
   & (forall c : chan_t do wq_count[c] = 0 endforall);
+
+-- Collisions the size must reach
+function pending_writes(w : way_t) : 0..2 * QUEUE_DEPTH + PWQ_DEPTH + 2;
+var n : 0..2 * QUEUE_DEPTH + PWQ_DEPTH + 2;
+begin
+  n := 0;
+  for q : qidx_t do
+    for c : chan_t do
+      if q < queue_count then
+        if queue[q].use[c].own & !queue[q].use[c].written & queue[q].use[c].way = w then
+          n := n + 1;
+        end;
+      end;
+    end;
+  end;
+  for c : chan_t do
+    if request.valid then
+      if request.entry.use[c].done & request.entry.use[c].own & request.entry.use[c].way = w then
+        n := n + 1;
+      end;
+    end;
+  end;
+  for p : pidx_t do
+    if p < pwq_count then
+      if pwq[p].way = w then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+cover "way reallocated while its earlier line waits"
+  exists w : way_t do pending_writes(w) >= 2 endexists;
+
+cover "probe offered while a pair waits in the tag stage with a way"
+  probe.valid & request.valid
+  & (exists c : chan_t do request.entry.use[c].done endexists)
+  & !(forall c : chan_t do request.entry.use[c].done endforall);
+
+cover "head waits for the probe line at its mark"
+  queue_count > 0 & pwq_count > 0 & pwq[0].mark = 0;
+
+cover "write queue holds a line of a way that the queue names"
+  exists c : chan_t do exists q : qidx_t do
+    wq_count[c] > 0 & q < queue_count & queue[q].use[c].way = wq[c][0].way
+  endexists endexists;
+
+cover "a way pinned and the other hit by a waiting pair"
+  request.valid & exists v : way_t do tags[v].valid & tags[v].pin & !request_way(v)
+    & forall w : way_t do w != v -> request_way(w) endforall endexists;
