@@ -179,7 +179,6 @@ var found     : boolean;
 var i_new     : id_t;
 var s_new     : slot_t;
 var legal     : array [way_t] of boolean;
-var any_legal : boolean;
 var unpinned  : boolean;
 var room      : boolean;
 begin
@@ -334,11 +333,9 @@ begin
       end;
     end;
     if found & free_id_exists() & free_slot_exists() & queue_count < QUEUE_DEPTH then
-      any_legal := false;
       unpinned  := false;
       for v : way_t do
         legal[v] := !(EXCLUDE_OWN_WAYS & request_way(v));
-        any_legal := any_legal | legal[v];
         unpinned  := unpinned | (legal[v] & !tags[v].pin);
       end;
       for v : way_t do
