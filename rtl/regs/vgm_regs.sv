@@ -187,8 +187,6 @@ module vgm_regs
   logic                        w_hold_q;
   logic      [           31:0] w_data_q;
   logic      [            3:0] w_strb_q;
-  logic                        awready_q;
-  logic                        wready_q;
   logic                        bvalid_q;
   logic      [            1:0] bresp_q;
 
@@ -206,8 +204,8 @@ module vgm_regs
   reg_addr_t                   wr_dec;
   logic                        commit_reject;
 
-  assign aw_take = s_axil_awvalid && awready_q;
-  assign w_take = s_axil_wvalid && wready_q;
+  assign aw_take = s_axil_awvalid && s_axil_awready;
+  assign w_take = s_axil_wvalid && s_axil_wready;
   assign aw_have = aw_hold_q || aw_take;
   assign w_have = w_hold_q || w_take;
   assign wr_fire = aw_have && w_have && (!bvalid_q || s_axil_bready);
@@ -230,15 +228,11 @@ module vgm_regs
     if (!rst_n) begin
       aw_hold_q <= 1'b0;
       w_hold_q  <= 1'b0;
-      awready_q <= 1'b0;
-      wready_q  <= 1'b0;
       bvalid_q  <= 1'b0;
       bresp_q   <= RESP_OKAY;
     end else begin
       aw_hold_q <= aw_hold_d;
       w_hold_q  <= w_hold_d;
-      awready_q <= !aw_hold_d;
-      wready_q  <= !w_hold_d;
       if (wr_fire) begin
         bvalid_q <= 1'b1;
         bresp_q  <= (wr_dec.mapped && !commit_reject) ? RESP_OKAY : RESP_SLVERR;
@@ -258,8 +252,10 @@ module vgm_regs
     end
   end
 
-  assign s_axil_awready = awready_q;
-  assign s_axil_wready  = wready_q;
+  // Ready in the first cycle out of reset, so it is taken from the released
+  // reset rather than from a flop that reset holds low
+  assign s_axil_awready = rst_n && !aw_hold_q;
+  assign s_axil_wready  = rst_n && !w_hold_q;
   assign s_axil_bvalid  = bvalid_q;
   assign s_axil_bresp   = bresp_q;
 
@@ -581,7 +577,6 @@ module vgm_regs
   // ---------------------------------------------------------------------------
   logic                        ar_hold_q;
   logic      [ADDR_W_AXIL-1:2] ar_addr_q;
-  logic                        arready_q;
   logic                        rvalid_q;
   logic      [           31:0] rdata_q;
   logic      [            1:0] rresp_q;
@@ -594,7 +589,7 @@ module vgm_regs
   reg_addr_t                   rd_dec;
   logic      [           31:0] rd_value;
 
-  assign ar_take   = s_axil_arvalid && arready_q;
+  assign ar_take   = s_axil_arvalid && s_axil_arready;
   assign ar_have   = ar_hold_q || ar_take;
   assign rd_fire   = ar_have && (!rvalid_q || s_axil_rready);
   assign ar_hold_d = ar_have && !rd_fire;
@@ -640,13 +635,11 @@ module vgm_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_hold_q <= 1'b0;
-      arready_q <= 1'b0;
       rvalid_q  <= 1'b0;
       rdata_q   <= '0;
       rresp_q   <= RESP_OKAY;
     end else begin
       ar_hold_q <= ar_hold_d;
-      arready_q <= !ar_hold_d;
       if (rd_fire) begin
         rvalid_q <= 1'b1;
         rdata_q  <= rd_dec.mapped ? rd_value : '0;
@@ -663,7 +656,7 @@ module vgm_regs
     end
   end
 
-  assign s_axil_arready = arready_q;
+  assign s_axil_arready = rst_n && !ar_hold_q;
   assign s_axil_rvalid  = rvalid_q;
   assign s_axil_rdata   = rdata_q;
   assign s_axil_rresp   = rresp_q;
