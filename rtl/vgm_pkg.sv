@@ -27,8 +27,8 @@ package vgm_pkg;
   localparam int unsigned COEFF_W         = 32;
   localparam int unsigned NUM_COEFFS      = 9;
   localparam int unsigned SEQ_W           = 16;
-  localparam int unsigned MSHR_NUM        = 64;
-  localparam int unsigned MSHR_W          = 6;
+  localparam int unsigned READ_ID_NUM     = 64;   // fills in flight per eye
+  localparam int unsigned READ_ID_W       = 6;
   localparam int unsigned MESH_COLS_MAX   = 69;
   localparam int unsigned MESH_COL_W      = 7;
   localparam int unsigned MESH_ROW_W      = 7;
@@ -256,11 +256,11 @@ package vgm_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line_addr;
-    logic [MSHR_W-1:0]      mshr;
+    logic [READ_ID_W-1:0]   rid;
   } fill_req_t;
 
   typedef struct packed {
-    logic [MSHR_W-1:0]     mshr;
+    logic [READ_ID_W-1:0]  rid;
     logic                  beat;      // 0 low 32 bytes, 1 high 32 bytes
     logic                  error;     // SLVERR or DECERR
     logic [AXI_DATA_W-1:0] data;
@@ -314,7 +314,9 @@ package vgm_pkg;
     logic       fill_issued;
     logic       probe_issued;
     logic       probe_fill;       // probe that allocated a line
-    logic [6:0] mshr_busy;
+    logic [6:0] rid_busy;         // read IDs in flight
+    logic [7:0] slot_busy;        // fill slots held
+    logic       slot_wait;        // allocation waited for a slot with read IDs free
     logic       pair_offered;     // pair valid at the cache input
     logic       pair_accepted;
     logic       lb_blocked;       // filter output held by the line buffer

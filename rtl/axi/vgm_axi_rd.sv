@@ -111,7 +111,7 @@ module vgm_axi_rd
       grant_addr = mesh_axi_req[winner].addr;
       grant_len  = 8'(mesh_axi_req[winner].len);
     end else begin
-      grant_id   = {1'b0, winner, cache_axi_fill[winner].mshr};
+      grant_id   = {1'b0, winner, cache_axi_fill[winner].rid};
       grant_addr = {cache_axi_fill[winner].line_addr, 6'b000000};
       grant_len  = FILL_LEN;
     end
@@ -172,7 +172,7 @@ module vgm_axi_rd
     assign axi_mesh_beat_valid[eye] = r_valid_q && r_id_q[7] && (r_id_q[6] == 1'(eye));
 
     assign axi_cache_beat[eye] = '{
-            mshr: r_id_q[MSHR_W-1:0],
+            rid: r_id_q[READ_ID_W-1:0],
             beat: r_last_q,
             error: r_error_q,
             data: r_data_q

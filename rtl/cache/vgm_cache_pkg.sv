@@ -7,28 +7,37 @@ package vgm_cache_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned BANK_NUM = 4;
-  localparam int unsigned BANK_W = 2;
-  localparam int unsigned WAY_NUM = 4;
-  localparam int unsigned WAY_W = 2;
-  localparam int unsigned SET_NUM = 256;
-  localparam int unsigned SET_W = 8;
-  localparam int unsigned LTAG_W = 10;  // ty[9:5], tx[9:5]
-  localparam int unsigned LINE_BITS = 512;
-  localparam int unsigned BEAT_BITS = 256;
-  localparam int unsigned BUFNUM_NUM = 4;
-  localparam int unsigned QUEUE_DEPTH = 512;
-  localparam int unsigned QSEQ_W = 10;  // queue sequence, twice the depth
-  localparam int unsigned QCOUNT_W = 10;
-  localparam int unsigned MCOUNT_W = 7;  // 0..64 MSHRs
-  localparam int unsigned PITCH_W = 16;
-  localparam int unsigned GEN_W = 3;  // last-reference generation, QSEQ_W-GEN_W entries each
-  localparam int unsigned DATA_LINES = SET_NUM * WAY_NUM;  // lines per channel array
-  localparam int unsigned DATA_AW = SET_W + WAY_W;
-  localparam int unsigned PIN_MAX = 2;  // pinned ways per set
-  localparam int unsigned MSHR_RESERVE = 2;  // MSHRs kept free of probes
-  localparam int unsigned SET_HALF_W = SET_W / 2;
-  localparam int unsigned SET_HALF_NUM = 1 << SET_HALF_W;
+  localparam int unsigned BANK_NUM      = 4;
+  localparam int unsigned BANK_W        = 2;
+  localparam int unsigned WAY_NUM       = 8;
+  localparam int unsigned WAY_W         = 3;
+  localparam int unsigned SET_NUM       = 256;
+  localparam int unsigned SET_W         = 8;
+  localparam int unsigned LTAG_W        = 10;   // ty[9:5], tx[9:5]
+  localparam int unsigned LINE_BITS     = 512;
+  localparam int unsigned BEAT_BITS     = 256;
+  localparam int unsigned BUFNUM_NUM    = 4;
+  localparam int unsigned COPY_NUM      = 3;    // tag read copies per bank
+  localparam int unsigned PIN_MAX       = 4;    // lines of the armed number per set
+  localparam int unsigned DATA_LINES    = SET_NUM * WAY_NUM;  // lines per channel array
+  localparam int unsigned DATA_AW       = SET_W + WAY_W;
+  localparam int unsigned LOOKUPS       = NUM_CHANNELS * BANK_NUM;  // tiles per request
+
+  // Read IDs and fill slots
+  localparam int unsigned SLOT_NUM      = 192;
+  localparam int unsigned SLOT_W        = 8;
+  localparam int unsigned SCOUNT_W      = 8;    // 0..192 slots
+  localparam int unsigned RCOUNT_W      = READ_ID_W + 1;  // 0..64 read IDs
+  localparam int unsigned RID_RESERVE   = 2;    // read IDs kept free of probes
+  localparam int unsigned SLOT_RESERVE  = 2;    // fill slots kept free of probes
+
+  // Request queue and probe write queue
+  localparam int unsigned QUEUE_DEPTH   = 512;
+  localparam int unsigned QSEQ_W        = 10;   // queue position, twice the depth
+  localparam int unsigned QCOUNT_W      = 10;
+  localparam int unsigned PWQ_DEPTH     = 128;
+  localparam int unsigned PWQ_W         = 7;
+  localparam int unsigned PCOUNT_W      = 8;    // 0..128 entries
 
   // ---------------------------------------------------------------------------
   // Structures
@@ -44,7 +53,7 @@ package vgm_cache_pkg;
     logic [NUM_CHANNELS-1:0]         origin_y0;     // ty0[0] per channel window
   } win_meta_t;
 
-  // Tiles of one channel window, one per bank
+  // Tiles of one channel window, at most one per bank
   typedef struct packed {
     logic [BANK_NUM-1:0]  need;
     tile_t [BANK_NUM-1:0] tile;
@@ -57,43 +66,62 @@ package vgm_cache_pkg;
     chan_tiles_t [NUM_CHANNELS-1:0] chan;
   } win_req_t;
 
+  // Prefetch probe, prefetch engine to tag stage: three windows of up to four
+  // tiles, like a demand request. The tag stage maps the buffer to its number,
+  // the armed flip buffer when next_buffer is set and otherwise the buffer of
+  // the newest demand request.
   typedef struct packed {
+    chan_tiles_t [NUM_CHANNELS-1:0] chan;
+    logic                           next_buffer;
+    logic                           pin;          // flip prefetch
+  } probe_t;
+
+  // One way of a tag row
+  typedef struct packed {
+    logic                valid;
+    logic [BUFNUM_W-1:0] num;
+    logic [LTAG_W-1:0]   ltag;
+  } tag_way_t;
+
+  // One tag RAM row holds a whole set: 8 x 13 + 3 = 107 bits
+  typedef struct packed {
+    logic [WAY_W-1:0]              pointer;   // round-robin victim
+    tag_way_t [WAY_NUM-1:0]        way;
+  } tag_row_t;
+
+  // Line used by one channel in one bank. alloc marks the one position of the
+  // entry that allocated the line, and slot is valid only there.
+  typedef struct packed {
+    logic              need;
+    logic              alloc;
     logic [SET_W-1:0]  set;
     logic [WAY_W-1:0]  way;
-    logic [MSHR_W-1:0] mshr;
+    logic [SLOT_W-1:0] slot;
   } line_ref_t;
 
   // Request queue entry, tag stage to data stage
   typedef struct packed {
     win_meta_t                                  meta;
-    logic [NUM_CHANNELS-1:0][BANK_NUM-1:0]      need;
     line_ref_t [NUM_CHANNELS-1:0][BANK_NUM-1:0] line;
   } queue_entry_t;
 
-  // One tag RAM row holds the tags of a whole set
+  // Probe write queue entry: a line a probe allocated, written once the data
+  // stage has served every pair ahead of its mark
   typedef struct packed {
-    logic [WAY_NUM-1:0][LTAG_W-1:0] ltag;
-    logic [WAY_NUM-1:0][MSHR_W-1:0] mshr;
-  } tag_row_t;
+    logic [QSEQ_W-1:0] mark;     // queue position of the next pair at allocation
+    logic [BANK_W-1:0] bank;
+    logic [SET_W-1:0]  set;
+    logic [WAY_W-1:0]  way;
+    logic [SLOT_W-1:0] slot;
+  } pwq_entry_t;
 
-  // Line and replacement state of one set, kept in flops
+  // Allocation, tag stage to read-ID and slot file, one per bank per cycle
   typedef struct packed {
-    logic [WAY_NUM-1:0]               valid;
-    logic [WAY_NUM-1:0]               busy;     // fill outstanding or not yet moved
-    logic [WAY_NUM-1:0]               pin;
-    logic [WAY_NUM-1:0]               refd;     // lastgen names a generation in use
-    logic [WAY_NUM-1:0][GEN_W-1:0]    lastgen;
-    logic [WAY_NUM-1:0][BUFNUM_W-1:0] num;
-    logic [2:0]                       plru;
-  } set_state_t;
-
-  typedef struct packed {
-    logic [BANK_W-1:0]   bank;
-    logic [SET_W-1:0]    set;
-    logic [WAY_W-1:0]    way;
     tile_t               tile;
     logic [BUFNUM_W-1:0] num;
-  } mshr_info_t;
+    logic [SLOT_W-1:0]   slot;
+    logic                probe;
+  } alloc_t;
 
   // One channel of a line in a data array, with the poison bit of its fill
   typedef struct packed {
@@ -101,20 +129,11 @@ package vgm_cache_pkg;
     logic [WIN_TEXELS-1:0][COMP_W-1:0] texel;
   } chan_line_t;
 
-  // Prefetch probe, prefetch engine to tag stage. The tag side maps the buffer
-  // to its number: the armed flip buffer when next_buffer is set, otherwise the
-  // buffer of the newest demand request.
-  typedef struct packed {
-    tile_t tile;
-    logic  next_buffer;
-    logic  pin;          // flip prefetch, kept from victim choice
-  } probe_t;
-
   // ---------------------------------------------------------------------------
   // Set index and line tag
   // ---------------------------------------------------------------------------
-  // The set index folds the upper tile bits in so that a walk down one tile
-  // column spreads over all sets instead of sixteen.
+  // Folded index: the low bits of each tile-pair coordinate XORed with the next
+  // bits of the other, so a walk down one tile column spreads over all sets.
   function automatic logic [SET_W-1:0] set_index(input tile_t tile);
     return {tile.ty[4:1] ^ tile.tx[8:5], tile.tx[4:1] ^ tile.ty[8:5]};
   endfunction
@@ -127,36 +146,9 @@ package vgm_cache_pkg;
     return {tile.ty[0], tile.tx[0]};
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Line state helpers
-  // ---------------------------------------------------------------------------
-  // Tree pseudo-LRU: bit 0 points away from the half last used, bits 1 and 2
-  // away from the way last used within each half.
-  function automatic logic [2:0] plru_touch(input logic [2:0] plru, input logic [WAY_W-1:0] way);
-    logic [2:0] next;
-    next = plru;
-    if (way[1]) begin
-      next[0] = 1'b0;
-      next[2] = ~way[0];
-    end else begin
-      next[0] = 1'b1;
-      next[1] = ~way[0];
-    end
-    return next;
-  endfunction
-
-  // One-hot set select, decoded from two halves of the index
-  function automatic logic [SET_NUM-1:0] set_select(input logic enable,
-                                                    input logic [SET_W-1:0] set);
-    logic [SET_HALF_NUM-1:0] high;
-    logic [SET_HALF_NUM-1:0] low;
-    logic [SET_NUM-1:0] select;
-    high = SET_HALF_NUM'(enable) << set[SET_W-1:SET_HALF_W];
-    low  = SET_HALF_NUM'(1) << set[SET_HALF_W-1:0];
-    for (int s = 0; s < SET_NUM; s++) begin
-      select[s] = high[s/SET_HALF_NUM] && low[s%SET_HALF_NUM];
-    end
-    return select;
+  function automatic logic [DATA_AW-1:0] data_addr(input logic [SET_W-1:0] set,
+                                                   input logic [WAY_W-1:0] way);
+    return {set, way};
   endfunction
 
 endpackage
