@@ -1,248 +1,376 @@
 // =============================================================================
-// vgm_cache_data.sv : channel arrays, fill moves and window output
+// vgm_cache_data.sv : request-order fills, channel arrays and windows
 // =============================================================================
 module vgm_cache_data
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
     // queue head
-    input  logic                                                      queue_data_valid,
-    output logic                                                      data_queue_pop,
-    input  queue_entry_t                                              queue_data_entry,
-    // line state
-    output logic          [NUM_CHANNELS-1:0][BANK_NUM-1:0][SET_W-1:0] data_tag_query_set,
-    output logic          [NUM_CHANNELS-1:0][BANK_NUM-1:0][WAY_W-1:0] data_tag_query_way,
-    input  logic          [NUM_CHANNELS-1:0][BANK_NUM-1:0]            tag_data_query_busy,
-    output logic                                                      data_tag_filled,
-    output logic          [      BANK_W-1:0]                          data_tag_filled_bank,
-    output logic          [       SET_W-1:0]                          data_tag_filled_set,
-    output logic          [       WAY_W-1:0]                          data_tag_filled_way,
-    // completed fills
-    input  logic          [    MSHR_NUM-1:0]                          mshr_data_complete,
-    input  mshr_info_t    [    MSHR_NUM-1:0]                          mshr_data_info,
-    input  logic          [    MSHR_NUM-1:0]                          mshr_data_error,
-    output logic                                                      data_mshr_free,
-    output logic          [      MSHR_W-1:0]                          data_mshr_free_id,
-    output logic                                                      data_fill_re,
-    output logic          [      MSHR_W-1:0]                          data_fill_raddr,
-    input  logic          [   LINE_BITS-1:0]                          fill_data_rdata,
+    input  logic                          queue_data_valid,
+    output logic                          data_queue_pop,
+    input  queue_entry_t                  queue_data_entry,
+    input  logic          [   QSEQ_W-1:0] queue_data_seq,
+    // probe write queue head
+    input  logic                          pwq_data_valid,
+    output logic                          data_pwq_pop,
+    input  pwq_entry_t                    pwq_data_entry,
+    // fill slots
+    input  logic          [ SLOT_NUM-1:0] rid_data_slot_complete,
+    input  logic          [ SLOT_NUM-1:0] rid_data_slot_error,
+    output logic                          data_rid_slot_free,
+    output logic          [   SLOT_W-1:0] data_rid_slot_free_id,
+    output logic                          data_fill_re,
+    output logic          [   SLOT_W-1:0] data_fill_slot,
+    input  logic          [LINE_BITS-1:0] fill_data_rdata,
     // windows to the filter
-    output logic                                                      cache_filter_valid,
-    input  logic                                                      filter_cache_ready,
-    output cache_window_t                                             cache_filter_window,
-    output logic          [             1:0]                          cache_regs_poisoned_pixels,
-    output logic                                                      data_prefetch_pair_valid,
-    output pair_tag_t                                                 data_prefetch_pair_tag
+    output logic                          cache_filter_valid,
+    input  logic                          filter_cache_ready,
+    output cache_window_t                 cache_filter_window,
+    output logic          [          1:0] cache_regs_poisoned_pixels,
+    output logic                          data_prefetch_pair_valid,
+    output pair_tag_t                     data_prefetch_pair_tag
 );
 
-  // ---------------------------------------------------------------------------
-  // Move register
-  // ---------------------------------------------------------------------------
-  // A completed fill is read from the fill buffer into the move register and
-  // written into each channel array in the first cycle the data stage leaves
-  // that array alone. The fill buffer output is not copied, because no new
-  // line is read until the held one has reached all three arrays.
-  logic                          mr_valid_q;
-  logic       [      MSHR_W-1:0] mr_mshr_q;
-  logic       [      BANK_W-1:0] mr_bank_q;
-  logic       [       SET_W-1:0] mr_set_q;
-  logic       [       WAY_W-1:0] mr_way_q;
-  logic                          mr_error_q;
-  logic       [NUM_CHANNELS-1:0] mr_pending_q;
-  logic       [NUM_CHANNELS-1:0] mr_write;
-  logic                          mr_done;
-  logic                          mr_free_next;
-  chan_line_t [NUM_CHANNELS-1:0] mr_line;
-
-  function automatic chan_line_t channel_slice(input logic [LINE_BITS-1:0] line,
-                                               input int unsigned channel, input logic poison);
-    chan_line_t result;
-    result.poison = poison;
-    for (int k = 0; k < WIN_TEXELS; k++) begin
-      result.texel[k] = line[k*TEXEL_W+channel*COMP_W+:COMP_W];
-    end
-    return result;
-  endfunction
-
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      mr_line[c] = channel_slice(fill_data_rdata, c, mr_error_q);
-    end
-  end
+  localparam int unsigned POS_NUM = NUM_CHANNELS * BANK_NUM;
+  localparam int unsigned WQ_DEPTH = 4;
+  localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
-  // Head readiness
+  // Head entry
   // ---------------------------------------------------------------------------
-  queue_entry_t                                  head;
-  logic         [NUM_CHANNELS-1:0][BANK_NUM-1:0] forward;
-  logic         [NUM_CHANNELS-1:0][BANK_NUM-1:0] line_ready;
-  logic         [NUM_CHANNELS-1:0][BANK_NUM-1:0] array_read;
-  logic                                          head_pop;
-  logic                                          credit;
-  logic         [             1:0]               out_count;
-  logic                                          out_pop;
-  logic                                          d1_valid_q;
+  // Position p = c * BANK_NUM + b names the line of channel c in bank b.
+  // Channels naming the same line share its set and way, and only the
+  // position that allocated it carries the fill slot.
+  queue_entry_t                            head;
+  logic         [POS_NUM-1:0]              head_need;
+  logic         [POS_NUM-1:0]              head_alloc;
+  logic         [POS_NUM-1:0][DATA_AW-1:0] head_addr;
+  logic         [POS_NUM-1:0][ SLOT_W-1:0] head_slot;
+  logic         [POS_NUM-1:0][ BANK_W-1:0] head_bank;
+  logic         [POS_NUM-1:0][POS_NUM-1:0] same_line;
 
   assign head = queue_data_entry;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int b = 0; b < BANK_NUM; b++) begin
-        data_tag_query_set[c][b] = head.line[c][b].set;
-        data_tag_query_way[c][b] = head.line[c][b].way;
-        forward[c][b]    = mr_valid_q && tag_data_query_busy[c][b] && (mr_bank_q == BANK_W'(b)) &&
-                           (mr_set_q == head.line[c][b].set) && (mr_way_q == head.line[c][b].way);
-        line_ready[c][b] = !head.need[c][b] || !tag_data_query_busy[c][b] || forward[c][b];
+        head_need[c*BANK_NUM+b]  = head.line[c][b].need;
+        head_alloc[c*BANK_NUM+b] = head.line[c][b].need && head.line[c][b].alloc;
+        head_addr[c*BANK_NUM+b]  = data_addr(head.line[c][b].set, head.line[c][b].way);
+        head_slot[c*BANK_NUM+b]  = head.line[c][b].slot;
+        head_bank[c*BANK_NUM+b]  = BANK_W'(b);
       end
     end
-  end
 
-  // The output holds two windows, one of which may still be in the array read
-  assign credit         = ({1'b0, out_count} + 3'(d1_valid_q)) <= (3'd1 + 3'(out_pop));
-  assign head_pop       = queue_data_valid && (line_ready == '1) && credit;
-  assign data_queue_pop = head_pop;
-
-  always_comb begin
+    // same_line[p][q]: position p reads the line that position q allocates
+    same_line = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int b = 0; b < BANK_NUM; b++) begin
-        array_read[c][b] = head_pop && head.need[c][b] && !forward[c][b];
-      end
-    end
-  end
-
-  // Each channel of the held fill goes into its array when no read uses it
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      mr_write[c] = mr_valid_q && mr_pending_q[c] && !array_read[c][mr_bank_q];
-    end
-  end
-
-  assign mr_done              = mr_valid_q && ((mr_pending_q & ~mr_write) == '0);
-  assign mr_free_next         = !mr_valid_q || mr_done;
-
-  assign data_tag_filled      = mr_done;
-  assign data_tag_filled_bank = mr_bank_q;
-  assign data_tag_filled_set  = mr_set_q;
-  assign data_tag_filled_way  = mr_way_q;
-  assign data_mshr_free       = mr_done;
-  assign data_mshr_free_id    = mr_mshr_q;
-
-  // ---------------------------------------------------------------------------
-  // Move choice
-  // ---------------------------------------------------------------------------
-  // A fill the head is waiting for goes first, else the lowest completed MSHR
-  logic              head_wait;
-  logic [MSHR_W-1:0] head_wait_mshr;
-  logic              any_complete;
-  logic [MSHR_W-1:0] first_complete;
-  logic              move_issue;
-  logic [MSHR_W-1:0] move_mshr;
-
-  always_comb begin
-    head_wait      = 1'b0;
-    head_wait_mshr = '0;
-    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
-      for (int b = BANK_NUM - 1; b >= 0; b--) begin
-        if (queue_data_valid && head.need[c][b] && tag_data_query_busy[c][b] && !forward[c][b] &&
-            mshr_data_complete[head.line[c][b].mshr]) begin
-          head_wait      = 1'b1;
-          head_wait_mshr = head.line[c][b].mshr;
+      for (int q = 0; q < NUM_CHANNELS; q++) begin
+        for (int b = 0; b < BANK_NUM; b++) begin
+          same_line[c*BANK_NUM+b][q*BANK_NUM+b] = head_need[c*BANK_NUM+b] &&
+              head_alloc[q*BANK_NUM+b] && (head_addr[c*BANK_NUM+b] == head_addr[q*BANK_NUM+b]);
         end
       end
     end
-
-    any_complete   = 1'b0;
-    first_complete = '0;
-    for (int m = MSHR_NUM - 1; m >= 0; m--) begin
-      if (mshr_data_complete[m] && !(mr_valid_q && (mr_mshr_q == MSHR_W'(m)))) begin
-        any_complete   = 1'b1;
-        first_complete = MSHR_W'(m);
-      end
-    end
-
-    move_issue = mr_free_next && (head_wait || any_complete);
-    move_mshr  = head_wait ? head_wait_mshr : first_complete;
   end
 
-  assign data_fill_re    = move_issue;
-  assign data_fill_raddr = move_mshr;
+  // ---------------------------------------------------------------------------
+  // Fill readiness
+  // ---------------------------------------------------------------------------
+  // A line may be read from the fill buffer once its fill is complete and its
+  // bank's write queue has room for it behind the line still in flight.
+  logic [BANK_NUM-1:0][WQ_COUNT_W-1:0] wq_count;
+  logic [BANK_NUM-1:0]                 wq_room;
+  logic                                rd_valid_q;
+  logic [  BANK_W-1:0]                 rd_bank_q;
+  logic [ DATA_AW-1:0]                 rd_addr_q;
+  logic [  SLOT_W-1:0]                 rd_slot_q;
+  logic                                rd_poison_q;
+  logic [ POS_NUM-1:0]                 taken_q;
+  logic [ POS_NUM-1:0]                 alloc_left;
+  logic [ POS_NUM-1:0]                 alloc_ready;
+  logic                                left_single;
+  logic [ POS_NUM-1:0]                 first_ready;
+
+  always_comb begin
+    for (int b = 0; b < BANK_NUM; b++) begin
+      wq_room[b] = ({1'b0, wq_count[b]} + (WQ_COUNT_W + 1)'(rd_valid_q && (rd_bank_q == BANK_W'(b))))
+                   < (WQ_COUNT_W + 1)'(WQ_DEPTH);
+    end
+
+    alloc_left = head_alloc & ~taken_q;
+    for (int p = 0; p < POS_NUM; p++) begin
+      alloc_ready[p] = alloc_left[p] && rid_data_slot_complete[head_slot[p]] && wq_room[head_bank[p]];
+    end
+    left_single = (alloc_left & (alloc_left - POS_NUM'(1))) == '0;
+    first_ready = alloc_ready & (~alloc_ready + POS_NUM'(1));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Probe lines
+  // ---------------------------------------------------------------------------
+  // A probe line is due once the pairs ahead of its mark have been served. The
+  // line whose mark is the next pair's can instead ride on the serving cycle
+  // of the head, when the head reads no fill in that cycle.
+  logic probe_due;
+  logic probe_next;
+  logic probe_ready;
+
+  assign probe_due   = pwq_data_valid && (pwq_data_entry.mark == queue_data_seq);
+  assign probe_next  = pwq_data_valid && (pwq_data_entry.mark == queue_data_seq + QSEQ_W'(1));
+  assign probe_ready = rid_data_slot_complete[pwq_data_entry.slot] && wq_room[pwq_data_entry.bank];
+
+  // ---------------------------------------------------------------------------
+  // Serve decision and fill-buffer port
+  // ---------------------------------------------------------------------------
+  // The head is served when at most one of its own fills is left and that one
+  // can be read in the same cycle. Fills beyond the last are read ahead, one
+  // per cycle, and reach the arrays before the head reads them back.
+  logic               credit;
+  logic               serve;
+  logic               read_own;
+  logic               read_ahead;
+  logic               read_probe;
+  logic [POS_NUM-1:0] read_pos;
+  logic [POS_NUM-1:0] from_fill;
+  logic [POS_NUM-1:0] array_read;
+  logic               d1_valid_q;
+  logic [        1:0] out_count;
+  logic               out_pop;
+
+  // The output holds two windows, one of which may still be in the array read
+  assign credit = ({1'b0, out_count} + 3'(d1_valid_q)) <= (3'd1 + 3'(out_pop));
+
+  always_comb begin
+    serve      = queue_data_valid && !probe_due && credit && left_single &&
+                 ((alloc_left == '0) || (alloc_ready != '0));
+    read_own = serve && (alloc_left != '0);
+    read_probe = (probe_due && probe_ready) ||
+                 (serve && (alloc_left == '0) && probe_next && probe_ready);
+    read_ahead = queue_data_valid && !probe_due && !serve && (alloc_ready != '0);
+    read_pos = (read_own || read_ahead) ? first_ready : '0;
+
+    // Channels reading the line taken in the serving cycle use the fill-buffer
+    // line and leave their arrays free
+    from_fill = '0;
+    for (int p = 0; p < POS_NUM; p++) begin
+      from_fill[p] = read_own && ((same_line[p] & read_pos) != '0);
+    end
+    array_read = serve ? (head_need & ~from_fill) : '0;
+  end
+
+  assign data_queue_pop = serve;
+  assign data_pwq_pop   = read_probe;
+
+  // Fill-buffer read
+  logic               fill_re;
+  logic [ SLOT_W-1:0] fill_slot;
+  logic [ BANK_W-1:0] fill_bank;
+  logic [DATA_AW-1:0] fill_addr;
+
+  always_comb begin
+    fill_re   = read_probe || read_own || read_ahead;
+    fill_slot = pwq_data_entry.slot;
+    fill_bank = pwq_data_entry.bank;
+    fill_addr = data_addr(pwq_data_entry.set, pwq_data_entry.way);
+    if (!read_probe) begin
+      fill_slot = '0;
+      fill_bank = '0;
+      fill_addr = '0;
+      for (int p = 0; p < POS_NUM; p++) begin
+        if (read_pos[p]) begin
+          fill_slot = fill_slot | head_slot[p];
+          fill_bank = fill_bank | head_bank[p];
+          fill_addr = fill_addr | head_addr[p];
+        end
+      end
+    end
+  end
+
+  assign data_fill_re   = fill_re;
+  assign data_fill_slot = fill_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mr_valid_q   <= 1'b0;
-      mr_pending_q <= '0;
-    end else if (move_issue) begin
-      mr_valid_q   <= 1'b1;
-      mr_pending_q <= '1;
+      rd_valid_q <= 1'b0;
+      taken_q    <= '0;
     end else begin
-      if (mr_done) begin
-        mr_valid_q <= 1'b0;
+      rd_valid_q <= fill_re;
+      if (serve) begin
+        taken_q <= '0;
+      end else if (read_ahead) begin
+        taken_q <= taken_q | read_pos;
       end
-      mr_pending_q <= mr_pending_q & ~mr_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (move_issue) begin
-      mr_mshr_q  <= move_mshr;
-      mr_bank_q  <= mshr_data_info[move_mshr].bank;
-      mr_set_q   <= mshr_data_info[move_mshr].set;
-      mr_way_q   <= mshr_data_info[move_mshr].way;
-      mr_error_q <= mshr_data_error[move_mshr];
+    if (fill_re) begin
+      rd_bank_q   <= fill_bank;
+      rd_addr_q   <= fill_addr;
+      rd_slot_q   <= fill_slot;
+      rd_poison_q <= rid_data_slot_error[fill_slot];
+    end
+  end
+
+  // The line read in the previous cycle, split into its channels
+  chan_line_t [NUM_CHANNELS-1:0] fill_line;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      fill_line[c].poison = rd_poison_q;
+      for (int k = 0; k < WIN_TEXELS; k++) begin
+        fill_line[c].texel[k] = fill_data_rdata[k*TEXEL_W+c*COMP_W+:COMP_W];
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Channel arrays, one per channel and bank
+  // Banks: write queue and channel arrays
   // ---------------------------------------------------------------------------
-  chan_line_t [NUM_CHANNELS-1:0][BANK_NUM-1:0] array_rdata;
+  logic       [    BANK_NUM-1:0][NUM_CHANNELS-1:0]             wq_hit;
+  chan_line_t [    BANK_NUM-1:0][NUM_CHANNELS-1:0]             wq_line;
+  logic       [    BANK_NUM-1:0][NUM_CHANNELS-1:0]             array_we;
+  logic       [    BANK_NUM-1:0]                               wq_free_valid;
+  logic       [    BANK_NUM-1:0][      SLOT_W-1:0]             wq_free_slot;
+  logic       [    BANK_NUM-1:0]                               wq_free;
+  chan_line_t [NUM_CHANNELS-1:0][    BANK_NUM-1:0]             array_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  logic       [    BANK_NUM-1:0][NUM_CHANNELS-1:0][SLOT_W-1:0] array_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
-    for (genvar b = 0; b < BANK_NUM; b++) begin : g_bank
-      logic               write_here;
-      logic [DATA_AW-1:0] read_addr;
-      assign write_here = mr_write[c] && (mr_bank_q == BANK_W'(b));
-      assign read_addr  = {head.line[c][b].set, head.line[c][b].way};
+  for (genvar b = 0; b < BANK_NUM; b++) begin : g_bank
+    logic       [NUM_CHANNELS-1:0]              bank_read;
+    logic       [NUM_CHANNELS-1:0][DATA_AW-1:0] bank_read_addr;
+    logic       [NUM_CHANNELS-1:0][DATA_AW-1:0] write_addr;
+    chan_line_t [NUM_CHANNELS-1:0]              write_line;
 
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_read
+      assign bank_read[c]      = array_read[c*BANK_NUM+b];
+      assign bank_read_addr[c] = head_addr[c*BANK_NUM+b];
+    end
+
+    vgm_cache_write_queue #(
+        .DEPTH(WQ_DEPTH)
+    ) u_write_queue (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .data_wq_push      (rd_valid_q && (rd_bank_q == BANK_W'(b))),
+        .data_wq_push_addr (rd_addr_q),
+        .data_wq_push_slot (rd_slot_q),
+        .data_wq_push_line (fill_line),
+        .wq_data_count     (wq_count[b]),
+        .data_wq_read      (bank_read),
+        .data_wq_read_addr (bank_read_addr),
+        .wq_data_hit       (wq_hit[b]),
+        .wq_data_line      (wq_line[b]),
+        .wq_array_we       (array_we[b]),
+        .wq_array_addr     (write_addr),
+        .wq_array_line     (write_line),
+        .wq_array_slot     (array_slot[b]),
+        .wq_data_free_valid(wq_free_valid[b]),
+        .wq_data_free_slot (wq_free_slot[b]),
+        .data_wq_free      (wq_free[b])
+    );
+
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
       vgm_ram_1p #(
           .DEPTH(DATA_LINES),
           .WIDTH($bits(chan_line_t))
       ) u_chan_ram (
           .clk      (clk),
-          .ram_en   (array_read[c][b] || write_here),
-          .ram_we   (write_here),
-          .ram_addr (write_here ? {mr_set_q, mr_way_q} : read_addr),
-          .ram_wdata(mr_line[c]),
+          .ram_en   (bank_read[c] || array_we[b][c]),
+          .ram_we   (array_we[b][c]),
+          .ram_addr (array_we[b][c] ? write_addr[c] : bank_read_addr[c]),
+          .ram_wdata(write_line[c]),
           .ram_rdata(array_rdata[c][b])
       );
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Slot release
+  // ---------------------------------------------------------------------------
+  // One slot per cycle, the banks taking turns
+  logic [BANK_W-1:0] free_turn_q;
+  logic              free_any;
+  logic [BANK_W-1:0] free_bank;
+
+  always_comb begin
+    free_any  = 1'b0;
+    free_bank = '0;
+    for (int k = BANK_NUM - 1; k >= 0; k--) begin
+      logic [BANK_W-1:0] b;
+      b = free_turn_q + BANK_W'(k);
+      if (wq_free_valid[b]) begin
+        free_any  = 1'b1;
+        free_bank = b;
+      end
+    end
+    wq_free = '0;
+    wq_free[free_bank] = free_any;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_turn_q <= '0;
+    end else if (free_any) begin
+      free_turn_q <= free_bank + BANK_W'(1);
+    end
+  end
+
+  assign data_rid_slot_free    = free_any;
+  assign data_rid_slot_free_id = wq_free_slot[free_bank];
+
+  // ---------------------------------------------------------------------------
   // Read stage
   // ---------------------------------------------------------------------------
+  // Forwarded lines are captured in the serving cycle, because the write
+  // queue may release them before the array data arrives.
   win_meta_t                                   d1_meta_q;
-  logic       [NUM_CHANNELS-1:0][BANK_NUM-1:0] d1_need_q;
-  logic       [NUM_CHANNELS-1:0][BANK_NUM-1:0] d1_forward_q;
-  chan_line_t [NUM_CHANNELS-1:0]               forward_line_q;
+  logic       [     POS_NUM-1:0]               d1_need_q;
+  logic       [     POS_NUM-1:0]               d1_fill_q;
+  logic       [     POS_NUM-1:0]               d1_forward_q;
+  chan_line_t [     POS_NUM-1:0]               forward_line_q;
+  chan_line_t [NUM_CHANNELS-1:0][BANK_NUM-1:0] d1_line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d1_valid_q <= 1'b0;
     end else begin
-      d1_valid_q <= head_pop;
+      d1_valid_q <= serve;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (head_pop) begin
-      d1_meta_q    <= head.meta;
-      d1_need_q    <= head.need;
-      d1_forward_q <= forward & head.need;
-      if ((forward & head.need) != '0) begin
-        forward_line_q <= mr_line;
+    if (serve) begin
+      d1_meta_q <= head.meta;
+      d1_need_q <= head_need;
+      d1_fill_q <= from_fill;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        for (int b = 0; b < BANK_NUM; b++) begin
+          d1_forward_q[c*BANK_NUM+b] <= wq_hit[b][c];
+          if (wq_hit[b][c]) begin
+            forward_line_q[c*BANK_NUM+b] <= wq_line[b][c];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int b = 0; b < BANK_NUM; b++) begin
+        if (d1_fill_q[c*BANK_NUM+b]) begin
+          d1_line[c][b] = fill_line[c];
+        end else if (d1_forward_q[c*BANK_NUM+b]) begin
+          d1_line[c][b] = forward_line_q[c*BANK_NUM+b];
+        end else begin
+          d1_line[c][b] = array_rdata[c][b];
+        end
       end
     end
   end
@@ -259,13 +387,11 @@ module vgm_cache_data
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int j = 0; j < 2; j++) begin
         for (int i = 0; i < 2; i++) begin
-          logic       [BANK_W-1:0] bank;
-          chan_line_t              line;
+          logic [BANK_W-1:0] bank;
           bank = {d1_meta_q.origin_y0[c] ^ j[0], d1_meta_q.origin_x0[c] ^ i[0]};
-          line = d1_forward_q[c][bank] ? forward_line_q[c] : array_rdata[c][bank];
-          if (d1_need_q[c][bank]) begin
-            d1_window.window[c][j][i] = line.texel;
-            tile_poison[c][j][i]      = line.poison;
+          if (d1_need_q[c*BANK_NUM+int'(bank)]) begin
+            d1_window.window[c][j][i] = d1_line[c][bank].texel;
+            tile_poison[c][j][i]      = d1_line[c][bank].poison;
           end else begin
             d1_window.window[c][j][i] = '0;
             tile_poison[c][j][i]      = 1'b0;
@@ -328,9 +454,11 @@ module vgm_cache_data
   logic [1:0] pair_poisoned;
   logic [1:0] pair_poisoned_count;
 
-  assign out_poisoned        = {|cache_filter_window.poison[5:3], |cache_filter_window.poison[2:0]};
-  assign pair_poisoned       = poison_acc_q | out_poisoned;
-  assign pair_poisoned_count = {pair_poisoned[1] & pair_poisoned[0], pair_poisoned[1] ^ pair_poisoned[0]};
+  assign out_poisoned = {|cache_filter_window.poison[5:3], |cache_filter_window.poison[2:0]};
+  assign pair_poisoned = poison_acc_q | out_poisoned;
+  assign pair_poisoned_count = {
+    pair_poisoned[1] & pair_poisoned[0], pair_poisoned[1] ^ pair_poisoned[0]
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -17,7 +17,8 @@ module vgm_cache_queue
     // pop to the data stage
     output logic                        queue_data_valid,
     input  logic                        data_queue_pop,
-    output queue_entry_t                queue_data_entry
+    output queue_entry_t                queue_data_entry,
+    output logic         [  QSEQ_W-1:0] queue_data_seq
 );
 
   localparam int unsigned ENTRY_W = $bits(queue_entry_t);
@@ -39,6 +40,7 @@ module vgm_cache_queue
   assign queue_tag_count    = count_q;
   assign queue_tag_head_seq = head_seq_q;
   assign queue_tag_tail_seq = tail_seq_q;
+  assign queue_data_seq     = head_seq_q;
 
   // ---------------------------------------------------------------------------
   // Write buffer, pending row and RAM pointers
