@@ -4,10 +4,12 @@
 CACHE_BUILD    := $(BUILD)/cache
 CACHE_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_ram_1p.sv rtl/common/vgm_ram_1r1w.sv \
                   rtl/common/vgm_fifo.sv rtl/cache/vgm_cache_pkg.sv \
-                  rtl/cache/vgm_cache_window.sv rtl/cache/vgm_cache_tag.sv \
-                  rtl/cache/vgm_cache_mshr.sv rtl/cache/vgm_cache_fill_buffer.sv \
-                  rtl/cache/vgm_cache_queue.sv rtl/cache/vgm_cache_data.sv \
-                  rtl/cache/vgm_cache_prefetch_if.sv rtl/cache/vgm_texel_cache.sv
+                  rtl/cache/vgm_cache_window.sv rtl/cache/vgm_cache_tag_bank.sv \
+                  rtl/cache/vgm_cache_tag_scrub.sv rtl/cache/vgm_cache_prefetch_if.sv \
+                  rtl/cache/vgm_cache_tag.sv rtl/cache/vgm_cache_rid.sv \
+                  rtl/cache/vgm_cache_fill_buffer.sv rtl/cache/vgm_cache_queue.sv \
+                  rtl/cache/vgm_cache_pwq.sv rtl/cache/vgm_cache_write_queue.sv \
+                  rtl/cache/vgm_cache_data.sv rtl/cache/vgm_texel_cache.sv
 # The unit testbench drives probes through a stand-in for the prefetch engine
 CACHE_PREFETCH := dv/cache/vgm_cache_prefetch_standin.sv
 CACHE_CHECKERS := rtl/checkers/vgm_fifo_checker.sv \

@@ -29,12 +29,16 @@ rtl/coord/vgm_coord_trace_column.sv
 rtl/coord/vgm_coord_trace.sv
 rtl/coord/vgm_coord_gen.sv
 rtl/cache/vgm_cache_window.sv
+rtl/cache/vgm_cache_tag_bank.sv
+rtl/cache/vgm_cache_tag_scrub.sv
+rtl/cache/vgm_cache_prefetch_if.sv
 rtl/cache/vgm_cache_tag.sv
-rtl/cache/vgm_cache_mshr.sv
+rtl/cache/vgm_cache_rid.sv
 rtl/cache/vgm_cache_fill_buffer.sv
 rtl/cache/vgm_cache_queue.sv
+rtl/cache/vgm_cache_pwq.sv
+rtl/cache/vgm_cache_write_queue.sv
 rtl/cache/vgm_cache_data.sv
-rtl/cache/vgm_cache_prefetch_if.sv
 rtl/cache/vgm_cache_prefetch_unpin.sv
 rtl/cache/vgm_cache_prefetch.sv
 rtl/cache/vgm_texel_cache.sv

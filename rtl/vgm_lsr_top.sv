@@ -80,8 +80,12 @@ module vgm_lsr_top
   output logic                   stat_eye1_lb_blocked,
   output logic [            2:0] stat_eye0_probe_tiles,
   output logic [            2:0] stat_eye1_probe_tiles,
-  output logic [vgm_cache_pkg::MCOUNT_W-1:0] stat_eye0_mshr_busy,
-  output logic [vgm_cache_pkg::MCOUNT_W-1:0] stat_eye1_mshr_busy
+  output logic [vgm_cache_pkg::RCOUNT_W-1:0] stat_eye0_rid_busy,
+  output logic [vgm_cache_pkg::RCOUNT_W-1:0] stat_eye1_rid_busy,
+  output logic [vgm_cache_pkg::SCOUNT_W-1:0] stat_eye0_slot_busy,
+  output logic [vgm_cache_pkg::SCOUNT_W-1:0] stat_eye1_slot_busy,
+  output logic                   stat_eye0_slot_wait,
+  output logic                   stat_eye1_slot_wait
 `endif
 );
 
@@ -331,11 +335,15 @@ module vgm_lsr_top
   assign stat_eye1_pair_taken   = eye_stats[1].pair_accepted;
   assign stat_eye1_lb_blocked   = eye_stats[1].lb_blocked;
 
-  // A probe looks up one tile
+  // One count per probe taken, each of up to twelve tiles
   assign stat_eye0_probe_tiles  = 3'(eye_stats[0].probe_issued);
   assign stat_eye1_probe_tiles  = 3'(eye_stats[1].probe_issued);
-  assign stat_eye0_mshr_busy    = eye_stats[0].mshr_busy;
-  assign stat_eye1_mshr_busy    = eye_stats[1].mshr_busy;
+  assign stat_eye0_rid_busy     = eye_stats[0].rid_busy;
+  assign stat_eye1_rid_busy     = eye_stats[1].rid_busy;
+  assign stat_eye0_slot_busy    = eye_stats[0].slot_busy;
+  assign stat_eye1_slot_busy    = eye_stats[1].slot_busy;
+  assign stat_eye0_slot_wait    = eye_stats[0].slot_wait;
+  assign stat_eye1_slot_wait    = eye_stats[1].slot_wait;
 `else
   // Statistics reach the ports of a performance build only
   eye_stats_t [NUM_EYES-1:0] unused_stats;

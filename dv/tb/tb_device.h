@@ -23,10 +23,10 @@ struct HasProbeStats<Top, std::void_t<decltype(std::declval<Top&>().stat_eye0_pr
                                       decltype(std::declval<Top&>().stat_eye1_probe_tiles)>> : std::true_type {};
 
 template <typename Top, typename = void>
-struct HasMshrStats : std::false_type {};
+struct HasRidStats : std::false_type {};
 template <typename Top>
-struct HasMshrStats<Top, std::void_t<decltype(std::declval<Top&>().stat_eye0_mshr_busy),
-                                     decltype(std::declval<Top&>().stat_eye1_mshr_busy)>> : std::true_type {};
+struct HasRidStats<Top, std::void_t<decltype(std::declval<Top&>().stat_eye0_rid_busy),
+                                    decltype(std::declval<Top&>().stat_eye1_rid_busy)>> : std::true_type {};
 
 template <typename Top>
 void capture_optional_stats(Top& t, StatsPins& stats) {
@@ -35,10 +35,11 @@ void capture_optional_stats(Top& t, StatsPins& stats) {
     stats.probe_tiles[0]   = t.stat_eye0_probe_tiles;
     stats.probe_tiles[1]   = t.stat_eye1_probe_tiles;
   }
-  if constexpr (HasMshrStats<Top>::value) {
+  // Read IDs are the fills in flight, which the figures still call MSHRs
+  if constexpr (HasRidStats<Top>::value) {
     stats.mshrs_available = true;
-    stats.mshr_busy[0]    = t.stat_eye0_mshr_busy;
-    stats.mshr_busy[1]    = t.stat_eye1_mshr_busy;
+    stats.mshr_busy[0]    = t.stat_eye0_rid_busy;
+    stats.mshr_busy[1]    = t.stat_eye1_rid_busy;
   }
 }
 

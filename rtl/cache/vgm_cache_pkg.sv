@@ -22,6 +22,7 @@ package vgm_cache_pkg;
   localparam int unsigned DATA_LINES    = SET_NUM * WAY_NUM;  // lines per channel array
   localparam int unsigned DATA_AW       = SET_W + WAY_W;
   localparam int unsigned LOOKUPS       = NUM_CHANNELS * BANK_NUM;  // tiles per request
+  localparam int unsigned PITCH_W       = 16;   // buffer pitch in tiles
 
   // Read IDs and fill slots
   localparam int unsigned SLOT_NUM      = 192;
@@ -36,7 +37,6 @@ package vgm_cache_pkg;
   localparam int unsigned QSEQ_W        = 10;   // queue position, twice the depth
   localparam int unsigned QCOUNT_W      = 10;
   localparam int unsigned PWQ_DEPTH     = 128;
-  localparam int unsigned PWQ_W         = 7;
   localparam int unsigned PCOUNT_W      = 8;    // 0..128 entries
 
   // ---------------------------------------------------------------------------

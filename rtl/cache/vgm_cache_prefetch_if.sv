@@ -1,20 +1,28 @@
 // =============================================================================
-// vgm_cache_prefetch_if.sv : probe slot and MSHR reserve
+// vgm_cache_prefetch_if.sv : probe handshake and buffer number of a probe
 // =============================================================================
 module vgm_cache_prefetch_if
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    // tag stage activity
-    input  logic                tag_probe_port_free,
-    input  logic                tag_probe_slot_free,
-    input  logic [MCOUNT_W-1:0] mshr_tag_free_count,
+    input  logic                  clk,
+    input  logic                  rst_n,
+    // tag stage free for a probe in this cycle
+    input  logic                  tag_probe_slot_free,
+    // buffer numbers
+    input  logic                  window_tag_newest_valid,
+    input  logic [  BUFNUM_W-1:0] window_tag_newest_num,
+    input  logic                  window_tag_flip_valid,
+    input  logic [  BUFNUM_W-1:0] window_tag_flip_num,
+    input  logic                  window_tag_num_claim,
+    input  logic [  BUFNUM_W-1:0] window_tag_claim_num,
+    input  logic [BUFNUM_NUM-1:0] scrub_tag_wait,
     // probe handshake
-    input  logic                prefetch_tag_probe_valid,
-    output logic                tag_prefetch_probe_ready,
-    output logic                tag_probe_accept
+    input  logic                  prefetch_tag_probe_valid,
+    output logic                  tag_prefetch_probe_ready,
+    input  logic                  prefetch_tag_probe_next,
+    output logic                  tag_probe_keep,
+    output logic [  BUFNUM_W-1:0] tag_probe_num
 );
 
   logic running_q;
@@ -28,10 +36,28 @@ module vgm_cache_prefetch_if
     end
   end
 
-  // A probe needs a read copy of its bank that the entering demand request
-  // leaves unused, and more than the reserve of MSHRs free for demand misses.
-  assign tag_prefetch_probe_ready = running_q && tag_probe_port_free && tag_probe_slot_free &&
-                                    (mshr_tag_free_count > MCOUNT_W'(MSHR_RESERVE));
-  assign tag_probe_accept = prefetch_tag_probe_valid && tag_prefetch_probe_ready;
+  // ---------------------------------------------------------------------------
+  // Buffer number
+  // ---------------------------------------------------------------------------
+  // The armed flip buffer when next_buffer is set, else the buffer of the
+  // newest demand request. A probe for a buffer without a number is taken and
+  // dropped, and one whose number is being scrubbed or claimed waits.
+  logic num_valid;
+  logic num_blocked;
+
+  always_comb begin
+    if (prefetch_tag_probe_next) begin
+      num_valid     = window_tag_flip_valid;
+      tag_probe_num = window_tag_flip_num;
+    end else begin
+      num_valid     = window_tag_newest_valid;
+      tag_probe_num = window_tag_newest_num;
+    end
+    num_blocked = num_valid && (scrub_tag_wait[tag_probe_num] ||
+                                (window_tag_num_claim && (window_tag_claim_num == tag_probe_num)));
+  end
+
+  assign tag_prefetch_probe_ready = running_q && tag_probe_slot_free && !num_blocked;
+  assign tag_probe_keep = prefetch_tag_probe_valid && tag_prefetch_probe_ready && num_valid;
 
 endmodule

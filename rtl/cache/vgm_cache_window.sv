@@ -24,8 +24,8 @@ module vgm_cache_window
     input  logic        [BUFNUM_NUM-1:0]                  tag_window_num_busy,
     output logic                                          window_tag_num_claim,
     output logic        [  BUFNUM_W-1:0]                  window_tag_claim_num,
-    output logic        [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_mshr_num_base,
-    output logic        [BUFNUM_NUM-1:0][    PITCH_W-1:0] window_mshr_num_pitch,
+    output logic        [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_rid_num_base,
+    output logic        [BUFNUM_NUM-1:0][    PITCH_W-1:0] window_rid_num_pitch,
     output logic                                          window_tag_newest_valid,
     output logic        [  BUFNUM_W-1:0]                  window_tag_newest_num,
     output logic                                          window_tag_flip_valid,
@@ -190,8 +190,8 @@ module vgm_cache_window
     num_pick = num_hit ? num_hit_index : num_free_index;
   end
 
-  assign window_mshr_num_base    = num_base_q;
-  assign window_mshr_num_pitch   = num_pitch_q;
+  assign window_rid_num_base    = num_base_q;
+  assign window_rid_num_pitch   = num_pitch_q;
   assign window_tag_newest_valid = newest_valid_q;
   assign window_tag_newest_num   = newest_num_q;
   assign window_tag_flip_valid   = flip_hit;

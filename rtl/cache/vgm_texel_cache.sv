@@ -38,7 +38,9 @@ module vgm_texel_cache
     output logic                         cache_stats_fill_issued,
     output logic                         cache_stats_probe_issued,
     output logic                         cache_stats_probe_fill,
-    output logic          [MCOUNT_W-1:0] cache_stats_mshr_busy,
+    output logic          [RCOUNT_W-1:0] cache_stats_rid_busy,
+    output logic          [SCOUNT_W-1:0] cache_stats_slot_busy,
+    output logic                         cache_stats_slot_wait,
     output logic                         cache_stats_pair_offered,
     output logic                         cache_stats_pair_accepted
 );
@@ -91,19 +93,12 @@ module vgm_texel_cache
   logic     [BUFNUM_NUM-1:0]                  tag_window_num_busy;
   logic                                       window_tag_num_claim;
   logic     [  BUFNUM_W-1:0]                  window_tag_claim_num;
-  logic     [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_mshr_num_base;
-  logic     [BUFNUM_NUM-1:0][    PITCH_W-1:0] window_mshr_num_pitch;
-
+  logic     [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_rid_num_base;
+  logic     [BUFNUM_NUM-1:0][    PITCH_W-1:0] window_rid_num_pitch;
   logic                                       window_tag_newest_valid;
   logic     [  BUFNUM_W-1:0]                  window_tag_newest_num;
   logic                                       window_tag_flip_valid;
   logic     [  BUFNUM_W-1:0]                  window_tag_flip_num;
-
-  // A buffer number is in use while the tag stage or an outstanding fill needs it
-  logic     [BUFNUM_NUM-1:0]                  mshr_window_num_busy;
-  logic     [BUFNUM_NUM-1:0]                  window_num_busy;
-
-  assign window_num_busy = tag_window_num_busy | mshr_window_num_busy;
 
   vgm_cache_window u_window (
       .clk                    (clk),
@@ -115,11 +110,11 @@ module vgm_texel_cache
       .timing_flip_src        (timing_flip_src),
       .timing_frame_start     (timing_frame_start),
       .timing_frame_src       (timing_frame_src),
-      .tag_window_num_busy    (window_num_busy),
+      .tag_window_num_busy    (tag_window_num_busy),
       .window_tag_num_claim   (window_tag_num_claim),
       .window_tag_claim_num   (window_tag_claim_num),
-      .window_mshr_num_base   (window_mshr_num_base),
-      .window_mshr_num_pitch  (window_mshr_num_pitch),
+      .window_rid_num_base    (window_rid_num_base),
+      .window_rid_num_pitch   (window_rid_num_pitch),
       .window_tag_newest_valid(window_tag_newest_valid),
       .window_tag_newest_num  (window_tag_newest_num),
       .window_tag_flip_valid  (window_tag_flip_valid),
@@ -156,29 +151,27 @@ module vgm_texel_cache
   // ---------------------------------------------------------------------------
   // Tag stage
   // ---------------------------------------------------------------------------
-  logic         [    MCOUNT_W-1:0]                          mshr_tag_free_count;
-  logic         [    BANK_NUM-1:0][  MSHR_W-1:0]            mshr_tag_free_id;
-  logic         [    BANK_NUM-1:0]                          tag_mshr_alloc;
-  logic         [    BANK_NUM-1:0][  MSHR_W-1:0]            tag_mshr_alloc_id;
-  mshr_info_t   [    BANK_NUM-1:0]                          tag_mshr_alloc_info;
-  logic                                                     tag_queue_valid;
-  logic                                                     queue_tag_ready;
-  queue_entry_t                                             tag_queue_entry;
-  logic         [      QSEQ_W-1:0]                          queue_tag_tail_seq;
-  logic         [      QSEQ_W-1:0]                          queue_tag_head_seq;
-  logic         [    QCOUNT_W-1:0]                          queue_tag_count;
-  logic         [NUM_CHANNELS-1:0][BANK_NUM-1:0][SET_W-1:0] data_tag_query_set;
-  logic         [NUM_CHANNELS-1:0][BANK_NUM-1:0][WAY_W-1:0] data_tag_query_way;
-  logic         [NUM_CHANNELS-1:0][BANK_NUM-1:0]            tag_data_query_busy;
-  logic                                                     prefetch_tag_probe_valid;
-  logic                                                     tag_prefetch_probe_ready;
-  probe_t                                                   prefetch_tag_probe;
-  logic                                                     prefetch_tag_unpin;
-  logic                                                     tag_stats_probe_fill;
-  logic                                                     data_tag_filled;
-  logic         [      BANK_W-1:0]                          data_tag_filled_bank;
-  logic         [       SET_W-1:0]                          data_tag_filled_set;
-  logic         [       WAY_W-1:0]                          data_tag_filled_way;
+  logic         [  RCOUNT_W-1:0]             rid_tag_rid_count;
+  logic         [  SCOUNT_W-1:0]             rid_tag_slot_count;
+  logic         [  BANK_NUM-1:0][SLOT_W-1:0] rid_tag_free_slot;
+  logic         [BUFNUM_NUM-1:0]             rid_tag_num_held;
+  logic         [  BANK_NUM-1:0]             tag_rid_alloc;
+  alloc_t       [  BANK_NUM-1:0]             tag_rid_alloc_info;
+  logic                                      tag_queue_valid;
+  logic                                      queue_tag_ready;
+  queue_entry_t                              tag_queue_entry;
+  logic         [    QSEQ_W-1:0]             queue_tag_tail_seq;
+  logic         [    QSEQ_W-1:0]             queue_tag_head_seq;
+  logic         [  QCOUNT_W-1:0]             queue_tag_count;
+  logic                                      tag_pwq_valid;
+  logic                                      pwq_tag_ready;
+  pwq_entry_t                                tag_pwq_entry;
+  logic                                      prefetch_tag_probe_valid;
+  logic                                      tag_prefetch_probe_ready;
+  probe_t                                    prefetch_tag_probe;
+  logic                                      prefetch_tag_unpin;
+  logic                                      tag_stats_probe_fill;
+  logic                                      tag_stats_slot_wait;
 
   vgm_cache_tag u_tag (
       .clk                     (clk),
@@ -199,25 +192,23 @@ module vgm_texel_cache
       .tag_prefetch_probe_ready(tag_prefetch_probe_ready),
       .prefetch_tag_probe      (prefetch_tag_probe),
       .prefetch_tag_unpin      (prefetch_tag_unpin),
-      .tag_stats_probe_fill    (tag_stats_probe_fill),
-      .mshr_tag_free_count     (mshr_tag_free_count),
-      .mshr_tag_free_id        (mshr_tag_free_id),
-      .tag_mshr_alloc          (tag_mshr_alloc),
-      .tag_mshr_alloc_id       (tag_mshr_alloc_id),
-      .tag_mshr_alloc_info     (tag_mshr_alloc_info),
+      .rid_tag_rid_count       (rid_tag_rid_count),
+      .rid_tag_slot_count      (rid_tag_slot_count),
+      .rid_tag_free_slot       (rid_tag_free_slot),
+      .rid_tag_num_held        (rid_tag_num_held),
+      .tag_rid_alloc           (tag_rid_alloc),
+      .tag_rid_alloc_info      (tag_rid_alloc_info),
       .tag_queue_valid         (tag_queue_valid),
       .queue_tag_ready         (queue_tag_ready),
       .tag_queue_entry         (tag_queue_entry),
       .queue_tag_tail_seq      (queue_tag_tail_seq),
       .queue_tag_head_seq      (queue_tag_head_seq),
       .queue_tag_count         (queue_tag_count),
-      .data_tag_query_set      (data_tag_query_set),
-      .data_tag_query_way      (data_tag_query_way),
-      .tag_data_query_busy     (tag_data_query_busy),
-      .data_tag_filled         (data_tag_filled),
-      .data_tag_filled_bank    (data_tag_filled_bank),
-      .data_tag_filled_set     (data_tag_filled_set),
-      .data_tag_filled_way     (data_tag_filled_way)
+      .tag_pwq_valid           (tag_pwq_valid),
+      .pwq_tag_ready           (pwq_tag_ready),
+      .tag_pwq_entry           (tag_pwq_entry),
+      .tag_stats_probe_fill    (tag_stats_probe_fill),
+      .tag_stats_slot_wait     (tag_stats_slot_wait)
   );
 
   // ---------------------------------------------------------------------------
@@ -248,66 +239,72 @@ module vgm_texel_cache
   );
 
   // ---------------------------------------------------------------------------
-  // MSHR file and fill buffer
+  // Read IDs, fill slots and fill buffer
   // ---------------------------------------------------------------------------
-  logic                       mshr_fill_we;
-  logic                       mshr_fill_half;
-  logic       [   MSHR_W-1:0] mshr_fill_addr;
-  logic       [BEAT_BITS-1:0] mshr_fill_wdata;
-  logic       [ MSHR_NUM-1:0] mshr_data_complete;
-  mshr_info_t [ MSHR_NUM-1:0] mshr_data_info;
-  logic       [ MSHR_NUM-1:0] mshr_data_error;
-  logic                       data_mshr_free;
-  logic       [   MSHR_W-1:0] data_mshr_free_id;
+  logic                       rid_fill_we;
+  logic                       rid_fill_half;
+  logic       [   SLOT_W-1:0] rid_fill_slot;
+  logic       [BEAT_BITS-1:0] rid_fill_wdata;
+  logic       [ SLOT_NUM-1:0] rid_data_slot_complete;
+  logic       [ SLOT_NUM-1:0] rid_data_slot_error;
+  logic                       data_rid_slot_free;
+  logic       [   SLOT_W-1:0] data_rid_slot_free_id;
   logic                       data_fill_re;
-  logic       [   MSHR_W-1:0] data_fill_raddr;
+  logic       [   SLOT_W-1:0] data_fill_slot;
   logic       [LINE_BITS-1:0] fill_data_rdata;
 
-  vgm_cache_mshr u_mshr (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .mshr_tag_free_count  (mshr_tag_free_count),
-      .mshr_tag_free_id     (mshr_tag_free_id),
-      .tag_mshr_alloc       (tag_mshr_alloc),
-      .tag_mshr_alloc_id    (tag_mshr_alloc_id),
-      .tag_mshr_alloc_info  (tag_mshr_alloc_info),
-      .window_mshr_num_base (window_mshr_num_base),
-      .window_mshr_num_pitch(window_mshr_num_pitch),
-      .cache_axi_fill_valid (cache_axi_fill_valid),
-      .axi_cache_fill_ready (axi_cache_fill_ready),
-      .cache_axi_fill       (cache_axi_fill),
-      .axi_cache_beat_valid (axi_cache_beat_valid),
-      .axi_cache_beat       (axi_cache_beat),
-      .cache_regs_fill_error(cache_regs_fill_error),
-      .mshr_fill_we         (mshr_fill_we),
-      .mshr_fill_half       (mshr_fill_half),
-      .mshr_fill_addr       (mshr_fill_addr),
-      .mshr_fill_wdata      (mshr_fill_wdata),
-      .mshr_data_complete   (mshr_data_complete),
-      .mshr_data_info       (mshr_data_info),
-      .mshr_data_error      (mshr_data_error),
-      .mshr_window_num_busy (mshr_window_num_busy),
-      .data_mshr_free       (data_mshr_free),
-      .data_mshr_free_id    (data_mshr_free_id)
+  vgm_cache_rid u_rid (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rid_tag_rid_count     (rid_tag_rid_count),
+      .rid_tag_slot_count    (rid_tag_slot_count),
+      .rid_tag_free_slot     (rid_tag_free_slot),
+      .rid_tag_num_held      (rid_tag_num_held),
+      .tag_rid_alloc         (tag_rid_alloc),
+      .tag_rid_alloc_info    (tag_rid_alloc_info),
+      .window_rid_num_base   (window_rid_num_base),
+      .window_rid_num_pitch  (window_rid_num_pitch),
+      .cache_axi_fill_valid  (cache_axi_fill_valid),
+      .axi_cache_fill_ready  (axi_cache_fill_ready),
+      .cache_axi_fill        (cache_axi_fill),
+      .axi_cache_beat_valid  (axi_cache_beat_valid),
+      .axi_cache_beat        (axi_cache_beat),
+      .cache_regs_fill_error (cache_regs_fill_error),
+      .rid_fill_we           (rid_fill_we),
+      .rid_fill_half         (rid_fill_half),
+      .rid_fill_slot         (rid_fill_slot),
+      .rid_fill_wdata        (rid_fill_wdata),
+      .rid_data_slot_complete(rid_data_slot_complete),
+      .rid_data_slot_error   (rid_data_slot_error),
+      .data_rid_slot_free    (data_rid_slot_free),
+      .data_rid_slot_free_id (data_rid_slot_free_id)
   );
 
   vgm_cache_fill_buffer u_fill_buffer (
       .clk            (clk),
-      .mshr_fill_we   (mshr_fill_we),
-      .mshr_fill_half (mshr_fill_half),
-      .mshr_fill_addr (mshr_fill_addr),
-      .mshr_fill_wdata(mshr_fill_wdata),
+      .rid_fill_we    (rid_fill_we),
+      .rid_fill_half  (rid_fill_half),
+      .rid_fill_slot  (rid_fill_slot),
+      .rid_fill_wdata (rid_fill_wdata),
       .data_fill_re   (data_fill_re),
-      .data_fill_raddr(data_fill_raddr),
+      .data_fill_slot (data_fill_slot),
       .fill_data_rdata(fill_data_rdata)
   );
 
   // ---------------------------------------------------------------------------
-  // Request queue
+  // Request queue and probe write queue
   // ---------------------------------------------------------------------------
-  logic         queue_data_valid;
-  logic         data_queue_pop;
-  queue_entry_t queue_data_entry;
+  logic                      queue_data_valid;
+  logic                      data_queue_pop;
+  queue_entry_t              queue_data_entry;
+  logic         [QSEQ_W-1:0] queue_data_seq;
+  logic                      pwq_data_valid;
+  logic                      data_pwq_pop;
+  pwq_entry_t                pwq_data_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The tag stage checks room with the push handshake alone
+  logic       [PCOUNT_W-1:0] pwq_tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   vgm_cache_queue u_queue (
       .clk               (clk),
@@ -320,7 +317,20 @@ module vgm_texel_cache
       .queue_tag_count   (queue_tag_count),
       .queue_data_valid  (queue_data_valid),
       .data_queue_pop    (data_queue_pop),
-      .queue_data_entry  (queue_data_entry)
+      .queue_data_entry  (queue_data_entry),
+      .queue_data_seq    (queue_data_seq)
+  );
+
+  vgm_cache_pwq u_pwq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tag_pwq_valid (tag_pwq_valid),
+      .pwq_tag_ready (pwq_tag_ready),
+      .tag_pwq_entry (tag_pwq_entry),
+      .pwq_tag_count (pwq_tag_count),
+      .pwq_data_valid(pwq_data_valid),
+      .data_pwq_pop  (data_pwq_pop),
+      .pwq_data_entry(pwq_data_entry)
   );
 
   // ---------------------------------------------------------------------------
@@ -332,20 +342,16 @@ module vgm_texel_cache
       .queue_data_valid          (queue_data_valid),
       .data_queue_pop            (data_queue_pop),
       .queue_data_entry          (queue_data_entry),
-      .data_tag_query_set        (data_tag_query_set),
-      .data_tag_query_way        (data_tag_query_way),
-      .tag_data_query_busy       (tag_data_query_busy),
-      .data_tag_filled           (data_tag_filled),
-      .data_tag_filled_bank      (data_tag_filled_bank),
-      .data_tag_filled_set       (data_tag_filled_set),
-      .data_tag_filled_way       (data_tag_filled_way),
-      .mshr_data_complete        (mshr_data_complete),
-      .mshr_data_info            (mshr_data_info),
-      .mshr_data_error           (mshr_data_error),
-      .data_mshr_free            (data_mshr_free),
-      .data_mshr_free_id         (data_mshr_free_id),
+      .queue_data_seq            (queue_data_seq),
+      .pwq_data_valid            (pwq_data_valid),
+      .data_pwq_pop              (data_pwq_pop),
+      .pwq_data_entry            (pwq_data_entry),
+      .rid_data_slot_complete    (rid_data_slot_complete),
+      .rid_data_slot_error       (rid_data_slot_error),
+      .data_rid_slot_free        (data_rid_slot_free),
+      .data_rid_slot_free_id     (data_rid_slot_free_id),
       .data_fill_re              (data_fill_re),
-      .data_fill_raddr           (data_fill_raddr),
+      .data_fill_slot            (data_fill_slot),
       .fill_data_rdata           (fill_data_rdata),
       .cache_filter_valid        (cache_filter_valid),
       .filter_cache_ready        (filter_cache_ready),
@@ -360,10 +366,12 @@ module vgm_texel_cache
   // ---------------------------------------------------------------------------
   // A pair counts as offered in every cycle the line buffer does not hold the
   // cache's output back, which is the clocks-per-pair measurement point.
-  assign cache_stats_fill_issued = cache_axi_fill_valid && axi_cache_fill_ready;
-  assign cache_stats_probe_issued = prefetch_tag_probe_valid && tag_prefetch_probe_ready;
-  assign cache_stats_probe_fill = tag_stats_probe_fill;
-  assign cache_stats_mshr_busy = MCOUNT_W'(MSHR_NUM) - mshr_tag_free_count;
+  assign cache_stats_fill_issued   = cache_axi_fill_valid && axi_cache_fill_ready;
+  assign cache_stats_probe_issued  = prefetch_tag_probe_valid && tag_prefetch_probe_ready;
+  assign cache_stats_probe_fill    = tag_stats_probe_fill;
+  assign cache_stats_rid_busy      = RCOUNT_W'(READ_ID_NUM) - rid_tag_rid_count;
+  assign cache_stats_slot_busy     = SCOUNT_W'(SLOT_NUM) - rid_tag_slot_count;
+  assign cache_stats_slot_wait     = tag_stats_slot_wait;
   assign cache_stats_pair_offered  = coord_cache_valid && !(cache_filter_valid && !filter_cache_ready);
   assign cache_stats_pair_accepted = coord_cache_valid && cache_coord_ready;
 

@@ -14,21 +14,68 @@ module vgm_cache_stats_report
     input logic                         coord_cache_trace_valid,
     input logic                         cache_coord_trace_ready,
     input trace_seg_t                   coord_cache_trace,
-    input logic        [  BANK_NUM-1:0] tag_mshr_alloc,
+    input logic        [  BANK_NUM-1:0]                tag_rid_alloc,
+    input alloc_t      [  BANK_NUM-1:0]                tag_rid_alloc_info,
+    input logic        [  BANK_NUM-1:0][READ_ID_W-1:0] alloc_rid,
+    input logic                                        axi_cache_beat_valid,
+    input fill_beat_t                                  axi_cache_beat,
     input logic                         tag_stats_probe_fill,
     input logic                         cache_stats_pair_offered,
     input logic                         cache_stats_pair_accepted,
     input logic                         cache_stats_probe_issued,
-    input logic        [  MCOUNT_W-1:0] cache_stats_mshr_busy
+    input logic        [  RCOUNT_W-1:0] cache_stats_rid_busy,
+    input logic        [  SCOUNT_W-1:0] cache_stats_slot_busy,
+    input logic                         cache_stats_slot_wait
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ---------------------------------------------------------------------------
+  // Refetches
+  // ---------------------------------------------------------------------------
+  // A tile allocated again while an earlier fill of it is still outstanding,
+  // which happens when its way was reallocated before the fill returned.
+  logic  [READ_ID_NUM-1:0]               fill_open_q;
+  tile_t [READ_ID_NUM-1:0]               fill_tile_q;
+  logic  [READ_ID_NUM-1:0][BUFNUM_W-1:0] fill_num_q;
+  logic  [           31:0]               refetches;
+
+  always_comb begin
+    refetches = '0;
+    for (int b = 0; b < BANK_NUM; b++) begin
+      if (tag_rid_alloc[b]) begin
+        for (int r = 0; r < READ_ID_NUM; r++) begin
+          if (fill_open_q[r] && (fill_tile_q[r] == tag_rid_alloc_info[b].tile) &&
+              (fill_num_q[r] == tag_rid_alloc_info[b].num)) begin
+            refetches = refetches + 32'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_open_q <= '0;
+    end else begin
+      if (axi_cache_beat_valid && axi_cache_beat.beat) begin
+        fill_open_q[axi_cache_beat.rid] <= 1'b0;
+      end
+      for (int b = 0; b < BANK_NUM; b++) begin
+        if (tag_rid_alloc[b]) begin
+          fill_open_q[alloc_rid[b]] <= 1'b1;
+          fill_tile_q[alloc_rid[b]] <= tag_rid_alloc_info[b].tile;
+          fill_num_q[alloc_rid[b]]  <= tag_rid_alloc_info[b].num;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Line totals
   // ---------------------------------------------------------------------------
-  // Each input line prints its cycles, pairs, fills by cause, probes and peak
-  // MSHR occupancy once the first pair of the next line is taken. Every trace
-  // line prints when its first segment is taken.
+  // Each input line prints its cycles, pairs, fills by cause, probes, refetches
+  // and peak read-ID and slot occupancy once the first pair of the next line is
+  // taken. Every trace line prints when its first segment is taken.
   logic                   report_open_q;
   logic [     LINE_W-1:0] report_line_q;
   logic [FRAME_TAG_W-1:0] report_tag_q;
@@ -38,7 +85,10 @@ module vgm_cache_stats_report
   logic [           31:0] report_demand_q;
   logic [           31:0] report_probe_fills_q;
   logic [           31:0] report_probes_q;
-  logic [   MCOUNT_W-1:0] report_peak_q;
+  logic [   RCOUNT_W-1:0] report_peak_q;
+  logic [   SCOUNT_W-1:0] report_slot_peak_q;
+  logic [           31:0] report_slot_wait_q;
+  logic [           31:0] report_refetch_q;
   logic                   report_next;
   logic [           31:0] report_allocs;
 
@@ -49,7 +99,7 @@ module vgm_cache_stats_report
   always_comb begin
     report_allocs = '0;
     for (int b = 0; b < BANK_NUM; b++) begin
-      report_allocs = report_allocs + 32'(tag_mshr_alloc[b]);
+      report_allocs = report_allocs + 32'(tag_rid_alloc[b]);
     end
   end
 
@@ -65,12 +115,16 @@ module vgm_cache_stats_report
       report_probe_fills_q <= '0;
       report_probes_q      <= '0;
       report_peak_q        <= '0;
+      report_slot_peak_q   <= '0;
+      report_slot_wait_q   <= '0;
+      report_refetch_q     <= '0;
     end else if (report_next) begin
       if (report_open_q) begin
         $display(
-            "cache line %m frame_tag %0d line %0d from %0d to %0d: offered %0d pairs %0d demand_fills %0d probe_fills %0d probes %0d peak_mshr %0d",
+            "cache line %m frame_tag %0d line %0d from %0d to %0d: offered %0d pairs %0d demand_fills %0d probe_fills %0d probes %0d peak_rid %0d peak_slot %0d slot_wait %0d refetch %0d",
             report_tag_q, report_line_q, report_start_q / 2, $time / 2, report_offered_q,
-            report_pairs_q, report_demand_q, report_probe_fills_q, report_probes_q, report_peak_q);
+            report_pairs_q, report_demand_q, report_probe_fills_q, report_probes_q, report_peak_q,
+            report_slot_peak_q, report_slot_wait_q, report_refetch_q);
       end
       report_open_q        <= 1'b1;
       report_line_q        <= coord_cache_pair.tag.line;
@@ -81,15 +135,23 @@ module vgm_cache_stats_report
       report_demand_q      <= report_allocs - 32'(tag_stats_probe_fill);
       report_probe_fills_q <= 32'(tag_stats_probe_fill);
       report_probes_q      <= 32'(cache_stats_probe_issued);
-      report_peak_q        <= cache_stats_mshr_busy;
+      report_peak_q        <= cache_stats_rid_busy;
+      report_slot_peak_q   <= cache_stats_slot_busy;
+      report_slot_wait_q   <= 32'(cache_stats_slot_wait);
+      report_refetch_q     <= refetches;
     end else begin
       report_offered_q     <= report_offered_q + 32'(cache_stats_pair_offered);
       report_pairs_q       <= report_pairs_q + 32'(cache_stats_pair_accepted);
       report_demand_q      <= report_demand_q + report_allocs - 32'(tag_stats_probe_fill);
       report_probe_fills_q <= report_probe_fills_q + 32'(tag_stats_probe_fill);
       report_probes_q      <= report_probes_q + 32'(cache_stats_probe_issued);
-      if (cache_stats_mshr_busy > report_peak_q) begin
-        report_peak_q <= cache_stats_mshr_busy;
+      report_slot_wait_q   <= report_slot_wait_q + 32'(cache_stats_slot_wait);
+      report_refetch_q     <= report_refetch_q + refetches;
+      if (cache_stats_rid_busy > report_peak_q) begin
+        report_peak_q <= cache_stats_rid_busy;
+      end
+      if (cache_stats_slot_busy > report_slot_peak_q) begin
+        report_slot_peak_q <= cache_stats_slot_busy;
       end
     end
   end
@@ -109,9 +171,9 @@ module vgm_cache_stats_report
             coord_cache_trace.range[1].lo.ty, coord_cache_trace.range[1].hi.ty);
       end
       if (coord_cache_trace.segment == '0) begin
-        $display("cache trace %m frame_tag %0d line %0d flip %0d restart %0d at %0d: mshr %0d",
+        $display("cache trace %m frame_tag %0d line %0d flip %0d restart %0d at %0d: rid %0d slot %0d",
                  coord_cache_trace.frame_tag, coord_cache_trace.line, coord_cache_trace.flip,
-                 coord_cache_trace.restart, $time / 2, cache_stats_mshr_busy);
+                 coord_cache_trace.restart, $time / 2, cache_stats_rid_busy, cache_stats_slot_busy);
       end
     end
     if (rst_n && cache_stats_pair_accepted && coord_cache_pair.tag.x == LINE_W'(1080)) begin
@@ -132,11 +194,17 @@ bind vgm_texel_cache vgm_cache_stats_report u_stats_report (
     .coord_cache_trace_valid  (coord_cache_trace_valid),
     .cache_coord_trace_ready  (cache_coord_trace_ready),
     .coord_cache_trace        (coord_cache_trace),
-    .tag_mshr_alloc           (tag_mshr_alloc),
+    .tag_rid_alloc            (tag_rid_alloc),
+    .tag_rid_alloc_info       (tag_rid_alloc_info),
+    .alloc_rid                (u_rid.alloc_rid),
+    .axi_cache_beat_valid     (axi_cache_beat_valid),
+    .axi_cache_beat           (axi_cache_beat),
     .tag_stats_probe_fill     (tag_stats_probe_fill),
     .cache_stats_pair_offered (cache_stats_pair_offered),
     .cache_stats_pair_accepted(cache_stats_pair_accepted),
     .cache_stats_probe_issued (cache_stats_probe_issued),
-    .cache_stats_mshr_busy    (cache_stats_mshr_busy)
+    .cache_stats_rid_busy     (cache_stats_rid_busy),
+    .cache_stats_slot_busy    (cache_stats_slot_busy),
+    .cache_stats_slot_wait    (cache_stats_slot_wait)
 );
 `endif
