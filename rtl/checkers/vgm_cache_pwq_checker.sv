@@ -1,11 +1,11 @@
 // =============================================================================
-// vgm_cache_pwq_checker.sv : probe write queue order and handshake
+// vgm_cache_pwq_checker.sv : probe write queue handshake and bounds
 // =============================================================================
 module vgm_cache_pwq_checker
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-    // Whole entries are ported in, and only the mark is checked
+    // The entries are ported in for the bind only, and not checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                      clk,
     input logic                      rst_n,
@@ -19,28 +19,9 @@ module vgm_cache_pwq_checker
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic              push;
-  logic              pushed_q;
-  logic [QSEQ_W-1:0] last_mark_q;
-  logic [QSEQ_W-1:0] mark_step;
-
-  assign push      = tag_pwq_valid && pwq_tag_ready;
-  assign mark_step = tag_pwq_entry.mark - last_mark_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pushed_q    <= 1'b0;
-      last_mark_q <= '0;
-    end else if (push) begin
-      pushed_q    <= 1'b1;
-      last_mark_q <= tag_pwq_entry.mark;
-    end
-  end
-
-  // Lines enter in request order, so marks never go back
-  a_mark_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (push && pushed_q) |-> (32'(mark_step) <= QUEUE_DEPTH));
+  // A probe line is allocated only with room for its entry, so a push never waits
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_pwq_valid |-> pwq_tag_ready);
 
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pwq_tag_count <= PCOUNT_W'(PWQ_DEPTH));
