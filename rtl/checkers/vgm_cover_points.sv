@@ -42,10 +42,22 @@ bind vgm_cache_window vgm_cover_points u_cover_split_pair (
   .hit  (win_valid && win_ready && !win_last)
 );
 
-bind vgm_cache_mshr vgm_cover_points u_cover_mshr_exhausted (
+bind vgm_cache_rid vgm_cover_points u_cover_rid_exhausted (
   .clk  (clk),
   .rst_n(rst_n),
-  .hit  (free_count_q == '0)
+  .hit  (rid_count_q == '0)
+);
+
+bind vgm_cache_rid vgm_cover_points u_cover_slot_exhausted (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .hit  (slot_count_q == '0)
+);
+
+bind vgm_cache_tag_scrub vgm_cover_points u_cover_scrub_restart (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .hit  (restart && (pending_q != '0))
 );
 
 bind vgm_cache_queue vgm_cover_points u_cover_queue_full (
