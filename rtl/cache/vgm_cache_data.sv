@@ -140,6 +140,10 @@ module vgm_cache_data
   logic [        1:0] out_count;
   logic               out_pop;
 
+  // Pairs of a raster line dropped after a deadline miss are served like any
+  // other, because later entries rely on their writes. The line buffer
+  // discards their windows by line number.
+
   // The output holds two windows, one of which may still be in the array read
   assign credit = ({1'b0, out_count} + 3'(d1_valid_q)) <= (3'd1 + 3'(out_pop));
 
