@@ -47,16 +47,30 @@ constexpr int kWinLast = 2160;
 constexpr int kWinTag = 2161;
 constexpr int kTagW = 31;
 constexpr int kChanWindowW = 640;
-// probe_t, 22 bits
+// probe_t, 254 bits: channel c window at 2 + 84 c, tile of bank b at 20 b
+// (ty low, tx high), need bits above the four tiles
 constexpr int kProbePin = 0;
 constexpr int kProbeNext = 1;
-constexpr int kProbeTy = 2;
-constexpr int kProbeTx = 12;
+constexpr int kProbeChan = 2;
+constexpr int kProbeChanW = 84;
+constexpr int kProbeTileW = 20;
+constexpr int kProbeNeed = 80;
 // fill_beat_t, 264 bits
 constexpr int kBeatError = 256;
 constexpr int kBeatHalf = 257;
-constexpr int kBeatMshr = 258;
+constexpr int kBeatRid = 258;
 }  // namespace layout
+
+// -----------------------------------------------------------------------------
+// Sizes of the specification
+// -----------------------------------------------------------------------------
+constexpr int kReadIds = 64;
+constexpr int kFillSlots = 192;
+constexpr int kWays = 8;
+constexpr int kSets = 256;
+constexpr int kPinLimit = 4;
+constexpr int kQueueDepth = 512;
+constexpr int kProbeQueueDepth = 128;
 
 // -----------------------------------------------------------------------------
 // Test configuration
@@ -106,8 +120,12 @@ struct Config {
 // -----------------------------------------------------------------------------
 // Every 64-byte line has defined contents, a hash of its address, so a fill
 // from a wrong base or pitch reads different texels.
+// A reset may be followed by new buffer contents at the same addresses, as
+// nothing is cached across it, so the generation changes the image.
+static uint64_t g_mem_generation = 0;
+
 static uint32_t mem_word(uint64_t line_addr, int word) {
-  uint64_t x = (line_addr << 4) | static_cast<uint64_t>(word);
+  uint64_t x = ((line_addr << 4) | static_cast<uint64_t>(word)) ^ (g_mem_generation * 0x9e3779b97f4a7c15ULL);
   x ^= x >> 33;
   x *= 0xff51afd7ed558ccdULL;
   x ^= x >> 33;
@@ -276,12 +294,20 @@ static bool error_line(uint64_t line_addr, double rate) {
 // -----------------------------------------------------------------------------
 // Testbench
 // -----------------------------------------------------------------------------
+// Probe of up to four tiles per channel window, at most one per bank
 struct Probe {
-  int tx;
-  int ty;
-  bool next_buffer;
-  bool pin;
+  std::vector<std::pair<int, int>> tiles[3];
+  bool next_buffer = false;
+  bool pin = false;
 };
+
+static Probe tile_probe(int tx, int ty, bool next_buffer, bool pin) {
+  Probe p;
+  p.tiles[0].push_back({tx, ty});
+  p.next_buffer = next_buffer;
+  p.pin = pin;
+  return p;
+}
 
 struct TraceSeg {
   int line;
@@ -296,11 +322,18 @@ struct TraceSeg {
 };
 
 struct Fill {
-  int mshr;
+  int rid;
   uint64_t line_addr;
+  uint64_t issued;
   uint64_t due;
   int next_beat;
   int error_beats;  // bit k: beat k answers with an error
+};
+
+struct FillDone {
+  uint64_t line_addr;
+  uint64_t issued;
+  uint64_t done;
 };
 
 class Bench {
@@ -342,6 +375,7 @@ class Bench {
     top_->eval();
     top_->rst_n = 1;
     top_->eval();
+    scrub_until_ = cycle_ + kSets;
   }
 
   void check_quiet_in_reset() {
@@ -371,12 +405,20 @@ class Bench {
     top_->clk = 0;
     top_->rst_n = 1;
     top_->eval();
+    for (const auto& f : fills_) rids_at_reset_.insert(f.rid);
+    fills_discarded_ += fills_.size();
+    if (rewrite_at_reset_) g_mem_generation++;
     pending_.clear();
     expected_.clear();
     fills_.clear();
     probes_.clear();
     trace_.clear();
+    needed_tiles_.clear();
+    hold_.clear();
     flip_valid_ = false;
+    have_current_ = false;
+    auto_unpin_line_ = -1;
+    front_waiting_ = false;
     served_ = 0;
     window_index_ = 0;
     pair_poisoned_ = 0;
@@ -384,6 +426,7 @@ class Bench {
     poisoned_pixels_expected_ -= static_cast<uint64_t>(__builtin_popcount(poison_due_));
     poison_due_ = 0;
     last_progress_ = cycle_;
+    scrub_until_ = cycle_ + kSets;
     resets_++;
   }
 
@@ -396,16 +439,25 @@ class Bench {
     lead_in_pending_++;
   }
   void probe(const Probe& p) { probes_.push_back(p); }
+  // Probes not yet presented are withdrawn, the one presented stays until taken
+  void clear_probes() {
+    if (probes_.size() > 1) probes_.erase(probes_.begin() + 1, probes_.end());
+  }
   void trace(const TraceSeg& t) { trace_.push_back(t); }
   void set_trace_lookahead(int lines) { trace_lookahead_ = lines; }
   void set_line_period(uint64_t cycles) { line_period_ = cycles; }
   void set_measure_line(int line) { measure_line_ = line; }
   void set_line_report(bool on) { line_report_ = on; }
+  void set_rewrite_at_reset(bool on) { rewrite_at_reset_ = on; }
   size_t trace_pending() const { return trace_.size(); }
   void unpin() { unpin_ = true; }
-  void arm_flip(const Source& s) {
+  // The engine releases the pins once the last pair of this line has passed
+  // the data stage, the flip band's first line
+  void unpin_after_line(int line) { auto_unpin_line_ = line; }
+  void arm_flip(const Source& s, int band) {
     flip_valid_ = true;
     flip_src_ = s;
+    flip_band_ = band;
   }
   void disarm_flip() { flip_valid_ = false; }
   // A raster start in the next cycle, whose first band reads buffer s
@@ -413,10 +465,28 @@ class Bench {
     start_pending_ = true;
     start_src_ = s;
   }
+  // The next fill of this line returns after the given latency
+  void hold_fill(uint64_t line_addr, int latency) { hold_[line_addr] = latency; }
+  // The line buffer frees line L at t0 + L period, and its deadline is one
+  // period later
+  void set_line_buffer(uint64_t t0, uint64_t period) {
+    lb_t0_ = t0;
+    lb_period_ = period;
+  }
+  // A line that misses its deadline loses its pairs not yet accepted, as the
+  // coordinate generator drops the rest of the line
+  void set_drop_late(bool on) { drop_late_ = on; }
   size_t probes_pending() const { return probes_.size(); }
   uint64_t fills_of(uint64_t line_addr) const {
     auto it = fill_count_.find(line_addr);
     return it == fill_count_.end() ? 0 : it->second;
+  }
+  const std::vector<FillDone>& done_log() const { return done_log_; }
+  bool fill_outstanding(uint64_t line_addr) const {
+    for (const auto& f : fills_) {
+      if (f.line_addr == line_addr) return true;
+    }
+    return false;
   }
 
   // Request queue occupancy, read for coverage of the occupancy sweep only
@@ -424,6 +494,7 @@ class Bench {
   size_t pending() const { return pending_.size(); }
   size_t outstanding_pairs() const { return expected_.size(); }
   bool idle() const { return pending_.empty() && expected_.empty(); }
+  bool input_blocked() const { return input_blocked_; }
 
   // filter_mode: 0 random, 1 always ready, 2 never ready
   void set_filter_mode(int mode) { filter_mode_ = mode; }
@@ -433,6 +504,7 @@ class Bench {
   void step() {
     // Drive inputs for this cycle
     top_->clk = 0;
+    if (drop_late_) drop_late_pairs();
     const bool in_valid = input_enable_ && !pending_.empty() && pending_.front().offer_cycle <= cycle_;
     const bool in_counted = in_valid && !pending_.front().lead_in;
     top_->coord_cache_valid = in_valid;
@@ -445,6 +517,11 @@ class Bench {
     } else {
       filter_ready = uniform() < filter_ready_prob_;
     }
+    bool lb_allow = true;
+    if (lb_period_ > 0 && !expected_.empty() && !expected_.front().lead_in) {
+      lb_allow = cycle_ >= lb_t0_ + static_cast<uint64_t>(expected_.front().line) * lb_period_;
+    }
+    filter_ready = filter_ready && lb_allow;
     top_->filter_cache_ready = filter_ready;
     top_->axi_cache_fill_ready = uniform() < fill_ready_prob_;
     drive_beat();
@@ -467,6 +544,7 @@ class Bench {
     const bool out_fire = top_->cache_filter_valid && filter_ready;
     const bool req_fire = top_->cache_axi_fill_valid && top_->axi_cache_fill_ready;
     const bool blocked = top_->cache_filter_valid && !filter_ready;
+    input_blocked_ = in_valid && !in_fire;
     if (in_counted && !blocked) offered_cycles_++;
     if (in_counted && !blocked && static_cast<int>(pending_.front().line) >= measure_line_) offered_late_++;
     if (in_fire && in_counted && static_cast<int>(pending_.front().line) >= measure_line_) accepted_late_++;
@@ -475,8 +553,29 @@ class Bench {
       fail("pair-accepted statistic");
     }
     if (top_->cache_stats_fill_issued) stat_fills_++;
-    if (top_->cache_stats_probe_fill) probe_fills_++;
-    if (top_->cache_stats_mshr_busy > peak_mshr_busy_) peak_mshr_busy_ = top_->cache_stats_mshr_busy;
+    if (top_->cache_stats_probe_fill) {
+      probe_fills_++;
+      if (top_->cache_filter_valid && !lb_allow) probe_fills_in_hold_++;
+    }
+    if (top_->cache_filter_valid && !lb_allow) lb_hold_cycles_++;
+    if (beat_sent_ && top_->cache_filter_valid && !lb_allow) beats_in_hold_++;
+    if (beat_sent_ && blocked) beats_while_held_++;
+    check_resources();
+
+    // No lookup can happen before the scrub of every set has run
+    if (cycle_ < scrub_until_ && top_->cache_axi_fill_valid) fail("fill requested before the scrub after reset could end");
+
+    if (in_valid) {
+      if (!front_waiting_) {
+        front_waiting_ = true;
+        front_since_ = cycle_;
+      }
+      if (in_fire) {
+        const uint64_t wait = cycle_ - front_since_;
+        if (filter_mode_ == 1 && lb_period_ == 0 && wait > max_accept_wait_) max_accept_wait_ = wait;
+        front_waiting_ = false;
+      }
+    }
 #ifdef CACHE_PREFETCH_ENGINE
     if (top_->cache_stats_probe_issued) probes_accepted_++;
     if (top_->coord_cache_trace_valid && top_->cache_coord_trace_ready) {
@@ -489,29 +588,22 @@ class Bench {
     const bool probe_fire = top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid &&
                             top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready;
     if (top_->cache_stats_probe_issued != static_cast<uint8_t>(probe_fire)) fail("probe-issued statistic");
-    // A probe is decided in the tag stage after it is taken. Dropped ones are
-    // recorded, as their tiles may be fetched again by demand.
-    auto* root = top_->rootp;
-    const bool p1_valid = root->vgm_texel_cache__DOT__u_tag__DOT__p1_valid_q;
-    const bool p1_dropped =
-        (root->vgm_texel_cache__DOT__u_tag__DOT__p1_first_q && !p1_valid) ||
-        (p1_valid && root->vgm_texel_cache__DOT__u_tag__DOT__p1_done &&
-         !((root->vgm_texel_cache__DOT__u_tag__DOT__hit >> 12) & 1) &&
-         !root->vgm_texel_cache__DOT__u_tag__DOT__probe_alloc);
-    if (p1_dropped) dropped_probes_.push_back(probe_in_tag_);
     if (probe_fire) {
-      probe_in_tag_ = probes_.front();
       probes_.pop_front();
       probes_accepted_++;
     }
 #endif
-    if (line_report_) sample_line_stats(in_valid && !blocked && !in_fire);
+    if (line_report_) sample_line_stats(in_valid && !blocked && !in_fire, filter_ready);
     if (beat_sent_ && top_->cache_filter_valid) beats_while_output_++;
     if (out_fire) check_window();
     if (req_fire) take_request();
     if (top_->cache_regs_fill_error) error_pulses_++;
     if (in_fire) {
-      expected_.push_back(pending_.front());
+      const Pair& p = pending_.front();
+      for_each_tile(p, [&](uint64_t addr) { needed_tiles_[addr]++; });
+      current_src_ = p.src;
+      have_current_ = true;
+      expected_.push_back(p);
       pending_.pop_front();
       if (in_counted) accepted_++;
     }
@@ -525,13 +617,19 @@ class Bench {
     if (!idle() && cycle_ - last_progress_ > watchdog_) fail("watchdog: no progress");
   }
 
-  // Probe fills have no pair waiting for them, so their return is awaited too
+  // Probe fills have no pair waiting for them, so their return is awaited
+  // too, and then every read ID and fill slot must be free
   void run_until_idle() {
     while (!idle() || !probes_.empty() || !trace_.empty()) step();
-    const uint64_t limit = cycle_ + static_cast<uint64_t>(lat_max_) + 2000;
+    uint64_t limit = cycle_ + 2000;
+    for (const auto& f : fills_) limit = std::max(limit, f.due + 2000);
     while (!fills_.empty() && cycle_ < limit) step();
     for (int i = 0; i < 200; i++) step();
     if (!fills_.empty()) fail("fills left outstanding with no pair waiting");
+    if (top_->cache_stats_rid_busy != 0 || top_->cache_stats_slot_busy != 0) {
+      fail("idle with " + std::to_string(top_->cache_stats_rid_busy) + " read IDs and " +
+           std::to_string(top_->cache_stats_slot_busy) + " fill slots held");
+    }
   }
 
   void fail(const std::string& why) {
@@ -555,7 +653,15 @@ class Bench {
   uint64_t offered_cycles_ = 0;
   uint64_t windows_ = 0;
   uint64_t fills_requested_ = 0;
+  uint64_t demand_fills_ = 0;
+  uint64_t probe_kind_fills_ = 0;
+  uint64_t beats_sent_ = 0;
   uint64_t beats_while_output_ = 0;
+  uint64_t beats_while_held_ = 0;
+  uint64_t beats_in_hold_ = 0;
+  uint64_t lb_hold_cycles_ = 0;
+  uint64_t probe_fills_in_hold_ = 0;
+  uint64_t missed_lines_ = 0;
   uint64_t error_pulses_ = 0;
   uint64_t expected_errors_ = 0;
   uint64_t texels_checked_ = 0;
@@ -571,10 +677,21 @@ class Bench {
   uint64_t probes_accepted_ = 0;
   uint64_t split_pairs_ = 0;
   uint64_t expected_windows_ = 0;
-  uint32_t peak_mshr_busy_ = 0;
+  uint32_t peak_rid_busy_ = 0;
+  uint32_t peak_slot_busy_ = 0;
+  uint64_t slot_wait_cycles_ = 0;
+  uint64_t refetch_in_flight_ = 0;
+  uint64_t fills_discarded_ = 0;
+  uint64_t rid_reuse_after_reset_ = 0;
+  uint64_t max_accept_wait_ = 0;
   uint64_t outside_footprints_ = 0;
   uint64_t pairs_without_lookup_ = 0;
+  uint64_t dropped_pairs_ = 0;
+  uint64_t windows_skipped_ = 0;
+  uint64_t hits_on_dropped_allocs_ = 0;
+  std::set<uint32_t> dropped_lines_;
   size_t peak_fills_ = 0;
+  std::set<uint64_t> refetched_lines_;
 
   // ---------------------------------------------------------------------------
   // Per-line statistics, grouped by the line of the last pair that left the
@@ -583,6 +700,7 @@ class Bench {
   struct LineStats {
     uint64_t cycles = 0;
     uint64_t refused = 0;
+    uint64_t busy = 0;
     uint64_t demand_fills = 0;
     uint64_t demand_cold = 0;
     uint64_t demand_probe_lost = 0;
@@ -592,13 +710,12 @@ class Bench {
     uint64_t probe_unused = 0;
     uint64_t probe_ahead_sum = 0;
     uint64_t probes = 0;
-    uint64_t probe_hits = 0;
-    uint64_t probe_drops = 0;
-    uint64_t probe_blocked = 0;
-    uint64_t probe_reserve = 0;
+    uint64_t probe_allocs = 0;
     uint64_t trace_blocked = 0;
-    uint64_t mshr_demand = 0;
-    uint64_t mshr_probe = 0;
+    uint64_t slot_wait = 0;
+    uint64_t rid_sum = 0;
+    uint64_t slot_sum = 0;
+    uint32_t slot_peak = 0;
     int trace_lead_min = INT_MAX;
     int trace_lead_max = INT_MIN;
     int input_lead_max = INT_MIN;
@@ -611,15 +728,10 @@ class Bench {
     bool probe_unread = false;
   };
 
-  // MSHRs kept free of probes, as set in the cache package
-  static constexpr uint32_t kMshrReserve = 2;
   bool line_report_ = false;
   int data_line_ = 0;
   std::vector<LineStats> line_stats_;
   std::unordered_map<uint64_t, TileUse> tile_use_;
-  int mshr_kind_[64] = {};  // 0 free, 1 demand, 2 probe
-  Probe probe_in_tag_{};
-  std::vector<Probe> dropped_probes_;
 
   LineStats& line_stats() {
     const size_t index = static_cast<size_t>(std::max(data_line_, 0));
@@ -655,13 +767,14 @@ class Bench {
     for_each_tile(p, [&](uint64_t addr) { tile_use_[addr].probe_unread = false; });
   }
 
-  // A probe fill is passed when the data stage is already beyond the tile's
-  // last use. A demand fill is cold, lost (probed, evicted before any read)
-  // or a refetch of a line that was read and evicted.
-  void classify_fill(int mshr, uint64_t line_addr) {
+  // A fill is a demand fill when a pair inside the cache reads its tile, and
+  // a probe fill otherwise. A probe fill is passed when the data stage is
+  // already beyond the tile's last use. A demand fill is cold, lost (probed,
+  // evicted before any read) or a refetch of a line that was read and evicted.
+  void classify_fill(bool probe_kind, uint64_t line_addr) {
     LineStats& s = line_stats();
     TileUse& u = tile_use_[line_addr];
-    if (mshr_kind_[mshr] == 2) {
+    if (probe_kind) {
       s.probe_fills++;
       if (u.last_line < 0) {
         s.probe_unused++;
@@ -685,44 +798,17 @@ class Bench {
     u.fetches++;
   }
 
-  void sample_line_stats(bool refused) {
-    auto* root = top_->rootp;
+  void sample_line_stats(bool refused, bool filter_ready) {
     LineStats& s = line_stats();
     s.cycles++;
     if (refused) s.refused++;
-
-    // MSHR owners: frees first, as a freed MSHR is allocated again a cycle later
-    if (root->vgm_texel_cache__DOT__data_mshr_free) mshr_kind_[root->vgm_texel_cache__DOT__data_mshr_free_id & 63] = 0;
-    const uint32_t alloc = root->vgm_texel_cache__DOT__tag_mshr_alloc;
-    const uint32_t ids = root->vgm_texel_cache__DOT__tag_mshr_alloc_id;
-    const bool probe_alloc = root->vgm_texel_cache__DOT__u_tag__DOT__probe_alloc;
-    const uint32_t probe_bank = root->vgm_texel_cache__DOT__u_tag__DOT__p1_bank_q;
-    for (uint32_t b = 0; b < 4; b++) {
-      if (!((alloc >> b) & 1)) continue;
-      mshr_kind_[(ids >> (6 * b)) & 63] = (probe_alloc && probe_bank == b) ? 2 : 1;
-    }
-    for (int m = 0; m < 64; m++) {
-      if (mshr_kind_[m] == 1) s.mshr_demand++;
-      if (mshr_kind_[m] == 2) s.mshr_probe++;
-    }
-
-    // Probe outcomes in the tag stage
-    const bool probe_valid = root->vgm_texel_cache__DOT__prefetch_tag_probe_valid;
-    const bool probe_ready = root->vgm_texel_cache__DOT__tag_prefetch_probe_ready;
-    if (probe_valid && probe_ready) s.probes++;
-    if (probe_valid && !probe_ready) {
-      s.probe_blocked++;
-      if (root->vgm_texel_cache__DOT__mshr_tag_free_count <= kMshrReserve) s.probe_reserve++;
-    }
-    const bool p1_valid = root->vgm_texel_cache__DOT__u_tag__DOT__p1_valid_q;
-    if (root->vgm_texel_cache__DOT__u_tag__DOT__p1_first_q && !p1_valid) s.probe_drops++;
-    if (p1_valid && root->vgm_texel_cache__DOT__u_tag__DOT__p1_done) {
-      if ((root->vgm_texel_cache__DOT__u_tag__DOT__hit >> 12) & 1) {
-        s.probe_hits++;
-      } else if (!probe_alloc) {
-        s.probe_drops++;
-      }
-    }
+    if (!expected_.empty() && filter_ready) s.busy++;
+    if (top_->cache_stats_probe_issued) s.probes++;
+    if (top_->cache_stats_probe_fill) s.probe_allocs++;
+    if (top_->cache_stats_slot_wait) s.slot_wait++;
+    s.rid_sum += top_->cache_stats_rid_busy;
+    s.slot_sum += top_->cache_stats_slot_busy;
+    s.slot_peak = std::max<uint32_t>(s.slot_peak, top_->cache_stats_slot_busy);
     if (top_->coord_cache_trace_valid && !top_->cache_coord_trace_ready) s.trace_blocked++;
     s.trace_lead_min = std::min(s.trace_lead_min, trace_line_ - data_line_);
     s.trace_lead_max = std::max(s.trace_lead_max, trace_line_ - data_line_);
@@ -733,8 +819,8 @@ class Bench {
     auto u = [](uint64_t v) { return static_cast<unsigned long long>(v); };
     std::printf("%s: per line, by the line the data stage is on\n", name.c_str());
     std::printf(
-        "  line  cycles refused | dfill  cold  lost refetch | pfill passed unused ahead | probes  hits drops "
-        "blocked reserve | trace_blk | mshr_d mshr_p | lead_trace lead_in\n");
+        "  line  cycles refused    busy | dfill  cold  lost refetch | pfill passed unused ahead | probes allocs | "
+        "trace_blk | rid_avg slot_avg slot_max slot_wait | lead_trace lead_in\n");
     LineStats sum;
     for (size_t l = 0; l < line_stats_.size(); l++) {
       const LineStats& s = line_stats_[l];
@@ -745,15 +831,16 @@ class Bench {
                                      static_cast<double>(s.probe_fills - s.probe_passed - s.probe_unused)
                                : 0.0;
       std::printf(
-          "  %4zu %7llu %7llu | %5llu %5llu %5llu %7llu | %5llu %6llu %6llu %5.2f | %6llu %5llu %5llu %7llu %7llu | "
-          "%9llu | %6.1f %6.1f | %4d..%-4d %7d\n",
-          l, u(s.cycles), u(s.refused), u(s.demand_fills), u(s.demand_cold), u(s.demand_probe_lost),
+          "  %4zu %7llu %7llu %7llu | %5llu %5llu %5llu %7llu | %5llu %6llu %6llu %5.2f | %6llu %6llu | %9llu | "
+          "%7.1f %8.1f %8u %9llu | %4d..%-4d %7d\n",
+          l, u(s.cycles), u(s.refused), u(s.busy), u(s.demand_fills), u(s.demand_cold), u(s.demand_probe_lost),
           u(s.demand_refetch), u(s.probe_fills), u(s.probe_passed), u(s.probe_unused), ahead, u(s.probes),
-          u(s.probe_hits), u(s.probe_drops), u(s.probe_blocked), u(s.probe_reserve), u(s.trace_blocked),
-          static_cast<double>(s.mshr_demand) / cyc, static_cast<double>(s.mshr_probe) / cyc, s.trace_lead_min,
-          s.trace_lead_max, s.input_lead_max);
+          u(s.probe_allocs), u(s.trace_blocked), static_cast<double>(s.rid_sum) / cyc,
+          static_cast<double>(s.slot_sum) / cyc, s.slot_peak, u(s.slot_wait), s.trace_lead_min, s.trace_lead_max,
+          s.input_lead_max);
       sum.cycles += s.cycles;
       sum.refused += s.refused;
+      sum.busy += s.busy;
       sum.demand_fills += s.demand_fills;
       sum.demand_cold += s.demand_cold;
       sum.demand_probe_lost += s.demand_probe_lost;
@@ -762,23 +849,45 @@ class Bench {
       sum.probe_passed += s.probe_passed;
       sum.probe_unused += s.probe_unused;
       sum.probes += s.probes;
-      sum.probe_hits += s.probe_hits;
-      sum.probe_drops += s.probe_drops;
-      sum.probe_blocked += s.probe_blocked;
-      sum.probe_reserve += s.probe_reserve;
-      sum.mshr_demand += s.mshr_demand;
-      sum.mshr_probe += s.mshr_probe;
+      sum.probe_allocs += s.probe_allocs;
+      sum.slot_wait += s.slot_wait;
+      sum.rid_sum += s.rid_sum;
+      sum.slot_sum += s.slot_sum;
     }
     std::printf(
         "%s: totals demand_fills %llu (cold %llu lost %llu refetch %llu) probe_fills %llu (passed %llu unused %llu) "
-        "probes %llu hits %llu drops %llu mshr_demand %.1f mshr_probe %.1f\n",
+        "probes %llu probe_allocs %llu rid_avg %.1f slot_avg %.1f slot_wait %llu\n",
         name.c_str(), u(sum.demand_fills), u(sum.demand_cold), u(sum.demand_probe_lost), u(sum.demand_refetch),
-        u(sum.probe_fills), u(sum.probe_passed), u(sum.probe_unused), u(sum.probes), u(sum.probe_hits),
-        u(sum.probe_drops), static_cast<double>(sum.mshr_demand) / static_cast<double>(sum.cycles),
-        static_cast<double>(sum.mshr_probe) / static_cast<double>(sum.cycles));
+        u(sum.probe_fills), u(sum.probe_passed), u(sum.probe_unused), u(sum.probes), u(sum.probe_allocs),
+        static_cast<double>(sum.rid_sum) / static_cast<double>(sum.cycles),
+        static_cast<double>(sum.slot_sum) / static_cast<double>(sum.cycles), u(sum.slot_wait));
   }
 
  private:
+  void drop_late_pairs() {
+    if (lb_period_ == 0 || pending_.empty() || pending_.front().lead_in) return;
+    const uint32_t line = pending_.front().line;
+    if (cycle_ < lb_t0_ + static_cast<uint64_t>(line + 1) * lb_period_) return;
+    if (dropped_lines_.count(line) != 0) return;
+    // A pair already offered stays until it is taken
+    auto first = pending_.begin() + (front_waiting_ ? 1 : 0);
+    auto last = first;
+    while (last != pending_.end() && last->line == line) last++;
+    dropped_pairs_ += static_cast<uint64_t>(last - first);
+    pending_.erase(first, last);
+    dropped_lines_.insert(line);
+  }
+
+  // A demand fill belongs to the oldest pair in the cache that reads its tile
+  int allocating_line(uint64_t line_addr) const {
+    for (const Pair& p : expected_) {
+      bool reads = false;
+      for_each_tile(p, [&](uint64_t addr) { reads = reads || addr == line_addr; });
+      if (reads) return static_cast<int>(p.line);
+    }
+    return -1;
+  }
+
   void drive_idle() {
     top_->coord_cache_valid = 0;
     top_->filter_cache_ready = 0;
@@ -791,6 +900,29 @@ class Bench {
     top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid = 0;
     top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = 0;
 #endif
+  }
+
+  // Read IDs and fill slots: each within its count, a slot held for every
+  // read ID, a read ID held for every fill the memory has not finished
+  // (allowing the statistic one cycle of delay), and a reserve that probes
+  // leave to demand
+  void check_resources() {
+    const uint32_t rids = top_->cache_stats_rid_busy;
+    const uint32_t slots = top_->cache_stats_slot_busy;
+    if (rids > static_cast<uint32_t>(kReadIds)) fail("more than 64 read IDs busy");
+    if (slots > static_cast<uint32_t>(kFillSlots)) fail("more than 192 fill slots held");
+    if (slots < rids) fail("fewer fill slots held than read IDs busy");
+    size_t older = 0;
+    for (const auto& f : fills_) {
+      if (f.issued + 1 < cycle_) older++;
+    }
+    if (rids < older) fail("read IDs busy below the fills outstanding in memory");
+    if (expected_.empty() && rids == static_cast<uint32_t>(kReadIds)) {
+      fail("probes took every read ID with no pair in the cache");
+    }
+    if (top_->cache_stats_slot_wait) slot_wait_cycles_++;
+    peak_rid_busy_ = std::max(peak_rid_busy_, rids);
+    peak_slot_busy_ = std::max(peak_slot_busy_, slots);
   }
 
 #ifdef CACHE_PREFETCH_ENGINE
@@ -822,20 +954,31 @@ class Bench {
     root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = unpin_;
     unpin_ = false;
     root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid = !probes_.empty();
+    auto& w = root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe;
+    put_bits(w, 0, 2, 0);
+    for (int c = 0; c < 3; c++) put_bits(w, layout::kProbeChan + layout::kProbeChanW * c, layout::kProbeChanW, 0);
     if (probes_.empty()) return;
     const Probe& p = probes_.front();
-    uint32_t word = 0;
-    word |= static_cast<uint32_t>(p.pin) << layout::kProbePin;
-    word |= static_cast<uint32_t>(p.next_buffer) << layout::kProbeNext;
-    word |= static_cast<uint32_t>(p.ty & 1023) << layout::kProbeTy;
-    word |= static_cast<uint32_t>(p.tx & 1023) << layout::kProbeTx;
-    root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe = word;
+    put_bits(w, layout::kProbePin, 1, p.pin);
+    put_bits(w, layout::kProbeNext, 1, p.next_buffer);
+    for (int c = 0; c < 3; c++) {
+      const int base = layout::kProbeChan + layout::kProbeChanW * c;
+      uint32_t need = 0;
+      for (const auto& t : p.tiles[c]) {
+        const int bank = ((t.second & 1) << 1) | (t.first & 1);
+        if ((need >> bank) & 1) fail("test error: probe names two tiles of one bank in one channel");
+        need |= 1u << bank;
+        put_bits(w, base + layout::kProbeTileW * bank, 10, static_cast<uint64_t>(t.second & 1023));
+        put_bits(w, base + layout::kProbeTileW * bank + 10, 10, static_cast<uint64_t>(t.first & 1023));
+      }
+      put_bits(w, base + layout::kProbeNeed, 4, need);
+    }
   }
 #endif
 
   void drive_flip() {
     top_->timing_flip_valid = flip_valid_;
-    top_->timing_flip_band = 0;
+    top_->timing_flip_band = static_cast<uint8_t>(flip_band_);
     auto& w = top_->timing_flip_src;
     put_bits(w, 0, 30, flip_src_.border_color);
     put_bits(w, 30, 1, flip_src_.border);
@@ -854,6 +997,10 @@ class Bench {
     put_bits(w, 43, 12, start_src_.width);
     put_bits(w, 55, 16, start_src_.pitch);
     put_bits(w, 71, 34, start_src_.base);
+    if (start_pending_) {
+      current_src_ = start_src_;
+      have_current_ = true;
+    }
     start_pending_ = false;
   }
 
@@ -875,18 +1022,38 @@ class Bench {
 
   // Memory side: requests queue up with a random latency, and each cycle one
   // beat of a random due fill is returned, so fills reorder and interleave.
+  // A tile may be fetched again while an earlier fill of it is outstanding,
+  // after its way was reallocated, so only the read ID must be free.
   void take_request() {
     const uint64_t req = top_->cache_axi_fill;
-    const int mshr = static_cast<int>(req & 63);
+    const int rid = static_cast<int>(req & 63);
     const uint64_t line_addr = req >> 6;
     for (const auto& f : fills_) {
-      if (f.mshr == mshr) fail("fill request for an MSHR with a fill outstanding");
-      if (f.line_addr == line_addr) fail("second fill of a line already in flight");
+      if (f.rid == rid) fail("fill request on a read ID with a fill outstanding");
+      if (f.line_addr == line_addr) {
+        refetch_in_flight_++;
+        refetched_lines_.insert(line_addr);
+      }
     }
+    if (rids_at_reset_.erase(rid) != 0) rid_reuse_after_reset_++;
     int error_beats = 0;
     if (error_line(line_addr, error_lines_)) error_beats = irange(1, 3);
-    fills_.push_back(Fill{mshr, line_addr, cycle_ + static_cast<uint64_t>(irange(lat_min_, lat_max_)), 0, error_beats});
-    if (line_report_) classify_fill(mshr, line_addr);
+    int latency = irange(lat_min_, lat_max_);
+    auto held = hold_.find(line_addr);
+    if (held != hold_.end()) {
+      latency = held->second;
+      hold_.erase(held);
+    }
+    fills_.push_back(Fill{rid, line_addr, cycle_, cycle_ + static_cast<uint64_t>(latency), 0, error_beats});
+    if (drop_late_) alloc_line_[line_addr] = allocating_line(line_addr);
+    auto need = needed_tiles_.find(line_addr);
+    const bool probe_kind = need == needed_tiles_.end() || need->second == 0;
+    if (probe_kind) {
+      probe_kind_fills_++;
+    } else {
+      demand_fills_++;
+    }
+    if (line_report_) classify_fill(probe_kind, line_addr);
     fills_requested_++;
     fill_count_[line_addr]++;
     if (fills_.size() > peak_fills_) peak_fills_ = fills_.size();
@@ -907,14 +1074,23 @@ class Bench {
     for (int k = 0; k < 8; k++) put_bits(w, 32 * k, 32, mem_word(f.line_addr, 8 * f.next_beat + k));
     put_bits(w, layout::kBeatError, 1, error);
     put_bits(w, layout::kBeatHalf, 1, static_cast<uint64_t>(f.next_beat));
-    put_bits(w, layout::kBeatMshr, 6, static_cast<uint64_t>(f.mshr));
+    put_bits(w, layout::kBeatRid, 6, static_cast<uint64_t>(f.rid));
     top_->axi_cache_beat_valid = 1;
     beat_sent_ = true;
+    beats_sent_++;
     f.next_beat++;
     if (f.next_beat == 2) {
       if (f.error_beats != 0) expected_errors_++;
+      done_log_.push_back(FillDone{f.line_addr, f.issued, cycle_});
       fills_.erase(fills_.begin() + static_cast<long>(pick));
     }
+  }
+
+  void retire_tiles(const Pair& p) {
+    for_each_tile(p, [&](uint64_t addr) {
+      auto it = needed_tiles_.find(addr);
+      if (it != needed_tiles_.end() && --it->second == 0) needed_tiles_.erase(it);
+    });
   }
 
   uint32_t window_texel(int channel, int ox, int oy) const {
@@ -947,6 +1123,13 @@ class Bench {
   void check_window() {
     windows_++;
     if (expected_.empty()) fail("window with no pair outstanding");
+    // Entries of a line cut short may be served without a window
+    while (window_index_ == 0 && expected_.size() > 1 && dropped_lines_.count(expected_.front().line) != 0 &&
+           get_bits(top_->cache_filter_window, layout::kWinTag, layout::kTagW) != expected_.front().tag()) {
+      windows_skipped_++;
+      retire_tiles(expected_.front());
+      expected_.pop_front();
+    }
     const Pair& p = expected_.front();
     const Plan plan = window_plan(p);
     const auto& w = top_->cache_filter_window;
@@ -1029,6 +1212,26 @@ class Bench {
       if (plan.requests > 1) split_pairs_++;
       expected_windows_ += static_cast<uint64_t>(plan.requests);
       if (line_report_) pair_passed(p);
+      if (lb_period_ > 0 && p.last_in_line && !p.lead_in &&
+          cycle_ >= lb_t0_ + static_cast<uint64_t>(p.line + 1) * lb_period_) {
+        missed_lines_++;
+        if (missed_lines_ <= 10) std::printf("line %u missed its deadline\n", p.line);
+      }
+      if (auto_unpin_line_ >= 0 && static_cast<int>(p.line) == auto_unpin_line_ && p.last_in_line) {
+        unpin_ = true;
+        auto_unpin_line_ = -1;
+      }
+      if (drop_late_) {
+        bool reads_dropped = false;
+        for_each_tile(p, [&](uint64_t addr) {
+          auto it = alloc_line_.find(addr);
+          reads_dropped = reads_dropped || (it != alloc_line_.end() && it->second != static_cast<int>(p.line) &&
+                                            it->second >= 0 &&
+                                            dropped_lines_.count(static_cast<uint32_t>(it->second)) != 0);
+        });
+        if (reads_dropped) hits_on_dropped_allocs_++;
+      }
+      retire_tiles(p);
       poison_due_ = pair_poisoned_;
       poisoned_pixels_expected_ += static_cast<uint64_t>(__builtin_popcount(pair_poisoned_));
       pair_poisoned_ = 0;
@@ -1046,8 +1249,14 @@ class Bench {
   std::deque<Pair> pending_;
   std::deque<Pair> expected_;
   std::vector<Fill> fills_;
+  std::vector<FillDone> done_log_;
   std::deque<Probe> probes_;
   std::deque<TraceSeg> trace_;
+  std::unordered_map<uint64_t, int> needed_tiles_;
+  std::map<uint64_t, int> hold_;
+  std::unordered_map<uint64_t, int> alloc_line_;
+  bool drop_late_ = false;
+  std::set<int> rids_at_reset_;
   int accepted_line_ = 0;
   int lead_in_pending_ = 0;
   int trace_lookahead_ = 3;
@@ -1056,10 +1265,14 @@ class Bench {
   int trace_line_ = 0;
   std::map<uint64_t, uint64_t> fill_count_;
   bool unpin_ = false;
+  int auto_unpin_line_ = -1;
   bool flip_valid_ = false;
+  int flip_band_ = 0;
   bool start_pending_ = false;
   Source start_src_;
   Source flip_src_;
+  Source current_src_;
+  bool have_current_ = false;
   int window_index_ = 0;
   uint32_t pair_poisoned_ = 0;
   uint32_t poison_due_ = 0;
@@ -1073,11 +1286,17 @@ class Bench {
   double filter_ready_prob_;
   int filter_mode_ = 0;
   bool input_enable_ = true;
+  bool input_blocked_ = false;
   bool beat_sent_ = false;
+  bool rewrite_at_reset_ = false;
+  bool front_waiting_ = false;
+  uint64_t front_since_ = 0;
+  uint64_t scrub_until_ = 0;
+  uint64_t lb_t0_ = 0;
+  uint64_t lb_period_ = 0;
   uint64_t last_progress_ = 0;
   uint64_t watchdog_;
 };
-
 // -----------------------------------------------------------------------------
 // Pair streams
 // -----------------------------------------------------------------------------
@@ -1173,15 +1392,16 @@ static Pair random_pair(Bench& bench, const Source& src, int index, double margi
   return p;
 }
 
-// Pairs inside one of eight tiles that share a set and a bank, so queued
-// references pin every way and the tag stage must wait for the data stage
-static Pair set_conflict_pair(Bench& bench, const Source& src, int index) {
+// Pairs inside one of a few tiles that share a set and a bank. With more
+// tiles than ways, ways are reallocated while queued entries still name them
+// and their fills are outstanding.
+static Pair set_conflict_pair(Bench& bench, const Source& src, int index, int tiles) {
   Pair p;
   p.line = static_cast<uint32_t>(index / 64);
   p.x = static_cast<uint32_t>((index % 64) * 2);
   p.last_in_line = (index % 64) == 63;
   p.src = src;
-  const int k = bench.irange(0, 7);
+  const int k = bench.irange(0, tiles - 1);
   const int tx = 2 ^ (k << 5);
   const int ty = 2 ^ (k << 1);
   for (int f = 0; f < 6; f++) {
@@ -1219,7 +1439,10 @@ static Pair one_tile_pair(Bench& bench, const Source& src, int tx, int ty, int i
   return tile_pair(bench, src, txs, tys, index);
 }
 
-// Tile k of the eight tiles that share the set and bank of tile (tx, ty)
+// Tile k (0 to 15) of the tiles that share the set and bank of tile (tx, ty)
+// under the folded index {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]}, each with its
+// own line tag. Tile columns reach tx | 480, so the buffer must be 2,048
+// texels wide.
 static void same_set_tile(int tx, int ty, int k, int* out_x, int* out_y) {
   *out_x = tx ^ (k << 5);
   *out_y = ty ^ (k << 1);
@@ -1243,12 +1466,13 @@ static Source make_source(const Config& cfg, uint64_t base) {
 static void report(const Bench& b, const std::string& name, double clocks_per_pair) {
   auto u = [](uint64_t v) { return static_cast<unsigned long long>(v); };
   std::printf(
-      "%s: pairs %llu windows %llu split_pairs %llu texels %llu fills %llu peak_fills %zu peak_mshr %u "
-      "error_pulses %llu poisoned_pixels %llu probes %llu probe_fills %llu beats_during_output %llu cycles %llu "
-      "clocks_per_pair %.3f\n",
+      "%s: pairs %llu windows %llu split_pairs %llu texels %llu fills %llu peak_fills %zu peak_rid_busy %u "
+      "peak_slot_busy %u slot_wait_cycles %llu refetch_in_flight %llu error_pulses %llu poisoned_pixels %llu "
+      "probes %llu probe_fills %llu beats_during_output %llu cycles %llu clocks_per_pair %.3f\n",
       name.c_str(), u(b.accepted_), u(b.windows_), u(b.split_pairs_), u(b.texels_checked_), u(b.fills_requested_),
-      b.peak_fills_, b.peak_mshr_busy_, u(b.error_pulses_), u(b.poisoned_pixels_), u(b.probes_accepted_),
-      u(b.probe_fills_), u(b.beats_while_output_), u(b.cycle_), clocks_per_pair);
+      b.peak_fills_, b.peak_rid_busy_, b.peak_slot_busy_, u(b.slot_wait_cycles_), u(b.refetch_in_flight_),
+      u(b.error_pulses_), u(b.poisoned_pixels_), u(b.probes_accepted_), u(b.probe_fills_), u(b.beats_while_output_),
+      u(b.cycle_), clocks_per_pair);
 }
 
 // -----------------------------------------------------------------------------
@@ -1273,13 +1497,15 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   const double spread = cfg.num("spread", 1.0);
   const int set_tx = static_cast<int>(cfg.num("set_tx", 6));
   const int set_ty = static_cast<int>(cfg.num("set_ty", 5));
+  const int set_tiles = static_cast<int>(cfg.num("set_tiles", 8));
   const double probe_prob = cfg.num("probe_prob", 0.0);
-  const double probe_pin_prob = cfg.num("probe_pin_prob", 0.0);
-  const int unpin_every = static_cast<int>(cfg.num("unpin_every", 0));
   const int trace_lines = static_cast<int>(cfg.num("trace_lookahead", -1));
   // Lines paced at the line time, as the line buffer releases them
   const uint64_t line_period = static_cast<uint64_t>(cfg.num("line_period", 0));
   bench.set_line_period(line_period);
+  // Or offered at once, as a warp ahead of its deadline offers them, and held
+  // at the output by a line buffer whose halves free at the line time
+  const bool line_buffer = cfg.num("line_buffer", 0) != 0;
   // Cycles of vertical blanking before line 0, in which the trace of the
   // first lookahead + 1 lines is already released
   const uint64_t blanking = static_cast<uint64_t>(cfg.num("blanking", 0));
@@ -1302,6 +1528,10 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
 
   // A raster start names the buffer of the first band before any pair
   if (cfg.num("raster_start", 0) != 0) bench.raster_start(sources[0]);
+  if (line_buffer) {
+    if (line_period == 0) bench.fail("test error: line_buffer needs line_period");
+    bench.set_line_buffer(bench.cycle_ + blanking, line_period);
+  }
 
   // Lead-in: the last line of the previous frame, read from lower rows of the
   // same buffer, so that the cache knows the buffer when the blanking starts
@@ -1333,36 +1563,27 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
     if (kind == "random") {
       p = random_pair(bench, src, i, margin, spread);
     } else if (kind == "set_conflict") {
-      p = set_conflict_pair(bench, src, i);
+      p = set_conflict_pair(bench, src, i, set_tiles);
     } else if (kind == "channel_set") {
-      // Each channel reads one of eight tiles of one set and bank
+      // Each channel reads one of a few tiles of one set and bank
       int tx[3];
       int ty[3];
-      for (int c = 0; c < 3; c++) same_set_tile(set_tx, set_ty, bench.irange(0, 7), &tx[c], &ty[c]);
+      for (int c = 0; c < 3; c++) same_set_tile(set_tx, set_ty, bench.irange(0, set_tiles - 1), &tx[c], &ty[c]);
       p = tile_pair(bench, src, tx, ty, i);
     } else {
       p = walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line));
     }
-    p.offer_cycle = bench.cycle_ + blanking + line_period * static_cast<uint64_t>(i / per_line);
+    p.offer_cycle = bench.cycle_ + blanking;
+    if (!line_buffer) p.offer_cycle += line_period * static_cast<uint64_t>(i / per_line);
     bench.offer(p);
-    // Probes to tiles of the same set, and of the set's neighbours
+    // Probes of the current buffer to tiles of the same set, and of the set's
+    // neighbours
     if (bench.uniform() < probe_prob) {
       int tx;
       int ty;
-      same_set_tile(set_tx, set_ty, bench.irange(0, 7), &tx, &ty);
+      same_set_tile(set_tx, set_ty, bench.irange(0, set_tiles - 1), &tx, &ty);
       tx ^= bench.irange(0, 1);
-      bench.probe(Probe{tx, ty, false, bench.uniform() < probe_pin_prob});
-    }
-  }
-  if (probe_prob > 0.0) {
-    // Probes enter while the pairs stream, and the stream paces itself
-    int since_unpin = 0;
-    while (!bench.idle() || bench.probes_pending() != 0) {
-      bench.step();
-      if (unpin_every > 0 && ++since_unpin >= unpin_every) {
-        bench.unpin();
-        since_unpin = 0;
-      }
+      bench.probe(tile_probe(tx, ty, false, false));
     }
   }
   bench.run_until_idle();
@@ -1377,7 +1598,31 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   const double limit = cfg.num("max_clocks_per_pair", 0.0);
   if (limit > 0.0 && cpp > limit) bench.fail("clocks per pair above " + std::to_string(limit));
   const double min_peak = cfg.num("min_peak_fills", 0.0);
-  if (static_cast<double>(bench.peak_fills_) < min_peak) bench.fail("MSHR pool never filled");
+  if (static_cast<double>(bench.peak_fills_) < min_peak) bench.fail("fills in memory never reached the read IDs");
+  if (cfg.num("min_peak_rid_busy", 0) > static_cast<double>(bench.peak_rid_busy_)) {
+    bench.fail("read IDs busy never reached " + cfg.str("min_peak_rid_busy", ""));
+  }
+  if (cfg.num("min_peak_slot_busy", 0) > static_cast<double>(bench.peak_slot_busy_)) {
+    bench.fail("fill slots held never reached " + cfg.str("min_peak_slot_busy", ""));
+  }
+  if (cfg.num("min_slot_wait_cycles", 0) > static_cast<double>(bench.slot_wait_cycles_)) {
+    bench.fail("allocation never waited for a fill slot");
+  }
+  if (cfg.num("min_refetch_in_flight", 0) > static_cast<double>(bench.refetch_in_flight_)) {
+    bench.fail("no tile was fetched again while its first fill was outstanding");
+  }
+  if (line_buffer) {
+    std::printf("%s: line buffer held the output %llu cycles, with %llu probe fills and %llu beats meanwhile; "
+                "%llu lines missed their deadline\n",
+                name.c_str(), static_cast<unsigned long long>(bench.lb_hold_cycles_),
+                static_cast<unsigned long long>(bench.probe_fills_in_hold_),
+                static_cast<unsigned long long>(bench.beats_in_hold_),
+                static_cast<unsigned long long>(bench.missed_lines_));
+    if (bench.missed_lines_ > static_cast<uint64_t>(cfg.num("max_missed_lines", 0))) bench.fail("lines missed");
+    if (cfg.num("min_probe_fills_in_hold", 0) > static_cast<double>(bench.probe_fills_in_hold_)) {
+      bench.fail("too few probe fills while the line buffer held the output");
+    }
+  }
   if (cfg.num("min_error_pulses", 0) > static_cast<double>(bench.error_pulses_)) bench.fail("too few error pulses");
   if (cfg.num("min_probe_fills", 0) > static_cast<double>(bench.probe_fills_)) bench.fail("too few probe fills");
   if (cfg.num("min_poisoned_pixels", 0) > static_cast<double>(bench.poisoned_pixels_)) {
@@ -1540,10 +1785,11 @@ static int run_queue_full(const Config& cfg, Bench& bench, const std::string& na
     const uint64_t taken = bench.accepted_ - accepted0;
     std::printf("%s: round %d accepted %llu pairs behind a blocked filter\n", name.c_str(), r,
                 static_cast<unsigned long long>(taken));
-    // Pairs held with the filter blocked, one window each: 2 in the output
-    // buffer, 512 in the queue, 1 in the tag stage, 2 in the window buffer,
-    // 1 in the split register and 2 in the input buffer
-    if (taken != 520) bench.fail("capacity behind a blocked filter is not 520 pairs");
+    // Pairs held with the filter blocked, one window each: the 512 entries of
+    // the request queue and a few pipeline registers around it
+    if (taken < static_cast<uint64_t>(kQueueDepth) || taken > static_cast<uint64_t>(kQueueDepth) + 16) {
+      bench.fail("capacity behind a blocked filter is " + std::to_string(taken) + " pairs, not 512 to 528");
+    }
     bench.set_filter_mode(0);
     bench.run_until_idle();
   }
@@ -1553,16 +1799,23 @@ static int run_queue_full(const Config& cfg, Bench& bench, const std::string& na
 }
 
 // Resets at random points of a stream, each followed at once by new pairs
+// With same_base the buffer stays at one address and its contents change at
+// every reset, so a line kept across a reset reads stale texels. The first
+// fills after each reset reuse read IDs whose bursts the memory discarded.
 static int run_reset(const Config& cfg, Bench& bench, const std::string& name) {
   const int rounds = static_cast<int>(cfg.num("rounds", 6));
   const int pairs = static_cast<int>(cfg.num("pairs", 800));
   const int probes = static_cast<int>(cfg.num("probes", 0));
+  const bool same_base = cfg.num("same_base", 0) != 0;
+  const int run_min = static_cast<int>(cfg.num("run_min", 50));
+  const int run_max = static_cast<int>(cfg.num("run_max", 3000));
+  bench.set_rewrite_at_reset(cfg.num("rewrite_at_reset", 0) != 0);
   Walk walk;
   walk.angle = 10.0;
   walk.out_width = 128;
   const int per_line = walk.out_width / 2;
   for (int r = 0; r < rounds; r++) {
-    Source src = make_source(cfg, 0x500000ULL + 0x10000ULL * static_cast<uint64_t>(r));
+    Source src = make_source(cfg, 0x500000ULL + (same_base ? 0 : 0x10000ULL * static_cast<uint64_t>(r)));
     src.border = (r & 1) != 0;
     for (int i = 0; i < pairs; i++) {
       if (i % 3 == 0) {
@@ -1574,27 +1827,36 @@ static int run_reset(const Config& cfg, Bench& bench, const std::string& name) {
     // Probes of the current buffer, and in odd rounds of an armed flip
     const int tiles_x = static_cast<int>(src.width / 4);
     const int tiles_y = static_cast<int>(src.height / 4);
-    if (r & 1) bench.arm_flip(make_source(cfg, 0x540000ULL + 0x10000ULL * static_cast<uint64_t>(r)));
+    if (r & 1) bench.arm_flip(make_source(cfg, 0x540000ULL + 0x10000ULL * static_cast<uint64_t>(r)), 1);
     for (int i = 0; i < probes; i++) {
-      bench.probe(Probe{bench.irange(0, tiles_x - 1), bench.irange(0, tiles_y - 1), (r & 1) != 0 && (i & 1) != 0,
-                        bench.uniform() < 0.5});
+      const bool flip = (r & 1) != 0 && (i & 1) != 0;
+      bench.probe(tile_probe(bench.irange(0, tiles_x - 1), bench.irange(0, tiles_y - 1), flip, flip));
     }
-    const int run = bench.irange(50, 3000);
+    const int run = bench.irange(run_min, run_max);
     for (int i = 0; i < run; i++) bench.step();
     const uint64_t before = bench.outstanding_pairs() + bench.pending();
     const uint64_t probes_before = bench.probes_pending();
+    const uint64_t fills_before = bench.fills_discarded_;
     bench.reset_in_traffic(bench.irange(1, 4));
-    std::printf("%s: round %d reset after %d cycles with %llu pairs and %llu probes waiting\n", name.c_str(), r,
-                run, static_cast<unsigned long long>(before), static_cast<unsigned long long>(probes_before));
+    std::printf("%s: round %d reset after %d cycles with %llu pairs, %llu probes and %llu fills waiting\n",
+                name.c_str(), r, run, static_cast<unsigned long long>(before),
+                static_cast<unsigned long long>(probes_before),
+                static_cast<unsigned long long>(bench.fills_discarded_ - fills_before));
     // A probe and a pair are offered in the first cycle after reset
-    bench.probe(Probe{1, 1, false, false});
+    bench.probe(tile_probe(1, 1, false, false));
   }
-  Source src = make_source(cfg, 0x580000ULL);
+  Source src = make_source(cfg, same_base ? 0x500000ULL : 0x580000ULL);
   for (int i = 0; i < pairs; i++) bench.offer(walk_pair(bench, walk, src, i / per_line, 2 * (i % per_line)));
-  for (int i = 0; i < probes; i++) bench.probe(Probe{bench.irange(0, 100), bench.irange(0, 100), false, false});
+  for (int i = 0; i < probes; i++) bench.probe(tile_probe(bench.irange(0, 100), bench.irange(0, 100), false, false));
   bench.run_until_idle();
   bench.finish_checks();
   report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  std::printf("%s: %llu fills discarded by resets, %llu of their read IDs reused after the reset\n", name.c_str(),
+              static_cast<unsigned long long>(bench.fills_discarded_),
+              static_cast<unsigned long long>(bench.rid_reuse_after_reset_));
+  if (cfg.num("min_rid_reuse", 0) > static_cast<double>(bench.rid_reuse_after_reset_)) {
+    bench.fail("too few read IDs of discarded fills reused after a reset");
+  }
   return 0;
 }
 
@@ -1659,8 +1921,34 @@ static int run_separation(const Config& cfg, Bench& bench, const std::string& na
   return failed ? 1 : 0;
 }
 
-// A request that hits a set's least recently used line with one channel and
-// misses in the same set with another: the miss must take another way
+// -----------------------------------------------------------------------------
+// Set, bank and line numbering of directed pairs
+// -----------------------------------------------------------------------------
+static int tile_bank(int tx, int ty) { return ((ty & 1) << 1) | (tx & 1); }
+
+// Folded set index of the specification
+static int tile_set(int tx, int ty) {
+  return ((((ty >> 1) & 15) ^ ((tx >> 5) & 15)) << 4) | (((tx >> 1) & 15) ^ ((ty >> 5) & 15));
+}
+
+static Pair at_line(Pair p, int line, int x, bool last) {
+  p.line = static_cast<uint32_t>(line);
+  p.x = static_cast<uint32_t>(x);
+  p.epoch = 0;
+  p.frame_tag = 0;
+  p.last_in_line = last;
+  return p;
+}
+
+// Offers the pairs as one output line, the last one closing it
+static void offer_line(Bench& bench, std::vector<Pair> pairs, int line) {
+  for (size_t i = 0; i < pairs.size(); i++) {
+    bench.offer(at_line(pairs[i], line, static_cast<int>(2 * i), i + 1 == pairs.size()));
+  }
+}
+
+// A request that hits a set's replacement choice with one channel and misses
+// in the same set with another: the miss must take another way
 static int run_hit_miss_set(const Config& cfg, Bench& bench, const std::string& name) {
   Source src = make_source(cfg, 0x700000ULL);
   const int rounds = static_cast<int>(cfg.num("rounds", 16));
@@ -1670,29 +1958,30 @@ static int run_hit_miss_set(const Config& cfg, Bench& bench, const std::string& 
   for (int r = 0; r < rounds; r++) {
     const int base_x = 2 + 2 * (r % 8);
     const int base_y = 3 + 2 * (r / 8);
-    int tx[5];
-    int ty[5];
-    for (int k = 0; k < 5; k++) same_set_tile(base_x, base_y, k, &tx[k], &ty[k]);
-    // Tiles 0 to 3 fill the set in order, so tile 0 is the replacement choice
-    for (int k = 0; k < 4; k++) {
+    int tx[kWays + 1];
+    int ty[kWays + 1];
+    for (int k = 0; k <= kWays; k++) same_set_tile(base_x, base_y, k, &tx[k], &ty[k]);
+    // Tiles 0 to 7 fill the set in order, so the round-robin pointer names
+    // tile 0's way again
+    for (int k = 0; k < kWays; k++) {
       bench.offer(one_tile_pair(bench, src, tx[k], ty[k], index++));
       bench.run_until_idle();
     }
     const uint64_t fills0 = bench.fills_requested_;
     const uint64_t tile0 = bench.fills_of(tile_line(src, tx[0], ty[0]));
-    // Even rounds: red and green hit tile 0 and blue misses on tile 4. Odd
+    // Even rounds: red and green hit tile 0 and blue misses on tile 8. Odd
     // rounds: red misses and green and blue hit.
     const bool red_misses = (r & 1) != 0;
-    const int rx[3] = {red_misses ? tx[4] : tx[0], tx[0], red_misses ? tx[0] : tx[4]};
-    const int ry[3] = {red_misses ? ty[4] : ty[0], ty[0], red_misses ? ty[0] : ty[4]};
+    const int rx[3] = {red_misses ? tx[kWays] : tx[0], tx[0], red_misses ? tx[0] : tx[kWays]};
+    const int ry[3] = {red_misses ? ty[kWays] : ty[0], ty[0], red_misses ? ty[0] : ty[kWays]};
     bench.offer(tile_pair(bench, src, rx, ry, index++));
     bench.run_until_idle();
     bench.offer(one_tile_pair(bench, src, tx[0], ty[0], index++));
     bench.run_until_idle();
     const uint64_t fills = bench.fills_requested_ - fills0;
-    if (fills != 1 || bench.fills_of(tile_line(src, tx[4], ty[4])) != 1 ||
+    if (fills != 1 || bench.fills_of(tile_line(src, tx[kWays], ty[kWays])) != 1 ||
         bench.fills_of(tile_line(src, tx[0], ty[0])) != tile0) {
-      std::printf("FAIL: round %d made %llu fills, expected one for tile 4 and none for tile 0\n", r,
+      std::printf("FAIL: round %d made %llu fills, expected one for tile 8 and none for tile 0\n", r,
                   static_cast<unsigned long long>(fills));
       failed = true;
     }
@@ -1702,85 +1991,85 @@ static int run_hit_miss_set(const Config& cfg, Bench& bench, const std::string& 
   return failed ? 1 : 0;
 }
 
-// Pins at the limit of two ways per set: pinned lines survive demand
-// thrashing, a third pin is not kept, a request that needs more ways than are
-// unpinned takes a pinned one, and unpin releases them
+// Pins at the limit of four armed-buffer lines per set: a fifth flip probe is
+// dropped, pinned lines survive demand thrashing of the current buffer, the
+// flip band's first line hits them, and once that line has passed they are
+// ordinary lines again
 static int run_pins(const Config& cfg, Bench& bench, const std::string& name) {
-  Source src = make_source(cfg, 0x800000ULL);
+  Source current = make_source(cfg, 0x800000ULL);
   const int rounds = static_cast<int>(cfg.num("rounds", 8));
   bench.set_filter_mode(0);
   int index = 0;
   bool failed = false;
   auto expect = [&](bool ok, const std::string& what) {
     if (!ok) {
-      std::printf("FAIL: %s\n", what.c_str());
+      std::printf("FAIL: round %s\n", what.c_str());
       failed = true;
     }
   };
-  // Demand pairs need a number for the buffer before probes can name it
-  bench.offer(one_tile_pair(bench, src, 0, 0, index++));
+  // Demand pairs give the current buffer a number
+  bench.offer(at_line(one_tile_pair(bench, current, 0, 0, index++), 0, 0, true));
   bench.run_until_idle();
   for (int r = 0; r < rounds; r++) {
+    const Source flip = make_source(cfg, 0xc00000ULL + 0x40000ULL * static_cast<uint64_t>(r));
+    const int band = 2 * r + 1;
     const int base_x = 4 + 2 * r;
     const int base_y = 7;
-    int tx[8];
-    int ty[8];
-    for (int k = 0; k < 8; k++) same_set_tile(base_x, base_y, k, &tx[k], &ty[k]);
-    auto fills_of = [&](int k) { return bench.fills_of(tile_line(src, tx[k], ty[k])); };
-    auto request = [&](int k) {
-      bench.offer(one_tile_pair(bench, src, tx[k], ty[k], index++));
-      bench.run_until_idle();
-    };
+    int tx[16];
+    int ty[16];
+    for (int k = 0; k < 16; k++) same_set_tile(base_x, base_y, k, &tx[k], &ty[k]);
+    auto flip_fills = [&](int k) { return bench.fills_of(tile_line(flip, tx[k], ty[k])); };
+    const std::string round = std::to_string(r) + ": ";
 
-    // Pin tiles 0 and 1, then try a third pin on tile 2
-    const uint64_t before0 = fills_of(0);
-    const uint64_t before1 = fills_of(1);
-    bench.probe(Probe{tx[0], ty[0], false, true});
-    bench.probe(Probe{tx[1], ty[1], false, true});
+    // Four flip probes reach the limit, and a fifth for the set is dropped
+    bench.arm_flip(flip, band);
+    for (int i = 0; i < 4; i++) bench.step();
+    for (int k = 0; k < kPinLimit; k++) bench.probe(tile_probe(tx[k], ty[k], true, true));
     bench.run_until_idle();
-    bench.probe(Probe{tx[2], ty[2], false, true});
+    bench.probe(tile_probe(tx[kPinLimit], ty[kPinLimit], true, true));
     bench.run_until_idle();
-    expect(fills_of(0) == before0 + 1 && fills_of(1) == before1 + 1, "pin probes did not fill tiles 0 and 1");
+    for (int k = 0; k < kPinLimit; k++) expect(flip_fills(k) == 1, round + "a flip probe below the limit made no fill");
+    expect(flip_fills(kPinLimit) == 0, round + "a flip probe for a set at the limit made a fill");
 
-    // Demand thrashes the two unpinned ways with tiles 3 to 6
+    // Current-buffer demand thrashes the unpinned ways with eight tiles, twice
     for (int pass = 0; pass < 2; pass++) {
-      for (int k = 3; k < 7; k++) request(k);
+      std::vector<Pair> line;
+      for (int k = 8; k < 16; k++) line.push_back(one_tile_pair(bench, current, tx[k], ty[k], index++));
+      offer_line(bench, line, 16 * band - 2 + pass);
+      bench.run_until_idle();
     }
-    const uint64_t pinned0 = fills_of(0);
-    const uint64_t pinned1 = fills_of(1);
-    const uint64_t third = fills_of(2);
-    request(0);
-    request(1);
-    request(2);
-    expect(fills_of(0) == pinned0 && fills_of(1) == pinned1, "a pinned line was evicted by demand");
-    expect(fills_of(2) == third + 1, "the third pin of a set was kept");
 
-    // Three misses in one set with two unpinned ways: one takes a pinned way
-    const int mx[3] = {tx[3], tx[4], tx[7]};
-    const int my[3] = {ty[3], ty[4], ty[7]};
-    for (int k = 3; k < 7; k++) request(k);
-    bench.offer(tile_pair(bench, src, mx, my, index++));
+    // The flip band's first line hits the pinned lines
+    bench.disarm_flip();
+    bench.unpin_after_line(16 * band);
+    std::vector<Pair> first;
+    for (int k = 0; k <= kPinLimit; k++) first.push_back(one_tile_pair(bench, flip, tx[k], ty[k], index++));
+    offer_line(bench, first, 16 * band);
     bench.run_until_idle();
+    for (int k = 0; k < kPinLimit; k++) expect(flip_fills(k) == 1, round + "a pinned line was evicted by demand");
+    expect(flip_fills(kPinLimit) == 1, round + "the dropped probe's tile was not fetched on demand");
 
-    // After unpin, four new misses replace every way
-    bench.unpin();
+    // Released: eight new tiles replace every way, the pinned ones too
+    std::vector<Pair> second;
+    for (int k = 8; k < 16; k++) second.push_back(one_tile_pair(bench, flip, tx[k], ty[k], index++));
+    offer_line(bench, second, 16 * band + 1);
     bench.run_until_idle();
-    for (int k = 3; k < 7; k++) request(k);
-    for (int k = 3; k < 7; k++) request(k);
-    const uint64_t released0 = fills_of(0);
-    const uint64_t released1 = fills_of(1);
-    request(0);
-    request(1);
-    expect(fills_of(0) == released0 + 1 && fills_of(1) == released1 + 1, "unpin did not release the pins");
+    std::vector<Pair> third;
+    for (int k = 0; k < 2; k++) third.push_back(one_tile_pair(bench, flip, tx[k], ty[k], index++));
+    offer_line(bench, third, 16 * band + 2);
+    bench.run_until_idle();
+    expect(flip_fills(0) == 2 && flip_fills(1) == 2, round + "the pins were not released after the flip band's first line");
+    current = flip;
   }
   bench.finish_checks();
   report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
   return failed ? 1 : 0;
 }
 
-// Probes into the armed flip buffer: the flip's tiles are fetched ahead and
-// the flip band's pairs hit them. A flip replaced before it is taken recycles
-// the number while its probe fills are still outstanding, and the new
+// Probes into the armed flip buffer warm the flip band's tiles, and the flip
+// band's pairs hit them. A probe is dropped only for a set that already holds
+// four lines of the flip. A flip replaced before it is taken may have its
+// number recycled while its probe fills are still outstanding, and the new
 // buffer's pairs must read the new buffer.
 static int run_flip_probe(const Config& cfg, Bench& bench, const std::string& name) {
   const int rounds = static_cast<int>(cfg.num("rounds", 6));
@@ -1789,56 +2078,73 @@ static int run_flip_probe(const Config& cfg, Bench& bench, const std::string& na
   int index = 0;
   bool failed = false;
   Source current = make_source(cfg, 0x900000ULL);
-  for (int i = 0; i < 64; i++) bench.offer(one_tile_pair(bench, current, i % 16, i / 16, index++));
+  auto offer_current = [&](int line) {
+    std::vector<Pair> pairs;
+    for (int i = 0; i < 64; i++) pairs.push_back(one_tile_pair(bench, current, i % 16, i / 16, index++));
+    offer_line(bench, pairs, line);
+  };
+  offer_current(0);
   bench.run_until_idle();
   for (int r = 0; r < rounds; r++) {
+    const int band = r + 1;
     Source next = make_source(cfg, 0xa00000ULL + 0x40000ULL * static_cast<uint64_t>(r));
     Source replaced = make_source(cfg, 0xf00000ULL + 0x40000ULL * static_cast<uint64_t>(r));
     const bool replace = (r & 1) != 0;
     std::vector<std::pair<int, int>> set;
-    for (int k = 0; k < tiles; k++) set.push_back({bench.irange(0, 60), bench.irange(0, 60)});
-    // The flip's number is claimed in the cycle after the flip is armed, and a
-    // probe into a buffer without a number is dropped
+    std::set<std::pair<int, int>> seen;
+    while (static_cast<int>(set.size()) < tiles) {
+      const std::pair<int, int> t{bench.irange(0, 60), bench.irange(0, 60)};
+      if (seen.insert(t).second) set.push_back(t);
+    }
     if (replace) {
-      // Probes into a flip that is replaced before its fills return
-      bench.arm_flip(replaced);
+      bench.arm_flip(replaced, band);
       for (int i = 0; i < 4; i++) bench.step();
-      for (auto& t : set) bench.probe(Probe{t.first, t.second, true, true});
+      for (auto& t : set) bench.probe(tile_probe(t.first, t.second, true, true));
       for (int i = 0; i < 20; i++) bench.step();
     }
-    // A replaced flip's pins are released with it
-    bench.arm_flip(next);
-    if (replace) bench.unpin();
+    bench.arm_flip(next, band);
     for (int i = 0; i < 4; i++) bench.step();
     const uint64_t probe_fills0 = bench.probe_fills_;
-    bench.dropped_probes_.clear();
-    for (auto& t : set) bench.probe(Probe{t.first, t.second, true, true});
+    for (auto& t : set) bench.probe(tile_probe(t.first, t.second, true, true));
     // The old buffer keeps streaming meanwhile
-    for (int i = 0; i < 64; i++) bench.offer(one_tile_pair(bench, current, i % 16, i / 16, index++));
+    offer_current(16 * band - 1);
     bench.run_until_idle();
-    const uint64_t fills0 = bench.fills_requested_;
-    std::vector<uint64_t> tile_fills0;
-    for (auto& t : set) tile_fills0.push_back(bench.fills_of(tile_line(next, t.first, t.second)));
-    for (auto& t : set) bench.offer(one_tile_pair(bench, next, t.first, t.second, index++));
-    bench.run_until_idle();
-    bench.disarm_flip();
-    bench.unpin();
-    const uint64_t fills = bench.fills_requested_ - fills0;
-    // A probe that found no legal way was dropped, and only its tile may miss
-    std::set<std::pair<int, int>> dropped;
-    for (const Probe& p : bench.dropped_probes_) dropped.insert({p.tx, p.ty});
-    std::printf("%s: round %d%s: %llu probe fills, %zu tiles dropped in the tag stage, then %llu fills for the flip "
-                "band's %d tiles\n",
-                name.c_str(), r, replace ? " (replaced flip)" : "",
-                static_cast<unsigned long long>(bench.probe_fills_ - probe_fills0), dropped.size(),
-                static_cast<unsigned long long>(fills), tiles);
-    bool missed = false;
-    for (size_t k = 0; k < set.size(); k++) {
-      const bool refetched = bench.fills_of(tile_line(next, set[k].first, set[k].second)) != tile_fills0[k];
-      if (refetched && !dropped.count(set[k])) missed = true;
+
+    // A tile is warmed unless four earlier tiles of its set took the limit
+    std::map<std::pair<int, int>, int> per_set;
+    std::vector<uint64_t> after_probes;
+    int warmed = 0;
+    int expected_warm = 0;
+    bool wrong = false;
+    for (auto& t : set) {
+      const int count = per_set[{tile_bank(t.first, t.second), tile_set(t.first, t.second)}]++;
+      const bool expect_warm = count < kPinLimit;
+      const uint64_t f = bench.fills_of(tile_line(next, t.first, t.second));
+      after_probes.push_back(f);
+      if (f > 0) warmed++;
+      if (expect_warm) expected_warm++;
+      if ((f == 1) != expect_warm || f > 1) wrong = true;
     }
-    if (missed || fills > dropped.size()) {
-      std::printf("FAIL: flip-prefetched tiles missed\n");
+
+    // The flip band's first line
+    bench.disarm_flip();
+    bench.unpin_after_line(16 * band);
+    std::vector<Pair> pairs;
+    for (auto& t : set) pairs.push_back(one_tile_pair(bench, next, t.first, t.second, index++));
+    offer_line(bench, pairs, 16 * band);
+    bench.run_until_idle();
+    int missed = 0;
+    for (size_t k = 0; k < set.size(); k++) {
+      const uint64_t f = bench.fills_of(tile_line(next, set[k].first, set[k].second)) - after_probes[k];
+      if (after_probes[k] > 0 && f != 0) missed++;
+      if (after_probes[k] == 0 && f != 1) wrong = true;
+    }
+    std::printf("%s: round %d%s: %llu probe fills, %d of %d tiles warmed (%d expected), %d warmed tiles missed\n",
+                name.c_str(), r, replace ? " (replaced flip)" : "",
+                static_cast<unsigned long long>(bench.probe_fills_ - probe_fills0), warmed, tiles, expected_warm,
+                missed);
+    if (missed != 0 || wrong) {
+      std::printf("FAIL: flip prefetch of round %d did not warm the expected tiles or they missed\n", r);
       failed = true;
     }
     current = next;
@@ -1846,6 +2152,610 @@ static int run_flip_probe(const Config& cfg, Bench& bench, const std::string& na
   bench.finish_checks();
   report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
   return failed ? 1 : 0;
+}
+
+// Probes of the current buffer and flip probes collide with demand
+// allocations in one set. Every chunk of pairs reads the buffer whose flip
+// was armed during the chunk before, so pins come and go.
+static int run_probe_collide(const Config& cfg, Bench& bench, const std::string& name) {
+  const int pairs = static_cast<int>(cfg.num("pairs", 4000));
+  const int chunk = static_cast<int>(cfg.num("flip_every", 500));
+  const int set_tiles = static_cast<int>(cfg.num("set_tiles", 16));
+  const int set_tx = static_cast<int>(cfg.num("set_tx", 6));
+  const int set_ty = static_cast<int>(cfg.num("set_ty", 5));
+  const double probe_prob = cfg.num("probe_prob", 0.7);
+  const double flip_probe_prob = cfg.num("flip_probe_prob", 0.5);
+  std::vector<Source> sources;
+  for (int i = 0; i < 3; i++) sources.push_back(make_source(cfg, 0x1100000ULL + 0x100000ULL * static_cast<uint64_t>(i)));
+  const int per_line = 32;
+  int index = 0;
+  for (int c = 0; c * chunk < pairs; c++) {
+    const Source& src = sources[static_cast<size_t>(c % 3)];
+    const Source& next = sources[static_cast<size_t>((c + 1) % 3)];
+    const int band = c;
+    if (c > 0) {
+      bench.disarm_flip();
+      bench.unpin_after_line(16 * band);
+    }
+    bool armed = false;
+    const int arm_at = bench.irange(0, chunk / 2);
+    const int count = std::min(chunk, pairs - c * chunk);
+    for (int i = 0; i < count; i++) {
+      if (i == arm_at) {
+        bench.arm_flip(next, band + 1);
+        armed = true;
+      }
+      int tx[3];
+      int ty[3];
+      for (int k = 0; k < 3; k++) same_set_tile(set_tx, set_ty, bench.irange(0, set_tiles - 1), &tx[k], &ty[k]);
+      Pair p = tile_pair(bench, src, tx, ty, index++);
+      const int in_band = std::min(i / per_line, 15);
+      const bool last = (i % per_line) == per_line - 1 || i == count - 1;
+      bench.offer(at_line(p, 16 * band + in_band, 2 * (i % per_line), last));
+      if (bench.uniform() < probe_prob) {
+        int px;
+        int py;
+        same_set_tile(set_tx, set_ty, bench.irange(0, set_tiles - 1), &px, &py);
+        px ^= bench.irange(0, 1);
+        const bool flip = armed && bench.uniform() < flip_probe_prob;
+        bench.probe(tile_probe(px, py, flip, flip));
+      }
+    }
+    // Probes enter while the pairs stream, and the stream paces itself
+    while (!bench.idle() || bench.probes_pending() != 0) bench.step();
+  }
+  bench.run_until_idle();
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  if (cfg.num("min_probe_fills", 0) > static_cast<double>(bench.probe_fills_)) bench.fail("too few probe fills");
+  return 0;
+}
+
+// A way reallocated while its first fill is outstanding. Tile 0 misses and its
+// fill is held back; pairs hit it; tiles 1 to 8 of the same set are then
+// allocated, by demand in even rounds and by probes in odd ones, and tile 8
+// takes tile 0's way. Pairs after that read tile 8, and tile 0 again, which is
+// fetched a second time while its first fill is still outstanding. The first
+// fill returns last.
+static int run_realloc(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x1000000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 8));
+  const int hold = static_cast<int>(cfg.num("hold_latency", 1500));
+  const int hits_before = static_cast<int>(cfg.num("hits_before", 6));
+  const int hits_after = static_cast<int>(cfg.num("hits_after", 6));
+  const int random_pairs = static_cast<int>(cfg.num("random_pairs", 3000));
+  const double hold_prob = cfg.num("random_hold_prob", 0.1);
+  bench.set_filter_mode(1);
+  int index = 0;
+  bool failed = false;
+  for (int r = 0; r < rounds; r++) {
+    const bool by_probe = (r & 1) != 0;
+    int tx[kWays + 1];
+    int ty[kWays + 1];
+    for (int k = 0; k <= kWays; k++) same_set_tile(3 + 2 * (r % 8), 2 + 2 * (r / 8), k, &tx[k], &ty[k]);
+    const uint64_t first = tile_line(src, tx[0], ty[0]);
+    const uint64_t last = tile_line(src, tx[kWays], ty[kWays]);
+    bench.hold_fill(first, hold);
+    for (int i = 0; i <= hits_before; i++) bench.offer(one_tile_pair(bench, src, tx[0], ty[0], index++));
+    if (by_probe) {
+      while (bench.pending() != 0) bench.step();
+      for (int k = 1; k <= kWays; k++) bench.probe(tile_probe(tx[k], ty[k], false, false));
+      while (bench.probes_pending() != 0) bench.step();
+      for (int i = 0; i < 20; i++) bench.step();
+    } else {
+      for (int k = 1; k <= kWays; k++) bench.offer(one_tile_pair(bench, src, tx[k], ty[k], index++));
+    }
+    for (int i = 0; i < hits_after; i++) bench.offer(one_tile_pair(bench, src, tx[kWays], ty[kWays], index++));
+    for (int i = 0; i < 2; i++) bench.offer(one_tile_pair(bench, src, tx[0], ty[0], index++));
+    bench.run_until_idle();
+
+    // The case arose: tile 0 fetched twice, the second time while the first
+    // was outstanding, and tile 8's fill back before tile 0's first
+    uint64_t first_done = 0;
+    uint64_t first_issued = UINT64_MAX;
+    uint64_t last_done = UINT64_MAX;
+    for (const FillDone& d : bench.done_log()) {
+      if (d.line_addr == first && d.issued < first_issued) {
+        first_issued = d.issued;
+        first_done = d.done;
+      }
+      if (d.line_addr == last) last_done = std::min(last_done, d.done);
+    }
+    const bool arose = bench.fills_of(first) == 2 && bench.refetched_lines_.count(first) != 0 &&
+                       bench.fills_of(last) == 1 && last_done < first_done;
+    std::printf("%s: round %d (%s): tile 0 fetched %llu times, its first fill back at %llu, tile 8's at %llu\n",
+                name.c_str(), r, by_probe ? "probes" : "demand",
+                static_cast<unsigned long long>(bench.fills_of(first)), static_cast<unsigned long long>(first_done),
+                static_cast<unsigned long long>(last_done));
+    if (!arose) {
+      std::printf("FAIL: round %d did not reallocate tile 0's way while its fill was outstanding\n", r);
+      failed = true;
+    }
+  }
+
+  // Random pairs over sixteen tiles of one set, some fills held back long
+  const uint64_t refetch0 = bench.refetch_in_flight_;
+  int tx[16];
+  int ty[16];
+  for (int k = 0; k < 16; k++) same_set_tile(6, 9, k, &tx[k], &ty[k]);
+  for (int i = 0; i < random_pairs; i++) {
+    int px[3];
+    int py[3];
+    for (int c = 0; c < 3; c++) {
+      const int k = bench.irange(0, 15);
+      px[c] = tx[k];
+      py[c] = ty[k];
+      if (bench.uniform() < hold_prob) bench.hold_fill(tile_line(src, px[c], py[c]), bench.irange(300, hold));
+    }
+    bench.offer(tile_pair(bench, src, px, py, index++));
+  }
+  bench.set_filter_mode(0);
+  bench.run_until_idle();
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  std::printf("%s: random phase fetched a tile again while its first fill was outstanding %llu times\n", name.c_str(),
+              static_cast<unsigned long long>(bench.refetch_in_flight_ - refetch0));
+  if (bench.refetch_in_flight_ == refetch0) {
+    std::printf("FAIL: the random phase never reallocated a way with its fill outstanding\n");
+    failed = true;
+  }
+  return failed ? 1 : 0;
+}
+
+// A hit right behind the allocation of its own line while that line's write
+// into an array waits behind a read. Pair E1 misses line L in bank 0 with one
+// channel while its other channels read lines M and N of bank 0, so the
+// arrays they read cannot take L's write in that cycle. Pair E2 reads L with
+// every channel in the next cycle, and a run of pairs keeps reading bank 0 so
+// the writes keep waiting, with reads of L among them.
+static int run_write_behind(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x1200000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 12));
+  const int lines = static_cast<int>(cfg.num("lines_per_round", 4));
+  const int run = static_cast<int>(cfg.num("bank_run", 40));
+  bench.set_filter_mode(1);
+  int index = 0;
+  bool failed = false;
+  for (int r = 0; r < rounds; r++) {
+    // Bank 0 tiles: even column and row
+    const int m_x = 2 * (r % 16);
+    const int m_y = 40 + 2 * (r / 16);
+    const int n_x = m_x + 34;
+    const int n_y = m_y + 2;
+    for (const auto& t : {std::pair<int, int>{m_x, m_y}, std::pair<int, int>{n_x, n_y}}) {
+      bench.offer(one_tile_pair(bench, src, t.first, t.second, index++));
+    }
+    bench.run_until_idle();
+    std::vector<std::pair<int, int>> cold;
+    for (int i = 0; i < lines; i++) cold.push_back({2 * (r % 16) + 4 * i + 64, 100 + 4 * r + 2 * (i & 1)});
+    const int miss_channel = r % 3;
+    for (int i = 0; i < lines; i++) {
+      int px[3];
+      int py[3];
+      for (int c = 0; c < 3; c++) {
+        const bool miss = c == miss_channel;
+        const bool other = c == (miss_channel + 1) % 3;
+        px[c] = miss ? cold[i].first : (other ? m_x : n_x);
+        py[c] = miss ? cold[i].second : (other ? m_y : n_y);
+      }
+      bench.offer(tile_pair(bench, src, px, py, index++));
+      bench.offer(one_tile_pair(bench, src, cold[i].first, cold[i].second, index++));
+    }
+    for (int i = 0; i < run; i++) {
+      int px[3];
+      int py[3];
+      for (int c = 0; c < 3; c++) {
+        const bool to_cold = i % 5 == 4 && c == bench.irange(0, 2);
+        const auto& t = cold[static_cast<size_t>(bench.irange(0, lines - 1))];
+        const bool to_m = bench.uniform() < 0.5;
+        px[c] = to_cold ? t.first : (to_m ? m_x : n_x);
+        py[c] = to_cold ? t.second : (to_m ? m_y : n_y);
+      }
+      bench.offer(tile_pair(bench, src, px, py, index++));
+    }
+    // Other banks only, so the waiting writes drain, then every line again
+    for (int i = 0; i < 4; i++) bench.offer(one_tile_pair(bench, src, m_x + 1, m_y + 1, index++));
+    for (const auto& t : cold) bench.offer(one_tile_pair(bench, src, t.first, t.second, index++));
+    bench.run_until_idle();
+    for (const auto& t : cold) {
+      if (bench.fills_of(tile_line(src, t.first, t.second)) != 1) {
+        std::printf("FAIL: round %d fetched line (%d,%d) %llu times\n", r, t.first, t.second,
+                    static_cast<unsigned long long>(bench.fills_of(tile_line(src, t.first, t.second))));
+        failed = true;
+      }
+    }
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
+// The data stage held by the line buffer while lookahead probes the next tile
+// row. The queue fills with pairs of row R behind a blocked filter; the probes
+// of row R + 1 then take every tag cycle for hold_cycles more, allocate
+// without queue entries, and their fills arrive during the hold. After the
+// release the data stage serves the queued pairs, writes the probe lines at
+// their common mark at one cycle each beyond the first, and row R + 1 hits.
+static int run_hold_probe(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x1300000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 3));
+  const int row_tiles = static_cast<int>(cfg.num("row_tiles", 100));
+  const int queued = static_cast<int>(cfg.num("queued_pairs", 600));
+  const int hold_cycles = static_cast<int>(cfg.num("hold_cycles", 600));
+  const int slack = static_cast<int>(cfg.num("drain_slack", 12));
+  const int x0 = 20;
+  int index = 0;
+  bool failed = false;
+  if (row_tiles % 4 != 0 || row_tiles > kProbeQueueDepth) bench.fail("test error: row_tiles");
+  auto row_pairs = [&](int row, int count) {
+    std::vector<Pair> pairs;
+    for (int i = 0; i < count; i++) pairs.push_back(one_tile_pair(bench, src, x0 + i % row_tiles, row, index++));
+    return pairs;
+  };
+  for (int r = 0; r < rounds; r++) {
+    const int row = 4 + 3 * r;
+    const int line0 = 16 * r;
+    std::vector<uint64_t> next_row;
+    for (int i = 0; i < row_tiles; i++) next_row.push_back(tile_line(src, x0 + i, row + 1));
+
+    // Row R warm
+    bench.set_filter_mode(1);
+    offer_line(bench, row_pairs(row, row_tiles), line0);
+    bench.run_until_idle();
+
+    // Hold: the queue fills behind the blocked filter
+    bench.set_filter_mode(2);
+    const std::vector<Pair> queue_pairs = row_pairs(row, queued);
+    for (int i = 0; i < queued; i++) {
+      bench.offer(at_line(queue_pairs[static_cast<size_t>(i)], line0 + 1 + i / 256, 2 * (i % 256), i % 256 == 255));
+    }
+    while (!bench.input_blocked()) bench.step();
+    const uint64_t hold_start = bench.cycle_;
+    const uint64_t fills0 = bench.fills_requested_;
+    const uint64_t probe_fills0 = bench.probe_fills_;
+    const uint64_t beats0 = bench.beats_sent_;
+    for (int i = 0; i < row_tiles; i += 4) {
+      Probe p;
+      for (int c = 0; c < 3; c++) {
+        p.tiles[c].push_back({x0 + i + c, row + 1});
+        p.tiles[c].push_back({x0 + i + c + 1, row + 1});
+      }
+      bench.probe(p);
+    }
+    while (bench.cycle_ < hold_start + static_cast<uint64_t>(hold_cycles)) bench.step();
+    if (!bench.input_blocked()) bench.fail("test error: the input was not blocked through the hold");
+    uint64_t probed = 0;
+    for (uint64_t line : next_row) probed += bench.fills_of(line);
+    const uint64_t hold_fills = bench.fills_requested_ - fills0;
+    const uint64_t hold_probe_fills = bench.probe_fills_ - probe_fills0;
+    const uint64_t hold_beats = bench.beats_sent_ - beats0;
+
+    // Release: the pair after the mark leaves once the queued pairs and the
+    // probe lines beyond the first have taken their cycles
+    const uint64_t in_cache = bench.outstanding_pairs();
+    const uint64_t windows0 = bench.windows_;
+    const uint64_t release = bench.cycle_;
+    bench.set_filter_mode(1);
+    while (bench.windows_ < windows0 + in_cache + 1) bench.step();
+    const uint64_t drain = bench.cycle_ - release;
+    const uint64_t bound = in_cache + static_cast<uint64_t>(row_tiles - 1 + slack);
+
+    // Row R + 1 after the hold
+    const uint64_t after0 = bench.fills_requested_;
+    bench.run_until_idle();
+    offer_line(bench, row_pairs(row + 1, row_tiles), line0 + 4);
+    bench.run_until_idle();
+    const uint64_t after = bench.fills_requested_ - after0;
+    std::printf("%s: round %d: hold of %d cycles, %llu fills (%llu by probe statistic) and %llu beats in it, %llu of "
+                "%d next-row tiles fetched; %llu pairs queued, drained with the probe lines in %llu cycles (bound "
+                "%llu); %llu fills for the next row after the hold\n",
+                name.c_str(), r, hold_cycles, static_cast<unsigned long long>(hold_fills),
+                static_cast<unsigned long long>(hold_probe_fills), static_cast<unsigned long long>(hold_beats),
+                static_cast<unsigned long long>(probed), row_tiles, static_cast<unsigned long long>(in_cache),
+                static_cast<unsigned long long>(drain), static_cast<unsigned long long>(bound),
+                static_cast<unsigned long long>(after));
+    if (probed != static_cast<uint64_t>(row_tiles) || hold_probe_fills != static_cast<uint64_t>(row_tiles)) {
+      std::printf("FAIL: round %d: probes did not allocate every next-row tile during the hold\n", r);
+      failed = true;
+    }
+    if (hold_beats == 0) {
+      std::printf("FAIL: round %d: no fill beat arrived during the hold\n", r);
+      failed = true;
+    }
+    if (drain > bound) {
+      std::printf("FAIL: round %d: data stage took %llu cycles for %llu queued pairs and %d probe lines\n", r,
+                  static_cast<unsigned long long>(drain), static_cast<unsigned long long>(in_cache), row_tiles);
+      failed = true;
+    }
+    if (after != 0) {
+      std::printf("FAIL: round %d: the next tile row missed after the hold\n", r);
+      failed = true;
+    }
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
+// The flip band's first line misses twice in one set that holds the limit of
+// four armed-buffer lines, then more than the set has unpinned ways, so every
+// way is pinned and a miss must take a pinned way. Nothing may stall.
+static int run_flip_limit_miss(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 6));
+  const uint64_t max_wait = static_cast<uint64_t>(cfg.num("max_accept_wait", 100));
+  Source current = make_source(cfg, 0x1400000ULL);
+  bench.set_filter_mode(1);
+  int index = 0;
+  bool failed = false;
+  bench.offer(at_line(one_tile_pair(bench, current, 0, 0, index++), 0, 0, true));
+  bench.run_until_idle();
+  for (int r = 0; r < rounds; r++) {
+    const Source flip = make_source(cfg, 0x1800000ULL + 0x100000ULL * static_cast<uint64_t>(r));
+    const int band = 2 * r + 1;
+    int tx[16];
+    int ty[16];
+    for (int k = 0; k < 16; k++) same_set_tile(5 + 2 * r, 6 + 2 * (r & 1), k, &tx[k], &ty[k]);
+    auto flip_fills = [&](int k) { return bench.fills_of(tile_line(flip, tx[k], ty[k])); };
+
+    // The set holds eight lines of the current buffer
+    std::vector<Pair> warm;
+    for (int k = 8; k < 16; k++) warm.push_back(one_tile_pair(bench, current, tx[k], ty[k], index++));
+    offer_line(bench, warm, 16 * band - 1);
+    bench.run_until_idle();
+
+    // Four flip probes reach the limit, a fifth is dropped
+    bench.arm_flip(flip, band);
+    for (int i = 0; i < 4; i++) bench.step();
+    for (int k = 0; k <= kPinLimit; k++) bench.probe(tile_probe(tx[k], ty[k], true, true));
+    bench.run_until_idle();
+    bool limit_ok = flip_fills(kPinLimit) == 0;
+    for (int k = 0; k < kPinLimit; k++) limit_ok = limit_ok && flip_fills(k) == 1;
+
+    // The flip band's first line: hits on the four, a request with two misses
+    // in the set, then misses until every way holds a flip line, then a
+    // request with three misses in the set
+    bench.disarm_flip();
+    bench.unpin_after_line(16 * band);
+    const uint64_t wait0 = bench.max_accept_wait_;
+    bench.max_accept_wait_ = 0;
+    std::vector<Pair> first;
+    for (int k = 0; k < kPinLimit; k++) first.push_back(one_tile_pair(bench, flip, tx[k], ty[k], index++));
+    offer_line(bench, first, 16 * band);
+    while (bench.pending() != 0) bench.step();
+    bench.run_until_idle();
+    bool hits_ok = true;
+    for (int k = 0; k < kPinLimit; k++) hits_ok = hits_ok && flip_fills(k) == 1;
+    std::vector<Pair> rest;
+    {
+      const int px[3] = {tx[4], tx[5], tx[0]};
+      const int py[3] = {ty[4], ty[5], ty[0]};
+      rest.push_back(tile_pair(bench, flip, px, py, index++));
+    }
+    rest.push_back(one_tile_pair(bench, flip, tx[6], ty[6], index++));
+    rest.push_back(one_tile_pair(bench, flip, tx[7], ty[7], index++));
+    {
+      const int px[3] = {tx[8], tx[9], tx[10]};
+      const int py[3] = {ty[8], ty[9], ty[10]};
+      rest.push_back(tile_pair(bench, flip, px, py, index++));
+    }
+    rest.push_back(one_tile_pair(bench, flip, tx[11], ty[11], index++));
+    for (int i = 0; i < 12; i++) {
+      int px[3];
+      int py[3];
+      for (int c = 0; c < 3; c++) {
+        const int k = bench.irange(0, 11);
+        px[c] = tx[k];
+        py[c] = ty[k];
+      }
+      rest.push_back(tile_pair(bench, flip, px, py, index++));
+    }
+    // The line is closed by the last of these pairs
+    for (size_t i = 0; i < rest.size(); i++) {
+      bench.offer(at_line(rest[i], 16 * band, static_cast<int>(2 * (i + first.size())), i + 1 == rest.size()));
+    }
+    bench.run_until_idle();
+
+    // The next line after the release
+    std::vector<Pair> second;
+    for (int k = 0; k < 16; k++) second.push_back(one_tile_pair(bench, flip, tx[k], ty[k], index++));
+    offer_line(bench, second, 16 * band + 1);
+    bench.run_until_idle();
+    const uint64_t wait = bench.max_accept_wait_;
+    bench.max_accept_wait_ = std::max(wait0, wait);
+    std::printf("%s: round %d: longest wait of a pair at the input %llu cycles\n", name.c_str(), r,
+                static_cast<unsigned long long>(wait));
+    if (!limit_ok) {
+      std::printf("FAIL: round %d: flip probes did not stop at four lines of the set\n", r);
+      failed = true;
+    }
+    if (!hits_ok) {
+      std::printf("FAIL: round %d: the flip band missed a flip-prefetched line\n", r);
+      failed = true;
+    }
+    if (wait > max_wait) {
+      std::printf("FAIL: round %d: a pair of the flip band waited %llu cycles\n", r,
+                  static_cast<unsigned long long>(wait));
+      failed = true;
+    }
+    current = flip;
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
+// Back-to-back flips through more buffers than there are buffer numbers, so
+// numbers are recycled. Every buffer reads the same tile region, so every
+// set holds lines of the withdrawn buffer under the same line tags when its
+// number is given to a new one. The flip band follows its arming after a
+// random gap that is often shorter than the scrub, and flip probes start at
+// once. Some flips are replaced before they are taken.
+static int run_flip_recycle(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 16));
+  const int buffers = static_cast<int>(cfg.num("buffers", 6));
+  const int region_x = static_cast<int>(cfg.num("region_x", 24));
+  const int region_y = static_cast<int>(cfg.num("region_y", 12));
+  const int max_gap = static_cast<int>(cfg.num("max_gap", 300));
+  const double zero_gap_prob = cfg.num("min_gap_prob", 0.3);
+  const double replace_prob = cfg.num("replace_prob", 0.25);
+  const int flip_probes = static_cast<int>(cfg.num("flip_probes", 40));
+  const int x0 = 40;
+  const int y0 = 30;
+  std::vector<Source> sources;
+  for (int i = 0; i < buffers; i++) sources.push_back(make_source(cfg, 0x2000000ULL + 0x100000ULL * static_cast<uint64_t>(i)));
+  bench.set_filter_mode(0);
+  int index = 0;
+  int early = 0;
+  const int tiles = region_x * region_y;
+  auto offer_region = [&](const Source& src, int band) {
+    for (int i = 0; i < tiles; i++) {
+      const int line = 16 * band + i / 18;
+      Pair p = one_tile_pair(bench, src, x0 + i % region_x, y0 + i / region_x, index++);
+      bench.offer(at_line(p, line, 2 * (i % 18), i % 18 == 17 || i == tiles - 1));
+    }
+  };
+  offer_region(sources[0], 0);
+  for (int r = 1; r < rounds; r++) {
+    const Source& next = sources[static_cast<size_t>(r % buffers)];
+    const int band = r;
+    // The previous band streams for a while behind a slow filter
+    const int lead = bench.irange(0, 400);
+    for (int i = 0; i < lead; i++) bench.step();
+    if (bench.uniform() < replace_prob) {
+      const Source decoy = make_source(cfg, 0x3000000ULL + 0x100000ULL * static_cast<uint64_t>(r));
+      bench.arm_flip(decoy, band);
+      for (int i = 0; i < flip_probes / 2; i++) {
+        bench.probe(tile_probe(x0 + bench.irange(0, region_x - 1), y0 + bench.irange(0, region_y - 1), true, true));
+      }
+      const int wait = bench.irange(0, 100);
+      for (int i = 0; i < wait; i++) bench.step();
+    }
+    bench.arm_flip(next, band);
+    const uint64_t armed = bench.cycle_;
+    for (int i = 0; i < flip_probes; i++) {
+      bench.probe(tile_probe(x0 + bench.irange(0, region_x - 1), y0 + bench.irange(0, region_y - 1), true, true));
+    }
+    // A flip lead of zero still issues the band a cycle after the arming
+    const int gap = bench.uniform() < zero_gap_prob ? 1 : bench.irange(2, max_gap);
+    for (int i = 0; i < gap; i++) bench.step();
+    // The flip trace stops when its band issues
+    bench.disarm_flip();
+    bench.clear_probes();
+    bench.unpin_after_line(16 * band);
+    if (bench.cycle_ < armed + static_cast<uint64_t>(kSets)) early++;
+    offer_region(next, band);
+  }
+  bench.run_until_idle();
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  std::printf("%s: %d of %d flip bands offered within %d cycles of their arming\n", name.c_str(), early, rounds - 1,
+              kSets);
+  if (early < static_cast<int>(cfg.num("min_early_bands", 1))) bench.fail("too few flip bands during a scrub");
+  return 0;
+}
+
+// Probe lines at many marks, one line each: pairs that hit and probes that
+// allocate alternate in the tag stage behind a blocked filter, so each probe
+// line is marked at the next pair. After the release each probe line rides
+// on the fill-buffer port of the pair before its mark, and the data stage
+// serves one pair per cycle. The probed tiles hit afterwards.
+static int run_probe_marks(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x1500000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 4));
+  const int count = static_cast<int>(cfg.num("marks", 120));
+  const int slack = static_cast<int>(cfg.num("drain_slack", 12));
+  const int x0 = 10;
+  int index = 0;
+  bool failed = false;
+  if (count > kProbeQueueDepth) bench.fail("test error: more marks than probe write queue entries");
+  bench.set_filter_mode(1);
+  std::vector<Pair> warm;
+  for (int i = 0; i < 64; i++) warm.push_back(one_tile_pair(bench, src, x0 + i % 16, 2 + i / 16, index++));
+  offer_line(bench, warm, 0);
+  bench.run_until_idle();
+  for (int r = 0; r < rounds; r++) {
+    const int row = 20 + 2 * r;
+    bench.set_filter_mode(2);
+    for (int i = 0; i < count; i++) {
+      bench.offer(at_line(one_tile_pair(bench, src, x0 + i % 16, 2 + (i / 16) % 4, index++), 16 * r + 1 + i / 64,
+                          2 * (i % 64), i % 64 == 63));
+      while (bench.pending() != 0) bench.step();
+      bench.probe(tile_probe(x0 + i, row, false, false));
+      while (bench.probes_pending() != 0) bench.step();
+      for (int k = 0; k < 3; k++) bench.step();
+    }
+    for (int k = 0; k < 400; k++) bench.step();
+    const uint64_t in_cache = bench.outstanding_pairs();
+    const uint64_t windows0 = bench.windows_;
+    const uint64_t release = bench.cycle_;
+    bench.set_filter_mode(1);
+    while (bench.windows_ < windows0 + in_cache) bench.step();
+    const uint64_t drain = bench.cycle_ - release;
+    bench.run_until_idle();
+    uint64_t probed = 0;
+    for (int i = 0; i < count; i++) probed += bench.fills_of(tile_line(src, x0 + i, row));
+    const uint64_t fills0 = bench.fills_requested_;
+    std::vector<Pair> after;
+    for (int i = 0; i < count; i++) after.push_back(one_tile_pair(bench, src, x0 + i, row, index++));
+    offer_line(bench, after, 16 * r + 15);
+    bench.run_until_idle();
+    const uint64_t misses = bench.fills_requested_ - fills0;
+    std::printf("%s: round %d: %llu pairs with %d probe lines at separate marks drained in %llu cycles (bound %llu), "
+                "%llu probed tiles fetched, %llu fills when read\n",
+                name.c_str(), r, static_cast<unsigned long long>(in_cache), count,
+                static_cast<unsigned long long>(drain), static_cast<unsigned long long>(in_cache + slack),
+                static_cast<unsigned long long>(probed), static_cast<unsigned long long>(misses));
+    if (drain > in_cache + static_cast<uint64_t>(slack)) {
+      std::printf("FAIL: round %d: probe lines at separate marks cost data-stage cycles\n", r);
+      failed = true;
+    }
+    if (probed != static_cast<uint64_t>(count) || misses != 0) {
+      std::printf("FAIL: round %d: probes did not warm their tiles\n", r);
+      failed = true;
+    }
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
+// Entries of a dropped line still make their writes. Each tile row is read by
+// two output lines of three new tiles per pair: the first misses every tile,
+// runs out of read IDs and misses its deadline, so the coordinate generator
+// drops the rest of it; the second reads the same tiles and hits lines that
+// entries of the dropped line allocated, often with their fills outstanding.
+static int run_dropped_line(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x1600000ULL);
+  const int lines = static_cast<int>(cfg.num("lines", 40));
+  const int per_line = static_cast<int>(cfg.num("pairs_per_line", 100));
+  const uint64_t period = static_cast<uint64_t>(cfg.num("line_period", 600));
+  bench.set_filter_mode(0);
+  bench.set_line_buffer(bench.cycle_ + 300, period);
+  bench.set_drop_late(true);
+  int index = 0;
+  for (int l = 0; l < lines; l++) {
+    const int row = 10 + l / 2;
+    std::vector<Pair> pairs;
+    for (int i = 0; i < per_line; i++) {
+      const int tx[3] = {8 + 3 * i, 9 + 3 * i, 10 + 3 * i};
+      const int ty[3] = {row, row, row};
+      pairs.push_back(tile_pair(bench, src, tx, ty, index++));
+    }
+    offer_line(bench, pairs, l);
+  }
+  bench.run_until_idle();
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  std::printf("%s: %zu lines cut short, %llu pairs dropped, %llu windows not sent, %llu later pairs reading lines "
+              "allocated by entries of a dropped line\n",
+              name.c_str(), bench.dropped_lines_.size(), static_cast<unsigned long long>(bench.dropped_pairs_),
+              static_cast<unsigned long long>(bench.windows_skipped_),
+              static_cast<unsigned long long>(bench.hits_on_dropped_allocs_));
+  if (bench.dropped_lines_.empty() ||
+      bench.hits_on_dropped_allocs_ < static_cast<uint64_t>(cfg.num("min_dropped_hits", 1))) {
+    bench.fail("the case did not arise: too few reads of lines allocated by a dropped line");
+  }
+  return 0;
 }
 
 int main(int argc, char** argv) {
@@ -1883,6 +2793,22 @@ int main(int argc, char** argv) {
     rc = run_pins(cfg, bench, name);
   } else if (test == "flip_probe") {
     rc = run_flip_probe(cfg, bench, name);
+  } else if (test == "probe_collide") {
+    rc = run_probe_collide(cfg, bench, name);
+  } else if (test == "realloc_outstanding") {
+    rc = run_realloc(cfg, bench, name);
+  } else if (test == "write_behind_read") {
+    rc = run_write_behind(cfg, bench, name);
+  } else if (test == "hold_probe") {
+    rc = run_hold_probe(cfg, bench, name);
+  } else if (test == "flip_limit_miss") {
+    rc = run_flip_limit_miss(cfg, bench, name);
+  } else if (test == "flip_recycle") {
+    rc = run_flip_recycle(cfg, bench, name);
+  } else if (test == "probe_marks") {
+    rc = run_probe_marks(cfg, bench, name);
+  } else if (test == "dropped_line") {
+    rc = run_dropped_line(cfg, bench, name);
   } else {
     std::printf("FAIL: unknown test '%s'\n", test.c_str());
     return 1;
