@@ -292,6 +292,20 @@ static bool error_line(uint64_t line_addr, double rate) {
 }
 
 // -----------------------------------------------------------------------------
+// Tile placement
+// -----------------------------------------------------------------------------
+static uint64_t tile_address(const Source& s, int tx, int ty) {
+  return s.base + static_cast<uint64_t>(ty) * s.pitch + static_cast<uint64_t>(tx);
+}
+
+static int tile_bank(int tx, int ty) { return ((ty & 1) << 1) | (tx & 1); }
+
+// Folded set index of the specification
+static int tile_set(int tx, int ty) {
+  return ((((ty >> 1) & 15) ^ ((tx >> 5) & 15)) << 4) | (((tx >> 1) & 15) ^ ((ty >> 5) & 15));
+}
+
+// -----------------------------------------------------------------------------
 // Testbench
 // -----------------------------------------------------------------------------
 // Probe of up to four tiles per channel window, at most one per bank
@@ -328,6 +342,7 @@ struct Fill {
   uint64_t due;
   int next_beat;
   int error_beats;  // bit k: beat k answers with an error
+  uint64_t set_allocs;  // allocations in the tile's set, this one included
 };
 
 struct FillDone {
@@ -432,10 +447,12 @@ class Bench {
 
   void offer(const Pair& p) {
     pending_.push_back(p);
+    note_tile_place(p);
     if (line_report_) note_tile_use(p);
   }
   void offer_lead_in(const Pair& p) {
     pending_.push_back(p);
+    note_tile_place(p);
     lead_in_pending_++;
   }
   void probe(const Probe& p) { probes_.push_back(p); }
@@ -443,7 +460,15 @@ class Bench {
   void clear_probes() {
     if (probes_.size() > 1) probes_.erase(probes_.begin() + 1, probes_.end());
   }
-  void trace(const TraceSeg& t) { trace_.push_back(t); }
+  void trace(const TraceSeg& t, const Source& src) {
+    trace_.push_back(t);
+    for (int c = 0; c < 3; c++) {
+      if (!((t.chan_valid >> c) & 1)) continue;
+      for (int ty = t.lo_y[c]; ty <= t.hi_y[c]; ty++) {
+        for (int tx = t.lo_x[c]; tx <= t.hi_x[c]; tx++) tile_place_[tile_address(src, tx, ty)] = {tx, ty};
+      }
+    }
+  }
   void set_trace_lookahead(int lines) { trace_lookahead_ = lines; }
   void set_line_period(uint64_t cycles) { line_period_ = cycles; }
   void set_measure_line(int line) { measure_line_ = line; }
@@ -589,6 +614,11 @@ class Bench {
                             top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready;
     if (top_->cache_stats_probe_issued != static_cast<uint8_t>(probe_fire)) fail("probe-issued statistic");
     if (probe_fire) {
+      const Probe& p = probes_.front();
+      const Source& s = p.next_buffer ? flip_src_ : current_src_;
+      for (int c = 0; c < 3; c++) {
+        for (const auto& t : p.tiles[c]) tile_place_[tile_address(s, t.first, t.second)] = {t.first, t.second};
+      }
       probes_.pop_front();
       probes_accepted_++;
     }
@@ -1028,13 +1058,25 @@ class Bench {
     const uint64_t req = top_->cache_axi_fill;
     const int rid = static_cast<int>(req & 63);
     const uint64_t line_addr = req >> 6;
+    // A second fill of a tile in flight needs an allocation in its set since
+    // the first, which reallocated the first one's way
+    auto place = tile_place_.find(line_addr);
+    const int set_key = place == tile_place_.end()
+                            ? -1
+                            : tile_bank(place->second.first, place->second.second) * kSets +
+                                  tile_set(place->second.first, place->second.second);
+    const uint64_t set_allocs = set_key < 0 ? 0 : set_allocs_[set_key];
     for (const auto& f : fills_) {
       if (f.rid == rid) fail("fill request on a read ID with a fill outstanding");
       if (f.line_addr == line_addr) {
         refetch_in_flight_++;
         refetched_lines_.insert(line_addr);
+        if (set_key >= 0 && set_allocs == f.set_allocs) {
+          fail("tile fetched twice with no allocation in its set in between");
+        }
       }
     }
+    if (set_key >= 0) set_allocs_[set_key]++;
     if (rids_at_reset_.erase(rid) != 0) rid_reuse_after_reset_++;
     int error_beats = 0;
     if (error_line(line_addr, error_lines_)) error_beats = irange(1, 3);
@@ -1044,7 +1086,8 @@ class Bench {
       latency = held->second;
       hold_.erase(held);
     }
-    fills_.push_back(Fill{rid, line_addr, cycle_, cycle_ + static_cast<uint64_t>(latency), 0, error_beats});
+    fills_.push_back(Fill{rid, line_addr, cycle_, cycle_ + static_cast<uint64_t>(latency), 0, error_beats,
+                          set_key < 0 ? 0 : set_allocs_[set_key]});
     if (drop_late_) alloc_line_[line_addr] = allocating_line(line_addr);
     auto need = needed_tiles_.find(line_addr);
     const bool probe_kind = need == needed_tiles_.end() || need->second == 0;
@@ -1083,6 +1126,20 @@ class Bench {
       if (f.error_beats != 0) expected_errors_++;
       done_log_.push_back(FillDone{f.line_addr, f.issued, cycle_});
       fills_.erase(fills_.begin() + static_cast<long>(pick));
+    }
+  }
+
+  // Tile coordinates of every line address a pair or probe may fetch
+  void note_tile_place(const Pair& p) {
+    for (int f = 0; f < 6; f++) {
+      if (!((p.chan_valid >> f) & 1)) continue;
+      const Footprint r = reference_footprint(p, f);
+      for (int t = 0; t < 4; t++) {
+        if ((r.outside >> t) & 1) continue;
+        const int tx = r.x[t & 1] >> 2;
+        const int ty = r.y[t >> 1] >> 2;
+        tile_place_[tile_address(p.src, tx, ty)] = {tx, ty};
+      }
     }
   }
 
@@ -1255,6 +1312,8 @@ class Bench {
   std::unordered_map<uint64_t, int> needed_tiles_;
   std::map<uint64_t, int> hold_;
   std::unordered_map<uint64_t, int> alloc_line_;
+  std::unordered_map<uint64_t, std::pair<int, int>> tile_place_;
+  std::map<int, uint64_t> set_allocs_;
   bool drop_late_ = false;
   std::set<int> rids_at_reset_;
   int accepted_line_ = 0;
@@ -1367,7 +1426,7 @@ static void walk_trace(Bench& bench, const Walk& walk, const Source& src, int li
       t.lo_y[c] = clampi(static_cast<int>(std::floor(lo_v)) - 1, h) >> 2;
       t.hi_y[c] = clampi(static_cast<int>(std::floor(hi_v)) + 2, h) >> 2;
     }
-    bench.trace(t);
+    bench.trace(t, src);
   }
 }
 
@@ -1922,15 +1981,8 @@ static int run_separation(const Config& cfg, Bench& bench, const std::string& na
 }
 
 // -----------------------------------------------------------------------------
-// Set, bank and line numbering of directed pairs
+// Line numbering of directed pairs
 // -----------------------------------------------------------------------------
-static int tile_bank(int tx, int ty) { return ((ty & 1) << 1) | (tx & 1); }
-
-// Folded set index of the specification
-static int tile_set(int tx, int ty) {
-  return ((((ty >> 1) & 15) ^ ((tx >> 5) & 15)) << 4) | (((tx >> 1) & 15) ^ ((ty >> 5) & 15));
-}
-
 static Pair at_line(Pair p, int line, int x, bool last) {
   p.line = static_cast<uint32_t>(line);
   p.x = static_cast<uint32_t>(x);
