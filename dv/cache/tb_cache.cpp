@@ -456,6 +456,8 @@ class Bench {
     lead_in_pending_++;
   }
   void probe(const Probe& p) { probes_.push_back(p); }
+  // Probes released once a pair of the given line has been accepted
+  void probe_at_line(int line, const Probe& p) { probe_batches_[line].push_back(p); }
   // Probes not yet presented are withdrawn, the one presented stays until taken
   void clear_probes() {
     if (probes_.size() > 1) probes_.erase(probes_.begin() + 1, probes_.end());
@@ -519,6 +521,7 @@ class Bench {
   size_t pending() const { return pending_.size(); }
   size_t outstanding_pairs() const { return expected_.size(); }
   bool idle() const { return pending_.empty() && expected_.empty(); }
+  bool probes_idle() const { return probes_.empty() && probe_batches_.empty(); }
   bool input_blocked() const { return input_blocked_; }
 
   // filter_mode: 0 random, 1 always ready, 2 never ready
@@ -630,6 +633,10 @@ class Bench {
     if (top_->cache_regs_fill_error) error_pulses_++;
     if (in_fire) {
       const Pair& p = pending_.front();
+      while (!probe_batches_.empty() && probe_batches_.begin()->first <= static_cast<int>(p.line)) {
+        for (const Probe& b : probe_batches_.begin()->second) probes_.push_back(b);
+        probe_batches_.erase(probe_batches_.begin());
+      }
       for_each_tile(p, [&](uint64_t addr) { needed_tiles_[addr]++; });
       current_src_ = p.src;
       have_current_ = true;
@@ -650,7 +657,7 @@ class Bench {
   // Probe fills have no pair waiting for them, so their return is awaited
   // too, and then every read ID and fill slot must be free
   void run_until_idle() {
-    while (!idle() || !probes_.empty() || !trace_.empty()) step();
+    while (!idle() || !probes_idle() || !trace_.empty()) step();
     uint64_t limit = cycle_ + 2000;
     for (const auto& f : fills_) limit = std::max(limit, f.due + 2000);
     while (!fills_.empty() && cycle_ < limit) step();
@@ -1308,6 +1315,7 @@ class Bench {
   std::vector<Fill> fills_;
   std::vector<FillDone> done_log_;
   std::deque<Probe> probes_;
+  std::map<int, std::vector<Probe>> probe_batches_;
   std::deque<TraceSeg> trace_;
   std::unordered_map<uint64_t, int> needed_tiles_;
   std::map<uint64_t, int> hold_;
@@ -1558,6 +1566,9 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   const int set_ty = static_cast<int>(cfg.num("set_ty", 5));
   const int set_tiles = static_cast<int>(cfg.num("set_tiles", 8));
   const double probe_prob = cfg.num("probe_prob", 0.0);
+  // Probes of every tile of line l + probe_lookahead, released with line l
+  const int probe_lookahead = static_cast<int>(cfg.num("probe_lookahead", 0));
+  std::map<int, std::set<std::pair<int, int>>> line_tiles;
   const int trace_lines = static_cast<int>(cfg.num("trace_lookahead", -1));
   // Lines paced at the line time, as the line buffer releases them
   const uint64_t line_period = static_cast<uint64_t>(cfg.num("line_period", 0));
@@ -1635,6 +1646,15 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
     p.offer_cycle = bench.cycle_ + blanking;
     if (!line_buffer) p.offer_cycle += line_period * static_cast<uint64_t>(i / per_line);
     bench.offer(p);
+    if (probe_lookahead > 0) {
+      for (int f = 0; f < 6; f++) {
+        if (!((p.chan_valid >> f) & 1)) continue;
+        const Footprint r = reference_footprint(p, f);
+        for (int t = 0; t < 4; t++) {
+          if (!((r.outside >> t) & 1)) line_tiles[static_cast<int>(p.line)].insert({r.x[t & 1] >> 2, r.y[t >> 1] >> 2});
+        }
+      }
+    }
     // Probes of the current buffer to tiles of the same set, and of the set's
     // neighbours
     if (bench.uniform() < probe_prob) {
@@ -1644,6 +1664,29 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
       tx ^= bench.irange(0, 1);
       bench.probe(tile_probe(tx, ty, false, false));
     }
+  }
+  // Each probe carries up to twelve tiles, one per channel and bank
+  for (const auto& lt : line_tiles) {
+    if (lt.first < probe_lookahead) continue;
+    Probe probe;
+    int used = 0;
+    for (const auto& t : lt.second) {
+      const int bank = tile_bank(t.first, t.second);
+      bool placed = false;
+      for (int c = 0; c < 3 && !placed; c++) {
+        if ((used >> (4 * c + bank)) & 1) continue;
+        probe.tiles[c].push_back(t);
+        used |= 1 << (4 * c + bank);
+        placed = true;
+      }
+      if (!placed) {
+        bench.probe_at_line(lt.first - probe_lookahead, probe);
+        probe = Probe();
+        probe.tiles[0].push_back(t);
+        used = 1 << bank;
+      }
+    }
+    if (used != 0) bench.probe_at_line(lt.first - probe_lookahead, probe);
   }
   bench.run_until_idle();
   bench.finish_checks();
