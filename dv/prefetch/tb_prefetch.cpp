@@ -33,11 +33,14 @@ constexpr int kLine = 133;
 constexpr int kRestart = 145;
 constexpr int kFlip = 146;
 constexpr int kFrameTag = 147;
-// probe_t, 22 bits
+// probe_t, 254 bits: pin, next_buffer, then per channel window tile[b] (ty,
+// tx) from bit 20b and need[b] at bit 80 + b
 constexpr int kProbePin = 0;
 constexpr int kProbeNext = 1;
-constexpr int kProbeTy = 2;
-constexpr int kProbeTx = 12;
+constexpr int kProbeChan = 2;
+constexpr int kWindowW = 84;
+constexpr int kWindowNeed = 80;
+constexpr int kProbeBits = 254;
 // pair_tag_t, 31 bits
 constexpr int kTagLast = 0;
 constexpr int kTagX = 7;
@@ -47,7 +50,8 @@ constexpr int kTagLine = 19;
 constexpr int kChannels = 3;
 constexpr int kStoreSegments = 270;
 constexpr int kTileMax = 1023;
-constexpr int kProbeBuffer = 2;  // flip probes that may still leave after a fall
+constexpr int kProbeBuffer = 2;  // flip probes that may still leave after a fall or a lookahead
+constexpr int kBanks = 4;
 
 // -----------------------------------------------------------------------------
 // Test configuration, key = value lines
@@ -502,7 +506,7 @@ class Bench {
     uint64_t next_reset_line = reset_gap;
     uint64_t reset_at = 0;
 
-    while (!source_.done() || !expected_.empty() || top_->prefetch_tag_probe_valid ||
+    while (!source_.done() || owed() || top_->prefetch_tag_probe_valid ||
            (pairs_per_line_ && !data_done())) {
       if (failed_) break;
       if (cycle_ - last_progress_ > watchdog_) {
@@ -523,8 +527,10 @@ class Bench {
       // Only tolerant segments may be left once the source is drained
       if (source_.done() && !top_->prefetch_tag_probe_valid && idle_cycles_ > 1000) {
         drain_tolerant();
-        if (!expected_.empty() && !failed_) {
-          fail("segment never completed: " + describe(expected_.front()));
+        for (int kind = 0; kind < 2 && !failed_; kind++) {
+          if (!expected_[kind].empty()) {
+            fail("segment never completed: " + describe(expected_[kind].front()));
+          }
         }
       }
     }
@@ -542,13 +548,18 @@ class Bench {
     Segment seg;
     std::multiset<uint32_t> left;
     bool tolerant = false;
+    uint64_t flip_probes_at_accept = 0;
   };
 
   struct LineStat {
     int probes = 0;
+    int tiles = 0;
     bool flip = false;
+    bool restart = false;
     int line = 0;
   };
+
+  bool owed() const { return !expected_[0].empty() || !expected_[1].empty(); }
 
   static std::string describe(const Expected& e) {
     char text[400];
@@ -600,7 +611,7 @@ class Bench {
     if (flip_valid_) {
       if (chance(replace_prob_ / 1000.0)) flip_band_ = (flip_band_ + 1) % bands_, replaced_++;
       bool flip_in_flight = offered && offered->flip;
-      for (const Expected& e : expected_) flip_in_flight = flip_in_flight || e.seg.flip;
+      flip_in_flight = flip_in_flight || !expected_[1].empty();
       const bool drop = chance(flip_drop_prob_ / 100.0);
       // The job issues as the data stage comes near the flip band
       const bool issue = pairs_per_line_ && data_line_ / 16 == (flip_band_ + bands_ - 1) % bands_ &&
@@ -679,16 +690,19 @@ class Bench {
     // sample before the edge
     const bool trace_fire = presenting_ && top_->cache_coord_trace_ready;
     const bool probe_fire = top_->prefetch_tag_probe_valid && top_->tag_prefetch_probe_ready;
+    std::vector<uint32_t> probe_words;
+    for (int word = 0; word < (layout::kProbeBits + 31) / 32; word++)
+      probe_words.push_back(top_->prefetch_tag_probe[word]);
+    probe_words.push_back(top_->prefetch_tag_probe_frame);
     if (top_->prefetch_tag_probe_valid && !top_->tag_prefetch_probe_ready) {
-      if (held_valid_ && top_->prefetch_tag_probe != held_probe_) fail("probe changed while held");
-      held_valid_ = true, held_probe_ = top_->prefetch_tag_probe;
+      if (held_valid_ && probe_words != held_probe_) fail("probe changed while held");
+      held_valid_ = true, held_probe_ = probe_words;
       probe_stalls_++;
     } else {
       held_valid_ = false;
     }
     if (!flip_valid_) {
-      for (Expected& e : expected_)
-        if (e.seg.flip) e.tolerant = true;
+      for (Expected& e : expected_[1]) e.tolerant = true;
     }
     // The segment is judged against the pairs that left before this cycle
     const bool seg_passed = trace_fire && line_passed(seg);
@@ -697,7 +711,7 @@ class Bench {
       data_frame_ = pair_frame_;
       data_pos_line_ = pair_line_;
     }
-    if (probe_fire) check_probe(top_->prefetch_tag_probe);
+    if (probe_fire) check_probe(top_->prefetch_tag_probe, int(top_->prefetch_tag_probe_frame));
     check_unpin();
     if (flip_valid_) flip_low_probes_ = 0;
 
@@ -721,8 +735,10 @@ class Bench {
       dedup_ += uint64_t(dedup);
       repeated_ += uint64_t(repeated);
       e.tolerant = seg.flip && !flip_valid_;
-      expected_.push_back(e);
+      e.flip_probes_at_accept = flip_probes_;
+      if (!seg.flip && !e.left.empty()) look_accepted_++;
       expected_probes_ += e.left.size();
+      expected_[seg.flip ? 1 : 0].push_back(e);
     }
     if (trace_fire) {
       source_.consume();
@@ -734,26 +750,31 @@ class Bench {
     if (probe_fire) last_progress_ = cycle_;
     if (pair_valid_) last_progress_ = cycle_;
     idle_cycles_ = (trace_fire || probe_fire) ? 0 : idle_cycles_ + 1;
-    while (!expected_.empty() && expected_.front().left.empty()) complete_front();
+    for (int kind = 0; kind < 2; kind++) {
+      while (!expected_[kind].empty() && expected_[kind].front().left.empty()) complete_front(kind);
+    }
   }
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  void complete_front() {
-    const Expected& e = expected_.front();
+  void complete_front(int kind) {
+    const Expected& e = expected_[kind].front();
     if (!e.seg.flip || !e.tolerant) {
       LineStat& stat = line_stats_[{e.seg.flip, e.seg.line}];
       stat.flip = e.seg.flip;
       stat.line = e.seg.line;
+      stat.restart = stat.restart || e.seg.restart;
     }
-    expected_.pop_front();
+    expected_[kind].pop_front();
   }
 
   void drain_tolerant() {
-    while (!expected_.empty() && (expected_.front().left.empty() || expected_.front().tolerant)) {
-      tolerated_ += expected_.front().left.size();
-      expected_.pop_front();
+    for (auto& queue : expected_) {
+      while (!queue.empty() && (queue.front().left.empty() || queue.front().tolerant)) {
+        tolerated_ += queue.front().left.size();
+        queue.pop_front();
+      }
     }
   }
 
@@ -766,46 +787,84 @@ class Bench {
            seg.frame_tag == ((data_frame_ + 3) & 3);
   }
 
-  void check_probe(uint32_t probe) {
-    const int tx = int(get_bits(probe, layout::kProbeTx, 10));
-    const int ty = int(get_bits(probe, layout::kProbeTy, 10));
+  // Every tile of a probe belongs to the oldest segment of its trace that
+  // still owes tiles. Lookahead segments may overtake flip segments, never
+  // the other way round beyond the probes already queued.
+  template <typename Words>
+  void check_probe(const Words& probe, int frame) {
     const bool pin = get_bits(probe, layout::kProbePin, 1);
     const bool next = get_bits(probe, layout::kProbeNext, 1);
     probes_++;
     probes_since_reset_++;
     if (pin != next) return fail("probe with pin and next_buffer unequal");
+    std::vector<std::pair<int, int>> tiles;
+    for (int c = 0; c < kChannels; c++) {
+      const int base = layout::kProbeChan + c * layout::kWindowW;
+      int block_x = -1, block_y = -1;
+      for (int b = 0; b < kBanks; b++) {
+        const int ty = int(get_bits(probe, base + 20 * b, 10));
+        const int tx = int(get_bits(probe, base + 20 * b + 10, 10));
+        if (!get_bits(probe, base + layout::kWindowNeed + b, 1)) continue;
+        if ((tx & 1) != (b & 1) || (ty & 1) != (b >> 1)) return fail("probe tile in the wrong bank");
+        if (block_x >= 0 && (block_x != tx >> 1 || block_y != ty >> 1))
+          return fail("probe window is not one aligned 2x2-tile block");
+        block_x = tx >> 1, block_y = ty >> 1;
+        tiles.push_back({tx, ty});
+      }
+    }
+    if (tiles.empty()) return fail("probe names no tile");
+    probe_tiles_ += tiles.size();
     if (pin) {
       flip_probes_++;
       if (!flip_valid_ && ++flip_low_probes_ > kProbeBuffer)
         return fail("flip probe issued after the flip signals fell");
-    }
-    const uint32_t key = probe_key(tx, ty, pin);
-    while (!expected_.empty()) {
-      Expected& e = expected_.front();
-      auto it = e.left.find(key);
-      if (it != e.left.end()) {
-        e.left.erase(it);
-        LineStat& stat = line_stats_[{e.seg.flip, e.seg.line}];
-        stat.probes++;
-        stat.flip = e.seg.flip;
-        stat.line = e.seg.line;
-        return;
+      // A flip probe may still leave while a lookahead segment owes tiles only
+      // if it was queued before that segment arrived
+      for (const Expected& e : expected_[0]) {
+        if (e.left.empty()) continue;
+        if (flip_probes_ - e.flip_probes_at_accept > uint64_t(kProbeBuffer))
+          return fail("flip probe while a lookahead segment owes tiles: " + describe(e));
+        break;
       }
-      // A cancelled flip segment may stop short
-      if (e.tolerant || e.left.empty()) {
-        tolerated_ += e.left.size();
-        expected_.pop_front();
-        continue;
-      }
-      char text[200];
-      std::snprintf(text, sizeof text, "unexpected probe tile (%d, %d) pin %d, expected in %s", tx,
-                    ty, pin ? 1 : 0, describe(e).c_str());
-      return fail(text);
     }
-    char text[120];
-    std::snprintf(text, sizeof text, "probe tile (%d, %d) pin %d with none expected", tx, ty,
-                  pin ? 1 : 0);
-    fail(text);
+    auto& queue = expected_[pin ? 1 : 0];
+    LineStat* stat = nullptr;
+    for (const auto& tile : tiles) {
+      const uint32_t key = probe_key(tile.first, tile.second, pin);
+      bool found = false;
+      while (!queue.empty()) {
+        Expected& e = queue.front();
+        auto it = e.left.find(key);
+        if (it != e.left.end()) {
+          e.left.erase(it);
+          if (!pin && frame != e.seg.frame_tag) return fail("probe frame tag differs from its segment's");
+          LineStat& line = line_stats_[{e.seg.flip, e.seg.line}];
+          line.tiles++;
+          line.flip = e.seg.flip;
+          line.line = e.seg.line;
+          line.restart = line.restart || e.seg.restart;
+          if (!stat) stat = &line, line.probes++;
+          found = true;
+          break;
+        }
+        // A cancelled flip segment may stop short
+        if (e.tolerant || e.left.empty()) {
+          tolerated_ += e.left.size();
+          queue.pop_front();
+          continue;
+        }
+        char text[200];
+        std::snprintf(text, sizeof text, "unexpected probe tile (%d, %d) pin %d, expected in %s",
+                      tile.first, tile.second, pin ? 1 : 0, describe(e).c_str());
+        return fail(text);
+      }
+      if (!found) {
+        char text[120];
+        std::snprintf(text, sizeof text, "probe tile (%d, %d) pin %d with none expected", tile.first,
+                      tile.second, pin ? 1 : 0);
+        return fail(text);
+      }
+    }
   }
 
   void check_unpin() {
@@ -818,11 +877,12 @@ class Bench {
   }
 
   int summarize() {
-    std::printf("probes: %llu issued, %llu flip, %llu expected, %llu tolerated after a flip "
-                "drop, %llu passed segments, %llu dropped across channels, %llu left to "
+    std::printf("probes: %llu issued with %llu tiles, %llu flip, %llu tiles expected, %llu tolerated "
+                "after a flip drop, %llu passed segments, %llu dropped across channels, %llu left to "
                 "the previous segment\n",
-                (unsigned long long)probes_, (unsigned long long)flip_probes_,
-                (unsigned long long)expected_probes_, (unsigned long long)tolerated_,
+                (unsigned long long)probes_, (unsigned long long)probe_tiles_,
+                (unsigned long long)flip_probes_, (unsigned long long)expected_probes_,
+                (unsigned long long)tolerated_,
                 (unsigned long long)passed_segments_,
                 (unsigned long long)dedup_, (unsigned long long)repeated_);
     std::printf("unpins: %llu (first line %llu, later line %llu, second issue %llu), flips "
@@ -831,25 +891,26 @@ class Bench {
                 (unsigned long long)unpin_causes_[2], (unsigned long long)unpin_causes_[3],
                 drops_, replaced_);
 
-    // Probes per lookahead line
+    // Probes and tiles per lookahead line
     int lines = 0, max_probes = 0, max_line = 0;
-    uint64_t total = 0;
+    uint64_t total = 0, total_tiles = 0;
     for (const auto& entry : line_stats_) {
       const LineStat& s = entry.second;
       if (s.flip) continue;
       lines++;
       total += uint64_t(s.probes);
+      total_tiles += uint64_t(s.tiles);
       if (s.probes > max_probes) max_probes = s.probes, max_line = s.line;
     }
     if (lines) {
-      std::printf("lines: %d lookahead lines, %.1f probes per line on average, most %d on "
-                  "line %d, %llu cycles\n",
-                  lines, double(total) / lines, max_probes, max_line,
+      std::printf("lines: %d lookahead lines, %.1f probes with %.1f tiles per line on average, most "
+                  "%d probes on line %d, %llu cycles\n",
+                  lines, double(total) / lines, double(total_tiles) / lines, max_probes, max_line,
                   (unsigned long long)cycle_);
     }
     // The first line of a run is probed in full, so it is left out here
     int later_lines = 0, later_max = 0;
-    uint64_t later_total = 0;
+    uint64_t later_total = 0, later_tiles = 0;
     bool first = true;
     for (const auto& entry : line_stats_) {
       if (entry.second.flip) continue;
@@ -859,23 +920,40 @@ class Bench {
       }
       later_lines++;
       later_total += uint64_t(entry.second.probes);
+      later_tiles += uint64_t(entry.second.tiles);
       later_max = std::max(later_max, entry.second.probes);
     }
     if (later_lines) {
-      std::printf("lines after the first: %.1f probes per line on average, at most %d\n",
-                  double(later_total) / later_lines, later_max);
+      std::printf("lines after the first: %.1f probes with %.1f tiles per line on average, at most "
+                  "%d probes\n",
+                  double(later_total) / later_lines, double(later_tiles) / later_lines, later_max);
+    }
+    // Flip lines traced in full, whole runs only
+    int flip_first = 0;
+    uint64_t flip_first_probes = 0, flip_first_tiles = 0;
+    for (const auto& entry : line_stats_) {
+      if (!entry.second.flip || !entry.second.restart) continue;
+      flip_first++;
+      flip_first_probes += uint64_t(entry.second.probes);
+      flip_first_tiles += uint64_t(entry.second.tiles);
+    }
+    if (flip_first) {
+      std::printf("flip first lines: %d, %.1f probes with %.1f tiles per line on average\n",
+                  flip_first, double(flip_first_probes) / flip_first,
+                  double(flip_first_tiles) / flip_first);
     }
     const int row_entry = int(cfg_.num("row_entry_line", -1));
     if (row_entry >= 0) {
       auto it = line_stats_.find({false, row_entry});
       const int probes = it == line_stats_.end() ? 0 : it->second.probes;
-      std::printf("row entry: line %d, %d probes\n", row_entry, probes);
+      const int tiles = it == line_stats_.end() ? 0 : it->second.tiles;
+      std::printf("row entry: line %d, %d probes with %d tiles\n", row_entry, probes, tiles);
     }
     int reported = 0;
     for (const auto& entry : line_stats_) {
       if (reported++ >= report_lines_) break;
-      std::printf("line %4d%s %d probes\n", entry.second.line, entry.second.flip ? " flip" : "",
-                  entry.second.probes);
+      std::printf("line %4d%s %d probes with %d tiles\n", entry.second.line,
+                  entry.second.flip ? " flip" : "", entry.second.probes, entry.second.tiles);
     }
 
     // every case the configuration asks for must have occurred
@@ -923,7 +1001,8 @@ class Bench {
           top_->prefetch_tag_unpin)
         fail("trace ready, probe valid or unpin high in reset");
     }
-    expected_.clear();
+    expected_[0].clear();
+    expected_[1].clear();
     data_seen_ = false;
     probes_since_reset_ = 0;
     source_.reset();
@@ -983,11 +1062,11 @@ class Bench {
   int stall_max_, resets_, pairs_per_line_, bands_, report_lines_;
   uint64_t watchdog_;
 
-  std::deque<Expected> expected_;
+  std::deque<Expected> expected_[2];  // lookahead, flip
   std::map<std::pair<bool, int>, LineStat> line_stats_;
   bool presenting_ = false;
   bool held_valid_ = false;
-  uint32_t held_probe_ = 0;
+  std::vector<uint32_t> held_probe_;
   int stall_left_ = 0;
 
   bool flip_valid_ = false;
@@ -1003,7 +1082,7 @@ class Bench {
 
   uint64_t cycle_ = 0, last_progress_ = 0, idle_cycles_ = 0, accepted_ = 0, lines_accepted_ = 0;
   uint64_t probes_ = 0, flip_probes_ = 0, expected_probes_ = 0, tolerated_ = 0, dedup_ = 0;
-  uint64_t repeated_ = 0, probes_since_reset_ = 0;
+  uint64_t repeated_ = 0, probes_since_reset_ = 0, probe_tiles_ = 0, look_accepted_ = 0;
   uint64_t unpins_ = 0, probe_stalls_ = 0;
   int resets_done_ = 0;
   bool failed_ = false;

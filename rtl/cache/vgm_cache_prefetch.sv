@@ -9,25 +9,26 @@ module vgm_cache_prefetch
     localparam int unsigned STORE_DEPTH = 2 * TRACE_SEG_NUM,
     localparam int unsigned STORE_AW = SEG_W + 1
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // trace from the coordinate generator
-    input  logic                     coord_cache_trace_valid,
-    output logic                     cache_coord_trace_ready,
-    input  trace_seg_t               coord_cache_trace,
+    input  logic                         coord_cache_trace_valid,
+    output logic                         cache_coord_trace_ready,
+    input  trace_seg_t                   coord_cache_trace,
     // armed flip
-    input  logic                     timing_flip_valid,
-    input  logic       [ BAND_W-1:0] timing_flip_band,
+    input  logic                         timing_flip_valid,
+    input  logic       [     BAND_W-1:0] timing_flip_band,
     // data-stage progress
-    input  logic                     data_prefetch_pair_valid,
-    input  pair_tag_t                data_prefetch_pair_tag,
+    input  logic                         data_prefetch_pair_valid,
+    input  pair_tag_t                    data_prefetch_pair_tag,
     // probes to the tag stage
-    output logic                     prefetch_tag_probe_valid,
-    input  logic                     tag_prefetch_probe_ready,
-    output probe_t                   prefetch_tag_probe,
-    output logic                     prefetch_tag_unpin,
+    output logic                         prefetch_tag_probe_valid,
+    input  logic                         tag_prefetch_probe_ready,
+    output probe_t                       prefetch_tag_probe,
+    output logic       [FRAME_TAG_W-1:0] prefetch_tag_probe_frame,
+    output logic                         prefetch_tag_unpin,
     // statistics
-    output logic       [COUNT_W-1:0] prefetch_cache_probe_count
+    output logic       [    COUNT_W-1:0] prefetch_cache_probe_count
 );
 
   // ---------------------------------------------------------------------------
@@ -35,14 +36,18 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   localparam int unsigned RECT_PER_CHAN = 4;  // top, bottom, left, right
   localparam int unsigned RECT_NUM = NUM_CHANNELS * RECT_PER_CHAN;
-  localparam int unsigned RECT_W = $clog2(RECT_NUM);
-  localparam int unsigned RECT_SHIFT = $clog2(RECT_PER_CHAN);
-  localparam int unsigned IN_DEPTH = 2;
+  localparam int unsigned RECT_IW = $clog2(RECT_PER_CHAN);
+  localparam int unsigned LOOK_DEPTH = 2;
+  localparam int unsigned FLIP_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 2;
-  localparam int unsigned IN_CW = $clog2(IN_DEPTH + 1);
+  localparam int unsigned LOOK_CW = $clog2(LOOK_DEPTH + 1);
+  localparam int unsigned FLIP_CW = $clog2(FLIP_DEPTH + 1);
   localparam int unsigned OUT_CW = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned SEG_BITS = $bits(trace_seg_t);
-  localparam int unsigned PROBE_BITS = $bits(probe_t);
+  localparam int unsigned OUT_BITS = $bits(probe_t) + FRAME_TAG_W;
+  localparam int unsigned BLOCK_W = TILE_W - 1;  // 2x2-tile block index
+  localparam int unsigned WALK_NUM = 2;
+  localparam int unsigned WALK_LOOK = 0;
+  localparam int unsigned WALK_FLIP = 1;
 
   typedef struct packed {
     logic        valid;
@@ -56,7 +61,15 @@ module vgm_cache_prefetch
     tile_range_t box;
   } rect_t;
 
+  // Segment with the flags judged at the trace port
+  typedef struct packed {
+    logic       passed;
+    logic       neighbor;
+    trace_seg_t seg;
+  } port_seg_t;
+
   localparam int unsigned STORE_W = $bits(store_word_t);
+  localparam int unsigned PORT_W = $bits(port_seg_t);
 
   // ---------------------------------------------------------------------------
   // Rectangle helpers
@@ -69,15 +82,6 @@ module vgm_cache_prefetch
   function automatic logic [TILE_W-1:0] tile_max(input logic [TILE_W-1:0] a,
                                                  input logic [TILE_W-1:0] b);
     return (a > b) ? a : b;
-  endfunction
-
-  function automatic logic tile_inside(input tile_t tile, input tile_range_t range);
-    return tile.tx >= range.lo.tx && tile.tx <= range.hi.tx &&
-           tile.ty >= range.lo.ty && tile.ty <= range.hi.ty;
-  endfunction
-
-  function automatic logic tile_in_range(input tile_t tile, input chan_range_t range);
-    return range.valid && tile_inside(tile, range.range);
   endfunction
 
   function automatic logic rect_in_range(input tile_range_t box, input chan_range_t range);
@@ -135,15 +139,26 @@ module vgm_cache_prefetch
     return rects;
   endfunction
 
-  function automatic logic [RECT_W-1:0] first_rect(input logic [RECT_NUM-1:0] mask);
-    logic [RECT_W-1:0] index;
+  function automatic logic [RECT_IW-1:0] first_rect(input logic [RECT_PER_CHAN-1:0] mask);
+    logic [RECT_IW-1:0] index;
     index = '0;
-    for (int r = RECT_NUM - 1; r >= 0; r--) begin
+    for (int r = RECT_PER_CHAN - 1; r >= 0; r--) begin
       if (mask[r]) begin
-        index = RECT_W'(r);
+        index = RECT_IW'(r);
       end
     end
     return index;
+  endfunction
+
+  // Column and row tests of a 2x2-tile block against one range, two each
+  function automatic logic [1:0] span_in(input logic [BLOCK_W-1:0] block,
+                                         input logic [TILE_W-1:0] lo,
+                                         input logic [TILE_W-1:0] hi);
+    logic [1:0] hit;
+    for (int i = 0; i < 2; i++) begin
+      hit[i] = ({block, 1'(i)} >= lo) && ({block, 1'(i)} <= hi);
+    end
+    return hit;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -165,29 +180,39 @@ module vgm_cache_prefetch
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Trace port
+  // ---------------------------------------------------------------------------
   // A lookahead segment whose line the data stage has reached when it arrives,
   // or whose frame is the one before the data stage's, is not probed. Demand
-  // has looked its tiles up, and a late probe would only take an MSHR from the
-  // lines ahead.
-  logic trace_passed;
+  // has looked its tiles up, and a late probe would only take a read ID from
+  // the lines ahead.
+  logic                   trace_open_q;
+  logic                   trace_fire;
+  logic                   trace_passed;
+  logic                   trace_neighbor;
+  logic                   look_push_ready;
+  logic                   flip_push_ready;
+  port_seg_t              port_seg;
+
+  // Last segment accepted, for the neighbour rule
+  logic                   prev_valid_q;
+  logic                   prev_look_q;
+  logic [FRAME_TAG_W-1:0] prev_frame_q;
+  logic [     LINE_W-1:0] prev_line_q;
+  logic [      SEG_W-1:0] prev_segment_q;
 
   assign trace_passed = !coord_cache_trace.flip && data_seen_q &&
       (((coord_cache_trace.frame_tag == data_frame_q) && (coord_cache_trace.line <= data_line_q)) ||
        (coord_cache_trace.frame_tag == data_frame_q - 1'b1));
 
-  // ---------------------------------------------------------------------------
-  // Trace input buffer
-  // ---------------------------------------------------------------------------
-  // The buffer keeps the trace ready a flop, away from the probe handshake.
-  // Ready stays low until the first edge after reset.
-  logic                   trace_open_q;
-  logic                   trace_push_ready;
-  logic                   trace_head_valid;
-  logic                   trace_head_take;
-  trace_seg_t             trace_head;
-  logic                   head_passed;
-  logic       [IN_CW-1:0] trace_count;
+  assign trace_neighbor = !coord_cache_trace.flip && prev_valid_q && prev_look_q &&
+                          (prev_frame_q == coord_cache_trace.frame_tag) &&
+                          (prev_line_q == coord_cache_trace.line) &&
+                          (prev_segment_q + 1'b1 == coord_cache_trace.segment);
 
+  // Ready stays low until the first edge after reset. Each trace has its own
+  // queue, so a lookahead segment never waits behind flip segments.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trace_open_q <= 1'b0;
@@ -196,21 +221,68 @@ module vgm_cache_prefetch
     end
   end
 
-  assign cache_coord_trace_ready = trace_open_q && trace_push_ready;
+  assign cache_coord_trace_ready = trace_open_q &&
+                                   (coord_cache_trace.flip ? flip_push_ready : look_push_ready);
+  assign trace_fire = coord_cache_trace_valid && cache_coord_trace_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q   <= 1'b0;
+      prev_look_q    <= 1'b0;
+      prev_frame_q   <= '0;
+      prev_line_q    <= '0;
+      prev_segment_q <= '0;
+    end else if (trace_fire) begin
+      prev_valid_q   <= 1'b1;
+      prev_look_q    <= !coord_cache_trace.flip && !trace_passed;
+      prev_frame_q   <= coord_cache_trace.frame_tag;
+      prev_line_q    <= coord_cache_trace.line;
+      prev_segment_q <= coord_cache_trace.segment;
+    end
+  end
+
+  assign port_seg = '{passed: trace_passed, neighbor: trace_neighbor, seg: coord_cache_trace};
+
+  // ---------------------------------------------------------------------------
+  // Trace queues
+  // ---------------------------------------------------------------------------
+  logic                   look_head_valid;
+  logic                   flip_head_valid;
+  logic                   look_take;
+  logic                   flip_take;
+  port_seg_t              look_head;
+  port_seg_t              flip_head;
+  logic     [LOOK_CW-1:0] look_count;
+  logic     [FLIP_CW-1:0] flip_count;
 
   vgm_fifo #(
-      .WIDTH(SEG_BITS + 1),
-      .DEPTH(IN_DEPTH)
-  ) u_trace_fifo (
+      .WIDTH(PORT_W),
+      .DEPTH(LOOK_DEPTH)
+  ) u_look_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(coord_cache_trace_valid && trace_open_q),
-      .push_ready(trace_push_ready),
-      .push_data ({trace_passed, coord_cache_trace}),
-      .pop_valid (trace_head_valid),
-      .pop_ready (trace_head_take),
-      .pop_data  ({head_passed, trace_head}),
-      .fifo_count(trace_count)
+      .push_valid(coord_cache_trace_valid && trace_open_q && !coord_cache_trace.flip),
+      .push_ready(look_push_ready),
+      .push_data (port_seg),
+      .pop_valid (look_head_valid),
+      .pop_ready (look_take),
+      .pop_data  (look_head),
+      .fifo_count(look_count)
+  );
+
+  vgm_fifo #(
+      .WIDTH(PORT_W),
+      .DEPTH(FLIP_DEPTH)
+  ) u_flip_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(coord_cache_trace_valid && trace_open_q && coord_cache_trace.flip),
+      .push_ready(flip_push_ready),
+      .push_data (port_seg),
+      .pop_valid (flip_head_valid),
+      .pop_ready (flip_take),
+      .pop_data  (flip_head),
+      .fifo_count(flip_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -218,8 +290,19 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   // Each segment reads its previous ranges and writes its own to the same
   // address in the same cycle. The RAM returns the old word then, so a later
-  // line of the same segment always sees this one.
+  // line of the same segment always sees this one. Lookahead segments go
+  // first. A flip segment enters only when no other flip segment is between
+  // here and an idle flip walker, so it never holds stage 2.
   logic                                  s1_ready;
+  logic                                  s1_valid_q;
+  logic                                  s1_flip_q;
+  logic                                  s2_valid_q;
+  logic                                  s2_flip_q;
+  logic        [WALK_NUM-1:0]            walk_active;
+  logic                                  flip_admit;
+  logic                                  head_take;
+  port_seg_t                             head;
+  trace_seg_t                            trace_head;
   logic                                  head_stored;
   logic                                  head_restart;
   logic                                  head_store;
@@ -228,10 +311,16 @@ module vgm_cache_prefetch
   logic        [STORE_AW-1:0]            store_addr;
   store_word_t                           store_wdata;
   store_word_t                           store_rdata;
-
   logic        [         1:0][SEG_W-1:0] line_segments_q;
 
-  assign trace_head_take = trace_head_valid && s1_ready;
+  assign flip_admit = !walk_active[WALK_FLIP] && !(s1_valid_q && s1_flip_q) &&
+                      !(s2_valid_q && s2_flip_q);
+  assign look_take  = look_head_valid && s1_ready;
+  assign flip_take  = !look_head_valid && flip_head_valid && flip_admit && s1_ready;
+  assign head_take  = look_take || flip_take;
+  assign head       = look_head_valid ? look_head : flip_head;
+  assign trace_head = head.seg;
+
   assign head_store = trace_head.flip;
   assign head_stored = trace_head.segment < SEG_W'(TRACE_SEG_NUM);
   assign head_restart    = trace_head.restart || restart_pending_q[head_store] || !head_stored ||
@@ -243,7 +332,7 @@ module vgm_cache_prefetch
   // voids them instead, because the older ranges belong to the previous run.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      store_wdata[c].valid = trace_head.chan_valid[c] && !head_passed;
+      store_wdata[c].valid = trace_head.chan_valid[c] && !head.passed;
       store_wdata[c].range = trace_head.range[c];
     end
   end
@@ -251,7 +340,7 @@ module vgm_cache_prefetch
   // A restart voids the store for the rest of its line
   always_comb begin
     restart_pending_next = restart_pending_q;
-    if (trace_head_take) begin
+    if (head_take) begin
       restart_pending_next[head_store] = head_restart && !trace_head.last_segment;
     end
   end
@@ -269,7 +358,7 @@ module vgm_cache_prefetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_segments_q <= '0;
-    end else if (trace_head_take && trace_head.last_segment) begin
+    end else if (head_take && trace_head.last_segment) begin
       line_segments_q[head_store] <= trace_head.segment + 1'b1;
     end
   end
@@ -279,10 +368,10 @@ module vgm_cache_prefetch
       .WIDTH(STORE_W)
   ) u_range_store (
       .clk      (clk),
-      .ram_we   (trace_head_take && head_stored && (!head_passed || head_restart)),
+      .ram_we   (head_take && head_stored && (!head.passed || head_restart)),
       .ram_waddr(store_addr),
       .ram_wdata(store_wdata),
-      .ram_re   (trace_head_take && head_stored),
+      .ram_re   (head_take && head_stored),
       .ram_raddr(store_addr),
       .ram_rdata(store_rdata)
   );
@@ -290,31 +379,31 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   // Stage 1: added rectangles per channel
   // ---------------------------------------------------------------------------
-  logic                       s1_valid_q;
-  logic                       s1_flip_q;
-  logic                       s1_passed_q;
-  logic        [   SEG_W-1:0] s1_segment_q;
-  logic                       s1_restart_q;
-  store_word_t                s1_new_q;
-  logic                       s1_advance;
-  store_word_t                s1_old;
-  rect_t       [RECT_NUM-1:0] s1_rect;
+  logic                                         s1_passed_q;
+  logic                                         s1_neighbor_q;
+  logic                                         s1_restart_q;
+  logic                       [FRAME_TAG_W-1:0] s1_frame_q;
+  store_word_t                                  s1_new_q;
+  logic                                         s1_advance;
+  store_word_t                                  s1_old;
+  rect_t       [   RECT_NUM-1:0]                s1_rect;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
     end else if (s1_ready) begin
-      s1_valid_q <= trace_head_take;
+      s1_valid_q <= head_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (trace_head_take) begin
-      s1_flip_q    <= trace_head.flip;
-      s1_passed_q  <= head_passed;
-      s1_segment_q <= trace_head.segment;
-      s1_restart_q <= head_restart;
-      s1_new_q     <= store_wdata;
+    if (head_take) begin
+      s1_flip_q     <= trace_head.flip;
+      s1_passed_q   <= head.passed;
+      s1_neighbor_q <= head.neighbor;
+      s1_restart_q  <= head_restart;
+      s1_frame_q    <= trace_head.frame_tag;
+      s1_new_q      <= store_wdata;
     end
   end
 
@@ -335,65 +424,53 @@ module vgm_cache_prefetch
   // channels' previous ranges held, each tile once. Every tile of a stored
   // range was chosen once since the last restart, so a tile that moves from
   // one channel to another is not probed again. A lookahead segment also
-  // skips the tiles that the previous segment of its line probed. A rectangle
-  // that lies wholly within tiles to skip is dropped here at no cost. Partial
-  // overlaps are dropped tile by tile in the sequencer, one cycle each.
-  logic                       s2_valid_q;
-  logic                       s2_flip_q;
-  logic                       s2_passed_q;
-  logic        [   SEG_W-1:0] s2_segment_q;
-  logic                       s2_neighbor;
-  logic                       neighbor_valid_q;
-  logic        [   SEG_W-1:0] neighbor_segment_q;
-  store_word_t                neighbor_new_q;
-  store_word_t                neighbor_old_q;
-  store_word_t                s2_new_q;
-  store_word_t                s2_old_q;
-  rect_t       [RECT_NUM-1:0] s2_rect_q;
-  logic        [RECT_NUM-1:0] s2_mask;
-  logic                       s2_advance;
-  logic                       s2_load;
-  logic                       seq_free;
+  // skips the tiles that the previous segment of its line chose, when that
+  // segment was accepted just before it. A rectangle that lies wholly within
+  // tiles to skip is dropped here at no cost, and the walkers mask partial
+  // overlaps tile by tile.
+  logic                                         s2_passed_q;
+  logic                                         s2_neighbor_q;
+  logic                       [FRAME_TAG_W-1:0] s2_frame_q;
+  store_word_t                                  s2_new_q;
+  store_word_t                                  s2_old_q;
+  rect_t       [   RECT_NUM-1:0]                s2_rect_q;
+  logic        [   RECT_NUM-1:0]                s2_mask;
+  logic                                         s2_live;
+  logic                                         s2_advance;
+  logic        [   WALK_NUM-1:0]                walk_load;
+  logic        [   WALK_NUM-1:0]                walk_free;
+  store_word_t                                  neighbor_new_q;
+  store_word_t                                  neighbor_old_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
-    end else if (s1_advance) begin
+    end else if (s2_advance) begin
       s2_valid_q <= s1_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid_q && s1_advance) begin
-      s2_flip_q    <= s1_flip_q;
-      s2_passed_q  <= s1_passed_q;
-      s2_segment_q <= s1_segment_q;
-      s2_new_q     <= s1_new_q;
-      s2_old_q     <= s1_old;
-      s2_rect_q    <= s1_rect;
+    if (s1_valid_q && s2_advance) begin
+      s2_flip_q     <= s1_flip_q;
+      s2_passed_q   <= s1_passed_q;
+      s2_neighbor_q <= s1_neighbor_q;
+      s2_frame_q    <= s1_frame_q;
+      s2_new_q      <= s1_new_q;
+      s2_old_q      <= s1_old;
+      s2_rect_q     <= s1_rect;
     end
   end
 
-  // Only lookahead segments serve as neighbours, because a flip segment's
-  // probes can be cancelled. Any flip or passed segment in between breaks the
-  // chain.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      neighbor_valid_q <= 1'b0;
-    end else if (s2_valid_q && s2_advance) begin
-      neighbor_valid_q <= !s2_flip_q && !s2_passed_q;
-    end
-  end
-
+  // Only lookahead segments serve as neighbours, and the neighbour is the
+  // last lookahead segment to pass here. The port flag tells whether it was
+  // accepted just before this one.
   always_ff @(posedge clk) begin
-    if (s2_valid_q && s2_advance) begin
-      neighbor_segment_q <= s2_segment_q;
-      neighbor_new_q     <= s2_new_q;
-      neighbor_old_q     <= s2_old_q;
+    if (s2_valid_q && s2_advance && !s2_flip_q) begin
+      neighbor_new_q <= s2_new_q;
+      neighbor_old_q <= s2_old_q;
     end
   end
-
-  assign s2_neighbor = neighbor_valid_q && !s2_flip_q && s2_segment_q == neighbor_segment_q + 1'b1;
 
   always_comb begin
     for (int r = 0; r < RECT_NUM; r++) begin
@@ -413,152 +490,284 @@ module vgm_cache_prefetch
         neighbor_new   = neighbor_new || rect_in_range(s2_rect_q[r].box, neighbor_new_q[c]);
         neighbor_clear = neighbor_clear && rect_clear_of(s2_rect_q[r].box, neighbor_old_q[c]);
       end
-      covered    = covered || (s2_neighbor && neighbor_new && neighbor_clear);
-      s2_mask[r] = s2_rect_q[r].any && !covered && !s2_passed_q;
+      covered    = covered || (s2_neighbor_q && neighbor_new && neighbor_clear);
+      s2_mask[r] = s2_rect_q[r].any && !covered;
     end
   end
 
-  assign s2_load    = s2_valid_q && (s2_mask != '0) && seq_free;
-  assign s2_advance = !s2_valid_q || (s2_mask == '0) || seq_free;
+  // Flip segments accepted while no flip is armed are dropped here
+  assign s2_live = s2_valid_q && !s2_passed_q && (s2_mask != '0) &&
+                   (!s2_flip_q || timing_flip_valid);
+  assign walk_load[WALK_LOOK] = s2_live && !s2_flip_q && walk_free[WALK_LOOK];
+  assign walk_load[WALK_FLIP] = s2_live && s2_flip_q && walk_free[WALK_FLIP];
+  assign s2_advance = !s2_live || (walk_load != '0);
   assign s1_advance = s2_advance;
 
   // ---------------------------------------------------------------------------
-  // Sequencer: one tile of the added rectangles per cycle
+  // Walkers: one aligned 2x2-tile block per channel per cycle
   // ---------------------------------------------------------------------------
-  logic                           seq_active_q;
-  logic                           seq_flip_q;
-  store_word_t                    seq_new_q;
-  store_word_t                    seq_old_q;
-  logic                           seq_neighbor_q;
-  store_word_t                    seq_neighbor_new_q;
-  store_word_t                    seq_neighbor_old_q;
-  rect_t       [    RECT_NUM-1:0] seq_rect_q;
-  logic        [    RECT_NUM-1:0] seq_pending_q;
-  logic        [      RECT_W-1:0] seq_index_q;
-  tile_t                          seq_tile_q;
+  // Each channel walks its added rectangles block by block, and a step names
+  // the block's tiles that lie in the rectangle and are not skipped, so a
+  // probe carries up to four tiles of each channel, one per bank.
+  logic        [WALK_NUM-1:0]                                walk_step;
+  logic        [WALK_NUM-1:0]                                walk_cancel;
+  logic        [WALK_NUM-1:0]                                walk_tiles;
+  chan_tiles_t [WALK_NUM-1:0][NUM_CHANNELS-1:0]              walk_probe;
+  logic        [WALK_NUM-1:0][ FRAME_TAG_W-1:0]              walk_frame;
+  logic        [WALK_NUM-1:0][NUM_CHANNELS-1:0]              walk_chan_active;
+  tile_t       [WALK_NUM-1:0][NUM_CHANNELS-1:0]              walk_cursor;
+  tile_range_t [WALK_NUM-1:0][NUM_CHANNELS-1:0]              walk_box;
 
-  logic                           probe_push;
-  logic                           probe_push_ready;
-  logic                           seq_step;
-  logic                           seq_cancel;
-  logic                           seq_done;
-  tile_range_t                    seq_box;
-  logic                           row_end;
-  logic                           rect_end;
-  logic        [      RECT_W-1:0] next_index;
-  logic        [      RECT_W-1:0] load_index;
-  logic                           tile_dropped;
-  logic        [NUM_CHANNELS-1:0] seq_chan_onehot;
+  for (genvar k = 0; k < WALK_NUM; k++) begin : g_walk
+    logic        [ FRAME_TAG_W-1:0]                    frame_q;
+    store_word_t                                       new_q;
+    store_word_t                                       old_q;
+    logic                                              neighbor_q;
+    store_word_t                                       neighbor_new_k_q;
+    store_word_t                                       neighbor_old_k_q;
+    rect_t       [    RECT_NUM-1:0]                    rect_q;
+    logic        [NUM_CHANNELS-1:0]                    active_q;
+    logic        [NUM_CHANNELS-1:0][    RECT_IW-1:0]   index_q;
+    logic        [NUM_CHANNELS-1:0][RECT_PER_CHAN-1:0] pending_q;
+    logic        [NUM_CHANNELS-1:0][    BLOCK_W-1:0]   x_q;
+    logic        [NUM_CHANNELS-1:0][    BLOCK_W-1:0]   y_q;
+    tile_range_t [NUM_CHANNELS-1:0]                    box;
+    logic        [NUM_CHANNELS-1:0]                    row_end;
+    logic        [NUM_CHANNELS-1:0]                    rect_end;
+    logic        [NUM_CHANNELS-1:0]                    chan_last;
+    logic        [NUM_CHANNELS-1:0][    RECT_IW-1:0]   next_index;
+    logic        [NUM_CHANNELS-1:0][    RECT_IW-1:0]   load_index;
+    logic        [NUM_CHANNELS-1:0][RECT_PER_CHAN-1:0] load_pending;
+    chan_tiles_t [NUM_CHANNELS-1:0]                    tiles;
+    logic                                              tiles_any;
+    logic                                              done;
 
-  assign seq_box    = seq_rect_q[seq_index_q].box;
-  assign row_end    = seq_tile_q.tx == seq_box.hi.tx;
-  assign rect_end   = row_end && seq_tile_q.ty == seq_box.hi.ty;
-  assign next_index = first_rect(seq_pending_q);
-  assign load_index = first_rect(s2_mask);
+    // Current block of each channel and the end of its row and rectangle
+    always_comb begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        box[c]          = rect_q[RECT_PER_CHAN*c+int'(index_q[c])].box;
+        row_end[c]      = x_q[c] == box[c].hi.tx[TILE_W-1:1];
+        rect_end[c]     = row_end[c] && (y_q[c] == box[c].hi.ty[TILE_W-1:1]);
+        next_index[c]   = first_rect(pending_q[c]);
+        chan_last[c]    = !active_q[c] || (rect_end[c] && (pending_q[c] == '0));
+        load_index[c]   = first_rect(s2_mask[RECT_PER_CHAN*c+:RECT_PER_CHAN]);
+        load_pending[c] = s2_mask[RECT_PER_CHAN*c+:RECT_PER_CHAN] &
+                          ~(RECT_PER_CHAN'(1) << load_index[c]);
+      end
+    end
 
-  // Flip probes stop as soon as the flip band has issued or the flip is gone
-  assign seq_cancel = seq_active_q && seq_flip_q && !timing_flip_valid;
-  assign seq_step   = seq_active_q && probe_push_ready && !seq_cancel;
-  assign seq_done   = seq_cancel || (seq_step && rect_end && (seq_pending_q == '0));
-  assign seq_free   = !seq_active_q || seq_done;
+    // Tiles of each channel's block, less those another rule skips. Every
+    // range test splits into two column and two row tests of the block.
+    always_comb begin
+      tiles_any = 1'b0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        logic [1:0]      box_x;
+        logic [1:0]      box_y;
+        logic [1:0]      test_x;
+        logic [1:0]      test_y;
+        logic [1:0][1:0] skipped;
+        logic [1:0][1:0] in_neighbor_new;
+        logic [1:0][1:0] in_neighbor_old;
 
-  // Tiles already probed
+        box_x           = span_in(x_q[c], box[c].lo.tx, box[c].hi.tx);
+        box_y           = span_in(y_q[c], box[c].lo.ty, box[c].hi.ty);
+        skipped         = '0;
+        in_neighbor_new = '0;
+        in_neighbor_old = '0;
+        for (int e = 0; e < NUM_CHANNELS; e++) begin
+          // earlier channels' new ranges
+          if (e < c) begin
+            test_x = span_in(x_q[c], new_q[e].range.lo.tx, new_q[e].range.hi.tx);
+            test_y = span_in(y_q[c], new_q[e].range.lo.ty, new_q[e].range.hi.ty);
+            for (int j = 0; j < 2; j++) begin
+              for (int i = 0; i < 2; i++) begin
+                skipped[j][i] = skipped[j][i] || (new_q[e].valid && test_x[i] && test_y[j]);
+              end
+            end
+          end
+
+          // other channels' previous ranges
+          if (e != c) begin
+            test_x = span_in(x_q[c], old_q[e].range.lo.tx, old_q[e].range.hi.tx);
+            test_y = span_in(y_q[c], old_q[e].range.lo.ty, old_q[e].range.hi.ty);
+            for (int j = 0; j < 2; j++) begin
+              for (int i = 0; i < 2; i++) begin
+                skipped[j][i] = skipped[j][i] || (old_q[e].valid && test_x[i] && test_y[j]);
+              end
+            end
+          end
+
+          // tiles the neighbour chose
+          test_x = span_in(x_q[c], neighbor_new_k_q[e].range.lo.tx, neighbor_new_k_q[e].range.hi.tx);
+          test_y = span_in(y_q[c], neighbor_new_k_q[e].range.lo.ty, neighbor_new_k_q[e].range.hi.ty);
+          for (int j = 0; j < 2; j++) begin
+            for (int i = 0; i < 2; i++) begin
+              in_neighbor_new[j][i] = in_neighbor_new[j][i] ||
+                                      (neighbor_new_k_q[e].valid && test_x[i] && test_y[j]);
+            end
+          end
+          test_x = span_in(x_q[c], neighbor_old_k_q[e].range.lo.tx, neighbor_old_k_q[e].range.hi.tx);
+          test_y = span_in(y_q[c], neighbor_old_k_q[e].range.lo.ty, neighbor_old_k_q[e].range.hi.ty);
+          for (int j = 0; j < 2; j++) begin
+            for (int i = 0; i < 2; i++) begin
+              in_neighbor_old[j][i] = in_neighbor_old[j][i] ||
+                                      (neighbor_old_k_q[e].valid && test_x[i] && test_y[j]);
+            end
+          end
+        end
+
+        for (int j = 0; j < 2; j++) begin
+          for (int i = 0; i < 2; i++) begin
+            logic skip;
+            skip = skipped[j][i] ||
+                   (neighbor_q && in_neighbor_new[j][i] && !in_neighbor_old[j][i]);
+            tiles[c].need[2*j+i]    = active_q[c] && box_x[i] && box_y[j] && !skip;
+            tiles[c].tile[2*j+i].tx = {x_q[c], 1'(i)};
+            tiles[c].tile[2*j+i].ty = {y_q[c], 1'(j)};
+          end
+        end
+        tiles_any = tiles_any || (tiles[c].need != '0);
+      end
+    end
+
+    assign done                = walk_step[k] && (&chan_last);
+    assign walk_active[k]      = active_q != '0;
+    assign walk_free[k]        = (active_q == '0) || done;
+    assign walk_tiles[k]       = tiles_any;
+    assign walk_probe[k]       = tiles;
+    assign walk_frame[k]       = frame_q;
+    assign walk_chan_active[k] = active_q;
+    assign walk_box[k]         = box;
+
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_cursor
+      assign walk_cursor[k][c] = '{tx: {x_q[c], 1'b0}, ty: {y_q[c], 1'b0}};
+    end
+
+    // Segment fields
+    always_ff @(posedge clk) begin
+      if (walk_load[k]) begin
+        frame_q <= s2_frame_q;
+        new_q   <= s2_new_q;
+        old_q   <= s2_old_q;
+        rect_q  <= s2_rect_q;
+      end
+    end
+
+    // Flip segments never use the neighbour rule
+    if (k == WALK_LOOK) begin : g_neighbor
+      always_ff @(posedge clk) begin
+        if (walk_load[k]) begin
+          neighbor_q       <= s2_neighbor_q;
+          neighbor_new_k_q <= neighbor_new_q;
+          neighbor_old_k_q <= neighbor_old_q;
+        end
+      end
+    end else begin : g_no_neighbor
+      assign neighbor_q       = 1'b0;
+      assign neighbor_new_k_q = '0;
+      assign neighbor_old_k_q = '0;
+    end
+
+    // Channel cursors
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        active_q  <= '0;
+        index_q   <= '0;
+        pending_q <= '0;
+        x_q       <= '0;
+        y_q       <= '0;
+      end else if (walk_load[k]) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          active_q[c]  <= s2_mask[RECT_PER_CHAN*c+:RECT_PER_CHAN] != '0;
+          index_q[c]   <= load_index[c];
+          pending_q[c] <= load_pending[c];
+          x_q[c]       <= s2_rect_q[RECT_PER_CHAN*c+int'(load_index[c])].box.lo.tx[TILE_W-1:1];
+          y_q[c]       <= s2_rect_q[RECT_PER_CHAN*c+int'(load_index[c])].box.lo.ty[TILE_W-1:1];
+        end
+      end else if (walk_cancel[k]) begin
+        active_q <= '0;
+      end else if (walk_step[k]) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (active_q[c]) begin
+            if (!row_end[c]) begin
+              x_q[c] <= x_q[c] + 1'b1;
+            end else if (!rect_end[c]) begin
+              x_q[c] <= box[c].lo.tx[TILE_W-1:1];
+              y_q[c] <= y_q[c] + 1'b1;
+            end else if (pending_q[c] != '0) begin
+              index_q[c]   <= next_index[c];
+              pending_q[c] <= pending_q[c] & ~(RECT_PER_CHAN'(1) << next_index[c]);
+              x_q[c]       <= rect_q[RECT_PER_CHAN*c+int'(next_index[c])].box.lo.tx[TILE_W-1:1];
+              y_q[c]       <= rect_q[RECT_PER_CHAN*c+int'(next_index[c])].box.lo.ty[TILE_W-1:1];
+            end else begin
+              active_q[c] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Probe priority
+  // ---------------------------------------------------------------------------
+  // The lookahead walker steps whenever its block can leave. The flip walker
+  // steps only while no lookahead segment is queued, in a stage or being
+  // walked, so a flip never delays the lookahead. Flip probes stop as soon as
+  // the flip band has issued or the flip is gone. A step whose blocks are all
+  // skipped needs no room at the output.
+  logic   look_busy;
+  logic   probe_push;
+  logic   probe_push_ready;
+  probe_t probe_next;
+  logic   [FRAME_TAG_W-1:0] probe_frame_next;
+
+  assign look_busy = look_head_valid || (s1_valid_q && !s1_flip_q) ||
+                     (s2_valid_q && !s2_flip_q) || walk_active[WALK_LOOK];
+
+  assign walk_cancel[WALK_LOOK] = 1'b0;
+  assign walk_cancel[WALK_FLIP] = walk_active[WALK_FLIP] && !timing_flip_valid;
+  assign walk_step[WALK_LOOK] = walk_active[WALK_LOOK] &&
+                                (probe_push_ready || !walk_tiles[WALK_LOOK]);
+  assign walk_step[WALK_FLIP] = walk_active[WALK_FLIP] && !walk_cancel[WALK_FLIP] &&
+                                !look_busy && (probe_push_ready || !walk_tiles[WALK_FLIP]);
+
+  assign probe_push = (walk_step[WALK_LOOK] && walk_tiles[WALK_LOOK]) ||
+                      (walk_step[WALK_FLIP] && walk_tiles[WALK_FLIP]);
+
   always_comb begin
-    logic in_neighbor_new;
-    logic in_neighbor_old;
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      seq_chan_onehot[c] = seq_index_q[RECT_W-1:RECT_SHIFT] == (RECT_W - RECT_SHIFT)'(c);
-    end
-    in_neighbor_new = 1'b0;
-    in_neighbor_old = 1'b0;
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      in_neighbor_new = in_neighbor_new || tile_in_range(seq_tile_q, seq_neighbor_new_q[c]);
-      in_neighbor_old = in_neighbor_old || tile_in_range(seq_tile_q, seq_neighbor_old_q[c]);
-    end
-    tile_dropped = seq_neighbor_q && in_neighbor_new && !in_neighbor_old;
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int e = 0; e < NUM_CHANNELS; e++) begin
-        if (e < c) begin
-          tile_dropped = tile_dropped ||
-              (seq_chan_onehot[c] && tile_in_range(seq_tile_q, seq_new_q[e]));
-        end
-        if (e != c) begin
-          tile_dropped = tile_dropped ||
-              (seq_chan_onehot[c] && tile_in_range(seq_tile_q, seq_old_q[e]));
-        end
-      end
-    end
-  end
-
-  assign probe_push = seq_step && !tile_dropped;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_active_q <= 1'b0;
-    end else if (seq_free) begin
-      seq_active_q <= s2_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_load) begin
-      seq_flip_q         <= s2_flip_q;
-      seq_new_q          <= s2_new_q;
-      seq_old_q          <= s2_old_q;
-      seq_neighbor_q     <= s2_neighbor;
-      seq_neighbor_new_q <= neighbor_new_q;
-      seq_neighbor_old_q <= neighbor_old_q;
-      seq_rect_q         <= s2_rect_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_pending_q <= '0;
-      seq_index_q   <= '0;
-      seq_tile_q    <= '0;
-    end else if (s2_load) begin
-      seq_pending_q <= s2_mask & ~(RECT_NUM'(1) << load_index);
-      seq_index_q   <= load_index;
-      seq_tile_q    <= s2_rect_q[load_index].box.lo;
-    end else if (seq_step) begin
-      if (!row_end) begin
-        seq_tile_q.tx <= seq_tile_q.tx + 1'b1;
-      end else if (!rect_end) begin
-        seq_tile_q.tx <= seq_box.lo.tx;
-        seq_tile_q.ty <= seq_tile_q.ty + 1'b1;
-      end else begin
-        seq_pending_q <= seq_pending_q & ~(RECT_NUM'(1) << next_index);
-        seq_index_q   <= next_index;
-        seq_tile_q    <= seq_rect_q[next_index].box.lo;
-      end
+    if (walk_active[WALK_LOOK]) begin
+      probe_next.chan        = walk_probe[WALK_LOOK];
+      probe_next.next_buffer = 1'b0;
+      probe_next.pin         = 1'b0;
+      probe_frame_next       = walk_frame[WALK_LOOK];
+    end else begin
+      probe_next.chan        = walk_probe[WALK_FLIP];
+      probe_next.next_buffer = 1'b1;
+      probe_next.pin         = 1'b1;
+      probe_frame_next       = walk_frame[WALK_FLIP];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Probe output buffer
   // ---------------------------------------------------------------------------
-  probe_t               probe_next;
-  logic   [ OUT_CW-1:0] probe_count;
-  logic                 probe_taken;
-  logic   [COUNT_W-1:0] probe_total_q;
-
-  assign probe_next.tile        = seq_tile_q;
-  assign probe_next.next_buffer = seq_flip_q;
-  assign probe_next.pin         = seq_flip_q;
+  logic [ OUT_CW-1:0] probe_count;
+  logic               probe_taken;
+  logic [COUNT_W-1:0] probe_total_q;
 
   vgm_fifo #(
-      .WIDTH(PROBE_BITS),
+      .WIDTH(OUT_BITS),
       .DEPTH(OUT_DEPTH)
   ) u_probe_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(probe_push),
       .push_ready(probe_push_ready),
-      .push_data (probe_next),
+      .push_data ({probe_frame_next, probe_next}),
       .pop_valid (prefetch_tag_probe_valid),
       .pop_ready (tag_prefetch_probe_ready),
-      .pop_data  (prefetch_tag_probe),
+      .pop_data  ({prefetch_tag_probe_frame, prefetch_tag_probe}),
       .fifo_count(probe_count)
   );
 
@@ -587,9 +796,9 @@ module vgm_cache_prefetch
       .prefetch_tag_unpin      (prefetch_tag_unpin)
   );
 
-  // The frame tag and line are judged at the trace port, and FIFO
-  // occupancies are not needed
+  // The line is judged at the trace port, and the queue occupancies are not
+  // needed
   logic unused_trace;
-  assign unused_trace = ^{trace_head.frame_tag, trace_head.line, trace_count, probe_count};
+  assign unused_trace = ^{trace_head.line, look_count, flip_count, probe_count};
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// vgm_cache_prefetch_checker.sv : prefetch engine handshake and sequencer assertions
+// vgm_cache_prefetch_checker.sv : prefetch engine handshake and walker assertions
 // =============================================================================
 module vgm_cache_prefetch_checker
   import vgm_pkg::*;
@@ -7,24 +7,34 @@ module vgm_cache_prefetch_checker
 (
     // Whole structures are ported in, and only some fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic        clk,
-    input logic        rst_n,
-    input logic        coord_cache_trace_valid,
-    input logic        cache_coord_trace_ready,
-    input trace_seg_t  coord_cache_trace,
-    input logic        prefetch_tag_probe_valid,
-    input logic        tag_prefetch_probe_ready,
-    input probe_t      prefetch_tag_probe,
-    input logic        prefetch_tag_unpin,
-    input logic        probe_push,
-    input logic        probe_push_ready,
-    input logic        seq_active_q,
-    input tile_t       seq_tile_q,
-    input tile_range_t seq_box,
-    input logic        seq_step,
-    input logic        seq_cancel
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             coord_cache_trace_valid,
+    input logic                                             cache_coord_trace_ready,
+    input trace_seg_t                                       coord_cache_trace,
+    input logic                                             timing_flip_valid,
+    input logic                                             prefetch_tag_probe_valid,
+    input logic                                             tag_prefetch_probe_ready,
+    input probe_t                                           prefetch_tag_probe,
+    input logic        [ FRAME_TAG_W-1:0]                   prefetch_tag_probe_frame,
+    input logic                                             prefetch_tag_unpin,
+    input logic                                             probe_push,
+    input logic                                             probe_push_ready,
+    input logic                                             look_busy,
+    input logic                                             s2_valid_q,
+    input logic                                             s2_flip_q,
+    input logic                                             s2_live,
+    input logic        [             1:0]                   walk_active,
+    input logic        [             1:0]                   walk_load,
+    input logic        [             1:0]                   walk_step,
+    input logic        [             1:0]                   walk_cancel,
+    input logic        [             1:0][NUM_CHANNELS-1:0] walk_chan_active,
+    input tile_t       [             1:0][NUM_CHANNELS-1:0] walk_cursor,
+    input tile_range_t [             1:0][NUM_CHANNELS-1:0] walk_box
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int unsigned FLIP = 1;
 
   logic trace_fire;
   assign trace_fire = coord_cache_trace_valid && cache_coord_trace_ready;
@@ -76,6 +86,8 @@ module vgm_cache_prefetch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     prefetch_tag_probe_valid && !tag_prefetch_probe_ready |=> $stable(
       prefetch_tag_probe
+  ) && $stable(
+      prefetch_tag_probe_frame
   ));
 
   // Only flip probes pin, and every flip probe names the next buffer
@@ -83,23 +95,67 @@ module vgm_cache_prefetch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     prefetch_tag_probe_valid |-> prefetch_tag_probe.pin == prefetch_tag_probe.next_buffer);
 
+  // Every probe names a tile, and each window is one aligned 2x2-tile block
+  a_probe_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prefetch_tag_probe_valid |-> (prefetch_tag_probe.chan[0].need != '0) ||
+      (prefetch_tag_probe.chan[1].need != '0) || (prefetch_tag_probe.chan[2].need != '0));
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_window
+    for (genvar b = 0; b < BANK_NUM; b++) begin : g_bank
+      a_probe_bank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        prefetch_tag_probe_valid && prefetch_tag_probe.chan[c].need[b] |->
+          tile_bank(prefetch_tag_probe.chan[c].tile[b]) == BANK_W'(b) &&
+          prefetch_tag_probe.chan[c].tile[b].tx[TILE_W-1:1] ==
+            prefetch_tag_probe.chan[c].tile[0].tx[TILE_W-1:1] &&
+          prefetch_tag_probe.chan[c].tile[b].ty[TILE_W-1:1] ==
+            prefetch_tag_probe.chan[c].tile[0].ty[TILE_W-1:1]);
+    end
+  end
+
   a_unpin_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) prefetch_tag_unpin |=> !prefetch_tag_unpin);
 
   // ---------------------------------------------------------------------------
-  // Sequencer
+  // Stages and walkers
   // ---------------------------------------------------------------------------
   a_push_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) probe_push |-> probe_push_ready);
 
-  a_cursor_in_rect :
+  // A flip segment is admitted only towards an idle flip walker, so it never
+  // holds stage 2 and the lookahead segments behind it
+  a_flip_never_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_active_q |->
-      seq_tile_q.tx >= seq_box.lo.tx && seq_tile_q.tx <= seq_box.hi.tx &&
-      seq_tile_q.ty >= seq_box.lo.ty && seq_tile_q.ty <= seq_box.hi.ty);
+    s2_valid_q && s2_flip_q && s2_live |-> walk_load[FLIP]);
 
-  a_step_active :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_step |-> seq_active_q && !seq_cancel);
+  a_flip_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_load[FLIP] |-> !walk_active[FLIP]);
+
+  // Lookahead goes first
+  a_flip_after_look :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_step[FLIP] |-> !look_busy);
+
+  a_flip_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_step[FLIP] |-> timing_flip_valid);
+
+  for (genvar k = 0; k < 2; k++) begin : g_walk
+    a_step_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_step[k] |-> walk_active[k] && !walk_cancel[k]);
+
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_cursor
+      a_cursor_in_rect :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        walk_chan_active[k][c] |->
+          walk_cursor[k][c].tx[TILE_W-1:1] >= walk_box[k][c].lo.tx[TILE_W-1:1] &&
+          walk_cursor[k][c].tx[TILE_W-1:1] <= walk_box[k][c].hi.tx[TILE_W-1:1] &&
+          walk_cursor[k][c].ty[TILE_W-1:1] >= walk_box[k][c].lo.ty[TILE_W-1:1] &&
+          walk_cursor[k][c].ty[TILE_W-1:1] <= walk_box[k][c].hi.ty[TILE_W-1:1] &&
+          walk_box[k][c].lo.tx <= walk_box[k][c].hi.tx &&
+          walk_box[k][c].lo.ty <= walk_box[k][c].hi.ty);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -116,8 +172,16 @@ module vgm_cache_prefetch_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     prefetch_tag_probe_valid && tag_prefetch_probe_ready && prefetch_tag_probe.pin);
 
+  c_wide_probe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    prefetch_tag_probe_valid && (&prefetch_tag_probe.chan[0].need) &&
+      (prefetch_tag_probe.chan[1].need != '0) && (prefetch_tag_probe.chan[2].need != '0));
+
+  c_flip_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_active[FLIP] && look_busy);
+
   c_flip_cancel :
-  cover property (@(posedge clk) disable iff (!rst_n) seq_cancel);
+  cover property (@(posedge clk) disable iff (!rst_n) walk_cancel[FLIP]);
 
   c_unpin :
   cover property (@(posedge clk) disable iff (!rst_n) prefetch_tag_unpin);
@@ -130,15 +194,23 @@ bind vgm_cache_prefetch vgm_cache_prefetch_checker u_prefetch_checker (
     .coord_cache_trace_valid (coord_cache_trace_valid),
     .cache_coord_trace_ready (cache_coord_trace_ready),
     .coord_cache_trace       (coord_cache_trace),
+    .timing_flip_valid       (timing_flip_valid),
     .prefetch_tag_probe_valid(prefetch_tag_probe_valid),
     .tag_prefetch_probe_ready(tag_prefetch_probe_ready),
     .prefetch_tag_probe      (prefetch_tag_probe),
+    .prefetch_tag_probe_frame(prefetch_tag_probe_frame),
     .prefetch_tag_unpin      (prefetch_tag_unpin),
     .probe_push              (probe_push),
     .probe_push_ready        (probe_push_ready),
-    .seq_active_q            (seq_active_q),
-    .seq_tile_q              (seq_tile_q),
-    .seq_box                 (seq_box),
-    .seq_step                (seq_step),
-    .seq_cancel              (seq_cancel)
+    .look_busy               (look_busy),
+    .s2_valid_q              (s2_valid_q),
+    .s2_flip_q               (s2_flip_q),
+    .s2_live                 (s2_live),
+    .walk_active             (walk_active),
+    .walk_load               (walk_load),
+    .walk_step               (walk_step),
+    .walk_cancel             (walk_cancel),
+    .walk_chan_active        (walk_chan_active),
+    .walk_cursor             (walk_cursor),
+    .walk_box                (walk_box)
 );
