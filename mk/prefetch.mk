@@ -55,6 +55,8 @@ PREFETCH_CASES := $(filter-out $(PREFETCH_REF_CASES),$(PREFETCH_CASES))
 
 .PHONY: test-prefetch-ref
 
+TEST_TARGETS += test-prefetch-ref
+
 $(PREFETCH_REF_BIN): $(PREFETCH_RTL) $(PREFETCH_CHECKERS) $(PREFETCH_REF_TB) $(PREFETCH_REF_HDR) \
                      $(PREFETCH_TB_VLT) dv/common/tb_common.h
 	@mkdir -p $(PREFETCH_REF_BUILD)

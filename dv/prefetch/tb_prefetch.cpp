@@ -548,6 +548,7 @@ class Bench {
     Segment seg;
     std::multiset<uint32_t> left;
     bool tolerant = false;
+    int64_t cut_at = -1;  // flip probes taken when the flip signals fell
     uint64_t flip_probes_at_accept = 0;
   };
 
@@ -701,9 +702,14 @@ class Bench {
     } else {
       held_valid_ = false;
     }
-    if (!flip_valid_) {
-      for (Expected& e : expected_[1]) e.tolerant = true;
+    // Flip segments waiting when the flip signals fall may still be served by
+    // the probes already queued, and by no later one
+    if (flip_was_valid_ && !flip_valid_) {
+      for (Expected& e : expected_[1]) {
+        if (!e.tolerant) e.tolerant = true, e.cut_at = flip_probes_;
+      }
     }
+    flip_was_valid_ = flip_valid_;
     // The segment is judged against the pairs that left before this cycle
     const bool seg_passed = trace_fire && line_passed(seg);
     if (pair_valid_) {
@@ -734,11 +740,15 @@ class Bench {
       for (uint32_t key : model_.probes(seg, dedup, repeated)) e.left.insert(key);
       dedup_ += uint64_t(dedup);
       repeated_ += uint64_t(repeated);
-      e.tolerant = seg.flip && !flip_valid_;
       e.flip_probes_at_accept = flip_probes_;
       if (!seg.flip && !e.left.empty()) look_accepted_++;
       expected_probes_ += e.left.size();
-      expected_[seg.flip ? 1 : 0].push_back(e);
+      // A flip segment that arrives while no flip is armed is never probed
+      if (seg.flip && !flip_valid_) {
+        tolerated_ += e.left.size();
+      } else {
+        expected_[seg.flip ? 1 : 0].push_back(e);
+      }
     }
     if (trace_fire) {
       source_.consume();
@@ -831,39 +841,44 @@ class Bench {
     LineStat* stat = nullptr;
     for (const auto& tile : tiles) {
       const uint32_t key = probe_key(tile.first, tile.second, pin);
-      bool found = false;
-      while (!queue.empty()) {
-        Expected& e = queue.front();
-        auto it = e.left.find(key);
-        if (it != e.left.end()) {
-          e.left.erase(it);
-          if (!pin && frame != e.seg.frame_tag) return fail("probe frame tag differs from its segment's");
-          LineStat& line = line_stats_[{e.seg.flip, e.seg.line}];
-          line.tiles++;
-          line.flip = e.seg.flip;
-          line.line = e.seg.line;
-          line.restart = line.restart || e.seg.restart;
-          if (!stat) stat = &line, line.probes++;
-          found = true;
+      // Segments not cut take the tile first, then those cut by a fall while
+      // the probes queued at the fall may still leave
+      Expected* owner = nullptr;
+      for (Expected& e : queue) {
+        if (!e.tolerant && e.left.count(key)) {
+          owner = &e;
           break;
         }
-        // A cancelled flip segment may stop short
-        if (e.tolerant || e.left.empty()) {
-          tolerated_ += e.left.size();
-          queue.pop_front();
-          continue;
-        }
+      }
+      for (Expected& e : queue) {
+        if (owner) break;
+        const bool may_own = e.cut_at >= 0 && int64_t(flip_probes_) - e.cut_at <= kProbeBuffer;
+        if (e.tolerant && may_own && e.left.count(key)) owner = &e;
+      }
+      if (!owner) {
         char text[200];
-        std::snprintf(text, sizeof text, "unexpected probe tile (%d, %d) pin %d, expected in %s",
-                      tile.first, tile.second, pin ? 1 : 0, describe(e).c_str());
+        std::snprintf(text, sizeof text, "probe tile (%d, %d) pin %d that no segment owes%s%s",
+                      tile.first, tile.second, pin ? 1 : 0, queue.empty() ? "" : ", oldest ",
+                      queue.empty() ? "" : describe(queue.front()).c_str());
         return fail(text);
       }
-      if (!found) {
-        char text[120];
-        std::snprintf(text, sizeof text, "probe tile (%d, %d) pin %d with none expected", tile.first,
-                      tile.second, pin ? 1 : 0);
-        return fail(text);
+      // Segments ahead of the owner are finished, or cut and given up
+      while (&queue.front() != owner) {
+        Expected& e = queue.front();
+        if (!e.left.empty() && !e.tolerant)
+          return fail("probe of a later segment while " + describe(e));
+        tolerated_ += e.left.size();
+        queue.pop_front();
       }
+      Expected& e = queue.front();
+      e.left.erase(e.left.find(key));
+      if (!pin && frame != e.seg.frame_tag) return fail("probe frame tag differs from its segment's");
+      LineStat& line = line_stats_[{e.seg.flip, e.seg.line}];
+      line.tiles++;
+      line.flip = e.seg.flip;
+      line.line = e.seg.line;
+      line.restart = line.restart || e.seg.restart;
+      if (!stat) stat = &line, line.probes++;
     }
   }
 
@@ -1010,6 +1025,7 @@ class Bench {
     unpin_model_.reset();
     unpin_expected_ = false;
     flip_valid_ = false;
+    flip_was_valid_ = false;
     flip_hold_ = 0;
     presenting_ = true;
     held_valid_ = false;
@@ -1069,7 +1085,7 @@ class Bench {
   std::vector<uint32_t> held_probe_;
   int stall_left_ = 0;
 
-  bool flip_valid_ = false;
+  bool flip_valid_ = false, flip_was_valid_ = false;
   int flip_band_ = 0, flip_hold_ = 0, drops_ = 0, replaced_ = 0, flip_low_probes_ = 0;
   bool pair_valid_ = false, pair_last_ = false, unpin_expected_ = false;
   int pair_line_ = 0, data_line_ = 0, data_pair_ = 0;

@@ -168,7 +168,7 @@ int main(int argc, char** argv) {
   uint64_t reset_end = 0;
   size_t next_reset = 0;
   bool held_probe = false;
-  uint32_t held_word = 0;
+  std::vector<uint32_t> held_words;
   bool draining = false;
   uint64_t drain_end = 0;
   const uint64_t cycle_limit = run_cycles * 3 + 200000;
@@ -231,27 +231,29 @@ int main(int argc, char** argv) {
     // sample at the rising edge
     const bool trace_fire = trace_valid && top->cache_coord_trace_ready;
     const bool probe_valid = top->prefetch_tag_probe_valid;
-    const uint32_t probe_word = uint32_t(top->prefetch_tag_probe);
+    std::vector<uint32_t> probe_words;
+    for (int word = 0; word < kProbeWords; ++word) probe_words.push_back(top->prefetch_tag_probe[word]);
     if (held_probe) {
       if (!probe_valid) reference.count_handshake_error(cycle, "valid withdrawn before ready");
-      else if (probe_word != held_word)
+      else if (probe_words != held_words)
         reference.count_handshake_error(cycle, "payload changed before ready");
     }
     held_probe = probe_valid && !probe_ready;
-    held_word = probe_word;
+    held_words = probe_words;
+    const Probe probe = decode_probe(probe_words);
 
     TraceSegment accepted;
     if (trace_fire) accepted = stimulus.trace();
     if (debug_from && cycle >= debug_from && cycle < debug_from + 400) {
-      std::printf("dbg %llu flip %d band %d trace %d seg %d/%d/%d r%d probe %d/%d %x pair %d %d "
-                  "unpin %d\n",
+      std::printf("dbg %llu flip %d band %d trace %d seg %d/%d/%d r%d probe %d/%d pin %d tiles %zu "
+                  "pair %d %d unpin %d\n",
                   (unsigned long long)cycle, int(top->timing_flip_valid), int(top->timing_flip_band),
                   int(trace_fire), accepted.flip, accepted.line, accepted.segment, accepted.restart,
-                  int(probe_valid), int(probe_ready), probe_word, int(pair.valid), pair.line,
-                  int(top->prefetch_tag_unpin));
+                  int(probe_valid), int(probe_ready), int(probe.pin), probe.tiles.size(),
+                  int(pair.valid), pair.line, int(top->prefetch_tag_unpin));
     }
     reference.edge(cycle, top->timing_flip_valid, top->timing_flip_band, pair,
-                   trace_fire ? &accepted : nullptr, probe_valid, probe_ready, probe_word,
+                   trace_fire ? &accepted : nullptr, probe_valid, probe_ready, probe,
                    top->prefetch_tag_unpin);
     if (trace_fire) stimulus.trace_accepted();
 
@@ -286,16 +288,17 @@ int main(int argc, char** argv) {
               "resets %d\n",
               counts.lines, counts.flip_lines, counts.segments, counts.skipped, counts.neighbour,
               (unsigned long long)cycle, config.resets);
-  std::printf("probes %ld flip_probes %ld expected %ld cut %ld most_after_fall %ld unpins %ld "
-              "engine_count %llu\n",
-              counts.probes, counts.flip_probes, counts.expected, counts.cut,
+  std::printf("probes %ld tiles %ld flip_probes %ld expected %ld cut %ld most_after_fall %ld "
+              "unpins %ld engine_count %llu\n",
+              counts.probes, counts.tiles, counts.flip_probes, counts.expected, counts.cut,
               counts.most_after_fall, counts.unpins,
               (unsigned long long)top->prefetch_cache_probe_count);
   std::printf("line_repeats lookahead %ld flip %ld previous_line_tiles lookahead %ld flip %ld\n",
               counts.line_repeats[0], counts.line_repeats[1], counts.previous_line[0],
               counts.previous_line[1]);
-  std::printf("flips armed %ld new_pose %ld replaced %ld issued %ld\n", stimulus.flips_armed,
-              stimulus.flips_reposed, stimulus.flips_replaced, stimulus.flips_issued);
+  std::printf("flips armed %ld new_pose %ld replaced %ld issued %ld paused_lines %ld\n",
+              stimulus.flips_armed, stimulus.flips_reposed, stimulus.flips_replaced,
+              stimulus.flips_issued, stimulus.flip_pauses);
   std::printf("lines_not_traced %ld\n", stimulus.lines_passed);
   std::printf("segments_on_time %ld segments_late %ld late_behind_flip %ld idle_with_work %ld "
               "ready_unused %ld longest_idle %ld\n",
@@ -303,11 +306,11 @@ int main(int argc, char** argv) {
               counts.ready_unused, counts.longest_idle);
   std::printf("errors duplicate %ld previous_range %ld neighbour_tile %ld outside %ld order %ld "
               "flags %ld missing %ld flip_after_fall %ld unpin_missing %ld unpin_extra %ld "
-              "handshake %ld reset_port %ld late %ld\n",
+              "handshake %ld reset_port %ld late %ld window %ld priority %ld\n",
               errors.duplicate, errors.previous_range, errors.neighbour_tile, errors.outside,
               errors.order, errors.flags, errors.missing, errors.flip_after_fall,
               errors.unpin_missing, errors.unpin_extra, errors.handshake, errors.reset_port,
-              errors.late);
+              errors.late, errors.window, errors.priority);
   if (counts.lines == 0 || counts.probes == 0) {
     std::printf("FAIL %s: nothing was checked\n", config.name.c_str());
     return 1;

@@ -8,6 +8,7 @@
 #include <iterator>
 #include <set>
 #include <string>
+#include <vector>
 
 #include "tb_common.h"
 
@@ -33,9 +34,56 @@ inline const FieldMap& pair_map() {
   return map;
 }
 
-inline const FieldMap& probe_map() {
-  static const FieldMap map({{"tx", 10}, {"ty", 10}, {"next_buffer", 1}, {"pin", 1}});
+// A probe is three windows of up to four tiles above next_buffer and pin.
+// Element k of the window map is window k, from bit kProbeWindows.
+inline const FieldMap& probe_flag_map() {
+  static const FieldMap map({{"next_buffer", 1}, {"pin", 1}});
   return map;
+}
+
+inline const FieldMap& window_map() {
+  static const FieldMap map({{"need", 4}, {"tx3", 10}, {"ty3", 10}, {"tx2", 10}, {"ty2", 10},
+                             {"tx1", 10}, {"ty1", 10}, {"tx0", 10}, {"ty0", 10}});
+  return map;
+}
+
+inline constexpr int kProbeWindows = 2;
+inline constexpr int kWindows      = 3;
+inline constexpr int kBanks        = 4;
+inline constexpr int kProbeWords   = 8;
+
+struct Probe {
+  bool next_buffer = false;
+  bool pin         = false;
+  struct Tile {
+    int tx = 0;
+    int ty = 0;
+    int window = 0;
+    int bank = 0;
+  };
+  std::vector<Tile> tiles;
+};
+
+template <typename Words>
+Probe decode_probe(const Words& words) {
+  Probe probe;
+  probe.next_buffer = probe_flag_map().get(words, "next_buffer") != 0;
+  probe.pin = probe_flag_map().get(words, "pin") != 0;
+  const FieldMap& map = window_map();
+  for (int k = 0; k < kWindows; ++k) {
+    const int base = kProbeWindows + k * map.width();
+    const uint64_t need = get_bits(words, base + map.lsb("need"), 4);
+    for (int b = 0; b < kBanks; ++b) {
+      if (!((need >> b) & 1)) continue;
+      Probe::Tile tile;
+      tile.tx = int(get_bits(words, base + map.lsb("tx" + std::to_string(b)), 10));
+      tile.ty = int(get_bits(words, base + map.lsb("ty" + std::to_string(b)), 10));
+      tile.window = k;
+      tile.bank = b;
+      probe.tiles.push_back(tile);
+    }
+  }
+  return probe;
 }
 
 inline constexpr int kChannels     = 3;

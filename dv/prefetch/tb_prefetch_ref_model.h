@@ -27,6 +27,7 @@ class ProbeReference {
     long neighbour          = 0;
     long probes             = 0;
     long flip_probes        = 0;
+    long tiles              = 0;
     long expected           = 0;
     long cut                = 0;
     long unpins             = 0;
@@ -55,10 +56,13 @@ class ProbeReference {
     long handshake          = 0;
     long reset_port         = 0;
     long late               = 0;
+    long window             = 0;
+    long priority           = 0;
 
     long total() const {
       return duplicate + previous_range + neighbour_tile + outside + order + flags + missing +
-             flip_after_fall + unpin_missing + unpin_extra + handshake + reset_port + late;
+             flip_after_fall + unpin_missing + unpin_extra + handshake + reset_port + late + window +
+             priority;
     }
   };
 
@@ -80,7 +84,7 @@ class ProbeReference {
 
   // One rising edge, with every input and output as sampled at it
   void edge(uint64_t cycle, bool flip_valid, int flip_band, const PairTag& pair,
-            const TraceSegment* accepted, bool probe_valid, bool probe_ready, uint32_t probe_word,
+            const TraceSegment* accepted, bool probe_valid, bool probe_ready, const Probe& probe_taken,
             bool unpin) {
     const bool fall = flip_valid_ && !flip_valid;
     const bool rise = !flip_valid_ && flip_valid;
@@ -104,7 +108,10 @@ class ProbeReference {
       flip_fallen_ = true;
       flip_after_fall_ = 0;
       for (Expected& entry : pending_) {
-        if (entry.flip) entry.cut = true;
+        if (entry.flip && !entry.cut) {
+          entry.cut = true;
+          entry.cut_at = counts_.flip_probes;
+        }
       }
     }
     if (rise) flip_fallen_ = false;
@@ -113,7 +120,7 @@ class ProbeReference {
 
     if (accepted) accept(cycle, *accepted);
 
-    if (probe_valid && probe_ready) probe(cycle, probe_word);
+    if (probe_valid && probe_ready) probe(cycle, probe_taken);
     retire();
     measure_idle(probe_valid, probe_ready);
 
@@ -176,9 +183,11 @@ class ProbeReference {
     uint64_t accept = 0;
     bool     flip = false;
     bool     cut = false;
+    long     cut_at = -1;  // flip probes taken when the flip fell, -1 if accepted unarmed
     int      frame_tag = 0;
     int      line = 0;
     int      segment = 0;
+    long     flip_probes_at_accept = 0;
     TileSet  fresh;
     TileSet  previous;
     TileSet  neighbour;
@@ -226,6 +235,7 @@ class ProbeReference {
     entry.segment = seg.segment;
     entry.store = seg.flip ? 1 : 0;
     entry.line_serial = store.line_serial;
+    entry.flip_probes_at_accept = counts_.flip_probes;
     for (int k = 0; k < kChannels; ++k) {
       if ((seg.chan_valid >> k) & 1) add_rect(entry.fresh, seg.range[k]);
     }
@@ -283,16 +293,35 @@ class ProbeReference {
     pending_.push_back(std::move(entry));
   }
 
-  void probe(uint64_t cycle, uint32_t word) {
-    const int tx = int(probe_map().get(word, "tx"));
-    const int ty = int(probe_map().get(word, "ty"));
-    const bool next_buffer = probe_map().get(word, "next_buffer") != 0;
-    const bool pin = probe_map().get(word, "pin") != 0;
-    const uint32_t key = tile_key(tx, ty);
+  // One probe looks up three windows of up to four tiles. Each window is one
+  // aligned 2x2-tile window, so its tiles lie in distinct banks.
+  void probe(uint64_t cycle, const Probe& taken) {
+    const bool next_buffer = taken.next_buffer;
+    const bool pin = taken.pin;
     ++counts_.probes;
+    counts_.tiles += long(taken.tiles.size());
     if (pin) {
       ++counts_.flip_probes;
       last_flip_probe_ = cycle;
+    }
+    if (taken.tiles.empty()) {
+      ++errors_.window;
+      note("window", "cycle %llu: probe names no tile\n", (unsigned long long)cycle);
+    }
+    for (int k = 0; k < kWindows; ++k) {
+      int block_x = -1, block_y = -1;
+      for (const Probe::Tile& tile : taken.tiles) {
+        if (tile.window != k) continue;
+        const bool bank_ok = tile.bank == ((tile.ty & 1) << 1 | (tile.tx & 1));
+        const bool block_ok = block_x < 0 || (block_x == tile.tx >> 1 && block_y == tile.ty >> 1);
+        block_x = tile.tx >> 1, block_y = tile.ty >> 1;
+        if (!bank_ok || !block_ok) {
+          ++errors_.window;
+          note("window", "cycle %llu: probe window %d tile (%d,%d) in bank %d is not one aligned "
+               "2x2-tile window\n",
+               (unsigned long long)cycle, k, tile.tx, tile.ty, tile.bank);
+        }
+      }
     }
 
     if (pin && flip_fallen_ && !flip_valid_) {
@@ -300,14 +329,46 @@ class ProbeReference {
       counts_.most_after_fall = std::max<long>(counts_.most_after_fall, flip_after_fall_);
       if (flip_after_fall_ > 2) {
         ++errors_.flip_after_fall;
-        note("fall", "cycle %llu: flip probe (%d,%d) is number %d after the flip signals fell\n",
-             (unsigned long long)cycle, tx, ty, flip_after_fall_);
+        note("fall", "cycle %llu: flip probe is number %d after the flip signals fell\n",
+             (unsigned long long)cycle, flip_after_fall_);
       }
     }
 
-    // The oldest segment of the probe's own trace that still owes the tile
-    // takes it. A probe whose flags name the other trace is still matched
-    // there, so one wrong flag is one difference.
+    // Lookahead probes go first: once a lookahead segment is accepted, at most
+    // the two flip probes already queued may leave before its last probe
+    if (pin) {
+      for (const Expected& entry : pending_) {
+        if (entry.flip || entry.cut || entry.remaining.empty()) continue;
+        if (counts_.flip_probes - entry.flip_probes_at_accept > 2) {
+          ++errors_.priority;
+          note("priority", "cycle %llu: flip probe while lookahead line %d segment %d, accepted at "
+               "%llu, still owes %zu tiles\n",
+               (unsigned long long)cycle, entry.line, entry.segment,
+               (unsigned long long)entry.accept, entry.remaining.size());
+        }
+        break;
+      }
+    }
+
+    TileSet in_probe;
+    for (const Probe::Tile& tile : taken.tiles) {
+      const uint32_t key = tile_key(tile.tx, tile.ty);
+      if (!in_probe.insert(key).second) {
+        ++errors_.duplicate;
+        note("unexpected", "cycle %llu: tile (%d,%d) twice in one probe\n",
+             (unsigned long long)cycle, tile.tx, tile.ty);
+        continue;
+      }
+      probe_tile(cycle, key, next_buffer, pin);
+    }
+  }
+
+  // The oldest segment of the probe's own trace that still owes the tile
+  // takes it. A probe whose flags name the other trace is still matched
+  // there, so one wrong flag is one difference.
+  void probe_tile(uint64_t cycle, uint32_t key, bool next_buffer, bool pin) {
+    const int tx = key_tx(key);
+    const int ty = key_ty(key);
     const bool flip = pin;
     size_t found = find_owner(key, flip);
     bool wrong_trace = false;
@@ -320,11 +381,12 @@ class ProbeReference {
       return;
     }
 
-    // older segments left unfinished
+    // older segments of the same trace left unfinished; lookahead segments
+    // may overtake flip segments
     bool order_error = false;
     for (size_t index = 0; index < found; ++index) {
       Expected& older = pending_[index];
-      if (older.remaining.empty()) continue;
+      if (older.remaining.empty() || older.flip != pending_[found].flip) continue;
       if (older.cut) {
         counts_.cut += long(older.remaining.size());
         older.remaining.clear();
@@ -356,9 +418,23 @@ class ProbeReference {
     if (entry.remaining.empty()) complete(cycle, entry);
   }
 
+  // A segment cut by a fall can still be served only by the two flip probes
+  // queued when the flip signals fell, and one accepted while no flip was
+  // armed by none. A segment that is not cut takes the tile first, so a cut
+  // segment never claims a tile that a later segment owes.
+  bool may_own(const Expected& entry) const {
+    return entry.cut_at >= 0 && counts_.flip_probes - entry.cut_at <= 2;
+  }
+
   size_t find_owner(uint32_t key, bool flip) const {
     for (size_t index = 0; index < pending_.size(); ++index) {
-      if (pending_[index].flip == flip && pending_[index].remaining.count(key)) return index;
+      const Expected& entry = pending_[index];
+      if (entry.flip == flip && !entry.cut && entry.remaining.count(key)) return index;
+    }
+    for (size_t index = 0; index < pending_.size(); ++index) {
+      const Expected& entry = pending_[index];
+      if (entry.flip == flip && entry.cut && may_own(entry) && entry.remaining.count(key))
+        return index;
     }
     return pending_.size();
   }

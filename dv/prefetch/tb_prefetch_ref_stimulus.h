@@ -37,6 +37,8 @@ class Stimulus {
     line_.clear();
     position_ = 0;
     presenting_ = false;
+    paused_.clear();
+    paused_position_ = 0;
     flip_ = Flip();
     flip_valid_ = false;
     effect_frame_ = -1;
@@ -175,6 +177,7 @@ class Stimulus {
       flip_.buffer.angle += signed_unit() * 0.5;
       flip_.next_line = 0;
       flip_.restart = true;
+      ++flip_run_;
       ++flips_reposed;
       event(cycle, "new pose");
     }
@@ -186,6 +189,7 @@ class Stimulus {
       flip_.band = int((band_line % config_.v_active) / kBandLines);
       flip_.tracing = false;
       flip_.replaced = true;
+      ++flip_run_;
       schedule_flip(cycle);
       ++flips_replaced;
       event(cycle, "replaced");
@@ -196,6 +200,7 @@ class Stimulus {
       event(cycle, "first pose");
       flip_.next_line = 0;
       flip_.restart = true;
+      ++flip_run_;
     }
 
     if (cycle >= flip_.fall_cycle) {
@@ -240,8 +245,17 @@ class Stimulus {
   // ---------------------------------------------------------------------------
   // Trace lines
   // ---------------------------------------------------------------------------
+  // The lookahead line is served first: a flip line is paused between two
+  // segments as soon as a lookahead line may be traced, and resumed after it
   void advance_trace() {
     if (presenting_) return;
+    if (!line_.empty() && line_[position_].flip && lookahead_ready()) {
+      paused_.assign(line_.begin() + long(position_), line_.end());
+      paused_position_ = 0;
+      line_.clear();
+      position_ = 0;
+      ++flip_pauses;
+    }
     if (line_.empty()) choose_line();
     if (line_.empty()) return;
 
@@ -252,7 +266,9 @@ class Stimulus {
     }
   }
 
-  void choose_line() {
+  // Skips the lines the pixel path has passed, and tells whether the next
+  // lookahead line may be traced now
+  bool lookahead_ready() {
     const long pixel = pixel_line();
     if (!config_.trace_behind && next_lookahead_ < pixel) {
       lines_passed += std::max(0L, std::min(pixel, total_lines()) - next_lookahead_);
@@ -261,15 +277,31 @@ class Stimulus {
     const long line = next_lookahead_;
     const bool held = flip_.armed && line >= first_flip_line() &&
                       line < first_flip_line() + kBandLines;
-    if (line < total_lines() && line <= pixel + config_.lookahead && !held) {
-      build_lookahead(line);
+    return line < total_lines() && line <= pixel + config_.lookahead && !held;
+  }
+
+  void choose_line() {
+    if (lookahead_ready()) {
+      build_lookahead(next_lookahead_);
       ++next_lookahead_;
       return;
     }
+    // A paused flip line belongs to the run still being traced, or is dropped
+    if (!paused_.empty()) {
+      if (flip_.armed && flip_.tracing && paused_run_ == flip_run_) {
+        line_.swap(paused_);
+        position_ = paused_position_;
+      }
+      paused_.clear();
+      paused_position_ = 0;
+      if (!line_.empty()) return;
+    }
+    const long pixel = pixel_line();
     if (flip_.armed && flip_.tracing && flip_.next_line <= config_.lookahead) {
       const long flip_line = first_flip_line() + flip_.next_line;
       if (flip_line - pixel < 64) {
         build_line(flip_line, true, flip_.restart, flip_.buffer);
+        paused_run_ = flip_run_;
         flip_.restart = false;
         ++flip_.next_line;
       }
@@ -461,6 +493,10 @@ class Stimulus {
   std::vector<TraceSegment> line_;
   size_t position_ = 0;
   bool presenting_ = false;
+  std::vector<TraceSegment> paused_;  // rest of a flip line paused for the lookahead
+  size_t paused_position_ = 0;
+  long flip_run_ = 0;
+  long paused_run_ = -1;
   std::map<long, double> angles_;
   std::map<int, Rect> random_state_;
 
@@ -480,6 +516,7 @@ class Stimulus {
   long flips_reposed = 0;
   long flips_replaced = 0;
   long flips_issued = 0;
+  long flip_pauses = 0;
   long lines_passed = 0;  // lookahead lines the pixel path reached before they were traced
 };
 

@@ -65,6 +65,7 @@ module vgm_cache_prefetch
   typedef struct packed {
     logic       passed;
     logic       neighbor;
+    logic       dead;      // flip segment accepted while no flip is armed
     trace_seg_t seg;
   } port_seg_t;
 
@@ -241,7 +242,12 @@ module vgm_cache_prefetch
     end
   end
 
-  assign port_seg = '{passed: trace_passed, neighbor: trace_neighbor, seg: coord_cache_trace};
+  assign port_seg = '{
+          passed: trace_passed,
+          neighbor: trace_neighbor,
+          dead: coord_cache_trace.flip && !timing_flip_valid,
+          seg: coord_cache_trace
+      };
 
   // ---------------------------------------------------------------------------
   // Trace queues
@@ -286,6 +292,40 @@ module vgm_cache_prefetch
   );
 
   // ---------------------------------------------------------------------------
+  // Flip segments of a flip that has fallen
+  // ---------------------------------------------------------------------------
+  // A flip segment is probed only if the flip was armed when it arrived and
+  // has not fallen since, so the flip segments queued or in a stage when the
+  // flip signals fall are marked dead. They still update the flip store.
+  logic                 flip_valid_q;
+  logic                 flip_fall;
+  logic [FLIP_CW-1:0]   dead_count_q;
+  logic [FLIP_CW-1:0]   flip_count_next;
+  logic                 flip_push_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flip_valid_q <= 1'b0;
+    end else begin
+      flip_valid_q <= timing_flip_valid;
+    end
+  end
+
+  assign flip_fall       = flip_valid_q && !timing_flip_valid;
+  assign flip_push_fire  = trace_fire && coord_cache_trace.flip;
+  assign flip_count_next = flip_count + FLIP_CW'(flip_push_fire) - FLIP_CW'(flip_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dead_count_q <= '0;
+    end else if (flip_fall) begin
+      dead_count_q <= flip_count_next;
+    end else if (flip_take && (dead_count_q != '0)) begin
+      dead_count_q <= dead_count_q - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 0: previous ranges, read and replaced in one access
   // ---------------------------------------------------------------------------
   // Each segment reads its previous ranges and writes its own to the same
@@ -301,6 +341,7 @@ module vgm_cache_prefetch
   logic        [WALK_NUM-1:0]            walk_active;
   logic                                  flip_admit;
   logic                                  head_take;
+  logic                                  head_dead;
   port_seg_t                             head;
   trace_seg_t                            trace_head;
   logic                                  head_stored;
@@ -312,6 +353,12 @@ module vgm_cache_prefetch
   store_word_t                           store_wdata;
   store_word_t                           store_rdata;
   logic        [         1:0][SEG_W-1:0] line_segments_q;
+  logic        [         1:0]            open_q;
+  logic        [         1:0][FRAME_TAG_W-1:0] open_frame_q;
+  logic        [         1:0][LINE_W-1:0] open_line_q;
+  logic        [         1:0][SEG_W-1:0] open_last_q;
+  logic                                  head_new_line;
+  logic        [     SEG_W-1:0]          head_previous;
 
   assign flip_admit = !walk_active[WALK_FLIP] && !(s1_valid_q && s1_flip_q) &&
                       !(s2_valid_q && s2_flip_q);
@@ -319,12 +366,21 @@ module vgm_cache_prefetch
   assign flip_take  = !look_head_valid && flip_head_valid && flip_admit && s1_ready;
   assign head_take  = look_take || flip_take;
   assign head       = look_head_valid ? look_head : flip_head;
+  assign head_dead  = trace_head.flip && (head.dead || (dead_count_q != '0) || flip_fall);
   assign trace_head = head.seg;
 
   assign head_store = trace_head.flip;
   assign head_stored = trace_head.segment < SEG_W'(TRACE_SEG_NUM);
-  assign head_restart    = trace_head.restart || restart_pending_q[head_store] || !head_stored ||
-                           trace_head.segment >= line_segments_q[head_store];
+  // A line of a store begins with segment 0 or a segment of another line. A
+  // line paused by the trace and never resumed is then the previous line as
+  // far as it went.
+  assign head_new_line = !open_q[head_store] || (trace_head.segment == '0) ||
+                         (open_frame_q[head_store] != trace_head.frame_tag) ||
+                         (open_line_q[head_store] != trace_head.line);
+  assign head_previous = (head_new_line && open_q[head_store]) ? open_last_q[head_store] + 1'b1 :
+                                                                 line_segments_q[head_store];
+  assign head_restart  = trace_head.restart || (restart_pending_q[head_store] && !head_new_line) ||
+                         !head_stored || (trace_head.segment >= head_previous);
   assign store_addr = {trace_head.segment, head_store};
 
   // A passed segment leaves its stored ranges as they were, so the next line
@@ -358,8 +414,21 @@ module vgm_cache_prefetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_segments_q <= '0;
-    end else if (head_take && trace_head.last_segment) begin
-      line_segments_q[head_store] <= trace_head.segment + 1'b1;
+      open_q          <= '0;
+      open_frame_q    <= '0;
+      open_line_q     <= '0;
+      open_last_q     <= '0;
+    end else if (head_take) begin
+      if (trace_head.last_segment) begin
+        line_segments_q[head_store] <= trace_head.segment + 1'b1;
+        open_q[head_store]          <= 1'b0;
+      end else begin
+        line_segments_q[head_store] <= head_previous;
+        open_q[head_store]          <= 1'b1;
+        open_frame_q[head_store]    <= trace_head.frame_tag;
+        open_line_q[head_store]     <= trace_head.line;
+        open_last_q[head_store]     <= trace_head.segment;
+      end
     end
   end
 
@@ -380,6 +449,7 @@ module vgm_cache_prefetch
   // Stage 1: added rectangles per channel
   // ---------------------------------------------------------------------------
   logic                                         s1_passed_q;
+  logic                                         s1_dead_q;
   logic                                         s1_neighbor_q;
   logic                                         s1_restart_q;
   logic                       [FRAME_TAG_W-1:0] s1_frame_q;
@@ -393,6 +463,16 @@ module vgm_cache_prefetch
       s1_valid_q <= 1'b0;
     end else if (s1_ready) begin
       s1_valid_q <= head_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_dead_q <= 1'b0;
+    end else if (head_take) begin
+      s1_dead_q <= head_dead;
+    end else if (flip_fall) begin
+      s1_dead_q <= 1'b1;
     end
   end
 
@@ -429,6 +509,7 @@ module vgm_cache_prefetch
   // tiles to skip is dropped here at no cost, and the walkers mask partial
   // overlaps tile by tile.
   logic                                         s2_passed_q;
+  logic                                         s2_dead_q;
   logic                                         s2_neighbor_q;
   logic                       [FRAME_TAG_W-1:0] s2_frame_q;
   store_word_t                                  s2_new_q;
@@ -447,6 +528,16 @@ module vgm_cache_prefetch
       s2_valid_q <= 1'b0;
     end else if (s2_advance) begin
       s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_dead_q <= 1'b0;
+    end else if (s1_valid_q && s2_advance) begin
+      s2_dead_q <= s1_dead_q || flip_fall;
+    end else if (flip_fall) begin
+      s2_dead_q <= 1'b1;
     end
   end
 
@@ -495,9 +586,9 @@ module vgm_cache_prefetch
     end
   end
 
-  // Flip segments accepted while no flip is armed are dropped here
+  // Dead flip segments are dropped here
   assign s2_live = s2_valid_q && !s2_passed_q && (s2_mask != '0) &&
-                   (!s2_flip_q || timing_flip_valid);
+                   (!s2_flip_q || (timing_flip_valid && !s2_dead_q));
   assign walk_load[WALK_LOOK] = s2_live && !s2_flip_q && walk_free[WALK_LOOK];
   assign walk_load[WALK_FLIP] = s2_live && s2_flip_q && walk_free[WALK_FLIP];
   assign s2_advance = !s2_live || (walk_load != '0);
