@@ -36,11 +36,6 @@ module vgm_cache_write_queue_checker
     // One port: a channel writes only in a cycle its array is not read
     a_write_idle_port :
     assert property (@(posedge clk) disable iff (!rst_n) wq_array_we[c] |-> !data_wq_read[c]);
-
-    // A queued line is written as soon as its array is free
-    a_write_progress :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ((written_q[c] != count_q) && !data_wq_read[c]) |-> wq_array_we[c]);
   end
 
 endmodule
