@@ -1692,11 +1692,23 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
   bench.finish_checks();
   const double cpp = static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_);
   report(bench, name, cpp);
+  if (bench.line_report_) bench.print_line_stats(name);
   if (measure_line > 0) {
     std::printf("%s: clocks per pair from line %d on %.3f over %llu pairs\n", name.c_str(), measure_line,
                 static_cast<double>(bench.offered_late_) / static_cast<double>(bench.accepted_late_),
                 static_cast<unsigned long long>(bench.accepted_late_));
   }
+  if (line_buffer) {
+    std::printf("%s: line buffer held the output %llu cycles, with %llu probe fills and %llu beats meanwhile; "
+                "%llu lines missed their deadline\n",
+                name.c_str(), static_cast<unsigned long long>(bench.lb_hold_cycles_),
+                static_cast<unsigned long long>(bench.probe_fills_in_hold_),
+                static_cast<unsigned long long>(bench.beats_in_hold_),
+                static_cast<unsigned long long>(bench.missed_lines_));
+  }
+  std::printf("%s: footprints entirely outside %llu, pairs without a lookup %llu\n", name.c_str(),
+              static_cast<unsigned long long>(bench.outside_footprints_),
+              static_cast<unsigned long long>(bench.pairs_without_lookup_));
   const double limit = cfg.num("max_clocks_per_pair", 0.0);
   if (limit > 0.0 && cpp > limit) bench.fail("clocks per pair above " + std::to_string(limit));
   const double min_peak = cfg.num("min_peak_fills", 0.0);
@@ -1714,12 +1726,6 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
     bench.fail("no tile was fetched again while its first fill was outstanding");
   }
   if (line_buffer) {
-    std::printf("%s: line buffer held the output %llu cycles, with %llu probe fills and %llu beats meanwhile; "
-                "%llu lines missed their deadline\n",
-                name.c_str(), static_cast<unsigned long long>(bench.lb_hold_cycles_),
-                static_cast<unsigned long long>(bench.probe_fills_in_hold_),
-                static_cast<unsigned long long>(bench.beats_in_hold_),
-                static_cast<unsigned long long>(bench.missed_lines_));
     if (bench.missed_lines_ > static_cast<uint64_t>(cfg.num("max_missed_lines", 0))) bench.fail("lines missed");
     if (cfg.num("min_probe_fills_in_hold", 0) > static_cast<double>(bench.probe_fills_in_hold_)) {
       bench.fail("too few probe fills while the line buffer held the output");
@@ -1731,16 +1737,12 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
     bench.fail("too few poisoned pixels");
   }
   if (cfg.num("min_split_pairs", 0) > static_cast<double>(bench.split_pairs_)) bench.fail("too few split pairs");
-  std::printf("%s: footprints entirely outside %llu, pairs without a lookup %llu\n", name.c_str(),
-              static_cast<unsigned long long>(bench.outside_footprints_),
-              static_cast<unsigned long long>(bench.pairs_without_lookup_));
   if (cfg.num("min_outside_footprints", 0) > static_cast<double>(bench.outside_footprints_)) {
     bench.fail("too few footprints entirely outside");
   }
   if (cfg.num("min_pairs_without_lookup", 0) > static_cast<double>(bench.pairs_without_lookup_)) {
     bench.fail("too few pairs without a lookup");
   }
-  if (bench.line_report_) bench.print_line_stats(name);
   return 0;
 }
 
