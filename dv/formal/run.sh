@@ -36,10 +36,10 @@ shrink() {
   done
 }
 
-shrink rtl/vgm_pkg.sv               $work/pkg4/vgm_pkg.sv        MSHR_NUM=4 MSHR_W=2
-shrink rtl/cache/vgm_cache_pkg.sv   $work/pkg4/vgm_cache_pkg.sv  MCOUNT_W=3
-shrink rtl/vgm_pkg.sv               $work/pkg8/vgm_pkg.sv        MSHR_NUM=8 MSHR_W=3
-shrink rtl/cache/vgm_cache_pkg.sv   $work/pkg8/vgm_cache_pkg.sv  MCOUNT_W=4
+shrink rtl/vgm_pkg.sv               $work/pkg4/vgm_pkg.sv        READ_ID_NUM=4 READ_ID_W=2
+shrink rtl/cache/vgm_cache_pkg.sv   $work/pkg4/vgm_cache_pkg.sv  SLOT_NUM=6 SLOT_W=3 SCOUNT_W=3
+shrink rtl/vgm_pkg.sv               $work/pkg8/vgm_pkg.sv        READ_ID_NUM=8 READ_ID_W=3
+shrink rtl/cache/vgm_cache_pkg.sv   $work/pkg8/vgm_cache_pkg.sv  SLOT_NUM=8 SLOT_W=3 SCOUNT_W=4
 shrink rtl/enc/vgm_enc_pkg.sv       $work/pkg8w/vgm_enc_pkg.sv   RATE_DEPTH=8 RATE_AW=3 CHUNK_WORDS_MAX=3
 
 # -----------------------------------------------------------------------------
@@ -66,8 +66,8 @@ run_sby() {
 # Proofs
 # -----------------------------------------------------------------------------
 proofs=(
-  "cache_mshr_4    cache_mshr  prove4"
-  "cache_mshr_8    cache_mshr  prove8"
+  "cache_rid_4     cache_rid   prove4"
+  "cache_rid_8     cache_rid   prove8"
   "rate_buffer_8   rate_buffer prove8w"
   "rate_buffer_256 rate_buffer prove256"
   "regs_epoch      regs_epoch  prove"

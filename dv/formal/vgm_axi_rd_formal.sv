@@ -86,7 +86,7 @@ module vgm_axi_rd_formal
 
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      fill_id[e]   = {1'b0, 1'(e), cache_axi_fill[e].mshr};
+      fill_id[e]   = {1'b0, 1'(e), cache_axi_fill[e].rid};
       mesh_id[e]   = {1'b1, 1'(e), 2'b00, mesh_axi_req[e].tag};
       fill_take[e] = cache_axi_fill_valid[e] && fill_ready[e];
       mesh_take[e] = mesh_axi_req_valid[e] && mesh_ready[e];

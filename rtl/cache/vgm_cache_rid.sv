@@ -137,10 +137,7 @@ module vgm_cache_rid
   // Read ID and slot state
   // ---------------------------------------------------------------------------
   logic  [READ_ID_NUM-1:0][  SLOT_W-1:0] rid_slot_q;
-  tile_t [READ_ID_NUM-1:0]               rid_tile_q;
-  logic  [READ_ID_NUM-1:0][BUFNUM_W-1:0] rid_num_q;
   logic  [READ_ID_NUM-1:0]               rid_error_q;
-  logic  [   SLOT_NUM-1:0]               slot_held_q;
   logic  [   SLOT_NUM-1:0][BUFNUM_W-1:0] slot_num_q;
   logic  [   SLOT_NUM-1:0]               slot_complete_q;
   logic  [   SLOT_NUM-1:0]               slot_error_q;
@@ -161,7 +158,6 @@ module vgm_cache_rid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rid_error_q     <= '0;
-      slot_held_q     <= '0;
       slot_complete_q <= '0;
       slot_error_q    <= '0;
       fill_error_q    <= 1'b0;
@@ -175,14 +171,12 @@ module vgm_cache_rid
         slot_error_q[beat_slot]    <= beat_error;
       end
       if (data_rid_slot_free) begin
-        slot_held_q[data_rid_slot_free_id]     <= 1'b0;
         slot_complete_q[data_rid_slot_free_id] <= 1'b0;
         slot_error_q[data_rid_slot_free_id]    <= 1'b0;
       end
       for (int b = 0; b < BANK_NUM; b++) begin
         if (tag_rid_alloc[b]) begin
           rid_error_q[alloc_rid[b]]                   <= 1'b0;
-          slot_held_q[tag_rid_alloc_info[b].slot]     <= 1'b1;
           slot_complete_q[tag_rid_alloc_info[b].slot] <= 1'b0;
           slot_error_q[tag_rid_alloc_info[b].slot]    <= 1'b0;
         end
@@ -194,21 +188,37 @@ module vgm_cache_rid
     for (int b = 0; b < BANK_NUM; b++) begin
       if (tag_rid_alloc[b]) begin
         rid_slot_q[alloc_rid[b]]               <= tag_rid_alloc_info[b].slot;
-        rid_tile_q[alloc_rid[b]]               <= tag_rid_alloc_info[b].tile;
-        rid_num_q[alloc_rid[b]]                <= tag_rid_alloc_info[b].num;
         slot_num_q[tag_rid_alloc_info[b].slot] <= tag_rid_alloc_info[b].num;
       end
     end
   end
 
   // A number stays in use while a slot allocated under it is held, because
-  // its fill address and its line write still follow
-  always_comb begin
-    rid_tag_num_held = '0;
-    for (int s = 0; s < SLOT_NUM; s++) begin
-      if (slot_held_q[s]) begin
-        rid_tag_num_held[slot_num_q[s]] = 1'b1;
+  // its fill address and its line write still follow. Held slots are counted
+  // per number.
+  logic [BUFNUM_NUM-1:0][SCOUNT_W-1:0] num_slots_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      num_slots_q <= '0;
+    end else begin
+      for (int n = 0; n < BUFNUM_NUM; n++) begin
+        logic [SCOUNT_W-1:0] count;
+        count = num_slots_q[n];
+        for (int b = 0; b < BANK_NUM; b++) begin
+          count = count + SCOUNT_W'(tag_rid_alloc[b] && (tag_rid_alloc_info[b].num == BUFNUM_W'(n)));
+        end
+        if (data_rid_slot_free && (slot_num_q[data_rid_slot_free_id] == BUFNUM_W'(n))) begin
+          count = count - 1'b1;
+        end
+        num_slots_q[n] <= count;
       end
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
+      rid_tag_num_held[n] = num_slots_q[n] != '0;
     end
   end
 
@@ -225,11 +235,16 @@ module vgm_cache_rid
   // ---------------------------------------------------------------------------
   // Fill request order
   // ---------------------------------------------------------------------------
-  logic [READ_ID_NUM-1:0][READ_ID_W-1:0] issue_ring_q;
-  logic [  READ_ID_W-1:0]                issue_head_q;
-  logic [   RCOUNT_W-1:0]                issue_count_q;
-  logic                                  issue_pop;
-  logic                                  pipe_advance;
+  logic  [READ_ID_NUM-1:0][READ_ID_W-1:0] issue_rid_q;
+  tile_t [READ_ID_NUM-1:0]                issue_tile_q;
+  logic  [READ_ID_NUM-1:0][ BUFNUM_W-1:0] issue_num_q;
+  logic  [  READ_ID_W-1:0]                issue_head_q;
+  logic  [   RCOUNT_W-1:0]                issue_count_q;
+  logic  [  READ_ID_W-1:0]                issue_tail;
+  logic                                   issue_pop;
+  logic                                   pipe_advance;
+
+  assign issue_tail = issue_head_q + issue_count_q[READ_ID_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,8 +259,9 @@ module vgm_cache_rid
   always_ff @(posedge clk) begin
     for (int b = 0; b < BANK_NUM; b++) begin
       if (tag_rid_alloc[b]) begin
-        issue_ring_q[issue_head_q+issue_count_q[READ_ID_W-1:0]+READ_ID_W'(alloc_rank[b])] <=
-            alloc_rid[b];
+        issue_rid_q[issue_tail+READ_ID_W'(alloc_rank[b])]  <= alloc_rid[b];
+        issue_tile_q[issue_tail+READ_ID_W'(alloc_rank[b])] <= tag_rid_alloc_info[b].tile;
+        issue_num_q[issue_tail+READ_ID_W'(alloc_rank[b])]  <= tag_rid_alloc_info[b].num;
       end
     end
   end
@@ -284,9 +300,9 @@ module vgm_cache_rid
 
   always_ff @(posedge clk) begin
     if (pipe_advance) begin
-      addr_rid_q       <= issue_ring_q[issue_head_q];
-      addr_tile_q      <= rid_tile_q[issue_ring_q[issue_head_q]];
-      addr_num_q       <= rid_num_q[issue_ring_q[issue_head_q]];
+      addr_rid_q       <= issue_rid_q[issue_head_q];
+      addr_tile_q      <= issue_tile_q[issue_head_q];
+      addr_num_q       <= issue_num_q[issue_head_q];
       prod_rid_q       <= addr_rid_q;
       prod_q           <= addr_tile_q.ty * window_rid_num_pitch[addr_num_q];
       prod_tx_q        <= addr_tile_q.tx;

@@ -194,8 +194,24 @@ module vgm_cache_window
   assign window_rid_num_pitch   = num_pitch_q;
   assign window_tag_newest_valid = newest_valid_q;
   assign window_tag_newest_num   = newest_num_q;
-  assign window_tag_flip_valid   = flip_hit;
-  assign window_tag_flip_num     = flip_hit_index;
+
+  // The armed number goes to the tag stage a cycle late, which keeps the
+  // compare of the flip buffer against the table off the probe handshake.
+  logic                flip_valid_q;
+  logic [BUFNUM_W-1:0] flip_num_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flip_valid_q <= 1'b0;
+      flip_num_q   <= '0;
+    end else begin
+      flip_valid_q <= flip_hit;
+      flip_num_q   <= flip_hit_index;
+    end
+  end
+
+  assign window_tag_flip_valid = flip_valid_q;
+  assign window_tag_flip_num   = flip_num_q;
 
   // ---------------------------------------------------------------------------
   // Pair register and split state
