@@ -5,35 +5,35 @@ module vgm_cache_rid
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
     // allocation
-    output logic   [  RCOUNT_W-1:0]                  rid_tag_rid_count,
-    output logic   [  SCOUNT_W-1:0]                  rid_tag_slot_count,
-    output logic   [  BANK_NUM-1:0][     SLOT_W-1:0] rid_tag_free_slot,
-    output logic   [BUFNUM_NUM-1:0]                  rid_tag_num_held,
-    input  logic   [  BANK_NUM-1:0]                  tag_rid_alloc,
-    input  alloc_t [  BANK_NUM-1:0]                  tag_rid_alloc_info,
+    output logic       [  RCOUNT_W-1:0]                  rid_tag_rid_count,
+    output logic       [  SCOUNT_W-1:0]                  rid_tag_slot_count,
+    output logic       [  BANK_NUM-1:0][     SLOT_W-1:0] rid_tag_free_slot,
+    output logic       [BUFNUM_NUM-1:0]                  rid_tag_num_held,
+    input  logic       [  BANK_NUM-1:0]                  tag_rid_alloc,
+    input  alloc_t     [  BANK_NUM-1:0]                  tag_rid_alloc_info,
     // buffer descriptors
-    input  logic   [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_rid_num_base,
-    input  logic   [BUFNUM_NUM-1:0][    PITCH_W-1:0] window_rid_num_pitch,
+    input  logic       [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_rid_num_base,
+    input  logic       [BUFNUM_NUM-1:0][    PITCH_W-1:0] window_rid_num_pitch,
     // fill requests
-    output logic                                     cache_axi_fill_valid,
-    input  logic                                     axi_cache_fill_ready,
-    output fill_req_t                                cache_axi_fill,
+    output logic                                         cache_axi_fill_valid,
+    input  logic                                         axi_cache_fill_ready,
+    output fill_req_t                                    cache_axi_fill,
     // fill beats, always taken
-    input  logic                                     axi_cache_beat_valid,
-    input  fill_beat_t                               axi_cache_beat,
-    output logic                                     cache_regs_fill_error,
-    output logic                                     rid_fill_we,
-    output logic                                     rid_fill_half,
-    output logic   [    SLOT_W-1:0]                  rid_fill_slot,
-    output logic   [ BEAT_BITS-1:0]                  rid_fill_wdata,
+    input  logic                                         axi_cache_beat_valid,
+    input  fill_beat_t                                   axi_cache_beat,
+    output logic                                         cache_regs_fill_error,
+    output logic                                         rid_fill_we,
+    output logic                                         rid_fill_half,
+    output logic       [    SLOT_W-1:0]                  rid_fill_slot,
+    output logic       [ BEAT_BITS-1:0]                  rid_fill_wdata,
     // slots to the data stage
-    output logic   [  SLOT_NUM-1:0]                  rid_data_slot_complete,
-    output logic   [  SLOT_NUM-1:0]                  rid_data_slot_error,
-    input  logic                                     data_rid_slot_free,
-    input  logic   [    SLOT_W-1:0]                  data_rid_slot_free_id
+    output logic       [  SLOT_NUM-1:0]                  rid_data_slot_complete,
+    output logic       [  SLOT_NUM-1:0]                  rid_data_slot_error,
+    input  logic                                         data_rid_slot_free,
+    input  logic       [    SLOT_W-1:0]                  data_rid_slot_free_id
 );
 
   // ---------------------------------------------------------------------------
@@ -42,7 +42,7 @@ module vgm_cache_rid
   // The r-th allocation of a cycle, in bank order, takes the r-th free read ID
   // and fill slot from the heads of the two free rings.
   logic [BANK_NUM-1:0][1:0] alloc_rank;
-  logic [           2:0]    alloc_count;
+  logic [         2:0]      alloc_count;
 
   always_comb begin
     alloc_count = '0;
@@ -136,16 +136,16 @@ module vgm_cache_rid
   // ---------------------------------------------------------------------------
   // Read ID and slot state
   // ---------------------------------------------------------------------------
-  logic  [READ_ID_NUM-1:0][  SLOT_W-1:0] rid_slot_q;
-  logic  [READ_ID_NUM-1:0]               rid_error_q;
-  logic  [   SLOT_NUM-1:0][BUFNUM_W-1:0] slot_num_q;
-  logic  [   SLOT_NUM-1:0]               slot_complete_q;
-  logic  [   SLOT_NUM-1:0]               slot_error_q;
-  logic                                  fill_error_q;
-  logic  [  READ_ID_W-1:0]               beat_rid;
-  logic  [     SLOT_W-1:0]               beat_slot;
-  logic                                  beat_last;
-  logic                                  beat_error;
+  logic [READ_ID_NUM-1:0][  SLOT_W-1:0] rid_slot_q;
+  logic [READ_ID_NUM-1:0]               rid_error_q;
+  logic [   SLOT_NUM-1:0][BUFNUM_W-1:0] slot_num_q;
+  logic [   SLOT_NUM-1:0]               slot_complete_q;
+  logic [   SLOT_NUM-1:0]               slot_error_q;
+  logic                                 fill_error_q;
+  logic [  READ_ID_W-1:0]               beat_rid;
+  logic [     SLOT_W-1:0]               beat_slot;
+  logic                                 beat_last;
+  logic                                 beat_error;
 
   // The second beat of a burst carries RLAST and ends the fill
   assign beat_rid       = axi_cache_beat.rid;

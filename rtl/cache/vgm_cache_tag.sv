@@ -5,48 +5,48 @@ module vgm_cache_tag
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
     // window requests
-    input  logic                                   win_valid,
-    output logic                                   win_ready,
-    input  win_req_t                               win,
-    input  logic                                   window_tag_issue,
-    input  logic         [  BUFNUM_W-1:0]          window_tag_issue_num,
+    input  logic                                      win_valid,
+    output logic                                      win_ready,
+    input  win_req_t                                  win,
+    input  logic                                      window_tag_issue,
+    input  logic         [  BUFNUM_W-1:0]             window_tag_issue_num,
     // buffer numbers
-    input  logic                                   window_tag_num_claim,
-    input  logic         [  BUFNUM_W-1:0]          window_tag_claim_num,
-    output logic         [BUFNUM_NUM-1:0]          tag_window_num_busy,
-    input  logic                                   window_tag_newest_valid,
-    input  logic         [  BUFNUM_W-1:0]          window_tag_newest_num,
-    input  logic                                   window_tag_flip_valid,
-    input  logic         [  BUFNUM_W-1:0]          window_tag_flip_num,
+    input  logic                                      window_tag_num_claim,
+    input  logic         [  BUFNUM_W-1:0]             window_tag_claim_num,
+    output logic         [BUFNUM_NUM-1:0]             tag_window_num_busy,
+    input  logic                                      window_tag_newest_valid,
+    input  logic         [  BUFNUM_W-1:0]             window_tag_newest_num,
+    input  logic                                      window_tag_flip_valid,
+    input  logic         [  BUFNUM_W-1:0]             window_tag_flip_num,
     // prefetch probes
-    input  logic                                   prefetch_tag_probe_valid,
-    output logic                                   tag_prefetch_probe_ready,
-    input  probe_t                                 prefetch_tag_probe,
-    input  logic                                   prefetch_tag_unpin,
+    input  logic                                      prefetch_tag_probe_valid,
+    output logic                                      tag_prefetch_probe_ready,
+    input  probe_t                                    prefetch_tag_probe,
+    input  logic                                      prefetch_tag_unpin,
     // read IDs and fill slots
-    input  logic         [  RCOUNT_W-1:0]          rid_tag_rid_count,
-    input  logic         [  SCOUNT_W-1:0]          rid_tag_slot_count,
+    input  logic         [  RCOUNT_W-1:0]             rid_tag_rid_count,
+    input  logic         [  SCOUNT_W-1:0]             rid_tag_slot_count,
     input  logic         [  BANK_NUM-1:0][SLOT_W-1:0] rid_tag_free_slot,
-    input  logic         [BUFNUM_NUM-1:0]          rid_tag_num_held,
-    output logic         [  BANK_NUM-1:0]          tag_rid_alloc,
-    output alloc_t       [  BANK_NUM-1:0]          tag_rid_alloc_info,
+    input  logic         [BUFNUM_NUM-1:0]             rid_tag_num_held,
+    output logic         [  BANK_NUM-1:0]             tag_rid_alloc,
+    output alloc_t       [  BANK_NUM-1:0]             tag_rid_alloc_info,
     // request queue
-    output logic                                   tag_queue_valid,
-    input  logic                                   queue_tag_ready,
-    output queue_entry_t                           tag_queue_entry,
-    input  logic         [    QSEQ_W-1:0]          queue_tag_tail_seq,
-    input  logic         [    QSEQ_W-1:0]          queue_tag_head_seq,
-    input  logic         [  QCOUNT_W-1:0]          queue_tag_count,
+    output logic                                      tag_queue_valid,
+    input  logic                                      queue_tag_ready,
+    output queue_entry_t                              tag_queue_entry,
+    input  logic         [    QSEQ_W-1:0]             queue_tag_tail_seq,
+    input  logic         [    QSEQ_W-1:0]             queue_tag_head_seq,
+    input  logic         [  QCOUNT_W-1:0]             queue_tag_count,
     // probe write queue
-    output logic                                   tag_pwq_valid,
-    input  logic                                   pwq_tag_ready,
-    output pwq_entry_t                             tag_pwq_entry,
+    output logic                                      tag_pwq_valid,
+    input  logic                                      pwq_tag_ready,
+    output pwq_entry_t                                tag_pwq_entry,
     // statistics
-    output logic                                   tag_stats_probe_fill,
-    output logic                                   tag_stats_slot_wait
+    output logic                                      tag_stats_probe_fill,
+    output logic                                      tag_stats_slot_wait
 );
 
   // Lookup slot k = c * BANK_NUM + b is channel c in bank b, read through
@@ -60,34 +60,34 @@ module vgm_cache_tag
   // ---------------------------------------------------------------------------
   // Scrub
   // ---------------------------------------------------------------------------
-  logic                                      scrub_init;
-  logic     [BUFNUM_NUM-1:0]                 scrub_wait;
-  logic     [  BANK_NUM-1:0][NUM_CHANNELS-1:0] scrub_read;
-  logic     [  BANK_NUM-1:0][       SET_W-1:0] scrub_read_set;
-  logic     [  BANK_NUM-1:0]                 scrub_write;
-  logic     [  BANK_NUM-1:0][       SET_W-1:0] scrub_write_set;
-  tag_row_t [  BANK_NUM-1:0]                 scrub_write_row;
-  logic     [  BANK_NUM-1:0][NUM_CHANNELS-1:0] copy_busy;
-  tag_row_t [  BANK_NUM-1:0][NUM_CHANNELS-1:0] copy_rdata;
+  logic                                         scrub_init;
+  logic      [BUFNUM_NUM-1:0]                   scrub_wait;
+  logic      [  BANK_NUM-1:0][NUM_CHANNELS-1:0] scrub_read;
+  logic      [  BANK_NUM-1:0][       SET_W-1:0] scrub_read_set;
+  logic      [  BANK_NUM-1:0]                   scrub_write;
+  logic      [  BANK_NUM-1:0][       SET_W-1:0] scrub_write_set;
+  tag_row_t  [  BANK_NUM-1:0]                   scrub_write_row;
+  logic      [  BANK_NUM-1:0][NUM_CHANNELS-1:0] copy_busy;
+  tag_row_t  [  BANK_NUM-1:0][NUM_CHANNELS-1:0] copy_rdata;
 
   // ---------------------------------------------------------------------------
   // Request in the tag stage
   // ---------------------------------------------------------------------------
-  logic                                t1_valid_q;
-  logic                                t1_probe_q;
-  logic                                t1_flip_q;
-  logic     [BUFNUM_W-1:0]             t1_num_q;
-  win_meta_t                           t1_meta_q;
-  logic     [   SLOTS-1:0]             slot_need_q;
-  tile_t    [   SLOTS-1:0]             slot_tile_q;
-  logic     [   SLOTS-1:0][ SET_W-1:0] slot_set_q;
-  logic     [   SLOTS-1:0][LTAG_W-1:0] slot_ltag_q;
-  logic     [   SLOTS-1:0]             slot_merged_q;
-  logic     [   SLOTS-1:0]             slot_alloc_q;
-  logic     [   SLOTS-1:0][SLOT_W-1:0] slot_fill_q;
-  logic     [   SLOTS-1:0]             slot_drop_q;
-  logic                                t1_done;
-  logic                                t1_free;
+  logic                                         t1_valid_q;
+  logic                                         t1_probe_q;
+  logic                                         t1_flip_q;
+  logic      [  BUFNUM_W-1:0]                   t1_num_q;
+  win_meta_t                                    t1_meta_q;
+  logic      [     SLOTS-1:0]                   slot_need_q;
+  tile_t     [     SLOTS-1:0]                   slot_tile_q;
+  logic      [     SLOTS-1:0][       SET_W-1:0] slot_set_q;
+  logic      [     SLOTS-1:0][      LTAG_W-1:0] slot_ltag_q;
+  logic      [     SLOTS-1:0]                   slot_merged_q;
+  logic      [     SLOTS-1:0]                   slot_alloc_q;
+  logic      [     SLOTS-1:0][      SLOT_W-1:0] slot_fill_q;
+  logic      [     SLOTS-1:0]                   slot_drop_q;
+  logic                                         t1_done;
+  logic                                         t1_free;
 
   assign t1_free = !t1_valid_q || t1_done;
 
@@ -96,14 +96,14 @@ module vgm_cache_tag
   // ---------------------------------------------------------------------------
   // A demand request waits for room in the queue before it enters, so it never
   // holds the stage while the queue is full and probes keep running.
-  logic                    queue_room;
-  logic                    demand_ready;
-  logic                    win_accept;
-  logic                    probe_keep;
-  logic [    BUFNUM_W-1:0] probe_num;
-  logic                    load;
+  logic                           queue_room;
+  logic                           demand_ready;
+  logic                           win_accept;
+  logic                           probe_keep;
+  logic        [    BUFNUM_W-1:0] probe_num;
+  logic                           load;
   chan_tiles_t [NUM_CHANNELS-1:0] load_chan;
-  logic [    BUFNUM_W-1:0] load_num;
+  logic        [    BUFNUM_W-1:0] load_num;
 
   assign queue_room = ({1'b0, queue_tag_count} + (QCOUNT_W + 1)'(t1_valid_q && !t1_probe_q)) <
                       (QCOUNT_W + 1)'(QUEUE_DEPTH);
@@ -275,10 +275,10 @@ module vgm_cache_tag
   end
 
   // Per-slot allocation and drop state is control state of the request
-  logic [BANK_NUM-1:0]              alloc_mark;
-  logic [BANK_NUM-1:0][SLOT_W-1:0]  alloc_slot;
-  logic [   SLOTS-1:0]              limit_drop;
-  logic [BANK_NUM-1:0][       1:0]  bank_channel;
+  logic [BANK_NUM-1:0]             alloc_mark;
+  logic [BANK_NUM-1:0][SLOT_W-1:0] alloc_slot;
+  logic [   SLOTS-1:0]             limit_drop;
+  logic [BANK_NUM-1:0][       1:0] bank_channel;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,9 +342,9 @@ module vgm_cache_tag
   // ---------------------------------------------------------------------------
   // Compare and victims per bank
   // ---------------------------------------------------------------------------
-  tag_row_t [SLOTS-1:0]               row;
-  logic     [SLOTS-1:0]               hit;
-  logic     [SLOTS-1:0][   WAY_W-1:0] hit_way;
+  tag_row_t [   SLOTS-1:0]            row;
+  logic     [   SLOTS-1:0]            hit;
+  logic     [   SLOTS-1:0][WAY_W-1:0] hit_way;
   logic     [BANK_NUM-1:0]            bank_want;
   logic     [BANK_NUM-1:0]            bank_more;
   logic     [BANK_NUM-1:0][WAY_W-1:0] bank_victim;
@@ -373,15 +373,15 @@ module vgm_cache_tag
 
     always_comb begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        bank_row[c]                      = row[slot_of(c, b)];
-        bank_need[c]                     = slot_need_q[slot_of(c, b)];
-        bank_merged[c]                   = slot_merged_q[slot_of(c, b)];
-        bank_dropped[c]                  = slot_drop_q[slot_of(c, b)];
-        bank_ltag[c]                     = slot_ltag_q[slot_of(c, b)];
-        bank_set[c]                      = slot_set_q[slot_of(c, b)];
-        hit[slot_of(c, b)]               = bank_hit[c];
-        hit_way[slot_of(c, b)]           = bank_hit_way[c];
-        limit_drop[slot_of(c, b)]        = bank_limit_drop[c];
+        bank_row[c]               = row[slot_of(c, b)];
+        bank_need[c]              = slot_need_q[slot_of(c, b)];
+        bank_merged[c]            = slot_merged_q[slot_of(c, b)];
+        bank_dropped[c]           = slot_drop_q[slot_of(c, b)];
+        bank_ltag[c]              = slot_ltag_q[slot_of(c, b)];
+        bank_set[c]               = slot_set_q[slot_of(c, b)];
+        hit[slot_of(c, b)]        = bank_hit[c];
+        hit_way[slot_of(c, b)]    = bank_hit_way[c];
+        limit_drop[slot_of(c, b)] = bank_limit_drop[c];
       end
     end
 
@@ -458,16 +458,15 @@ module vgm_cache_tag
   assign demand_waiting = win_valid && demand_ready;
   assign probe_abandon  = t1_valid_q && t1_probe_q && (bank_want != '0) && (bank_alloc == '0) &&
                           demand_waiting;
-  assign all_done       = bank_done == '1;
-  assign t1_done        = t1_valid_q && ((all_done && (t1_probe_q || queue_tag_ready)) ||
-                                         probe_abandon);
+  assign all_done = bank_done == '1;
+  assign t1_done = t1_valid_q && ((all_done && (t1_probe_q || queue_tag_ready)) || probe_abandon);
 
   always_comb begin
     for (int b = 0; b < BANK_NUM; b++) begin
-      tag_rid_alloc[b]           = bank_alloc[b];
-      tag_rid_alloc_info[b].tile = slot_tile_q[slot_of(int'(bank_channel[b]), b)];
-      tag_rid_alloc_info[b].num  = t1_num_q;
-      tag_rid_alloc_info[b].slot = alloc_slot[b];
+      tag_rid_alloc[b]            = bank_alloc[b];
+      tag_rid_alloc_info[b].tile  = slot_tile_q[slot_of(int'(bank_channel[b]), b)];
+      tag_rid_alloc_info[b].num   = t1_num_q;
+      tag_rid_alloc_info[b].slot  = alloc_slot[b];
       tag_rid_alloc_info[b].probe = t1_probe_q;
     end
   end
@@ -481,8 +480,8 @@ module vgm_cache_tag
       for (int b = 0; b < BANK_NUM; b++) begin
         int unsigned k;
         logic        alloc_now;
-        k         = slot_of(c, b);
-        alloc_now = alloc_mark[b] && (bank_channel[b] == 2'(c));
+        k                          = slot_of(c, b);
+        alloc_now                  = alloc_mark[b] && (bank_channel[b] == 2'(c));
         tag_queue_entry.line[c][b] = '0;
         if (slot_need_q[k]) begin
           tag_queue_entry.line[c][b].need  = 1'b1;
@@ -534,10 +533,10 @@ module vgm_cache_tag
 
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
-      num_issue[n]  = window_tag_issue && (window_tag_issue_num == BUFNUM_W'(n));
+      num_issue[n] = window_tag_issue && (window_tag_issue_num == BUFNUM_W'(n));
       num_retire[n] = tag_queue_valid && (t1_num_q == BUFNUM_W'(n));
-      num_live[n]   = num_seen_q[n] &&
-                      seq_live(num_last_seq_q[n], queue_tag_head_seq, queue_tag_count);
+      num_live[n] = num_seen_q[n] &&
+          seq_live(num_last_seq_q[n], queue_tag_head_seq, queue_tag_count);
     end
   end
 

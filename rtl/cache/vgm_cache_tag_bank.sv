@@ -6,28 +6,28 @@ module vgm_cache_tag_bank
   import vgm_cache_pkg::*;
 (
     // request in the tag stage
-    input  logic                                       lookup_valid,
-    input  logic        [    BUFNUM_W-1:0]             lookup_num,
-    input  logic                                       lookup_flip,
-    input  tag_row_t    [NUM_CHANNELS-1:0]             lookup_row,
-    input  logic        [NUM_CHANNELS-1:0]             lookup_need,
-    input  logic        [NUM_CHANNELS-1:0]             lookup_merged,
-    input  logic        [NUM_CHANNELS-1:0]             lookup_dropped,
-    input  logic        [NUM_CHANNELS-1:0][LTAG_W-1:0] lookup_ltag,
-    input  logic        [NUM_CHANNELS-1:0][ SET_W-1:0] lookup_set,
+    input  logic                                    lookup_valid,
+    input  logic     [    BUFNUM_W-1:0]             lookup_num,
+    input  logic                                    lookup_flip,
+    input  tag_row_t [NUM_CHANNELS-1:0]             lookup_row,
+    input  logic     [NUM_CHANNELS-1:0]             lookup_need,
+    input  logic     [NUM_CHANNELS-1:0]             lookup_merged,
+    input  logic     [NUM_CHANNELS-1:0]             lookup_dropped,
+    input  logic     [NUM_CHANNELS-1:0][LTAG_W-1:0] lookup_ltag,
+    input  logic     [NUM_CHANNELS-1:0][ SET_W-1:0] lookup_set,
     // pins
-    input  logic                                       pin_active,
-    input  logic        [    BUFNUM_W-1:0]             pin_num,
+    input  logic                                    pin_active,
+    input  logic     [    BUFNUM_W-1:0]             pin_num,
     // results
-    output logic        [NUM_CHANNELS-1:0]             bank_hit,
-    output logic        [NUM_CHANNELS-1:0][ WAY_W-1:0] bank_hit_way,
-    output logic        [NUM_CHANNELS-1:0]             bank_limit_drop,
-    output logic                                       bank_want,
-    output logic                                       bank_more,
-    output logic        [             1:0]             bank_channel,
-    output logic        [       WAY_W-1:0]             bank_victim,
-    output logic        [       SET_W-1:0]             bank_write_set,
-    output tag_row_t                                   bank_write_row
+    output logic     [NUM_CHANNELS-1:0]             bank_hit,
+    output logic     [NUM_CHANNELS-1:0][ WAY_W-1:0] bank_hit_way,
+    output logic     [NUM_CHANNELS-1:0]             bank_limit_drop,
+    output logic                                    bank_want,
+    output logic                                    bank_more,
+    output logic     [             1:0]             bank_channel,
+    output logic     [       WAY_W-1:0]             bank_victim,
+    output logic     [       SET_W-1:0]             bank_write_set,
+    output tag_row_t                                bank_write_row
 );
 
   // ---------------------------------------------------------------------------
@@ -120,16 +120,16 @@ module vgm_cache_tag_bank
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       live_count = live_count + 2'(live[c]);
     end
-    bank_want   = live != '0;
-    bank_more   = live_count > 2'd1;
-    bank_victim = victim[bank_channel];
+    bank_want                             = live != '0;
+    bank_more                             = live_count > 2'd1;
+    bank_victim                           = victim[bank_channel];
 
-    bank_write_set                                = lookup_set[bank_channel];
-    bank_write_row                                = lookup_row[bank_channel];
-    bank_write_row.way[bank_victim].valid         = 1'b1;
-    bank_write_row.way[bank_victim].num           = lookup_num;
-    bank_write_row.way[bank_victim].ltag          = lookup_ltag[bank_channel];
-    bank_write_row.pointer                        = bank_victim + 1'b1;
+    bank_write_set                        = lookup_set[bank_channel];
+    bank_write_row                        = lookup_row[bank_channel];
+    bank_write_row.way[bank_victim].valid = 1'b1;
+    bank_write_row.way[bank_victim].num   = lookup_num;
+    bank_write_row.way[bank_victim].ltag  = lookup_ltag[bank_channel];
+    bank_write_row.pointer                = bank_victim + 1'b1;
   end
 
 endmodule

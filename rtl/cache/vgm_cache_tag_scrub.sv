@@ -5,29 +5,29 @@ module vgm_cache_tag_scrub
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
     // buffer numbers
-    input  logic                                           window_tag_num_claim,
-    input  logic     [  BUFNUM_W-1:0]                      window_tag_claim_num,
-    input  logic                                           tag_scrub_alloc,
-    input  logic     [  BUFNUM_W-1:0]                      tag_scrub_alloc_num,
-    output logic                                           scrub_tag_init,
-    output logic     [BUFNUM_NUM-1:0]                      scrub_tag_wait,
+    input  logic                                        window_tag_num_claim,
+    input  logic     [  BUFNUM_W-1:0]                   window_tag_claim_num,
+    input  logic                                        tag_scrub_alloc,
+    input  logic     [  BUFNUM_W-1:0]                   tag_scrub_alloc_num,
+    output logic                                        scrub_tag_init,
+    output logic     [BUFNUM_NUM-1:0]                   scrub_tag_wait,
     // read copies left free by the lookup and allocation writes
-    input  logic     [  BANK_NUM-1:0][NUM_CHANNELS-1:0]    tag_scrub_copy_busy,
-    input  logic     [  BANK_NUM-1:0]                      tag_scrub_bank_write,
-    input  tag_row_t [  BANK_NUM-1:0][NUM_CHANNELS-1:0]    tag_scrub_rdata,
+    input  logic     [  BANK_NUM-1:0][NUM_CHANNELS-1:0] tag_scrub_copy_busy,
+    input  logic     [  BANK_NUM-1:0]                   tag_scrub_bank_write,
+    input  tag_row_t [  BANK_NUM-1:0][NUM_CHANNELS-1:0] tag_scrub_rdata,
     // last write of each bank, not yet visible in the RAM read
-    input  logic     [  BANK_NUM-1:0]                      tag_scrub_last_write,
-    input  logic     [  BANK_NUM-1:0][       SET_W-1:0]    tag_scrub_last_set,
-    input  tag_row_t [  BANK_NUM-1:0]                      tag_scrub_last_row,
+    input  logic     [  BANK_NUM-1:0]                   tag_scrub_last_write,
+    input  logic     [  BANK_NUM-1:0][       SET_W-1:0] tag_scrub_last_set,
+    input  tag_row_t [  BANK_NUM-1:0]                   tag_scrub_last_row,
     // scrub reads and writes
-    output logic     [  BANK_NUM-1:0][NUM_CHANNELS-1:0]    scrub_tag_read,
-    output logic     [  BANK_NUM-1:0][       SET_W-1:0]    scrub_tag_read_set,
-    output logic     [  BANK_NUM-1:0]                      scrub_tag_write,
-    output logic     [  BANK_NUM-1:0][       SET_W-1:0]    scrub_tag_write_set,
-    output tag_row_t [  BANK_NUM-1:0]                      scrub_tag_write_row
+    output logic     [  BANK_NUM-1:0][NUM_CHANNELS-1:0] scrub_tag_read,
+    output logic     [  BANK_NUM-1:0][       SET_W-1:0] scrub_tag_read_set,
+    output logic     [  BANK_NUM-1:0]                   scrub_tag_write,
+    output logic     [  BANK_NUM-1:0][       SET_W-1:0] scrub_tag_write_set,
+    output tag_row_t [  BANK_NUM-1:0]                   scrub_tag_write_row
 );
 
   // ---------------------------------------------------------------------------
@@ -95,13 +95,13 @@ module vgm_cache_tag_scrub
   // A set is read through a copy that the lookup leaves free and written in
   // the next cycle unless an allocation writes the bank. A blocked write reads
   // the set again.
-  logic     [BANK_NUM-1:0][       SET_W-1:0] set_q;
-  logic     [BANK_NUM-1:0]                   read_q;
-  logic     [BANK_NUM-1:0][             1:0] copy_q;
-  logic     [BANK_NUM-1:0]                   write_now;
-  logic     [BANK_NUM-1:0]                   read_now;
-  logic     [BANK_NUM-1:0][             1:0] copy_now;
-  tag_row_t [BANK_NUM-1:0]                   row_now;
+  logic     [BANK_NUM-1:0][SET_W-1:0] set_q;
+  logic     [BANK_NUM-1:0]            read_q;
+  logic     [BANK_NUM-1:0][      1:0] copy_q;
+  logic     [BANK_NUM-1:0]            write_now;
+  logic     [BANK_NUM-1:0]            read_now;
+  logic     [BANK_NUM-1:0][      1:0] copy_now;
+  tag_row_t [BANK_NUM-1:0]            row_now;
 
   always_comb begin
     for (int b = 0; b < BANK_NUM; b++) begin
@@ -112,7 +112,7 @@ module vgm_cache_tag_scrub
 
       write_now[b] = read_q[b] && !tag_scrub_bank_write[b] && !restart && !init_q;
 
-      copy_now[b] = '0;
+      copy_now[b]  = '0;
       for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
         if (!tag_scrub_copy_busy[b][c]) begin
           copy_now[b] = 2'(c);
@@ -123,7 +123,7 @@ module vgm_cache_tag_scrub
                     !(write_now[b] && (set_q[b] == SET_W'(SET_NUM - 1)));
 
       scrub_tag_read_set[b] = write_now[b] ? set_q[b] + 1'b1 : set_q[b];
-      scrub_tag_read[b]     = '0;
+      scrub_tag_read[b] = '0;
       if (read_now[b]) begin
         scrub_tag_read[b][copy_now[b]] = 1'b1;
       end

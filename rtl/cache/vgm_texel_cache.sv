@@ -241,17 +241,17 @@ module vgm_texel_cache
   // ---------------------------------------------------------------------------
   // Read IDs, fill slots and fill buffer
   // ---------------------------------------------------------------------------
-  logic                       rid_fill_we;
-  logic                       rid_fill_half;
-  logic       [   SLOT_W-1:0] rid_fill_slot;
-  logic       [BEAT_BITS-1:0] rid_fill_wdata;
-  logic       [ SLOT_NUM-1:0] rid_data_slot_complete;
-  logic       [ SLOT_NUM-1:0] rid_data_slot_error;
-  logic                       data_rid_slot_free;
-  logic       [   SLOT_W-1:0] data_rid_slot_free_id;
-  logic                       data_fill_re;
-  logic       [   SLOT_W-1:0] data_fill_slot;
-  logic       [LINE_BITS-1:0] fill_data_rdata;
+  logic                 rid_fill_we;
+  logic                 rid_fill_half;
+  logic [   SLOT_W-1:0] rid_fill_slot;
+  logic [BEAT_BITS-1:0] rid_fill_wdata;
+  logic [ SLOT_NUM-1:0] rid_data_slot_complete;
+  logic [ SLOT_NUM-1:0] rid_data_slot_error;
+  logic                 data_rid_slot_free;
+  logic [   SLOT_W-1:0] data_rid_slot_free_id;
+  logic                 data_fill_re;
+  logic [   SLOT_W-1:0] data_fill_slot;
+  logic [LINE_BITS-1:0] fill_data_rdata;
 
   vgm_cache_rid u_rid (
       .clk                   (clk),
@@ -294,16 +294,16 @@ module vgm_texel_cache
   // ---------------------------------------------------------------------------
   // Request queue and probe write queue
   // ---------------------------------------------------------------------------
-  logic                      queue_data_valid;
-  logic                      data_queue_pop;
-  queue_entry_t              queue_data_entry;
-  logic         [QSEQ_W-1:0] queue_data_seq;
-  logic                      pwq_data_valid;
-  logic                      data_pwq_pop;
-  pwq_entry_t                pwq_data_entry;
+  logic                        queue_data_valid;
+  logic                        data_queue_pop;
+  queue_entry_t                queue_data_entry;
+  logic         [  QSEQ_W-1:0] queue_data_seq;
+  logic                        pwq_data_valid;
+  logic                        data_pwq_pop;
+  pwq_entry_t                  pwq_data_entry;
   /* verilator lint_off UNUSEDSIGNAL */
   // The tag stage checks room with the push handshake alone
-  logic       [PCOUNT_W-1:0] pwq_tag_count;
+  logic         [PCOUNT_W-1:0] pwq_tag_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   vgm_cache_queue u_queue (
@@ -366,12 +366,12 @@ module vgm_texel_cache
   // ---------------------------------------------------------------------------
   // A pair counts as offered in every cycle the line buffer does not hold the
   // cache's output back, which is the clocks-per-pair measurement point.
-  assign cache_stats_fill_issued   = cache_axi_fill_valid && axi_cache_fill_ready;
-  assign cache_stats_probe_issued  = prefetch_tag_probe_valid && tag_prefetch_probe_ready;
-  assign cache_stats_probe_fill    = tag_stats_probe_fill;
-  assign cache_stats_rid_busy      = RCOUNT_W'(READ_ID_NUM) - rid_tag_rid_count;
-  assign cache_stats_slot_busy     = SCOUNT_W'(SLOT_NUM) - rid_tag_slot_count;
-  assign cache_stats_slot_wait     = tag_stats_slot_wait;
+  assign cache_stats_fill_issued = cache_axi_fill_valid && axi_cache_fill_ready;
+  assign cache_stats_probe_issued = prefetch_tag_probe_valid && tag_prefetch_probe_ready;
+  assign cache_stats_probe_fill = tag_stats_probe_fill;
+  assign cache_stats_rid_busy = RCOUNT_W'(READ_ID_NUM) - rid_tag_rid_count;
+  assign cache_stats_slot_busy = SCOUNT_W'(SLOT_NUM) - rid_tag_slot_count;
+  assign cache_stats_slot_wait = tag_stats_slot_wait;
   assign cache_stats_pair_offered  = coord_cache_valid && !(cache_filter_valid && !filter_cache_ready);
   assign cache_stats_pair_accepted = coord_cache_valid && cache_coord_ready;
 

@@ -7,23 +7,23 @@ module vgm_cache_rid_checker
 (
     // Whole structures are ported in, and only some fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic       [   RCOUNT_W-1:0]               rid_tag_rid_count,
-    input logic       [   SCOUNT_W-1:0]               rid_tag_slot_count,
-    input logic       [   BANK_NUM-1:0][  SLOT_W-1:0] rid_tag_free_slot,
-    input logic       [   BANK_NUM-1:0]               tag_rid_alloc,
-    input alloc_t     [   BANK_NUM-1:0]               tag_rid_alloc_info,
-    input logic       [   BANK_NUM-1:0][       1:0]   alloc_rank,
-    input logic       [   BANK_NUM-1:0][READ_ID_W-1:0] alloc_rid,
-    input logic                                       cache_axi_fill_valid,
-    input logic                                       axi_cache_fill_ready,
-    input fill_req_t                                  cache_axi_fill,
-    input logic                                       axi_cache_beat_valid,
-    input fill_beat_t                                 axi_cache_beat,
-    input logic       [   SLOT_NUM-1:0]               rid_data_slot_complete,
-    input logic                                       data_rid_slot_free,
-    input logic       [     SLOT_W-1:0]               data_rid_slot_free_id
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic       [RCOUNT_W-1:0]                rid_tag_rid_count,
+    input logic       [SCOUNT_W-1:0]                rid_tag_slot_count,
+    input logic       [BANK_NUM-1:0][   SLOT_W-1:0] rid_tag_free_slot,
+    input logic       [BANK_NUM-1:0]                tag_rid_alloc,
+    input alloc_t     [BANK_NUM-1:0]                tag_rid_alloc_info,
+    input logic       [BANK_NUM-1:0][          1:0] alloc_rank,
+    input logic       [BANK_NUM-1:0][READ_ID_W-1:0] alloc_rid,
+    input logic                                     cache_axi_fill_valid,
+    input logic                                     axi_cache_fill_ready,
+    input fill_req_t                                cache_axi_fill,
+    input logic                                     axi_cache_beat_valid,
+    input fill_beat_t                               axi_cache_beat,
+    input logic       [SLOT_NUM-1:0]                rid_data_slot_complete,
+    input logic                                     data_rid_slot_free,
+    input logic       [  SLOT_W-1:0]                data_rid_slot_free_id
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -42,7 +42,7 @@ module vgm_cache_rid_checker
   logic       [   SLOT_NUM-1:0] slot_held_q;
   logic       [   SLOT_NUM-1:0] slot_in_list_q;
   logic                         fill_take;
-  logic       [ READ_ID_W-1:0]  beat_rid;
+  logic       [  READ_ID_W-1:0] beat_rid;
 
   assign fill_take = cache_axi_fill_valid && axi_cache_fill_ready;
   assign beat_rid  = axi_cache_beat.rid;
@@ -61,7 +61,7 @@ module vgm_cache_rid_checker
       end
       if (axi_cache_beat_valid) begin
         if (axi_cache_beat.beat) begin
-          rid_state_q[beat_rid] <= RID_FREE;
+          rid_state_q[beat_rid]   <= RID_FREE;
           rid_in_list_q[beat_rid] <= 1'b1;
         end else begin
           rid_state_q[beat_rid] <= RID_FIRST_BEAT;
@@ -88,12 +88,14 @@ module vgm_cache_rid_checker
   // The lists hold exactly the free IDs, each once, so their counts match the
   // shadow and every ID taken or returned crosses the list once.
   a_rid_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rid_tag_rid_count == RCOUNT_W'($countones(rid_in_list_q)));
+  assert property (@(posedge clk) disable iff (!rst_n) rid_tag_rid_count == RCOUNT_W'($countones(
+      rid_in_list_q
+  )));
 
   a_slot_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rid_tag_slot_count == SCOUNT_W'($countones(slot_in_list_q)));
+  assert property (@(posedge clk) disable iff (!rst_n) rid_tag_slot_count == SCOUNT_W'($countones(
+      slot_in_list_q
+  )));
 
   a_rid_release_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,7 +152,9 @@ module vgm_cache_rid_checker
   a_fill_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     (cache_axi_fill_valid && !axi_cache_fill_ready) |=>
-      (cache_axi_fill_valid && $stable(cache_axi_fill)));
+      (cache_axi_fill_valid && $stable(
+      cache_axi_fill
+  )));
 
 endmodule
 

@@ -7,25 +7,25 @@ module vgm_cache_stats_report
 (
     // Whole structures are ported in, and only some fields are printed
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         coord_cache_valid,
-    input coord_pair_t                  coord_cache_pair,
-    input logic                         coord_cache_trace_valid,
-    input logic                         cache_coord_trace_ready,
-    input trace_seg_t                   coord_cache_trace,
-    input logic        [  BANK_NUM-1:0]                tag_rid_alloc,
-    input alloc_t      [  BANK_NUM-1:0]                tag_rid_alloc_info,
-    input logic        [  BANK_NUM-1:0][READ_ID_W-1:0] alloc_rid,
-    input logic                                        axi_cache_beat_valid,
-    input fill_beat_t                                  axi_cache_beat,
-    input logic                         tag_stats_probe_fill,
-    input logic                         cache_stats_pair_offered,
-    input logic                         cache_stats_pair_accepted,
-    input logic                         cache_stats_probe_issued,
-    input logic        [  RCOUNT_W-1:0] cache_stats_rid_busy,
-    input logic        [  SCOUNT_W-1:0] cache_stats_slot_busy,
-    input logic                         cache_stats_slot_wait
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      coord_cache_valid,
+    input coord_pair_t                               coord_cache_pair,
+    input logic                                      coord_cache_trace_valid,
+    input logic                                      cache_coord_trace_ready,
+    input trace_seg_t                                coord_cache_trace,
+    input logic        [BANK_NUM-1:0]                tag_rid_alloc,
+    input alloc_t      [BANK_NUM-1:0]                tag_rid_alloc_info,
+    input logic        [BANK_NUM-1:0][READ_ID_W-1:0] alloc_rid,
+    input logic                                      axi_cache_beat_valid,
+    input fill_beat_t                                axi_cache_beat,
+    input logic                                      tag_stats_probe_fill,
+    input logic                                      cache_stats_pair_offered,
+    input logic                                      cache_stats_pair_accepted,
+    input logic                                      cache_stats_probe_issued,
+    input logic        [RCOUNT_W-1:0]                cache_stats_rid_busy,
+    input logic        [SCOUNT_W-1:0]                cache_stats_slot_busy,
+    input logic                                      cache_stats_slot_wait
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -171,9 +171,10 @@ module vgm_cache_stats_report
             coord_cache_trace.range[1].lo.ty, coord_cache_trace.range[1].hi.ty);
       end
       if (coord_cache_trace.segment == '0) begin
-        $display("cache trace %m frame_tag %0d line %0d flip %0d restart %0d at %0d: rid %0d slot %0d",
-                 coord_cache_trace.frame_tag, coord_cache_trace.line, coord_cache_trace.flip,
-                 coord_cache_trace.restart, $time / 2, cache_stats_rid_busy, cache_stats_slot_busy);
+        $display(
+            "cache trace %m frame_tag %0d line %0d flip %0d restart %0d at %0d: rid %0d slot %0d",
+            coord_cache_trace.frame_tag, coord_cache_trace.line, coord_cache_trace.flip,
+            coord_cache_trace.restart, $time / 2, cache_stats_rid_busy, cache_stats_slot_busy);
       end
     end
     if (rst_n && cache_stats_pair_accepted && coord_cache_pair.tag.x == LINE_W'(1080)) begin

@@ -7,35 +7,35 @@ module vgm_cache_tag_checker
 (
     // Whole structures are ported in, and only some fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    load,
-    input logic         [  BUFNUM_W-1:0]           load_num,
-    input logic                                    scrub_init,
-    input logic         [BUFNUM_NUM-1:0]           scrub_wait,
-    input logic                                    scrub_pass_done,
-    input logic                                    t1_valid_q,
-    input logic                                    t1_probe_q,
-    input logic                                    t1_flip_q,
-    input logic                                    t1_done,
-    input logic         [  BUFNUM_W-1:0]           t1_num_q,
-    input logic         [   LOOKUPS-1:0]           slot_need_q,
-    input logic         [   LOOKUPS-1:0]           slot_merged_q,
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      load,
+    input logic         [  BUFNUM_W-1:0]             load_num,
+    input logic                                      scrub_init,
+    input logic         [BUFNUM_NUM-1:0]             scrub_wait,
+    input logic                                      scrub_pass_done,
+    input logic                                      t1_valid_q,
+    input logic                                      t1_probe_q,
+    input logic                                      t1_flip_q,
+    input logic                                      t1_done,
+    input logic         [  BUFNUM_W-1:0]             t1_num_q,
+    input logic         [   LOOKUPS-1:0]             slot_need_q,
+    input logic         [   LOOKUPS-1:0]             slot_merged_q,
     input logic         [   LOOKUPS-1:0][ SET_W-1:0] slot_set_q,
     input logic         [   LOOKUPS-1:0][LTAG_W-1:0] slot_ltag_q,
-    input tag_row_t     [   LOOKUPS-1:0]           row,
-    input logic         [  BANK_NUM-1:0]           bank_alloc,
+    input tag_row_t     [   LOOKUPS-1:0]             row,
+    input logic         [  BANK_NUM-1:0]             bank_alloc,
     input logic         [  BANK_NUM-1:0][       1:0] bank_channel,
     input logic         [  BANK_NUM-1:0][ WAY_W-1:0] bank_victim,
-    input logic         [  BANK_NUM-1:0]           bank_we,
+    input logic         [  BANK_NUM-1:0]             bank_we,
     input logic         [  BANK_NUM-1:0][ SET_W-1:0] bank_waddr,
-    input tag_row_t     [  BANK_NUM-1:0]           bank_wdata,
-    input logic                                    pin_active_q,
-    input logic         [  BUFNUM_W-1:0]           pin_num_q,
-    input logic                                    tag_queue_valid,
-    input queue_entry_t                            tag_queue_entry,
-    input logic                                    tag_pwq_valid,
-    input pwq_entry_t                              tag_pwq_entry
+    input tag_row_t     [  BANK_NUM-1:0]             bank_wdata,
+    input logic                                      pin_active_q,
+    input logic         [  BUFNUM_W-1:0]             pin_num_q,
+    input logic                                      tag_queue_valid,
+    input queue_entry_t                              tag_queue_entry,
+    input logic                                      tag_pwq_valid,
+    input pwq_entry_t                                tag_pwq_entry
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -44,9 +44,9 @@ module vgm_cache_tag_checker
   // ---------------------------------------------------------------------------
   // Every write of a bank goes into the shadow, so a row read through any copy
   // and the last-write bypass must equal it.
-  tag_row_t [BANK_NUM-1:0][SET_NUM-1:0] shadow_q;
-  logic     [BUFNUM_NUM-1:0][15:0]      valid_count_q;
-  logic                                 init_seen_q;
+  tag_row_t [  BANK_NUM-1:0][SET_NUM-1:0] shadow_q;
+  logic     [BUFNUM_NUM-1:0][       15:0] valid_count_q;
+  logic                                   init_seen_q;
 
   function automatic logic [15:0] number_lines(input tag_way_t [WAY_NUM-1:0] ways,
                                                input logic [BUFNUM_W-1:0] n);
@@ -72,7 +72,7 @@ module vgm_cache_tag_checker
         for (int b = 0; b < BANK_NUM; b++) begin
           if (bank_we[b] && !scrub_init) begin
             count = count - number_lines(shadow_q[b][bank_waddr[b]].way, BUFNUM_W'(n)) +
-                    number_lines(bank_wdata[b].way, BUFNUM_W'(n));
+                number_lines(bank_wdata[b].way, BUFNUM_W'(n));
           end
         end
         valid_count_q[n] <= count;
@@ -117,13 +117,13 @@ module vgm_cache_tag_checker
   // Allocations
   // ---------------------------------------------------------------------------
   for (genvar b = 0; b < BANK_NUM; b++) begin : g_bank
-    logic       [  WAY_NUM-1:0] used;
-    logic       [  WAY_NUM-1:0] pinned;
-    logic       [    WAY_W:0]   armed;
-    logic                       tile_present;
-    logic       [   SET_W-1:0]  set;
-    logic       [  LTAG_W-1:0]  ltag;
-    tag_row_t                   old_row;
+    logic     [WAY_NUM-1:0] used;
+    logic     [WAY_NUM-1:0] pinned;
+    logic     [    WAY_W:0] armed;
+    logic                   tile_present;
+    logic     [  SET_W-1:0] set;
+    logic     [ LTAG_W-1:0] ltag;
+    tag_row_t               old_row;
 
     always_comb begin
       set          = slot_set_q[int'(bank_channel[b])*BANK_NUM+b];
@@ -192,8 +192,9 @@ module vgm_cache_tag_checker
   end
 
   a_probe_one_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (t1_valid_q && t1_probe_q) |-> ($countones(bank_alloc) <= 1));
+  assert property (@(posedge clk) disable iff (!rst_n) (t1_valid_q && t1_probe_q) |-> ($countones(
+      bank_alloc
+  ) <= 1));
 
   a_probe_pushes_pwq :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -231,7 +232,9 @@ module vgm_cache_tag_checker
 
   a_push_alloc_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tag_queue_valid |-> (entry_allocs == request_allocs_q + 5'($countones(bank_alloc))));
+    tag_queue_valid |-> (entry_allocs == request_allocs_q + 5'($countones(
+      bank_alloc
+  ))));
 
   a_push_is_done :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -245,7 +248,7 @@ module vgm_cache_tag_checker
       /* verilator lint_on UNUSEDSIGNAL */
       logic      fresh;
 
-      assign line     = tag_queue_entry.line[c][b];
+      assign line = tag_queue_entry.line[c][b];
       assign line_row = shadow_q[b][line.set];
       assign fresh    = bank_alloc[b] && (line.way == bank_victim[b]) &&
                         (line.set == slot_set_q[int'(bank_channel[b])*BANK_NUM+b]);
@@ -283,8 +286,7 @@ module vgm_cache_tag_checker
   end
 
   a_scrub_pass_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_pass_done |-> (scrub_wait != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_pass_done |-> (scrub_wait != '0));
 
 endmodule
 
