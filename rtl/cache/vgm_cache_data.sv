@@ -34,8 +34,9 @@ module vgm_cache_data
 );
 
   localparam int unsigned POS_NUM = NUM_CHANNELS * BANK_NUM;
-  localparam int unsigned WQ_DEPTH = 4;
+  localparam int unsigned WQ_DEPTH = 2;
   localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
+  localparam int unsigned WQ_INDEX_W = $clog2(WQ_DEPTH);
 
   // ---------------------------------------------------------------------------
   // Head entry
@@ -234,16 +235,18 @@ module vgm_cache_data
   // ---------------------------------------------------------------------------
   // Banks: write queue and channel arrays
   // ---------------------------------------------------------------------------
-  logic       [    BANK_NUM-1:0][NUM_CHANNELS-1:0]             wq_hit;
-  chan_line_t [    BANK_NUM-1:0][NUM_CHANNELS-1:0]             wq_line;
-  logic       [    BANK_NUM-1:0][NUM_CHANNELS-1:0]             array_we;
-  logic       [    BANK_NUM-1:0]                               wq_free_valid;
-  logic       [    BANK_NUM-1:0][      SLOT_W-1:0]             wq_free_slot;
-  logic       [    BANK_NUM-1:0]                               wq_free;
-  chan_line_t [NUM_CHANNELS-1:0][    BANK_NUM-1:0]             array_rdata;
+  logic       [    BANK_NUM-1:0][NUM_CHANNELS-1:0]                 wq_hit;
+  logic       [    BANK_NUM-1:0][NUM_CHANNELS-1:0][WQ_INDEX_W-1:0] wq_hit_index;
+  logic       [    BANK_NUM-1:0][NUM_CHANNELS-1:0][WQ_INDEX_W-1:0] forward_index_q;
+  chan_line_t [    BANK_NUM-1:0][NUM_CHANNELS-1:0]                 forward_line;
+  logic       [    BANK_NUM-1:0][NUM_CHANNELS-1:0]                 array_we;
+  logic       [    BANK_NUM-1:0]                                   wq_free_valid;
+  logic       [    BANK_NUM-1:0][      SLOT_W-1:0]                 wq_free_slot;
+  logic       [    BANK_NUM-1:0]                                   wq_free;
+  chan_line_t [NUM_CHANNELS-1:0][    BANK_NUM-1:0]                 array_rdata;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
-  logic       [    BANK_NUM-1:0][NUM_CHANNELS-1:0][SLOT_W-1:0] array_slot;
+  logic       [    BANK_NUM-1:0][NUM_CHANNELS-1:0][    SLOT_W-1:0] array_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < BANK_NUM; b++) begin : g_bank
@@ -260,24 +263,26 @@ module vgm_cache_data
     vgm_cache_write_queue #(
         .DEPTH(WQ_DEPTH)
     ) u_write_queue (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .data_wq_push      (rd_valid_q && (rd_bank_q == BANK_W'(b))),
-        .data_wq_push_addr (rd_addr_q),
-        .data_wq_push_slot (rd_slot_q),
-        .data_wq_push_line (fill_line),
-        .wq_data_count     (wq_count[b]),
-        .data_wq_read      (bank_read),
-        .data_wq_read_addr (bank_read_addr),
-        .wq_data_hit       (wq_hit[b]),
-        .wq_data_line      (wq_line[b]),
-        .wq_array_we       (array_we[b]),
-        .wq_array_addr     (write_addr),
-        .wq_array_line     (write_line),
-        .wq_array_slot     (array_slot[b]),
-        .wq_data_free_valid(wq_free_valid[b]),
-        .wq_data_free_slot (wq_free_slot[b]),
-        .data_wq_free      (wq_free[b])
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .data_wq_push         (rd_valid_q && (rd_bank_q == BANK_W'(b))),
+        .data_wq_push_addr    (rd_addr_q),
+        .data_wq_push_slot    (rd_slot_q),
+        .data_wq_push_line    (fill_line),
+        .wq_data_count        (wq_count[b]),
+        .data_wq_read         (bank_read),
+        .data_wq_read_addr    (bank_read_addr),
+        .wq_data_hit          (wq_hit[b]),
+        .wq_data_hit_index    (wq_hit_index[b]),
+        .data_wq_forward_index(forward_index_q[b]),
+        .wq_data_forward_line (forward_line[b]),
+        .wq_array_we          (array_we[b]),
+        .wq_array_addr        (write_addr),
+        .wq_array_line        (write_line),
+        .wq_array_slot        (array_slot[b]),
+        .wq_data_free_valid   (wq_free_valid[b]),
+        .wq_data_free_slot    (wq_free_slot[b]),
+        .data_wq_free         (wq_free[b])
     );
 
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
@@ -332,13 +337,10 @@ module vgm_cache_data
   // ---------------------------------------------------------------------------
   // Read stage
   // ---------------------------------------------------------------------------
-  // Forwarded lines are captured in the serving cycle, because the write
-  // queue may release them before the array data arrives.
   win_meta_t                                   d1_meta_q;
   logic       [     POS_NUM-1:0]               d1_need_q;
   logic       [     POS_NUM-1:0]               d1_fill_q;
   logic       [     POS_NUM-1:0]               d1_forward_q;
-  chan_line_t [     POS_NUM-1:0]               forward_line_q;
   chan_line_t [NUM_CHANNELS-1:0][BANK_NUM-1:0] d1_line;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -357,9 +359,7 @@ module vgm_cache_data
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         for (int b = 0; b < BANK_NUM; b++) begin
           d1_forward_q[c*BANK_NUM+b] <= wq_hit[b][c];
-          if (wq_hit[b][c]) begin
-            forward_line_q[c*BANK_NUM+b] <= wq_line[b][c];
-          end
+          forward_index_q[b][c]      <= wq_hit_index[b][c];
         end
       end
     end
@@ -371,7 +371,7 @@ module vgm_cache_data
         if (d1_fill_q[c*BANK_NUM+b]) begin
           d1_line[c][b] = fill_line[c];
         end else if (d1_forward_q[c*BANK_NUM+b]) begin
-          d1_line[c][b] = forward_line_q[c*BANK_NUM+b];
+          d1_line[c][b] = forward_line[b][c];
         end else begin
           d1_line[c][b] = array_rdata[c][b];
         end

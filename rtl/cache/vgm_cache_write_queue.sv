@@ -5,7 +5,7 @@ module vgm_cache_write_queue
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned DEPTH   = 2,
     localparam int unsigned INDEX_W = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -21,7 +21,10 @@ module vgm_cache_write_queue
     input  logic       [NUM_CHANNELS-1:0]              data_wq_read,
     input  logic       [NUM_CHANNELS-1:0][DATA_AW-1:0] data_wq_read_addr,
     output logic       [NUM_CHANNELS-1:0]              wq_data_hit,
-    output chan_line_t [NUM_CHANNELS-1:0]              wq_data_line,
+    output logic       [NUM_CHANNELS-1:0][INDEX_W-1:0] wq_data_hit_index,
+    // forwarded lines, one cycle after the hit
+    input  logic       [NUM_CHANNELS-1:0][INDEX_W-1:0] data_wq_forward_index,
+    output chan_line_t [NUM_CHANNELS-1:0]              wq_data_forward_line,
     // array writes
     output logic       [NUM_CHANNELS-1:0]              wq_array_we,
     output logic       [NUM_CHANNELS-1:0][DATA_AW-1:0] wq_array_addr,
@@ -85,23 +88,27 @@ module vgm_cache_write_queue
   // ---------------------------------------------------------------------------
   // The youngest queued line at the read address wins, and a line arriving in
   // this cycle is younger than every queued one. Lines already written into
-  // the array still forward, since they match what the array holds.
+  // the array still forward, since they match what the array holds. The hit
+  // names a queue index, and the line is taken from it in the next cycle: a
+  // line present now is still in place then, because a push only fills the
+  // tail.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      wq_data_hit[c]  = 1'b0;
-      wq_data_line[c] = data_wq_push_line[c];
+      wq_data_hit[c]       = 1'b0;
+      wq_data_hit_index[c] = tail;
       for (int k = 0; k < DEPTH; k++) begin
         logic [INDEX_W-1:0] index;
         index = ring(head_q, COUNT_W'(k));
         if ((COUNT_W'(k) < count_q) && (addr_q[index] == data_wq_read_addr[c])) begin
-          wq_data_hit[c]  = 1'b1;
-          wq_data_line[c] = line_q[index][c];
+          wq_data_hit[c]       = 1'b1;
+          wq_data_hit_index[c] = index;
         end
       end
       if (data_wq_push && (data_wq_push_addr == data_wq_read_addr[c])) begin
-        wq_data_hit[c]  = 1'b1;
-        wq_data_line[c] = data_wq_push_line[c];
+        wq_data_hit[c]       = 1'b1;
+        wq_data_hit_index[c] = tail;
       end
+      wq_data_forward_line[c] = line_q[data_wq_forward_index[c]][c];
     end
   end
 

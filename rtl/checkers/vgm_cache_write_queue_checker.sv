@@ -5,7 +5,7 @@ module vgm_cache_write_queue_checker
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned DEPTH   = 2,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic                                 clk,
