@@ -64,6 +64,7 @@ struct Scenario {
   int                          flip_new_after = -1;  // run-0 lines before the newer pose
   uint64_t                     block_from = 0;       // pairs before the output blocks
   int                          block_cycles = 0;
+  bool                         measure_cover = false;  // tiles named per line against touched
 
   TraceBuffer buffer() const {
     return TraceBuffer{src_w ? src_w : h + 40, src_h ? src_h : v + 40, border};
@@ -531,6 +532,34 @@ std::vector<Scenario> build_scenarios() {
     s.saturated = 1;
     list.push_back(s);
   }
+  // Cover of whole lines at full width: lines 1376 to 1407 of a 2160-line
+  // frame through the full-size chromatic barrel mesh into a 2700-texel
+  // buffer, unrotated and at 20 degrees. No random draws.
+  for (double degrees : {0.0, 20.0}) {
+    Scenario s;
+    s.name = degrees == 0.0 ? "cover_0" : "cover_20";
+    s.h = 2160;
+    s.v = 32;
+    s.src_w = s.src_h = 2700;
+    s.mesh = make_mesh(s.h, s.v);
+    const double k1 = 0.22, k2 = 0.08, red = -0.006, blue = 0.009, first_row = 1376.0;
+    for (int r = 0; r < s.mesh.rows; r++)
+      for (int c = 0; c < s.mesh.cols; c++) {
+        double nx = (32.0 * c - 1080.0) / 1080.0, ny = (32.0 * r + first_row - 1080.0) / 1080.0;
+        double r2 = nx * nx + ny * ny, gain = (1.0 + k1 * r2 + k2 * r2 * r2) / (1.0 + k1 + k2);
+        double dx = nx * gain * 1350.0, dy = ny * gain * 1350.0;
+        auto&  vertex = s.mesh.at(r, c);
+        vertex.u = fix(1350.0 + dx, 16);
+        vertex.v = fix(1350.0 + dy, 16);
+        vertex.du_r = int16_t(fix(red * dx, 8));
+        vertex.dv_r = int16_t(fix(red * dy, 8));
+        vertex.du_b = int16_t(fix(blue * dx, 8));
+        vertex.dv_b = int16_t(fix(blue * dy, 8));
+      }
+    s.hom.assign(s.v / 16, rotation(degrees, 1350, 1350));
+    s.measure_cover = true;
+    list.push_back(s);
+  }
   return list;
 }
 
@@ -561,6 +590,8 @@ struct Bench {
   int        look_tag = -1, look_line = -1, look_band = -1;
   uint64_t   look_lines = 0, flip_lines = 0, unchecked = 0, strict_lines = 0;
   std::vector<TraceLineRef> line_refs;
+  std::set<TileKey>         line_named;
+  bool                      line_cover = false;
   const vgm::Mesh* mesh_by_tag[4] = {nullptr, nullptr, nullptr, nullptr};
 
   void error(const char* what) {
@@ -814,6 +845,7 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
         tb.line_first_cycle = tb.cycle;
         tb.line_tag = seg.tag, tb.line_number = seg.line, tb.line_flip = seg.flip;
         tb.line_refs.clear();
+        tb.line_named.clear();
         if (seg.flip) {
           if (seg.restart) flip_runs++, flip_next_line = 16 * s.flip_band;
           if (seg.line != flip_next_line) tb.error("flip trace line out of order");
@@ -863,12 +895,25 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
         tb.error("trace segment out of order");
       }
       tb.expect_segment = seg.last ? 0 : seg.segment + 1;
+      if (seg.segment == 0) tb.line_cover = s.measure_cover && tb.line_refs.size() == 1;
       if (seg.flip && seg.last && flip_runs >= 1 && flip_runs <= 2) flip_done_lines[flip_runs - 1]++;
       if (tb.line_refs.empty()) {
         tb.unchecked++;
       } else {
-        if (seg.last != (seg.segment == segments - 1)) tb.error("trace last segment");
-        if (check_segment(tb.line_refs, seg, tb.trace) == TraceVerdict::kFail) {
+        // A line begun in the scenario before keeps that scenario's width
+        const int line_segments = tb.line_refs[0].h_active / kSegPixels;
+        if (seg.last != (seg.segment == line_segments - 1)) tb.error("trace last segment");
+        const TraceVerdict verdict = check_segment(tb.line_refs, seg, tb.trace);
+        if (verdict != TraceVerdict::kPass || tb.line_refs.size() != 1) tb.line_cover = false;
+        if (tb.line_cover) add_range_tiles(seg, tb.line_named);
+        if (tb.line_cover && seg.last) {
+          std::set<TileKey> touched;
+          add_footprint_tiles(tb.line_refs[0], touched);
+          tb.trace.cover_lines++;
+          tb.trace.named_tiles += tb.line_named.size();
+          tb.trace.touched_tiles += touched.size();
+        }
+        if (verdict == TraceVerdict::kFail) {
           char text[200];
           std::snprintf(text, sizeof text, "%s: trace %s line %d segment %d misses a footprint",
                         s.name.c_str(), seg.flip ? "flip" : "lookahead", seg.line, seg.segment);
@@ -1057,6 +1102,15 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
                   s.name.c_str(), (unsigned long long)(tb.trace.segments - trace_before.segments),
                   (tb.trace.reported_tiles - trace_before.reported_tiles) / double(ranges),
                   (tb.trace.exact_tiles - trace_before.exact_tiles) / double(ranges));
+    const uint64_t cover_lines = tb.trace.cover_lines - trace_before.cover_lines;
+    const uint64_t named = tb.trace.named_tiles - trace_before.named_tiles;
+    const uint64_t touched = tb.trace.touched_tiles - trace_before.touched_tiles;
+    if (s.measure_cover) {
+      std::printf("%-14s cover: %llu lines, %.1f tiles named and %.1f touched per line, factor %.3f\n",
+                  s.name.c_str(), (unsigned long long)cover_lines, double(named) / double(cover_lines),
+                  double(touched) / double(cover_lines), double(named) / double(touched));
+      if (cover_lines == 0) tb.error("no line measured for the cover factor");
+    }
   }
   if (s.flip_band >= 0) {
     std::printf("%-14s flip band %d: runs %d, lines traced per run %d and %d\n", s.name.c_str(),

@@ -5,6 +5,8 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <set>
+#include <utility>
 #include <vector>
 
 #include "tb_common.h"
@@ -122,7 +124,45 @@ struct TraceTally {
   uint64_t segments = 0, channels = 0, valid_channels = 0, dropped_channels = 0;
   uint64_t outside_accuracy = 0, failures = 0, ranges = 0;
   double   reported_tiles = 0, exact_tiles = 0;
+  uint64_t cover_lines = 0, named_tiles = 0, touched_tiles = 0;
 };
+
+// -----------------------------------------------------------------------------
+// Cover of a whole line
+// -----------------------------------------------------------------------------
+// A line traced in full names the tiles of the union of its segments' ranges.
+// The cover factor compares that with the tiles the line's footprints touch.
+using TileKey = std::pair<int, int>;
+
+inline void add_footprint_tiles(const TraceLineRef& ref, std::set<TileKey>& touched) {
+  for (int x = 0; x < ref.h_active; x++) {
+    for (int channel = 0; channel < 3; channel++) {
+      RefCoord coord = ref_coord(*ref.mesh, ref.hom, x, ref.y, channel, ref.w_min);
+      if (!coord.valid) continue;
+      const int x0 = coord.cu >> 8, y0 = coord.cv >> 8;
+      for (int dy = 0; dy < 2; dy++) {
+        for (int dx = 0; dx < 2; dx++) {
+          int tx = x0 + dx, ty = y0 + dy;
+          if (ref.buffer.border) {
+            if (tx < 0 || ty < 0 || tx >= ref.buffer.width || ty >= ref.buffer.height) continue;
+          } else {
+            tx = std::min(std::max(tx, 0), ref.buffer.width - 1);
+            ty = std::min(std::max(ty, 0), ref.buffer.height - 1);
+          }
+          touched.insert({tx / 4, ty / 4});
+        }
+      }
+    }
+  }
+}
+
+inline void add_range_tiles(const TraceSeg& seg, std::set<TileKey>& named) {
+  for (int c = 0; c < 3; c++) {
+    if (!seg.valid[c]) continue;
+    for (int ty = seg.lo_y[c]; ty <= seg.hi_y[c]; ty++)
+      for (int tx = seg.lo_x[c]; tx <= seg.hi_x[c]; tx++) named.insert({tx, ty});
+  }
+}
 
 // One channel of one segment against one homography
 inline TraceVerdict check_channel(const TraceLineRef& ref, const TraceSeg& seg, int channel,

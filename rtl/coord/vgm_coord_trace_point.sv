@@ -207,24 +207,30 @@ module vgm_coord_trace_point
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: tiles of the footprint, widened by one texel each side
+  // Stage 7: tiles of the footprint, widened by a quarter texel each side
   // ---------------------------------------------------------------------------
-  // floor(u) - 1 and floor(u) + 2 bound the footprint's texels x0 and x0 + 1
-  // whenever the estimate is within 1 - 2^-9 texel of u.
+  // The footprint reads texels floor(u) and floor(u) + 1. floor(u - 1/4) and
+  // floor(u + 1/4) + 1 bound them whenever the estimate is within 3/16 texel
+  // of u, which holds with a wide margin while W is at least 1/4.
+  localparam logic signed [FIX_W-1:0] WIDEN = FIX_W'(4);  // 1/4 texel in 16 u
+
   function automatic logic signed [TSPAN_W-1:0] tile_of(input logic signed [FIX_W-1:0] fix,
+                                                        input logic signed [FIX_W-1:0] shift,
                                                         input logic signed [2:0] offset);
+    logic signed [FIX_W-1:0] moved;
     logic signed [FIX_W-4:0] texel;
-    texel   = (FIX_W - 3)'(fix >>> 4) + (FIX_W - 3)'(offset);
+    moved   = fix + shift;
+    texel   = (FIX_W - 3)'(moved >>> 4) + (FIX_W - 3)'(offset);
     tile_of = TSPAN_W'(texel >>> 2);
   endfunction
 
   always_ff @(posedge clk) begin
     if (valid6_q) begin
       tile_inside    <= inside6_q;
-      tile_span.x_lo <= tile_of(fix_u6_q, -3'sd1);
-      tile_span.x_hi <= tile_of(fix_u6_q, 3'sd2);
-      tile_span.y_lo <= tile_of(fix_v6_q, -3'sd1);
-      tile_span.y_hi <= tile_of(fix_v6_q, 3'sd2);
+      tile_span.x_lo <= tile_of(fix_u6_q, -WIDEN, 3'sd0);
+      tile_span.x_hi <= tile_of(fix_u6_q, WIDEN, 3'sd1);
+      tile_span.y_lo <= tile_of(fix_v6_q, -WIDEN, 3'sd0);
+      tile_span.y_hi <= tile_of(fix_v6_q, WIDEN, 3'sd1);
     end
   end
 
