@@ -442,14 +442,15 @@ pixels (section 5.4).
 The range is computed from the homogeneous values at the segment's end points
 x = 16k and x = min(16k + 16, h_active) with a short reciprocal. With u the
 estimated source column of an end point, the end point contributes texels
-floor(u) − 1 to floor(u) + 2, which is the footprint widened by one texel, and
-likewise in v. The segment's range is the union over both end points, in
-tiles, limited to the buffer's tiles 0 to ceil(width / 4) − 1 and 0 to
-ceil(height / 4) − 1. Because u / W is monotonic between the end points, which
-lie in one mesh cell, the range contains every footprint of the segment
-whenever W ≥ 1/4 at both end points. A range one tile too wide costs an early
-fill, while one too narrow costs a demand miss. The widening covers the error
-of the short divide.
+floor(u − 1/4) to floor(u + 1/4) + 1, which is the footprint widened by a
+quarter texel on each side, and likewise in v. The segment's range is the
+union over both end points, in tiles, limited to the buffer's tiles 0 to
+ceil(width / 4) − 1 and 0 to ceil(height / 4) − 1. Because u / W is monotonic
+between the end points, which lie in one mesh cell, the range contains every
+footprint of the segment whenever W ≥ 1/4 at both end points. A range one tile
+too wide costs an early fill, while one too narrow costs a demand miss. The
+widening covers the error of the short divide, which stays below 3/16 texel
+while W ≥ 1/4.
 
 A channel's chan_valid bit is cleared when W is below W_MIN × 2^-16 at either
 end point, when a mesh row of the segment's cell was read with an error, or in
@@ -459,8 +460,10 @@ clamp mode the limited range is always inside the buffer.
 
 Trace segments leave on ``coord_cache_trace_valid``, ``cache_coord_trace_ready``
 and ``coord_cache_trace`` (trace_seg_t), whose fields are listed in the
-following table. A line's segments are sent in order, and one line is finished
-before the next begins.
+following table. A line's segments are sent in order. A flip line may pause
+between two segments for a lookahead line and resume after it, and a line may
+be given up before its last segment (section 5.7). Lookahead lines are never
+interleaved with other lines.
 
 ============  =====  ==================================================================
 Field         Bits   Meaning
@@ -480,8 +483,11 @@ range         3×40   Per channel lo.tx, lo.ty, hi.tx, hi.ty, 10 bits each
 
 The lookahead trace runs LOOKAHEAD lines ahead of the line that the pixel path
 is setting up, one line at a time in raster order, across the frame boundary
-into the next frame's first lines. It keeps running while the pixel output is
-blocked, and a line that the pixel path has already reached is skipped. Line l
+into the next frame's first lines. While the pixel path is on the last line of
+a frame the blanking counts as one line, so lines 0 to LOOKAHEAD of the next
+frame are traced without waiting for its band 0. The trace keeps running while
+the pixel output is blocked, and a line that the pixel path has already reached
+is skipped. Line l
 of an issued band is traced with that line's homography (section 5.3). A line
 of a band that has not been issued is traced with the pose unit's newest
 accepted homography (``pose_coord_peek_hom``) when ``pose_coord_peek_valid`` is
@@ -490,6 +496,12 @@ the newest band's output size, W_MIN and buffer. A line of the armed flip band
 is not traced ahead of its band's issue, because the flip trace covers it. The
 first lookahead line traced after reset, the first traced in band 0 of a frame
 and the first traced in the band at which a flip takes effect set restart.
+
+A frame's first lines are traced before its band 0 issues, with the newest pose
+then accepted. When ``pose_coord_peek_hom`` changes after a line of band 0 was
+begun and before band 0 issues, the lookahead gives up the line it is tracing
+and starts over at line 0 of that frame with restart, so a raster start or a
+late pose never leaves band 0 warmed with an older homography.
 
 While ``timing_flip_valid`` is high and ``pose_coord_flip_valid`` is high, the
 flip trace traces lines 16 fb to 16 fb + LOOKAHEAD of the flip band fb
@@ -502,7 +514,11 @@ band and to the next frame otherwise. A flip line waits until the mesh row
 buffer holds its rows (section 8.3). The buffer can hold rows up to three ahead
 of the pixel path's first row, so the flip band's first lines can be traced
 once they are less than 64 lines ahead of the pixel path. The lookahead trace
-has priority over the flip trace.
+has priority over the flip trace: a flip line pauses at the next 32-pixel
+column boundary when a lookahead line may be traced, and resumes after it at
+the segment where it stopped. A paused flip line is dropped when the flip
+trace starts over or stops. The flip trace keeps at most four of its segments
+queued at the port, so a lookahead line never waits behind more.
 
 6. Memory Interface
 ===================
@@ -563,13 +579,15 @@ inclusive tile range that the channel's footprints cover, or no range when the
 channel lies outside the buffer. The engine keeps the ranges of the previous
 trace line per segment and channel, in two separate stores: one for the
 lookahead trace of the current buffer and one for the flip trace of an armed
-next buffer. A probe looks up one tile, and a probe that misses allocates a
-line and issues its fill like a demand miss, while a reserve of MSHRs stays
-free for demand misses.
+next buffer. A probe that misses allocates a line and issues its fill like a
+demand miss, while a reserve of read IDs and fill slots stays free for demand
+misses.
 
-For segment s of a line, the previous range of channel k is the range of
-segment s and channel k on the store's previous line. It is void in the
-following cases:
+A line of a store begins with a segment 0, or with a segment of another line
+or frame than the store's line in progress. The store's previous line is the
+line begun before it, as far as it was accepted. For segment s of a line, the
+previous range of channel k is the range of segment s and channel k on the
+store's previous line. It is void in the following cases:
 
 - the segment, or an earlier segment of the same line, carries the restart
   flag;
@@ -583,10 +601,21 @@ from one channel's range to another's is not probed again. A lookahead
 segment s also skips the tiles that segment s − 1 of the same line chose by
 this rule, when segment s − 1 was the segment accepted just before it. The
 tiles removed are those that segment s − 1 chose before its own neighbour
-rule was applied. Flip
-segments never use this neighbour rule, because their probes can be
-cancelled. The engine issues at most one probe per cycle, in trace order, and
-holds the trace back while its probe output is blocked.
+rule was applied. Flip segments never use this neighbour rule, because their
+probes can be cancelled.
+
+A probe looks up as many tiles as a demand request: three windows, each an
+aligned 2x2-tile window with a need bit per bank. The engine walks each
+channel's added tiles window by window, one window per channel in each probe,
+and a probe names only tiles of one segment. Probes of one trace follow the
+order in which its segments were accepted. Lookahead probes go first: the
+engine offers no flip probe while a lookahead segment is queued or being
+walked, so once a lookahead segment is accepted, at most the two flip probes
+already queued reach the tag stage before its last probe. Each trace has its
+own input queue, so a lookahead segment never waits behind flip segments.
+``prefetch_tag_probe_frame`` gives the frame tag of the probe's segment, so
+that the tag stage can map a lookahead probe of the next frame to that frame's
+buffer.
 
 A lookahead segment is skipped, and makes no probe, when the data stage has
 already reached its line in the cycle in which the segment is accepted,
@@ -610,9 +639,11 @@ Lookahead           0            0      Lookahead store
 Flip                1            1      Flip store, first line with restart
 ==================  ===========  =====  =====================================
 
-Flip segments are probed only while the eye's flip is armed. When the flip
-signals fall, the rest of the flip segment being probed is dropped, and at most
-two flip probes already queued still reach the tag stage.
+A flip segment is probed only if the eye's flip was armed when the segment was
+accepted and the flip signals have not fallen since. When they fall, the rest
+of the flip segment being probed and every flip segment queued are dropped,
+and at most two flip probes already queued still reach the tag stage. Dropped
+segments still update the flip store.
 
 Pinned lines are released together. The flip signals fall when the flip band's
 job issues, and from then on the engine watches line 16b of the flip band b on

@@ -65,6 +65,7 @@ struct Scenario {
   uint64_t                     block_from = 0;       // pairs before the output blocks
   int                          block_cycles = 0;
   bool                         measure_cover = false;  // tiles named per line against touched
+  bool                         peek_stale = false;     // the next frame's first pose comes late
 
   TraceBuffer buffer() const {
     return TraceBuffer{src_w ? src_w : h + 40, src_h ? src_h : v + 40, border};
@@ -373,7 +374,9 @@ std::vector<Scenario> build_scenarios() {
     s.flip_hom[1] = rotation(rand_real(-25, 25), 150, 90, rand_real(0.8, 1.25));
     s.flip_hom[1].h[6] = fix(1.2e-3, 40);
     s.flip_buffer = TraceBuffer{300, 180, true};
-    s.ready_pct = 75;
+    // The flip trace takes only the time the lookahead leaves, so the pixel
+    // path is slow enough for both runs to finish before the flip band
+    s.ready_pct = 40;
     s.mesh_delay_max = 6;
     s.line_gap_pct = 30;
     list.push_back(s);
@@ -393,7 +396,7 @@ std::vector<Scenario> build_scenarios() {
     s.flip_hom[1] = rotation(rand_real(-15, 15), 200, 60, 1.1);
     s.flip_new_after = 2;
     s.flip_buffer = TraceBuffer{400, 200, false};
-    s.ready_pct = 90;
+    s.ready_pct = 45;
     s.trace_ready_pct = 50;
     list.push_back(s);
   }
@@ -532,6 +535,21 @@ std::vector<Scenario> build_scenarios() {
     s.saturated = 1;
     list.push_back(s);
   }
+  // A late first pose for the next frame: the trace begins that frame's first
+  // lines with a stale pose and must start over when the newer one comes.
+  // No random draws.
+  for (double degrees : {10.0, -12.0}) {
+    Scenario s;
+    s.name = degrees > 0.0 ? "late_pose" : "late_pose_next";
+    s.v = 32;
+    s.mesh = make_mesh(s.h, s.v);
+    fill_grid(s.mesh, 0.25);
+    s.hom.assign(s.v / 16, rotation(degrees, 128, 16));
+    s.peek_stale = degrees > 0.0;
+    // A pixel path at half rate lets the trace reach the next frame in time
+    s.ready_pct = 50;
+    list.push_back(s);
+  }
   // Cover of whole lines at full width: lines 1376 to 1407 of a 2160-line
   // frame through the full-size chromatic barrel mesh into a 2700-texel
   // buffer, unrotated and at 20 degrees. No random draws.
@@ -582,16 +600,22 @@ struct Bench {
   int              read_row = 0, read_col = 0, read_tag = 0;
   uint64_t         trace_reads = 0;
 
-  // Prefetch trace bookkeeping across scenarios
+  // Prefetch trace bookkeeping across scenarios, with the line in progress of
+  // each trace, lookahead and flip
+  struct TraceLine {
+    int                       expect = 0, tag = -1, line = -1;
+    std::vector<TraceLineRef> refs;
+    std::set<TileKey>         named;
+    bool                      cover = false;
+  };
   TraceTally trace;
+  TraceLine  trace_line[2];
   uint64_t   line_first_cycle = 0, prev_line_first_cycle = 0;
-  int        expect_segment = 0, line_tag = -1, line_number = -1;
-  bool       line_flip = false, look_any = false;
+  bool       look_any = false, last_flip = false;
+  uint64_t   flip_resumes = 0, peek_switches = 0, peek_restarts = 0, next_last_lines = 0;
+  int        peek_switch_tag = -1;
   int        look_tag = -1, look_line = -1, look_band = -1;
   uint64_t   look_lines = 0, flip_lines = 0, unchecked = 0, strict_lines = 0;
-  std::vector<TraceLineRef> line_refs;
-  std::set<TileKey>         line_named;
-  bool                      line_cover = false;
   const vgm::Mesh* mesh_by_tag[4] = {nullptr, nullptr, nullptr, nullptr};
 
   void error(const char* what) {
@@ -704,7 +728,13 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
   const int next_tag = (tag + 1) & 3;
   tb.mesh_by_tag[tag] = &s.mesh;
   tb.mesh_by_tag[next_tag] = next ? &next->mesh : nullptr;
-  const vgm::Homography peek = next ? next->hom[0] : s.hom[0];
+  // The newest pose is the frame's own first until its band 0 is taken, and
+  // the next frame's first from then on. With peek_stale a stale pose stands
+  // in for the next frame's first until the trace has begun its line 1 with
+  // it, which must start the lookahead over at line 0.
+  const vgm::Homography next_first = next ? next->hom[0] : s.hom[0];
+  const vgm::Homography stale = rotation(7.0, s.h / 2.0, s.v / 2.0);
+  bool                  peek_switched = false;
 
   // Trace of this scenario
   std::vector<uint64_t> band_accept(bands, ~uint64_t(0));
@@ -754,7 +784,12 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
     top->cache_coord_trace_ready = trace_ready;
     top->regs_coord_lookahead = s.lookahead;
     top->pose_coord_peek_valid = 1;
-    for (int i = 0; i < 9; i++) top->pose_coord_peek_hom[i] = uint32_t(peek.h[i]);
+    {
+      const bool band0_taken = band_accept[0] != ~uint64_t(0);
+      vgm::Homography peek = band0_taken ? next_first : s.hom[0];
+      if (s.peek_stale && band0_taken && next && !peek_switched) peek = stale;
+      for (int i = 0; i < 9; i++) top->pose_coord_peek_hom[i] = uint32_t(peek.h[i]);
+    }
 
     // Armed flip: the first pose after eight lines, a newer one once the first
     // run is traced, and the flip band's issue ends it
@@ -818,114 +853,141 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
     bool line_taken = offering && top->coord_pose_line_ready;
     if (line_taken && sent % 16 == 0) band_accept[sent / 16] = tb.cycle;
 
-    // Prefetch trace segments
+    // Prefetch trace segments. A flip line may pause for a lookahead line and
+    // resume after it, so each trace keeps its own line in progress.
     // A line of more than 512 segments does not fit the segment field, so
-    // such a scenario's trace is not checked
-    if (top->coord_cache_trace_valid && trace_ready && segments > 512) {
-      TraceSeg seg = decode_trace(top->coord_cache_trace);
-      tb.expect_segment = seg.last ? 0 : -1;
-      tb.line_refs.clear();
-      tb.unchecked++;
-    } else if (top->coord_cache_trace_valid && trace_ready && tb.expect_segment < 0 &&
-               seg_of(top) != 0) {
-      // The rest of a line begun in a scenario that was not checked
-      tb.expect_segment = decode_trace(top->coord_cache_trace).last ? 0 : -1;
-      tb.unchecked++;
-    } else if (top->coord_cache_trace_valid && trace_ready) {
-      TraceSeg seg = decode_trace(top->coord_cache_trace);
-      if (tb.expect_segment < 0) tb.expect_segment = 0;
-      if (block_until && !block_done) blocked_segments++;
-      const int y = seg.line;
-      auto make_ref = [&](const Scenario& sc, const LineHom& hom, TraceBuffer buf) {
-        return TraceLineRef{&sc.mesh, hom, y, s.h, kSegPixels, s.w_min, buf};
-      };
-      if (seg.segment == 0) {
-        if (tb.expect_segment != 0) tb.error("trace line ended early");
-        tb.prev_line_first_cycle = tb.line_first_cycle;
-        tb.line_first_cycle = tb.cycle;
-        tb.line_tag = seg.tag, tb.line_number = seg.line, tb.line_flip = seg.flip;
-        tb.line_refs.clear();
-        tb.line_named.clear();
-        if (seg.flip) {
-          if (seg.restart) flip_runs++, flip_next_line = 16 * s.flip_band;
-          if (seg.line != flip_next_line) tb.error("flip trace line out of order");
-          if (seg.restart != (seg.line == 16 * s.flip_band)) tb.error("flip trace restart");
-          flip_next_line++;
-          tb.flip_lines++;
-          if (flip_runs < 1 || flip_runs > 2 || s.flip_band < 0) {
-            tb.error("flip trace without a pose");
-          } else {
-            const vgm::Homography& hf = s.flip_hom[flip_runs - 1];
-            tb.line_refs.push_back(make_ref(s, line_hom(hf, hf, 15), s.flip_buffer));
-          }
-        } else {
-          // Band 0 and the first line after reset start a new run
-          int  band = y / 16;
-          bool new_band = band != tb.look_band || seg.tag != tb.look_tag;
-          bool expect = !tb.look_any || (new_band && band == 0);
-          bool either = new_band && s.flip_bands.count(band);
-          if (!either && seg.restart != expect) tb.error("lookahead trace restart");
-          // Never further ahead of the pixel path than the lookahead
-          int mesh_line = int(top->coord_mesh_line), mesh_tag = int(top->coord_mesh_frame_tag);
-          if (mesh_tag == tag && (seg.tag == tag || seg.tag == next_tag)) {
-            int ahead = seg.tag == tag ? y - mesh_line : y + s.v - mesh_line;
-            if (ahead > s.lookahead) tb.error("lookahead trace too far ahead");
-          }
-          tb.look_any = true, tb.look_tag = seg.tag, tb.look_line = y, tb.look_band = band;
-          tb.look_lines++;
-          if (seg.tag == tag && y < s.v) {
-            if (band_accept[band] < tb.prev_line_first_cycle) {
-              tb.line_refs.push_back(make_ref(s, s.hom_of_line(y), s.buffer()));
-              tb.strict_lines++;
-            } else if (band_accept[0] < tb.prev_line_first_cycle) {
-              // Possibly not issued when the line started, so possibly the peek
-              tb.line_refs.push_back(make_ref(s, s.hom_of_line(y), s.buffer()));
-              tb.line_refs.push_back(make_ref(s, line_hom(peek, peek, 15), s.buffer()));
-            }
-            // Otherwise the line may have been traced with the previous
-            // frame's sizes and is left unchecked
-          } else if (seg.tag == next_tag && next && next->h == s.h && y < 16) {
-            // The next frame's first lines, traced with the peek, its H_0
-            tb.line_refs.push_back(make_ref(*next, next->hom_of_line(y), s.buffer()));
-            tb.strict_lines++;
-          }
-        }
-      } else if (seg.segment != tb.expect_segment || seg.line != tb.line_number ||
-                 seg.tag != tb.line_tag || seg.flip != tb.line_flip) {
-        tb.error("trace segment out of order");
-      }
-      tb.expect_segment = seg.last ? 0 : seg.segment + 1;
-      if (seg.segment == 0) tb.line_cover = s.measure_cover && tb.line_refs.size() == 1;
-      if (seg.flip && seg.last && flip_runs >= 1 && flip_runs <= 2) flip_done_lines[flip_runs - 1]++;
-      if (tb.line_refs.empty()) {
+    // such a scenario's trace is not checked.
+    if (top->coord_cache_trace_valid && trace_ready) {
+      TraceSeg   seg = decode_trace(top->coord_cache_trace);
+      Bench::TraceLine& tl = tb.trace_line[seg.flip ? 1 : 0];
+      if (segments > 512) {
+        tl.expect = seg.last ? 0 : -1;
+        tl.refs.clear();
+        tb.unchecked++;
+      } else if (tl.expect < 0 && seg.segment != 0) {
+        // The rest of a line begun in a scenario that was not checked
+        tl.expect = seg.last ? 0 : -1;
         tb.unchecked++;
       } else {
-        // A line begun in the scenario before keeps that scenario's width
-        const int line_segments = tb.line_refs[0].h_active / kSegPixels;
-        if (seg.last != (seg.segment == line_segments - 1)) tb.error("trace last segment");
-        const TraceVerdict verdict = check_segment(tb.line_refs, seg, tb.trace);
-        if (verdict != TraceVerdict::kPass || tb.line_refs.size() != 1) tb.line_cover = false;
-        if (tb.line_cover) add_range_tiles(seg, tb.line_named);
-        if (tb.line_cover && seg.last) {
-          std::set<TileKey> touched;
-          add_footprint_tiles(tb.line_refs[0], touched);
-          tb.trace.cover_lines++;
-          tb.trace.named_tiles += tb.line_named.size();
-          tb.trace.touched_tiles += touched.size();
+        if (tl.expect < 0) tl.expect = 0;
+        if (block_until && !block_done) blocked_segments++;
+        if (seg.flip && seg.segment != 0 && !tb.last_flip) tb.flip_resumes++;
+        tb.last_flip = seg.flip;
+        const int y = seg.line;
+        auto make_ref = [&](const Scenario& sc, const LineHom& hom, TraceBuffer buf) {
+          return TraceLineRef{&sc.mesh, hom, y, s.h, kSegPixels, s.w_min, buf};
+        };
+        if (seg.segment == 0) {
+          // Only a start over ends a line early: the flip trace's at a newer
+          // pose and the lookahead's at a late first pose
+          const bool start_over = seg.restart &&
+              (seg.flip ? seg.line == 16 * s.flip_band : seg.line == 0 && seg.tag == tb.peek_switch_tag);
+          if (tl.expect != 0 && !start_over) tb.error("trace line ended early");
+          tb.prev_line_first_cycle = tb.line_first_cycle;
+          tb.line_first_cycle = tb.cycle;
+          tl.tag = seg.tag, tl.line = seg.line;
+          tl.refs.clear();
+          tl.named.clear();
+          if (seg.flip) {
+            if (seg.restart) flip_runs++, flip_next_line = 16 * s.flip_band;
+            if (seg.line != flip_next_line) tb.error("flip trace line out of order");
+            if (seg.restart != (seg.line == 16 * s.flip_band)) tb.error("flip trace restart");
+            flip_next_line++;
+            tb.flip_lines++;
+            if (flip_runs < 1 || flip_runs > 2 || s.flip_band < 0) {
+              tb.error("flip trace without a pose");
+            } else {
+              const vgm::Homography& hf = s.flip_hom[flip_runs - 1];
+              tl.refs.push_back(make_ref(s, line_hom(hf, hf, 15), s.flip_buffer));
+            }
+          } else {
+            // Band 0, the first line after reset and a start over at line 0
+            // after a newer pose begin a new run
+            int  band = y / 16;
+            bool new_band = band != tb.look_band || seg.tag != tb.look_tag;
+            bool back = tb.look_any && seg.tag == tb.look_tag && y < tb.look_line;
+            bool expect = !tb.look_any || (new_band && band == 0) || back;
+            bool either = new_band && s.flip_bands.count(band);
+            if (!either && seg.restart != expect) tb.error("lookahead trace restart");
+            if (back) {
+              if (y != 0 || seg.tag != tb.peek_switch_tag) tb.error("lookahead line out of order");
+              tb.peek_restarts++;
+              tb.peek_switch_tag = -1;
+            }
+            // Never further ahead of the pixel path than the lookahead, and
+            // one line more from the last line of a frame, for the blanking
+            int mesh_line = int(top->coord_mesh_line), mesh_tag = int(top->coord_mesh_frame_tag);
+            if (mesh_tag == tag && (seg.tag == tag || seg.tag == next_tag)) {
+              int ahead = seg.tag == tag ? y - mesh_line : y + s.v - mesh_line;
+              int limit = s.lookahead + (seg.tag == next_tag && mesh_line == s.v - 1 ? 1 : 0);
+              if (ahead > limit) tb.error("lookahead trace too far ahead");
+              if (seg.tag == next_tag && y == s.lookahead) tb.next_last_lines++;
+            }
+            tb.look_any = true, tb.look_tag = seg.tag, tb.look_line = y, tb.look_band = band;
+            tb.look_lines++;
+            if (seg.tag == tag && y < s.v) {
+              if (band_accept[band] < tb.prev_line_first_cycle) {
+                tl.refs.push_back(make_ref(s, s.hom_of_line(y), s.buffer()));
+                tb.strict_lines++;
+              } else if (band_accept[0] < tb.prev_line_first_cycle) {
+                // Possibly not issued when the line started, so possibly the
+                // newest pose, which is the next frame's first by then
+                tl.refs.push_back(make_ref(s, s.hom_of_line(y), s.buffer()));
+                tl.refs.push_back(make_ref(s, line_hom(next_first, next_first, 15), s.buffer()));
+              }
+              // Otherwise the line may have been traced with the previous
+              // frame's sizes and is left unchecked
+            } else if (seg.tag == next_tag && next && next->h == s.h && y < 16) {
+              // The next frame's first lines, traced with the newest pose, its
+              // H_0, or a stale one given before the line began
+              tl.refs.push_back(make_ref(*next, next->hom_of_line(y), s.buffer()));
+              if (s.peek_stale && !peek_switched)
+                tl.refs.push_back(make_ref(*next, line_hom(stale, stale, 15), s.buffer()));
+              else
+                tb.strict_lines++;
+              if (s.peek_stale && !peek_switched && y >= 1) {
+                peek_switched = true;
+                tb.peek_switches++;
+                tb.peek_switch_tag = next_tag;
+              }
+            }
+          }
+        } else if (seg.segment != tl.expect || seg.line != tl.line || seg.tag != tl.tag) {
+          tb.error("trace segment out of order");
         }
-        if (verdict == TraceVerdict::kFail) {
-          char text[200];
-          std::snprintf(text, sizeof text, "%s: trace %s line %d segment %d misses a footprint",
-                        s.name.c_str(), seg.flip ? "flip" : "lookahead", seg.line, seg.segment);
-          tb.error(text);
-          if (tb.errors < 4) {
-            for (int c = 0; c < 3; c++) {
-              ChannelNeed need = channel_need(tb.line_refs[0], seg.segment, c);
-              std::printf("  ch %d valid %d range x %d..%d y %d..%d  need any %d x %d..%d y %d..%d "
-                          "ends_valid %d accurate %d refs %zu\n",
-                          c, seg.valid[c], seg.lo_x[c], seg.hi_x[c], seg.lo_y[c], seg.hi_y[c],
-                          need.any, need.lo_x, need.hi_x, need.lo_y, need.hi_y, need.ends_valid,
-                          need.accurate, tb.line_refs.size());
+        tl.expect = seg.last ? 0 : seg.segment + 1;
+        if (seg.segment == 0) tl.cover = s.measure_cover && tl.refs.size() == 1;
+        if (seg.flip && seg.last && flip_runs >= 1 && flip_runs <= 2) flip_done_lines[flip_runs - 1]++;
+        if (tl.refs.empty()) {
+          tb.unchecked++;
+        } else {
+          // A line begun in the scenario before keeps that scenario's width
+          const int line_segments = tl.refs[0].h_active / kSegPixels;
+          if (seg.last != (seg.segment == line_segments - 1)) tb.error("trace last segment");
+          const TraceVerdict verdict = check_segment(tl.refs, seg, tb.trace);
+          if (verdict != TraceVerdict::kPass || tl.refs.size() != 1) tl.cover = false;
+          if (tl.cover) add_range_tiles(seg, tl.named);
+          if (tl.cover && seg.last) {
+            std::set<TileKey> touched;
+            add_footprint_tiles(tl.refs[0], touched);
+            tb.trace.cover_lines++;
+            tb.trace.named_tiles += tl.named.size();
+            tb.trace.touched_tiles += touched.size();
+          }
+          if (verdict == TraceVerdict::kFail) {
+            char text[200];
+            std::snprintf(text, sizeof text, "%s: trace %s line %d segment %d misses a footprint",
+                          s.name.c_str(), seg.flip ? "flip" : "lookahead", seg.line, seg.segment);
+            tb.error(text);
+            if (tb.errors < 4) {
+              for (int c = 0; c < 3; c++) {
+                ChannelNeed need = channel_need(tl.refs[0], seg.segment, c);
+                std::printf("  ch %d valid %d range x %d..%d y %d..%d  need any %d x %d..%d y %d..%d "
+                            "ends_valid %d accurate %d refs %zu\n",
+                            c, seg.valid[c], seg.lo_x[c], seg.hi_x[c], seg.lo_y[c], seg.hi_y[c],
+                            need.any, need.lo_x, need.hi_x, need.lo_y, need.hi_y, need.ends_valid,
+                            need.accurate, tl.refs.size());
+              }
             }
           }
         }
@@ -1061,7 +1123,7 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
       top->pose_coord_flip_valid = 0;
       top->timing_flip_valid = 0;
       top->eval();
-      tb.expect_segment = 0;
+      tb.trace_line[0].expect = tb.trace_line[1].expect = 0;
       tb.look_any = false;
       for (int i = 0; i < 4; i++) {
         if (top->coord_cache_valid || top->coord_mesh_rd_en || top->coord_mesh_line_valid ||
@@ -1187,6 +1249,15 @@ int main(int argc, char** argv) {
               tt.ranges ? tt.reported_tiles / double(tt.ranges) : 0.0,
               tt.ranges ? tt.exact_tiles / double(tt.ranges) : 0.0);
   if (tt.segments == 0 || tb.look_lines == 0) tb.error("no trace checked");
+  std::printf("trace: flip lines resumed after a lookahead line %llu, late first poses %llu, "
+              "lookahead started over %llu, next frame's last lookahead line from a frame's last "
+              "line %llu\n",
+              (unsigned long long)tb.flip_resumes, (unsigned long long)tb.peek_switches,
+              (unsigned long long)tb.peek_restarts, (unsigned long long)tb.next_last_lines);
+  if (tb.flip_resumes == 0) tb.error("no flip line gave way to a lookahead line");
+  if (tb.peek_switches == 0) tb.error("no late first pose");
+  if (tb.peek_restarts < tb.peek_switches) tb.error("lookahead did not start over after a newer pose");
+  if (tb.next_last_lines == 0) tb.error("the next frame's last lookahead line waited for its band 0");
   std::printf("coordinates checked %llu, invalid %llu, exact ties %llu, saturated %llu\n",
               (unsigned long long)total.checked, (unsigned long long)total.invalid,
               (unsigned long long)total.ties, (unsigned long long)total.saturated);

@@ -397,19 +397,23 @@ class TraceSource {
     }
   }
 
-  // Footprints of the segment's pixels, widened by one texel
+  // Range of the trace: footprints at the segment's end points x = s * segment
+  // and min((s + 1) * segment, width), each texel span floor(u - 1/4) to
+  // floor(u + 1/4) + 1 (the interface specification, 5.6)
   Range geometry_range(bool flip, int line, int s, int c) const {
     double umin = 1e9, umax = -1e9, vmin = 1e9, vmax = -1e9;
-    const int x0 = s * segment_, x1 = std::min(width_, (s + 1) * segment_) - 1;
-    for (int x : {x0, (x0 + x1) / 2, x1}) {
+    const int x0 = s * segment_, x1 = std::min(width_, (s + 1) * segment_);
+    for (int x : {x0, x1}) {
       double u, v;
       source(flip, x, line, c, u, v);
       umin = std::min(umin, u), umax = std::max(umax, u);
       vmin = std::min(vmin, v), vmax = std::max(vmax, v);
     }
     const int tiles_x = (src_width_ + 3) / 4, tiles_y = (src_height_ + 3) / 4;
-    const int lo_x = int(std::floor((umin - 1.0) / 4.0)), hi_x = int(std::floor((umax + 2.0) / 4.0));
-    const int lo_y = int(std::floor((vmin - 1.0) / 4.0)), hi_y = int(std::floor((vmax + 2.0) / 4.0));
+    const int lo_x = int(std::floor((umin - 0.25) / 4.0));
+    const int hi_x = int(std::floor((std::floor(umax + 0.25) + 1.0) / 4.0));
+    const int lo_y = int(std::floor((vmin - 0.25) / 4.0));
+    const int hi_y = int(std::floor((std::floor(vmax + 0.25) + 1.0) / 4.0));
     Range r;
     if (hi_x < 0 || hi_y < 0 || lo_x >= tiles_x || lo_y >= tiles_y) return r;
     r.valid = true;

@@ -69,6 +69,7 @@ module vgm_coord_trace
   localparam int unsigned COL_PERIOD = (3 * CELL_POINTS > NUM_QTY) ? 3 * CELL_POINTS : NUM_QTY;
   localparam int unsigned TIMER_W = 4;
   localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned FLIP_OUT_LIMIT = 4;  // flip segments queued ahead of a lookahead line
   localparam int unsigned COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned WAIT_LIMIT = 8;
   localparam int unsigned SEG_SHIFT = $clog2(SEG_PIXELS);
@@ -191,11 +192,15 @@ module vgm_coord_trace
   logic                              look_restart;
   logic         [        LINE_W-1:0] jump_line;
   logic                              jump_wrap;
+  logic                              peek_restart;
+  logic         [    MESH_COL_W-1:0] start_col_q;
+  logic         [    MESH_COL_W-1:0] col_q;
 
   // Pixel path position. From a raster start until the pixel path takes a
-  // line of the first frame it counts as the last line of the frame before,
-  // and the blanking counts as one line, so lines 0 to LOOKAHEAD are traced
-  // before band 0 issues.
+  // line of the first frame it counts as the last line of the frame before.
+  // While the pixel path is on the last line of a frame the blanking counts
+  // as one line, so lines 0 to LOOKAHEAD of the next frame are traced before
+  // its band 0 issues.
   logic                              start_hold_q;
   logic         [   FRAME_TAG_W-1:0] start_tag_q;
   logic         [        LINE_W-1:0] start_line_q;
@@ -221,7 +226,7 @@ module vgm_coord_trace
   assign path_valid = setup_trace_valid || start_hold_q;
   assign path_line  = start_hold_q ? start_line_q : setup_trace_line;
   assign path_tag   = start_hold_q ? start_tag_q : setup_trace_tag;
-  assign look_limit = LINE_W'(regs_coord_lookahead) + LINE_W'(start_hold_q);
+  assign look_limit = LINE_W'(regs_coord_lookahead) + LINE_W'(jump_wrap);
 
   assign look_band  = look_line_q[LINE_W-1:LINE_IN_BAND_W];
   assign look_index = look_line_q[LINE_IN_BAND_W-1:0];
@@ -279,6 +284,9 @@ module vgm_coord_trace
       look_last_band_q <= '0;
       look_last_tag_q  <= '0;
       look_first_q     <= 1'b1;
+    end else if (peek_restart) begin
+      look_line_q  <= '0;
+      look_first_q <= 1'b1;
     end else if (state_q == TRACE_IDLE) begin
       if (path_valid && newest_valid_q && look_behind) begin
         look_started_q <= 1'b1;
@@ -299,16 +307,83 @@ module vgm_coord_trace
   end
 
   // ---------------------------------------------------------------------------
+  // Newer pose for band 0
+  // ---------------------------------------------------------------------------
+  // A frame's first lines are traced with the newest pose before its band 0
+  // issues. When a newer pose is accepted after such a line was begun and
+  // before band 0 issues, the lookahead starts over at line 0 with restart,
+  // as the flip trace does, and a line of band 0 being traced is given up.
+  // The pose unit's newest homography changes with every accepted pose.
+  trace_hom_t                   peek_hom;
+  trace_hom_t                   peek_prev_q;
+  logic                         peek_seen_q;
+  logic                         peek_new;
+  logic                         peek_band0_q;
+  logic       [FRAME_TAG_W-1:0] peek_frame_q;
+  logic                         peek_issue;
+  logic                         look_band0_start;
+
+  assign peek_hom = truncate_pose(pose_coord_peek_hom);
+  assign peek_new = pose_coord_peek_valid && peek_seen_q && (peek_hom != peek_prev_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peek_seen_q <= 1'b0;
+    end else begin
+      peek_seen_q <= pose_coord_peek_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    peek_prev_q <= peek_hom;
+  end
+
+  assign look_band0_start = start_look && !look_issued && (look_band == '0);
+  assign peek_issue = lines_trace_accept && (pose_coord_line.job.band == '0) &&
+                      (pose_coord_line.job.frame_tag == peek_frame_q);
+  assign peek_restart = peek_new && peek_band0_q && !peek_issue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peek_band0_q <= 1'b0;
+      peek_frame_q <= '0;
+    end else if (look_band0_start) begin
+      peek_band0_q <= 1'b1;
+      peek_frame_q <= look_tag_q;
+    end else if (peek_restart || peek_issue) begin
+      peek_band0_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Flip lines
   // ---------------------------------------------------------------------------
-  logic                      flip_run_q;
-  logic                      flip_seen_q;
-  logic                      flip_first_q;
-  logic [LINE_IN_BAND_W-1:0] flip_index_q;
-  logic                      flip_begin;
+  // A flip line gives way to the lookahead at a column boundary. It is paused
+  // there and resumed from the column before, which only restores the
+  // interpolation, once no lookahead line is ready. A newer pose or the end
+  // of the flip drops it.
+  logic                         flip_run_q;
+  logic                         flip_seen_q;
+  logic                         flip_first_q;
+  logic [ LINE_IN_BAND_W-1:0]   flip_index_q;
+  logic                         flip_begin;
+  logic                         flip_gone;
+  logic                         flip_paused_q;
+  logic [     MESH_COL_W-1:0]   flip_resume_col_q;
+  logic                         flip_pause;
+  logic                         flip_drop;
+  logic [         LINE_W-1:0]   flip_saved_line_q;
+  logic [    FRAME_TAG_W-1:0]   flip_saved_tag_q;
+  logic                         flip_saved_restart_q;
+  logic [         LINE_W-1:0]   flip_saved_h_active_q;
+  logic [               31:0]   flip_saved_w_min_q;
+  logic                         flip_saved_border_q;
+  logic [        TSPAN_W-1:0]   flip_saved_x_max_q;
+  logic [        TSPAN_W-1:0]   flip_saved_y_max_q;
 
   assign flip_begin = timing_flip_valid && pose_coord_flip_valid &&
                       (pose_coord_flip_new || !flip_seen_q);
+  assign flip_gone  = !timing_flip_valid || !pose_coord_flip_valid || flip_begin;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,6 +408,20 @@ module vgm_coord_trace
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flip_paused_q     <= 1'b0;
+      flip_resume_col_q <= '0;
+    end else if (flip_gone) begin
+      flip_paused_q <= 1'b0;
+    end else if (flip_pause) begin
+      flip_paused_q     <= 1'b1;
+      flip_resume_col_q <= (col_q > start_col_q) ? col_q - 1'b1 : start_col_q;
+    end else if (commit && kind_flip_q) begin
+      flip_paused_q <= 1'b0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Line start
   // ---------------------------------------------------------------------------
@@ -353,10 +442,14 @@ module vgm_coord_trace
   logic       [     LINE_W-1:0] src_tiles_x;
   logic       [     LINE_W-1:0] src_tiles_y;
   logic                         src_border;
+  logic                         resume_q;
+  logic                         abort_q;
+  logic                         stale_q;
+  logic                         flip_stale;
 
-  assign start_look = (state_q == TRACE_IDLE) && !look_behind && look_ready;
-  assign start_flip = (state_q == TRACE_IDLE) && !start_look && flip_run_q && !flip_begin &&
-                      newest_valid_q;
+  assign start_look = (state_q == TRACE_IDLE) && !look_behind && look_ready && !peek_restart;
+  assign start_flip = (state_q == TRACE_IDLE) && !start_look && !flip_gone && newest_valid_q &&
+                      (flip_paused_q || flip_run_q);
 
   always_comb begin
     if (!start_look) begin
@@ -379,18 +472,78 @@ module vgm_coord_trace
 
   // A line is committed, and the lookahead or flip position moves on, only
   // once its mesh rows are resident. A flip line waiting for its rows is
-  // dropped when a newer flip pose restarts the run.
-  assign commit = (state_q == TRACE_WAIT) && mesh_coord_trace_ready &&
-                  !(kind_flip_q && (flip_begin || !flip_run_q));
+  // dropped when a newer flip pose restarts the run, and a resumed flip line
+  // was committed when it began.
+  assign commit = (state_q == TRACE_WAIT) && mesh_coord_trace_ready && !abort_q && !flip_stale;
   assign commit_look = commit && !kind_flip_q;
-  assign commit_flip = commit && kind_flip_q;
+  assign commit_flip = commit && kind_flip_q && !resume_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_q    <= 1'b0;
+      start_col_q <= '0;
+    end else if (start_look || start_flip) begin
+      resume_q    <= start_flip && flip_paused_q;
+      start_col_q <= (start_flip && flip_paused_q) ? flip_resume_col_q : '0;
+    end
+  end
+
+  // A flip line in progress belongs to a run that a newer pose or the end of
+  // the flip has closed, which the pulse of a newer pose shows for one cycle
+  // only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+    end else if (start_look || start_flip) begin
+      stale_q <= 1'b0;
+    end else if (kind_flip_q && flip_gone) begin
+      stale_q <= 1'b1;
+    end
+  end
+
+  assign flip_stale = kind_flip_q && (flip_gone || stale_q);
+
+  // A lookahead line of band 0 in progress is given up when the lookahead
+  // starts over, and held until its state returns to idle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else if (state_q == TRACE_IDLE) begin
+      abort_q <= 1'b0;
+    end else if (peek_restart && !kind_flip_q) begin
+      abort_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (start_look || start_flip) begin
+    if (start_look || (start_flip && !flip_paused_q)) begin
       kind_flip_q   <= start_flip;
       border_q      <= src_border;
       tiles_x_max_q <= TSPAN_W'(src_tiles_x) - TSPAN_W'(1);
       tiles_y_max_q <= TSPAN_W'(src_tiles_y) - TSPAN_W'(1);
+    end
+    if (start_flip && !flip_paused_q) begin
+      flip_saved_line_q     <= LINE_W'({timing_flip_band, flip_index_q});
+      flip_saved_tag_q      <= flip_tag;
+      flip_saved_restart_q  <= flip_first_q;
+      flip_saved_h_active_q <= newest_job_q.h_active;
+      flip_saved_w_min_q    <= newest_job_q.w_min;
+      flip_saved_border_q   <= src_border;
+      flip_saved_x_max_q    <= TSPAN_W'(src_tiles_x) - TSPAN_W'(1);
+      flip_saved_y_max_q    <= TSPAN_W'(src_tiles_y) - TSPAN_W'(1);
+    end
+    if (start_flip && flip_paused_q) begin
+      kind_flip_q   <= 1'b1;
+      line_q        <= flip_saved_line_q;
+      tag_q         <= flip_saved_tag_q;
+      flip_q        <= 1'b1;
+      restart_q     <= flip_saved_restart_q;
+      h_active_q    <= flip_saved_h_active_q;
+      w_min_q       <= flip_saved_w_min_q;
+      border_q      <= flip_saved_border_q;
+      tiles_x_max_q <= flip_saved_x_max_q;
+      tiles_y_max_q <= flip_saved_y_max_q;
+      hom_q         <= truncate_pose(pose_coord_flip_hom);
     end
     if (start_look) begin
       line_q    <= look_line_q;
@@ -406,7 +559,7 @@ module vgm_coord_trace
         w_min_q    <= newest_job_q.w_min;
         hom_q      <= pose_coord_peek_valid ? truncate_pose(pose_coord_peek_hom) : newest_hom_q;
       end
-    end else if (start_flip) begin
+    end else if (start_flip && !flip_paused_q) begin
       line_q     <= LINE_W'({timing_flip_band, flip_index_q});
       tag_q      <= flip_tag;
       flip_q     <= 1'b1;
@@ -420,7 +573,6 @@ module vgm_coord_trace
   // ---------------------------------------------------------------------------
   // Line sequencing
   // ---------------------------------------------------------------------------
-  logic [MESH_COL_W-1:0] col_q;
   logic [MESH_COL_W-1:0] last_col;
   logic                  second_q;
   logic [   TIMER_W-1:0] col_timer_q;
@@ -437,12 +589,18 @@ module vgm_coord_trace
   assign last_col = MESH_COL_W'((h_active_q + LINE_W'(31)) >> 5);
   assign wait_expired = (wait_q == TIMER_W'(WAIT_LIMIT - 1));
   assign col_left = h_active_q - LINE_W'({col_q - 1'b1, 5'b0});
-  assign col_segments = (col_q == '0) ? '0 :
+  assign col_segments = (col_q == start_col_q) ? '0 :
                         (col_left >= LINE_W'(32)) ? COUNT_W'(CELL_POINTS) :
                                                     COUNT_W'(col_left >> SEG_SHIFT);
-  assign col_room = (out_count + owed_q + col_segments) <= COUNT_W'(OUT_DEPTH);
-  assign col_go       = (state_q == TRACE_COLUMNS) && !second_q &&
-                        (col_timer_q == TIMER_W'(COL_PERIOD - 1)) && col_room;
+  assign col_room = (out_count + owed_q + col_segments) <=
+                    (kind_flip_q ? COUNT_W'(FLIP_OUT_LIMIT) : COUNT_W'(OUT_DEPTH));
+
+  // A flip line pauses, or is dropped, between columns
+  assign flip_drop  = (state_q == TRACE_COLUMNS) && !second_q && flip_stale;
+  assign flip_pause = (state_q == TRACE_COLUMNS) && kind_flip_q && !second_q && !flip_stale &&
+                      !look_behind && look_ready;
+  assign col_go       = (state_q == TRACE_COLUMNS) && !second_q && !flip_pause && !flip_drop &&
+                        !abort_q && (col_timer_q == TIMER_W'(COL_PERIOD - 1)) && col_room;
 
   assign trace_read_req = col_go || ((state_q == TRACE_COLUMNS) && second_q);
   assign trace_read_lower = second_q;
@@ -481,14 +639,16 @@ module vgm_coord_trace
         TRACE_WAIT: begin
           wait_q <= wait_q + 1'b1;
           if (commit) begin
-            col_q   <= '0;
+            col_q   <= start_col_q;
             state_q <= TRACE_COLUMNS;
-          end else if (wait_expired || (kind_flip_q && (flip_begin || !flip_run_q))) begin
+          end else if (wait_expired || abort_q || flip_stale) begin
             state_q <= TRACE_IDLE;
           end
         end
         TRACE_COLUMNS: begin
-          if (read_first) begin
+          if (flip_pause || flip_drop || (abort_q && !second_q)) begin
+            state_q <= TRACE_DRAIN;
+          end else if (read_first) begin
             second_q <= 1'b1;
           end else if (read_second) begin
             second_q <= 1'b0;
@@ -538,6 +698,7 @@ module vgm_coord_trace
   logic       [2:0][TSUM_W-1:0] column_value;
   logic                         column_error;
   point_tag_t                   column_tag;
+  logic                         column_first;
 
   vgm_coord_trace_column #(
     .SEG_PIXELS(SEG_PIXELS)
@@ -547,6 +708,7 @@ module vgm_coord_trace
     .read_first          (read_first),
     .read_second         (read_second),
     .read_col            (col_q),
+    .read_run_first      (col_q == start_col_q),
     .mesh_coord_rd_vertex(mesh_coord_rd_vertex),
     .mesh_coord_rd_error (mesh_coord_rd_error),
     .line_weight         (line_q[4:0]),
@@ -555,7 +717,8 @@ module vgm_coord_trace
     .column_point_valid  (column_valid),
     .column_point_value  (column_value),
     .column_point_error  (column_error),
-    .column_point_tag    (column_tag)
+    .column_point_tag    (column_tag),
+    .column_point_first  (column_first)
   );
 
   // ---------------------------------------------------------------------------
@@ -565,6 +728,7 @@ module vgm_coord_trace
   logic       tile_inside;
   tile_span_t tile_span;
   point_tag_t tile_tag;
+  logic       tile_first;
 
   vgm_coord_trace_point u_point (
     .clk        (clk),
@@ -581,13 +745,13 @@ module vgm_coord_trace
   );
 
   vgm_coord_delay #(
-    .WIDTH($bits(point_tag_t)),
+    .WIDTH($bits(point_tag_t) + 1),
     .DEPTH(TPOINT_LAT)
   ) u_delay_point (
     .clk      (clk),
     .delay_en (1'b1),
-    .delay_in (column_tag),
-    .delay_out(tile_tag)
+    .delay_in ({column_first, column_tag}),
+    .delay_out({tile_first, tile_tag})
   );
 
   // ---------------------------------------------------------------------------
@@ -647,7 +811,7 @@ module vgm_coord_trace
     if (!rst_n) begin
       push_q <= 1'b0;
     end else begin
-      push_q <= tile_valid && (tile_tag.chan == 2'd2) && (tile_tag.index != '0);
+      push_q <= tile_valid && (tile_tag.chan == 2'd2) && !tile_first;
     end
   end
 

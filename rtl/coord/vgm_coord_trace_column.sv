@@ -14,6 +14,7 @@ module vgm_coord_trace_column
   input logic                          read_first,
   input logic                          read_second,
   input logic         [MESH_COL_W-1:0] read_col,
+  input logic                          read_run_first,   // first column of a run
   input mesh_vertex_t                  mesh_coord_rd_vertex,
   input logic                          mesh_coord_rd_error,
 
@@ -26,7 +27,8 @@ module vgm_coord_trace_column
   output logic                         column_point_valid,
   output logic       [2:0][TSUM_W-1:0] column_point_value,
   output logic                         column_point_error,
-  output point_tag_t                   column_point_tag
+  output point_tag_t                   column_point_tag,
+  output logic                         column_point_first  // first point of a run
 );
 
   localparam int unsigned CELL_POINTS = 32 / SEG_PIXELS;
@@ -39,6 +41,7 @@ module vgm_coord_trace_column
   logic       [2:0][TSUM_W-1:0] point_value_q;
   logic                         point_error_q;
   point_tag_t                   point_tag_q;
+  logic                         point_first_q;
 
   // ---------------------------------------------------------------------------
   // Column positions, 2^-8 texel
@@ -59,6 +62,9 @@ module vgm_coord_trace_column
   logic                                         rd_first_q;
   logic                                         rd_second_q;
   logic         [MESH_COL_W-1:0]                rd_col_q;
+  logic                                         rd_run_first_q;
+  logic                                         pos_first_q;
+  logic                                         qpos_first_q;
   mesh_vertex_t                                 row0_q;
   logic                                         row0_err_q;
   logic                                         pos_valid_q;
@@ -121,15 +127,17 @@ module vgm_coord_trace_column
 
   always_ff @(posedge clk) begin
     if (read_second) begin
-      rd_col_q <= read_col;
+      rd_col_q       <= read_col;
+      rd_run_first_q <= read_run_first;
     end
     if (rd_first_q) begin
       row0_q     <= mesh_coord_rd_vertex;
       row0_err_q <= mesh_coord_rd_error;
     end
     if (rd_second_q) begin
-      pos_col_q <= rd_col_q;
-      pos_err_q <= row0_err_q || mesh_coord_rd_error;
+      pos_col_q   <= rd_col_q;
+      pos_first_q <= rd_run_first_q;
+      pos_err_q   <= row0_err_q || mesh_coord_rd_error;
       pos0_q    <= row0_pos;
       for (int c = 0; c < NUM_CHAN; c++) begin
         for (int d = 0; d < 2; d++) begin
@@ -139,8 +147,9 @@ module vgm_coord_trace_column
       end
     end
     if (pos_valid_q) begin
-      qpos_col_q <= pos_col_q;
-      qpos_err_q <= pos_err_q;
+      qpos_col_q   <= pos_col_q;
+      qpos_first_q <= pos_first_q;
+      qpos_err_q   <= pos_err_q;
       weight_q   <= weight;
     end
     if (interp_active) begin
@@ -163,6 +172,7 @@ module vgm_coord_trace_column
   logic                         operand_valid_q;
   logic        [     QTY_W-1:0] operand_qty_q;
   logic        [MESH_COL_W-1:0] operand_col_q;
+  logic                         operand_first_q;
   logic                         operand_err_q;
   logic signed [      CT_W-1:0] coeff_x_q;
   logic signed [      CT_W-1:0] coeff_y_q;
@@ -174,6 +184,7 @@ module vgm_coord_trace_column
   logic        [   MUL_LAT-1:0] mul_valid_q;
   logic        [     QTY_W-1:0] mul_qty;
   logic        [MESH_COL_W-1:0] mul_col;
+  logic                         mul_first;
   logic                         mul_err;
   logic signed [      CT_W-1:0] mul_const;
 
@@ -202,8 +213,9 @@ module vgm_coord_trace_column
   always_ff @(posedge clk) begin
     if (xform_valid) begin
       operand_qty_q <= xform_step;
-      operand_col_q <= qpos_col_q;
-      operand_err_q <= qpos_err_q;
+      operand_col_q   <= qpos_col_q;
+      operand_first_q <= qpos_first_q;
+      operand_err_q   <= qpos_err_q;
       coeff_x_q     <= line_hom[3*xform_row];
       coeff_y_q     <= line_hom[3*xform_row+1];
       coeff_const_q <= line_hom[3*xform_row+2];
@@ -239,13 +251,13 @@ module vgm_coord_trace_column
   );
 
   vgm_coord_delay #(
-    .WIDTH(QTY_W + MESH_COL_W + 1 + CT_W),
+    .WIDTH(QTY_W + MESH_COL_W + 2 + CT_W),
     .DEPTH(MUL_LAT)
   ) u_delay_mul (
     .clk      (clk),
     .delay_en (1'b1),
-    .delay_in ({operand_qty_q, operand_col_q, operand_err_q, coeff_const_q}),
-    .delay_out({mul_qty, mul_col, mul_err, mul_const})
+    .delay_in ({operand_qty_q, operand_col_q, operand_first_q, operand_err_q, coeff_const_q}),
+    .delay_out({mul_qty, mul_col, mul_first, mul_err, mul_const})
   );
 
   // ---------------------------------------------------------------------------
@@ -256,9 +268,11 @@ module vgm_coord_trace_column
   logic signed [    TSUM_W-1:0] prev_q          [NUM_QTY];
   logic                         col_done_q;
   logic        [MESH_COL_W-1:0] col_done_col_q;
+  logic                         col_done_first_q;
   logic                         col_done_err_q;
   logic                         walk_q;
   logic        [MESH_COL_W-1:0] walk_col_q;
+  logic                         walk_first_q;
   logic                         walk_err_q;
   logic                         walk_prev_err_q;
   logic        [   POINT_W-1:0] walk_point_q;
@@ -284,13 +298,15 @@ module vgm_coord_trace_column
       col_value_q[mul_qty] <= TSUM_W'(prod_x) + TSUM_W'(prod_y) + (TSUM_W'(mul_const) <<< 20);
     end
     if (mul_valid_q[MUL_LAT-1] && (mul_qty == QTY_W'(NUM_QTY - 1))) begin
-      col_done_col_q <= mul_col;
-      col_done_err_q <= mul_err;
+      col_done_col_q   <= mul_col;
+      col_done_first_q <= mul_first;
+      col_done_err_q   <= mul_err;
     end
   end
 
   // Points x = 32 (c - 1) + j SEG_PIXELS for j = 1 .. CELL_POINTS of column c,
-  // the last of them the column itself, each for channels 0 to 2
+  // the last of them the column itself, each for channels 0 to 2. The first
+  // column of a run gives only its own point, which starts the first segment.
   assign walk_x = LINE_W'({walk_col_q, 5'b0}) - LINE_W'(32) +
                   LINE_W'(walk_point_q) * LINE_W'(SEG_PIXELS);
   assign walk_last_point = (walk_x == line_h_active);
@@ -325,10 +341,11 @@ module vgm_coord_trace_column
         prev_q[q] <= cur_q[q];
       end
       walk_col_q      <= col_done_col_q;
+      walk_first_q    <= col_done_first_q;
       walk_err_q      <= col_done_err_q;
       walk_prev_err_q <= walk_err_q;
       walk_chan_q     <= '0;
-      walk_point_q    <= (col_done_col_q == '0) ? POINT_W'(CELL_POINTS) : POINT_W'(1);
+      walk_point_q    <= col_done_first_q ? POINT_W'(CELL_POINTS) : POINT_W'(1);
     end else if (walk_q) begin
       if (walk_chan_q == 2'd2) begin
         walk_chan_q  <= '0;
@@ -356,6 +373,7 @@ module vgm_coord_trace_column
       end
       point_error_q <= walk_error;
       point_tag_q   <= {walk_index, walk_chan_q, walk_last_point};
+      point_first_q <= walk_first_q;
     end
   end
 
@@ -363,5 +381,6 @@ module vgm_coord_trace_column
   assign column_point_value = point_value_q;
   assign column_point_error = point_error_q;
   assign column_point_tag   = point_tag_q;
+  assign column_point_first = point_first_q;
 
 endmodule
