@@ -2,8 +2,8 @@
 # prefetch.mk : prefetch engine unit testbench
 # =============================================================================
 PREFETCH_BUILD    := $(BUILD)/prefetch
-PREFETCH_RTL      := rtl/vgm_pkg.sv rtl/cache/vgm_cache_pkg.sv rtl/common/vgm_fifo.sv \
-                     rtl/common/vgm_ram_1r1w.sv rtl/cache/vgm_cache_prefetch_unpin.sv \
+PREFETCH_RTL      := rtl/vgm_pkg.sv rtl/cache/vgm_cache_pkg.sv rtl/cache/vgm_cache_prefetch_pkg.sv rtl/common/vgm_fifo.sv \
+                     rtl/common/vgm_ram_1r1w.sv rtl/cache/vgm_cache_prefetch_unpin.sv rtl/cache/vgm_cache_prefetch_walk.sv \
                      rtl/cache/vgm_cache_prefetch.sv
 PREFETCH_CHECKERS := rtl/checkers/vgm_fifo_checker.sv rtl/checkers/vgm_cache_prefetch_checker.sv
 PREFETCH_TB       := dv/prefetch/tb_prefetch.cpp

@@ -4,6 +4,7 @@
 module vgm_cache_prefetch
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
+  import vgm_cache_prefetch_pkg::*;
 #(
     parameter int unsigned COUNT_W = 32,
     localparam int unsigned STORE_DEPTH = 2 * TRACE_SEG_NUM,
@@ -34,9 +35,6 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   // Sizes and types
   // ---------------------------------------------------------------------------
-  localparam int unsigned RECT_PER_CHAN = 4;  // top, bottom, left, right
-  localparam int unsigned RECT_NUM = NUM_CHANNELS * RECT_PER_CHAN;
-  localparam int unsigned RECT_IW = $clog2(RECT_PER_CHAN);
   localparam int unsigned LOOK_DEPTH = 2;
   localparam int unsigned FLIP_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 2;
@@ -44,22 +42,9 @@ module vgm_cache_prefetch
   localparam int unsigned FLIP_CW = $clog2(FLIP_DEPTH + 1);
   localparam int unsigned OUT_CW = $clog2(OUT_DEPTH + 1);
   localparam int unsigned OUT_BITS = $bits(probe_t) + FRAME_TAG_W;
-  localparam int unsigned BLOCK_W = TILE_W - 1;  // 2x2-tile block index
   localparam int unsigned WALK_NUM = 2;
   localparam int unsigned WALK_LOOK = 0;
   localparam int unsigned WALK_FLIP = 1;
-
-  typedef struct packed {
-    logic        valid;
-    tile_range_t range;
-  } chan_range_t;
-
-  typedef chan_range_t [NUM_CHANNELS-1:0] store_word_t;
-
-  typedef struct packed {
-    logic        any;
-    tile_range_t box;
-  } rect_t;
 
   // Segment with the flags judged at the trace port
   typedef struct packed {
@@ -71,96 +56,6 @@ module vgm_cache_prefetch
 
   localparam int unsigned STORE_W = $bits(store_word_t);
   localparam int unsigned PORT_W = $bits(port_seg_t);
-
-  // ---------------------------------------------------------------------------
-  // Rectangle helpers
-  // ---------------------------------------------------------------------------
-  function automatic logic [TILE_W-1:0] tile_min(input logic [TILE_W-1:0] a,
-                                                 input logic [TILE_W-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
-  function automatic logic [TILE_W-1:0] tile_max(input logic [TILE_W-1:0] a,
-                                                 input logic [TILE_W-1:0] b);
-    return (a > b) ? a : b;
-  endfunction
-
-  function automatic logic rect_in_range(input tile_range_t box, input chan_range_t range);
-    return range.valid &&
-        box.lo.tx >= range.range.lo.tx && box.hi.tx <= range.range.hi.tx &&
-        box.lo.ty >= range.range.lo.ty && box.hi.ty <= range.range.hi.ty;
-  endfunction
-
-  function automatic logic rect_clear_of(input tile_range_t box, input chan_range_t range);
-    return !range.valid ||
-        box.hi.tx < range.range.lo.tx || box.lo.tx > range.range.hi.tx ||
-        box.hi.ty < range.range.lo.ty || box.lo.ty > range.range.hi.ty;
-  endfunction
-
-  // New range minus old range as four disjoint rectangles
-  function automatic rect_t [RECT_PER_CHAN-1:0] range_minus(input chan_range_t new_range,
-                                                            input chan_range_t old_range);
-    rect_t       [RECT_PER_CHAN-1:0] rects;
-    tile_range_t                     n;
-    tile_range_t                     o;
-    logic                            rows_shared;
-    logic        [       TILE_W-1:0] shared_lo;
-    logic        [       TILE_W-1:0] shared_hi;
-    n                  = new_range.range;
-    o                  = old_range.range;
-    shared_lo          = tile_max(n.lo.ty, o.lo.ty);
-    shared_hi          = tile_min(n.hi.ty, o.hi.ty);
-    rows_shared        = shared_lo <= shared_hi;
-
-    // rows above
-    rects[0].any       = new_range.valid && (!old_range.valid || n.lo.ty < o.lo.ty);
-    rects[0].box.lo    = n.lo;
-    rects[0].box.hi.tx = n.hi.tx;
-    rects[0].box.hi.ty = old_range.valid ? tile_min(n.hi.ty, o.lo.ty - 1'b1) : n.hi.ty;
-
-    // rows below
-    rects[1].any       = new_range.valid && old_range.valid && n.hi.ty > o.hi.ty;
-    rects[1].box.lo.tx = n.lo.tx;
-    rects[1].box.lo.ty = tile_max(n.lo.ty, o.hi.ty + 1'b1);
-    rects[1].box.hi    = n.hi;
-
-    // shared rows, left of the old range
-    rects[2].any       = new_range.valid && old_range.valid && rows_shared && n.lo.tx < o.lo.tx;
-    rects[2].box.lo.tx = n.lo.tx;
-    rects[2].box.lo.ty = shared_lo;
-    rects[2].box.hi.tx = tile_min(n.hi.tx, o.lo.tx - 1'b1);
-    rects[2].box.hi.ty = shared_hi;
-
-    // shared rows, right of the old range
-    rects[3].any       = new_range.valid && old_range.valid && rows_shared && n.hi.tx > o.hi.tx;
-    rects[3].box.lo.tx = tile_max(n.lo.tx, o.hi.tx + 1'b1);
-    rects[3].box.lo.ty = shared_lo;
-    rects[3].box.hi.tx = n.hi.tx;
-    rects[3].box.hi.ty = shared_hi;
-    return rects;
-  endfunction
-
-  function automatic logic [RECT_IW-1:0] first_rect(input logic [RECT_PER_CHAN-1:0] mask);
-    logic [RECT_IW-1:0] index;
-    index = '0;
-    for (int r = RECT_PER_CHAN - 1; r >= 0; r--) begin
-      if (mask[r]) begin
-        index = RECT_IW'(r);
-      end
-    end
-    return index;
-  endfunction
-
-  // Column and row tests of a 2x2-tile block against one range, two each
-  function automatic logic [1:0] span_in(input logic [BLOCK_W-1:0] block,
-                                         input logic [TILE_W-1:0] lo,
-                                         input logic [TILE_W-1:0] hi);
-    logic [1:0] hit;
-    for (int i = 0; i < 2; i++) begin
-      hit[i] = ({block, 1'(i)} >= lo) && ({block, 1'(i)} <= hi);
-    end
-    return hit;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Data-stage position
@@ -188,20 +83,20 @@ module vgm_cache_prefetch
   // or whose frame is the one before the data stage's, is not probed. Demand
   // has looked its tiles up, and a late probe would only take a read ID from
   // the lines ahead.
-  logic                   trace_open_q;
-  logic                   trace_fire;
-  logic                   trace_passed;
-  logic                   trace_neighbor;
-  logic                   look_push_ready;
-  logic                   flip_push_ready;
-  port_seg_t              port_seg;
+  logic                        trace_open_q;
+  logic                        trace_fire;
+  logic                        trace_passed;
+  logic                        trace_neighbor;
+  logic                        look_push_ready;
+  logic                        flip_push_ready;
+  port_seg_t                   port_seg;
 
   // Last segment accepted, for the neighbour rule
-  logic                   prev_valid_q;
-  logic                   prev_look_q;
-  logic [FRAME_TAG_W-1:0] prev_frame_q;
-  logic [     LINE_W-1:0] prev_line_q;
-  logic [      SEG_W-1:0] prev_segment_q;
+  logic                        prev_valid_q;
+  logic                        prev_look_q;
+  logic      [FRAME_TAG_W-1:0] prev_frame_q;
+  logic      [     LINE_W-1:0] prev_line_q;
+  logic      [      SEG_W-1:0] prev_segment_q;
 
   assign trace_passed = !coord_cache_trace.flip && data_seen_q &&
       (((coord_cache_trace.frame_tag == data_frame_q) && (coord_cache_trace.line <= data_line_q)) ||
@@ -252,14 +147,14 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   // Trace queues
   // ---------------------------------------------------------------------------
-  logic                   look_head_valid;
-  logic                   flip_head_valid;
-  logic                   look_take;
-  logic                   flip_take;
-  port_seg_t              look_head;
-  port_seg_t              flip_head;
-  logic     [LOOK_CW-1:0] look_count;
-  logic     [FLIP_CW-1:0] flip_count;
+  logic                    look_head_valid;
+  logic                    flip_head_valid;
+  logic                    look_take;
+  logic                    flip_take;
+  port_seg_t               look_head;
+  port_seg_t               flip_head;
+  logic      [LOOK_CW-1:0] look_count;
+  logic      [FLIP_CW-1:0] flip_count;
 
   vgm_fifo #(
       .WIDTH(PORT_W),
@@ -297,11 +192,11 @@ module vgm_cache_prefetch
   // A flip segment is probed only if the flip was armed when it arrived and
   // has not fallen since, so the flip segments queued or in a stage when the
   // flip signals fall are marked dead. They still update the flip store.
-  logic                 flip_valid_q;
-  logic                 flip_fall;
-  logic [FLIP_CW-1:0]   dead_count_q;
-  logic [FLIP_CW-1:0]   flip_count_next;
-  logic                 flip_push_fire;
+  logic               flip_valid_q;
+  logic               flip_fall;
+  logic [FLIP_CW-1:0] dead_count_q;
+  logic [FLIP_CW-1:0] flip_count_next;
+  logic               flip_push_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,40 +228,40 @@ module vgm_cache_prefetch
   // line of the same segment always sees this one. Lookahead segments go
   // first. A flip segment enters only when no other flip segment is between
   // here and an idle flip walker, so it never holds stage 2.
-  logic                                  s1_ready;
-  logic                                  s1_valid_q;
-  logic                                  s1_flip_q;
-  logic                                  s2_valid_q;
-  logic                                  s2_flip_q;
-  logic        [WALK_NUM-1:0]            walk_active;
-  logic                                  flip_admit;
-  logic                                  head_take;
-  logic                                  head_dead;
-  port_seg_t                             head;
-  trace_seg_t                            trace_head;
-  logic                                  head_stored;
-  logic                                  head_restart;
-  logic                                  head_store;
-  logic        [         1:0]            restart_pending_q;
-  logic        [         1:0]            restart_pending_next;
-  logic        [STORE_AW-1:0]            store_addr;
-  store_word_t                           store_wdata;
-  store_word_t                           store_rdata;
-  logic        [         1:0][SEG_W-1:0] line_segments_q;
-  logic        [         1:0]            open_q;
+  logic                                        s1_ready;
+  logic                                        s1_valid_q;
+  logic                                        s1_flip_q;
+  logic                                        s2_valid_q;
+  logic                                        s2_flip_q;
+  logic        [WALK_NUM-1:0]                  walk_active;
+  logic                                        flip_admit;
+  logic                                        head_take;
+  logic                                        head_dead;
+  port_seg_t                                   head;
+  trace_seg_t                                  trace_head;
+  logic                                        head_stored;
+  logic                                        head_restart;
+  logic                                        head_store;
+  logic        [         1:0]                  restart_pending_q;
+  logic        [         1:0]                  restart_pending_next;
+  logic        [STORE_AW-1:0]                  store_addr;
+  store_word_t                                 store_wdata;
+  store_word_t                                 store_rdata;
+  logic        [         1:0][      SEG_W-1:0] line_segments_q;
+  logic        [         1:0]                  open_q;
   logic        [         1:0][FRAME_TAG_W-1:0] open_frame_q;
-  logic        [         1:0][LINE_W-1:0] open_line_q;
-  logic        [         1:0][SEG_W-1:0] open_last_q;
-  logic                                  head_new_line;
-  logic        [     SEG_W-1:0]          head_previous;
+  logic        [         1:0][     LINE_W-1:0] open_line_q;
+  logic        [         1:0][      SEG_W-1:0] open_last_q;
+  logic                                        head_new_line;
+  logic        [   SEG_W-1:0]                  head_previous;
 
   assign flip_admit = !walk_active[WALK_FLIP] && !(s1_valid_q && s1_flip_q) &&
                       !(s2_valid_q && s2_flip_q);
-  assign look_take  = look_head_valid && s1_ready;
-  assign flip_take  = !look_head_valid && flip_head_valid && flip_admit && s1_ready;
-  assign head_take  = look_take || flip_take;
-  assign head       = look_head_valid ? look_head : flip_head;
-  assign head_dead  = trace_head.flip && (head.dead || (dead_count_q != '0) || flip_fall);
+  assign look_take = look_head_valid && s1_ready;
+  assign flip_take = !look_head_valid && flip_head_valid && flip_admit && s1_ready;
+  assign head_take = look_take || flip_take;
+  assign head = look_head_valid ? look_head : flip_head;
+  assign head_dead = trace_head.flip && (head.dead || (dead_count_q != '0) || flip_fall);
   assign trace_head = head.seg;
 
   assign head_store = trace_head.flip;
@@ -448,15 +343,15 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   // Stage 1: added rectangles per channel
   // ---------------------------------------------------------------------------
-  logic                                         s1_passed_q;
-  logic                                         s1_dead_q;
-  logic                                         s1_neighbor_q;
-  logic                                         s1_restart_q;
-  logic                       [FRAME_TAG_W-1:0] s1_frame_q;
-  store_word_t                                  s1_new_q;
-  logic                                         s1_advance;
-  store_word_t                                  s1_old;
-  rect_t       [   RECT_NUM-1:0]                s1_rect;
+  logic                          s1_passed_q;
+  logic                          s1_dead_q;
+  logic                          s1_neighbor_q;
+  logic                          s1_restart_q;
+  logic        [FRAME_TAG_W-1:0] s1_frame_q;
+  store_word_t                   s1_new_q;
+  logic                          s1_advance;
+  store_word_t                   s1_old;
+  rect_t       [   RECT_NUM-1:0] s1_rect;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -508,20 +403,20 @@ module vgm_cache_prefetch
   // segment was accepted just before it. A rectangle that lies wholly within
   // tiles to skip is dropped here at no cost, and the walkers mask partial
   // overlaps tile by tile.
-  logic                                         s2_passed_q;
-  logic                                         s2_dead_q;
-  logic                                         s2_neighbor_q;
-  logic                       [FRAME_TAG_W-1:0] s2_frame_q;
-  store_word_t                                  s2_new_q;
-  store_word_t                                  s2_old_q;
-  rect_t       [   RECT_NUM-1:0]                s2_rect_q;
-  logic        [   RECT_NUM-1:0]                s2_mask;
-  logic                                         s2_live;
-  logic                                         s2_advance;
-  logic        [   WALK_NUM-1:0]                walk_load;
-  logic        [   WALK_NUM-1:0]                walk_free;
-  store_word_t                                  neighbor_new_q;
-  store_word_t                                  neighbor_old_q;
+  logic                          s2_passed_q;
+  logic                          s2_dead_q;
+  logic                          s2_neighbor_q;
+  logic        [FRAME_TAG_W-1:0] s2_frame_q;
+  store_word_t                   s2_new_q;
+  store_word_t                   s2_old_q;
+  rect_t       [   RECT_NUM-1:0] s2_rect_q;
+  logic        [   RECT_NUM-1:0] s2_mask;
+  logic                          s2_live;
+  logic                          s2_advance;
+  logic        [   WALK_NUM-1:0] walk_load;
+  logic        [   WALK_NUM-1:0] walk_free;
+  store_word_t                   neighbor_new_q;
+  store_word_t                   neighbor_old_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -600,203 +495,41 @@ module vgm_cache_prefetch
   // Each channel walks its added rectangles block by block, and a step names
   // the block's tiles that lie in the rectangle and are not skipped, so a
   // probe carries up to four tiles of each channel, one per bank.
-  logic        [WALK_NUM-1:0]                                walk_step;
-  logic        [WALK_NUM-1:0]                                walk_cancel;
-  logic        [WALK_NUM-1:0]                                walk_tiles;
-  chan_tiles_t [WALK_NUM-1:0][NUM_CHANNELS-1:0]              walk_probe;
-  logic        [WALK_NUM-1:0][ FRAME_TAG_W-1:0]              walk_frame;
-  logic        [WALK_NUM-1:0][NUM_CHANNELS-1:0]              walk_chan_active;
-  tile_t       [WALK_NUM-1:0][NUM_CHANNELS-1:0]              walk_cursor;
-  tile_range_t [WALK_NUM-1:0][NUM_CHANNELS-1:0]              walk_box;
+  logic        [WALK_NUM-1:0]                   walk_step;
+  logic        [WALK_NUM-1:0]                   walk_cancel;
+  logic        [WALK_NUM-1:0]                   walk_tiles;
+  chan_tiles_t [WALK_NUM-1:0][NUM_CHANNELS-1:0] walk_probe;
+  logic        [WALK_NUM-1:0][ FRAME_TAG_W-1:0] walk_frame;
+  logic        [WALK_NUM-1:0][NUM_CHANNELS-1:0] walk_chan_active;
+  tile_t       [WALK_NUM-1:0][NUM_CHANNELS-1:0] walk_cursor;
+  tile_range_t [WALK_NUM-1:0][NUM_CHANNELS-1:0] walk_box;
 
   for (genvar k = 0; k < WALK_NUM; k++) begin : g_walk
-    logic        [ FRAME_TAG_W-1:0]                    frame_q;
-    store_word_t                                       new_q;
-    store_word_t                                       old_q;
-    logic                                              neighbor_q;
-    store_word_t                                       neighbor_new_k_q;
-    store_word_t                                       neighbor_old_k_q;
-    rect_t       [    RECT_NUM-1:0]                    rect_q;
-    logic        [NUM_CHANNELS-1:0]                    active_q;
-    logic        [NUM_CHANNELS-1:0][    RECT_IW-1:0]   index_q;
-    logic        [NUM_CHANNELS-1:0][RECT_PER_CHAN-1:0] pending_q;
-    logic        [NUM_CHANNELS-1:0][    BLOCK_W-1:0]   x_q;
-    logic        [NUM_CHANNELS-1:0][    BLOCK_W-1:0]   y_q;
-    tile_range_t [NUM_CHANNELS-1:0]                    box;
-    logic        [NUM_CHANNELS-1:0]                    row_end;
-    logic        [NUM_CHANNELS-1:0]                    rect_end;
-    logic        [NUM_CHANNELS-1:0]                    chan_last;
-    logic        [NUM_CHANNELS-1:0][    RECT_IW-1:0]   next_index;
-    logic        [NUM_CHANNELS-1:0][    RECT_IW-1:0]   load_index;
-    logic        [NUM_CHANNELS-1:0][RECT_PER_CHAN-1:0] load_pending;
-    chan_tiles_t [NUM_CHANNELS-1:0]                    tiles;
-    logic                                              tiles_any;
-    logic                                              done;
-
-    // Current block of each channel and the end of its row and rectangle
-    always_comb begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        box[c]          = rect_q[RECT_PER_CHAN*c+int'(index_q[c])].box;
-        row_end[c]      = x_q[c] == box[c].hi.tx[TILE_W-1:1];
-        rect_end[c]     = row_end[c] && (y_q[c] == box[c].hi.ty[TILE_W-1:1]);
-        next_index[c]   = first_rect(pending_q[c]);
-        chan_last[c]    = !active_q[c] || (rect_end[c] && (pending_q[c] == '0));
-        load_index[c]   = first_rect(s2_mask[RECT_PER_CHAN*c+:RECT_PER_CHAN]);
-        load_pending[c] = s2_mask[RECT_PER_CHAN*c+:RECT_PER_CHAN] &
-                          ~(RECT_PER_CHAN'(1) << load_index[c]);
-      end
-    end
-
-    // Tiles of each channel's block, less those another rule skips. Every
-    // range test splits into two column and two row tests of the block.
-    always_comb begin
-      tiles_any = 1'b0;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        logic [1:0]      box_x;
-        logic [1:0]      box_y;
-        logic [1:0]      test_x;
-        logic [1:0]      test_y;
-        logic [1:0][1:0] skipped;
-        logic [1:0][1:0] in_neighbor_new;
-        logic [1:0][1:0] in_neighbor_old;
-
-        box_x           = span_in(x_q[c], box[c].lo.tx, box[c].hi.tx);
-        box_y           = span_in(y_q[c], box[c].lo.ty, box[c].hi.ty);
-        skipped         = '0;
-        in_neighbor_new = '0;
-        in_neighbor_old = '0;
-        for (int e = 0; e < NUM_CHANNELS; e++) begin
-          // earlier channels' new ranges
-          if (e < c) begin
-            test_x = span_in(x_q[c], new_q[e].range.lo.tx, new_q[e].range.hi.tx);
-            test_y = span_in(y_q[c], new_q[e].range.lo.ty, new_q[e].range.hi.ty);
-            for (int j = 0; j < 2; j++) begin
-              for (int i = 0; i < 2; i++) begin
-                skipped[j][i] = skipped[j][i] || (new_q[e].valid && test_x[i] && test_y[j]);
-              end
-            end
-          end
-
-          // other channels' previous ranges
-          if (e != c) begin
-            test_x = span_in(x_q[c], old_q[e].range.lo.tx, old_q[e].range.hi.tx);
-            test_y = span_in(y_q[c], old_q[e].range.lo.ty, old_q[e].range.hi.ty);
-            for (int j = 0; j < 2; j++) begin
-              for (int i = 0; i < 2; i++) begin
-                skipped[j][i] = skipped[j][i] || (old_q[e].valid && test_x[i] && test_y[j]);
-              end
-            end
-          end
-
-          // tiles the neighbour chose
-          test_x = span_in(x_q[c], neighbor_new_k_q[e].range.lo.tx, neighbor_new_k_q[e].range.hi.tx);
-          test_y = span_in(y_q[c], neighbor_new_k_q[e].range.lo.ty, neighbor_new_k_q[e].range.hi.ty);
-          for (int j = 0; j < 2; j++) begin
-            for (int i = 0; i < 2; i++) begin
-              in_neighbor_new[j][i] = in_neighbor_new[j][i] ||
-                                      (neighbor_new_k_q[e].valid && test_x[i] && test_y[j]);
-            end
-          end
-          test_x = span_in(x_q[c], neighbor_old_k_q[e].range.lo.tx, neighbor_old_k_q[e].range.hi.tx);
-          test_y = span_in(y_q[c], neighbor_old_k_q[e].range.lo.ty, neighbor_old_k_q[e].range.hi.ty);
-          for (int j = 0; j < 2; j++) begin
-            for (int i = 0; i < 2; i++) begin
-              in_neighbor_old[j][i] = in_neighbor_old[j][i] ||
-                                      (neighbor_old_k_q[e].valid && test_x[i] && test_y[j]);
-            end
-          end
-        end
-
-        for (int j = 0; j < 2; j++) begin
-          for (int i = 0; i < 2; i++) begin
-            logic skip;
-            skip = skipped[j][i] ||
-                   (neighbor_q && in_neighbor_new[j][i] && !in_neighbor_old[j][i]);
-            tiles[c].need[2*j+i]    = active_q[c] && box_x[i] && box_y[j] && !skip;
-            tiles[c].tile[2*j+i].tx = {x_q[c], 1'(i)};
-            tiles[c].tile[2*j+i].ty = {y_q[c], 1'(j)};
-          end
-        end
-        tiles_any = tiles_any || (tiles[c].need != '0);
-      end
-    end
-
-    assign done                = walk_step[k] && (&chan_last);
-    assign walk_active[k]      = active_q != '0;
-    assign walk_free[k]        = (active_q == '0) || done;
-    assign walk_tiles[k]       = tiles_any;
-    assign walk_probe[k]       = tiles;
-    assign walk_frame[k]       = frame_q;
-    assign walk_chan_active[k] = active_q;
-    assign walk_box[k]         = box;
-
-    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_cursor
-      assign walk_cursor[k][c] = '{tx: {x_q[c], 1'b0}, ty: {y_q[c], 1'b0}};
-    end
-
-    // Segment fields
-    always_ff @(posedge clk) begin
-      if (walk_load[k]) begin
-        frame_q <= s2_frame_q;
-        new_q   <= s2_new_q;
-        old_q   <= s2_old_q;
-        rect_q  <= s2_rect_q;
-      end
-    end
-
-    // Flip segments never use the neighbour rule
-    if (k == WALK_LOOK) begin : g_neighbor
-      always_ff @(posedge clk) begin
-        if (walk_load[k]) begin
-          neighbor_q       <= s2_neighbor_q;
-          neighbor_new_k_q <= neighbor_new_q;
-          neighbor_old_k_q <= neighbor_old_q;
-        end
-      end
-    end else begin : g_no_neighbor
-      assign neighbor_q       = 1'b0;
-      assign neighbor_new_k_q = '0;
-      assign neighbor_old_k_q = '0;
-    end
-
-    // Channel cursors
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        active_q  <= '0;
-        index_q   <= '0;
-        pending_q <= '0;
-        x_q       <= '0;
-        y_q       <= '0;
-      end else if (walk_load[k]) begin
-        for (int c = 0; c < NUM_CHANNELS; c++) begin
-          active_q[c]  <= s2_mask[RECT_PER_CHAN*c+:RECT_PER_CHAN] != '0;
-          index_q[c]   <= load_index[c];
-          pending_q[c] <= load_pending[c];
-          x_q[c]       <= s2_rect_q[RECT_PER_CHAN*c+int'(load_index[c])].box.lo.tx[TILE_W-1:1];
-          y_q[c]       <= s2_rect_q[RECT_PER_CHAN*c+int'(load_index[c])].box.lo.ty[TILE_W-1:1];
-        end
-      end else if (walk_cancel[k]) begin
-        active_q <= '0;
-      end else if (walk_step[k]) begin
-        for (int c = 0; c < NUM_CHANNELS; c++) begin
-          if (active_q[c]) begin
-            if (!row_end[c]) begin
-              x_q[c] <= x_q[c] + 1'b1;
-            end else if (!rect_end[c]) begin
-              x_q[c] <= box[c].lo.tx[TILE_W-1:1];
-              y_q[c] <= y_q[c] + 1'b1;
-            end else if (pending_q[c] != '0) begin
-              index_q[c]   <= next_index[c];
-              pending_q[c] <= pending_q[c] & ~(RECT_PER_CHAN'(1) << next_index[c]);
-              x_q[c]       <= rect_q[RECT_PER_CHAN*c+int'(next_index[c])].box.lo.tx[TILE_W-1:1];
-              y_q[c]       <= rect_q[RECT_PER_CHAN*c+int'(next_index[c])].box.lo.ty[TILE_W-1:1];
-            end else begin
-              active_q[c] <= 1'b0;
-            end
-          end
-        end
-      end
-    end
+    vgm_cache_prefetch_walk #(
+        .NEIGHBOR(k == WALK_LOOK)
+    ) u_walk (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .walk_load        (walk_load[k]),
+        .load_frame       (s2_frame_q),
+        .load_new         (s2_new_q),
+        .load_old         (s2_old_q),
+        .load_rect        (s2_rect_q),
+        .load_mask        (s2_mask),
+        .load_neighbor    (s2_neighbor_q),
+        .load_neighbor_new(neighbor_new_q),
+        .load_neighbor_old(neighbor_old_q),
+        .walk_step        (walk_step[k]),
+        .walk_cancel      (walk_cancel[k]),
+        .walk_active      (walk_active[k]),
+        .walk_free        (walk_free[k]),
+        .walk_tiles       (walk_tiles[k]),
+        .walk_probe       (walk_probe[k]),
+        .walk_frame       (walk_frame[k]),
+        .walk_chan_active (walk_chan_active[k]),
+        .walk_cursor      (walk_cursor[k]),
+        .walk_box         (walk_box[k])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -807,11 +540,11 @@ module vgm_cache_prefetch
   // walked, so a flip never delays the lookahead. Flip probes stop as soon as
   // the flip band has issued or the flip is gone. A step whose blocks are all
   // skipped needs no room at the output.
-  logic   look_busy;
-  logic   probe_push;
-  logic   probe_push_ready;
+  logic look_busy;
+  logic probe_push;
+  logic probe_push_ready;
   probe_t probe_next;
-  logic   [FRAME_TAG_W-1:0] probe_frame_next;
+  logic [FRAME_TAG_W-1:0] probe_frame_next;
 
   assign look_busy = look_head_valid || (s1_valid_q && !s1_flip_q) ||
                      (s2_valid_q && !s2_flip_q) || walk_active[WALK_LOOK];

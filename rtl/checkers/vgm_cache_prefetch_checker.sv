@@ -7,30 +7,30 @@ module vgm_cache_prefetch_checker
 (
     // Whole structures are ported in, and only some fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             coord_cache_trace_valid,
-    input logic                                             cache_coord_trace_ready,
-    input trace_seg_t                                       coord_cache_trace,
-    input logic                                             timing_flip_valid,
-    input logic                                             prefetch_tag_probe_valid,
-    input logic                                             tag_prefetch_probe_ready,
-    input probe_t                                           prefetch_tag_probe,
-    input logic        [ FRAME_TAG_W-1:0]                   prefetch_tag_probe_frame,
-    input logic                                             prefetch_tag_unpin,
-    input logic                                             probe_push,
-    input logic                                             probe_push_ready,
-    input logic                                             look_busy,
-    input logic                                             s2_valid_q,
-    input logic                                             s2_flip_q,
-    input logic                                             s2_live,
-    input logic        [             1:0]                   walk_active,
-    input logic        [             1:0]                   walk_load,
-    input logic        [             1:0]                   walk_step,
-    input logic        [             1:0]                   walk_cancel,
-    input logic        [             1:0][NUM_CHANNELS-1:0] walk_chan_active,
-    input tile_t       [             1:0][NUM_CHANNELS-1:0] walk_cursor,
-    input tile_range_t [             1:0][NUM_CHANNELS-1:0] walk_box
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            coord_cache_trace_valid,
+    input logic                                            cache_coord_trace_ready,
+    input trace_seg_t                                      coord_cache_trace,
+    input logic                                            timing_flip_valid,
+    input logic                                            prefetch_tag_probe_valid,
+    input logic                                            tag_prefetch_probe_ready,
+    input probe_t                                          prefetch_tag_probe,
+    input logic        [FRAME_TAG_W-1:0]                   prefetch_tag_probe_frame,
+    input logic                                            prefetch_tag_unpin,
+    input logic                                            probe_push,
+    input logic                                            probe_push_ready,
+    input logic                                            look_busy,
+    input logic                                            s2_valid_q,
+    input logic                                            s2_flip_q,
+    input logic                                            s2_live,
+    input logic        [            1:0]                   walk_active,
+    input logic        [            1:0]                   walk_load,
+    input logic        [            1:0]                   walk_step,
+    input logic        [            1:0]                   walk_cancel,
+    input logic        [            1:0][NUM_CHANNELS-1:0] walk_chan_active,
+    input tile_t       [            1:0][NUM_CHANNELS-1:0] walk_cursor,
+    input tile_range_t [            1:0][NUM_CHANNELS-1:0] walk_box
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -106,11 +106,11 @@ module vgm_cache_prefetch_checker
       a_probe_bank :
       assert property (@(posedge clk) disable iff (!rst_n)
         prefetch_tag_probe_valid && prefetch_tag_probe.chan[c].need[b] |->
-          tile_bank(prefetch_tag_probe.chan[c].tile[b]) == BANK_W'(b) &&
-          prefetch_tag_probe.chan[c].tile[b].tx[TILE_W-1:1] ==
-            prefetch_tag_probe.chan[c].tile[0].tx[TILE_W-1:1] &&
-          prefetch_tag_probe.chan[c].tile[b].ty[TILE_W-1:1] ==
-            prefetch_tag_probe.chan[c].tile[0].ty[TILE_W-1:1]);
+          tile_bank(
+          prefetch_tag_probe.chan[c].tile[b]
+      ) == BANK_W'(b) && prefetch_tag_probe.chan[c].tile[b].tx[TILE_W-1:1] ==
+          prefetch_tag_probe.chan[c].tile[0].tx[TILE_W-1:1] && prefetch_tag_probe.chan[c].tile[
+          b].ty[TILE_W-1:1] == prefetch_tag_probe.chan[c].tile[0].ty[TILE_W-1:1]);
     end
   end
 
