@@ -309,51 +309,22 @@ module vgm_coord_trace
   // ---------------------------------------------------------------------------
   // Newer pose for band 0
   // ---------------------------------------------------------------------------
-  // A frame's first lines are traced with the newest pose before its band 0
-  // issues. When a newer pose is accepted after such a line was begun and
-  // before band 0 issues, the lookahead starts over at line 0 with restart,
-  // as the flip trace does, and a line of band 0 being traced is given up.
-  // The pose unit's newest homography changes with every accepted pose.
-  trace_hom_t                   peek_hom;
-  trace_hom_t                   peek_prev_q;
-  logic                         peek_seen_q;
-  logic                         peek_new;
-  logic                         peek_band0_q;
-  logic       [FRAME_TAG_W-1:0] peek_frame_q;
-  logic                         peek_issue;
-  logic                         look_band0_start;
-
-  assign peek_hom = truncate_pose(pose_coord_peek_hom);
-  assign peek_new = pose_coord_peek_valid && peek_seen_q && (peek_hom != peek_prev_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peek_seen_q <= 1'b0;
-    end else begin
-      peek_seen_q <= pose_coord_peek_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    peek_prev_q <= peek_hom;
-  end
+  logic look_band0_start;
 
   assign look_band0_start = start_look && !look_issued && (look_band == '0);
-  assign peek_issue = lines_trace_accept && (pose_coord_line.job.band == '0) &&
-                      (pose_coord_line.job.frame_tag == peek_frame_q);
-  assign peek_restart = peek_new && peek_band0_q && !peek_issue;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peek_band0_q <= 1'b0;
-      peek_frame_q <= '0;
-    end else if (look_band0_start) begin
-      peek_band0_q <= 1'b1;
-      peek_frame_q <= look_tag_q;
-    end else if (peek_restart || peek_issue) begin
-      peek_band0_q <= 1'b0;
-    end
-  end
+  vgm_coord_trace_peek u_peek (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .pose_coord_peek_valid(pose_coord_peek_valid),
+    .pose_coord_peek_hom  (pose_coord_peek_hom),
+    .look_band0_start     (look_band0_start),
+    .look_frame_tag       (look_tag_q),
+    .lines_trace_accept   (lines_trace_accept),
+    .line_band            (pose_coord_line.job.band),
+    .line_frame_tag       (pose_coord_line.job.frame_tag),
+    .peek_restart         (peek_restart)
+  );
 
   // ---------------------------------------------------------------------------
   // Flip lines
@@ -362,28 +333,28 @@ module vgm_coord_trace
   // there and resumed from the column before, which only restores the
   // interpolation, once no lookahead line is ready. A newer pose or the end
   // of the flip drops it.
-  logic                         flip_run_q;
-  logic                         flip_seen_q;
-  logic                         flip_first_q;
-  logic [ LINE_IN_BAND_W-1:0]   flip_index_q;
-  logic                         flip_begin;
-  logic                         flip_gone;
-  logic                         flip_paused_q;
-  logic [     MESH_COL_W-1:0]   flip_resume_col_q;
-  logic                         flip_pause;
-  logic                         flip_drop;
-  logic [         LINE_W-1:0]   flip_saved_line_q;
-  logic [    FRAME_TAG_W-1:0]   flip_saved_tag_q;
-  logic                         flip_saved_restart_q;
-  logic [         LINE_W-1:0]   flip_saved_h_active_q;
-  logic [               31:0]   flip_saved_w_min_q;
-  logic                         flip_saved_border_q;
-  logic [        TSPAN_W-1:0]   flip_saved_x_max_q;
-  logic [        TSPAN_W-1:0]   flip_saved_y_max_q;
+  logic                      flip_run_q;
+  logic                      flip_seen_q;
+  logic                      flip_first_q;
+  logic [LINE_IN_BAND_W-1:0] flip_index_q;
+  logic                      flip_begin;
+  logic                      flip_gone;
+  logic                      flip_paused_q;
+  logic [    MESH_COL_W-1:0] flip_resume_col_q;
+  logic                      flip_pause;
+  logic                      flip_drop;
+  logic [        LINE_W-1:0] flip_saved_line_q;
+  logic [   FRAME_TAG_W-1:0] flip_saved_tag_q;
+  logic                      flip_saved_restart_q;
+  logic [        LINE_W-1:0] flip_saved_h_active_q;
+  logic [              31:0] flip_saved_w_min_q;
+  logic                      flip_saved_border_q;
+  logic [       TSPAN_W-1:0] flip_saved_x_max_q;
+  logic [       TSPAN_W-1:0] flip_saved_y_max_q;
 
   assign flip_begin = timing_flip_valid && pose_coord_flip_valid &&
                       (pose_coord_flip_new || !flip_seen_q);
-  assign flip_gone  = !timing_flip_valid || !pose_coord_flip_valid || flip_begin;
+  assign flip_gone = !timing_flip_valid || !pose_coord_flip_valid || flip_begin;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -596,7 +567,7 @@ module vgm_coord_trace
                     (kind_flip_q ? COUNT_W'(FLIP_OUT_LIMIT) : COUNT_W'(OUT_DEPTH));
 
   // A flip line pauses, or is dropped, between columns
-  assign flip_drop  = (state_q == TRACE_COLUMNS) && !second_q && flip_stale;
+  assign flip_drop = (state_q == TRACE_COLUMNS) && !second_q && flip_stale;
   assign flip_pause = (state_q == TRACE_COLUMNS) && kind_flip_q && !second_q && !flip_stale &&
                       !look_behind && look_ready;
   assign col_go       = (state_q == TRACE_COLUMNS) && !second_q && !flip_pause && !flip_drop &&
@@ -755,100 +726,36 @@ module vgm_coord_trace
   );
 
   // ---------------------------------------------------------------------------
-  // Segments from consecutive points
+  // Segments and output queue
   // ---------------------------------------------------------------------------
-  function automatic logic signed [TSPAN_W-1:0] clip(input logic signed [TSPAN_W-1:0] value,
-                                                     input logic [TSPAN_W-1:0] limit);
-    if (value < 0) begin
-      return '0;
-    end else if (value > $signed(limit)) begin
-      return limit;
-    end
-    return value;
-  endfunction
-
-  tile_span_t                     last_span_q    [NUM_CHANNELS];
-  logic        [NUM_CHANNELS-1:0] last_inside_q;
-  tile_span_t                     merged;
-  logic                           merged_valid;
-  logic                           merged_outside;
-  tile_range_t [NUM_CHANNELS-1:0] seg_range_q;
-  logic        [NUM_CHANNELS-1:0] seg_valid_q;
-  logic                           push_q;
-  logic        [       SEG_W-1:0] push_segment_q;
-  logic                           push_last_q;
-  trace_seg_t                     push_seg;
-
-  always_comb begin
-    merged.x_lo = (last_span_q[tile_tag.chan].x_lo < tile_span.x_lo) ?
-                  last_span_q[tile_tag.chan].x_lo : tile_span.x_lo;
-    merged.y_lo = (last_span_q[tile_tag.chan].y_lo < tile_span.y_lo) ?
-                  last_span_q[tile_tag.chan].y_lo : tile_span.y_lo;
-    merged.x_hi = (last_span_q[tile_tag.chan].x_hi > tile_span.x_hi) ?
-                  last_span_q[tile_tag.chan].x_hi : tile_span.x_hi;
-    merged.y_hi = (last_span_q[tile_tag.chan].y_hi > tile_span.y_hi) ?
-                  last_span_q[tile_tag.chan].y_hi : tile_span.y_hi;
-    merged_outside = (merged.x_hi < 0) || (merged.y_hi < 0) ||
-        (merged.x_lo > $signed(tiles_x_max_q)) || (merged.y_lo > $signed(tiles_y_max_q));
-    merged_valid = last_inside_q[tile_tag.chan] && tile_inside && !(border_q && merged_outside);
-  end
-
-  always_ff @(posedge clk) begin
-    if (tile_valid) begin
-      last_span_q[tile_tag.chan]       <= tile_span;
-      last_inside_q[tile_tag.chan]     <= tile_inside;
-      seg_valid_q[tile_tag.chan]       <= merged_valid;
-      seg_range_q[tile_tag.chan].lo.tx <= TILE_W'(clip(merged.x_lo, tiles_x_max_q));
-      seg_range_q[tile_tag.chan].lo.ty <= TILE_W'(clip(merged.y_lo, tiles_y_max_q));
-      seg_range_q[tile_tag.chan].hi.tx <= TILE_W'(clip(merged.x_hi, tiles_x_max_q));
-      seg_range_q[tile_tag.chan].hi.ty <= TILE_W'(clip(merged.y_hi, tiles_y_max_q));
-      push_segment_q                   <= SEG_W'(tile_tag.index - 1'b1);
-      push_last_q                      <= tile_tag.last;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_q <= 1'b0;
-    end else begin
-      push_q <= tile_valid && (tile_tag.chan == 2'd2) && !tile_first;
-    end
-  end
-
-  assign push = push_q;
-
-  always_comb begin
-    push_seg.frame_tag    = tag_q;
-    push_seg.flip         = flip_q;
-    push_seg.restart      = restart_q;
-    push_seg.line         = line_q;
-    push_seg.segment      = push_segment_q;
-    push_seg.last_segment = push_last_q;
-    push_seg.chan_valid   = seg_valid_q;
-    push_seg.range        = seg_range_q;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Output queue
-  // ---------------------------------------------------------------------------
-  // The push is promised by the column start, so the queue is never full here.
+  // The queue's push ready is read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic out_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  vgm_fifo #(
-    .WIDTH($bits(trace_seg_t)),
-    .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(push),
-    .push_ready(out_push_ready),
-    .push_data (push_seg),
-    .pop_valid (coord_cache_trace_valid),
-    .pop_ready (cache_coord_trace_ready),
-    .pop_data  (coord_cache_trace),
-    .fifo_count(out_count)
+  vgm_coord_trace_segment #(
+    .OUT_DEPTH(OUT_DEPTH)
+  ) u_segment (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .tile_valid             (tile_valid),
+    .tile_inside            (tile_inside),
+    .tile_span              (tile_span),
+    .tile_tag               (tile_tag),
+    .tile_first             (tile_first),
+    .line_tag               (tag_q),
+    .line_flip              (flip_q),
+    .line_restart           (restart_q),
+    .line_number            (line_q),
+    .line_border            (border_q),
+    .line_tiles_x_max       (tiles_x_max_q),
+    .line_tiles_y_max       (tiles_y_max_q),
+    .segment_push           (push),
+    .segment_push_ready     (out_push_ready),
+    .segment_count          (out_count),
+    .coord_cache_trace_valid(coord_cache_trace_valid),
+    .cache_coord_trace_ready(cache_coord_trace_ready),
+    .coord_cache_trace      (coord_cache_trace)
   );
 
 endmodule

@@ -14,7 +14,7 @@ module vgm_coord_trace_column
   input logic                          read_first,
   input logic                          read_second,
   input logic         [MESH_COL_W-1:0] read_col,
-  input logic                          read_run_first,   // first column of a run
+  input logic                          read_run_first,        // first column of a run
   input mesh_vertex_t                  mesh_coord_rd_vertex,
   input logic                          mesh_coord_rd_error,
 
@@ -28,7 +28,7 @@ module vgm_coord_trace_column
   output logic       [2:0][TSUM_W-1:0] column_point_value,
   output logic                         column_point_error,
   output point_tag_t                   column_point_tag,
-  output logic                         column_point_first  // first point of a run
+  output logic                         column_point_first   // first point of a run
 );
 
   localparam int unsigned CELL_POINTS = 32 / SEG_PIXELS;
@@ -147,10 +147,10 @@ module vgm_coord_trace_column
       end
     end
     if (pos_valid_q) begin
-      qpos_col_q   <= pos_col_q;
+      qpos_col_q <= pos_col_q;
       qpos_first_q <= pos_first_q;
-      qpos_err_q   <= pos_err_q;
-      weight_q   <= weight;
+      qpos_err_q <= pos_err_q;
+      weight_q <= weight;
     end
     if (interp_active) begin
       for (int d = 0; d < 2; d++) begin
@@ -212,15 +212,15 @@ module vgm_coord_trace_column
 
   always_ff @(posedge clk) begin
     if (xform_valid) begin
-      operand_qty_q <= xform_step;
+      operand_qty_q   <= xform_step;
       operand_col_q   <= qpos_col_q;
       operand_first_q <= qpos_first_q;
       operand_err_q   <= qpos_err_q;
-      coeff_x_q     <= line_hom[3*xform_row];
-      coeff_y_q     <= line_hom[3*xform_row+1];
-      coeff_const_q <= line_hom[3*xform_row+2];
-      operand_x_q   <= qpos_q[xform_chan][0];
-      operand_y_q   <= qpos_q[xform_chan][1];
+      coeff_x_q       <= line_hom[3*xform_row];
+      coeff_y_q       <= line_hom[3*xform_row+1];
+      coeff_const_q   <= line_hom[3*xform_row+2];
+      operand_x_q     <= qpos_q[xform_chan][0];
+      operand_y_q     <= qpos_q[xform_chan][1];
     end
   end
 
@@ -263,9 +263,9 @@ module vgm_coord_trace_column
   // ---------------------------------------------------------------------------
   // Column values and the points of the cell to their left
   // ---------------------------------------------------------------------------
-  logic signed [    TSUM_W-1:0] col_value_q     [NUM_QTY];
-  logic signed [    TSUM_W-1:0] cur_q           [NUM_QTY];
-  logic signed [    TSUM_W-1:0] prev_q          [NUM_QTY];
+  logic signed [    TSUM_W-1:0] col_value_q      [NUM_QTY];
+  logic signed [    TSUM_W-1:0] cur_q            [NUM_QTY];
+  logic signed [    TSUM_W-1:0] prev_q           [NUM_QTY];
   logic                         col_done_q;
   logic        [MESH_COL_W-1:0] col_done_col_q;
   logic                         col_done_first_q;
@@ -280,8 +280,8 @@ module vgm_coord_trace_column
   logic                         walk_emit;
   logic                         walk_last_point;
   logic        [    LINE_W-1:0] walk_x;
-  logic signed [    TSUM_W+3:0] walk_delta      [      3];
-  logic signed [    TSUM_W-1:0] walk_value      [      3];
+  logic signed [    TSUM_W+3:0] walk_delta       [      3];
+  logic signed [    TSUM_W-1:0] walk_value       [      3];
   logic        [  TINDEX_W-1:0] walk_index;
   logic                         walk_error;
 
