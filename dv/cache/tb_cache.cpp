@@ -161,6 +161,7 @@ struct Pair {
   uint32_t chan_valid = 0;
   uint64_t offer_cycle = 0;  // first cycle the pair may be offered
   bool lead_in = false;      // previous frame's line, outside the figures
+  uint64_t id = 0;           // given by the testbench when offered
   int32_t cu[6] = {};
   int32_t cv[6] = {};
 
@@ -445,11 +446,30 @@ class Bench {
     resets_++;
   }
 
-  void offer(const Pair& p) {
+  uint64_t offer(const Pair& p) {
     pending_.push_back(p);
+    pending_.back().id = ++next_pair_id_;
     note_tile_place(p);
     if (line_report_) note_tile_use(p);
+    return next_pair_id_;
   }
+  // Cycle in which a pair was accepted and in which its last window left
+  uint64_t accepted_at(uint64_t id) const {
+    auto it = accepted_at_.find(id);
+    return it == accepted_at_.end() ? UINT64_MAX : it->second;
+  }
+  uint64_t left_at(uint64_t id) const {
+    auto it = left_at_.find(id);
+    return it == left_at_.end() ? UINT64_MAX : it->second;
+  }
+  // Fill requests in the order the read master took them
+  struct FillRequest {
+    uint64_t line_addr;
+    uint64_t cycle;
+  };
+  const std::vector<FillRequest>& request_log() const { return request_log_; }
+  uint32_t rid_busy() const { return top_->cache_stats_rid_busy; }
+  uint32_t slot_busy() const { return top_->cache_stats_slot_busy; }
   void offer_lead_in(const Pair& p) {
     pending_.push_back(p);
     note_tile_place(p);
@@ -524,7 +544,7 @@ class Bench {
   bool probes_idle() const { return probes_.empty() && probe_batches_.empty(); }
   bool input_blocked() const { return input_blocked_; }
 
-  // filter_mode: 0 random, 1 always ready, 2 never ready
+  // filter_mode: 0 random, 1 always ready, 2 never ready, 3 even cycles
   void set_filter_mode(int mode) { filter_mode_ = mode; }
   void set_input_enable(bool enable) { input_enable_ = enable; }
 
@@ -542,6 +562,8 @@ class Bench {
       filter_ready = true;
     } else if (filter_mode_ == 2) {
       filter_ready = false;
+    } else if (filter_mode_ == 3) {
+      filter_ready = (cycle_ & 1) == 0;
     } else {
       filter_ready = uniform() < filter_ready_prob_;
     }
@@ -640,6 +662,7 @@ class Bench {
       for_each_tile(p, [&](uint64_t addr) { needed_tiles_[addr]++; });
       current_src_ = p.src;
       have_current_ = true;
+      accepted_at_[p.id] = cycle_;
       expected_.push_back(p);
       pending_.pop_front();
       if (in_counted) accepted_++;
@@ -717,6 +740,8 @@ class Bench {
   uint32_t peak_rid_busy_ = 0;
   uint32_t peak_slot_busy_ = 0;
   uint64_t slot_wait_cycles_ = 0;
+  uint32_t slot_wait_min_busy_ = UINT32_MAX;  // fewest slots held in a cycle of slot wait
+  uint32_t previous_slots_ = 0;
   uint64_t refetch_in_flight_ = 0;
   uint64_t fills_discarded_ = 0;
   uint64_t rid_reuse_after_reset_ = 0;
@@ -957,7 +982,12 @@ class Bench {
     if (expected_.empty() && rids == static_cast<uint32_t>(kReadIds)) {
       fail("probes took every read ID with no pair in the cache");
     }
-    if (top_->cache_stats_slot_wait) slot_wait_cycles_++;
+    if (top_->cache_stats_slot_wait) {
+      slot_wait_cycles_++;
+      // The statistics may lag each other by a cycle
+      slot_wait_min_busy_ = std::min(slot_wait_min_busy_, std::max(slots, previous_slots_));
+    }
+    previous_slots_ = slots;
     peak_rid_busy_ = std::max(peak_rid_busy_, rids);
     peak_slot_busy_ = std::max(peak_slot_busy_, slots);
   }
@@ -1106,6 +1136,7 @@ class Bench {
     if (line_report_) classify_fill(probe_kind, line_addr);
     fills_requested_++;
     fill_count_[line_addr]++;
+    request_log_.push_back(FillRequest{line_addr, cycle_});
     if (fills_.size() > peak_fills_) peak_fills_ = fills_.size();
   }
 
@@ -1296,6 +1327,7 @@ class Bench {
         if (reads_dropped) hits_on_dropped_allocs_++;
       }
       retire_tiles(p);
+      left_at_[p.id] = cycle_;
       poison_due_ = pair_poisoned_;
       poisoned_pixels_expected_ += static_cast<uint64_t>(__builtin_popcount(pair_poisoned_));
       pair_poisoned_ = 0;
@@ -1331,6 +1363,10 @@ class Bench {
   int measure_line_ = 0;
   int trace_line_ = 0;
   std::map<uint64_t, uint64_t> fill_count_;
+  uint64_t next_pair_id_ = 0;
+  std::unordered_map<uint64_t, uint64_t> accepted_at_;
+  std::unordered_map<uint64_t, uint64_t> left_at_;
+  std::vector<FillRequest> request_log_;
   bool unpin_ = false;
   int auto_unpin_line_ = -1;
   bool flip_valid_ = false;
@@ -1506,13 +1542,15 @@ static Pair one_tile_pair(Bench& bench, const Source& src, int tx, int ty, int i
   return tile_pair(bench, src, txs, tys, index);
 }
 
-// Tile k (0 to 15) of the tiles that share the set and bank of tile (tx, ty)
+// Tile k (0 to 255) of the tiles that share the set and bank of tile (tx, ty)
 // under the folded index {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]}, each with its
 // own line tag. Tile columns reach tx | 480, so the buffer must be 2,048
-// texels wide.
+// texels wide, and from k = 16 on tile rows reach ty | 480.
 static void same_set_tile(int tx, int ty, int k, int* out_x, int* out_y) {
-  *out_x = tx ^ (k << 5);
-  *out_y = ty ^ (k << 1);
+  const int d = k & 15;
+  const int e = k >> 4;
+  *out_x = tx ^ (d << 5) ^ (e << 1);
+  *out_y = ty ^ (d << 1) ^ (e << 5);
 }
 
 static uint64_t tile_line(const Source& src, int tx, int ty) {
@@ -2080,6 +2118,35 @@ static int run_hit_miss_set(const Config& cfg, Bench& bench, const std::string& 
         bench.fills_of(tile_line(src, tx[0], ty[0])) != tile0) {
       std::printf("FAIL: round %d made %llu fills, expected one for tile 8 and none for tile 0\n", r,
                   static_cast<unsigned long long>(fills));
+      failed = true;
+    }
+    // Six more tiles bring the pointer back to tile 0's way. Then one channel
+    // hits tile 0 and the other two miss two new tiles of the set.
+    int ux[kWays + 9];
+    int uy[kWays + 9];
+    for (int k = 0; k < kWays + 9; k++) same_set_tile(base_x, base_y, k, &ux[k], &uy[k]);
+    for (int k = 9; k < 15; k++) {
+      bench.offer(one_tile_pair(bench, src, ux[k], uy[k], index++));
+      bench.run_until_idle();
+    }
+    const uint64_t fills1 = bench.fills_requested_;
+    const int hit_channel = r % 3;
+    int mx[3];
+    int my[3];
+    for (int c = 0, k = 15; c < 3; c++) {
+      const bool hit = c == hit_channel;
+      mx[c] = hit ? ux[0] : ux[k];
+      my[c] = hit ? uy[0] : uy[k];
+      if (!hit) k++;
+    }
+    bench.offer(tile_pair(bench, src, mx, my, index++));
+    bench.run_until_idle();
+    bench.offer(one_tile_pair(bench, src, ux[0], uy[0], index++));
+    bench.run_until_idle();
+    const uint64_t two = bench.fills_requested_ - fills1;
+    if (two != 2 || bench.fills_of(tile_line(src, ux[0], uy[0])) != tile0) {
+      std::printf("FAIL: round %d with two misses made %llu fills, expected two and none for tile 0\n", r,
+                  static_cast<unsigned long long>(two));
       failed = true;
     }
   }
@@ -2855,6 +2922,707 @@ static int run_dropped_line(const Config& cfg, Bench& bench, const std::string& 
   return 0;
 }
 
+// -----------------------------------------------------------------------------
+// Counterexamples of the protocol models, as directed cases
+// -----------------------------------------------------------------------------
+// Pair whose channel c reads the 2x2 tiles from (qx, qy) when quad bit c is
+// set, and inside tile (qx, qy) otherwise
+static Pair quad_pair(Bench& bench, const Source& src, const int qx[3], const int qy[3], int quad, int index) {
+  Pair p = tile_pair(bench, src, qx, qy, index);
+  for (int c = 0; c < 3; c++) {
+    if (!((quad >> c) & 1)) continue;
+    for (int pixel = 0; pixel < 2; pixel++) {
+      const int f = 3 * pixel + c;
+      p.cu[f] = (4 * qx[c] + 3 + pixel) * 256 + bench.irange(0, 255);
+      p.cv[f] = (4 * qy[c] + 3) * 256 + bench.irange(0, 255);
+    }
+  }
+  return p;
+}
+
+static uint64_t first_done(const Bench& bench, uint64_t line_addr) {
+  uint64_t done = UINT64_MAX;
+  for (const FillDone& d : bench.done_log()) {
+    if (d.line_addr == line_addr) done = std::min(done, d.done);
+  }
+  return done;
+}
+
+static uint64_t first_request_after(const Bench& bench, uint64_t line_addr, uint64_t from) {
+  for (const auto& r : bench.request_log()) {
+    if (r.line_addr == line_addr && r.cycle >= from) return r.cycle;
+  }
+  return UINT64_MAX;
+}
+
+struct Verdict {
+  bool failed = false;
+  void expect(bool ok, const std::string& what) {
+    if (!ok) {
+      std::printf("FAIL: %s\n", what.c_str());
+      failed = true;
+    }
+  }
+};
+
+static int finish_case(Bench& bench, const std::string& name, const Verdict& v) {
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(std::max<uint64_t>(bench.accepted_, 1)));
+  return v.failed ? 1 : 0;
+}
+
+// CE-1: back-to-back flips through new buffers that read the same 1,024
+// tiles, one in every set of every bank, so each recycled number still names
+// valid lines under the same line tags in every set. The flip band is offered
+// a few cycles after the arming, during the scrub. No fill of the new buffer,
+// demand or probe, may be requested before the 256 cycles that the scrub takes
+// at least, and every tile must be fetched for the new buffer.
+static int run_ce1_scrub(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 8));
+  const int max_gap = static_cast<int>(cfg.num("max_gap", 8));
+  const int flip_probes = static_cast<int>(cfg.num("flip_probes", 24));
+  const int numbers = 4;
+  const uint64_t span = 0x100000ULL;
+  Verdict v;
+  bench.set_filter_mode(1);
+  int index = 0;
+  std::vector<std::pair<int, int>> region;
+  for (int ty = 0; ty < 32; ty++) {
+    for (int tx = 0; tx < 32; tx++) region.push_back({tx, ty});
+  }
+  auto offer_region = [&](const Source& src, int band) {
+    std::vector<std::pair<int, int>> order = region;
+    std::shuffle(order.begin(), order.end(), bench.rng());
+    for (size_t i = 0; i < order.size(); i++) {
+      Pair p = one_tile_pair(bench, src, order[i].first, order[i].second, index++);
+      bench.offer(at_line(p, 16 * band + static_cast<int>(i / 64), static_cast<int>(2 * (i % 64)), i % 64 == 63));
+    }
+  };
+  offer_region(make_source(cfg, 0x2000000ULL), 0);
+  bench.run_until_idle();
+  int recycled_rounds = 0;
+  for (int r = 1; r < rounds; r++) {
+    const Source next = make_source(cfg, 0x2000000ULL + span * static_cast<uint64_t>(r));
+    bench.arm_flip(next, r);
+    const uint64_t armed = bench.cycle_;
+    for (int i = 0; i < flip_probes; i++) {
+      const auto& t = region[static_cast<size_t>(bench.irange(0, static_cast<int>(region.size()) - 1))];
+      bench.probe(tile_probe(t.first, t.second, true, true));
+    }
+    const int gap = bench.irange(1, max_gap);
+    for (int i = 0; i < gap; i++) bench.step();
+    bench.disarm_flip();
+    bench.clear_probes();
+    bench.unpin_after_line(16 * r);
+    offer_region(next, r);
+    bench.run_until_idle();
+    uint64_t first = UINT64_MAX;
+    for (const auto& q : bench.request_log()) {
+      if (q.cycle >= armed && q.line_addr >= next.base && q.line_addr < next.base + span) {
+        first = std::min(first, q.cycle);
+      }
+    }
+    int fetched = 0;
+    for (const auto& t : region) fetched += bench.fills_of(tile_line(next, t.first, t.second)) == 1 ? 1 : 0;
+    // Every number has been used once the fifth buffer is armed
+    const bool recycled = r + 1 > numbers;
+    std::printf("%s: round %d: flip band offered %d cycles after the arming, first fill of the new buffer %llu "
+                "cycles after it, %d of %zu tiles fetched once%s\n",
+                name.c_str(), r, gap, static_cast<unsigned long long>(first - armed), fetched, region.size(),
+                recycled ? " (recycled number)" : "");
+    if (recycled) {
+      recycled_rounds++;
+      v.expect(first >= armed + static_cast<uint64_t>(kSets),
+               "round " + std::to_string(r) + ": a lookup under a recycled number was made before its scrub could end");
+    }
+    v.expect(fetched == static_cast<int>(region.size()),
+             "round " + std::to_string(r) + ": a tile of the new buffer was not fetched exactly once");
+  }
+  v.expect(recycled_rounds > 0, "no round recycled a number");
+  return finish_case(bench, name, v);
+}
+
+// CE-2: a probe of tile B whose fill is slow, followed at once by a pair that
+// reads B, with the data stage idle. The pair must hit the probe's line, wait
+// for its fill and read B.
+static int run_ce2_slow_probe(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x2800000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 8));
+  const int hold = static_cast<int>(cfg.num("hold_latency", 1000));
+  Verdict v;
+  bench.set_filter_mode(1);
+  int index = 0;
+  bench.offer(at_line(one_tile_pair(bench, src, 1, 1, index++), 0, 0, true));
+  bench.run_until_idle();
+  for (int r = 0; r < rounds; r++) {
+    const int bx = 10 + 3 * r;
+    const int by = 20 + (r & 3);
+    const uint64_t b = tile_line(src, bx, by);
+    bench.hold_fill(b, hold);
+    bench.probe(tile_probe(bx, by, false, false));
+    while (bench.probes_pending() != 0) bench.step();
+    // Odd rounds: the pair reads B with one channel and a resident tile with
+    // the others
+    const int px[3] = {bx, (r & 1) ? 1 : bx, bx};
+    const int py[3] = {by, (r & 1) ? 1 : by, by};
+    const uint64_t id = bench.offer(at_line(tile_pair(bench, src, px, py, index++), 1 + r, 0, true));
+    bench.run_until_idle();
+    const uint64_t done = first_done(bench, b);
+    std::printf("%s: round %d: B fetched %llu times, fill back at %llu, pair accepted at %llu, left at %llu\n",
+                name.c_str(), r, static_cast<unsigned long long>(bench.fills_of(b)),
+                static_cast<unsigned long long>(done), static_cast<unsigned long long>(bench.accepted_at(id)),
+                static_cast<unsigned long long>(bench.left_at(id)));
+    v.expect(bench.fills_of(b) == 1, "round " + std::to_string(r) + ": the pair did not hit the probe's line");
+    v.expect(bench.left_at(id) > done, "round " + std::to_string(r) + ": the pair left before the probe's fill");
+  }
+  return finish_case(bench, name, v);
+}
+
+// CE-3: the data stage held while more than 64 misses are made, so read IDs
+// are reused while their lines wait in fill slots. Allocation may wait only
+// when every slot is held (less the probes' reserve in rounds with probes),
+// and every line must be read intact after the release.
+static int run_ce3_hold_misses(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x2c00000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 4));
+  const int hold_cycles = static_cast<int>(cfg.num("hold_cycles", 2500));
+  std::istringstream list(cfg.str("misses", "150 250"));
+  std::vector<int> miss_counts;
+  for (int m; list >> m;) miss_counts.push_back(m);
+  const int probes = static_cast<int>(cfg.num("probes", 40));
+  const int reserve = static_cast<int>(cfg.num("probe_slot_reserve", 2));
+  Verdict v;
+  int index = 0;
+  bench.set_filter_mode(1);
+  bench.offer(at_line(one_tile_pair(bench, src, 0, 0, index++), 0, 0, true));
+  bench.run_until_idle();
+  for (int r = 0; r < rounds; r++) {
+    const int misses = miss_counts[static_cast<size_t>(r) % miss_counts.size()];
+    const bool with_probes = (r & 1) != 0;
+    const int row0 = 4 + 40 * r;
+    std::vector<std::pair<int, int>> tiles;
+    for (int i = 0; i < misses; i++) tiles.push_back({i % 200, row0 + 2 * (i / 200)});
+    std::vector<std::pair<int, int>> probed;
+    if (with_probes) {
+      for (int i = 0; i < probes; i++) probed.push_back({i, row0 + 30});
+    }
+    bench.set_filter_mode(2);
+    const uint64_t fills0 = bench.fills_requested_;
+    bench.slot_wait_min_busy_ = UINT32_MAX;
+    const uint64_t wait0 = bench.slot_wait_cycles_;
+    uint32_t peak = 0;
+    for (size_t i = 0; i < tiles.size(); i++) {
+      bench.offer(at_line(one_tile_pair(bench, src, tiles[i].first, tiles[i].second, index++), 1 + 2 * r,
+                          static_cast<int>(2 * (i % 1000)), false));
+    }
+    for (const auto& t : probed) bench.probe(tile_probe(t.first, t.second, false, false));
+    for (int i = 0; i < hold_cycles; i++) {
+      bench.step();
+      peak = std::max(peak, bench.slot_busy());
+    }
+    const uint64_t hold_fills = bench.fills_requested_ - fills0;
+    const uint64_t hold_waits = bench.slot_wait_cycles_ - wait0;
+    const uint32_t min_busy = bench.slot_wait_min_busy_;
+    bench.set_filter_mode(1);
+    bench.offer(at_line(one_tile_pair(bench, src, 0, 0, index++), 1 + 2 * r, 1998, true));
+    bench.run_until_idle();
+    // Every line again: all of them must hit and read intact
+    const uint64_t fills1 = bench.fills_requested_;
+    std::vector<Pair> again;
+    for (const auto& t : tiles) again.push_back(one_tile_pair(bench, src, t.first, t.second, index++));
+    for (const auto& t : probed) again.push_back(one_tile_pair(bench, src, t.first, t.second, index++));
+    for (size_t i = 0; i < again.size(); i++) {
+      bench.offer(at_line(again[i], 2 + 2 * r, static_cast<int>(2 * (i % 1000)), i + 1 == again.size()));
+    }
+    bench.run_until_idle();
+    const uint64_t refills = bench.fills_requested_ - fills1;
+    std::printf("%s: round %d%s: %d misses, %llu fills in the hold, peak slots %u, %llu cycles of slot wait, fewest "
+                "slots held in one %u, %llu fills when read again\n",
+                name.c_str(), r, with_probes ? " (with probes)" : "", misses,
+                static_cast<unsigned long long>(hold_fills), peak, static_cast<unsigned long long>(hold_waits),
+                min_busy == UINT32_MAX ? 0 : min_busy, static_cast<unsigned long long>(refills));
+    const std::string round = "round " + std::to_string(r) + ": ";
+    v.expect(hold_fills > static_cast<uint64_t>(kReadIds), round + "no more than 64 fills in the hold");
+    const int want_peak = std::min(misses + static_cast<int>(probed.size()), kFillSlots);
+    // Pairs already in the output pipeline when the filter stopped free their slots
+    v.expect(static_cast<int>(peak) >= want_peak - (with_probes ? reserve : 0) - 8, round + "fill slots did not fill");
+    if (misses > kFillSlots) v.expect(hold_waits > 0, round + "allocation never waited for a slot");
+    const uint32_t floor = static_cast<uint32_t>(kFillSlots - (with_probes ? reserve : 0));
+    v.expect(hold_waits == 0 || min_busy >= floor, round + "allocation waited for a slot with slots free");
+    v.expect(refills == 0, round + "a line allocated in the hold was lost");
+  }
+  return finish_case(bench, name, v);
+}
+
+// CE-4: after the flip band issues, lookahead probes under the flip buffer's
+// number fill the ways of a set that the four flip probes left, so every way
+// is pinned. The flip band's first line then misses twice in one request in
+// that set: no stall. A second set holds four flip-probed lines and four of
+// the old buffer; once the first line has passed, misses of the old buffer
+// there must be able to replace the flip-probed lines.
+static int run_ce4_pinned_set(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 4));
+  const uint64_t max_stay = static_cast<uint64_t>(cfg.num("max_pair_cycles", 400));
+  Verdict v;
+  bench.set_filter_mode(1);
+  int index = 0;
+  for (int r = 0; r < rounds; r++) {
+    const Source old_src = make_source(cfg, 0x3000000ULL + 0x200000ULL * static_cast<uint64_t>(r));
+    const Source flip = make_source(cfg, 0x3100000ULL + 0x200000ULL * static_cast<uint64_t>(r));
+    const int band = 2 * r + 1;
+    int sx[24], sy[24], ux[24], uy[24];
+    for (int k = 0; k < 24; k++) {
+      same_set_tile(4 + 2 * r, 6, k, &sx[k], &sy[k]);
+      same_set_tile(5 + 2 * r, 9, k, &ux[k], &uy[k]);
+    }
+    const std::string round = "round " + std::to_string(r) + ": ";
+    std::vector<Pair> warm;
+    for (int k = 8; k < 16; k++) {
+      warm.push_back(one_tile_pair(bench, old_src, sx[k], sy[k], index++));
+      warm.push_back(one_tile_pair(bench, old_src, ux[k], uy[k], index++));
+    }
+    offer_line(bench, warm, 16 * band - 1);
+    bench.run_until_idle();
+
+    bench.arm_flip(flip, band);
+    for (int i = 0; i < 4; i++) bench.step();
+    for (int k = 0; k < kPinLimit; k++) {
+      bench.probe(tile_probe(sx[k], sy[k], true, true));
+      bench.probe(tile_probe(ux[k], uy[k], true, true));
+    }
+    bench.run_until_idle();
+    for (int k = 0; k < kPinLimit; k++) {
+      v.expect(bench.fills_of(tile_line(flip, sx[k], sy[k])) == 1 && bench.fills_of(tile_line(flip, ux[k], uy[k])) == 1,
+               round + "a flip probe made no fill");
+    }
+    bench.disarm_flip();
+    bench.unpin_after_line(16 * band);
+    const int line = 16 * band;
+    int x = 0;
+    // First pair of the band makes the flip buffer the current one
+    bench.offer(at_line(one_tile_pair(bench, flip, sx[0], sy[0], index++), line, 2 * x++, false));
+    while (bench.pending() != 0) bench.step();
+    for (int i = 0; i < 20; i++) bench.step();
+    for (int k = 4; k < 8; k++) bench.probe(tile_probe(sx[k], sy[k], false, false));
+    while (bench.probes_pending() != 0) bench.step();
+    for (int i = 0; i < 200; i++) bench.step();
+    int looked_ahead = 0;
+    for (int k = 4; k < 8; k++) {
+      const bool one = bench.fills_of(tile_line(flip, sx[k], sy[k])) == 1;
+      looked_ahead += one ? 1 : 0;
+      if (!one) std::printf("%s: round %d: lookahead probe of tile %d made no fill\n", name.c_str(), r, k);
+    }
+    v.expect(looked_ahead == 4, round + "lookahead probes did not fill the set's other ways");
+
+    // Two misses in the full set in one request
+    const int px[3] = {sx[16], sx[17], sx[1]};
+    const int py[3] = {sy[16], sy[17], sy[1]};
+    const uint64_t id = bench.offer(at_line(tile_pair(bench, flip, px, py, index++), line, 2 * x++, false));
+    for (int k = 0; k < kPinLimit; k++) {
+      bench.offer(at_line(one_tile_pair(bench, flip, ux[k], uy[k], index++), line, 2 * x++, false));
+    }
+    bench.offer(at_line(one_tile_pair(bench, flip, sx[2], sy[2], index++), line, 2 * x++, true));
+    bench.run_until_idle();
+    const uint64_t stay = bench.left_at(id) - bench.accepted_at(id);
+    v.expect(stay <= max_stay, round + "the request with two misses in the pinned set took " + std::to_string(stay) +
+                                   " cycles");
+    v.expect(bench.fills_of(tile_line(flip, sx[16], sy[16])) == 1 && bench.fills_of(tile_line(flip, sx[17], sy[17])) == 1,
+             round + "the two misses were not fetched once each");
+
+    // Released: six misses of the old buffer in the second set reach the
+    // flip-probed ways, then the flip-probed tiles are read again
+    std::vector<Pair> old_misses;
+    for (int k = 16; k < 22; k++) old_misses.push_back(one_tile_pair(bench, old_src, ux[k], uy[k], index++));
+    offer_line(bench, old_misses, line + 1);
+    bench.run_until_idle();
+    uint64_t before = 0;
+    for (int k = 0; k < kPinLimit; k++) before += bench.fills_of(tile_line(flip, ux[k], uy[k]));
+    std::vector<Pair> reread;
+    for (int k = 0; k < kPinLimit; k++) reread.push_back(one_tile_pair(bench, flip, ux[k], uy[k], index++));
+    offer_line(bench, reread, line + 2);
+    bench.run_until_idle();
+    uint64_t after = 0;
+    for (int k = 0; k < kPinLimit; k++) after += bench.fills_of(tile_line(flip, ux[k], uy[k]));
+    std::printf("%s: round %d: %d lookahead lines, two-miss request %llu cycles in the cache, %llu flip-probed lines "
+                "of the second set fetched again after the release\n",
+                name.c_str(), r, looked_ahead, static_cast<unsigned long long>(stay),
+                static_cast<unsigned long long>(after - before));
+    v.expect(after > before, round + "the pins were not released after the flip band's first line");
+  }
+  return finish_case(bench, name, v);
+}
+
+// CE-6: a pair that hits tile A in the way the set's pointer names and
+// misses in four banks waits in the tag stage for read IDs, most of them held
+// by slow fills. Probes of other tiles of A's set run during the wait. No
+// probe may take A's way, the pair must read A and B, and A must not be
+// fetched again for it. A round shows the case when a probe fill of the set
+// is requested while the pair waits.
+static int run_ce6_waiting_pair(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x3800000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 12));
+  const int hold = static_cast<int>(cfg.num("hold_latency", 800));
+  const int settle = static_cast<int>(cfg.num("settle_cycles", 50));
+  const int min_shown = static_cast<int>(cfg.num("min_rounds_shown", 1));
+  Verdict v;
+  bench.set_filter_mode(1);
+  int index = 0;
+  int shown = 0;
+  for (int r = 0; r < rounds; r++) {
+    int tx[16], ty[16];
+    for (int k = 0; k < 16; k++) same_set_tile(2 + 2 * (r % 8), 4 + 2 * (r / 8), k, &tx[k], &ty[k]);
+    const std::string round = "round " + std::to_string(r) + ": ";
+    for (int k = 0; k < kWays; k++) {
+      bench.offer(one_tile_pair(bench, src, tx[k], ty[k], index++));
+      bench.run_until_idle();
+    }
+    // Slow fills hold most read IDs
+    const int busy = kReadIds - 2 - (r % 4);
+    for (int i = 0; i < busy; i++) {
+      const int cx = 600 + 2 * (i % 32) + 1;
+      const int cy = 300 + 4 * r + 2 * (i / 32);
+      bench.hold_fill(tile_line(src, cx, cy), hold + i);
+      bench.offer(one_tile_pair(bench, src, cx, cy, index++));
+    }
+    while (bench.pending() != 0 || bench.rid_busy() < static_cast<uint32_t>(busy)) bench.step();
+    const uint64_t a = tile_line(src, tx[0], ty[0]);
+    const uint64_t a_fills = bench.fills_of(a);
+    const int px[3] = {tx[0], tx[8], tx[0]};
+    const int py[3] = {ty[0], ty[8], ty[0]};
+    const uint64_t id = bench.offer(quad_pair(bench, src, px, py, 2, index++));
+    while (bench.pending() != 0) bench.step();
+    for (int i = 0; i < settle; i++) bench.step();
+    const uint64_t wait_from = bench.cycle_;
+    for (int k = 9; k < 13; k++) bench.probe(tile_probe(tx[k], ty[k], false, false));
+    bench.run_until_idle();
+    const uint64_t own = first_request_after(bench, tile_line(src, tx[8], ty[8]), bench.accepted_at(id));
+    bool during = false;
+    for (int k = 9; k < 13; k++) {
+      const uint64_t c = first_request_after(bench, tile_line(src, tx[k], ty[k]), wait_from);
+      during = during || (c != UINT64_MAX && c < own);
+    }
+    if (during) shown++;
+    std::printf("%s: round %d: %d read IDs held, pair accepted at %llu, its fill of B at %llu, probe fill while it "
+                "waited: %s\n",
+                name.c_str(), r, busy, static_cast<unsigned long long>(bench.accepted_at(id)),
+                static_cast<unsigned long long>(own), during ? "yes" : "no");
+    v.expect(own != UINT64_MAX && own >= wait_from || !during, round + "test error: the pair did not wait");
+    v.expect(bench.fills_of(a) == a_fills, round + "tile A was fetched again for the waiting pair");
+  }
+  std::printf("%s: %d of %d rounds made a probe fill of the set while the pair waited\n", name.c_str(), shown, rounds);
+  v.expect(shown >= min_shown, "the case did not arise: no probe allocated in the set while the pair waited");
+  return finish_case(bench, name, v);
+}
+
+// CE-7: a probe of tile C with a late fill, seven more probes of C's set
+// that bring the set's pointer round to C's way, then the pair at their mark
+// reallocates C's way while C's line waits. The pair must read its own tile,
+// and C is fetched again when read later.
+static int run_ce7_probe_realloc(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x3c00000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 8));
+  const int hold = static_cast<int>(cfg.num("hold_latency", 1200));
+  Verdict v;
+  bench.set_filter_mode(1);
+  int index = 0;
+  for (int r = 0; r < rounds; r++) {
+    int tx[17], ty[17];
+    for (int k = 0; k < 17; k++) same_set_tile(3 + 2 * (r % 8), 5 + 2 * (r / 8), k, &tx[k], &ty[k]);
+    const std::string round = "round " + std::to_string(r) + ": ";
+    for (int k = 0; k < kWays; k++) {
+      bench.offer(one_tile_pair(bench, src, tx[k], ty[k], index++));
+      bench.run_until_idle();
+    }
+    const uint64_t c = tile_line(src, tx[8], ty[8]);
+    const uint64_t x = tile_line(src, tx[16], ty[16]);
+    bench.hold_fill(c, hold);
+    for (int k = 8; k < 16; k++) bench.probe(tile_probe(tx[k], ty[k], false, false));
+    while (bench.probes_pending() != 0) bench.step();
+    for (int i = 0; i < 4; i++) bench.step();
+    const int qx[3] = {tx[9], tx[16], tx[9]};
+    const int qy[3] = {ty[9], ty[16], ty[9]};
+    const uint64_t q = bench.offer(tile_pair(bench, src, qx, qy, index++));
+    for (int k = 10; k < 16; k++) bench.offer(one_tile_pair(bench, src, tx[k], ty[k], index++));
+    bench.offer(one_tile_pair(bench, src, tx[16], ty[16], index++));
+    bench.offer(one_tile_pair(bench, src, tx[8], ty[8], index++));
+    bench.run_until_idle();
+    const uint64_t x_req = first_request_after(bench, x, 0);
+    const uint64_t c_done = first_done(bench, c);
+    int probed_once = 0;
+    for (int k = 9; k < 16; k++) probed_once += bench.fills_of(tile_line(src, tx[k], ty[k])) == 1 ? 1 : 0;
+    std::printf("%s: round %d: X requested at %llu, C's first fill back at %llu, C fetched %llu times, pair at the "
+                "mark left at %llu\n",
+                name.c_str(), r, static_cast<unsigned long long>(x_req), static_cast<unsigned long long>(c_done),
+                static_cast<unsigned long long>(bench.fills_of(c)), static_cast<unsigned long long>(bench.left_at(q)));
+    v.expect(probed_once == 7, round + "a probed tile was not fetched exactly once");
+    v.expect(bench.fills_of(x) == 1, round + "the reallocating tile was not fetched exactly once");
+    v.expect(bench.fills_of(c) == 2 && x_req < c_done,
+             round + "the case did not arise: C's way was not reallocated while its line waited");
+  }
+  return finish_case(bench, name, v);
+}
+
+// CE-8: a miss on one tile followed by pairs on that tile at one per clock
+// with the filter always ready, so every read meets the line's writes still
+// queued. Every read must return the tile.
+static int run_ce8_queue_read(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x4000000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 12));
+  const int run = static_cast<int>(cfg.num("stream_pairs", 60));
+  const int slack = static_cast<int>(cfg.num("stream_slack", 2));
+  Verdict v;
+  bench.set_filter_mode(1);
+  int index = 0;
+  for (int r = 0; r < rounds; r++) {
+    const int bank = r % 4;
+    const int tx = 20 + 2 * r + (bank & 1);
+    const int ty = 30 + ((bank >> 1) & 1);
+    const int mx = tx + 8;
+    const int my = ty + 4;
+    // Odd rounds: the missing pair reads the tile with one channel and a
+    // resident tile of the same bank with the others
+    bench.offer(one_tile_pair(bench, src, mx, my, index++));
+    bench.run_until_idle();
+    const int px[3] = {tx, (r & 1) ? mx : tx, (r & 1) ? mx : tx};
+    const int py[3] = {ty, (r & 1) ? my : ty, (r & 1) ? my : ty};
+    std::vector<uint64_t> ids;
+    ids.push_back(bench.offer(tile_pair(bench, src, px, py, index++)));
+    for (int i = 0; i < run; i++) ids.push_back(bench.offer(one_tile_pair(bench, src, tx, ty, index++)));
+    for (int i = 0; i < 4; i++) bench.offer(one_tile_pair(bench, src, tx ^ 1, ty, index++));
+    for (int i = 0; i < 10; i++) bench.offer(one_tile_pair(bench, src, tx, ty, index++));
+    bench.run_until_idle();
+    const uint64_t span = bench.left_at(ids.back()) - bench.left_at(ids.front());
+    std::printf("%s: round %d: %d pairs after the miss left in %llu cycles\n", name.c_str(), r, run,
+                static_cast<unsigned long long>(span));
+    v.expect(bench.fills_of(tile_line(src, tx, ty)) == 1, "round " + std::to_string(r) + ": the tile was fetched again");
+    v.expect(span <= static_cast<uint64_t>(run + slack),
+             "round " + std::to_string(r) + ": the case did not arise: pairs after the miss were not served back to back");
+  }
+  return finish_case(bench, name, v);
+}
+
+// CE-9: a set with seven ways pinned by the flip buffer (four flip probes and
+// three misses of the flip band's first line), so old-buffer misses in it all
+// take the one unpinned way. Pair P1 misses B there while its other channels
+// read other lines of the bank, so B's writes wait; pair P2, right behind,
+// misses C and reallocates B's way. Both fills are complete before they are
+// served, with the filter ready every cycle or every other cycle. Each pair
+// must read its own tile, and a later read of C must return C.
+static int run_ce9_requeue(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 6));
+  const uint64_t max_gap = static_cast<uint64_t>(cfg.num("max_serve_gap", 2));
+  Verdict v;
+  int index = 0;
+  for (int r = 0; r < rounds; r++) {
+    const Source old_src = make_source(cfg, 0x4400000ULL + 0x200000ULL * static_cast<uint64_t>(r));
+    const Source flip = make_source(cfg, 0x4500000ULL + 0x200000ULL * static_cast<uint64_t>(r));
+    const int band = 2 * r + 1;
+    const int line = 16 * band;
+    int sx[18], sy[18];
+    for (int k = 0; k < 18; k++) same_set_tile(6 + 2 * r, 8, k, &sx[k], &sy[k]);
+    const int mx = 40 + 2 * r, my = 60, nx = 44 + 2 * r, ny = 62;
+    const std::string round = "round " + std::to_string(r) + ": ";
+    bench.set_filter_mode(1);
+    std::vector<Pair> warm;
+    warm.push_back(one_tile_pair(bench, old_src, mx, my, index++));
+    warm.push_back(one_tile_pair(bench, old_src, nx, ny, index++));
+    for (int k = 8; k < 16; k++) warm.push_back(one_tile_pair(bench, old_src, sx[k], sy[k], index++));
+    offer_line(bench, warm, line - 1);
+    bench.run_until_idle();
+    bench.arm_flip(flip, band);
+    for (int i = 0; i < 4; i++) bench.step();
+    for (int k = 0; k < kPinLimit; k++) bench.probe(tile_probe(sx[k], sy[k], true, true));
+    bench.run_until_idle();
+    bench.disarm_flip();
+    bench.unpin_after_line(line);
+    int x = 0;
+    {
+      const int px[3] = {sx[4], sx[5], sx[6]};
+      const int py[3] = {sy[4], sy[5], sy[6]};
+      bench.offer(at_line(tile_pair(bench, flip, px, py, index++), line, 2 * x++, false));
+    }
+    bench.run_until_idle();
+    // P1 and P2 behind a blocked filter until both fills are in
+    bench.set_filter_mode(2);
+    const uint64_t b = tile_line(old_src, sx[16], sy[16]);
+    const uint64_t c = tile_line(old_src, sx[17], sy[17]);
+    const int p1x[3] = {sx[16], mx, nx};
+    const int p1y[3] = {sy[16], my, ny};
+    const int p2x[3] = {sx[17], nx, mx};
+    const int p2y[3] = {sy[17], ny, my};
+    // Another pair first holds the output
+    bench.offer(at_line(one_tile_pair(bench, old_src, mx, my, index++), line, 2 * x++, false));
+    const uint64_t p1 = bench.offer(at_line(tile_pair(bench, old_src, p1x, p1y, index++), line, 2 * x++, false));
+    const uint64_t p2 = bench.offer(at_line(tile_pair(bench, old_src, p2x, p2y, index++), line, 2 * x++, false));
+    while (bench.pending() != 0) bench.step();
+    for (int i = 0; i < 300; i++) bench.step();
+    const bool filled = !bench.fill_outstanding(b) && !bench.fill_outstanding(c) && bench.fills_of(b) == 1 &&
+                        bench.fills_of(c) == 1;
+    bench.set_filter_mode((r & 1) ? 3 : 1);
+    for (int i = 0; i < 3; i++) bench.offer(at_line(one_tile_pair(bench, old_src, sx[17], sy[17], index++), line, 2 * x++, false));
+    // The flip band's lines are still resident: the old-buffer misses took the unpinned way
+    for (int k = 0; k < 7; k++) bench.offer(at_line(one_tile_pair(bench, flip, sx[k], sy[k], index++), line, 2 * x++, k == 6));
+    bench.run_until_idle();
+    int pinned_kept = 0;
+    for (int k = 0; k < 7; k++) pinned_kept += bench.fills_of(tile_line(flip, sx[k], sy[k])) == 1 ? 1 : 0;
+    bench.set_filter_mode(1);
+    bench.offer(at_line(one_tile_pair(bench, old_src, sx[16], sy[16], index++), line + 1, 0, true));
+    bench.run_until_idle();
+    const uint64_t gap = bench.left_at(p2) - bench.left_at(p1);
+    std::printf("%s: round %d: P2 left %llu cycles after P1, B fetched %llu times, %d of 7 pinned lines kept\n",
+                name.c_str(), r, static_cast<unsigned long long>(gap), static_cast<unsigned long long>(bench.fills_of(b)),
+                pinned_kept);
+    v.expect(filled, round + "test error: B and C were not both filled before the release");
+    v.expect(pinned_kept == 7, round + "an old-buffer miss took a pinned way while an unpinned way was left");
+    v.expect(bench.fills_of(b) == 2, round + "the case did not arise: C did not take B's way");
+    v.expect(gap <= ((r & 1) ? 2 * max_gap : max_gap), round + "the case did not arise: P2 was not served right after P1");
+  }
+  return finish_case(bench, name, v);
+}
+
+// CE-10: six ways of a set hold flip-buffer lines before the flip band's
+// first line has passed (four flip probes, two misses of that line), and an
+// old-buffer request hits the other two ways with two channels and misses in
+// the set with the third. The miss must take a pinned way without a stall.
+static int run_ce10_six_pinned(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 6));
+  const uint64_t max_stay = static_cast<uint64_t>(cfg.num("max_pair_cycles", 400));
+  Verdict v;
+  bench.set_filter_mode(1);
+  int index = 0;
+  for (int r = 0; r < rounds; r++) {
+    const Source old_src = make_source(cfg, 0x4800000ULL + 0x200000ULL * static_cast<uint64_t>(r));
+    const Source flip = make_source(cfg, 0x4900000ULL + 0x200000ULL * static_cast<uint64_t>(r));
+    const int band = 2 * r + 1;
+    const int line = 16 * band;
+    int sx[17], sy[17];
+    for (int k = 0; k < 17; k++) same_set_tile(7 + 2 * r, 3, k, &sx[k], &sy[k]);
+    const std::string round = "round " + std::to_string(r) + ": ";
+    std::vector<Pair> warm;
+    for (int k = 8; k < 16; k++) warm.push_back(one_tile_pair(bench, old_src, sx[k], sy[k], index++));
+    offer_line(bench, warm, line - 1);
+    bench.run_until_idle();
+    bench.arm_flip(flip, band);
+    for (int i = 0; i < 4; i++) bench.step();
+    for (int k = 0; k < kPinLimit; k++) bench.probe(tile_probe(sx[k], sy[k], true, true));
+    bench.run_until_idle();
+    bench.disarm_flip();
+    bench.unpin_after_line(line);
+    int x = 0;
+    {
+      const int px[3] = {sx[4], sx[5], sx[0]};
+      const int py[3] = {sy[4], sy[5], sy[0]};
+      bench.offer(at_line(tile_pair(bench, flip, px, py, index++), line, 2 * x++, false));
+    }
+    bench.run_until_idle();
+    const uint64_t old14 = bench.fills_of(tile_line(old_src, sx[14], sy[14]));
+    const uint64_t old15 = bench.fills_of(tile_line(old_src, sx[15], sy[15]));
+    const int rx[3] = {sx[14], sx[15], sx[16]};
+    const int ry[3] = {sy[14], sy[15], sy[16]};
+    const uint64_t id = bench.offer(at_line(tile_pair(bench, old_src, rx, ry, index++), line, 2 * x++, false));
+    bench.run_until_idle();
+    const uint64_t stay = bench.left_at(id) - bench.accepted_at(id);
+    uint64_t flip_before = 0;
+    for (int k = 0; k < 6; k++) flip_before += bench.fills_of(tile_line(flip, sx[k], sy[k]));
+    bench.offer(at_line(one_tile_pair(bench, old_src, sx[14], sy[14], index++), line, 2 * x++, false));
+    bench.offer(at_line(one_tile_pair(bench, old_src, sx[15], sy[15], index++), line, 2 * x++, false));
+    bench.run_until_idle();
+    const bool hits_kept = bench.fills_of(tile_line(old_src, sx[14], sy[14])) == old14 &&
+                           bench.fills_of(tile_line(old_src, sx[15], sy[15])) == old15;
+    for (int k = 0; k < 6; k++) {
+      bench.offer(at_line(one_tile_pair(bench, flip, sx[k], sy[k], index++), line, 2 * x++, k == 5));
+    }
+    bench.run_until_idle();
+    uint64_t flip_after = 0;
+    for (int k = 0; k < 6; k++) flip_after += bench.fills_of(tile_line(flip, sx[k], sy[k]));
+    std::printf("%s: round %d: request %llu cycles in the cache, %llu flip lines fetched again\n", name.c_str(), r,
+                static_cast<unsigned long long>(stay), static_cast<unsigned long long>(flip_after - flip_before));
+    v.expect(stay <= max_stay, round + "the request waited " + std::to_string(stay) + " cycles");
+    v.expect(hits_kept, round + "the miss replaced a way that the request hit");
+    v.expect(flip_before == 6, round + "test error: the six flip lines were not fetched once each");
+    v.expect(flip_after > flip_before, round + "the miss did not take a pinned way");
+  }
+  return finish_case(bench, name, v);
+}
+
+// Deferred probe lines: many idle-cycle probes whose fills are slow, then at
+// once a stream of hits on other sets, which must not wait for those fills,
+// then pairs that read the probed tiles and must hit their lines.
+static int run_deferred_probes(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x4c00000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 4));
+  const int probes = static_cast<int>(cfg.num("probes", 48));
+  const int hold_min = static_cast<int>(cfg.num("hold_min", 1000));
+  const int hold_max = static_cast<int>(cfg.num("hold_max", 1500));
+  const int stream = static_cast<int>(cfg.num("stream_pairs", 256));
+  const double limit = cfg.num("max_clocks_per_pair", 1.15);
+  const int slack = static_cast<int>(cfg.num("stream_slack", 30));
+  Verdict v;
+  bench.set_filter_mode(1);
+  int index = 0;
+  // Hits: tiles 0 to 15 in both directions, sets {0..7, 0..7}
+  std::vector<std::pair<int, int>> hits;
+  for (int ty = 0; ty < 16; ty++) {
+    for (int tx = 0; tx < 16; tx++) hits.push_back({tx, ty});
+  }
+  std::vector<Pair> warm;
+  for (const auto& t : hits) warm.push_back(one_tile_pair(bench, src, t.first, t.second, index++));
+  offer_line(bench, warm, 0);
+  bench.run_until_idle();
+  for (int r = 0; r < rounds; r++) {
+    // Probed tiles: columns 16 to 31, rows 16 to 31 moved by 32 r, sets {8..15, 8..15}
+    std::vector<std::pair<int, int>> probed;
+    for (int i = 0; i < probes; i++) probed.push_back({16 + i % 16, 16 + 32 * r + i / 16});
+    for (const auto& t : probed) {
+      bench.hold_fill(tile_line(src, t.first, t.second), bench.irange(hold_min, hold_max));
+      bench.probe(tile_probe(t.first, t.second, false, false));
+    }
+    while (bench.probes_pending() != 0) bench.step();
+    const uint64_t start = bench.cycle_;
+    std::vector<uint64_t> ids;
+    for (int i = 0; i < stream; i++) {
+      const auto& t = hits[static_cast<size_t>(bench.irange(0, static_cast<int>(hits.size()) - 1))];
+      ids.push_back(bench.offer(at_line(one_tile_pair(bench, src, t.first, t.second, index++), 1 + 2 * r,
+                                        2 * i, false)));
+    }
+    std::vector<uint64_t> used;
+    for (const auto& t : probed) {
+      used.push_back(bench.offer(at_line(one_tile_pair(bench, src, t.first, t.second, index++), 1 + 2 * r,
+                                         static_cast<int>(2 * used.size() + 2 * stream),
+                                         used.size() + 1 == probed.size())));
+    }
+    bench.run_until_idle();
+    uint64_t probe_first_done = UINT64_MAX;
+    int fetched_once = 0;
+    for (const auto& t : probed) {
+      const uint64_t line = tile_line(src, t.first, t.second);
+      probe_first_done = std::min(probe_first_done, first_done(bench, line));
+      fetched_once += bench.fills_of(line) == 1 ? 1 : 0;
+    }
+    const uint64_t stream_end = bench.left_at(ids.back());
+    const double cpp = static_cast<double>(stream_end - start) / static_cast<double>(stream);
+    std::printf("%s: round %d: %d probe lines, %d hits served in %llu cycles (%.3f per pair), first probe fill back "
+                "%llu cycles after the stream began, %d probed tiles fetched once\n",
+                name.c_str(), r, probes, stream, static_cast<unsigned long long>(stream_end - start), cpp,
+                static_cast<unsigned long long>(probe_first_done - start), fetched_once);
+    const std::string round = "round " + std::to_string(r) + ": ";
+    v.expect(stream_end - start <= static_cast<uint64_t>(limit * stream) + static_cast<uint64_t>(slack),
+             round + "pairs that read no probed tile waited for the probe fills");
+    v.expect(fetched_once == probes, round + "a probed tile was not fetched exactly once");
+    v.expect(stream_end < probe_first_done, round + "the hits were not all served before the first probe fill returned");
+    bool held = true;
+    for (const FillDone& d : bench.done_log()) {
+      for (const auto& t : probed) {
+        if (d.line_addr == tile_line(src, t.first, t.second) && d.done < d.issued + static_cast<uint64_t>(hold_min)) {
+          held = false;
+        }
+      }
+    }
+    v.expect(held, round + "test error: probe fills were not held");
+  }
+  return finish_case(bench, name, v);
+}
+
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
@@ -2906,6 +3674,26 @@ int main(int argc, char** argv) {
     rc = run_probe_marks(cfg, bench, name);
   } else if (test == "dropped_line") {
     rc = run_dropped_line(cfg, bench, name);
+  } else if (test == "ce1_scrub") {
+    rc = run_ce1_scrub(cfg, bench, name);
+  } else if (test == "ce2_slow_probe") {
+    rc = run_ce2_slow_probe(cfg, bench, name);
+  } else if (test == "ce3_hold_misses") {
+    rc = run_ce3_hold_misses(cfg, bench, name);
+  } else if (test == "ce4_pinned_set") {
+    rc = run_ce4_pinned_set(cfg, bench, name);
+  } else if (test == "ce6_waiting_pair") {
+    rc = run_ce6_waiting_pair(cfg, bench, name);
+  } else if (test == "ce7_probe_realloc") {
+    rc = run_ce7_probe_realloc(cfg, bench, name);
+  } else if (test == "ce8_queue_read") {
+    rc = run_ce8_queue_read(cfg, bench, name);
+  } else if (test == "ce9_requeue") {
+    rc = run_ce9_requeue(cfg, bench, name);
+  } else if (test == "ce10_six_pinned") {
+    rc = run_ce10_six_pinned(cfg, bench, name);
+  } else if (test == "deferred_probes") {
+    rc = run_deferred_probes(cfg, bench, name);
   } else {
     std::printf("FAIL: unknown test '%s'\n", test.c_str());
     return 1;

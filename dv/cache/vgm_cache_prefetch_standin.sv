@@ -18,6 +18,7 @@ module vgm_cache_prefetch
     output logic                    prefetch_tag_probe_valid,
     input  logic                    tag_prefetch_probe_ready,
     output probe_t                  prefetch_tag_probe,
+    output logic   [FRAME_TAG_W-1:0] prefetch_tag_probe_frame,
     output logic                    prefetch_tag_unpin,
     input  logic                    data_prefetch_pair_valid,
     input  pair_tag_t               data_prefetch_pair_tag,
@@ -47,6 +48,7 @@ module vgm_cache_prefetch
   assign cache_coord_trace_ready  = running_q;
   assign prefetch_tag_probe_valid = tb_probe_valid && running_q;
   assign prefetch_tag_probe       = tb_probe;
+  assign prefetch_tag_probe_frame = '0;
   assign prefetch_tag_unpin       = tb_unpin && running_q;
   assign tb_probe_ready           = tag_prefetch_probe_ready;
   assign prefetch_cache_probe_count = '0;
