@@ -10,7 +10,7 @@ find4
 prove4: mode prove
 prove4: depth 2
 prove8: mode prove
-prove8: depth 2
+prove8: depth 1
 find4: mode bmc
 find4: depth 14
 

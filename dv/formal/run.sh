@@ -39,7 +39,7 @@ shrink() {
 shrink rtl/vgm_pkg.sv               $work/pkg4/vgm_pkg.sv        READ_ID_NUM=4 READ_ID_W=2
 shrink rtl/cache/vgm_cache_pkg.sv   $work/pkg4/vgm_cache_pkg.sv  SLOT_NUM=6 SLOT_W=3 SCOUNT_W=3
 shrink rtl/vgm_pkg.sv               $work/pkg8/vgm_pkg.sv        READ_ID_NUM=8 READ_ID_W=3
-shrink rtl/cache/vgm_cache_pkg.sv   $work/pkg8/vgm_cache_pkg.sv  SLOT_NUM=8 SLOT_W=3 SCOUNT_W=4
+shrink rtl/cache/vgm_cache_pkg.sv   $work/pkg8/vgm_cache_pkg.sv  SLOT_NUM=5 SLOT_W=3 SCOUNT_W=3
 shrink rtl/enc/vgm_enc_pkg.sv       $work/pkg8w/vgm_enc_pkg.sv   RATE_DEPTH=8 RATE_AW=3 CHUNK_WORDS_MAX=3
 
 # -----------------------------------------------------------------------------

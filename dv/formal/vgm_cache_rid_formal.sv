@@ -253,6 +253,7 @@ module vgm_cache_rid_formal
       // free lists hold exactly the idle read IDs and slots
       assert (rid_count == idle_rid_num);
       assert (slot_count == idle_slot_num);
+      assert ({1'b0, dut.slot_head_q} < (SLOT_W + 1)'(SLOT_NUM));
       for (int i = 0; i < READ_ID_NUM; i++) begin
         if (RCOUNT_W'(i) < rid_count) begin
           assert (!rid_live_q[rid_at[i]]);
