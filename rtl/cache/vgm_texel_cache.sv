@@ -217,8 +217,12 @@ module vgm_texel_cache
   logic             data_prefetch_pair_valid;
   pair_tag_t        data_prefetch_pair_tag;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The engine's probe total, which cache_stats_probe_issued also gives
-  logic      [31:0] prefetch_cache_probe_count;
+  // The engine's probe total, which cache_stats_probe_issued also gives, and
+  // the frame tag of each probe. The tag stage names a probe's buffer by
+  // next_buffer alone, because the frame's buffer is the newest one unless a
+  // flip is armed.
+  logic      [           31:0] prefetch_cache_probe_count;
+  logic      [FRAME_TAG_W-1:0] prefetch_tag_probe_frame;
   /* verilator lint_on UNUSEDSIGNAL */
 
   vgm_cache_prefetch u_prefetch (
@@ -232,6 +236,7 @@ module vgm_texel_cache
       .prefetch_tag_probe_valid  (prefetch_tag_probe_valid),
       .tag_prefetch_probe_ready  (tag_prefetch_probe_ready),
       .prefetch_tag_probe        (prefetch_tag_probe),
+      .prefetch_tag_probe_frame  (prefetch_tag_probe_frame),
       .prefetch_tag_unpin        (prefetch_tag_unpin),
       .data_prefetch_pair_valid  (data_prefetch_pair_valid),
       .data_prefetch_pair_tag    (data_prefetch_pair_tag),
