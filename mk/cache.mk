@@ -21,7 +21,8 @@ CACHE_BIN      := $(CACHE_BUILD)/obj/Vvgm_texel_cache
 
 # Cases named cache_pf_* run with the prefetch engine, fed by the trace port
 CACHE_PF_BUILD := $(BUILD)/cache_pf
-CACHE_PF_RTL   := rtl/cache/vgm_cache_prefetch_unpin.sv rtl/cache/vgm_cache_prefetch.sv
+CACHE_PF_RTL   := rtl/cache/vgm_cache_prefetch_pkg.sv rtl/cache/vgm_cache_prefetch_unpin.sv \
+                  rtl/cache/vgm_cache_prefetch_walk.sv rtl/cache/vgm_cache_prefetch.sv
 CACHE_PF_CHK   := rtl/checkers/vgm_cache_prefetch_checker.sv
 CACHE_PF_VLT   := dv/cache/tb_cache_pf.vlt
 CACHE_PF_CASES := $(sort $(wildcard dv/tests/cases/cache_pf_*.txt))

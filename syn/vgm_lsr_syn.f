@@ -1,6 +1,7 @@
 rtl/vgm_pkg.sv
 rtl/enc/vgm_enc_pkg.sv
 rtl/cache/vgm_cache_pkg.sv
+rtl/cache/vgm_cache_prefetch_pkg.sv
 rtl/coord/vgm_coord_pkg.sv
 rtl/common/vgm_reset_sync.sv
 rtl/common/vgm_ram_asap7_pkg.sv
@@ -27,6 +28,8 @@ rtl/coord/vgm_coord_cells.sv
 rtl/coord/vgm_coord_lines.sv
 rtl/coord/vgm_coord_trace_point.sv
 rtl/coord/vgm_coord_trace_column.sv
+rtl/coord/vgm_coord_trace_segment.sv
+rtl/coord/vgm_coord_trace_peek.sv
 rtl/coord/vgm_coord_trace.sv
 rtl/coord/vgm_coord_gen.sv
 rtl/cache/vgm_cache_window.sv
@@ -41,6 +44,7 @@ rtl/cache/vgm_cache_pwq.sv
 rtl/cache/vgm_cache_write_queue.sv
 rtl/cache/vgm_cache_data.sv
 rtl/cache/vgm_cache_prefetch_unpin.sv
+rtl/cache/vgm_cache_prefetch_walk.sv
 rtl/cache/vgm_cache_prefetch.sv
 rtl/cache/vgm_texel_cache.sv
 rtl/axi/vgm_axi_rd.sv
