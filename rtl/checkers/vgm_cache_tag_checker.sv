@@ -10,6 +10,7 @@ module vgm_cache_tag_checker
     input logic                                      clk,
     input logic                                      rst_n,
     input logic                                      load,
+    input logic                                      win_accept,
     input logic         [  BUFNUM_W-1:0]             load_num,
     input logic                                      scrub_init,
     input logic         [BUFNUM_NUM-1:0]             scrub_wait,
@@ -191,6 +192,13 @@ module vgm_cache_tag_checker
                         (bank_wdata[b].way[bank_victim[b]].ltag == ltag));
   end
 
+  // One request at a time: a probe enters only an empty or finishing stage,
+  // so no probe is looked up or allocates while a pair waits in the stage and
+  // the ways such a pair hits or has chosen are never a probe's victims.
+  a_probe_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (load && !win_accept) |-> (!t1_valid_q || t1_done));
+
   a_probe_one_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) (t1_valid_q && t1_probe_q) |-> ($countones(
       bank_alloc
@@ -294,6 +302,7 @@ bind vgm_cache_tag vgm_cache_tag_checker u_tag_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .load           (load),
+    .win_accept     (win_accept),
     .load_num       (load_num),
     .scrub_init     (scrub_init),
     .scrub_wait     (scrub_wait),
