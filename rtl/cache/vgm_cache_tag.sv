@@ -62,6 +62,7 @@ module vgm_cache_tag
   // ---------------------------------------------------------------------------
   logic                                         scrub_init;
   logic      [BUFNUM_NUM-1:0]                   scrub_wait;
+  logic                                         scrub_hungry;
   logic      [  BANK_NUM-1:0][NUM_CHANNELS-1:0] scrub_read;
   logic      [  BANK_NUM-1:0][       SET_W-1:0] scrub_read_set;
   logic      [  BANK_NUM-1:0]                   scrub_write;
@@ -107,14 +108,14 @@ module vgm_cache_tag
 
   assign queue_room = ({1'b0, queue_tag_count} + (QCOUNT_W + 1)'(t1_valid_q && !t1_probe_q)) <
                       (QCOUNT_W + 1)'(QUEUE_DEPTH);
-  assign demand_ready = !scrub_init && !scrub_wait[win.num] && queue_room;
+  assign demand_ready = !scrub_init && !scrub_hungry && !scrub_wait[win.num] && queue_room;
   assign win_ready = demand_ready && t1_free;
   assign win_accept = win_valid && win_ready;
 
   vgm_cache_prefetch_if u_probe_if (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .tag_probe_slot_free     (t1_free && !scrub_init && !win_accept),
+      .tag_probe_slot_free     (t1_free && !scrub_init && !scrub_hungry && !win_accept),
       .window_tag_newest_valid (window_tag_newest_valid),
       .window_tag_newest_num   (window_tag_newest_num),
       .window_tag_flip_valid   (window_tag_flip_valid),
@@ -236,6 +237,7 @@ module vgm_cache_tag
       .tag_scrub_alloc_num (t1_num_q),
       .scrub_tag_init      (scrub_init),
       .scrub_tag_wait      (scrub_wait),
+      .scrub_tag_hungry    (scrub_hungry),
       .tag_scrub_copy_busy (copy_busy),
       .tag_scrub_bank_write(bank_alloc),
       .tag_scrub_rdata     (copy_rdata),

@@ -14,6 +14,7 @@ module vgm_cache_tag_scrub
     input  logic     [  BUFNUM_W-1:0]                   tag_scrub_alloc_num,
     output logic                                        scrub_tag_init,
     output logic     [BUFNUM_NUM-1:0]                   scrub_tag_wait,
+    output logic                                        scrub_tag_hungry,
     // read copies left free by the lookup and allocation writes
     input  logic     [  BANK_NUM-1:0][NUM_CHANNELS-1:0] tag_scrub_copy_busy,
     input  logic     [  BANK_NUM-1:0]                   tag_scrub_bank_write,
@@ -154,6 +155,36 @@ module vgm_cache_tag_scrub
       end
     end
   end
+
+  // A bank whose read copies stay busy for STARVE_MAX cycles holds off new
+  // lookups for a cycle, so a dense stream of requests cannot stall a pass.
+  localparam int unsigned STARVE_W = 4;
+  localparam int unsigned STARVE_MAX = (1 << STARVE_W) - 1;
+
+  logic [BANK_NUM-1:0][STARVE_W-1:0] starve_q;
+  logic [BANK_NUM-1:0]               starved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starve_q <= '0;
+    end else begin
+      for (int b = 0; b < BANK_NUM; b++) begin
+        if (!pending_q[b] || write_now[b] || restart) begin
+          starve_q[b] <= '0;
+        end else if (!starved[b]) begin
+          starve_q[b] <= starve_q[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANK_NUM; b++) begin
+      starved[b] = starve_q[b] == STARVE_W'(STARVE_MAX);
+    end
+  end
+
+  assign scrub_tag_hungry = starved != '0;
 
   // ---------------------------------------------------------------------------
   // Writes
