@@ -277,7 +277,6 @@ module vgm_cache_tag
   end
 
   // Per-slot allocation and drop state is control state of the request
-  logic [BANK_NUM-1:0]             alloc_mark;
   logic [BANK_NUM-1:0][SLOT_W-1:0] alloc_slot;
   logic [   SLOTS-1:0]             limit_drop;
   logic [BANK_NUM-1:0][       1:0] bank_channel;
@@ -450,7 +449,6 @@ module vgm_cache_tag
       alloc_rank[b] = allocs;
       allocs        = allocs + 2'(bank_alloc[b]);
       alloc_slot[b] = rid_tag_free_slot[alloc_rank[b]];
-      alloc_mark[b] = bank_alloc[b];
       bank_done[b]  = !bank_want[b] || (bank_alloc[b] && !bank_more[b]);
     end
   end
@@ -483,7 +481,7 @@ module vgm_cache_tag
         int unsigned k;
         logic        alloc_now;
         k                          = slot_of(c, b);
-        alloc_now                  = alloc_mark[b] && (bank_channel[b] == 2'(c));
+        alloc_now                  = bank_alloc[b] && (bank_channel[b] == 2'(c));
         tag_queue_entry.line[c][b] = '0;
         if (slot_need_q[k]) begin
           tag_queue_entry.line[c][b].need  = 1'b1;
