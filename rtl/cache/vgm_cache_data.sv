@@ -78,6 +78,52 @@ module vgm_cache_data
   end
 
   // ---------------------------------------------------------------------------
+  // Deferred probe lines
+  // ---------------------------------------------------------------------------
+  // A probe line that cannot be written when its mark is reached is put aside
+  // instead of holding the pair at the mark, and written once its fill is
+  // complete. Until then any entry naming its bank, set and way waits, so
+  // every entry that can observe the line still sees the order of the tag
+  // stage. Deferred lines at different places are written in any order, and
+  // a probe line at the place of one still deferred waits for it.
+  logic [DCOUNT_W-1:0] defer_count;
+  logic                defer_valid;
+  logic [  BANK_W-1:0] defer_bank;
+  logic [ DATA_AW-1:0] defer_addr;
+  logic [  SLOT_W-1:0] defer_slot;
+  logic                defer_full;
+  logic                defer_push;
+  logic                defer_pop;
+  logic [   POS_NUM:0] defer_hit;
+  logic [ POS_NUM-1:0] head_blocked;
+  logic                probe_blocked;
+
+  vgm_cache_defer #(
+      .LOOKUP_NUM(POS_NUM + 1)
+  ) u_defer (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .data_defer_push       (defer_push),
+      .data_defer_push_bank  (pwq_data_entry.bank),
+      .data_defer_push_addr  (data_addr(pwq_data_entry.set, pwq_data_entry.way)),
+      .data_defer_push_slot  (pwq_data_entry.slot),
+      .defer_data_count      (defer_count),
+      .rid_data_slot_complete(rid_data_slot_complete),
+      .defer_data_valid      (defer_valid),
+      .defer_data_bank       (defer_bank),
+      .defer_data_addr       (defer_addr),
+      .defer_data_slot       (defer_slot),
+      .data_defer_pop        (defer_pop),
+      .data_defer_lookup_bank({pwq_data_entry.bank, head_bank}),
+      .data_defer_lookup_addr({data_addr(pwq_data_entry.set, pwq_data_entry.way), head_addr}),
+      .defer_data_hit        (defer_hit)
+  );
+
+  assign defer_full = (defer_count == DCOUNT_W'(DEFER_NUM));
+  assign head_blocked = head_need & defer_hit[POS_NUM-1:0];
+  assign probe_blocked = defer_hit[POS_NUM];
+
+  // ---------------------------------------------------------------------------
   // Fill readiness
   // ---------------------------------------------------------------------------
   // A line may be read from the fill buffer once its fill is complete and its
@@ -94,6 +140,7 @@ module vgm_cache_data
   logic [ POS_NUM-1:0]                 alloc_ready;
   logic                                left_single;
   logic [ POS_NUM-1:0]                 first_ready;
+  logic                                defer_ready;
 
   always_comb begin
     for (int b = 0; b < BANK_NUM; b++) begin
@@ -101,27 +148,33 @@ module vgm_cache_data
                    < (WQ_COUNT_W + 1)'(WQ_DEPTH);
     end
 
+    // An own fill at a deferred line's place waits for that line
     alloc_left = head_alloc & ~taken_q;
     for (int p = 0; p < POS_NUM; p++) begin
-      alloc_ready[p] = alloc_left[p] && rid_data_slot_complete[head_slot[p]] && wq_room[head_bank[p]];
+      alloc_ready[p] = alloc_left[p] && !head_blocked[p] && rid_data_slot_complete[head_slot[p]] &&
+                       wq_room[head_bank[p]];
     end
     left_single = (alloc_left & (alloc_left - POS_NUM'(1))) == '0;
     first_ready = alloc_ready & (~alloc_ready + POS_NUM'(1));
+    defer_ready = defer_valid && wq_room[defer_bank];
   end
 
   // ---------------------------------------------------------------------------
-  // Probe lines
+  // Probe lines at their marks
   // ---------------------------------------------------------------------------
   // A probe line is due once the pairs ahead of its mark have been served. The
-  // line whose mark is the next pair's can instead ride on the serving cycle
-  // of the head, when the head reads no fill in that cycle.
+  // line whose mark is the next pair's is taken with the serving of the head,
+  // written when the head reads no fill in that cycle and put aside otherwise.
+  // A probe line at the place of a deferred one waits, and so does the pair at
+  // its mark.
   logic probe_due;
   logic probe_next;
   logic probe_ready;
 
-  assign probe_due   = pwq_data_valid && (pwq_data_entry.mark == queue_data_seq);
-  assign probe_next  = pwq_data_valid && (pwq_data_entry.mark == queue_data_seq + QSEQ_W'(1));
-  assign probe_ready = rid_data_slot_complete[pwq_data_entry.slot] && wq_room[pwq_data_entry.bank];
+  assign probe_due = pwq_data_valid && (pwq_data_entry.mark == queue_data_seq);
+  assign probe_next = pwq_data_valid && (pwq_data_entry.mark == queue_data_seq + QSEQ_W'(1));
+  assign probe_ready = !probe_blocked && rid_data_slot_complete[pwq_data_entry.slot] &&
+                       wq_room[pwq_data_entry.bank];
 
   // ---------------------------------------------------------------------------
   // Serve decision and fill-buffer port
@@ -133,7 +186,9 @@ module vgm_cache_data
   logic               serve;
   logic               read_own;
   logic               read_ahead;
-  logic               read_probe;
+  logic               write_probe;
+  logic               write_defer;
+  logic               take_probe;
   logic [POS_NUM-1:0] read_pos;
   logic [POS_NUM-1:0] from_fill;
   logic [POS_NUM-1:0] array_read;
@@ -149,12 +204,20 @@ module vgm_cache_data
   assign credit = ({1'b0, out_count} + 3'(d1_valid_q)) <= (3'd1 + 3'(out_pop));
 
   always_comb begin
-    serve      = queue_data_valid && !probe_due && credit && left_single &&
-                 ((alloc_left == '0) || (alloc_ready != '0));
+    serve = queue_data_valid && !probe_due && credit && (head_blocked == '0) && left_single &&
+            ((alloc_left == '0) || (alloc_ready != '0));
     read_own = serve && (alloc_left != '0);
-    read_probe = (probe_due && probe_ready) ||
-                 (serve && (alloc_left == '0) && probe_next && probe_ready);
-    read_ahead = queue_data_valid && !probe_due && !serve && (alloc_ready != '0);
+
+    // Probe line at its mark, written at once or put aside
+    write_probe = (probe_due && probe_ready) || (serve && !read_own && probe_next && probe_ready);
+    take_probe = write_probe || ((probe_due || (serve && probe_next)) && !probe_blocked && !defer_full);
+    defer_push = take_probe && !write_probe;
+
+    // A deferred line with its fill complete, whenever the port is free
+    write_defer = defer_ready && !write_probe && !read_own;
+    defer_pop = write_defer;
+
+    read_ahead = queue_data_valid && !probe_due && !serve && !write_defer && (alloc_ready != '0);
     read_pos = (read_own || read_ahead) ? first_ready : '0;
 
     // Channels reading the line taken in the serving cycle use the fill-buffer
@@ -167,20 +230,30 @@ module vgm_cache_data
   end
 
   assign data_queue_pop = serve;
-  assign data_pwq_pop   = read_probe;
+  assign data_pwq_pop   = take_probe;
 
   // Fill-buffer read
   logic               fill_re;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  logic               fill_probe;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ SLOT_W-1:0] fill_slot;
   logic [ BANK_W-1:0] fill_bank;
   logic [DATA_AW-1:0] fill_addr;
 
   always_comb begin
-    fill_re   = read_probe || read_own || read_ahead;
-    fill_slot = pwq_data_entry.slot;
-    fill_bank = pwq_data_entry.bank;
-    fill_addr = data_addr(pwq_data_entry.set, pwq_data_entry.way);
-    if (!read_probe) begin
+    fill_re    = write_probe || write_defer || read_own || read_ahead;
+    fill_probe = write_probe || write_defer;
+    if (write_probe) begin
+      fill_slot = pwq_data_entry.slot;
+      fill_bank = pwq_data_entry.bank;
+      fill_addr = data_addr(pwq_data_entry.set, pwq_data_entry.way);
+    end else if (write_defer) begin
+      fill_slot = defer_slot;
+      fill_bank = defer_bank;
+      fill_addr = defer_addr;
+    end else begin
       fill_slot = '0;
       fill_bank = '0;
       fill_addr = '0;

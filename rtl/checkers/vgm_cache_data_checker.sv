@@ -24,6 +24,7 @@ module vgm_cache_data_checker
     input logic          [      SLOT_W-1:0]                               data_rid_slot_free_id,
     input logic                                                           data_fill_re,
     input logic          [      SLOT_W-1:0]                               data_fill_slot,
+    input logic                                                           fill_probe,
     input logic                                                           rd_valid_q,
     input logic          [      BANK_W-1:0]                               rd_bank_q,
     input logic          [     DATA_AW-1:0]                               rd_addr_q,
@@ -66,22 +67,143 @@ module vgm_cache_data_checker
   assert property (@(posedge clk) disable iff (!rst_n) data_pwq_pop |-> pwq_data_valid);
 
   // ---------------------------------------------------------------------------
+  // Probe lines taken at their marks, and written in order at each place
+  // ---------------------------------------------------------------------------
+  // A probe line leaves the probe write queue at its mark and is written then
+  // or later. The model keeps the lines taken and not yet written, each with
+  // its age. Lines at different places may be written in any order.
+  localparam int unsigned MODEL_NUM = 2 * DEFER_NUM;
+  localparam int unsigned MODEL_W = $clog2(MODEL_NUM);
+
+  logic                      model_valid_q    [MODEL_NUM];
+  logic        [ BANK_W-1:0] model_bank_q     [MODEL_NUM];
+  logic        [DATA_AW-1:0] model_addr_q     [MODEL_NUM];
+  logic        [ SLOT_W-1:0] model_slot_q     [MODEL_NUM];
+  logic        [       31:0] model_age_q      [MODEL_NUM];
+  logic        [       31:0] age_q;
+  logic                      model_write;
+  logic                      model_found;
+  logic                      model_older;
+  logic                      model_free_found;
+  logic                      pwq_place_taken;
+  logic        [MODEL_W-1:0] model_hit;
+  logic        [MODEL_W-1:0] model_free;
+  int unsigned               model_count;
+  logic        [DATA_AW-1:0] pwq_addr;
+  logic                      direct_write;
+  logic                      model_push;
+
+  assign pwq_addr = data_addr(pwq_data_entry.set, pwq_data_entry.way);
+
+  always_comb begin
+    model_found      = 1'b0;
+    model_hit        = '0;
+    model_free_found = 1'b0;
+    model_free       = '0;
+    model_count      = 0;
+    pwq_place_taken  = 1'b0;
+    for (int k = 0; k < MODEL_NUM; k++) begin
+      if (model_valid_q[k]) begin
+        model_count++;
+        if (fill_probe && (model_slot_q[k] == data_fill_slot)) begin
+          model_found = 1'b1;
+          model_hit   = MODEL_W'(k);
+        end
+        if ((model_bank_q[k] == pwq_data_entry.bank) && (model_addr_q[k] == pwq_addr)) begin
+          pwq_place_taken = 1'b1;
+        end
+      end else if (!model_free_found) begin
+        model_free_found = 1'b1;
+        model_free       = MODEL_W'(k);
+      end
+    end
+
+    // An older line at the written line's place still waiting
+    model_older = 1'b0;
+    for (int k = 0; k < MODEL_NUM; k++) begin
+      if (model_found && model_valid_q[k] && (MODEL_W'(k) != model_hit) &&
+          (model_bank_q[k] == model_bank_q[model_hit]) &&
+          (model_addr_q[k] == model_addr_q[model_hit]) &&
+          (model_age_q[k] < model_age_q[model_hit])) begin
+        model_older = 1'b1;
+      end
+    end
+
+    direct_write = fill_probe && !model_found;
+    model_write  = fill_probe && model_found;
+    model_push   = data_pwq_pop && !direct_write;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '0;
+      for (int k = 0; k < MODEL_NUM; k++) begin
+        model_valid_q[k] <= 1'b0;
+      end
+    end else begin
+      if (model_write) begin
+        model_valid_q[model_hit] <= 1'b0;
+      end
+      if (model_push) begin
+        model_valid_q[model_free] <= 1'b1;
+        age_q                     <= age_q + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (model_push) begin
+      model_bank_q[model_free] <= pwq_data_entry.bank;
+      model_addr_q[model_free] <= pwq_addr;
+      model_slot_q[model_free] <= pwq_data_entry.slot;
+      model_age_q[model_free]  <= age_q;
+    end
+  end
+
+  a_probe_take_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_pwq_pop |-> (probe_at_head || (probe_at_next && data_queue_pop)));
+
+  // A probe line written at its mark is the one leaving the probe write queue,
+  // with no line taken earlier still waiting at its place
+  a_probe_write_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    direct_write |-> (data_pwq_pop && (data_fill_slot == pwq_data_entry.slot) && !pwq_place_taken));
+
+  a_probe_write_place_order :
+  assert property (@(posedge clk) disable iff (!rst_n) model_write |-> !model_older);
+
+  a_probe_deferred_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (model_count <= DEFER_NUM) && (!model_push || model_free_found));
+
+  // ---------------------------------------------------------------------------
   // Fill-buffer reads at their point of allocation
   // ---------------------------------------------------------------------------
-  // A probe line is read when its mark is the head, or with the serving of the
-  // pair just before it. Any other read is one of the head's own fills, once
-  // the probe lines ahead of the head have been taken.
+  // Any read that is not a probe line is one of the head's own fills, once
+  // the probe lines at the head's mark have been taken.
+  logic [POS_NUM-1:0] head_need;
   logic [POS_NUM-1:0] head_alloc;
+  logic [POS_NUM-1:0] head_deferred;
   logic [POS_NUM-1:0] read_match;
   logic [POS_NUM-1:0] taken_q;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int b = 0; b < BANK_NUM; b++) begin
+        logic [DATA_AW-1:0] addr;
+        addr = data_addr(queue_data_entry.line[c][b].set, queue_data_entry.line[c][b].way);
+        head_need[c*BANK_NUM+b] = queue_data_entry.line[c][b].need;
         head_alloc[c*BANK_NUM+b] = queue_data_entry.line[c][b].need &&
                                    queue_data_entry.line[c][b].alloc;
-        read_match[c*BANK_NUM+b] = data_fill_re && !data_pwq_pop && head_alloc[c*BANK_NUM+b] &&
+        read_match[c*BANK_NUM+b] = data_fill_re && !fill_probe && head_alloc[c*BANK_NUM+b] &&
                                    (queue_data_entry.line[c][b].slot == data_fill_slot);
+        head_deferred[c*BANK_NUM+b] = 1'b0;
+        for (int k = 0; k < MODEL_NUM; k++) begin
+          if (model_valid_q[k] && (model_bank_q[k] == BANK_W'(b)) && (model_addr_q[k] == addr)) begin
+            head_deferred[c*BANK_NUM+b] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -96,14 +218,9 @@ module vgm_cache_data_checker
     end
   end
 
-  a_probe_read_point :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    data_pwq_pop |-> (data_fill_re && (data_fill_slot == pwq_data_entry.slot) &&
-                      (probe_at_head || (probe_at_next && data_queue_pop))));
-
   a_fill_read_point :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (data_fill_re && !data_pwq_pop) |->
+    (data_fill_re && !fill_probe) |->
       (queue_data_valid && !probe_at_head && ((read_match & ~taken_q) != '0)));
 
   a_fill_read_complete :
@@ -114,6 +231,14 @@ module vgm_cache_data_checker
   a_head_fills_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
     data_queue_pop |-> ((head_alloc & ~(taken_q | read_match)) == '0));
+
+  // An entry naming a probe line not yet written neither reads nor replaces it
+  a_serve_not_deferred :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_queue_pop |-> ((head_need & head_deferred) == '0));
+
+  a_own_fill_not_deferred :
+  assert property (@(posedge clk) disable iff (!rst_n) (read_match & head_deferred) == '0);
 
   // ---------------------------------------------------------------------------
   // Slot release after the three channel writes
@@ -280,6 +405,7 @@ bind vgm_cache_data vgm_cache_data_checker u_data_checker (
     .data_rid_slot_free_id     (data_rid_slot_free_id),
     .data_fill_re              (data_fill_re),
     .data_fill_slot            (data_fill_slot),
+    .fill_probe                (fill_probe),
     .rd_valid_q                (rd_valid_q),
     .rd_bank_q                 (rd_bank_q),
     .rd_addr_q                 (rd_addr_q),
