@@ -2,8 +2,8 @@
 # prefetch.mk : prefetch engine unit testbench
 # =============================================================================
 PREFETCH_BUILD    := $(BUILD)/prefetch
-PREFETCH_RTL      := rtl/vgm_pkg.sv rtl/cache/vgm_cache_pkg.sv rtl/common/vgm_fifo.sv \
-                     rtl/common/vgm_ram_1r1w.sv rtl/cache/vgm_cache_prefetch_unpin.sv \
+PREFETCH_RTL      := rtl/vgm_pkg.sv rtl/cache/vgm_cache_pkg.sv rtl/cache/vgm_cache_prefetch_pkg.sv rtl/common/vgm_fifo.sv \
+                     rtl/common/vgm_ram_1r1w.sv rtl/cache/vgm_cache_prefetch_unpin.sv rtl/cache/vgm_cache_prefetch_walk.sv \
                      rtl/cache/vgm_cache_prefetch.sv
 PREFETCH_CHECKERS := rtl/checkers/vgm_fifo_checker.sv rtl/checkers/vgm_cache_prefetch_checker.sv
 PREFETCH_TB       := dv/prefetch/tb_prefetch.cpp
@@ -28,7 +28,7 @@ test-prefetch: $(PREFETCH_BIN)
 	for case in $(PREFETCH_CASES); do \
 	  log=$(PREFETCH_BUILD)/$$(basename $$case .txt).log; \
 	  $(PREFETCH_BIN) $$case $(SIM_RUN) > $$log 2>&1; rc=$$?; \
-	  grep -E '^(case|PASS|FAIL|probes|unpins|lines|row entry|line |%Error)' $$log | head -40; \
+	  grep -E '^(case|PASS|FAIL|probes|unpins|lines|flip first|row entry|line |%Error)' $$log | head -40; \
 	  if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log; then \
 	    echo "test-prefetch: $$case failed"; status=1; \
 	  fi; \
@@ -54,6 +54,8 @@ PREFETCH_REF_BIN   := $(PREFETCH_REF_BUILD)/obj/Vvgm_cache_prefetch
 PREFETCH_CASES := $(filter-out $(PREFETCH_REF_CASES),$(PREFETCH_CASES))
 
 .PHONY: test-prefetch-ref
+
+TEST_TARGETS += test-prefetch-ref
 
 $(PREFETCH_REF_BIN): $(PREFETCH_RTL) $(PREFETCH_CHECKERS) $(PREFETCH_REF_TB) $(PREFETCH_REF_HDR) \
                      $(PREFETCH_TB_VLT) dv/common/tb_common.h
