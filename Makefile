@@ -4,19 +4,45 @@
 SHELL      := /bin/bash
 BUILD      ?= build
 VERILATOR  ?= verilator
-JOBS       ?= 4
+JOBS       ?= $(shell nproc)
+COVERAGE   ?= 0
 
 RTL_F      := rtl/vgm_lsr.f
 RTL_FILES  := $(shell grep -v '^\s*$$' $(RTL_F))
 CHECKERS   := $(wildcard rtl/checkers/*.sv)
 
 # Simulation builds: assertions on, random initial state, warnings reported but
-# not fatal because the lint target owns warning policy.
+# not fatal because the lint target owns warning policy. The evaluation code is
+# compiled at -O2 and the once-only setup code at -O1, which builds in about
+# half the time of -O2 throughout.
+VSIM_OPT   ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 VSIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique \
               --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-              -CFLAGS "-O1 -std=c++17" -Irtl
+              -CFLAGS -std=c++17 $(addprefix -MAKEFLAGS ,$(VSIM_OPT)) -Irtl
 SIM_RUN    := +verilator+rand+reset+2
 
+# Case lists run on after a failure. Mutants clear it, since a copy is killed
+# by its first failing case.
+KEEP_GOING ?= -k
+
+# Coverage builds (COVERAGE=1) add line and user coverage and write one data
+# file per model into COVERAGE_DATA. Long generated functions are split,
+# because the top registers its 56,000 points in one function that the
+# compiler had not finished after 43 minutes. The generated files are compiled
+# in 24 groups, which keeps every compiler process to about 1 GB.
+COVERAGE_DIR    := dv/coverage
+COVERAGE_POINTS := rtl/checkers/vgm_cover_points.sv
+COVERAGE_DATA   ?= $(BUILD)/coverage-data/other
+ifeq ($(COVERAGE),1)
+VSIM_FLAGS += --coverage-line --coverage-user --output-split-cfuncs 1000 --output-groups 24 \
+              $(COVERAGE_DIR)/vgm_coverage_dump.sv $(abspath $(COVERAGE_DIR)/vgm_coverage_dump.cpp) \
+              $(COVERAGE_POINTS)
+SIM_RUN    += +verilator+coverage+file+$(COVERAGE_DATA)/coverage.dat
+endif
+
+# One run of the test list, on coverage builds of their own, gives both the
+# results and the data that make coverage reports
+TEST_BUILD   := $(BUILD)/test
 TEST_TARGETS :=
 
 .PHONY: all lint test elab model mutants perf synth pnr clean
@@ -25,7 +51,8 @@ all: lint test elab
 include $(sort $(wildcard mk/*.mk))
 
 test:
-	@BUILD=$(BUILD) dv/run_tests.sh $(TEST_TARGETS)
+	@BUILD=$(TEST_BUILD) COVERAGE=1 dv/run_tests.sh $(filter test-top,$(TEST_TARGETS)) \
+	  $(filter-out test-top,$(TEST_TARGETS))
 
 clean:
 	rm -rf $(BUILD)

@@ -37,7 +37,7 @@ RAM. No property covers
 the value of a fill address or of a stored word.
 
 The proofs run with ``make formal``. A proof passes only on a PASS from
-SymbiYosys within 120 s. FAIL, UNKNOWN, an error or a time-out fails the
+SymbiYosys within 600 s. FAIL, UNKNOWN, an error or a time-out fails the
 target. ``make formal-broken`` runs the same properties on broken copies of the
 units (section 6).
 

@@ -64,7 +64,7 @@ test-cache: $(CACHE_BIN) $(CACHE_PF_DEPS)
 	@if [ -z "$(CACHE_CASES)" ]; then echo "test-cache: no test cases found"; exit 1; fi
 	@if [ -z "$(CACHE_PF_DEPS)" ]; then \
 	  echo "test-cache: prefetch engine source missing, cases not run: $(CACHE_PF_CASES)"; exit 1; fi
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(CACHE_RUNS)
+	@$(MAKE) --no-print-directory $(KEEP_GOING) -j $(JOBS) $(CACHE_RUNS)
 
 lint-cache:
 	$(VERILATOR) --lint-only -Wall -Irtl --top-module vgm_texel_cache rtl/cache/vgm_cache_lint.vlt \

@@ -46,7 +46,7 @@ enc-run-%: $(ENC_BIN)
 
 test-enc: $(ENC_BIN)
 	@python3 dv/enc/vgm_rate_peak.py || exit 1
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix enc-run-,$(ENC_TESTS)); status=$$?; \
+	@$(MAKE) --no-print-directory $(KEEP_GOING) -j $(JOBS) $(addprefix enc-run-,$(ENC_TESTS)); status=$$?; \
 	  if [ $$status -ne 0 ]; then echo "FAIL test-enc"; exit 1; fi; \
 	  echo "PASS test-enc"
 

@@ -15,6 +15,9 @@ TOP_HARNESS   := $(filter-out dv/tb/tb_main.cpp dv/tb/tb_tests%.cpp,$(TOP_TB_SRC
 TOP_MODEL_SRC := $(wildcard dv/model/*.cpp)
 TOP_HEADERS   := $(wildcard dv/tb/*.h dv/model/*.h)
 
+# A coverage build names the cover points in its flags already
+TOP_CHECKERS  := $(filter-out $(VSIM_FLAGS),$(CHECKERS))
+
 .PHONY: test-top top-build top-selftest perf
 TEST_TARGETS += test-top
 
@@ -25,7 +28,7 @@ $(TOP_BIN): $(RTL_FILES) $(CHECKERS) $(TOP_TB_SRC) $(TOP_MODEL_SRC) $(TOP_HEADER
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) $(VSIM_FLAGS) --top-module vgm_lsr_top -Mdir $(TOP_BUILD)/obj -o Vtop \
 	  -CFLAGS -I$(CURDIR)/dv/tb -CFLAGS -I$(CURDIR)/dv/model \
-	  -f $(RTL_F) $(CHECKERS) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) > $(TOP_BUILD)/build.log 2>&1 \
+	  -f $(RTL_F) $(TOP_CHECKERS) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) > $(TOP_BUILD)/build.log 2>&1 \
 	  || { tail -n 40 $(TOP_BUILD)/build.log; exit 1; }
 
 # Components against a behavioral device, without the RTL
@@ -69,7 +72,7 @@ $(TOP_BUILD)/stats/Vtop: $(RTL_FILES) $(CHECKERS) $(TOP_TB_SRC) $(TOP_MODEL_SRC)
 	@mkdir -p $(TOP_BUILD)/stats
 	$(VERILATOR) $(VSIM_FLAGS) +define+VGM_STATS --top-module vgm_lsr_top -Mdir $(TOP_BUILD)/stats -o Vtop \
 	  -CFLAGS -DVGM_TOP_STATS -CFLAGS -I$(CURDIR)/dv/tb -CFLAGS -I$(CURDIR)/dv/model \
-	  -f $(RTL_F) $(CHECKERS) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) > $(TOP_BUILD)/stats/build.log 2>&1 \
+	  -f $(RTL_F) $(TOP_CHECKERS) $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) > $(TOP_BUILD)/stats/build.log 2>&1 \
 	  || { tail -n 40 $(TOP_BUILD)/stats/build.log; exit 1; }
 
 perf: $(PERF_BIN)

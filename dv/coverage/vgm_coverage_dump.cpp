@@ -3,6 +3,7 @@
 // =============================================================================
 #include <unistd.h>
 
+#include <algorithm>
 #include <string>
 
 #include "svdpi.h"
@@ -16,6 +17,11 @@
 extern "C" void vgm_coverage_dump_write() {
   static int sequence = 0;
   const VerilatedScope* scope = static_cast<const VerilatedScope*>(svGetScope());
+
+  // Only the instance on the top writes (TOP.<top>.u_coverage_dump)
+  const std::string path = svGetNameFromScope(svGetScope());
+  if (std::count(path.begin(), path.end(), '.') != 2) return;
+
   VerilatedContext* context = scope->contextp();
 
   std::string base = context->coverageFilename();

@@ -189,6 +189,9 @@ def main():
     print(text, end="")
 
     # Failures, after the tables so that they can be read
+    for label, hit, points in (("line", total[0], total[1]), ("branch", total[2], total[3])):
+        if not points or 100.0 * hit / points < TARGET:
+            fail(f"{label} coverage below the {TARGET:.0f}% target")
     not_hit = [instance for _, instance in expected if not counts.get(instance)]
     if not_hit:
         fail(f"cover points not hit: {', '.join(not_hit)}")

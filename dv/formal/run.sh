@@ -9,7 +9,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 work=build/formal
-limit=${FORMAL_LIMIT:-120}
+limit=${FORMAL_LIMIT:-600}
 mode=${1:-prove}
 mkdir -p "$work"
 

@@ -9,58 +9,93 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table="$root/dv/mutants/table.tsv"
 waivers="$root/dv/mutants/waivers.tsv"
 work="$root/${BUILD:-build}/mutants"
-parallel=${MUTANT_PARALLEL:-4}
+cores=$(nproc)
+parallel=${MUTANT_PARALLEL:-$(( cores > 3 ? cores / 2 : 1 ))}
+jobs=${MUTANT_JOBS:-2}
+limit=${MUTANT_TIMEOUT:-2700}
 mkdir -p "$work"
 
 [ -f "$table" ] || { echo "mutants: no table"; exit 1; }
 
+units=" $* "
+rows=$(tail -n +2 "$table" | awk -F'\t' -v units="$units" 'index(units, " " $2 " ")')
+[ -n "$rows" ] || { echo "mutants: no rows for units:$units"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Unmutated builds and runs
+# -----------------------------------------------------------------------------
+# Every test of the table must pass on the product first. Its builds then seed
+# each copy, so that a copy rebuilds only what depends on its changed file.
+base="$work/base"
+tests=$(echo "$rows" | cut -f9 | sort -u)
+rm -rf "$base"
+start=$SECONDS
+# shellcheck disable=SC2086
+if ! (cd "$root" && make --no-print-directory -k BUILD="$base" COVERAGE=0 JOBS="$cores" $tests) \
+    > "$work/base.log" 2>&1; then
+  tail -n 30 "$work/base.log"
+  echo "mutants: the unmutated tests fail, see $work/base.log"
+  exit 1
+fi
+echo "mutants: unmutated tests passed, $((SECONDS - start)) s"
+rm -rf "$base"/logs
+
+# -----------------------------------------------------------------------------
+# One mutant
+# -----------------------------------------------------------------------------
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy="$work/$id"
+  local start=$SECONDS
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$root" && tar cf - Makefile rtl dv mk sw 2>/dev/null) | tar xf - -C "$copy"
   rm -rf "$copy/dv/mutants"
+  cp -a "$base" "$copy/build"
 
   # Line must still hold the old text
   local current
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$current" != "$old" ]; then
     echo "$id GONE"
+    rm -rf "$copy/build"
     return
   fi
   local indent
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
   NEWLINE="$indent$new" perl -i -pe 'if ($. == '"$line"') { $_ = "$ENV{NEWLINE}\n"; }' "$copy/$file"
 
-  (cd "$copy" && timeout 900 make --no-print-directory BUILD=build "$test") > "$copy/run.log" 2>&1
+  (cd "$copy" && timeout "$limit" make --no-print-directory BUILD=build COVERAGE=0 JOBS="$jobs" KEEP_GOING= "$test") \
+    > "$copy/run.log" 2>&1
   local status=$?
+  rm -rf "$copy/build"
 
   # A build error or a wall-clock time-out is no kill
+  local result
   if [ $status -eq 0 ]; then
-    echo "$id SURVIVED"
+    result=SURVIVED
   elif [ $status -eq 124 ]; then
-    echo "$id TIMEOUT"
+    result=TIMEOUT
   elif grep -qE 'Exiting due to|error: ' "$copy/run.log" && \
        ! grep -qE 'Verilog \$stop|Assertion failed|FAIL|MISMATCH|[Ww]atchdog|mismatch' "$copy/run.log"; then
-    echo "$id NOBUILD"
+    result=NOBUILD
   else
-    echo "$id KILLED"
+    result=KILLED
   fi
+  echo "$id $result $((SECONDS - start)) s"
 }
 export -f run_row
-export work root
+export work root base jobs limit
 
-units=" $* "
-rows=$(tail -n +2 "$table" | awk -F'\t' -v units="$units" 'index(units, " " $2 " ")')
-[ -n "$rows" ] || { echo "mutants: no rows for units:$units"; exit 1; }
-
+# -----------------------------------------------------------------------------
+# Mutants and summary
+# -----------------------------------------------------------------------------
 results=$(echo "$rows" | while IFS=$'\t' read -r id unit file line class op old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$parallel" bash -c 'run_row "$@"' _ | sort)
 echo "$results"
 
-killed=$(echo "$results" | grep -c ' KILLED$' || true)
+killed=$(echo "$results" | grep -c ' KILLED ' || true)
 survived=""
 for id in $(echo "$results" | awk '$2 == "SURVIVED" {print $1}'); do
   if [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
@@ -69,7 +104,7 @@ for id in $(echo "$results" | awk '$2 == "SURVIVED" {print $1}'); do
     survived="$survived $id"
   fi
 done
-timeouts=$(echo "$results" | grep -c ' TIMEOUT$' || true)
-other=$(echo "$results" | grep -cE ' (NOBUILD|GONE)$' || true)
+timeouts=$(echo "$results" | grep -c ' TIMEOUT ' || true)
+other=$(echo "$results" | grep -cE ' (NOBUILD|GONE)( |$)' || true)
 echo "mutants: $killed killed, $(echo $survived | wc -w) survived unwaived, $timeouts timed out, $other not built or gone"
 [ -z "$survived" ] && [ "$timeouts" -eq 0 ]
