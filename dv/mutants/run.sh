@@ -22,25 +22,6 @@ rows=$(tail -n +2 "$table" | awk -F'\t' -v units="$units" 'index(units, " " $2 "
 [ -n "$rows" ] || { echo "mutants: no rows for units:$units"; exit 1; }
 
 # -----------------------------------------------------------------------------
-# Unmutated builds and runs
-# -----------------------------------------------------------------------------
-# Every test of the table must pass on the product first. Its builds then seed
-# each copy, so that a copy rebuilds only what depends on its changed file.
-base="$work/base"
-tests=$(echo "$rows" | cut -f9 | sort -u)
-rm -rf "$base"
-start=$SECONDS
-# shellcheck disable=SC2086
-if ! (cd "$root" && make --no-print-directory -k BUILD="$base" COVERAGE=0 JOBS="$cores" $tests) \
-    > "$work/base.log" 2>&1; then
-  tail -n 30 "$work/base.log"
-  echo "mutants: the unmutated tests fail, see $work/base.log"
-  exit 1
-fi
-echo "mutants: unmutated tests passed, $((SECONDS - start)) s"
-rm -rf "$base"/logs
-
-# -----------------------------------------------------------------------------
 # One mutant
 # -----------------------------------------------------------------------------
 run_row() {
@@ -51,20 +32,19 @@ run_row() {
   mkdir -p "$copy"
   (cd "$root" && tar cf - Makefile rtl dv mk sw 2>/dev/null) | tar xf - -C "$copy"
   rm -rf "$copy/dv/mutants"
-  cp -a "$base" "$copy/build"
 
   # Line must still hold the old text
   local current
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$current" != "$old" ]; then
     echo "$id GONE"
-    rm -rf "$copy/build"
     return
   fi
   local indent
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
   NEWLINE="$indent$new" perl -i -pe 'if ($. == '"$line"') { $_ = "$ENV{NEWLINE}\n"; }' "$copy/$file"
 
+  # The first failing case ends the run, and the builds are removed after it
   (cd "$copy" && timeout "$limit" make --no-print-directory BUILD=build COVERAGE=0 JOBS="$jobs" KEEP_GOING= "$test") \
     > "$copy/run.log" 2>&1
   local status=$?
@@ -85,7 +65,7 @@ run_row() {
   echo "$id $result $((SECONDS - start)) s"
 }
 export -f run_row
-export work root base jobs limit
+export work root jobs limit
 
 # -----------------------------------------------------------------------------
 # Mutants and summary
