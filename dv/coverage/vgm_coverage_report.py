@@ -6,6 +6,7 @@ import fnmatch
 import pathlib
 import re
 import sys
+import textwrap
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 COVER_FILE = "rtl/checkers/vgm_cover_points.sv"
@@ -178,10 +179,12 @@ def main():
     for module, instance in expected:
         out.append(f"{instance:<28} {module:<22} {counts.get(instance, 'no data'):>10}")
 
-    out += ["", f"{'exclusion':<48} {'points':>6}"]
+    out += ["", f"{'exclusion':<48} {'points':>6}  reason"]
     for item in exclusions:
         where = item["pattern"] + (f":{item['line']}" if item["line"] else "")
-        out.append(f"{where:<48} {item['points']:>6}")
+        reason = textwrap.wrap(item["reason"], 72) or [""]
+        out.append(f"{where:<48} {item['points']:>6}  {reason[0]}")
+        out += [f"{'':<57}{part}" for part in reason[1:]]
     out += ["", "files without line or branch points: " + ", ".join(structural)]
 
     text = "\n".join(out) + "\n"
