@@ -14,16 +14,21 @@ started=$(date +%s)
 rm -rf "$data" "$done_stamp"
 mkdir -p "$logs" "$data"
 
-# Each target writes its coverage data, when built for it, to a folder of its own
+# Each target writes its coverage data, when built for it, to a folder of its
+# own. Its CPU time is that of every process it started.
 run_one() {
   local target=$1
-  local start=$SECONDS
+  local start=$SECONDS result
   mkdir -p "$data/$target"
   if COVERAGE_DATA="$data/$target" make --no-print-directory "$target" > "$logs/$target.log" 2>&1; then
-    echo "PASS $target $((SECONDS - start)) s"
+    result=PASS
   else
-    echo "FAIL $target $((SECONDS - start)) s"
+    result=FAIL
   fi
+  times > "$logs/$target.times"
+  echo "$result $target $((SECONDS - start)) s wall $(tail -n 1 "$logs/$target.times" |
+    awk '{ for (i = 1; i <= NF; i++) { split($i, part, "m"); sub("s", "", part[2]); total += part[1] * 60 + part[2] } }
+         END { printf "%.0f", total }') s CPU"
 }
 export -f run_one
 export logs data

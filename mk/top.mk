@@ -52,7 +52,7 @@ top-run-%: $(TOP_BIN)
 	@mkdir -p $(TOP_BUILD)/logs
 	@$(TOP_BIN) +test=$* +case=$(TOP_CASES)/top_$*.txt +work=$(TOP_BUILD)/work/$* +count=$(RECONFIGS) $(SIM_RUN) \
 	  > $(TOP_BUILD)/logs/$*.log 2>&1; \
-	  status=$$?; grep -E '^(PASS|FAIL)' $(TOP_BUILD)/logs/$*.log || echo "FAIL $* (no result line, status $$status)"; \
+	  status=$$?; times > $(TOP_BUILD)/logs/$*.times; grep -E '^(PASS|FAIL)' $(TOP_BUILD)/logs/$*.log || echo "FAIL $* (no result line, status $$status)"; \
 	  exit $$status
 
 test-top: top-selftest $(TOP_BIN)
