@@ -13,9 +13,9 @@ CHECKERS   := $(wildcard rtl/checkers/*.sv)
 
 # Simulation builds: assertions on, random initial state, warnings reported but
 # not fatal because the lint target owns warning policy. The evaluation code is
-# compiled at -O2 and the once-only setup code at -O1, which builds in about
-# half the time of -O2 throughout.
-VSIM_OPT   ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+# compiled at -O1, since -O2 simulated the texel cache no faster and took 37%
+# longer to build, and the code run once at start at -O0.
+VSIM_OPT   ?= OPT_FAST=-O1 OPT_SLOW= OPT_GLOBAL=-O1
 VSIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique \
               --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
               -CFLAGS -std=c++17 $(addprefix -MAKEFLAGS ,$(VSIM_OPT)) -Irtl
@@ -26,15 +26,14 @@ SIM_RUN    := +verilator+rand+reset+2
 KEEP_GOING ?= -k
 
 # Coverage builds (COVERAGE=1) add line and user coverage and write one data
-# file per model into COVERAGE_DATA. Long generated functions are split,
-# because the top registers its 56,000 points in one function that the
-# compiler had not finished after 43 minutes. The generated files are compiled
-# in 24 groups, which keeps every compiler process to about 1 GB.
+# file per model into COVERAGE_DATA. Long generated functions are split and
+# every file is compiled alone, because the top registers its 56,000 points in
+# one function that the compiler had not finished after 43 minutes.
 COVERAGE_DIR    := dv/coverage
 COVERAGE_POINTS := rtl/checkers/vgm_cover_points.sv
 COVERAGE_DATA   ?= $(BUILD)/coverage-data/other
 ifeq ($(COVERAGE),1)
-VSIM_FLAGS += --coverage-line --coverage-user --output-split-cfuncs 1000 --output-groups 24 \
+VSIM_FLAGS += --coverage-line --coverage-user --output-split-cfuncs 1000 --output-groups 0 \
               $(COVERAGE_DIR)/vgm_coverage_dump.sv $(abspath $(COVERAGE_DIR)/vgm_coverage_dump.cpp) \
               $(COVERAGE_POINTS)
 SIM_RUN    += +verilator+coverage+file+$(COVERAGE_DATA)/coverage.dat
