@@ -11,14 +11,16 @@ Vignemale-LSR Coverage
 ==============
 
 Coverage of the RTL is measured with Verilator 5.052 on the existing unit and
-top-level tests. Every test binary is rebuilt with ``--coverage-line`` and
-``--coverage-user`` and run with its own cases, seeds and plusargs, so the
-figures below come from exactly the stimulus that ``make test`` applies. Two
+top-level tests. ``make test`` builds every test binary with
+``--coverage-line`` and ``--coverage-user`` and runs it with its own cases,
+seeds and plusargs, so one run of the test list gives both the results and the
+coverage data. Two
 encoder cases (``enc_qp_max`` and ``enc_short``) were written while the
 coverage holes were examined, and they run in ``make test`` too.
 
 The testbenches do not write coverage data themselves. The coverage builds
-therefore bind ``vgm_coverage_dump`` (``dv/coverage``) into the simulated top.
+therefore bind ``vgm_coverage_dump`` (``dv/coverage``) into every simulated
+top, and only the instance on the top writes.
 Its ``final`` block calls a DPI-C function that writes the model's counters to
 a file of its own, per instance, and then clears them. The counters are
 cleared because they live in the model, which the testbench deletes next. One
@@ -55,12 +57,13 @@ else, so they do not appear in the results.
 2. Running
 ==========
 
-``make coverage`` builds and runs every coverage test into ``build/coverage``
-and prints the results. ``COVERAGE_JOBS`` (default ``JOBS``) sets both the
-number of tests run at once and the compile jobs of each build. The target is
-not part of ``make test``. ``make coverage-report`` repeats the merge and the
-report on the data already in ``build/coverage``, for example after an
-exclusion is changed.
+``make test`` builds into ``build/test`` and writes the data of each test
+target to ``build/test/coverage-data``. ``make coverage`` merges and reports
+the data of the last ``make test`` that passed, and runs ``make test`` first
+when there is none or a source file changed after it started. ``make
+coverage-report`` repeats the merge and the report on the data already there,
+for example after an exclusion is changed. The unit and top-level test targets
+run alone (``make test-top``) build without coverage into ``build``.
 
 Every coverage build also passes ``--output-split-cfuncs 1000`` and
 ``--output-groups 0`` to Verilator. The instrumented top level registers
@@ -71,35 +74,32 @@ options split generated functions after about 1,000 statements and compile
 every file alone. They change the C++ code only, not the points or their
 counts. Section 6 gives the build times before and after.
 
-The runs that contribute are listed in the following table. Each reuses the
-test target of its own make fragment, with ``BUILD``, ``VSIM_FLAGS`` and
-``SIM_RUN`` overridden.
+The test targets that contribute are listed in the following table with the
+tops they simulate. Every one must leave data.
 
-======================  ==========================  ==========
-Test target             Simulated top               Models
-======================  ==========================  ==========
-``test-top``            ``vgm_lsr_top``             23
-``test-cache``          ``vgm_texel_cache``         31
-``test-enc``            ``vgm_slice_enc``           13
-``test-coord-gen``      ``vgm_coord_gen``           1
-``test-coord-mesh``     ``vgm_coord_mesh_harness``  1
-``test-mesh-fetch``     ``vgm_mesh_fetch``          1
-``test-filter``         ``vgm_filter``              5
-``test-timing``         ``vgm_timing``              5
-``test-pose``           ``vgm_pose``                10
-``test-axi-rd``         ``vgm_axi_rd``              3
-``test-regs``           ``vgm_regs``                12
-``test-packer``         ``vgm_packer``              19
-``test-line-buffer``    ``vgm_line_buffer``         15
-======================  ==========================  ==========
+=================  ============================================================
+Test target        Simulated tops
+=================  ============================================================
+``test-top``       ``vgm_lsr_top``
+``test-cache``     ``vgm_texel_cache``, with the stand-in and with the prefetch
+                   engine
+``test-prefetch``  ``vgm_cache_prefetch``
+``test-enc``       ``vgm_slice_enc``
+``test-coord``     ``vgm_coord_gen``, ``vgm_mesh_fetch``,
+                   ``vgm_coord_mesh_harness``
+``test-filter``    ``vgm_filter``
+``test-frontctl``  ``vgm_timing``, ``vgm_regs``, ``vgm_ctrl_harness``,
+                   ``vgm_pose``, ``vgm_axi_rd``
+``test-backend``   ``vgm_regs``, ``vgm_packer``, ``vgm_line_buffer``
+=================  ============================================================
 
-``test-model`` runs the C++ reference model alone and holds no RTL, so it
-contributes nothing.
+``test-model`` and ``test-codec`` run the C++ reference model alone and hold
+no RTL, so they contribute nothing.
 
-The target fails when any of the following holds. A percentage below the
-target of section 3 is reported and does not fail it.
+The target fails when any of the following holds.
 
-* A test fails, or a run leaves no data file.
+* Lines or branches are below the target of section 3.
+* A test fails, or a test target leaves no data file.
 * A data file holds a record that is not a coverage record. The check is made
   before the merge because ``verilator_coverage`` skips such a record and still
   succeeds.
@@ -122,8 +122,8 @@ File                   Content
 ``annotated/``         Every source with a point not hit, annotated with
                        ``--annotate-min 1`` so that such lines are marked ``%``
                        (no point hit) or ``~`` (some points not hit)
-``logs/``              Build and test log of every run, and the point summary
-                       printed by ``verilator_coverage --annotate``
+``logs/``              The point summary printed by
+                       ``verilator_coverage --annotate``
 =====================  ========================================================
 
 3. Results
