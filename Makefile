@@ -13,7 +13,7 @@ CHECKERS   := $(wildcard rtl/checkers/*.sv)
 
 # Simulation builds: assertions on, random initial state, warnings reported but
 # not fatal because the lint target owns warning policy. The evaluation code is
-# compiled at -O1, since -O2 simulated the texel cache no faster and took 37%
+# compiled at -O1, since -O2 simulated the texel cache no faster and took 50%
 # longer to build, and the code run once at start at -O0.
 VSIM_OPT   ?= OPT_FAST=-O1 OPT_SLOW= OPT_GLOBAL=-O1
 VSIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique \
