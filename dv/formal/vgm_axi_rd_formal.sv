@@ -113,7 +113,7 @@ module vgm_axi_rd_formal
     end
   end
 
-  // Requesters reuse an MSHR or tag only after its last beat, and the
+  // Requesters reuse a read ID or mesh tag only after its last beat, and the
   // interconnect returns data only for a burst it took.
   always_comb begin
     if (!rst_n) assume (!m_axi_rvalid);

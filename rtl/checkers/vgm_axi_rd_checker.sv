@@ -18,7 +18,16 @@ module vgm_axi_rd_checker
     input logic                m_axi_rvalid,
     input logic                m_axi_rready,
     input logic [AXI_ID_W-1:0] m_axi_rid,
-    input logic                m_axi_rlast
+    input logic                m_axi_rlast,
+    // requester handshakes
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       [NUM_EYES-1:0] cache_axi_fill_valid,
+    input logic       [NUM_EYES-1:0] axi_cache_fill_ready,
+    input fill_req_t  [NUM_EYES-1:0] cache_axi_fill,
+    input logic       [NUM_EYES-1:0] mesh_axi_req_valid,
+    input logic       [NUM_EYES-1:0] axi_mesh_req_ready,
+    input mesh_req_t  [NUM_EYES-1:0] mesh_axi_req
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned IDS = 2 ** AXI_ID_W;
@@ -55,6 +64,47 @@ module vgm_axi_rd_checker
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Grants per ARID
+  // ---------------------------------------------------------------------------
+  // An ARID is granted at its requester's handshake and closed by its last beat
+  logic [     IDS-1:0]               granted_q;
+  logic [NUM_EYES-1:0][AXI_ID_W-1:0] fill_id;
+  logic [NUM_EYES-1:0][AXI_ID_W-1:0] mesh_id;
+  logic [NUM_EYES-1:0]               fill_take;
+  logic [NUM_EYES-1:0]               mesh_take;
+
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      fill_id[e]   = {1'b0, 1'(e), cache_axi_fill[e].rid};
+      mesh_id[e]   = {1'b1, 1'(e), 2'b00, mesh_axi_req[e].tag};
+      fill_take[e] = cache_axi_fill_valid[e] && axi_cache_fill_ready[e];
+      mesh_take[e] = mesh_axi_req_valid[e] && axi_mesh_req_ready[e];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q <= '0;
+    end else begin
+      if (r_fire && m_axi_rlast) granted_q[m_axi_rid] <= 1'b0;
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (fill_take[e]) granted_q[fill_id[e]] <= 1'b1;
+        if (mesh_take[e]) granted_q[mesh_id[e]] <= 1'b1;
+      end
+    end
+  end
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones({fill_take, mesh_take}) <= 1);
+
+  a_sent_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (outstanding_q & ~granted_q) == '0);
+
+  a_ar_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid |-> granted_q[m_axi_arid] && !outstanding_q[m_axi_arid]);
 
   // ---------------------------------------------------------------------------
   // Address channel
@@ -130,5 +180,11 @@ bind vgm_axi_rd vgm_axi_rd_checker u_axi_rd_checker (
     .m_axi_rvalid (m_axi_rvalid),
     .m_axi_rready (m_axi_rready),
     .m_axi_rid    (m_axi_rid),
-    .m_axi_rlast  (m_axi_rlast)
+    .m_axi_rlast  (m_axi_rlast),
+    .cache_axi_fill_valid(cache_axi_fill_valid),
+    .axi_cache_fill_ready(axi_cache_fill_ready),
+    .cache_axi_fill      (cache_axi_fill),
+    .mesh_axi_req_valid  (mesh_axi_req_valid),
+    .axi_mesh_req_ready  (axi_mesh_req_ready),
+    .mesh_axi_req        (mesh_axi_req)
 );

@@ -23,7 +23,21 @@ module vgm_cache_rid_checker
     input fill_beat_t                               axi_cache_beat,
     input logic       [SLOT_NUM-1:0]                rid_data_slot_complete,
     input logic                                     data_rid_slot_free,
-    input logic       [  SLOT_W-1:0]                data_rid_slot_free_id
+    input logic       [  SLOT_W-1:0]                data_rid_slot_free_id,
+    // free rings, request order and per-ID state
+    input logic       [READ_ID_NUM-1:0][READ_ID_W-1:0] rid_ring_q,
+    input logic       [READ_ID_W-1:0]                  rid_head_q,
+    input logic       [BANK_NUM-1:0][READ_ID_W-1:0]    rid_free,
+    input logic       [SLOT_NUM-1:0][SLOT_W-1:0]       slot_ring_q,
+    input logic       [SLOT_W-1:0]                     slot_head_q,
+    input logic       [READ_ID_NUM-1:0][READ_ID_W-1:0] issue_rid_q,
+    input logic       [READ_ID_W-1:0]                  issue_head_q,
+    input logic       [RCOUNT_W-1:0]                   issue_count_q,
+    input logic                                        addr_valid_q,
+    input logic       [READ_ID_W-1:0]                  addr_rid_q,
+    input logic                                        prod_valid_q,
+    input logic       [READ_ID_W-1:0]                  prod_rid_q,
+    input logic       [READ_ID_NUM-1:0][SLOT_W-1:0]    rid_slot_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -37,7 +51,9 @@ module vgm_cache_rid_checker
   // ---------------------------------------------------------------------------
   // Shadow state
   // ---------------------------------------------------------------------------
-  rid_state_e [READ_ID_NUM-1:0] rid_state_q;
+  rid_state_e [READ_ID_NUM-1:0]             rid_state_q;
+  logic       [READ_ID_NUM-1:0][SLOT_W-1:0] rid_owned_slot_q;
+  logic       [   SLOT_NUM-1:0]             slot_filled_q;
   logic       [READ_ID_NUM-1:0] rid_in_list_q;
   logic       [   SLOT_NUM-1:0] slot_held_q;
   logic       [   SLOT_NUM-1:0] slot_in_list_q;
@@ -53,6 +69,8 @@ module vgm_cache_rid_checker
         rid_state_q[r] <= RID_FREE;
       end
       rid_in_list_q  <= '1;
+      rid_owned_slot_q <= '0;
+      slot_filled_q  <= '0;
       slot_held_q    <= '0;
       slot_in_list_q <= '1;
     end else begin
@@ -63,6 +81,7 @@ module vgm_cache_rid_checker
         if (axi_cache_beat.beat) begin
           rid_state_q[beat_rid]   <= RID_FREE;
           rid_in_list_q[beat_rid] <= 1'b1;
+          slot_filled_q[rid_owned_slot_q[beat_rid]] <= 1'b1;
         end else begin
           rid_state_q[beat_rid] <= RID_FIRST_BEAT;
         end
@@ -70,11 +89,14 @@ module vgm_cache_rid_checker
       if (data_rid_slot_free) begin
         slot_held_q[data_rid_slot_free_id]    <= 1'b0;
         slot_in_list_q[data_rid_slot_free_id] <= 1'b1;
+        slot_filled_q[data_rid_slot_free_id]  <= 1'b0;
       end
       for (int b = 0; b < BANK_NUM; b++) begin
         if (tag_rid_alloc[b]) begin
           rid_state_q[alloc_rid[b]]    <= RID_ALLOCATED;
           rid_in_list_q[alloc_rid[b]]  <= 1'b0;
+          rid_owned_slot_q[alloc_rid[b]] <= tag_rid_alloc_info[b].slot;
+          slot_filled_q[tag_rid_alloc_info[b].slot] <= 1'b0;
           slot_held_q[tag_rid_alloc_info[b].slot] <= 1'b1;
           slot_in_list_q[tag_rid_alloc_info[b].slot] <= 1'b0;
         end
@@ -133,6 +155,111 @@ module vgm_cache_rid_checker
   end
 
   // ---------------------------------------------------------------------------
+  // Free ring contents
+  // ---------------------------------------------------------------------------
+  // Copies of each ID in the live part of its ring and in the request order,
+  // counted in one pass over each.
+  logic [READ_ID_NUM-1:0][RCOUNT_W-1:0] rid_listed;
+  logic [   SLOT_NUM-1:0][SCOUNT_W-1:0] slot_listed;
+  logic [READ_ID_NUM-1:0][RCOUNT_W-1:0] rid_queued;
+  logic [   RCOUNT_W-1:0]               queued_count;
+  logic [   RCOUNT_W-1:0]               allocated_count;
+
+  always_comb begin
+    rid_listed  = '0;
+    slot_listed = '0;
+    rid_queued  = '0;
+    for (int i = 0; i < READ_ID_NUM; i++) begin
+      if (RCOUNT_W'(i) < rid_tag_rid_count) begin
+        rid_listed[rid_ring_q[rid_head_q+READ_ID_W'(i)]] += 1'b1;
+      end
+      if (RCOUNT_W'(i) < issue_count_q) begin
+        rid_queued[issue_rid_q[issue_head_q+READ_ID_W'(i)]] += 1'b1;
+      end
+    end
+    for (int i = 0; i < SLOT_NUM; i++) begin
+      int unsigned index;
+      index = int'(slot_head_q) + i;
+      if (index >= SLOT_NUM) index = index - SLOT_NUM;
+      if ((SCOUNT_W'(i) < rid_tag_slot_count) && (index < SLOT_NUM) &&
+          (int'(slot_ring_q[index]) < SLOT_NUM)) begin
+        slot_listed[slot_ring_q[index]] += 1'b1;
+      end
+    end
+    if (addr_valid_q) rid_queued[addr_rid_q] += 1'b1;
+    if (prod_valid_q) rid_queued[prod_rid_q] += 1'b1;
+    if (cache_axi_fill_valid) rid_queued[cache_axi_fill.rid] += 1'b1;
+
+    queued_count    = issue_count_q + RCOUNT_W'(addr_valid_q) + RCOUNT_W'(prod_valid_q) +
+                      RCOUNT_W'(cache_axi_fill_valid);
+    allocated_count = '0;
+    for (int r = 0; r < READ_ID_NUM; r++) begin
+      allocated_count += RCOUNT_W'(rid_state_q[r] == RID_ALLOCATED);
+    end
+  end
+
+  // Every read ID is either in the free ring or in flight, exactly once, and
+  // likewise every slot is either in its ring or held.
+  for (genvar r = 0; r < READ_ID_NUM; r++) begin : g_rid_ring
+    a_rid_ring_unique :
+    assert property (@(posedge clk) disable iff (!rst_n) rid_listed[r] <= RCOUNT_W'(1));
+
+    a_rid_free_or_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rid_listed[r] != '0) == (rid_state_q[r] == RID_FREE));
+
+    a_rid_order_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rid_queued[r] == RCOUNT_W'(rid_state_q[r] == RID_ALLOCATED));
+
+    a_rid_slot_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rid_state_q[r] != RID_FREE) |-> (rid_slot_q[r] == rid_owned_slot_q[r]) &&
+                                       slot_held_q[rid_owned_slot_q[r]] &&
+                                       !slot_filled_q[rid_owned_slot_q[r]]);
+  end
+
+  for (genvar s = 0; s < SLOT_NUM; s++) begin : g_slot_ring
+    a_slot_ring_unique :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_listed[s] <= SCOUNT_W'(1));
+
+    a_slot_free_or_held :
+    assert property (@(posedge clk) disable iff (!rst_n) (slot_listed[s] != '0) == !slot_held_q[s]);
+
+    // A slot reports complete only after the last beat of its own fill
+    a_slot_complete_filled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rid_data_slot_complete[s] |-> slot_held_q[s] && slot_filled_q[s]);
+
+    a_slot_complete_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rid_data_slot_complete[s] == (slot_held_q[s] && slot_filled_q[s]));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Offered IDs and slots
+  // ---------------------------------------------------------------------------
+  for (genvar k = 0; k < BANK_NUM; k++) begin : g_offer
+    a_rid_offer_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (RCOUNT_W'(k) < rid_tag_rid_count) |-> (rid_state_q[rid_free[k]] == RID_FREE));
+
+    a_slot_offer_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (SCOUNT_W'(k) < rid_tag_slot_count) |-> !slot_held_q[rid_tag_free_slot[k]]);
+
+    for (genvar j = k + 1; j < BANK_NUM; j++) begin : g_pair
+      a_rid_offer_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (RCOUNT_W'(j) < rid_tag_rid_count) |-> (rid_free[j] != rid_free[k]));
+
+      a_slot_offer_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (SCOUNT_W'(j) < rid_tag_slot_count) |-> (rid_tag_free_slot[j] != rid_tag_free_slot[k]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Fill requests and beats
   // ---------------------------------------------------------------------------
   // Each allocation issues exactly one request, and each ID carries one
@@ -140,6 +267,13 @@ module vgm_cache_rid_checker
   a_one_request_per_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_take |-> (rid_state_q[cache_axi_fill.rid] == RID_ALLOCATED));
+
+  a_fill_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cache_axi_fill_valid |-> (rid_state_q[cache_axi_fill.rid] == RID_ALLOCATED));
+
+  a_fill_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) queued_count == allocated_count);
 
   a_beat_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -175,5 +309,18 @@ bind vgm_cache_rid vgm_cache_rid_checker u_rid_checker (
     .axi_cache_beat        (axi_cache_beat),
     .rid_data_slot_complete(rid_data_slot_complete),
     .data_rid_slot_free    (data_rid_slot_free),
-    .data_rid_slot_free_id (data_rid_slot_free_id)
+    .data_rid_slot_free_id (data_rid_slot_free_id),
+    .rid_ring_q            (rid_ring_q),
+    .rid_head_q            (rid_head_q),
+    .rid_free              (rid_free),
+    .slot_ring_q           (slot_ring_q),
+    .slot_head_q           (slot_head_q),
+    .issue_rid_q           (issue_rid_q),
+    .issue_head_q          (issue_head_q),
+    .issue_count_q         (issue_count_q),
+    .addr_valid_q          (addr_valid_q),
+    .addr_rid_q            (addr_rid_q),
+    .prod_valid_q          (prod_valid_q),
+    .prod_rid_q            (prod_rid_q),
+    .rid_slot_q            (rid_slot_q)
 );

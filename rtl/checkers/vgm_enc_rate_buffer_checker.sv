@@ -19,7 +19,8 @@ module vgm_enc_rate_buffer_checker
   input logic [        CHUNK_FIFO_N-1:0][RATE_PTR_W-1:0] chunk_end_q,
   input logic [$clog2(CHUNK_FIFO_N)-1:0]                 chunk_head_q,
   input logic [  $clog2(CHUNK_FIFO_N):0]                 chunk_count_q,
-  input logic                                            ram_write_q
+  input logic                                            ram_write_q,
+  input logic [          RATE_PTR_W-1:0]                 ctl_rate_chunk_words
 );
 
   localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_FIFO_N) + 1;
@@ -67,6 +68,28 @@ module vgm_enc_rate_buffer_checker
   a_done_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
     bitpack_rate_chunk_done |-> (chunk_count_q != CHUNK_COUNT_W'(CHUNK_FIFO_N)) || pack_enc_chunk_pop);
+
+  // Room is registered, so it answers for the occupancy of the cycle before
+  a_room_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##1 (rate_ctl_room == $past(
+      (RATE_PTR_W'(RATE_DEPTH) - used_words >= ctl_rate_chunk_words) &&
+      (chunk_count_q != CHUNK_COUNT_W'(CHUNK_FIFO_N))
+  )));
+
+  logic [CHUNK_COUNT_W-1:0] chunks_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunks_done_q <= '0;
+    end else begin
+      chunks_done_q <= chunks_done_q + CHUNK_COUNT_W'(bitpack_rate_chunk_done) -
+                       CHUNK_COUNT_W'(pack_enc_chunk_pop);
+    end
+  end
+
+  a_chunk_count :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_count_q == chunks_done_q);
 
   // ---------------------------------------------------------------------------
   // Release
@@ -117,5 +140,6 @@ bind vgm_enc_rate_buffer vgm_enc_rate_buffer_checker u_rate_buffer_checker (
   .chunk_end_q            (chunk_end_q),
   .chunk_head_q           (chunk_head_q),
   .chunk_count_q          (chunk_count_q),
-  .ram_write_q            (ram_write_q)
+  .ram_write_q            (ram_write_q),
+  .ctl_rate_chunk_words   (ctl_rate_chunk_words)
 );

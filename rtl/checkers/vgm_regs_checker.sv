@@ -42,7 +42,11 @@ module vgm_regs_checker
   input logic [NUM_EYES-1:0][BANK_W-1:0] bank_active,
   input logic [NUM_EYES-1:0][BANK_W-1:0] bank_next,
   input logic [NUM_EYES-1:0]             bank_taken,
-  input logic [        31:0]             epoch
+  input logic [        31:0]             epoch,
+  input logic [ EPOCH_TAG_W-1:0]         bank_epoch,
+  input logic                            commit_applied,
+  input logic                            rd_fire,
+  input logic [        11:2]             rd_addr
 );
 
   // ---------------------------------------------------------------------------
@@ -116,6 +120,59 @@ module vgm_regs_checker
 
   a_ar_ready_hold :
   assert property (@(posedge clk) disable iff (!rst_n) ar_hold |-> !s_axil_arready);
+
+  // ---------------------------------------------------------------------------
+  // Write phases and responses
+  // ---------------------------------------------------------------------------
+  // A new response shows as bvalid rising, or staying high across a B handshake
+  logic [2:0] aw_open_q;
+  logic [2:0] w_open_q;
+  logic       bvalid_prev_q;
+  logic       b_take_prev_q;
+  logic       b_issue;
+
+  assign b_issue = s_axil_bvalid && (!bvalid_prev_q || b_take_prev_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_open_q     <= '0;
+      w_open_q      <= '0;
+      bvalid_prev_q <= 1'b0;
+      b_take_prev_q <= 1'b0;
+    end else begin
+      aw_open_q     <= aw_open_q + 3'(s_axil_awvalid && s_axil_awready) - 3'(b_issue);
+      w_open_q      <= w_open_q + 3'(s_axil_wvalid && s_axil_wready) - 3'(b_issue);
+      bvalid_prev_q <= s_axil_bvalid;
+      b_take_prev_q <= s_axil_bvalid && s_axil_bready;
+    end
+  end
+
+  a_response_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_issue |-> (aw_open_q != '0) && (w_open_q != '0));
+
+  a_phase_lead :
+  assert property (@(posedge clk) disable iff (!rst_n) (aw_open_q <= 3'd2) && (w_open_q <= 3'd2));
+
+  // ---------------------------------------------------------------------------
+  // EPOCH read
+  // ---------------------------------------------------------------------------
+  logic        epoch_read_q;
+  logic [31:0] epoch_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_read_q <= 1'b0;
+      epoch_seen_q <= '0;
+    end else if (rd_fire) begin
+      epoch_read_q <= (rd_addr == 10'(12'h018 >> 2));
+      epoch_seen_q <= epoch;
+    end
+  end
+
+  a_epoch_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && epoch_read_q |-> (s_axil_rdata == epoch_seen_q));
 
   // ---------------------------------------------------------------------------
   // Interrupt
@@ -195,6 +252,18 @@ module vgm_regs_checker
       commit_pending && !bank_taken[e] |-> bank_active[e][ENABLE_BIT]);
   end
 
+  logic [NUM_EYES-1:0] record_taken_after;
+
+  assign record_taken_after = (record_accept ? '0 : record_taken_q) | record_take;
+
+  a_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_applied == ((record_accept || record_pending_q) && (&record_taken_after)));
+
+  a_epoch_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_epoch == EPOCH_TAG_W'(record_epoch_q + 32'(record_pending_q)));
+
   a_epoch_applied :
   assert property (@(posedge clk) disable iff (!rst_n) epoch == record_epoch_q);
 
@@ -253,5 +322,9 @@ bind vgm_regs vgm_regs_checker #(
   .bank_active      (u_bank.active_q),
   .bank_next        (bank_next),
   .bank_taken       (u_bank.taken_q),
-  .epoch            (epoch)
+  .epoch            (epoch),
+  .bank_epoch       (bank_epoch),
+  .commit_applied   (commit_applied),
+  .rd_fire          (rd_fire),
+  .rd_addr          (rd_addr)
 );
