@@ -12,19 +12,41 @@ Vignemale-LSR Texel Cache Protocol
 
 The texel cache of each eye takes one request per pixel pair. A request
 carries one window per color channel, an aligned 2x2-tile window that holds
-that channel's two bilinear footprints. Tags, MSHRs and fills are shared by the
-three channels, while texel data is stored per channel. Tiles sit in four banks
-by the parity of their tile coordinates, so each window names at most one tile
-per bank and a request at most three tiles per bank.
+that channel's two bilinear footprints. The cache holds 8,192 lines of one 4x4
+tile each. Lines sit in four banks by the parity of their tile coordinates,
+and each bank has 256 sets of 8 ways, so a window names at most one tile per
+bank and a request at most three tiles per bank. Tags, fills and fill slots
+are shared by the three channels, while texel data is stored per channel.
 
-The tag stage looks up the three windows in one cycle. On a miss it picks a
-victim way, rewrites the tag at once and allocates an MSHR, whose fill goes out
-as a two-beat AXI burst with the MSHR index as its ID. Each MSHR owns one
-64-byte slot of the fill buffer. A complete fill moves from its slot into the
-red, green and blue arrays of its bank, and the MSHR is freed when all three
-moves are done. The data stage serves the request queue in order. Its head
-waits until every line it names is in its channel arrays or held in the move
-register, which it then reads in place of the array.
+The cache is decoupled and works in request order. The tag stage looks up and
+allocates one request per cycle and pushes an entry for each pair into the
+request queue. Fills go out under one of 64 read IDs into one of 192 fill
+slots and return in any order. The data stage serves the queue in the same
+order, and a fill reaches the channel arrays only when the data stage reaches
+the point in the order at which its line was allocated. Every entry ahead of
+that point has read the old tile, and every entry behind it that names the
+line expects the new one. A victim therefore needs no reference count or
+fill-outstanding bit, and all line state is kept in the tag rows. Prefetch
+probes are looked up like pairs but take no queue entry. Their lines wait in a
+probe write queue, each marked with the queue position of the next pair.
+
+The sizes are listed in the following table.
+
+==============================  =================================================
+Item                            Size
+==============================  =================================================
+Banks, sets per bank, ways      4, 256, 8
+Channel array                   2,048 lines of 161 bits per channel and bank
+Read IDs                        64
+Fill slots                      192
+Probe reserve                   2 read IDs and 2 fill slots
+Request queue                   512 entries
+Probe write queue               128 lines
+Deferred probe lines            64
+Write queue                     2 lines per bank
+Flip-probe pin limit            4 lines of the armed number per set
+Output buffer                   2 windows
+==============================  =================================================
 
 The request-order protocol was model-checked in Murphi at the smallest size
 at which requests collide, before its RTL was written. The two models in
@@ -40,10 +62,13 @@ were fixed while writing them.
 2.1 Channel Windows
 -------------------
 
-The window stage clamps each footprint to the buffer and marks its texels that
-lie outside in border mode. A footprint takes part in the lookup when its
-channel is valid and it is not entirely outside in border mode. For channel c
-the footprints of pixel 0 and pixel 1 form the channel's window as follows.
+Pairs enter through an input buffer of two pairs, which accepts nothing in
+the first cycle out of reset, and are loaded into the pair register of the
+window stage. The window stage clamps each footprint to the buffer and marks
+its texels that lie outside in border mode. A footprint takes part in the
+lookup when its channel is valid and it is not entirely outside in border
+mode. For channel c the footprints of pixel 0 and pixel 1 form the channel's
+window as follows.
 
 * When both take part, the window origin is the lowest tile column and the
   lowest tile row of the two. If both footprints fit the 2x2 tiles from that
@@ -62,163 +87,316 @@ and footprint f = 3 × pixel + channel reads window[channel].
 2.2 Tag Lookup
 --------------
 
-A tile (tx, ty) of the buffer lies in bank {ty[0], tx[0]}. Within the bank its
-set is {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]} and its line tag is
-{ty[9:5], tx[9:5]}, so the tiles of a 2x2 window always fall in four banks.
-The tag RAM of each bank has three read copies, one per channel, written
-together. A row holds the line tags and MSHR indices of the four ways of one
-set. The copies are read when a request enters the tag stage and written only
-when a line is allocated, at most once per bank and cycle. The state that
-changes on every lookup is kept in flops per set, as listed in the following
-table.
+A tile (tx, ty) of the buffer is placed by the functions of the cache package
+listed in the following table.
 
-==========  ========  ===================================================================
-Field       Bits      Meaning
-==========  ========  ===================================================================
-valid       1 / way   The tag names a tile of the buffer given by num
-busy        1 / way   A fill is outstanding or not yet moved into all three arrays
-num         2 / way   Buffer number
-pin         1 / way   Kept from victim choice by flip prefetch
-refd        1 / way   lastgen names a generation that may still be queued
-lastgen     3 / way   Generation of the last queue entry that named the way
-plru        3 / set   Tree pseudo-LRU state
-==========  ========  ===================================================================
+=============  ==========================================  ======================
+Function       Value                                       Width
+=============  ==========================================  ======================
+tile_bank      {ty[0], tx[0]}                              2
+set_index      {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]}      8
+line_tag       {ty[9:5], tx[9:5]}                          10
+data_addr      {set, way}                                  11
+=============  ==========================================  ======================
 
-A request sits in the tag stage until every tile it names hits or has been
-allocated. The stage keeps its own copy of the rows and set state of its tiles
-and applies every write of each cycle to them, and a request entering in the
-cycle of a tag write takes the written row. A tile allocated in one cycle
-therefore hits in the next cycle, whichever request or probe looks it up.
+The tiles of a 2x2 window therefore always fall in four banks, and a walk down
+one tile column spreads over all sets. Each bank's tag RAM holds one set per
+row, with the fields listed in the following table.
+
+===========  ====================  ========================================================
+Field        Bits                  Meaning
+===========  ====================  ========================================================
+valid        1 per way             The way holds a tile
+num          2 per way             Buffer number of the tile
+ltag         10 per way            Line tag of the tile
+pointer      3 per set             Round-robin victim pointer
+===========  ====================  ========================================================
+
+A row holds 107 bits. Each bank keeps its RAM in three 1R1W read copies, and
+lookup position k = 4 × channel + bank reads copy ``channel`` of its bank. The
+copies are written together, by allocations and by the scrub, so a hit writes
+nothing. A lookup hits a way that is valid and carries both the request's
+buffer number and the tile's line tag.
+
+The tag stage holds one request, a pair or a probe. Its rows are read in the
+cycle in which it is taken and compared in the next. A request with no miss
+left leaves in that cycle, and the next request is taken in the same cycle,
+so the stage takes one request per cycle. A request that stays reads all its
+rows again in every cycle. A RAM read does not return the row written in the
+previous cycle, so each bank keeps its last write in a register, and a read of
+the same set takes the row from there (bypass). A tile allocated in one cycle
+is thus a hit in the next, for the request that allocated it and for the next
+one, and no tile is allocated twice.
+
+A pair is taken into the tag stage when the stage is free, the reset scrub is
+done, no scrub is running under its buffer number, no bank's scrub is starved
+(section 2.5) and the request queue has room for its entry, counting the pair
+already in the stage. A pair therefore never waits in the stage for a queue
+entry.
 
 2.3 Allocation
 --------------
 
-Equal tiles of one request (the same bank and tile) are merged onto the lowest
-channel, so they allocate once. The remaining misses of a bank are allocated
-one per cycle in channel order. A request with more than one such miss in a
-bank therefore stays in the tag stage for one more cycle per extra miss, and
-its earlier allocations read as hits in the later cycles. A request leaves the
-stage, and pushes its queue entry, in the cycle that allocates its last miss
-in every bank. The MSHRs of one cycle's allocations, at most one per bank, are
-taken from the free list in bank order.
+Equal tiles of one request in one bank are merged onto the lowest channel, so
+they allocate once and the higher channels take that channel's way. The other
+misses of a bank are allocated one per cycle, lowest channel first, and every
+bank allocates in the same cycle. A request with more than one miss in a bank
+stays one more cycle per extra miss, and its earlier allocations hit through
+the bypass in the later cycles.
 
-A way is a legal victim only when it is not busy and its last reference is not
-in the queue. The last reference is kept as a generation of 128 queue entries,
-the upper three bits of the entry's sequence number. A way is referenced while
-refd is set and lastgen lies between the generations of the queue head and of
-the newest entry. When the tail enters a generation, refd is cleared on every
-way that still holds that generation. Its entries left the queue at least 896
-entries earlier, so a stale generation never looks live again. A way whose
-last entry has left but shares its generation with the head waits at most one
-generation.
+The victim of a miss is chosen in three steps.
 
-The victim of a demand miss is chosen among the legal ways that no tile of the
-same request in the same set hits and that are not pinned. When that leaves
-no way, a pinned way that is otherwise legal is taken, and its pin cleared.
-Among the candidates an invalid way goes first, then the pseudo-LRU choice.
-When no way is a candidate, the request waits in the tag stage. Every way that
-a queued entry names becomes legal once the data stage passes that entry, and
-a busy way once its fill has moved, so the wait ends.
+1. Every way that a tile of the same request hits in the same set is
+   excluded. These include the ways that the request allocated in earlier
+   cycles.
+2. Pinned ways (section 2.4) are excluded as well, unless no other way is
+   left.
+3. The first remaining way at or after the set's pointer is taken, and the
+   pointer moves to the way after it.
 
-Each queue entry holds, per channel and bank, the need bit, set, way and MSHR,
-with the selection offsets and fractions of every footprint. Every way it
-names takes the entry's generation as lastgen, and the pseudo-LRU state of
-each set is updated for its ways in channel order.
+Invalid ways are not preferred. A request uses at most three ways of a set,
+so a victim always exists and a pin never stalls the stage. The row write sets
+valid, the request's number and the line tag on the victim, together with the
+new pointer. A way may be reallocated while its earlier line is still being
+fetched or waits for the data stage, because the data stage writes both lines
+in request order. The tile it held may then be fetched again.
+
+The allocations of one cycle take read IDs and fill slots in bank order
+(section 2.6). A pair allocates in a bank only when the misses of the lower
+banks in that cycle leave a free read ID and a free fill slot, so it may
+allocate in some banks and wait for the rest. It leaves the stage, and pushes
+its queue entry, in the cycle that allocates its last miss in every bank. A
+queue entry holds the fields listed in the following table.
+
+==========  =================  ===================================================
+Field       Per                Meaning
+==========  =================  ===================================================
+need        Channel and bank   The channel reads a tile of the bank
+alloc       Channel and bank   This entry allocated the line, set only on the
+                               lowest of merged channels
+set, way    Channel and bank   Line address in the bank
+slot        Channel and bank   Fill slot of the line, valid with alloc
+meta        Entry              Pair tag, last, channel valid flags, border color,
+                               selection offsets and fractions of every
+                               footprint, window origin parity per channel
+==========  =================  ===================================================
 
 2.4 Prefetch Probes
 -------------------
 
-The prefetch engine offers one tile per probe with two flags, listed in the
-following table.
+A probe has the form of a demand request, three windows of up to four tiles
+each, one tile per bank, with the flags listed in the following table.
 
 ============  ==================================================================
 Flag          Meaning
 ============  ==================================================================
-next_buffer   The tile belongs to the armed flip buffer, otherwise to the buffer of
-              the newest pixel pair
-pin           Keep the line from victim choice
+next_buffer   The tiles belong to the armed flip buffer, otherwise to the buffer
+              of the newest pair
+pin           Flip probe, to which the pin limit applies
 ============  ==================================================================
 
-``tag_prefetch_probe_ready`` is high in every cycle in which a read copy of
-the probe's bank is free, provided that the probe slot is free or frees in
-that cycle and more than 2 MSHRs (the reserve) are free. Copy c of a bank is
-free when the tag stage accepts no demand request in that cycle, or when
-channel c of the accepted request names no tile in the bank. The probe reads
-the lowest free copy, so probes also use the cycles of a pixel path that
-streams at one pair per cycle. A probe is decided in the next cycle as
-follows.
+The newest pair is the last one loaded into the window stage, or after a
+raster start the start's buffer until a pair arrives (section 2.5).
+``tag_prefetch_probe_ready`` is high when the tag stage is free, no pair is
+taken in that cycle, the reset scrub is done, no bank's scrub is starved and
+the probe's number is neither being scrubbed nor claimed in that cycle. Pairs
+therefore go first, and probes take the cycles without an accepted pair. A
+probe for a buffer without a number is taken and dropped. That is a probe
+with next_buffer while no flip is armed or the armed buffer has no number
+yet, or a probe of the current buffer before the first pair or raster start
+after reset.
 
-1. A probe for a buffer without a number is dropped: next_buffer while no
-   flip is armed or no number is claimed for it, or the current buffer before
-   the first pixel pair or raster start after reset.
-2. A probe that hits changes nothing, neither the replacement state nor the
-   pin.
-3. A probe for a tile that the demand request in the tag stage also names is
-   dropped, because that request allocates it.
-4. A probe with no candidate is dropped. Its candidates are the legal ways that
-   are not pinned and that no tile of the demand request in the same set hits.
-   A probe never takes a pinned way.
-5. A probe waits while the demand request allocates in the probe's bank in
-   that cycle, or while the free MSHRs would not exceed the reserve after that
-   cycle's demand allocations. The probe slot stays full and the port is not
-   ready while it waits.
-6. Otherwise the probe allocates the line and an MSHR like a demand miss. It
-   takes no queue entry, leaves refd and lastgen of the way unchanged and
-   updates the pseudo-LRU state as most recently used.
+In the tag stage a probe is looked up like a pair, and its hits change
+nothing. A missing tile of a flip probe in a set that already holds four
+pinned lines is dropped. Every other miss allocates a line with the victim
+rule of section 2.3, but a probe makes one allocation per cycle, lowest bank
+first, because each line takes one entry of the probe write queue. A probe
+allocation needs more than two free read IDs, more than two free fill slots
+and room in the probe write queue. A probe that cannot allocate waits in the
+stage, unless a pair is waiting to enter, in which case it drops its
+remaining tiles and leaves. A probe with several misses keeps the stage for
+one cycle per miss, and a pair waits behind it.
 
-A probe with the pin flag pins its line if the set has fewer than two pinned
-ways, and allocates it unpinned otherwise. ``prefetch_tag_unpin`` clears every
-pin in the cycle it is high. A pin written in the same cycle stays.
+The architecture gives probes every tag-stage cycle without an accepted
+demand request, stalled cycles included. In the RTL a pair that waits in the
+stage for read IDs or fill slots keeps the stage, so no probe is looked up
+during that wait. Such a probe could not allocate either, because it needs
+the same resources and a reserve on top. A pair held before the stage, by a
+full queue or a scrub, leaves the cycles to probes.
 
-2.5 Buffer Numbers
-------------------
+Each probe line is pushed into the probe write queue with its bank, set, way
+and fill slot and a mark, the queue position that the next pair will take. A
+pair pushed in the same cycle takes that position, so the probe line is
+written before that pair is served. Marks never decrease. The probe write
+queue is a FIFO of 128 lines whose entries are visible to the data stage in
+the cycle after the push, as a pair pushed into an empty request queue is.
+Because probes take no queue entry, a full request queue does not stop
+prefetch.
 
-Tags carry a 2-bit buffer number. A buffer is named by its base and pitch. The
-window stage gives a pixel pair the number of its buffer, or claims a free
-number for a new buffer, which invalidates every way that carries it. The
-current buffer, which lookahead probes use, is the buffer of the newest pair.
+Lines of the armed buffer number are pinned while the armed buffer has a
+number, and until the prefetch engine's unpin pulse (``prefetch_tag_unpin``)
+after the flip band's first line has passed the data stage. A line is pinned
+when it is valid and carries the armed number, whichever flip probe, lookahead
+probe or pair allocated it, and every such line counts toward the limit of
+four.
 
-At a raster start (``timing_frame_start``) the buffer that the first band will
-read (``timing_frame_src``) becomes the current buffer before any pair of the
-new frame arrives. The stage takes the number of that buffer if one is held
-and otherwise claims a free one in the first cycle in which no pair claims
-one. A pair that arrives first decides instead. Lookahead probes made between
-the start and the first pair are therefore allocated, not dropped.
+The prefetch engine walks each channel's added tiles in aligned 2x2-tile
+blocks, one block per channel and cycle, which gives the probe its windows.
+Lookahead probes go first. The flip walker steps only while no lookahead
+segment is queued, in a stage of the engine or being walked, so a flip never
+delays the lookahead. Flip probes stop once the flip band has issued or the
+flip is withdrawn.
 
-While ``timing_flip_valid`` is high the stage also claims a number for
-``timing_flip_src``, in the first cycle in which neither a pair nor a raster
-start claims one, and keeps that number from being claimed for anything else.
-The flip never takes the number of the current buffer. A number is in use, and
-cannot be claimed, while a request with it is between the window stage and the
-queue, while the queue holds the last entry that used it, and while any MSHR
-allocated under it is busy. The last condition keeps the fill address, which
-is formed from the number's base when the fill issues, fixed for the whole
-fill.
+2.5 Buffer Numbers and Scrub
+----------------------------
 
-2.6 Data Stage
+Tags carry a 2-bit buffer number. A buffer is named by its base and pitch, and
+the window stage keeps a table of the four numbers. A pair takes the number of
+its buffer, or claims a free number for a new buffer. Claims have the priority
+pair, raster start, flip.
+
+At a raster start (``timing_frame_start``) the buffer that the first band
+will read (``timing_frame_src``) becomes the current buffer before any pair of
+the new frame arrives. The stage takes the number of that buffer if one is
+held and otherwise claims a free one in the first cycle in which no pair is
+loaded. A pair that arrives first decides instead. Lookahead probes made
+between the start and the first pair are therefore allocated, not dropped.
+
+While ``timing_flip_valid`` is high the stage claims a number for
+``timing_flip_src`` in the first cycle in which neither a pair nor a raster
+start claims one. The flip never takes the number of the current buffer, and
+the armed buffer's number is kept from every other claim. The armed number
+reaches the tag stage one cycle after the table holds it. A number is in use,
+and cannot be claimed, while any of the following holds:
+
+* a request with it is in the pair register or between the window stage and
+  the request queue, the tag stage included;
+* the request queue holds the last entry that used it;
+* a fill slot allocated under it is held.
+
+The last condition keeps the number's base and pitch fixed until its fills
+have issued, because the fill address is formed from them at issue.
+
+A number is dirty once a line has been allocated under it. Every claim of a
+dirty number, for a pair, a raster start or a flip, starts a scrub pass, which
+clears the valid bit of every way that carries the number in all 256 sets of
+every bank and leaves the pointers. A claim during a pass adds its number and
+restarts the pass at set 0. Each bank reads a set through a read copy that no
+lookup uses in that cycle and writes the row back in the next cycle, unless an
+allocation writes the bank then, in which case it reads the set again. A pass
+takes at least 256 cycles. Every lookup under a number being scrubbed waits
+(rule P-13), a pair before the tag stage and a probe at its port. When a
+bank's pass has made no write for 15 cycles, no request or probe is taken
+until that bank has written its next set, so a dense request stream cannot
+stall a pass.
+
+After reset the scrub writes every row of every bank empty, without reading
+it, in 256 cycles, because RAM contents are never relied on. No pair or probe
+is taken until it is done, while the input buffer may still accept pairs.
+
+The architecture scrubs before a recycled number is given to an armed buffer
+and recycles a number once the data stage has passed its last entry. In the
+RTL a pair or a raster start can also claim a recycled number, so every claim
+of a dirty number is scrubbed, and a number also stays in use while fill
+slots allocated under it are held, for the fill address above.
+
+2.6 Read IDs and Fill Slots
+---------------------------
+
+Free read IDs and free fill slots are kept in two rings. The r-th allocation
+of a cycle, in bank order, takes the r-th free read ID and the r-th free fill
+slot. Both are reserved at allocation, so every returning beat has its place
+and R beats are always accepted. Fill requests are issued in allocation order
+through a three-stage address pipeline. The address is base + ty × pitch + tx
+in 64-byte lines of the number's buffer, and the AXI ID is {0, eye, read ID}.
+
+Each beat is written into the fill slot of its read ID. The second beat of a
+fill frees the read ID in its own cycle and marks the slot complete in the
+next, with the OR of the error responses of both beats as the line's poison
+bit. ``cache_regs_fill_error`` pulses once for each fill with an error
+response. A slot is freed once its line has been written into all three
+channel arrays, at most one slot per cycle with the banks taking turns. A
+probe line and a pair's own line are handled alike.
+
+The fill buffer is built from three 1R1W RAMs of 128 × 256 bits. Beat h of a
+slot s is held in RAM (s[7:6] + h) mod 3 at row {h, s[5:0]}, so the two beats
+of a slot are in different RAMs, and one beat is written and one whole line
+read in every cycle.
+
+2.7 Data Stage
 --------------
 
-Each channel array of a bank holds 1,024 lines of 160 texel bits and the
-line's poison bit, addressed by set and way. The data stage reads up to twelve
-arrays per cycle, one per channel and bank. A complete fill is read from the
-fill buffer into the move register, one line per cycle at most, with the head's
-own fills first and otherwise the lowest complete MSHR. Each channel of the
-held line is written into its array in the first cycle in which the data stage
-does not read that array, so the three writes may take different cycles. When
-the last one is done, the way's busy bit clears and the MSHR is freed in the
-same cycle. A head that needs a busy line reads it from the move register when
-the register holds it and waits otherwise. A head that needs two lines still
-in the fill buffer waits for the first move to finish, so the fill buffer is
-never read twice in a cycle.
+Each channel array of a bank is a one-port RAM of 2,048 lines of 160 texel
+bits and the line's poison bit, at address {set, way}. The data stage serves
+the request queue in order and reads up to twelve arrays per cycle, one per
+channel and bank. Its windows go through an output buffer of two windows to
+the filter, and each window that leaves is reported to the prefetch engine.
 
-The poison bit of a line is the OR of the error responses of its fill's two
-beats. It is written with the data and read with it. A footprint is poisoned
-when one of its texels that does not read as the border color lies in a
-poisoned tile. ``cache_regs_poisoned_pixels`` is high, in the cycle after the
-last window of a pair leaves, for each pixel that has a poisoned footprint in
-any window of the pair.
+The head entry is served in a cycle in which all of the following hold:
 
-2.7 Statistics
+* the output buffer has room for its window;
+* no probe line is due at the head's position (below);
+* none of its lines is a deferred probe line (below);
+* at most one of its own fills is left to read, and that fill is complete and
+  its bank's write queue has room for it.
+
+The head's other own fills are read from the fill buffer one per cycle
+beforehand, also while the filter holds the output, so an entry with k own
+fills takes k cycles, and at least one. The fill read in the serving cycle
+goes to the channels that name its line, which leave their arrays unread.
+Every other channel reads its array.
+
+Every line read from the fill buffer enters its bank's write queue in the
+next cycle. A write queue holds two lines, and each channel writes its oldest
+unwritten line into its array in every cycle in which the data stage does not
+read that array. A line is read from the fill buffer only when its bank's
+queue has room for it behind any line still on its way, so a queue never
+overflows. A read of an address that the queue holds takes the youngest such
+line, the line entering in that cycle included, and a line already written
+into the array still forwards. A line leaves its queue, and its slot is freed,
+once all three channels have written it.
+
+The head of the probe write queue is due when its mark equals the head's
+position. A due line is written at once when its fill is complete, its bank's
+write queue has room and no deferred line holds its bank, set and way.
+Otherwise it is deferred, and in either case the head is not served in that
+cycle. A probe line whose mark is the position after the head is taken in the
+head's serving cycle, written when the head reads no own fill in that cycle
+and the line is ready, and deferred otherwise. Only the probe lines beyond the
+first at one mark therefore cost a data-stage cycle each. A probe line at the
+place of a deferred line is never deferred. It stays in its queue, and the
+pair at its mark waits, until that line is written. The same holds for every
+probe line while 64 lines are deferred.
+
+A deferred line is written as soon as its fill is complete, its bank's write
+queue has room and the fill-buffer port is free, which it is unless a due
+probe line is written or the head reads its own fill in its serving cycle.
+Deferred lines go ahead of own fills read beforehand. No two deferred lines
+share a place, so they are written in any order as their fills complete. An entry that names the bank, set and way of a deferred line is not
+served, and its own fill of that line is not read, until the deferred line is
+written. Every entry that can observe a deferred line thus still sees the
+order of the tag stage. The architecture writes a probe line before the pair
+at its mark is served. Deferral departs from it because a probe fill that
+returns late would otherwise stall every pair behind its mark, although most
+of them never read its way.
+
+The poison bit of a line is written with the data into each channel array and
+read with it. A footprint is poisoned when it is served, its channel is valid
+and one of its texels that does not lie outside in border mode lies in a
+poisoned tile. ``cache_regs_poisoned_pixels`` gives the number of pixels of a
+pair (0 to 2) with a poisoned footprint in any of its windows, in the cycle
+after the pair's last window leaves, and is zero otherwise.
+
+The data stage has no notion of a raster line dropped after a missed
+deadline. The entries of such a line are served like any other, make their
+writes, read their arrays and send their windows, and the line buffer
+discards them by line number. The architecture has these entries read and
+filter nothing. The RTL serves them in full because later entries rely on
+their writes, the data stage has no input that marks a dropped line, and
+skipping the reads would save no cycle, since an entry takes its serving
+cycle either way.
+
+2.8 Statistics
 --------------
 
 The statistics outputs of ``vgm_texel_cache`` are listed in the following
@@ -228,9 +406,14 @@ table. They are meant for the performance run and are not registers.
 Port                             Width  Meaning
 ===============================  =====  ===================================================
 cache_stats_fill_issued          1      A fill address accepted by the AXI read master
-cache_stats_probe_issued         1      A probe accepted by the tag stage
-cache_stats_probe_fill           1      A probe that allocated a line and an MSHR
-cache_stats_mshr_busy            7      MSHRs in use
+cache_stats_probe_issued         1      A probe accepted by the tag stage, dropped ones
+                                        included
+cache_stats_probe_fill           1      A probe line allocated
+cache_stats_rid_busy             7      Read IDs allocated and not yet freed by their last
+                                        beat
+cache_stats_slot_busy            8      Fill slots held
+cache_stats_slot_wait            1      A miss in the tag stage waits for a fill slot
+                                        while read IDs are free
 cache_stats_pair_offered         1      A pair offered and the output not held by the
                                         filter, the clocks-per-pair cycle count
 cache_stats_pair_accepted        1      A pair accepted
@@ -239,21 +422,33 @@ cache_stats_pair_accepted        1      A pair accepted
 3. Protocol Rules
 =================
 
-3.1 Line and MSHR States
-------------------------
+3.1 Line States
+---------------
 
-An MSHR passes through the states below. It is free again only after its fill
-has been written into all three channel arrays.
+A line is one way of one set of a bank. The first three states below are tag
+states, which decide what a lookup finds, and the others are the states of a
+line allocated into the way on its path to the channel arrays. A way is in one
+tag state, and may have several allocated lines in the later states at once,
+because it can be reallocated before its earlier line is written. The states
+are listed in the following table.
 
-==========  ==================================================  ===========================
-State       Meaning                                             Left by
-==========  ==================================================  ===========================
-FREE        No fill                                             Allocation by the tag stage
-ADDR        Address waiting for the AXI read master             Address accepted
-FILL        Burst outstanding, beats go into the slot           Second beat
-DONE        Both beats in the fill buffer                       Read into the move register
-MOVE        In the move register, channel writes pending        Last channel write
-==========  ==================================================  ===========================
+=================  ===========================================  ==========================================
+State              Held in                                      Left by
+=================  ===========================================  ==========================================
+Invalid            valid clear in the tag row                   Allocation
+Valid              valid, num and ltag in the tag row           Reallocation, scrub of its number
+Pinned             Valid, with num equal to the armed number    Unpin pulse, or reallocation when no other
+                                                                way is left
+Fill outstanding   Read ID and fill slot held, address in the   Second beat
+                   issue queue or burst in flight
+Fill complete      Fill slot marked complete                    Read from the fill buffer at the line's
+                                                                point in the request order
+Deferred           Probe line past its mark, fill outstanding   Write once its fill is complete
+                   or complete
+In write queue     Bank's write queue, fill slot held, reads    Last of the three channel writes, which
+                   forward from it                              frees the slot
+Written            Channel arrays                               Next line written into the way
+=================  ===========================================  ==========================================
 
 3.2 Rules Fixed by the Models
 -----------------------------
@@ -266,40 +461,44 @@ fails when it is relaxed (section 8).
 Rule   Decision                                                      Counterexample
 =====  ============================================================  ================
 P-1    The read ID is freed by the fill's last beat. The fill slot   CE-3
-       is freed when the data stage has put the line into every
-       channel array or its write queue, which holds the data. A
-       slot freed at the last beat can be reserved again while its
-       line still waits for its point in the request order.
+       is freed when the line has been written into all three
+       channel arrays. A slot freed at the last beat can be
+       reserved again while its line still waits for its point in
+       the request order.
 P-2    The pair at a probe line's mark is served only after that     CE-2
-       line is written.
+       line is written or deferred, and an entry that names the
+       way of a deferred line only after that line is written.
 P-3    The pair at a probe line's mark also takes its own fill       CE-7
        lines from the fill buffer only after that probe line is
-       written. The pair may have reallocated the probe's way, and
-       a head that writes its own lines while it waits for its
-       other fills would have them overwritten by the probe line.
-P-4    A request that waits in the tag stage (for a read ID, a fill  CE-6
-       slot or a queue entry) keeps the ways its channels hit or
-       chose. A probe handled in such a cycle skips those ways as
-       well as pinned ones, and is dropped when no way is left.
-       Otherwise the probe's line, written at the waiting pair's
-       mark, replaces a line that the pair reads.
-P-5    A waiting request looks up again in every cycle only the      None
-       channels still without a way, on the row as it stands, so a
-       tile that a probe allocated meanwhile is a hit.
+       written or deferred, and a line of a deferred line's way
+       only after that line is written. The pair may have
+       reallocated the probe's way, and a head that writes its own
+       lines while it waits for its other fills would have them
+       overwritten by the probe line.
+P-4    A request that waits in the tag stage (for a read ID or a     CE-6
+       fill slot) keeps the ways its channels hit or chose. A probe
+       handled in such a cycle skips those ways as well as pinned
+       ones, and is dropped when no way is left. Otherwise the
+       probe's line, written at the waiting pair's mark, replaces a
+       line that the pair reads. The RTL takes no probe while a
+       request waits in the tag stage, so the case cannot arise.
+P-5    A waiting request looks up all its tiles again in every       None
+       cycle, on the row as it stands, so a tile allocated
+       meanwhile is a hit.
 P-6    The victim skips every way that the same request hits or has  CE-5
        chosen.
 P-7    The round-robin pointer moves to the way after the one        None
        taken, so a way skipped for one request is the first
        candidate of the next allocation.
-P-8    A line is written into an idle array directly only while the  CE-9
-       array's write queue is empty, and otherwise behind the
-       queue, so two writes of one way (a way reallocated while its
-       earlier line waits in the queue) land in request order.
-P-9    A read takes the newest entry of its line from the array's    CE-8
-       write queue.
-P-10   A line that meets a read of an array whose write queue is     None
-       full stays in the fill buffer for a cycle, and a head pair
-       that needs it waits with it.
+P-8    Every line is written into the arrays through its bank's      CE-9
+       write queue, in queue order, so two writes of one way (a way
+       reallocated while its earlier line waits in the queue) land
+       in request order.
+P-9    A read takes the newest entry of its line from the write      CE-8
+       queue.
+P-10   A line is read from the fill buffer only when its bank's      None
+       write queue has room for it, and a head pair that needs it
+       waits with it.
 P-11   A probe line uses the fill-buffer port in the cycle that      None
        serves the pair before its mark only when that pair takes no
        line of its own, and it is written after that pair's reads.
@@ -311,16 +510,39 @@ P-12   Pinned lines are the valid lines of the set that carry the    CE-4, CE-10
        another way is left.
 P-13   Every lookup under a number being scrubbed waits, demand and  CE-1
        probe.
-P-14   A number is armed once no queued pair and no pair in the tag  None
-       stage uses it. Probe lines and fills of its old buffer may
-       still be outstanding, because they are written in request
-       order ahead of every later allocation of their ways.
+P-14   A number is claimed only when no request between the window   None
+       stage and the queue and no queued pair uses it, and no fill
+       slot allocated under it is held. Lines of its old buffer
+       cannot be overwritten by a later allocation, because they
+       are written in request order ahead of it.
 =====  ============================================================  ================
 
 Rules P-1, P-2, P-6, P-9, P-12 and P-13 restate Vignemale-LSR Architecture,
-section 6, where P-1 adds the write queues and P-12 the lines allocated after
-the flip. Rules P-3, P-4 and P-8 are missing from it, and the cache RTL needs
-all three.
+section 6, where P-1 adds the write queues, P-2 the deferred lines and P-12
+the lines allocated after the flip. Rules P-3, P-4 and P-8 are missing from
+it. The cache RTL needs P-3 and P-8, and it meets P-4 by taking no probe
+while a request waits in the tag stage.
+
+Where the models check a rule in another form than the RTL implements, the
+model's form is listed in the following table. The deferred probe lines are
+not modeled (section 6).
+
+=====  ===================================================================
+Rule   Model
+=====  ===================================================================
+P-1    The slot is freed once the line is in every channel array or its
+       write queue, earlier than in the RTL.
+P-2    A probe line is never deferred. The pair at its mark waits until it
+       is written.
+P-4    A probe is handled in every cycle in which the tag stage neither
+       allocates nor pushes a pair (pipeline model).
+P-8    A line is written into an idle array directly while the array's
+       write queue is empty. Each array has its own write queue.
+P-10   A line that meets a read of an array whose write queue is full
+       stays in the fill buffer for a cycle.
+P-14   A number can be armed while probe lines and fills of its old buffer
+       are outstanding.
+=====  ===================================================================
 
 4. Models
 =========
@@ -472,8 +694,12 @@ backpressure                                   the address channel change no pro
 Request-queue halves                Both       Throughput structure without protocol state
 Window computation, filter          Both       Datapath, checked by the cache testbench
 Poison                              Both       A bit that travels with the line
-Reset                               Both       A reset clears every table and the read path
+Reset                               Both       A reset clears every table, the tag rows through
+                                               the scrub of section 2.5, and the read path
                                                (DR-22), outside the protocol
+Deferred probe lines                Both       The data-stage checker asserts that no entry is
+                                               served, and no own fill read, at the place of a
+                                               deferred line
 Queue and probe write queue depth   Both       2 and 1 entries against 512 and 128. A full queue
                                                and a full probe write queue are reached
 ==================================  =========  =====================================================
@@ -588,7 +814,8 @@ reads tile C. With rule P-4 the probe skips way w. Test: every fill slot
 reserved and the data stage held, a pair whose channels hit and miss in one
 set, and lookahead probes of other tiles of that set during the wait, the set's
 pointer naming the hit way. Expected: no probe takes a way the waiting pair
-hits or has chosen, and the pair reads tiles A and B.
+hits or has chosen, and the pair reads tiles A and B. In the RTL no probe is
+accepted while the pair waits in the tag stage.
 
 8.7 CE-7, Own Line Written before the Probe Line
 ------------------------------------------------
