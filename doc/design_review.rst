@@ -12,10 +12,11 @@ Vignemale-LSR Design Review
 
 The architecture was reviewed against the requirements before design work
 started, by reviewers who had no part in writing it and who worked concrete
-cases through it. The cache and prefetch change was reviewed again in the same
-way. Each finding below was fixed in the architecture, and each names the test
-or run that covers it. Where that test does not exist, or exists and fails, the
-table says so.
+cases through it. The cache and prefetch change and the request-order cache
+change were each reviewed again in the same way. Each finding below was fixed
+in the architecture, and each names the test or run that covers it. Where that
+test does not exist, or exists and fails, the table says so. A fix that a later
+finding replaced says so in its row.
 
 The findings are listed in the following table. Unit tests are named by their
 make target and case, top-level tests by their ``make top-run-<test>`` name.
@@ -35,9 +36,10 @@ make target and case, top-level tests by their ``make top-run-<test>`` name.
        tile row, so every output line refetches its row and two eyes exceed the
        read port.
      - 256 KiB cache per eye, 4,096 lines, 4-way, four parity banks of 256
-       sets.
-     - ``make perf`` reports fills per line and port use. The full-size run
-       was not made with this release (see the known issues of the README).
+       sets. Replaced by 8,192 lines in 8 ways (DR-17).
+     - ``make perf-model`` (fills per line of the specified organization) and
+       ``make perf`` (fills per line and port use). The full-size run was not
+       made with this release (README known issues).
    * - DR-1
      - high
      - Band 0 never takes a new pose, because the frame turned over only at
@@ -58,20 +60,22 @@ make target and case, top-level tests by their ``make top-run-<test>`` name.
      - A line entering a new tile row needs about 675 fills at once, per-bank
        MSHRs gave only 32 usable MSHRs, and fills stopped while the line buffer
        blocked.
-     - 64 MSHRs pooled across banks, and lookahead prefetch lookahead_lines
-       ahead of demand that runs while the pixel path is blocked.
-     - ``make test-cache`` cases ``cache_mshr_exhaust`` and
-       ``cache_pf_perf_*`` (clocks per pair with the prefetch engine),
-       ``make test-prefetch``. The cold full-width cases still miss the 1.15
-       clocks-per-pair target (README known issues).
+     - 64 outstanding fills pooled across banks (now 64 read IDs), and
+       lookahead prefetch lookahead_lines ahead of demand that runs while the
+       pixel path is blocked.
+     - ``make test-cache`` cases ``cache_mshr_exhaust`` (every read ID in
+       flight) and ``cache_pf_perf_*`` (clocks per pair with the prefetch
+       engine), ``make test-prefetch``. The cold full-width cases still miss
+       the 1.15 clocks-per-pair target (README known issues).
    * - DR-4
      - high
      - Fill beats waited behind data-stage reads, the staging buffer filled
        and RREADY stalled the shared R channel.
-     - One 64-byte fill-buffer slot per MSHR, RREADY high out of reset, moves
-       into banks when the macro row is free.
-     - ``make test-cache`` case ``cache_dr4`` and the RREADY assertion of the
-       AXI read master's checker in every top-level test.
+     - A reserved 64-byte fill-buffer slot for every fill in flight (now 192
+       fill slots), RREADY high out of reset.
+     - ``make test-cache`` cases ``cache_dr4`` and ``cache_slot_exhaust`` and
+       the RREADY assertion of the AXI read master's checker in every
+       top-level test.
    * - DR-5
      - high
      - A coordinate error budget of 1/1024 texel flips the 8-bit fraction on
@@ -85,8 +89,9 @@ make target and case, top-level tests by their ``make top-run-<test>`` name.
      - A flip's new buffer starts cold, prefetch warmed under 100 of 675 to 850
        tiles and the flip band's first lines missed.
      - Prefetch probes in every cycle without an accepted demand,
-       flip-prefetched lines are pinned for the flip band, flip_lead of two
-       band times.
+       flip-prefetched lines are pinned for the flip band. The default lead of
+       two band times was later set to zero (DR-21), and a warm flip needs a
+       programmed lead of three band times.
      - ``make test-prefetch`` (cases ``flip``, ``flip_drop``, ``unpin``),
        ``make test-cache`` cases ``cache_flip_probe`` and ``cache_pin_limit``,
        ``top-run-deadline_flip`` and ``top-run-deadline_flip_wide`` (no
@@ -98,11 +103,12 @@ make target and case, top-level tests by their ``make top-run-<test>`` name.
        flip soon after the first refetched old lines under the new buffer's
        tags.
      - 2-bit buffer number per tag, recycled only after the data stage has
-       passed its last entry and no fill for it is outstanding. A line with a
-       fill or a queued reference is never a victim.
-     - ``make test-cache`` cases ``cache_dr7`` and ``cache_flip_probe``,
-       ``make test-timing`` (flips armed in issue cycles and replaced), and
-       ``top-run-flip``, ``top-run-flip_random`` and ``top-run-reconfig``.
+       passed its last entry and no fill slot for it is held. Under the
+       request-order rule any way may be a victim (DR-19 to DR-23).
+     - ``make test-cache`` cases ``cache_dr7``, ``cache_flip_probe`` and
+       ``cache_dr21_flip_recycle``, ``make test-timing`` (flips armed in issue
+       cycles and replaced), and ``top-run-flip``, ``top-run-flip_random``,
+       ``top-run-flip_recycle`` and ``top-run-reconfig``.
    * - DR-8
      - medium
      - The mesh base and pending commit were taken at band 0's issue, after
@@ -141,8 +147,10 @@ make target and case, top-level tests by their ``make top-run-<test>`` name.
      - high
      - Three channel tiles in three sets of one bank need three last-reference
        writes to a 1R1W tag RAM in one cycle.
-     - Tag RAM copies written only on allocation, last references (a coarse
-       generation) and replacement state in flops.
+     - Tag RAM copies written only on allocation. Last references and
+       replacement state were first kept in flops; the request-order rule
+       removed the last references and put a round-robin pointer in the tag
+       row (DR-17).
      - ``make test-cache`` cases ``cache_hit_separation`` and
        ``cache_hit_separation_rot20`` at 16 and 32 texels.
    * - DR-13
@@ -151,8 +159,8 @@ make target and case, top-level tests by their ``make top-run-<test>`` name.
        two same-set misses could take one way, a lookup could miss a tag
        written the cycle before, and pins could deadlock a set.
      - Victim excludes the request's own ways, one allocation per bank per
-       cycle in order, lookups bypass writes in flight, demand takes a pinned
-       way when nothing else is legal.
+       cycle in order, lookups bypass writes in flight, a pinned way is
+       skipped only where another way is left (DR-20).
      - Murphi pipeline model (``make model``, counterexamples CE-4 to CE-6 by
        ``make model-cex``), ``make test-cache`` cases ``cache_hit_miss_set``,
        ``cache_channel_set``, ``cache_probe_collide`` and ``cache_pin_limit``.
@@ -170,10 +178,10 @@ make target and case, top-level tests by their ``make top-run-<test>`` name.
      - A fill taken from the fill buffer was written into every channel array
        in a cycle another channel read one of them, and two fill-buffer lines
        could be needed in one cycle.
-     - Moves only into arrays not being read, the rest later with the MSHR
-       held, and one fill-buffer line per cycle.
-     - Murphi pipeline model, ``make test-cache`` cases ``cache_dr4`` and
-       ``cache_take_during_move``.
+     - One fill-buffer line per cycle, and a write that meets a read waits in
+       a write queue per array, from which later reads of the line take it.
+     - Murphi pipeline model, ``make test-cache`` cases ``cache_dr4``,
+       ``cache_take_during_move`` and ``cache_write_behind_read``.
    * - DR-16
      - medium
      - A packer run of missed lines could cross a frame boundary and lose the
@@ -183,6 +191,74 @@ make target and case, top-level tests by their ``make top-run-<test>`` name.
        opens a new run, and a stall past the runs drops whole frames.
      - ``make test-packer`` (stall cases across bit-rate changes and past the
        bound), ``top-run-stall_queue`` and ``top-run-stall_bound``.
+   * - DR-17
+     - high
+     - The cache of 4,096 lines in 4 ways fetches 363 to 548 lines per output
+       line on the full-size scenario from set conflicts, 582 to 830 with
+       lookahead, against 305 fills per line time. No organization of 4,096
+       lines with sets met the budget in the fill model.
+     - 8,192 lines in 8 ways with the folded set index, data arrays written
+       in request order so that all line state lives in the tag rows, and a
+       round-robin pointer per set.
+     - ``make perf-model`` and ``make perf-model-replacement`` (round-robin
+       against pseudo-LRU on both workloads, with and without lookahead).
+       The full-size run on this organization was not made (README known
+       issues).
+   * - DR-18
+     - medium
+     - A flip's first traced line held the trace for about 6.5 line times,
+       so lookahead lines behind it were probed late or skipped, and the
+       engine idled between segments.
+     - The trace serves the lookahead line before a flip trace and the engine
+       issues lookahead probes before flip probes, each probe three windows
+       of up to four tiles.
+     - ``make test-prefetch-ref`` (eight cases, in ``make test``).
+   * - DR-19
+     - high
+     - Probes that allocated needed a request-queue entry, so a warp ahead of
+       its deadline filled the queue during its line-buffer hold and prefetch
+       fetched almost nothing.
+     - A probe takes no queue entry. Its lines go into a probe write queue of
+       128 entries, each marked with the queue position of the next pair.
+     - ``make test-cache`` cases ``cache_dr19_hold`` and
+       ``cache_pf_lb_hold_rot0`` and ``cache_pf_lb_hold_rot20``.
+   * - DR-20
+     - high
+     - Demand of the flip band's first line could fill a set with pinned ways,
+       and a second miss in that set found no victim and hung the eye.
+     - Pinned ways are skipped only where another way is left. Every
+       allocation under the armed number counts toward four per set, and a
+       flip probe for a set at the limit is dropped.
+     - ``make test-cache`` cases ``cache_dr20_flip_limit_miss`` and
+       ``cache_pin_limit``.
+   * - DR-21
+     - medium
+     - A recycled buffer number was scrubbed while only flip probes waited, so
+       with a short lead the flip band hit a withdrawn buffer's tiles, and a
+       default lead of three bands kept the old buffer too long.
+     - Every lookup under a number being scrubbed waits. FLIP_LEAD resets to
+       zero, and the interface specification states the three band times a
+       warm flip needs at full size.
+     - ``make test-cache`` case ``cache_dr21_flip_recycle``,
+       ``top-run-flip_recycle`` and ``top-run-flip_lead_default``.
+   * - DR-22
+     - medium
+     - After a reset in mid-traffic a new miss reused a read ID whose old
+       burst was still returning, and a wrong tile was cached.
+     - A reset of the block resets the interconnect's read path with it, so
+       no beat of a read issued before the reset returns after it.
+     - ``make test-cache`` case ``cache_dr22_reset_first_cycle``,
+       ``top-run-reset_fills`` and ``top-run-reset_first``.
+   * - DR-23
+     - medium
+     - Each probe line held the data stage for a cycle, so with most fills
+       made by probes a line took 1.20 to 1.32 clocks per pair, and the slot
+       count did not follow from its own basis.
+     - The first probe line at a mark uses the fill-buffer port of the pair
+       before it. Fill slots are 192.
+     - ``make test-cache`` cases ``cache_dr23_probe_marks`` and
+       ``cache_slot_exhaust``. The full-size run, which reports data-stage
+       cycles per line, was not made.
 
 2. Second Review Cases
 ======================
@@ -243,9 +319,10 @@ table.
 3. Protocol Model Findings
 ==========================
 
-The Murphi models of the texel cache (``make model``) found the
+The Murphi models of the request-order cache (``make model``) found the
 counterexamples described with their rules in the texel cache protocol
-document. They are listed in the following table with the tests that cover
+document, section 8, each with one rule of the protocol relaxed (``make
+model-cex``). They are listed in the following table with the tests that cover
 them.
 
 .. list-table::
@@ -256,74 +333,40 @@ them.
      - Failing case
      - Test or run
    * - CE-1
-     - A victim is chosen while a completed fill still waits to move into the
-       same way.
-     - ``make test-cache`` case ``cache_victim_before_move``.
+     - A lookup under a recycled buffer number before its scrub has ended.
+     - ``make test-cache`` cases ``cache_ce1_scrub`` and
+       ``cache_dr21_flip_recycle``.
    * - CE-2
-     - The head entry and the fill mover take the same fill-buffer slot in one
-       cycle and free its MSHR twice.
-     - ``make test-cache`` case ``cache_take_during_move``.
+     - A pair served ahead of the probe line at its mark.
+     - ``make test-cache`` case ``cache_ce2_slow_probe``.
    * - CE-3
-     - A replaced flip recycles a buffer number while a prefetch fill for it is
-       pending.
-     - ``make test-cache`` case ``cache_flip_probe``. The RTL keeps a number
-       in use while any fill for it is outstanding.
+     - A fill slot freed by the last beat, before its line is written.
+     - ``make test-cache`` cases ``cache_ce3_hold_misses`` and
+       ``cache_slot_exhaust``.
    * - CE-4
+     - A set of pinned lines after a flip with no way for a second miss.
+     - ``make test-cache`` cases ``cache_ce4_pinned_set`` and
+       ``cache_dr20_flip_limit_miss``.
+   * - CE-5
      - A victim that another tile of the same request hits.
      - ``make test-cache`` case ``cache_hit_miss_set``.
-   * - CE-5
-     - Two allocations in one set in one cycle take the same way.
-     - ``make test-cache`` case ``cache_channel_set``.
    * - CE-6
-     - Pinned ways with no fallback for demand stop the cache (liveness).
-     - ``make test-cache`` case ``cache_pin_limit``.
-
-4. Open Findings
-================
-
-The following findings were made after the design was built, by the texel
-cache fill model (``make perf-model``, Vignemale-LSR Texel Cache Fill Model)
-and by the independent prefetch reference (``make test-prefetch-ref``). They
-are not fixed in the architecture or the RTL of this release. Each is on the
-README's known-issues list.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 8 34 26 26
-
-   * - ID
-     - Severity
-     - Failing case
-     - Proposed fix
-     - Evidence
-   * - DR-17
-     - high
-     - The specified cache of 4,096 lines in 4 ways fetches 363 to 548 lines
-       per output line on the full-size scenario, 1.9 to 2.6 times the
-       compulsory 194 to 211, and 582 to 830 with lookahead. Four consecutive
-       lines touch about 2,700 distinct tiles of the three channels, which
-       overflow 10 to 17% of the sets. A fully associative cache of the same
-       size fetches only the compulsory tiles. The architecture's budget of
-       211 to 250 fills per line with lookahead and 305 per line time cannot
-       be met by this organization, and no organization of 4,096 lines met it
-       in the model.
-     - A skewed 4-way cache of 8,192 lines per eye (512 sets per bank, one
-       index hash per way, a 4-bit last-use stamp per line), which gave 238.4
-       fills per line at 0 degrees and at most 222.4 on the head path with
-       lookahead. It doubles the channel arrays to 480 KiB per eye and needs
-       per-way tag arrays, so it needs its own review of sections 6, 12 and 13
-       of the architecture.
-     - ``make perf-model``, ``make perf-model-organizations`` and ``make
-       perf-model-sizes``. The design's first 32 lines of the full-size run
-       fetched within 3.5% of the model of the specified organization.
-   * - DR-18
-     - medium
-     - A flip's first traced line is probed in full, about 4,200 probes at
-       full width, and holds the trace for about 6.5 line times. Lookahead
-       lines behind it are skipped or probed after the pixel path has reached
-       them. The engine also offers no probe for 2.3 to 3.3 cycles per segment
-       while it owes probes.
-     - Interleave the flip line's probes with lookahead segments, or bound the
-       flip trace per line time, and remove the idle cycles between segments.
-     - ``make test-prefetch-ref`` cases ``prefetch_ref_flip`` and
-       ``prefetch_ref_reset`` fail on 376 and 328 late segments.
+     - A probe takes a way that a pair waiting in the tag stage hits.
+     - ``make test-cache`` case ``cache_ce6_waiting_pair``. The tag stage
+       takes no probe while a pair waits in it, so the event cannot arise and
+       the case, which requires it, fails (README known issues). It runs in
+       ``make test-cache-open``, outside ``make test``.
+   * - CE-7
+     - A pair's own line written before the probe line at its mark, where the
+       pair reallocated the probe's way.
+     - ``make test-cache`` case ``cache_ce7_probe_realloc``.
+   * - CE-8
+     - A read of a line still in its write queue.
+     - ``make test-cache`` cases ``cache_ce8_queue_read`` and
+       ``cache_write_behind_read``.
+   * - CE-9
+     - A write that overtakes an older write to the same array.
+     - ``make test-cache`` case ``cache_ce9_requeue``.
+   * - CE-10
+     - Pinned ways that block a miss.
+     - ``make test-cache`` case ``cache_ce10_six_pinned``.

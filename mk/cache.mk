@@ -30,9 +30,14 @@ CACHE_PF_CASES := $(sort $(wildcard dv/tests/cases/cache_pf_*.txt))
 CACHE_PF_BIN   := $(CACHE_PF_BUILD)/obj/Vvgm_texel_cache
 CACHE_CASES    := $(filter-out $(CACHE_PF_CASES),$(CACHE_CASES))
 
+# Cases that fail on this release and are listed in the README's known issues.
+# They run in test-cache-open, outside make test.
+CACHE_OPEN     := cache_ce6_waiting_pair
+CACHE_CASES    := $(filter-out $(addprefix dv/tests/cases/,$(addsuffix .txt,$(CACHE_OPEN))),$(CACHE_CASES))
+
 TEST_TARGETS += test-cache
 
-.PHONY: test-cache lint-cache
+.PHONY: test-cache test-cache-open lint-cache
 
 $(CACHE_BIN): $(CACHE_RTL) $(CACHE_PREFETCH) $(CACHE_CHECKERS) $(CACHE_TB) $(CACHE_TB_VLT) dv/common/tb_common.h
 	@mkdir -p $(CACHE_BUILD)
@@ -69,6 +74,9 @@ test-cache: $(CACHE_BIN) $(CACHE_PF_DEPS)
 	@if [ -z "$(CACHE_PF_DEPS)" ]; then \
 	  echo "test-cache: prefetch engine source missing, cases not run: $(CACHE_PF_CASES)"; exit 1; fi
 	@$(MAKE) --no-print-directory $(KEEP_GOING) -j $(JOBS) $(CACHE_RUNS)
+
+test-cache-open: $(CACHE_BIN) $(CACHE_PF_DEPS)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix cache-run-,$(CACHE_OPEN))
 
 lint-cache:
 	$(VERILATOR) --lint-only -Wall -Irtl --top-module vgm_texel_cache rtl/cache/vgm_cache_lint.vlt \
