@@ -313,7 +313,7 @@ package vgm_pkg;
   typedef struct packed {
     logic       fill_issued;
     logic       probe_issued;
-    logic       probe_fill;       // probe that allocated a line
+    logic [2:0] probe_fill;       // lines allocated by probes
     logic [6:0] rid_busy;         // read IDs in flight
     logic [7:0] slot_busy;        // fill slots held
     logic       slot_wait;        // allocation waited for a slot with read IDs free

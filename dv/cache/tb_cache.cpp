@@ -604,8 +604,8 @@ class Bench {
     }
     if (top_->cache_stats_fill_issued) stat_fills_++;
     if (top_->cache_stats_probe_fill) {
-      probe_fills_++;
-      if (top_->cache_filter_valid && !lb_allow) probe_fills_in_hold_++;
+      probe_fills_ += top_->cache_stats_probe_fill;
+      if (top_->cache_filter_valid && !lb_allow) probe_fills_in_hold_ += top_->cache_stats_probe_fill;
     }
     if (top_->cache_filter_valid && !lb_allow) lb_hold_cycles_++;
     if (beat_sent_ && top_->cache_filter_valid && !lb_allow) beats_in_hold_++;
@@ -866,7 +866,7 @@ class Bench {
     if (refused) s.refused++;
     if (!expected_.empty() && filter_ready) s.busy++;
     if (top_->cache_stats_probe_issued) s.probes++;
-    if (top_->cache_stats_probe_fill) s.probe_allocs++;
+    s.probe_allocs += top_->cache_stats_probe_fill;
     if (top_->cache_stats_slot_wait) s.slot_wait++;
     s.rid_sum += top_->cache_stats_rid_busy;
     s.slot_sum += top_->cache_stats_slot_busy;

@@ -5,35 +5,75 @@ module vgm_cache_pwq
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    // push from the tag stage
-    input  logic                      tag_pwq_valid,
-    output logic                      pwq_tag_ready,
-    input  pwq_entry_t                tag_pwq_entry,
-    output logic       [PCOUNT_W-1:0] pwq_tag_count,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    // push from the tag stage, one lane per bank
+    input  logic       [BANK_NUM-1:0]                tag_pwq_valid,
+    output logic                                     pwq_tag_ready,
+    input  pwq_entry_t [BANK_NUM-1:0]                tag_pwq_entry,
+    output logic       [PCOUNT_W-1:0]                pwq_tag_count,
     // pop to the data stage
-    output logic                      pwq_data_valid,
-    input  logic                      data_pwq_pop,
-    output pwq_entry_t                pwq_data_entry
+    output logic                                     pwq_data_valid,
+    input  logic                                     data_pwq_pop,
+    output pwq_entry_t                               pwq_data_entry
 );
 
-  // A pushed line is visible to the data stage in the next cycle, as a pair
-  // pushed into an empty request queue is, so a line never shows up after the
-  // pair at its mark.
-  vgm_fifo #(
-      .WIDTH($bits(pwq_entry_t)),
-      .DEPTH(PWQ_DEPTH)
-  ) u_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(tag_pwq_valid),
-      .push_ready(pwq_tag_ready),
-      .push_data (tag_pwq_entry),
-      .pop_valid (pwq_data_valid),
-      .pop_ready (data_pwq_pop),
-      .pop_data  (pwq_data_entry),
-      .fifo_count(pwq_tag_count)
-  );
+  localparam int unsigned PTR_W = $clog2(PWQ_DEPTH);
+
+  pwq_entry_t                                mem_q     [PWQ_DEPTH];
+  logic       [   PTR_W-1:0]                 wr_ptr_q;
+  logic       [   PTR_W-1:0]                 rd_ptr_q;
+  logic       [PCOUNT_W-1:0]                 count_q;
+  logic       [BANK_NUM-1:0][     BANK_W:0] push_rank;
+  logic       [   BANK_W:0]                  push_total;
+  logic                                      pop_fire;
+
+  // Room for a whole row
+  assign pwq_tag_ready  = count_q <= PCOUNT_W'(PWQ_DEPTH - BANK_NUM);
+  assign pwq_data_valid = count_q != '0;
+  assign pwq_data_entry = mem_q[rd_ptr_q];
+  assign pwq_tag_count  = count_q;
+  assign pop_fire       = pwq_data_valid && data_pwq_pop;
+
+  // Lanes in bank order
+  // The lines of one probe cycle share a mark and lie in different banks, so
+  // their order among themselves does not matter to the data stage.
+  always_comb begin
+    logic [BANK_W:0] total;
+    total = '0;
+    for (int b = 0; b < BANK_NUM; b++) begin
+      push_rank[b] = total;
+      total        = total + (BANK_W + 1)'(tag_pwq_valid[b]);
+    end
+    push_total = total;
+  end
+
+  // Pointers and count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (tag_pwq_valid != '0) begin
+        wr_ptr_q <= wr_ptr_q + PTR_W'(push_total);
+      end
+      if (pop_fire) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      if ((tag_pwq_valid != '0) || pop_fire) begin
+        count_q <= count_q + PCOUNT_W'(push_total) - PCOUNT_W'(pop_fire);
+      end
+    end
+  end
+
+  // Storage
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANK_NUM; b++) begin
+      if (tag_pwq_valid[b]) begin
+        mem_q[wr_ptr_q+PTR_W'(push_rank[b])] <= tag_pwq_entry[b];
+      end
+    end
+  end
 
 endmodule

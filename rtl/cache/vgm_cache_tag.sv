@@ -41,11 +41,11 @@ module vgm_cache_tag
     input  logic         [    QSEQ_W-1:0]             queue_tag_head_seq,
     input  logic         [  QCOUNT_W-1:0]             queue_tag_count,
     // probe write queue
-    output logic                                      tag_pwq_valid,
+    output logic         [  BANK_NUM-1:0]             tag_pwq_valid,
     input  logic                                      pwq_tag_ready,
-    output pwq_entry_t                                tag_pwq_entry,
+    output pwq_entry_t   [  BANK_NUM-1:0]             tag_pwq_entry,
     // statistics
-    output logic                                      tag_stats_probe_fill,
+    output logic         [    BANK_W:0]               tag_stats_probe_fill,
     output logic                                      tag_stats_slot_wait
 );
 
@@ -413,35 +413,28 @@ module vgm_cache_tag
   // ---------------------------------------------------------------------------
   // Allocation, one per bank and cycle
   // ---------------------------------------------------------------------------
-  // A demand request allocates in every bank with a miss while read IDs and
-  // fill slots last, in bank order. A probe allocates one line per cycle,
-  // because each goes into the probe write queue, and leaves the reserve free.
+  // A request allocates in every bank with a miss while read IDs and fill
+  // slots last, in bank order. A probe leaves the reserve free and allocates
+  // only while the probe write queue has room for a whole row.
   logic [BANK_NUM-1:0][1:0] want_rank;
   logic [BANK_NUM-1:0][1:0] alloc_rank;
-  logic [BANK_NUM-1:0]      probe_first;
   logic [BANK_NUM-1:0]      bank_done;
-  logic                     probe_can;
   logic                     probe_abandon;
   logic                     demand_waiting;
   logic                     all_done;
 
-  assign probe_can = (rid_tag_rid_count > RCOUNT_W'(RID_RESERVE)) &&
-                     (rid_tag_slot_count > SCOUNT_W'(SLOT_RESERVE)) && pwq_tag_ready;
-
   always_comb begin
     logic [1:0] wants;
     logic [1:0] allocs;
-    logic       earlier;
-    wants   = '0;
-    allocs  = '0;
-    earlier = 1'b0;
+    wants  = '0;
+    allocs = '0;
     for (int b = 0; b < BANK_NUM; b++) begin
-      want_rank[b]   = wants;
-      wants          = wants + 2'(bank_want[b]);
-      probe_first[b] = bank_want[b] && !earlier;
-      earlier        = earlier || bank_want[b];
+      want_rank[b] = wants;
+      wants        = wants + 2'(bank_want[b]);
       if (t1_probe_q) begin
-        bank_alloc[b] = probe_first[b] && probe_can;
+        bank_alloc[b] = bank_want[b] && pwq_tag_ready &&
+                        (RCOUNT_W'(want_rank[b]) + RCOUNT_W'(RID_RESERVE) < rid_tag_rid_count) &&
+                        (SCOUNT_W'(want_rank[b]) + SCOUNT_W'(SLOT_RESERVE) < rid_tag_slot_count);
       end else begin
         bank_alloc[b] = bank_want[b] && (RCOUNT_W'(want_rank[b]) < rid_tag_rid_count) &&
                         (SCOUNT_W'(want_rank[b]) < rid_tag_slot_count);
@@ -497,17 +490,13 @@ module vgm_cache_tag
   assign tag_queue_valid = t1_valid_q && !t1_probe_q && all_done && queue_tag_ready;
 
   always_comb begin
-    tag_pwq_valid = 1'b0;
-    tag_pwq_entry = '0;
-    for (int b = BANK_NUM - 1; b >= 0; b--) begin
-      if (t1_probe_q && bank_alloc[b]) begin
-        tag_pwq_valid      = 1'b1;
-        tag_pwq_entry.mark = queue_tag_tail_seq;
-        tag_pwq_entry.bank = BANK_W'(b);
-        tag_pwq_entry.set  = alloc_set[b];
-        tag_pwq_entry.way  = bank_victim[b];
-        tag_pwq_entry.slot = alloc_slot[b];
-      end
+    for (int b = 0; b < BANK_NUM; b++) begin
+      tag_pwq_valid[b]      = t1_probe_q && bank_alloc[b];
+      tag_pwq_entry[b].mark = queue_tag_tail_seq;
+      tag_pwq_entry[b].bank = BANK_W'(b);
+      tag_pwq_entry[b].set  = alloc_set[b];
+      tag_pwq_entry[b].way  = bank_victim[b];
+      tag_pwq_entry[b].slot = alloc_slot[b];
     end
   end
 
@@ -593,7 +582,7 @@ module vgm_cache_tag
     end
   end
 
-  assign tag_stats_probe_fill = t1_probe_q && (bank_alloc != '0);
+  assign tag_stats_probe_fill = t1_probe_q ? (BANK_W + 1)'($countones(bank_alloc)) : '0;
   assign tag_stats_slot_wait  = slot_short && !rid_short;
 
 endmodule

@@ -37,7 +37,7 @@ module vgm_texel_cache
     output logic          [         1:0] cache_regs_poisoned_pixels,
     output logic                         cache_stats_fill_issued,
     output logic                         cache_stats_probe_issued,
-    output logic                         cache_stats_probe_fill,
+    output logic          [  BANK_W:0]   cache_stats_probe_fill,
     output logic          [RCOUNT_W-1:0] cache_stats_rid_busy,
     output logic          [SCOUNT_W-1:0] cache_stats_slot_busy,
     output logic                         cache_stats_slot_wait,
@@ -163,14 +163,14 @@ module vgm_texel_cache
   logic         [    QSEQ_W-1:0]             queue_tag_tail_seq;
   logic         [    QSEQ_W-1:0]             queue_tag_head_seq;
   logic         [  QCOUNT_W-1:0]             queue_tag_count;
-  logic                                      tag_pwq_valid;
+  logic         [  BANK_NUM-1:0]             tag_pwq_valid;
   logic                                      pwq_tag_ready;
-  pwq_entry_t                                tag_pwq_entry;
+  pwq_entry_t   [  BANK_NUM-1:0]             tag_pwq_entry;
   logic                                      prefetch_tag_probe_valid;
   logic                                      tag_prefetch_probe_ready;
   probe_t                                    prefetch_tag_probe;
   logic                                      prefetch_tag_unpin;
-  logic                                      tag_stats_probe_fill;
+  logic         [    BANK_W:0]               tag_stats_probe_fill;
   logic                                      tag_stats_slot_wait;
 
   vgm_cache_tag u_tag (

@@ -7,21 +7,39 @@ module vgm_cache_pwq_checker
 (
     // The entries are ported in for the bind only, and not checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      tag_pwq_valid,
-    input logic                      pwq_tag_ready,
-    input pwq_entry_t                tag_pwq_entry,
-    input logic       [PCOUNT_W-1:0] pwq_tag_count,
-    input logic                      pwq_data_valid,
-    input logic                      data_pwq_pop,
-    input pwq_entry_t                pwq_data_entry
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic       [BANK_NUM-1:0]                tag_pwq_valid,
+    input logic                                     pwq_tag_ready,
+    input pwq_entry_t [BANK_NUM-1:0]                tag_pwq_entry,
+    input logic       [PCOUNT_W-1:0]                pwq_tag_count,
+    input logic                                     pwq_data_valid,
+    input logic                                     data_pwq_pop,
+    input pwq_entry_t                               pwq_data_entry
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // A probe line is allocated only with room for its entry, so a push never waits
   a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_pwq_valid |-> pwq_tag_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (tag_pwq_valid != '0) |-> pwq_tag_ready);
+
+  // Lane b carries a line of bank b, and the lines of one cycle share a mark
+  for (genvar b = 0; b < BANK_NUM; b++) begin : g_lane
+    a_lane_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tag_pwq_valid[b] |-> (tag_pwq_entry[b].bank == BANK_W'(b)));
+
+    for (genvar o = 0; o < b; o++) begin : g_other
+      a_lane_mark :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (tag_pwq_valid[b] && tag_pwq_valid[o]) |-> (tag_pwq_entry[b].mark == tag_pwq_entry[o].mark));
+    end
+  end
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwq_tag_count == $past(pwq_tag_count) + PCOUNT_W'($countones($past(tag_pwq_valid))) -
+                       PCOUNT_W'($past(data_pwq_pop)));
 
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pwq_tag_count <= PCOUNT_W'(PWQ_DEPTH));

@@ -19,7 +19,7 @@ module vgm_cache_stats_report
     input logic        [BANK_NUM-1:0][READ_ID_W-1:0] alloc_rid,
     input logic                                      axi_cache_beat_valid,
     input fill_beat_t                                axi_cache_beat,
-    input logic                                      tag_stats_probe_fill,
+    input logic        [  BANK_W:0]                  tag_stats_probe_fill,
     input logic                                      cache_stats_pair_offered,
     input logic                                      cache_stats_pair_accepted,
     input logic                                      cache_stats_probe_issued,

@@ -35,8 +35,8 @@ module vgm_cache_tag_checker
     input logic         [  BUFNUM_W-1:0]             pin_num_q,
     input logic                                      tag_queue_valid,
     input queue_entry_t                              tag_queue_entry,
-    input logic                                      tag_pwq_valid,
-    input pwq_entry_t                                tag_pwq_entry
+    input logic         [  BANK_NUM-1:0]             tag_pwq_valid,
+    input pwq_entry_t   [  BANK_NUM-1:0]             tag_pwq_entry
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -199,14 +199,19 @@ module vgm_cache_tag_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (load && !win_accept) |-> (!t1_valid_q || t1_done));
 
-  a_probe_one_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) (t1_valid_q && t1_probe_q) |-> ($countones(
-      bank_alloc
-  ) <= 1));
+  // Every line a probe allocates goes into the probe write queue lane of its
+  // bank, naming the place it was allocated at
+  for (genvar b = 0; b < BANK_NUM; b++) begin : g_probe_push
+    a_probe_pushes_pwq :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tag_pwq_valid[b] == (t1_valid_q && t1_probe_q && bank_alloc[b]));
 
-  a_probe_pushes_pwq :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tag_pwq_valid == (t1_valid_q && t1_probe_q && (bank_alloc != '0)));
+    a_probe_push_place :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tag_pwq_valid[b] |-> ((tag_pwq_entry[b].bank == BANK_W'(b)) &&
+                            (tag_pwq_entry[b].set == bank_waddr[b]) &&
+                            (tag_pwq_entry[b].way == bank_victim[b])));
+  end
 
   a_alloc_needs_request :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_alloc != '0) |-> t1_valid_q);
