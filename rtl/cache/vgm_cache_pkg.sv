@@ -31,6 +31,8 @@ package vgm_cache_pkg;
   localparam int unsigned RCOUNT_W      = READ_ID_W + 1;  // 0..64 read IDs
   localparam int unsigned RID_RESERVE   = 2;    // read IDs kept free of probes
   localparam int unsigned SLOT_RESERVE  = 2;    // fill slots kept free of probes
+  localparam int unsigned PROBE_PAIRS   = 4;    // accepted pairs per cycle given to a probe
+  localparam int unsigned PROBE_RIDS    = 32;   // free read IDs needed to give that cycle
 
   // Request queue and probe write queue
   localparam int unsigned QUEUE_DEPTH   = 512;

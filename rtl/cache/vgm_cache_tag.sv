@@ -98,6 +98,8 @@ module vgm_cache_tag
   // A demand request waits for room in the queue before it enters, so it never
   // holds the stage while the queue is full and probes keep running.
   logic                           queue_room;
+  logic                           probe_turn;
+  logic                           demand_open;
   logic                           demand_ready;
   logic                           win_accept;
   logic                           probe_keep;
@@ -108,7 +110,8 @@ module vgm_cache_tag
 
   assign queue_room = ({1'b0, queue_tag_count} + (QCOUNT_W + 1)'(t1_valid_q && !t1_probe_q)) <
                       (QCOUNT_W + 1)'(QUEUE_DEPTH);
-  assign demand_ready = !scrub_init && !scrub_hungry && !scrub_wait[win.num] && queue_room;
+  assign demand_open  = !scrub_init && !scrub_hungry && !scrub_wait[win.num] && queue_room;
+  assign demand_ready = demand_open && !probe_turn;
   assign win_ready = demand_ready && t1_free;
   assign win_accept = win_valid && win_ready;
 
@@ -129,6 +132,27 @@ module vgm_cache_tag
       .tag_probe_keep          (probe_keep),
       .tag_probe_num           (probe_num)
   );
+
+  // Probe turns
+  // When every pair hits, the input offers a pair in every cycle and probes
+  // would run only in the gap between lines, where the read IDs run out long
+  // before a new tile row is fetched. A waiting probe therefore takes one cycle
+  // after every PROBE_PAIRS accepted pairs while enough read IDs are free.
+  logic [$clog2(PROBE_PAIRS+1)-1:0] turn_pairs_q;
+
+  assign probe_turn = (turn_pairs_q == $bits(turn_pairs_q)'(PROBE_PAIRS)) &&
+                      prefetch_tag_probe_valid && t1_free &&
+                      (rid_tag_rid_count >= RCOUNT_W'(PROBE_RIDS));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_pairs_q <= '0;
+    end else if (probe_turn) begin
+      turn_pairs_q <= '0;
+    end else if (win_accept && (turn_pairs_q != $bits(turn_pairs_q)'(PROBE_PAIRS))) begin
+      turn_pairs_q <= turn_pairs_q + 1'b1;
+    end
+  end
 
   assign load      = win_accept || probe_keep;
   assign load_chan = win_accept ? win.chan : prefetch_tag_probe.chan;
@@ -447,8 +471,9 @@ module vgm_cache_tag
   end
 
   // A probe that cannot allocate gives way to a waiting demand request and
-  // drops the tiles it has left.
-  assign demand_waiting = win_valid && demand_ready;
+  // drops the tiles it has left. The probe turn is left out of this test
+  // because it depends on the stage finishing.
+  assign demand_waiting = win_valid && demand_open;
   assign probe_abandon  = t1_valid_q && t1_probe_q && (bank_want != '0) && (bank_alloc == '0) &&
                           demand_waiting;
   assign all_done = bank_done == '1;
