@@ -33,6 +33,7 @@ package vgm_cache_pkg;
   localparam int unsigned SLOT_RESERVE  = 2;    // fill slots kept free of probes
   localparam int unsigned PROBE_PAIRS   = 4;    // accepted pairs per cycle given to a probe
   localparam int unsigned PROBE_RIDS    = 32;   // free read IDs needed to give that cycle
+  localparam int unsigned PROBE_SLOTS   = 64;   // free fill slots needed to give that cycle
 
   // Request queue and probe write queue
   localparam int unsigned QUEUE_DEPTH   = 512;

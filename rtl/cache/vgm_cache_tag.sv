@@ -137,12 +137,14 @@ module vgm_cache_tag
   // When every pair hits, the input offers a pair in every cycle and probes
   // would run only in the gap between lines, where the read IDs run out long
   // before a new tile row is fetched. A waiting probe therefore takes one cycle
-  // after every PROBE_PAIRS accepted pairs while enough read IDs are free.
+  // after every PROBE_PAIRS accepted pairs while enough read IDs and fill
+  // slots are free.
   logic [$clog2(PROBE_PAIRS+1)-1:0] turn_pairs_q;
 
   assign probe_turn = (turn_pairs_q == $bits(turn_pairs_q)'(PROBE_PAIRS)) &&
                       prefetch_tag_probe_valid && t1_free &&
-                      (rid_tag_rid_count >= RCOUNT_W'(PROBE_RIDS));
+                      (rid_tag_rid_count >= RCOUNT_W'(PROBE_RIDS)) &&
+                      (rid_tag_slot_count >= SCOUNT_W'(PROBE_SLOTS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
