@@ -41,11 +41,11 @@ module vgm_cache_tag
     input  logic         [    QSEQ_W-1:0]             queue_tag_head_seq,
     input  logic         [  QCOUNT_W-1:0]             queue_tag_count,
     // probe write queue
-    output logic                                      tag_pwq_valid,
+    output logic         [  BANK_NUM-1:0]             tag_pwq_valid,
     input  logic                                      pwq_tag_ready,
-    output pwq_entry_t                                tag_pwq_entry,
+    output pwq_entry_t   [  BANK_NUM-1:0]             tag_pwq_entry,
     // statistics
-    output logic                                      tag_stats_probe_fill,
+    output logic         [    BANK_W:0]               tag_stats_probe_fill,
     output logic                                      tag_stats_slot_wait
 );
 
@@ -98,6 +98,8 @@ module vgm_cache_tag
   // A demand request waits for room in the queue before it enters, so it never
   // holds the stage while the queue is full and probes keep running.
   logic                           queue_room;
+  logic                           probe_turn;
+  logic                           demand_open;
   logic                           demand_ready;
   logic                           win_accept;
   logic                           probe_keep;
@@ -108,7 +110,8 @@ module vgm_cache_tag
 
   assign queue_room = ({1'b0, queue_tag_count} + (QCOUNT_W + 1)'(t1_valid_q && !t1_probe_q)) <
                       (QCOUNT_W + 1)'(QUEUE_DEPTH);
-  assign demand_ready = !scrub_init && !scrub_hungry && !scrub_wait[win.num] && queue_room;
+  assign demand_open  = !scrub_init && !scrub_hungry && !scrub_wait[win.num] && queue_room;
+  assign demand_ready = demand_open && !probe_turn;
   assign win_ready = demand_ready && t1_free;
   assign win_accept = win_valid && win_ready;
 
@@ -129,6 +132,29 @@ module vgm_cache_tag
       .tag_probe_keep          (probe_keep),
       .tag_probe_num           (probe_num)
   );
+
+  // Probe turns
+  // When every pair hits, the input offers a pair in every cycle and probes
+  // would run only in the gap between lines, where the read IDs run out long
+  // before a new tile row is fetched. A waiting probe therefore takes one cycle
+  // after every PROBE_PAIRS accepted pairs while enough read IDs and fill
+  // slots are free.
+  logic [$clog2(PROBE_PAIRS+1)-1:0] turn_pairs_q;
+
+  assign probe_turn = (turn_pairs_q == $bits(turn_pairs_q)'(PROBE_PAIRS)) &&
+                      prefetch_tag_probe_valid && t1_free &&
+                      (rid_tag_rid_count >= RCOUNT_W'(PROBE_RIDS)) &&
+                      (rid_tag_slot_count >= SCOUNT_W'(PROBE_SLOTS));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_pairs_q <= '0;
+    end else if (probe_turn) begin
+      turn_pairs_q <= '0;
+    end else if (win_accept && (turn_pairs_q != $bits(turn_pairs_q)'(PROBE_PAIRS))) begin
+      turn_pairs_q <= turn_pairs_q + 1'b1;
+    end
+  end
 
   assign load      = win_accept || probe_keep;
   assign load_chan = win_accept ? win.chan : prefetch_tag_probe.chan;
@@ -413,35 +439,28 @@ module vgm_cache_tag
   // ---------------------------------------------------------------------------
   // Allocation, one per bank and cycle
   // ---------------------------------------------------------------------------
-  // A demand request allocates in every bank with a miss while read IDs and
-  // fill slots last, in bank order. A probe allocates one line per cycle,
-  // because each goes into the probe write queue, and leaves the reserve free.
+  // A request allocates in every bank with a miss while read IDs and fill
+  // slots last, in bank order. A probe leaves the reserve free and allocates
+  // only while the probe write queue has room for a whole row.
   logic [BANK_NUM-1:0][1:0] want_rank;
   logic [BANK_NUM-1:0][1:0] alloc_rank;
-  logic [BANK_NUM-1:0]      probe_first;
   logic [BANK_NUM-1:0]      bank_done;
-  logic                     probe_can;
   logic                     probe_abandon;
   logic                     demand_waiting;
   logic                     all_done;
 
-  assign probe_can = (rid_tag_rid_count > RCOUNT_W'(RID_RESERVE)) &&
-                     (rid_tag_slot_count > SCOUNT_W'(SLOT_RESERVE)) && pwq_tag_ready;
-
   always_comb begin
     logic [1:0] wants;
     logic [1:0] allocs;
-    logic       earlier;
-    wants   = '0;
-    allocs  = '0;
-    earlier = 1'b0;
+    wants  = '0;
+    allocs = '0;
     for (int b = 0; b < BANK_NUM; b++) begin
-      want_rank[b]   = wants;
-      wants          = wants + 2'(bank_want[b]);
-      probe_first[b] = bank_want[b] && !earlier;
-      earlier        = earlier || bank_want[b];
+      want_rank[b] = wants;
+      wants        = wants + 2'(bank_want[b]);
       if (t1_probe_q) begin
-        bank_alloc[b] = probe_first[b] && probe_can;
+        bank_alloc[b] = bank_want[b] && pwq_tag_ready &&
+                        (RCOUNT_W'(want_rank[b]) + RCOUNT_W'(RID_RESERVE) < rid_tag_rid_count) &&
+                        (SCOUNT_W'(want_rank[b]) + SCOUNT_W'(SLOT_RESERVE) < rid_tag_slot_count);
       end else begin
         bank_alloc[b] = bank_want[b] && (RCOUNT_W'(want_rank[b]) < rid_tag_rid_count) &&
                         (SCOUNT_W'(want_rank[b]) < rid_tag_slot_count);
@@ -454,8 +473,9 @@ module vgm_cache_tag
   end
 
   // A probe that cannot allocate gives way to a waiting demand request and
-  // drops the tiles it has left.
-  assign demand_waiting = win_valid && demand_ready;
+  // drops the tiles it has left. The probe turn is left out of this test
+  // because it depends on the stage finishing.
+  assign demand_waiting = win_valid && demand_open;
   assign probe_abandon  = t1_valid_q && t1_probe_q && (bank_want != '0) && (bank_alloc == '0) &&
                           demand_waiting;
   assign all_done = bank_done == '1;
@@ -497,17 +517,13 @@ module vgm_cache_tag
   assign tag_queue_valid = t1_valid_q && !t1_probe_q && all_done && queue_tag_ready;
 
   always_comb begin
-    tag_pwq_valid = 1'b0;
-    tag_pwq_entry = '0;
-    for (int b = BANK_NUM - 1; b >= 0; b--) begin
-      if (t1_probe_q && bank_alloc[b]) begin
-        tag_pwq_valid      = 1'b1;
-        tag_pwq_entry.mark = queue_tag_tail_seq;
-        tag_pwq_entry.bank = BANK_W'(b);
-        tag_pwq_entry.set  = alloc_set[b];
-        tag_pwq_entry.way  = bank_victim[b];
-        tag_pwq_entry.slot = alloc_slot[b];
-      end
+    for (int b = 0; b < BANK_NUM; b++) begin
+      tag_pwq_valid[b]      = t1_probe_q && bank_alloc[b];
+      tag_pwq_entry[b].mark = queue_tag_tail_seq;
+      tag_pwq_entry[b].bank = BANK_W'(b);
+      tag_pwq_entry[b].set  = alloc_set[b];
+      tag_pwq_entry[b].way  = bank_victim[b];
+      tag_pwq_entry[b].slot = alloc_slot[b];
     end
   end
 
@@ -593,7 +609,7 @@ module vgm_cache_tag
     end
   end
 
-  assign tag_stats_probe_fill = t1_probe_q && (bank_alloc != '0);
+  assign tag_stats_probe_fill = t1_probe_q ? (BANK_W + 1)'($countones(bank_alloc)) : '0;
   assign tag_stats_slot_wait  = slot_short && !rid_short;
 
 endmodule
