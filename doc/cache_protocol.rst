@@ -199,8 +199,16 @@ The newest pair is the last one loaded into the window stage, or after a
 raster start the start's buffer until a pair arrives (section 2.5).
 ``tag_prefetch_probe_ready`` is high when the tag stage is free, no pair is
 taken in that cycle, the reset scrub is done, no bank's scrub is starved and
-the probe's number is neither being scrubbed nor claimed in that cycle. Pairs
-therefore go first, and probes take the cycles without an accepted pair. A
+the probe's number is neither being scrubbed nor claimed in that cycle, and
+either no pair is offered or the probe has its turn. Pairs go first, and probes
+take the cycles without an accepted pair. A probe that has waited also takes
+one turn after every four accepted pairs (PROBE_PAIRS), while at least 32 read
+IDs (PROBE_RIDS) and 64 fill slots (PROBE_SLOTS) are free. Without the turns, an
+unrotated line, whose pairs all hit and arrive in every cycle, leaves probes
+only the gap at the end of the line, where the read IDs allow about 135 probe
+fills against the 210 new tiles that a line needs on average. The turns go
+beyond the architecture, which gives probes only cycles without an accepted
+pair, and their three thresholds were set by measurement on the unit cases. A
 probe for a buffer without a number is taken and dropped. That is a probe
 with next_buffer while no flip is armed or the armed buffer has no number
 yet, or a probe of the current buffer before the first pair or raster start
@@ -209,13 +217,14 @@ after reset.
 In the tag stage a probe is looked up like a pair, and its hits change
 nothing. A missing tile of a flip probe in a set that already holds four
 pinned lines is dropped. Every other miss allocates a line with the victim
-rule of section 2.3, but a probe makes one allocation per cycle, lowest bank
-first, because each line takes one entry of the probe write queue. A probe
+rule of section 2.3, one allocation per bank per cycle as for a pair, and
+each line takes one entry of the probe write queue, which has a lane per bank.
+A probe
 allocation needs more than two free read IDs, more than two free fill slots
 and room in the probe write queue. A probe that cannot allocate waits in the
 stage, unless a pair is waiting to enter, in which case it drops its
-remaining tiles and leaves. A probe with several misses keeps the stage for
-one cycle per miss, and a pair waits behind it.
+remaining tiles and leaves. A probe with several misses in one bank keeps the
+stage for one cycle per miss in that bank, and a pair waits behind it.
 
 The architecture gives probes every tag-stage cycle without an accepted
 demand request, stalled cycles included. In the RTL a pair that waits in the
@@ -228,8 +237,9 @@ Each probe line is pushed into the probe write queue with its bank, set, way
 and fill slot and a mark, the queue position that the next pair will take. A
 pair pushed in the same cycle takes that position, so the probe line is
 written before that pair is served. Marks never decrease. The probe write
-queue is a FIFO of 128 lines whose entries are visible to the data stage in
-the cycle after the push, as a pair pushed into an empty request queue is.
+queue holds 128 lines in four bank lanes with one shared order, and takes up
+to four lines per cycle. Its entries are visible to the data stage in the
+cycle after the push, as a pair pushed into an empty request queue is.
 Because probes take no queue entry, a full request queue does not stop
 prefetch.
 

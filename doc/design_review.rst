@@ -370,3 +370,44 @@ them.
    * - CE-10
      - Pinned ways that block a miss.
      - ``make test-cache`` case ``cache_ce10_six_pinned``.
+
+4. Findings after the Build
+===========================
+
+The cache unit tests of the request-order cache found two faults of the
+changed plan itself. Both are fixed in the RTL and described in the texel cache
+protocol document, but the architecture has not been reviewed again for them.
+They are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 26 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-24
+     - high
+     - A probe line must be written before the pair at its mark, so with a
+       short request queue a pair offered right after a probe waits for that
+       probe's whole fill latency. An unrotated raster start gave 1.54 clocks
+       per pair.
+     - A probe line whose fill is late at its mark is deferred, up to 64, and
+       only entries that name its bank, set and way wait for its write.
+     - ``make test-cache`` cases ``cache_deferred_probes``,
+       ``cache_ce2_slow_probe`` and ``cache_ce7_probe_realloc``.
+   * - DR-25
+     - high
+     - Unrotated, every pair hits and the input offers a pair in every cycle,
+       so probes ran only in the end-of-line gap, where 64 read IDs allow about
+       135 probe fills against about 210 new tiles per line. The trace fell
+       behind and each new tile row missed on demand (1.58 clocks per pair).
+     - A probe allocates one line per bank per cycle through a probe write
+       queue with a lane per bank, and a waiting probe takes one tag-stage
+       cycle after every four accepted pairs while enough read IDs and fill
+       slots are free. This goes beyond the architecture's rule for probe
+       cycles.
+     - ``make test-cache`` cases ``cache_pf_raster_start_rot0``,
+       ``cache_pf_frame_start_rot0`` and ``cache_pf_lb_hold_rot0``.
