@@ -309,9 +309,10 @@ the worst setup slack at the slow corner with ideal clocks and without wire
 load. A design without a finished run has no figures. The timing unit, the
 coordinate generator, the mesh fetcher and the texel cache changed after that
 commit and were synthesized again by their own targets, so their rows give the
-later commit, whose RTL is the release's. The texel cache is mapped with the
-area script (section 5.3). The run on 3a9ea7f, before the tag stage was
-restructured, gave 755,675 cells and 506.0 ps.
+later commit, whose RTL is the release's. The texel cache of this release
+keeps all line state in its tag rows and is mapped with the speed script. Its
+run on 7e8a3b5 took about 35 minutes. The previous release's cache, with line
+state in flops, gave 724,606 cells with the area script (section 5.3).
 
 ===================  ==============================  ========  ============  =======  ======  ==========
 Design               Make target                     Commit    Cells         Flops    Macros  Slack (ps)
@@ -321,7 +322,7 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_axi_rd``       ``make syn-vgm_axi_rd``         fa6744d   2,208         321      0       677.4
 ``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     a81ec73   4,913         721      8       1,070.4
 ``vgm_coord_gen``    ``make syn-vgm_coord_gen``      a81ec73   398,126       44,332   0       879.4
-``vgm_texel_cache``  ``make syn-vgm_texel_cache``    20c26a2   724,606       66,161   216     495.5
+``vgm_texel_cache``  ``make syn-vgm_texel_cache``    7e8a3b5   343,663       40,656   164     48.8
 ``vgm_filter``       ``make syn-vgm_filter``         fa6744d   58,253        1,757    0       1,450.5
 ``vgm_line_buffer``  ``make syn-vgm_line_buffer``    fa6744d   7,017         1,149    24      693.3
 ``vgm_slice_enc``    ``make syn-vgm_slice_enc``      fa6744d   24,485        3,079    4       1,076.0
@@ -330,9 +331,13 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_lsr_top``      ``make syn-vgm_lsr_top``        3a9ea7f   3,012,479     289,899  528     515.4
 ===================  ==============================  ========  ============  =======  ======  ==========
 
-Every finished unit meets 3,000 ps. The worst, 262.6 ps in ``vgm_timing``,
-runs from the configuration input to ``timing_rollover`` and uses both port
-budgets of section 3. In the run on fa6744d the texel cache did not finish,
+Every finished unit meets 3,000 ps. The worst, 48.8 ps in ``vgm_texel_cache``,
+runs from the flip source input through the armed buffer's number claim and
+the probe-ready condition to the ``cache_stats_probe_issued`` output and uses
+both port budgets of section 3. The cache's worst internal path has 360.3 ps,
+from the request queue's read buffer to the data stage's poison register. The
+cache's 343,663 cells exceed the architecture's budget of about 250,000 per
+eye. The top-level row below is from the previous release's cache. In the run on fa6744d the texel cache did not finish,
 so ``make syn-vgm_lsr_top`` stopped with ``units_missing``. A later run on
 3a9ea7f linked the unit netlists of that commit, both eyes and the glue, and
 finished with ``SYN_THREADS=4`` after 1 hour 16 minutes of OpenSTA, which held

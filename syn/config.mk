@@ -36,10 +36,9 @@ export SYNTH_SLANG_ARGS   = --no-implicit-memories
 # flat, because Yosys stops with a segmentation fault on its hierarchical run.
 VGM_HIERARCHICAL ?= vgm_texel_cache
 
-# The coordinate generator and the texel cache are mapped with the area
-# script, whose one mapping pass is several times faster than the five of the
-# speed script. The cache's tag stage did not finish with the speed script.
-VGM_ABC_AREA     ?= vgm_coord_gen vgm_texel_cache
+# The coordinate generator is mapped with the area script, whose one mapping
+# pass is several times faster than the five of the speed script.
+VGM_ABC_AREA     ?= vgm_coord_gen
 
 ifneq ($(filter $(DESIGN_NAME),$(VGM_HIERARCHICAL)),)
 export SYNTH_HIERARCHICAL      = 1

@@ -142,19 +142,34 @@ the requirements.
 | Codec PSNR, the same set at full slice width (W 540) | 40 dB at 8 bpp, 46 dB at 10 bpp | 54.45 dB and 58.29 dB (previous release) | `make psnr` |
 | Encode slot to the last chunk of a line | none at 256x256 | 196 cycles | `make test-top` (`e2e`) |
 | Packer stall with no dropped chunk | at least two frames | 3.0 frames held, 8 and 10 frames drop whole frames | `make test-packer` |
-FULLSIZE_ROWS
+| Full size, two frames, both eyes, head path up to 20 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, a flip per frame per eye, FLIP_LEAD of three band times, commit a47cc1a (this cache before the probe turns) | no missed line | eye 0 missed 26 of 4,320 lines, eye 1 31 (missed), all in the first 10 to 16 lines of the four flip bands; 0 torn frames, 0 decoder desyncs (7,400,273 cycles, 33 minutes) | `make perf PERF_STATS=1` |
+| The same run, clocks per pair in the cache | at most 1.15 | 1.154 and 1.157 (missed) | `make perf PERF_STATS=1` |
+| The same run, fills and prefetch tile probes per line, peak read IDs, R beats per cycle per eye | reported | 199.2 fills each, 55.4 and 55.8 probes, 64 of 64, 0.236 each | `make perf PERF_STATS=1` |
+| The same run, flip warm-up from the new buffer's first pose | the flip band's first L + 1 lines in time | first pose 67,810 to 91,902 cycles after arming, at or after the flip band's issue, so no warm-up; the first 4 lines missed on all 4 flips (missed) | `make perf PERF_STATS=1` |
+| The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,926 and 3,994 cycles worst, over 31 late-pose bands per eye | `make perf PERF_STATS=1` |
 CI_ROWS
 | Read-ID file: no fill lost or duplicated, at 4 read IDs and 6 slots, and at 8 read IDs and 5 slots | proved | proved by k-induction (depth 2 and 1) | `make formal` |
 | Rate buffer bounds of the one-port writer, at 8 words and at the real 256 words | proved | proved by k-induction (depth 6) | `make formal` |
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
 | EPOCH counts applied commits, one AXI burst per ARID | proved | proved, full size (depth 3) | `make formal` |
-| Every proof against its broken copies, 20 copies | each copy fails | FORMAL_BROKEN | `make formal-broken` |
-SYN_ROWS
+| Every proof against its broken copies, 20 copies | each copy fails | all 20 fail | `make formal-broken` |
+| Texel cache per eye, speed script, slow corner before placement, commit 7e8a3b5 | at least 0 at 3.0 ns; architecture budget about 250,000 cells | 343,663 cells (over budget), 40,656 flops, 164 macros; 0 failing endpoints, worst 48.8 ps on the port path from `timing_flip_src` to `cache_stats_probe_issued`, 360.3 ps inside | `make syn-vgm_texel_cache` |
+| Slow-corner setup slack before placement, every other unit, previous release | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); not run again on this release | `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 3a9ea7f (previous release's cache) | at least 0 at 3.0 ns | 515.4 ps, 0 failing endpoints; 3,012,479 cells, 289,899 flops, 528 macros; not timed again on this release | `make syn-vgm_lsr_top` |
 
 ## Known issues
 
-FULLSIZE_KNOWN
+- Full-size operation still misses the first lines of every flip band. The
+  two-frame run (`make perf PERF_STATS=1`, on commit a47cc1a, the cache before
+  the probe turns) missed 26 and 31 of 4,320 lines, every one of them in the
+  first 10 to 16 lines of a flip band, at 1.154 and 1.157 clocks per pair.
+  The testbench's pose source sends the new buffer's first pose 67,810 to
+  91,902 cycles after arming, at or after the flip band's issue with a lead of
+  79,920 cycles, so the flip prefetch never starts in time. The sequence of the
+  interface specification, section 8.4 (a pose for the flip band within one
+  line time of reading it), is not yet what the run's pose source does. No
+  run was made at 0 degrees (the run has no such option yet), and the run on
+  the final RTL of this release had not finished when it was made.
 - The texel cache's tag stage gives a waiting probe one cycle after every four
   accepted pairs while at least 32 read IDs and 64 fill slots are free. The
   architecture (section 6) lets probes use only cycles without an accepted
@@ -181,7 +196,14 @@ FULLSIZE_KNOWN
   12, and 1.932 and 1.476 for full-width lines at latency 100 to 600 (`make
   test-cache`). Started as a raster or frame start, with lines 0 to 3 probed
   in the blanking, it meets the target.
-SYN_KNOWN
+- The texel cache synthesizes to 343,663 cells per eye (`make
+  syn-vgm_texel_cache`, speed script), above the architecture's budget of
+  about 250,000. Its largest parts on an earlier commit of this release were
+  the four bank write queues, the read-ID file (a 192-entry free-slot ring with
+  four read ports and an issue queue with four write ports), the request
+  queue's flop buffers, the data stage with its deferred-line lookup (about
+  29,000 cells) and the probe write queue in flops. The line-state selectors of
+  the previous release (724,606 cells) are gone.
 - The top was not timed again over this release's unit netlists (`make
   syn-vgm_lsr_top`, 1 hour 16 minutes of OpenSTA at more than 11 GB on the
   previous release). The unit timing of the other units was not repeated
