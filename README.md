@@ -243,6 +243,11 @@ the requirements.
   plain builds for the texel cache. `make test-<unit>` alone builds without
   coverage. A new test target must also be bound in the coverage write module
   or coverage fails with "no data from" it.
+- `duplicates` finds repeated runs added by this release in the cache
+  testbench (`dv/cache/tb_cache.cpp`), between the new reset tests and the
+  live top-level tests (`dv/tb/tb_tests_reset.cpp`, `tb_tests_live.cpp`) and
+  between the two Murphi models. They were not folded. The prefetch
+  testbench keeps its own case reader, and its reference its own trace layout.
 - `make mutants` does not fail on a row that no longer builds or whose line
   has moved; it reports such rows as not built or gone.
 - A flip armed in the very cycle of an eye's start is still given band 0. The
