@@ -142,11 +142,12 @@ the requirements.
 | Codec PSNR, the same set at full slice width (W 540) | 40 dB at 8 bpp, 46 dB at 10 bpp | 54.45 dB and 58.29 dB (previous release) | `make psnr` |
 | Encode slot to the last chunk of a line | none at 256x256 | 196 cycles | `make test-top` (`e2e`) |
 | Packer stall with no dropped chunk | at least two frames | 3.0 frames held, 8 and 10 frames drop whole frames | `make test-packer` |
-| Full size, two frames, both eyes, head path up to 20 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, a flip per frame per eye, FLIP_LEAD of three band times, commit a47cc1a (this cache before the probe turns) | no missed line | eye 0 missed 26 of 4,320 lines, eye 1 31 (missed), all in the first 10 to 16 lines of the four flip bands; 0 torn frames, 0 decoder desyncs (7,400,273 cycles, 33 minutes) | `make perf PERF_STATS=1` |
-| The same run, clocks per pair in the cache | at most 1.15 | 1.154 and 1.157 (missed) | `make perf PERF_STATS=1` |
-| The same run, fills and prefetch tile probes per line, peak read IDs, R beats per cycle per eye | reported | 199.2 fills each, 55.4 and 55.8 probes, 64 of 64, 0.236 each | `make perf PERF_STATS=1` |
-| The same run, flip warm-up from the new buffer's first pose | the flip band's first L + 1 lines in time | first pose 67,810 to 91,902 cycles after arming, at or after the flip band's issue, so no warm-up; the first 4 lines missed on all 4 flips (missed) | `make perf PERF_STATS=1` |
-| The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,926 and 3,994 cycles worst, over 31 late-pose bands per eye | `make perf PERF_STATS=1` |
+| Full size, two frames, both eyes, head path up to 20 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, a flip per frame per eye, FLIP_LEAD of three band times, this release's RTL | no missed line | eye 0 missed 27 of 4,320 lines, eye 1 31 (missed), all in the first 11 to 16 lines of the four flip bands; 0 torn frames, 0 decoder desyncs (7,400,263 cycles, 31 minutes) | `make perf PERF_STATS=1` |
+| The same run, clocks per pair in the cache | at most 1.15 | 1.149 and 1.150 | `make perf PERF_STATS=1` |
+| The same run, fills and prefetch tile probes per line, peak read IDs, R beats per cycle per eye | reported | 199.6 fills each, 119.8 and 118.6 probes, 64 of 64, 0.236 each | `make perf PERF_STATS=1` |
+| The same run, flip warm-up from the new buffer's first pose | the flip band's first L + 1 lines in time | first pose 67,808 to 91,906 cycles after arming, at or after the flip band's issue, so no warm-up; the first 4 lines missed on all 4 flips (missed) | `make perf PERF_STATS=1` |
+| The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,926 and 3,991 cycles worst, over 31 late-pose bands per eye | `make perf PERF_STATS=1` |
+| The same run on commit a47cc1a, before the probe turns | | 26 and 31 lines missed, all in flip bands, at 1.154 and 1.157 clocks per pair | `make perf PERF_STATS=1` |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores: lint, elab, test, coverage, formal, formal-broken, mutants | about 30 minutes on 8 cores, well inside 120 on 2 | 1,408 s wall and 7,380 s of CPU (`make test` 1,008 s wall and 4,933 s CPU, `make mutants` 394 s and 2,148 s); about 62 minutes on 2 cores by CPU time, not run on 2 cores | `.ci/run` |
 | Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36); M16 and M18 left with the removed MSHR file and tag stage, M40 and M41 drawn for the cache | `make mutants` |
 | RTL line and branch coverage of the data of `make test`, with exclusions | 90% | 99.5% of lines (4,464 of 4,488), 99.3% of branches (3,718 of 3,744), all 10 cover points hit | `make coverage` |
@@ -162,16 +163,15 @@ the requirements.
 ## Known issues
 
 - Full-size operation still misses the first lines of every flip band. The
-  two-frame run (`make perf PERF_STATS=1`, on commit a47cc1a, the cache before
-  the probe turns) missed 26 and 31 of 4,320 lines, every one of them in the
-  first 10 to 16 lines of a flip band, at 1.154 and 1.157 clocks per pair.
-  The testbench's pose source sends the new buffer's first pose 67,810 to
-  91,902 cycles after arming, at or after the flip band's issue with a lead of
-  79,920 cycles, so the flip prefetch never starts in time. The sequence of the
-  interface specification, section 8.4 (a pose for the flip band within one
-  line time of reading it), is not yet what the run's pose source does. No
-  run was made at 0 degrees (the run has no such option yet), and the run on
-  the final RTL of this release had not finished when it was made.
+  two-frame run (`make perf PERF_STATS=1`) missed 27 and 31 of 4,320 lines,
+  every one of them in the first 11 to 16 lines of a flip band, at 1.149 and
+  1.150 clocks per pair. The testbench's pose source sends the new buffer's
+  first pose 67,808 to 91,906 cycles after arming, at or after the flip band's
+  issue with a lead of 79,920 cycles, so the flip prefetch never starts in
+  time. The sequence of the interface specification, section 8.4 (a pose for
+  the flip band within one line time of reading it), is not yet what the run's
+  pose source does. No run was made at 0 degrees (the run has no such option
+  yet), and no recovery run with a latency burst at full size.
 - The texel cache's tag stage gives a waiting probe one cycle after every four
   accepted pairs while at least 32 read IDs and 64 fill slots are free. The
   architecture (section 6) lets probes use only cycles without an accepted
