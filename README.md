@@ -148,7 +148,7 @@ the requirements.
 | The same run, flip warm-up from the new buffer's first pose | the flip band's first L + 1 lines in time | first pose 67,808 to 91,906 cycles after arming, at or after the flip band's issue, so no warm-up; the first 4 lines missed on all 4 flips (missed) | `make perf PERF_STATS=1` |
 | The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,926 and 3,991 cycles worst, over 31 late-pose bands per eye | `make perf PERF_STATS=1` |
 | The same run on commit a47cc1a, before the probe turns | | 26 and 31 lines missed, all in flip bands, at 1.154 and 1.157 clocks per pair | `make perf PERF_STATS=1` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores: lint, elab, test, coverage, formal, formal-broken, mutants | about 30 minutes on 8 cores, well inside 120 on 2 | 1,408 s wall and 7,380 s of CPU (`make test` 1,008 s wall and 4,933 s CPU, `make mutants` 394 s and 2,148 s); about 62 minutes on 2 cores by CPU time, not run on 2 cores | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores: lint, elab, test, coverage, formal, formal-broken, mutants | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,283 s wall and 7,218 s of CPU (`make test` 936 s wall and 4,928 s CPU, `make mutants` 340 s and 2,014 s); about 60 minutes on 2 cores by CPU time, not run on 2 cores | `.ci/run` |
 | Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36); M16 and M18 left with the removed MSHR file and tag stage, M40 and M41 drawn for the cache | `make mutants` |
 | RTL line and branch coverage of the data of `make test`, with exclusions | 90% | 99.5% of lines (4,464 of 4,488), 99.3% of branches (3,718 of 3,744), all 10 cover points hit | `make coverage` |
 | Read-ID file: no fill lost or duplicated, at 4 read IDs and 6 slots, and at 8 read IDs and 5 slots | proved | proved by k-induction (depth 2 and 1) | `make formal` |
@@ -234,11 +234,8 @@ the requirements.
   numbers, queue and probe write queue depths are 2 and 1, and fills are
   single-beat. Deferred probe lines and probe turns are not modeled; bound
   checker assertions cover them in simulation.
-- The CI run measured for this release failed at `make coverage`, because
-  the exclusion list still named register-block lines that the ready change
-  had moved. The list was corrected and the report, run again on the same
-  data, gives the coverage row above. No complete run of `.ci/run` on 2 cores
-  was made; the 2-core figure is CPU time over two.
+- No run of `.ci/run` on 2 cores was made; the 2-core figure is its CPU time
+  over two.
 - `make test` now runs the coverage builds, which take about twice the CPU of
   plain builds for the texel cache. `make test-<unit>` alone builds without
   coverage. A new test target must also be bound in the coverage write module
