@@ -62,6 +62,15 @@ uint64_t arm_at(Bench& bench, int eye, uint64_t address, uint64_t cycle) {
   return op->accept_cycle;
 }
 
+// Runs both eyes for the given frames against the model, then checks the
+// counters and the integrity of every frame
+void run_checked(Bench& bench, int frames) {
+  run_frames(bench.env, bench.predictor, both_eyes(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  bench.predictor.final_checks(frames);
+  bench.check_counters(both_eyes());
+  bench.check_integrity(both_eyes());
+}
+
 // Fill IDs and tiles discarded at a reset, and their reuse after it
 struct ReadWatch {
   std::set<uint8_t>  stale_ids[2];
@@ -215,10 +224,7 @@ TB_TEST(reset_first) {
   }
   bench.start(both_eyes(), uint64_t(context.cases.number("stagger", 700)));
   bench.queue_poses(frames);
-  run_frames(env, predictor, both_eyes(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters(both_eyes());
-  bench.check_integrity(both_eyes());
+  run_checked(bench, frames);
   bench.check_commits();
   if (env.aborted()) return;
   vgm::Homography hom;
@@ -290,10 +296,7 @@ TB_TEST(reset_fills) {
 
   bench.start(both_eyes(), uint64_t(context.cases.number("stagger", 600)));
   bench.queue_poses(frames);
-  run_frames(env, predictor, both_eyes(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters(both_eyes());
-  bench.check_integrity(both_eyes());
+  run_checked(bench, frames);
   bench.report_memory();
   if (env.aborted()) return;
 
@@ -379,10 +382,7 @@ TB_TEST(flip_recycle) {
     flips.push_back({eye, target.first, target.second, next});
   }
 
-  run_frames(env, predictor, both_eyes(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters(both_eyes());
-  bench.check_integrity(both_eyes());
+  run_checked(bench, frames);
   bench.report_memory();
   if (env.aborted()) return;
 
@@ -465,10 +465,7 @@ TB_TEST(miss_recovery) {
   env.run_until([&] { return env.cycle() >= last_settle; }, bench.frame_cycles(0) * 2, "settling point");
   for (int eye = 0; eye < 2; ++eye) at_settle[eye] = env.read(reg::eye(eye, reg::kMissedLines));
 
-  run_frames(env, predictor, both_eyes(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters(both_eyes());
-  bench.check_integrity(both_eyes());
+  run_checked(bench, frames);
   bench.report_memory();
   if (env.aborted()) return;
 
