@@ -64,7 +64,9 @@ test-top: top-selftest $(TOP_BIN)
 # Full-size run, outside CI
 # -----------------------------------------------------------------------------
 # PERF_LINES limits the run to its first lines. PERF_STATS=1 builds with the
-# statistics port (VGM_STATS), which clocks per pair needs.
+# statistics port (VGM_STATS), which clocks per pair needs. PERF_CASE=perf_rot0
+# runs the unrotated scenario.
+PERF_CASE  ?= perf
 PERF_LINES ?= 0
 PERF_STATS ?= 0
 PERF_BIN   := $(if $(filter 1,$(PERF_STATS)),$(TOP_BUILD)/stats/Vtop,$(TOP_BIN))
@@ -78,6 +80,6 @@ $(TOP_BUILD)/stats/Vtop: $(RTL_FILES) $(CHECKERS) $(TOP_TB_SRC) $(TOP_MODEL_SRC)
 
 perf: $(PERF_BIN)
 	@mkdir -p $(TOP_BUILD)/logs
-	set -o pipefail; $(PERF_BIN) +test=perf +case=$(TOP_CASES)/top_perf.txt +lines=$(PERF_LINES) \
-	  +work=$(TOP_BUILD)/work/perf $(SIM_RUN) \
-	  | tee $(TOP_BUILD)/logs/perf.log
+	set -o pipefail; $(PERF_BIN) +test=perf +case=$(TOP_CASES)/top_$(PERF_CASE).txt +lines=$(PERF_LINES) \
+	  +work=$(TOP_BUILD)/work/$(PERF_CASE) $(SIM_RUN) \
+	  | tee $(TOP_BUILD)/logs/$(PERF_CASE).log

@@ -1005,7 +1005,7 @@ struct HeadPath {
     auto step = [&](double value, double limit, double size) {
       return std::clamp(value + size * unit(random), -limit, limit);
     };
-    double fraction = per_band / plan.max_degrees;
+    double fraction = plan.max_degrees > 0.0 ? per_band / plan.max_degrees : 0.0;
     auto   found    = bands.find({frame, band});
     if (found == bands.end()) {
       if (bands.empty())
