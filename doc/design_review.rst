@@ -411,3 +411,87 @@ They are listed in the following table.
        cycles.
      - ``make test-cache`` cases ``cache_pf_raster_start_rot0``,
        ``cache_pf_frame_start_rot0`` and ``cache_pf_lb_hold_rot0``.
+
+5. Review of the Cache Departures
+=================================
+
+The departures of the built cache from the architecture (the probe turns, no
+probe behind a waiting pair, deferred probe lines and dropped lines served in
+full, section 4 and the texel cache protocol document) were reviewed by a
+reviewer who read the requirements, the architecture, this table and the
+protocol document but no RTL. The reviewer worked concrete cases through the
+plan with two small cycle and geometry models written from the documents. The
+figures below come from those models, not from the RTL, and none of the
+findings is fixed yet. DR-26, DR-27 and DR-29 hold for the architecture as
+written as well. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 26 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-26
+     - high
+     - A warm flip with a lead of three band times at 20 degrees needs 3,078
+       to 4,048 flip lines by the architecture's own warm-up figures, 3.0 to
+       4.0 per set, against the limit of four pinned lines per set. The
+       geometry model drops 163 to 536 flip tiles at the limit, up to 196 of
+       them read by the flip band's first line. With two or three ways of
+       every set pinned the old buffer needs 232 to 324 fills per line, so the
+       spare fills of the warm-up budget are gone.
+     - Open. Proposed: warm only the first line's footprints without
+       widening and pin nothing else, and set the pin limit from the fill
+       model with the pins in place.
+     - Not covered. Needs the fill model with a pinned flip set and the
+       full-size runs' flip figures (``make perf``).
+   * - DR-27
+     - medium
+     - With the request queue full when a line-buffer hold starts, every probe
+       of the hold shares one mark, and each probe line beyond the first costs
+       the head a data-stage cycle in which a pair is offered. Clocks per pair
+       then equal data-stage cycles per line over 1,080, and the model reaches
+       1,265 cycles (1.17) at 20 degrees with three separated channels.
+     - Open. Proposed: let the head pass due probe lines that it does not
+       name, as deferred lines already may, and write them in cycles without
+       an own fill.
+     - ``make test-cache`` cases ``cache_pf_lb_hold_*`` and the full-size
+       runs' data-stage cycles per line (``make perf PERF_STATS=1``).
+   * - DR-28
+     - medium
+     - A probe that cannot allocate for want of read IDs, fill slots or probe
+       write queue room drops its remaining tiles when a pair waits to enter,
+       and the trace never names them again, so each becomes a demand fill
+       three lines later. The model drops 15 to 16% of probe lines, about 35
+       demand fills per line unrotated.
+     - Open. Proposed: hand the remaining tiles back to the probe port, or
+       take a probe only when it cannot run out of read IDs, slots or probe
+       write queue room.
+     - Not covered. Needs a cache case with every read ID in use and a pair
+       offered in every cycle, and dropped probe tiles in the full-size runs.
+   * - DR-29
+     - low
+     - A line missed with the request queue full leaves up to 512 entries that
+       each take a data-stage cycle, so the next line has at most 1,153 cycles
+       for its 1,080 to 1,250 and can miss with warm tiles.
+     - Open. Proposed: retire a dropped line's entries that own no fill and
+       mark no probe line without a cycle each, or state and count the second
+       miss in the interface specification.
+     - ``make top-run-miss_recovery`` covers recovery at 512 pixels only.
+   * - DR-30
+     - low
+     - Entries of a dropped line are served in full, so poisoned tiles read by
+       them count poisoned pixels that never reach the panel, where the
+       architecture counts none.
+     - Open. Proposed: count poisoned pixels at the line buffer's accepted
+       write, or define the counter as pixels served by the cache.
+     - Not covered.
+
+The reviewer found no fault in the probe turns beyond DR-28, in keeping probes
+out of the tag stage while a pair waits, in the deferral table when it is full
+or at a reset, or in the scrub and buffer-number rules under flips. Deferred
+probe lines are in neither protocol model, and the protocol document does not
+state that queue positions and marks carry a wrap bit.
