@@ -28,6 +28,20 @@ template <typename Top>
 struct HasRidStats<Top, std::void_t<decltype(std::declval<Top&>().stat_eye0_rid_busy),
                                     decltype(std::declval<Top&>().stat_eye1_rid_busy)>> : std::true_type {};
 
+template <typename Top, typename = void>
+struct HasSlotStats : std::false_type {};
+template <typename Top>
+struct HasSlotStats<Top, std::void_t<decltype(std::declval<Top&>().stat_eye0_slot_busy),
+                                     decltype(std::declval<Top&>().stat_eye1_slot_busy),
+                                     decltype(std::declval<Top&>().stat_eye0_slot_wait),
+                                     decltype(std::declval<Top&>().stat_eye1_slot_wait)>> : std::true_type {};
+
+template <typename Top, typename = void>
+struct HasDataStats : std::false_type {};
+template <typename Top>
+struct HasDataStats<Top, std::void_t<decltype(std::declval<Top&>().stat_eye0_data_cycle),
+                                     decltype(std::declval<Top&>().stat_eye1_data_cycle)>> : std::true_type {};
+
 template <typename Top>
 void capture_optional_stats(Top& t, StatsPins& stats) {
   if constexpr (HasProbeStats<Top>::value) {
@@ -35,11 +49,22 @@ void capture_optional_stats(Top& t, StatsPins& stats) {
     stats.probe_tiles[0]   = t.stat_eye0_probe_tiles;
     stats.probe_tiles[1]   = t.stat_eye1_probe_tiles;
   }
-  // Read IDs are the fills in flight, which the figures still call MSHRs
   if constexpr (HasRidStats<Top>::value) {
-    stats.mshrs_available = true;
-    stats.mshr_busy[0]    = t.stat_eye0_rid_busy;
-    stats.mshr_busy[1]    = t.stat_eye1_rid_busy;
+    stats.read_ids_available = true;
+    stats.rid_busy[0]        = t.stat_eye0_rid_busy;
+    stats.rid_busy[1]        = t.stat_eye1_rid_busy;
+  }
+  if constexpr (HasSlotStats<Top>::value) {
+    stats.slots_available = true;
+    stats.slot_busy[0]    = t.stat_eye0_slot_busy;
+    stats.slot_busy[1]    = t.stat_eye1_slot_busy;
+    stats.slot_wait[0]    = t.stat_eye0_slot_wait;
+    stats.slot_wait[1]    = t.stat_eye1_slot_wait;
+  }
+  if constexpr (HasDataStats<Top>::value) {
+    stats.data_available = true;
+    stats.data_cycle[0]  = t.stat_eye0_data_cycle;
+    stats.data_cycle[1]  = t.stat_eye1_data_cycle;
   }
 }
 

@@ -55,13 +55,16 @@ struct StreamPins {
 };
 
 // Statistics port of a build with VGM_STATS, per eye: a pair offered to the
-// cache, a pair taken by it, and the cache held by the line buffer. Tiles
-// probed by prefetch and MSHRs in use are read only where the build has them.
+// cache, a pair taken by it, and the cache held by the line buffer. Probes,
+// read IDs, fill slots and data-stage cycles are read only where the build
+// has them.
 struct StatsPins {
   bool     available = false;
   bool     pair_offered[2] = {}, pair_taken[2] = {}, lb_blocked[2] = {};
-  bool     probes_available = false, mshrs_available = false;
-  uint32_t probe_tiles[2] = {}, mshr_busy[2] = {};
+  bool     probes_available = false, read_ids_available = false, slots_available = false;
+  bool     data_available = false;
+  uint32_t probe_tiles[2] = {}, rid_busy[2] = {}, slot_busy[2] = {}, data_cycle[2] = {};
+  bool     slot_wait[2] = {};
 };
 
 struct TopPins {

@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <array>
 #include <cmath>
+#include <list>
 #include <map>
 #include <random>
 
@@ -36,8 +37,10 @@ Buffers load_buffers(Bench& bench, int eye, const std::vector<std::string>& cont
   return buffers;
 }
 
-// Arms a flip and checks FLIP_STATUS against the predicted flip band
-std::pair<int, int> arm_flip(Bench& bench, int eye, uint64_t address, uint64_t* accepted = nullptr) {
+// Arms a flip and checks FLIP_STATUS against the predicted flip band. The
+// status read's completion is the cycle in which software has the flip band.
+std::pair<int, int> arm_flip(Bench& bench, int eye, uint64_t address, uint64_t* accepted = nullptr,
+                             uint64_t* status_read = nullptr) {
   Env&       env       = bench.env;
   Predictor& predictor = bench.predictor;
   env.write(reg::eye(eye, reg::kBufBaseLo), uint32_t(address));
@@ -45,8 +48,13 @@ std::pair<int, int> arm_flip(Bench& bench, int eye, uint64_t address, uint64_t* 
   env.write(reg::eye(eye, reg::kBufBaseHi), uint32_t(address >> 32), 0, &op);
   if (env.aborted()) return {-1, -1};
   if (accepted) *accepted = op->accept_cycle;
-  auto     target = predictor.flip_band(eye, op->accept_cycle);
-  uint32_t status = env.read(reg::eye(eye, reg::kFlipStatus));
+  auto target = predictor.flip_band(eye, op->accept_cycle);
+
+  AxiLiteOpPtr read = env.axil.queue_read(reg::eye(eye, reg::kFlipStatus));
+  env.run_until([&] { return read->done; }, 2000, "FLIP_STATUS read");
+  if (env.aborted()) return {-1, -1};
+  if (status_read) *status_read = read->complete_cycle;
+  uint32_t status = read->read_data;
   if ((status & 0xFF) != uint32_t(target.second) || !(status & 0x100))
     TB_ERROR(env.cycle(), "flip: eye %d FLIP_STATUS 0x%03x after arming at %llu, expected band %d with FLIP_PENDING",
              eye, status, (unsigned long long)op->accept_cycle, target.second);
@@ -991,37 +999,43 @@ TB_TEST(reconfig) {
 // -----------------------------------------------------------------------------
 // Head motion for the full-size run. Each eye's warp starts between three
 // quarters of max_degrees and max_degrees and turns by at most per_band from
-// one band's pose to the next, staying within max_degrees, while its shift and
-// perspective drift in proportion. A late pose is a newer sample of the same
-// band and differs from the band's first pose by up to per_band again.
+// one band's pose to the next, staying within max_degrees. Shift and
+// perspective drift by up to drift of their ranges per band. The path is drawn
+// band by band in raster order, whichever band is asked for first, so a flip's
+// early pose does not reorder it. A late pose is a newer sample of its band and
+// a flip's first pose an earlier prediction of it, and each differs from the
+// band's own pose by up to per_band.
 struct HeadPath {
-  double per_band = 0.0;
-  double degrees = 0.0, shift_x = 0.0, shift_y = 0.0, p20 = 0.0, p21 = 0.0;
+  double per_band = 0.0, drift = 0.0;
+  int    bands_per_frame = 1;
+  std::pair<int, int>   last{0, -1};
+  std::array<double, 5> at{};  // degrees, shift x, shift y, p20, p21
   std::map<std::pair<int, int>, std::array<double, 5>> bands;
 
   vgm::Homography pose(const PosePlan& plan, const EyeSetup& setup, std::mt19937_64& random, int frame, int band,
-                       bool late) {
+                       bool resample) {
     std::uniform_real_distribution<double> unit(-1.0, 1.0);
     auto step = [&](double value, double limit, double size) {
       return std::clamp(value + size * unit(random), -limit, limit);
     };
-    double fraction = plan.max_degrees > 0.0 ? per_band / plan.max_degrees : 0.0;
-    auto   found    = bands.find({frame, band});
-    if (found == bands.end()) {
+    while (last < std::make_pair(frame, band)) {
+      last = last.second + 1 == bands_per_frame ? std::make_pair(last.first + 1, 0)
+                                                : std::make_pair(last.first, last.second + 1);
       if (bands.empty())
-        degrees = (unit(random) < 0.0 ? -1.0 : 1.0) * plan.max_degrees * (0.875 + 0.125 * unit(random));
+        at[0] = (unit(random) < 0.0 ? -1.0 : 1.0) * plan.max_degrees * (0.875 + 0.125 * unit(random));
       else
-        degrees = step(degrees, plan.max_degrees, per_band);
-      shift_x = step(shift_x, plan.max_shift, plan.max_shift * fraction);
-      shift_y = step(shift_y, plan.max_shift, plan.max_shift * fraction);
-      p20     = step(p20, plan.max_perspective, plan.max_perspective * fraction);
-      p21     = step(p21, plan.max_perspective, plan.max_perspective * fraction);
-      found   = bands.insert({{frame, band}, {degrees, shift_x, shift_y, p20, p21}}).first;
+        at[0] = step(at[0], plan.max_degrees, per_band);
+      at[1] = step(at[1], plan.max_shift, plan.max_shift * drift);
+      at[2] = step(at[2], plan.max_shift, plan.max_shift * drift);
+      at[3] = step(at[3], plan.max_perspective, plan.max_perspective * drift);
+      at[4] = step(at[4], plan.max_perspective, plan.max_perspective * drift);
+      bands[last] = at;
     }
-    std::array<double, 5> at = found->second;
-    if (late) at[0] = step(at[0], plan.max_degrees, per_band);
+    std::array<double, 5> sample = bands.at({frame, band});
+    if (resample) sample[0] = step(sample[0], plan.max_degrees, per_band);
 
-    return vgm::shifted_homography(at[0], setup.src_width / 2.0, setup.src_height / 2.0, at[3], at[4], at[1], at[2]);
+    return vgm::shifted_homography(sample[0], setup.src_width / 2.0, setup.src_height / 2.0, sample[3], sample[4],
+                                   sample[1], sample[2]);
   }
 };
 
@@ -1036,11 +1050,14 @@ TB_TEST(perf) {
 
   reset_block(env, predictor);
   Buffers buffers[2];
+  uint64_t buffer_bytes[2];
   for (int eye = 0; eye < 2; ++eye) {
-    load_mesh(context, bench.setup[eye], bench.setup[eye].mesh_base, bench.setup[eye].mesh);
+    const EyeSetup& setup = bench.setup[eye];
+    load_mesh(context, setup, setup.mesh_base, setup.mesh);
     std::string suffix = std::to_string(eye);
     buffers[eye] = load_buffers(bench, eye, {context.cases.text("content_a" + suffix, "zoneplate"),
                                              context.cases.text("content_b" + suffix, "ramp")}, 2.0);
+    buffer_bytes[eye] = uint64_t(setup.src_pitch) * uint64_t((setup.src_height + 3) / 4) * 64;
   }
   bench.start(both(), uint64_t(context.cases.number("stagger", 1000)));
 
@@ -1048,10 +1065,15 @@ TB_TEST(perf) {
   // Without max_degrees_per_band every pose is drawn afresh.
   HeadPath head[2];
   double   per_band = context.cases.real("max_degrees_per_band", 0.0);
-  auto     band_pose = [&](int eye, int frame, int band, bool late) {
+  for (int eye = 0; eye < 2; ++eye) {
+    PosePlan plan             = bench.pose_plan(eye);
+    head[eye].per_band        = per_band;
+    head[eye].drift           = context.cases.real("drift_per_band", plan.max_degrees > 0.0 ? per_band / plan.max_degrees : 0.0);
+    head[eye].bands_per_frame = bench.setup[eye].v_active / vgm::kBandLines;
+  }
+  auto band_pose = [&](int eye, int frame, int band, bool resample) {
     if (per_band <= 0.0) return plan_homography(bench.pose_plan(eye), bench.setup[eye], bench.random);
-    head[eye].per_band = per_band;
-    return head[eye].pose(bench.pose_plan(eye), bench.setup[eye], bench.random, frame, band, late);
+    return head[eye].pose(bench.pose_plan(eye), bench.setup[eye], bench.random, frame, band, resample);
   };
 
   // The calibration poses are frame 0's first nine bands, on the head path too
@@ -1064,14 +1086,26 @@ TB_TEST(perf) {
   feeder.last_frame = frames;
   feeder.make       = [&](int eye, int frame, int band) { return band_pose(eye, frame, band, false); };
   feeder.attach(both());
-  // Flips still standing, with the first pose accepted for their band or later
+
+  // Flips still standing, with the pose sent for the flip band after the
+  // FLIP_STATUS read, the first pose stored for the flip band or later, the
+  // next one, which restarts the flip trace, and the fills of the new buffer
   struct FlipRecord {
     int                 eye;
     std::pair<int, int> band;
-    uint64_t            armed, first_pose = 0;
+    uint64_t            base, armed, status_read;
+    uint64_t            issue;
+    uint64_t            pose_due = 0;
+    bool                held     = false;  // pose held to the rollover
+    PoseXferPtr         pose;
+    uint64_t            first_pose = 0, restart = 0;
+    uint64_t            fills_before_pose = 0, fills_first = 0, fills_restart = 0;
+    uint64_t            last_first_fill = 0;
   };
-  std::vector<FlipRecord> flip_records;
+  std::list<FlipRecord> flip_records;
 
+  // Rotation of every stored pose from its coefficients, h10 against h00
+  double turn_low[2] = {1e9, 1e9}, turn_high[2] = {-1e9, -1e9};
   std::map<std::tuple<int, int, int>, uint64_t> late_pose;
   auto forward = env.pose.on_accept;
   env.pose.on_accept = [&](const PoseXfer& xfer, uint64_t cycle) {
@@ -1081,10 +1115,21 @@ TB_TEST(perf) {
     if (xfer.band % late == late - 1 && cycle + 1 == predictor.issue_cycle(xfer.eye, frame, xfer.band))
       late_pose[{xfer.eye, frame, xfer.band}] = cycle;
     bool taken = xfer.band > band || (xfer.band == band && issue != cycle);
-    for (FlipRecord& flip : flip_records)
-      if (taken && flip.eye == xfer.eye && !flip.first_pose && cycle > flip.armed &&
-          std::make_pair(frame, int(xfer.band)) >= flip.band)
+    if (taken) {
+      double degrees = std::atan2(std::ldexp(double(xfer.coeff[3]), -28), std::ldexp(double(xfer.coeff[0]), -28)) *
+                       180.0 / 3.14159265358979323846;
+      turn_low[xfer.eye]  = std::min(turn_low[xfer.eye], degrees);
+      turn_high[xfer.eye] = std::max(turn_high[xfer.eye], degrees);
+    }
+    for (FlipRecord& flip : flip_records) {
+      if (!taken || flip.eye != xfer.eye || cycle <= flip.armed || cycle >= flip.issue ||
+          std::make_pair(frame, int(xfer.band)) < flip.band)
+        continue;
+      if (!flip.first_pose)
         flip.first_pose = cycle;
+      else if (!flip.restart)
+        flip.restart = cycle;
+    }
     forward(xfer, cycle);
   };
   env.monitors.push_back([&](const TopPins&, const CycleInfo& info) {
@@ -1096,30 +1141,112 @@ TB_TEST(perf) {
     }
   });
 
-  // One flip per frame per eye at a random time
+  // The flip band's pose, computed for the new buffer from the head path,
+  // flip_pose_delay cycles after the FLIP_STATUS read. It is queued only when
+  // due, because the pose port's queue would hold every later pose behind it.
+  // A flip band in the next frame can take no pose before that frame's
+  // rollover, since the pose would target a band below the next one to issue
+  // and be rejected, so that pose is held to the cycle after the rollover.
+  uint64_t flip_pose_delay = uint64_t(context.cases.number("flip_pose_delay", 0));
+  auto     send_flip_pose  = [&](FlipRecord& flip, uint64_t cycle) {
+    flip.pose = env.pose.queue(make_pose(flip.eye, flip.band.second, ++bench.seq[flip.eye],
+                                         band_pose(flip.eye, flip.band.first, flip.band.second, true), cycle));
+  };
+  env.monitors.push_back([&](const TopPins&, const CycleInfo& info) {
+    for (FlipRecord& flip : flip_records)
+      if (!flip.pose && info.cycle + 1 >= flip.pose_due) send_flip_pose(flip, info.cycle + 1);
+  });
+
+  // One flip per frame per eye at a random time. A run cut short by its line
+  // count arms the first flip of each eye at the slot of short_flip_line, so
+  // that a flip band falls inside it.
   std::vector<std::tuple<uint64_t, int>> arms;
+  int short_flip_line = context.lines > 0 ? int(context.cases.number("short_flip_line", -1)) : -1;
   for (int frame = 0; frame < frames; ++frame)
     for (int eye = 0; eye < 2; ++eye) {
       uint64_t low  = std::max(env.cycle() + 100, predictor.rollover_cycle(eye, frame) + 100);
       uint64_t high = predictor.rollover_cycle(eye, frame + 1) - 100;
-      arms.push_back({low + bench.random() % (high - low), eye});
+      uint64_t when = low + bench.random() % (high - low);
+      if (frame == 0 && short_flip_line >= 0)
+        when = std::max(env.cycle() + 100, predictor.slot_cycle(eye, 0, short_flip_line));
+      arms.push_back({when, eye});
     }
   std::sort(arms.begin(), arms.end());
 
-  // Clocks per pair at the cache input, probes and MSHRs from the statistics port
-  uint64_t offered[2] = {}, taken[2] = {}, probes[2] = {};
-  uint32_t mshr_peak[2] = {};
-  bool     stats_port = false, probe_port = false, mshr_port = false;
+  // Clocks per pair at the cache input, probes, read IDs, fill slots and
+  // data-stage cycles from the statistics port
+  uint64_t offered[2] = {}, taken[2] = {}, probes[2] = {}, slot_waits[2] = {}, data_cycles[2] = {};
+  uint32_t rid_peak[2] = {}, slot_peak[2] = {};
+  uint64_t data_window[2] = {}, data_window_peak[2] = {};
+  uint64_t slot_phase[2]  = {predictor.slot_cycle(0, 0, 0), predictor.slot_cycle(1, 0, 0)};
+  bool     stats_port = false, probe_port = false, rid_port = false, slot_port = false, data_port = false;
   env.monitors.push_back([&](const TopPins& pins, const CycleInfo& info) {
     stats_port = pins.stats.available;
     probe_port = pins.stats.probes_available;
-    mshr_port  = pins.stats.mshrs_available;
+    rid_port   = pins.stats.read_ids_available;
+    slot_port  = pins.stats.slots_available;
+    data_port  = pins.stats.data_available;
     if (info.in_reset) return;
     for (int eye = 0; eye < 2; ++eye) {
       offered[eye] += pins.stats.pair_offered[eye] && !pins.stats.lb_blocked[eye];
       taken[eye] += pins.stats.pair_taken[eye];
       probes[eye] += pins.stats.probe_tiles[eye];
-      mshr_peak[eye] = std::max(mshr_peak[eye], pins.stats.mshr_busy[eye]);
+      rid_peak[eye]  = std::max(rid_peak[eye], pins.stats.rid_busy[eye]);
+      slot_peak[eye] = std::max(slot_peak[eye], pins.stats.slot_busy[eye]);
+      slot_waits[eye] += pins.stats.slot_wait[eye];
+      data_cycles[eye] += pins.stats.data_cycle[eye];
+
+      // Line times in phase with the eye's encode slots
+      uint64_t h_total = uint64_t(bench.setup[eye].h_total);
+      data_window[eye] += pins.stats.data_cycle[eye];
+      if ((info.cycle + 1) % h_total == slot_phase[eye] % h_total) {
+        data_window_peak[eye] = std::max(data_window_peak[eye], data_window[eye]);
+        data_window[eye]      = 0;
+      }
+    }
+  });
+
+  // Refetches seen on the read channel: a fill AR for a tile while an earlier
+  // fill AR of that tile for the same eye has not had its last R beat. An AR
+  // in the cycle of that last beat counts, because the cache issued it while
+  // the earlier fill was still outstanding.
+  std::map<uint64_t, int> open_tiles[2];
+  uint64_t fill_tile[2][64] = {};
+  uint64_t refetches[2]     = {};
+  env.monitors.push_back([&](const TopPins& pins, const CycleInfo& info) {
+    if (info.in_reset) return;
+    const AxiReadPins& axi = pins.axi;
+    bool ar = axi.arvalid && axi.arready && !(axi.arid & 0x80);
+    bool r  = axi.rvalid && axi.rready && axi.rlast && !(axi.rid & 0x80);
+    int  ar_eye = (axi.arid >> 6) & 1;
+    uint64_t tile = axi.araddr & ~uint64_t(63);
+    if (ar) {
+      auto open = open_tiles[ar_eye].find(tile);
+      refetches[ar_eye] += open != open_tiles[ar_eye].end();
+
+      // Fills of a new buffer before the flip band issues are the flip prefetch
+      for (FlipRecord& flip : flip_records) {
+        if (flip.eye != ar_eye || tile < flip.base || tile >= flip.base + buffer_bytes[ar_eye] ||
+            info.cycle >= flip.issue)
+          continue;
+        if (!flip.first_pose) {
+          ++flip.fills_before_pose;
+        } else if (!flip.restart) {
+          ++flip.fills_first;
+          flip.last_first_fill = info.cycle;
+        } else {
+          ++flip.fills_restart;
+        }
+      }
+    }
+    if (r) {
+      int  eye  = (axi.rid >> 6) & 1;
+      auto open = open_tiles[eye].find(fill_tile[eye][axi.rid & 63]);
+      if (open != open_tiles[eye].end() && --open->second == 0) open_tiles[eye].erase(open);
+    }
+    if (ar) {
+      ++open_tiles[ar_eye][tile];
+      fill_tile[ar_eye][axi.arid & 63] = tile;
     }
   });
 
@@ -1133,28 +1260,45 @@ TB_TEST(perf) {
     env.run_until([&] { return env.cycle() >= cycle || predictor.stats(0).chunks >= chunks; },
                   bench.frame_cycles(0) * 3, "flip time");
     if (predictor.stats(0).chunks >= chunks) break;
+
+    // A replacing flip arms the same new buffer again, which keeps the new
+    // buffer apart from the one in use
     predictor.advance(eye, env.cycle());
-    if (predictor.flip_pending(eye))
+    if (predictor.flip_pending(eye)) {
       for (auto it = flip_records.rbegin(); it != flip_records.rend(); ++it)
         if (it->eye == eye) {
           flip_records.erase(std::next(it).base());
           break;
         }
-    current[eye] = 1 - current[eye];
-    uint64_t armed  = 0;
-    auto     target = arm_flip(bench, eye, buffers[eye].base[current[eye]], &armed);
+    } else {
+      current[eye] = 1 - current[eye];
+    }
+
+    uint64_t armed = 0, status_read = 0;
+    uint64_t base   = buffers[eye].base[current[eye]];
+    auto     target = arm_flip(bench, eye, base, &armed, &status_read);
     if (target.first < 0) return;
-    flip_records.push_back({eye, target, armed});
-    TB_INFO("perf: eye %d flips to buffer %d at band %d of frame %d", eye, current[eye], target.second, target.first);
+    FlipRecord flip{eye, target, base, armed, status_read, predictor.issue_cycle(eye, target.first, target.second)};
+    flip.pose_due = status_read + flip_pose_delay;
+    predictor.advance(eye, env.cycle());
+    if (target.first > predictor.next_band(eye).first) {
+      flip.held     = true;
+      flip.pose_due = std::max(flip.pose_due, predictor.rollover_cycle(eye, target.first) + 1);
+    }
+    flip_records.push_back(flip);
+    if (flip_records.back().pose_due <= env.cycle()) send_flip_pose(flip_records.back(), env.cycle());
+    TB_INFO("perf: eye %d flips to buffer %d at band %d of frame %d%s", eye, current[eye], target.second,
+            target.first, flip.held ? ", its pose held to the rollover" : "");
   }
   env.run_until([&] { return predictor.stats(0).chunks >= chunks && predictor.stats(1).chunks >= chunks; },
                 bench.frame_cycles(0) * uint64_t(frames + 2), "lines of the full-size run");
   bench.check_integrity(both());
   if (env.aborted()) return;
-  uint32_t missed_register[2], lookahead[2];
+  uint32_t missed_register[2], lookahead[2], rejects[2];
   for (int eye = 0; eye < 2; ++eye) {
     missed_register[eye] = env.read(reg::eye(eye, reg::kMissedLines));
     lookahead[eye]       = env.read(reg::eye(eye, reg::kLookahead)) & 0xF;
+    rejects[eye]         = env.read(reg::eye(eye, reg::kPoseRejects));
   }
 
   // ---------------------------------------------------------------------------
@@ -1169,7 +1313,7 @@ TB_TEST(perf) {
           double(memory.beats - from.beats) / cycles, memory.max_outstanding);
   auto figure = [&](int eye, const char* name, bool measured, const std::string& value, const char* target, bool met) {
     const char* verdict = !measured ? "FAIL" : !target[0] ? "" : met ? "met" : "FAIL";
-    TB_INFO("perf eye %d  %-48s %-26s %-14s %s", eye, name, measured ? value.c_str() : "not measured", target,
+    TB_INFO("perf eye %d  %-48s %-30s %-16s %s", eye, name, measured ? value.c_str() : "not measured", target,
             verdict);
     if (!measured)
       TB_ERROR(env.cycle(), "perf: eye %d %s not measured", eye, name);
@@ -1181,7 +1325,8 @@ TB_TEST(perf) {
     std::snprintf(buffer, sizeof(buffer), format, values...);
     return std::string(buffer);
   };
-  // Raster start and band 0 against the cache's line report, and every missed line
+  // Raster start and band 0 against the cache's line report, every missed
+  // line, the poses' rotation and the rejected poses
   for (int eye = 0; eye < 2; ++eye) {
     const PredictorStats& stats = predictor.stats(eye);
     TB_INFO("perf eye %d  rollover %llu, band 0 issue %llu, line 0 slot %llu", eye,
@@ -1190,11 +1335,17 @@ TB_TEST(perf) {
     std::string missed;
     for (const auto& [frame, line] : stats.copy_above) missed += " " + std::to_string(frame) + ":" + std::to_string(line);
     TB_INFO("perf eye %d  missed lines (frame:line):%s", eye, missed.empty() ? " none" : missed.c_str());
+    TB_INFO("perf eye %d  stored poses turn the warp by %.4f to %.4f degrees, POSE_REJECTS %u", eye, turn_low[eye],
+            turn_high[eye], rejects[eye]);
+    if (rejects[eye] != predictor.pose_rejects(eye))
+      TB_ERROR(env.cycle(), "perf: eye %d POSE_REJECTS %u, expected %llu", eye, rejects[eye],
+               (unsigned long long)predictor.pose_rejects(eye));
   }
 
-  TB_INFO("perf eye    %-48s %-26s %-14s %s", "figure", "result", "target", "verdict");
+  TB_INFO("perf eye    %-48s %-30s %-16s %s", "figure", "result", "target", "verdict");
   for (int eye = 0; eye < 2; ++eye) {
-    const PredictorStats& stats = predictor.stats(eye);
+    const PredictorStats& stats   = predictor.stats(eye);
+    uint64_t              h_total = uint64_t(bench.setup[eye].h_total);
     uint64_t delivered = stats.chunks / 4;
     double   per_line  = 1.0 / double(std::max<uint64_t>(1, delivered));
 
@@ -1204,46 +1355,92 @@ TB_TEST(perf) {
            text("%llu (MISSED_LINES %u)", (unsigned long long)stats.copy_above_lines, missed_register[eye]), "none",
            stats.copy_above_lines == 0 && missed_register[eye] == 0);
 
-    // Cache input and memory traffic
+    // Cache input, cache resources and memory traffic
     double per_pair = taken[eye] ? double(offered[eye]) / double(taken[eye]) : 0.0;
     figure(eye, "clocks per pair in the cache", stats_port && taken[eye] > 0, text("%.3f", per_pair), "at most 1.15",
            per_pair <= 1.15);
     figure(eye, "fills per line", delivered > 0, text("%.1f", double(memory.fills[eye]) * per_line), "", true);
-    figure(eye, "prefetch tile probes per line", probe_port && delivered > 0,
+    figure(eye, "prefetch probes per line", probe_port && delivered > 0,
            text("%.1f", double(probes[eye]) * per_line), "", true);
-    TB_INFO("perf eye %d  peak fills outstanding on AXI %zu, a lower bound of MSHR occupancy", eye,
+    TB_INFO("perf eye %d  peak fills outstanding on AXI %zu, a lower bound of read IDs in use", eye,
             memory.max_fills[eye]);
-    figure(eye, "peak MSHR occupancy", mshr_port, text("%u of 64", mshr_peak[eye]), "", true);
+    figure(eye, "peak read IDs in use", rid_port, text("%u of 64", rid_peak[eye]), "", true);
+    figure(eye, "peak fill slots in use", slot_port, text("%u of 192", slot_peak[eye]), "", true);
+    figure(eye, "cycles waiting for a slot with read IDs free", slot_port,
+           text("%llu", (unsigned long long)slot_waits[eye]), "", true);
+    TB_INFO("perf eye %d  refetches counted by the memory model %llu", eye,
+            (unsigned long long)memory.repeated_fills[eye]);
+    figure(eye, "refetches of a tile with its fill outstanding", true,
+           text("%llu", (unsigned long long)refetches[eye]), "", true);
+    figure(eye, "data-stage cycles per line, mean and peak", data_port && delivered > 0,
+           text("%.1f, %llu in a line time", double(data_cycles[eye]) * per_line,
+                (unsigned long long)data_window_peak[eye]),
+           "", true);
     figure(eye, "read-port utilization (R beats per cycle)", true,
            text("%.3f", double(memory.eye_beats[eye] - from.eye_beats[eye]) / cycles), "", true);
 
-    // Flip warm-up from the new buffer's first pose to the flip band's first line
-    int      flips = 0, missed_flips = 0;
+    // Flip pose delay and warm-up, over flips whose band's first L + 1 lines
+    // were delivered. The warm-up runs from the first pose to the last fill of
+    // the new buffer before the pose that restarts the flip trace, or before
+    // the band issue if none does.
+    int      flips = 0, held = 0, missed_flips = 0, missed_flip_lines = 0, unwarmed = 0;
     double   longest = 0.0;
-    uint64_t pose_lag = 0;
+    uint64_t pose_lag = 0, early_fills = 0;
+    bool     lag_measured = true;
     for (const FlipRecord& flip : flip_records) {
       if (flip.eye != eye) continue;
       int first = flip.band.second * vgm::kBandLines, count = int(lookahead[eye]) + 1;
-      if (!stats.line_done.count({flip.band.first, first + count - 1}) || !flip.first_pose) continue;
-      uint64_t slot = predictor.slot_cycle(eye, flip.band.first, first);
-      double   warm = double(int64_t(slot) - int64_t(flip.first_pose)) / double(bench.setup[eye].h_total);
-      bool     missed = std::any_of(stats.copy_above.begin(), stats.copy_above.end(), [&](const std::pair<int, int>& at) {
-        return at.first == flip.band.first && at.second >= first && at.second < first + count;
-      });
-      TB_INFO("perf eye %d flip band %d of frame %d: first pose %llu cycles after arming, warm-up %.1f lines, "
-              "first %d lines %s",
-              eye, flip.band.second, flip.band.first, (unsigned long long)(flip.first_pose - flip.armed), warm, count,
-              missed ? "missed" : "in time");
-      longest  = flips ? std::max(longest, warm) : warm;
-      pose_lag = std::max(pose_lag, flip.first_pose - flip.armed);
-      missed_flips += missed;
+      if (!stats.line_done.count({flip.band.first, first + count - 1})) continue;
+      bool     stored = flip.pose && flip.pose->done && flip.first_pose == flip.pose->accept_cycle;
+      uint64_t lag    = stored ? flip.pose->accept_cycle - flip.status_read : 0;
+      uint64_t slot       = predictor.slot_cycle(eye, flip.band.first, first);
+      double   lead_left  = flip.first_pose ? double(int64_t(slot) - int64_t(flip.first_pose)) / double(h_total) : 0.0;
+      double   warm       = double(flip.last_first_fill - flip.first_pose) / double(h_total);
+      int      band_missed = 0, head_missed = 0;
+      for (const auto& [frame, line] : stats.copy_above)
+        if (frame == flip.band.first && line >= first && line < first + vgm::kBandLines) {
+          ++band_missed;
+          head_missed += line < first + count;
+        }
+      TB_INFO("perf eye %d flip band %d of frame %d: pose %s %llu cycles after the FLIP_STATUS read%s, %llu after arming; "
+              "%llu new-buffer fills before it, %llu up to %s (last %.1f lines after the pose), %llu after it; "
+              "%.1f lines from the pose to line %d; %d of the band's lines missed, %d of the first %d",
+              eye, flip.band.second, flip.band.first, stored ? "stored" : "NOT stored", (unsigned long long)lag,
+              flip.held ? " (held to the rollover)" : "",
+              (unsigned long long)(flip.first_pose ? flip.first_pose - flip.armed : 0),
+              (unsigned long long)flip.fills_before_pose, (unsigned long long)flip.fills_first,
+              flip.restart ? "the restarting pose" : "the band issue", flip.fills_first ? warm : 0.0,
+              (unsigned long long)flip.fills_restart, lead_left, first, band_missed, head_missed, count);
+      if (!stored) {
+        TB_ERROR(env.cycle(), "perf: eye %d flip band %d of frame %d: its pose was not stored", eye, flip.band.second,
+                 flip.band.first);
+        lag_measured = false;
+      }
+      if (flip.held)
+        ++held;
+      else
+        pose_lag = std::max(pose_lag, lag);
+      if (flip.fills_first)
+        longest = std::max(longest, warm);
+      else
+        ++unwarmed;
+      early_fills += flip.fills_before_pose;
+      missed_flips += head_missed > 0;
+      missed_flip_lines += band_missed;
       ++flips;
     }
-    figure(eye, "longest flip warm-up in lines", flips > 0, text("%.1f over %d flips", longest, flips), "", true);
+    // A pose held to the rollover cannot meet the rule and is listed above
+    figure(eye, "flip pose after FLIP_STATUS read, longest", flips > held && lag_measured,
+           text("%llu cycles over %d flips", (unsigned long long)pose_lag, flips - held),
+           text("at most %llu", (unsigned long long)h_total).c_str(), pose_lag <= h_total);
+    figure(eye, "new-buffer fills before the flip's pose", flips > 0, text("%llu", (unsigned long long)early_fills),
+           "none", early_fills == 0);
+    figure(eye, "longest flip warm-up in lines", flips > 0 && unwarmed == 0,
+           text("%.1f over %d flips", longest, flips), "", true);
     figure(eye, "flip bands missing a line of the first L + 1", flips > 0,
            text("%d of %d (L = %u)", missed_flips, flips, lookahead[eye]), "none", missed_flips == 0);
-    if (flips) TB_INFO("perf eye %d  longest time from a flip's arming to its first pose %llu cycles", eye,
-                       (unsigned long long)pose_lag);
+    figure(eye, "missed lines of the flip bands", flips > 0, text("%d over %d flips", missed_flip_lines, flips), "none",
+           missed_flip_lines == 0);
 
     // Latest pose a band can take, to the last chunk of the band's first line,
     // over coded lines only because a copy-above line uses no homography
