@@ -871,8 +871,10 @@ Software flips an eye in the following order:
    BUF_BASE_HI, which arms the flip.
 2. It reads FLIP_STATUS for the flip band.
 3. Within one line time (H_TOTAL cycles) of that read, it sends a pose for the
-   flip band computed for the new buffer. The flip trace starts with this pose
-   (section 5.7).
+   flip band computed for the new buffer. A flip band in the next frame takes
+   poses only after the eye's rollover (section 9.2), so that pose is sent
+   within one line time of the rollover instead. The flip trace starts with
+   this pose (section 5.7).
 4. It refines the pose on later bands with newer poses as usual. A newer pose
    for the flip band or a later band, accepted before the flip band issues,
    restarts the flip trace with that pose.
