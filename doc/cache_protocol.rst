@@ -191,12 +191,12 @@ each, one tile per bank, with the flags listed in the following table.
 Flag          Meaning
 ============  ==================================================================
 next_buffer   The tiles belong to the armed flip buffer, otherwise to the buffer
-              of the newest pair
+              of the probe's frame
 pin           Flip probe, to which the pin limit applies
 ============  ==================================================================
 
-The newest pair is the last one loaded into the window stage, or after a
-raster start the start's buffer until a pair arrives (section 2.5).
+The buffer of the probe's frame is the one the window stage keeps for the
+probe's frame tag (``prefetch_tag_probe_frame``, section 2.5).
 ``tag_prefetch_probe_ready`` is high when the tag stage is free, no pair is
 taken in that cycle, the reset scrub is done, no bank's scrub is starved and
 the probe's number is neither being scrubbed nor claimed in that cycle, and
@@ -211,8 +211,7 @@ beyond the architecture, which gives probes only cycles without an accepted
 pair, and their three thresholds were set by measurement on the unit cases. A
 probe for a buffer without a number is taken and dropped. That is a probe
 with next_buffer while no flip is armed or the armed buffer has no number
-yet, or a probe of the current buffer before the first pair or raster start
-after reset.
+yet, or a probe of a frame whose buffer has no number yet.
 
 In the tag stage a probe is looked up like a pair, and its hits change
 nothing. A missing tile of a flip probe in a set that already holds four
@@ -263,21 +262,41 @@ flip is withdrawn.
 Tags carry a 2-bit buffer number. A buffer is named by its base and pitch, and
 the window stage keeps a table of the four numbers. A pair takes the number of
 its buffer, or claims a free number for a new buffer. Claims have the priority
-pair, raster start, flip.
+pair, rollover, flip.
 
-At a raster start (``timing_frame_start``) the buffer that the first band
-will read (``timing_frame_src``) becomes the current buffer before any pair of
-the new frame arrives. The stage takes the number of that buffer if one is
-held and otherwise claims a free one in the first cycle in which no pair is
-loaded. A pair that arrives first decides instead. Lookahead probes made
-between the start and the first pair are therefore allocated, not dropped.
+The stage also keeps one buffer number for each of the two frames in flight,
+selected by bit 0 of the frame tag. A lookahead probe takes the number kept
+for its own frame tag, so the first lines of the next frame, probed in the
+blanking while the last band of the current frame still reads the cache, are
+looked up under the next frame's buffer. A frame's number is set as follows.
+
+* At a rollover (``timing_rollover``, which a raster start also raises) the
+  stage takes the buffer of the next frame's band 0 (``timing_frame_src``,
+  base and pitch) with its frame tag (``timing_frame_tag``). The frame has no
+  number until the stage takes the number of that buffer, if one is held, or
+  claims a free one, in the first cycle in which no pair is loaded.
+* A pair sets its own frame's number to the number it takes, which also
+  settles a rollover whose buffer has no number yet. It clears the number
+  kept for the frame before its own.
+
+A probe whose frame has no number is taken and dropped. A probe of a frame
+tag for which neither a rollover nor a pair has been seen takes the number of
+the last pair loaded, or after a raster start the start's buffer until a pair
+arrives. A commit that changes SRC_PITCH at a rollover therefore gives the
+next frame a new number, and its lookahead probes fetch tiles at the new
+pitch while pairs of the old frame still use the old number.
+
+A rollover claim never takes the number of the current frame or of the last
+pair loaded, and a pair never takes the number kept for the frame after its
+own. A raster start keeps none of the earlier numbers.
 
 While ``timing_flip_valid`` is high the stage claims a number for
-``timing_flip_src`` in the first cycle in which neither a pair nor a raster
-start claims one. The flip never takes the number of the current buffer, and
-the armed buffer's number is kept from every other claim. The armed number
-reaches the tag stage one cycle after the table holds it. A number is in use,
-and cannot be claimed, while any of the following holds:
+``timing_flip_src`` in the first cycle in which neither a pair nor a rollover
+claims one. The flip never takes the number of the last pair loaded or a
+number kept for a frame, and the armed buffer's number is kept from every
+other claim. The armed number reaches the tag stage one cycle after the table
+holds it. A number is in use, and cannot be claimed, while any of the
+following holds:
 
 * a request with it is in the pair register or between the window stage and
   the request queue, the tag stage included;
@@ -288,7 +307,7 @@ The last condition keeps the number's base and pitch fixed until its fills
 have issued, because the fill address is formed from them at issue.
 
 A number is dirty once a line has been allocated under it. Every claim of a
-dirty number, for a pair, a raster start or a flip, starts a scrub pass, which
+dirty number, for a pair, a rollover or a flip, starts a scrub pass, which
 clears the valid bit of every way that carries the number in all 256 sets of
 every bank and leaves the pointers. A claim during a pass adds its number and
 restarts the pass at set 0. Each bank reads a set through a read copy that no
@@ -306,7 +325,7 @@ is taken until it is done, while the input buffer may still accept pairs.
 
 The architecture scrubs before a recycled number is given to an armed buffer
 and recycles a number once the data stage has passed its last entry. In the
-RTL a pair or a raster start can also claim a recycled number, so every claim
+RTL a pair or a rollover can also claim a recycled number, so every claim
 of a dirty number is scrubbed, and a number also stays in use while fill
 slots allocated under it are held, for the fill address above.
 

@@ -683,6 +683,15 @@ tile of a withdrawn buffer, and the scrub is visible only as latency at the
 cache input. A reset starts the same scrub over every line, and the first
 lookups after the reset wait for it.
 
+A buffer is named by its base and pitch. The cache keeps the number of each
+frame in flight and selects it by frame tag, as for other per-frame values.
+A lookahead probe is looked up under the number of its own frame, which is
+taken at that frame's rollover for the buffer of its band 0 and then follows
+the frame's pixel pairs. A commit that changes SRC_PITCH therefore takes
+effect for the probes of the next frame's first lines, traced in the blanking,
+while the pixel pairs of the current frame's last band still use the old
+pitch.
+
 7. Panel Stream
 ===============
 
@@ -807,10 +816,11 @@ issues JOB_LEAD cycles before the encode slot of line 16b. Band 0 therefore
 issues in the previous frame's blanking. The job issue of the frame's last band
 is the frame rollover: from that cycle the eye's next band to issue is band 0
 of the next frame, the live-per-frame registers and any pending commit are taken
-for the next frame, and the mesh fetcher starts on the next frame's rows. At a
-raster start the texel cache also takes the buffer that band 0 will read, so
-that lookahead probes of the first lines are not dropped before the first pixel
-pair arrives (the texel cache protocol, section 2.5).
+for the next frame, and the mesh fetcher starts on the next frame's rows. At
+every rollover, a raster start included, the texel cache also takes the buffer
+that the next frame's band 0 will read, with the pitch of the next frame, so
+that lookahead probes of its first lines are made in that buffer before its
+first pixel pair arrives (section 6.5).
 
 A raster configuration (H_TOTAL, V_TOTAL_90, V_TOTAL_72, ACTIVE, JOB_LEAD and
 REFRESH72) taken at a rollover applies from the first active line of the next
@@ -931,14 +941,19 @@ address.
 
 Each eye numbers its frames with a 2-bit frame tag that starts at 0 and
 advances at every rollover, whether or not a commit is taken there. Every
-per-frame value travels with the data of its frame rather than being kept once
-per frame tag. The rollover copies the active bank and the live registers into
+per-frame value travels with the data of its frame, except the texel cache's
+buffer number, which probes of the next frame need before its first pixel
+pair. The rollover copies the active bank and the live registers into
 the eye's timing unit, which hands them on as follows:
 
 * every band job carries the frame tag, the epoch, the output size, W_MIN and
   the source descriptor with pitch, size, border mode and border color;
 * the mesh fetcher takes the mesh base and pitch with the frame tag and epoch
   at the rollover;
+* the texel cache takes the buffer base and pitch of the next frame's band 0
+  with the frame tag at the rollover and keeps a buffer number for each of
+  the two frames in flight, which the lookahead probes of a frame select by
+  their frame tag (section 6.5);
 * every encode slot carries the line's frame tag, epoch and bit rate from the
   raster copy, which is replaced only at the first active line of the next
   frame.

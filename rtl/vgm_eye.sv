@@ -265,6 +265,8 @@ module vgm_eye
     .timing_flip_band     (timing_flip_band),
     .timing_flip_src      (timing_flip_src),
     .timing_frame_start   (timing_frame_start),
+    .timing_rollover      (timing_rollover),
+    .timing_frame_tag     (timing_frame_cfg.frame_tag),
     .timing_frame_src     (timing_frame_src),
     .cache_filter_valid   (cache_filter_valid),
     .filter_cache_ready   (filter_cache_ready),

@@ -314,6 +314,7 @@ struct Probe {
   std::vector<std::pair<int, int>> tiles[3];
   bool next_buffer = false;
   bool pin = false;
+  int frame = -1;  // frame tag, the newest pair's when negative
 };
 
 static Probe tile_probe(int tx, int ty, bool next_buffer, bool pin) {
@@ -433,6 +434,7 @@ class Bench {
     hold_.clear();
     flip_valid_ = false;
     have_current_ = false;
+    for (bool& known : frame_src_known_) known = false;
     auto_unpin_line_ = -1;
     front_waiting_ = false;
     served_ = 0;
@@ -507,9 +509,17 @@ class Bench {
     flip_band_ = band;
   }
   void disarm_flip() { flip_valid_ = false; }
-  // A raster start in the next cycle, whose first band reads buffer s
-  void raster_start(const Source& s) {
+  // A raster start in the next cycle, whose first band reads buffer s. It is
+  // also the rollover to the first frame, as in the timing unit.
+  void raster_start(const Source& s, int tag = 0) {
     start_pending_ = true;
+    rollover(s, tag);
+  }
+  // A rollover in the next cycle to the frame with the given tag, whose band 0
+  // reads buffer s
+  void rollover(const Source& s, int tag) {
+    rollover_pending_ = true;
+    rollover_tag_ = tag & 3;
     start_src_ = s;
   }
   // The next fill of this line returns after the given latency
@@ -640,7 +650,8 @@ class Bench {
     if (top_->cache_stats_probe_issued != static_cast<uint8_t>(probe_fire)) fail("probe-issued statistic");
     if (probe_fire) {
       const Probe& p = probes_.front();
-      const Source& s = p.next_buffer ? flip_src_ : current_src_;
+      const int frame = probe_frame(p);
+      const Source& s = p.next_buffer ? flip_src_ : (frame_src_known_[frame] ? frame_src_[frame] : current_src_);
       for (int c = 0; c < 3; c++) {
         for (const auto& t : p.tiles[c]) tile_place_[tile_address(s, t.first, t.second)] = {t.first, t.second};
       }
@@ -662,6 +673,9 @@ class Bench {
       for_each_tile(p, [&](uint64_t addr) { needed_tiles_[addr]++; });
       current_src_ = p.src;
       have_current_ = true;
+      current_frame_ = static_cast<int>(p.frame_tag & 3);
+      frame_src_[current_frame_] = p.src;
+      frame_src_known_[current_frame_] = true;
       accepted_at_[p.id] = cycle_;
       expected_.push_back(p);
       pending_.pop_front();
@@ -958,6 +972,8 @@ class Bench {
     top_->coord_cache_trace_valid = 0;
     top_->timing_flip_valid = 0;
     top_->timing_frame_start = 0;
+    top_->timing_rollover = 0;
+    top_->timing_frame_tag = 0;
 #ifndef CACHE_PREFETCH_ENGINE
     top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid = 0;
     top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = 0;
@@ -1026,6 +1042,7 @@ class Bench {
     for (int c = 0; c < 3; c++) put_bits(w, layout::kProbeChan + layout::kProbeChanW * c, layout::kProbeChanW, 0);
     if (probes_.empty()) return;
     const Probe& p = probes_.front();
+    root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_frame = static_cast<uint8_t>(probe_frame(p));
     put_bits(w, layout::kProbePin, 1, p.pin);
     put_bits(w, layout::kProbeNext, 1, p.next_buffer);
     for (int c = 0; c < 3; c++) {
@@ -1055,8 +1072,12 @@ class Bench {
     put_bits(w, 71, 34, flip_src_.base);
   }
 
+  int probe_frame(const Probe& p) const { return p.frame < 0 ? current_frame_ : (p.frame & 3); }
+
   void drive_start() {
     top_->timing_frame_start = start_pending_;
+    top_->timing_rollover = rollover_pending_;
+    top_->timing_frame_tag = static_cast<uint8_t>(rollover_tag_);
     auto& w = top_->timing_frame_src;
     put_bits(w, 0, 30, start_src_.border_color);
     put_bits(w, 30, 1, start_src_.border);
@@ -1067,8 +1088,14 @@ class Bench {
     if (start_pending_) {
       current_src_ = start_src_;
       have_current_ = true;
+      current_frame_ = rollover_tag_;
+    }
+    if (rollover_pending_) {
+      frame_src_[rollover_tag_] = start_src_;
+      frame_src_known_[rollover_tag_] = true;
     }
     start_pending_ = false;
+    rollover_pending_ = false;
   }
 
   void pack_pair(const Pair& p) {
@@ -1372,10 +1399,15 @@ class Bench {
   bool flip_valid_ = false;
   int flip_band_ = 0;
   bool start_pending_ = false;
+  bool rollover_pending_ = false;
+  int rollover_tag_ = 0;
   Source start_src_;
   Source flip_src_;
   Source current_src_;
   bool have_current_ = false;
+  int current_frame_ = 0;
+  Source frame_src_[4];
+  bool frame_src_known_[4] = {};
   int window_index_ = 0;
   uint32_t pair_poisoned_ = 0;
   uint32_t poison_due_ = 0;
@@ -2224,6 +2256,96 @@ static int run_pins(const Config& cfg, Bench& bench, const std::string& name) {
     bench.run_until_idle();
     expect(flip_fills(0) == 2 && flip_fills(1) == 2, round + "the pins were not released after the flip band's first line");
     current = flip;
+  }
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  return failed ? 1 : 0;
+}
+
+// A commit that widens the pitch at each rollover. The next frame's first
+// tiles are probed under its frame tag before the old frame's last line has
+// arrived, interleaved with probes of that line under the old frame's tag.
+// Each probe must fetch its own frame's tile, and the pairs of both lines
+// must then hit what was probed.
+static int run_rollover_pitch(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 3));
+  const int tiles = static_cast<int>(cfg.num("tiles", 32));
+  const uint32_t pitch_step = static_cast<uint32_t>(cfg.num("pitch_step", 141));
+  bench.set_filter_mode(0);
+  int index = 0;
+  bool failed = false;
+  auto expect = [&](bool ok, const std::string& what) {
+    if (!ok) {
+      std::printf("FAIL: %s\n", what.c_str());
+      failed = true;
+    }
+  };
+  auto offer_frame_line = [&](const std::vector<Pair>& pairs, int line, int frame) {
+    for (size_t i = 0; i < pairs.size(); i++) {
+      Pair p = at_line(pairs[i], line, static_cast<int>(2 * i), i + 1 == pairs.size());
+      p.frame_tag = static_cast<uint32_t>(frame & 3);
+      bench.offer(p);
+    }
+  };
+
+  Source current = make_source(cfg, 0xb00000ULL);
+  bench.raster_start(current, 0);
+  std::vector<Pair> first;
+  for (int i = 0; i < tiles; i++) first.push_back(one_tile_pair(bench, current, i % 16, 40 + i / 16, index++));
+  offer_frame_line(first, 0, 0);
+  bench.run_until_idle();
+
+  for (int r = 0; r < rounds; r++) {
+    const int frame = r + 1;
+    const std::string round = "round " + std::to_string(r) + ": ";
+    Source next = current;
+    next.pitch = current.pitch + pitch_step;
+
+    // Tiles of the old frame's last line and of the new frame's first line
+    std::vector<std::pair<int, int>> last_tiles;
+    std::vector<std::pair<int, int>> next_tiles;
+    for (int i = 0; i < tiles; i++) {
+      last_tiles.push_back({i % 16, 60 + 4 * r + i / 16});
+      next_tiles.push_back({16 + i % 16, 2 + 4 * r + i / 16});
+    }
+
+    // The rollover takes the new pitch before the old frame's last line
+    // arrives, and probes of both frames interleave
+    bench.rollover(next, frame);
+    for (int i = 0; i < 4; i++) bench.step();
+    for (int i = 0; i < tiles; i++) {
+      Probe old_probe = tile_probe(last_tiles[i].first, last_tiles[i].second, false, false);
+      old_probe.frame = frame - 1;
+      Probe new_probe = tile_probe(next_tiles[i].first, next_tiles[i].second, false, false);
+      new_probe.frame = frame;
+      bench.probe(old_probe);
+      bench.probe(new_probe);
+    }
+    bench.run_until_idle();
+    for (int i = 0; i < tiles; i++) {
+      const auto& u = last_tiles[i];
+      const auto& t = next_tiles[i];
+      expect(bench.fills_of(tile_line(current, u.first, u.second)) == 1,
+             round + "a probe of the old frame did not fetch its tile at the old pitch");
+      expect(bench.fills_of(tile_line(next, t.first, t.second)) == 1,
+             round + "a probe of the new frame did not fetch its tile at the new pitch");
+      expect(bench.fills_of(tile_line(current, t.first, t.second)) == 0,
+             round + "a probe of the new frame fetched its tile at the old pitch");
+    }
+
+    // The old frame's last line, then the new frame's first line, all hits
+    const uint64_t fills_before = bench.fills_requested_;
+    std::vector<Pair> last;
+    for (const auto& u : last_tiles) last.push_back(one_tile_pair(bench, current, u.first, u.second, index++));
+    offer_frame_line(last, 255, frame - 1);
+    std::vector<Pair> next_line;
+    for (const auto& t : next_tiles) next_line.push_back(one_tile_pair(bench, next, t.first, t.second, index++));
+    offer_frame_line(next_line, 0, frame);
+    bench.run_until_idle();
+    expect(bench.fills_requested_ == fills_before, round + "pairs of the probed lines made " +
+                                                       std::to_string(bench.fills_requested_ - fills_before) +
+                                                       " demand fills");
+    current = next;
   }
   bench.finish_checks();
   report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
@@ -3692,6 +3814,8 @@ int main(int argc, char** argv) {
     rc = run_ce9_requeue(cfg, bench, name);
   } else if (test == "ce10_six_pinned") {
     rc = run_ce10_six_pinned(cfg, bench, name);
+  } else if (test == "rollover_pitch") {
+    rc = run_rollover_pitch(cfg, bench, name);
   } else if (test == "deferred_probes") {
     rc = run_deferred_probes(cfg, bench, name);
   } else {

@@ -27,9 +27,10 @@ module vgm_cache_prefetch
 
   /* verilator lint_off UNDRIVEN */
   // Written by the testbench
-  logic   tb_probe_valid;
-  probe_t tb_probe;
-  logic   tb_unpin;
+  logic                   tb_probe_valid;
+  probe_t                 tb_probe;
+  logic [FRAME_TAG_W-1:0] tb_probe_frame;
+  logic                   tb_unpin;
   /* verilator lint_on UNDRIVEN */
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the testbench
@@ -48,7 +49,7 @@ module vgm_cache_prefetch
   assign cache_coord_trace_ready  = running_q;
   assign prefetch_tag_probe_valid = tb_probe_valid && running_q;
   assign prefetch_tag_probe       = tb_probe;
-  assign prefetch_tag_probe_frame = '0;
+  assign prefetch_tag_probe_frame = tb_probe_frame;
   assign prefetch_tag_unpin       = tb_unpin && running_q;
   assign tb_probe_ready           = tag_prefetch_probe_ready;
   assign prefetch_cache_probe_count = '0;

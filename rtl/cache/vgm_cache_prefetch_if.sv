@@ -40,8 +40,9 @@ module vgm_cache_prefetch_if
   // Buffer number
   // ---------------------------------------------------------------------------
   // The armed flip buffer when next_buffer is set, else the buffer of the
-  // newest demand request. A probe for a buffer without a number is taken and
-  // dropped, and one whose number is being scrubbed or claimed waits.
+  // probe's frame, which the window stage selects by frame tag. A probe for a
+  // buffer without a number is taken and dropped, and one whose number is
+  // being scrubbed or claimed waits.
   logic num_valid;
   logic num_blocked;
 

@@ -5,35 +5,39 @@ module vgm_cache_window
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // pixel pairs
-    input  logic                                          pair_valid,
-    output logic                                          pair_ready,
-    input  coord_pair_t                                   pair,
+    input  logic                                           pair_valid,
+    output logic                                           pair_ready,
+    input  coord_pair_t                                    pair,
     // armed flip
-    input  logic                                          timing_flip_valid,
+    input  logic                                           timing_flip_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // A buffer is named by its base and pitch, the other fields are not needed
-    input  src_desc_t                                     timing_flip_src,
-    // raster start and the buffer of its first band
-    input  logic                                          timing_frame_start,
-    input  src_desc_t                                     timing_frame_src,
+    input  src_desc_t                                      timing_flip_src,
+    // raster start or rollover, and the buffer of the next frame's band 0
+    input  logic                                           timing_frame_start,
+    input  logic                                           timing_rollover,
+    input  logic        [FRAME_TAG_W-1:0]                  timing_frame_tag,
+    input  src_desc_t                                      timing_frame_src,
     /* verilator lint_on UNUSEDSIGNAL */
+    // frame tag of the probe offered to the tag stage
+    input  logic        [FRAME_TAG_W-1:0]                  prefetch_window_probe_frame,
     // buffer numbers
-    input  logic        [BUFNUM_NUM-1:0]                  tag_window_num_busy,
-    output logic                                          window_tag_num_claim,
-    output logic        [  BUFNUM_W-1:0]                  window_tag_claim_num,
-    output logic        [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_rid_num_base,
-    output logic        [BUFNUM_NUM-1:0][    PITCH_W-1:0] window_rid_num_pitch,
-    output logic                                          window_tag_newest_valid,
-    output logic        [  BUFNUM_W-1:0]                  window_tag_newest_num,
-    output logic                                          window_tag_flip_valid,
-    output logic        [  BUFNUM_W-1:0]                  window_tag_flip_num,
+    input  logic        [ BUFNUM_NUM-1:0]                  tag_window_num_busy,
+    output logic                                           window_tag_num_claim,
+    output logic        [   BUFNUM_W-1:0]                  window_tag_claim_num,
+    output logic        [ BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] window_rid_num_base,
+    output logic        [ BUFNUM_NUM-1:0][    PITCH_W-1:0] window_rid_num_pitch,
+    output logic                                           window_tag_newest_valid,
+    output logic        [   BUFNUM_W-1:0]                  window_tag_newest_num,
+    output logic                                           window_tag_flip_valid,
+    output logic        [   BUFNUM_W-1:0]                  window_tag_flip_num,
     // window requests
-    output logic                                          win_valid,
-    input  logic                                          win_ready,
-    output win_req_t                                      win
+    output logic                                           win_valid,
+    input  logic                                           win_ready,
+    output win_req_t                                       win
 );
 
   localparam int unsigned CW = 12;  // clamped texel index
@@ -111,61 +115,121 @@ module vgm_cache_window
   // Buffer number table
   // ---------------------------------------------------------------------------
   // The number of the armed flip buffer is claimed as soon as the flip is
-  // armed, and the buffer of a raster start's first band at the start, so
+  // armed, and the buffer of the next frame's band 0 at its rollover, so
   // probes can allocate before the first pair of either arrives.
-  logic [ BUFNUM_NUM-1:0]                  num_valid_q;
-  logic [ BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] num_base_q;
-  logic [ BUFNUM_NUM-1:0][    PITCH_W-1:0] num_pitch_q;
-  logic [ BUFNUM_NUM-1:0]                  num_match;
-  logic [ BUFNUM_NUM-1:0]                  flip_match;
-  logic [ BUFNUM_NUM-1:0]                  start_match;
-  logic [ BUFNUM_NUM-1:0]                  num_free;
-  logic                                    num_hit;
-  logic                                    flip_hit;
-  logic                                    start_hit;
-  logic                                    num_any_free;
-  logic                                    flip_any_free;
-  logic [   BUFNUM_W-1:0]                  num_hit_index;
-  logic [   BUFNUM_W-1:0]                  flip_hit_index;
-  logic [   BUFNUM_W-1:0]                  start_hit_index;
-  logic [   BUFNUM_W-1:0]                  num_free_index;
-  logic [   BUFNUM_W-1:0]                  flip_free_index;
-  logic [   BUFNUM_W-1:0]                  num_pick;
-  logic                                    pair_claim;
-  logic                                    start_claim;
-  logic                                    flip_claim;
-  logic                                    newest_valid_q;
-  logic [   BUFNUM_W-1:0]                  newest_num_q;
-  logic                                    start_pending_q;
-  logic [LINE_ADDR_W-1:0]                  start_base_q;
-  logic [    PITCH_W-1:0]                  start_pitch_q;
+  localparam int unsigned FRAME_COPIES = 2;
 
-  logic                                    s_valid_q;
-  logic [   BUFNUM_W-1:0]                  s_num_q;
+  logic [  BUFNUM_NUM-1:0]                  num_valid_q;
+  logic [  BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] num_base_q;
+  logic [  BUFNUM_NUM-1:0][    PITCH_W-1:0] num_pitch_q;
+  logic [  BUFNUM_NUM-1:0]                  num_match;
+  logic [  BUFNUM_NUM-1:0]                  flip_match;
+  logic [  BUFNUM_NUM-1:0]                  roll_match;
+  logic [  BUFNUM_NUM-1:0]                  num_free;
+  logic [  BUFNUM_NUM-1:0]                  pair_free;
+  logic [  BUFNUM_NUM-1:0]                  roll_free;
+  logic [  BUFNUM_NUM-1:0]                  flip_free;
+  logic                                     num_hit;
+  logic                                     flip_hit;
+  logic                                     roll_hit;
+  logic                                     pair_any_free;
+  logic                                     roll_any_free;
+  logic                                     flip_any_free;
+  logic [    BUFNUM_W-1:0]                  num_hit_index;
+  logic [    BUFNUM_W-1:0]                  flip_hit_index;
+  logic [    BUFNUM_W-1:0]                  roll_hit_index;
+  logic [    BUFNUM_W-1:0]                  pair_free_index;
+  logic [    BUFNUM_W-1:0]                  roll_free_index;
+  logic [    BUFNUM_W-1:0]                  flip_free_index;
+  logic [    BUFNUM_W-1:0]                  num_pick;
+  logic [    BUFNUM_W-1:0]                  roll_pick;
+  logic                                     pair_claim;
+  logic                                     roll_claim;
+  logic                                     flip_claim;
+  logic                                     roll_take;
+  logic                                     newest_valid_q;
+  logic [    BUFNUM_W-1:0]                  newest_num_q;
 
-  // The newest number is kept from a flip claim, because lookahead probes
-  // still name it while no pair has arrived after a raster start.
+  // Next frame's buffer, held until it has a number
+  logic                                     roll_start_q;
+  logic                                     roll_frame_q;
+  logic [ FRAME_TAG_W-1:0]                  roll_tag_q;
+  logic [ LINE_ADDR_W-1:0]                  roll_base_q;
+  logic [     PITCH_W-1:0]                  roll_pitch_q;
+  logic                                     roll_start_left;
+  logic                                     roll_frame_left;
+
+  // Buffer number per frame in flight, selected by frame tag bit 0
+  logic [FRAME_COPIES-1:0]                  frame_known_q;
+  logic [FRAME_COPIES-1:0]                  frame_valid_q;
+  logic [FRAME_COPIES-1:0][FRAME_TAG_W-1:0] frame_tag_q;
+  logic [FRAME_COPIES-1:0][   BUFNUM_W-1:0] frame_num_q;
+  logic [FRAME_COPIES-1:0]                  frame_held;
+  logic                                     pair_copy;
+  logic                                     roll_copy;
+  logic                                     probe_copy;
+  logic                                     pair_next_held;
+
+  logic                                     s_valid_q;
+  logic [    BUFNUM_W-1:0]                  s_num_q;
+  logic                                     s_load;
+
+  assign pair_copy  = pair.tag.frame_tag[0];
+  assign roll_copy  = roll_tag_q[0];
+  assign probe_copy = prefetch_window_probe_frame[0];
+
+  always_comb begin
+    for (int c = 0; c < FRAME_COPIES; c++) begin
+      frame_held[c] = frame_known_q[c] && frame_valid_q[c];
+    end
+  end
+
+  // A pair may not claim the number of the frame after its own
+  assign pair_next_held = frame_held[!pair_copy] &&
+                          (frame_tag_q[!pair_copy] == pair.tag.frame_tag + 1'b1);
+
+  // Free numbers per claimant. A number that a frame or the newest pair still
+  // names is kept from the claims of a rollover and a flip, because probes of
+  // that frame would otherwise read the new buffer under it.
   always_comb begin
     num_hit         = 1'b0;
     flip_hit        = 1'b0;
-    start_hit       = 1'b0;
-    num_any_free    = 1'b0;
+    roll_hit        = 1'b0;
+    pair_any_free   = 1'b0;
+    roll_any_free   = 1'b0;
     flip_any_free   = 1'b0;
     num_hit_index   = '0;
     flip_hit_index  = '0;
-    start_hit_index = '0;
-    num_free_index  = '0;
+    roll_hit_index  = '0;
+    pair_free_index = '0;
+    roll_free_index = '0;
     flip_free_index = '0;
     for (int n = BUFNUM_NUM - 1; n >= 0; n--) begin
+      logic newest_held;
+      logic frame_named;
+      logic other_named;
+
+      newest_held = newest_valid_q && (newest_num_q == BUFNUM_W'(n));
+      frame_named = 1'b0;
+      for (int c = 0; c < FRAME_COPIES; c++) begin
+        frame_named = frame_named || (frame_held[c] && (frame_num_q[c] == BUFNUM_W'(n)));
+      end
+      other_named = frame_held[!roll_copy] && (frame_num_q[!roll_copy] == BUFNUM_W'(n));
+
       num_match[n] = num_valid_q[n] && (num_base_q[n] == pair.src.base) &&
                      (num_pitch_q[n] == pair.src.pitch);
       flip_match[n] = timing_flip_valid && num_valid_q[n] &&
                       (num_base_q[n] == timing_flip_src.base) &&
                       (num_pitch_q[n] == timing_flip_src.pitch);
-      start_match[n] = num_valid_q[n] && (num_base_q[n] == start_base_q) &&
-                       (num_pitch_q[n] == start_pitch_q);
+      roll_match[n] = num_valid_q[n] && (num_base_q[n] == roll_base_q) &&
+                      (num_pitch_q[n] == roll_pitch_q);
       num_free[n] = !tag_window_num_busy[n] && !(s_valid_q && (s_num_q == BUFNUM_W'(n))) &&
                     !flip_match[n];
+      pair_free[n] = num_free[n] && !(pair_next_held && (frame_num_q[!pair_copy] == BUFNUM_W'(n)));
+      // A raster start replaces every earlier value, so it keeps none
+      roll_free[n] = num_free[n] && (roll_start_q || !(newest_held || other_named));
+      flip_free[n] = num_free[n] && !newest_held && !frame_named;
+
       if (num_match[n]) begin
         num_hit       = 1'b1;
         num_hit_index = BUFNUM_W'(n);
@@ -174,26 +238,41 @@ module vgm_cache_window
         flip_hit       = 1'b1;
         flip_hit_index = BUFNUM_W'(n);
       end
-      if (start_match[n]) begin
-        start_hit       = 1'b1;
-        start_hit_index = BUFNUM_W'(n);
+      if (roll_match[n]) begin
+        roll_hit       = 1'b1;
+        roll_hit_index = BUFNUM_W'(n);
       end
-      if (num_free[n]) begin
-        num_any_free   = 1'b1;
-        num_free_index = BUFNUM_W'(n);
+      if (pair_free[n]) begin
+        pair_any_free   = 1'b1;
+        pair_free_index = BUFNUM_W'(n);
       end
-      if (num_free[n] && !(newest_valid_q && (newest_num_q == BUFNUM_W'(n)))) begin
+      if (roll_free[n]) begin
+        roll_any_free   = 1'b1;
+        roll_free_index = BUFNUM_W'(n);
+      end
+      if (flip_free[n]) begin
         flip_any_free   = 1'b1;
         flip_free_index = BUFNUM_W'(n);
       end
     end
-    num_pick = num_hit ? num_hit_index : num_free_index;
+    num_pick  = num_hit ? num_hit_index : pair_free_index;
+    roll_pick = roll_hit ? roll_hit_index : roll_free_index;
   end
 
-  assign window_rid_num_base    = num_base_q;
-  assign window_rid_num_pitch   = num_pitch_q;
-  assign window_tag_newest_valid = newest_valid_q;
-  assign window_tag_newest_num   = newest_num_q;
+  assign window_rid_num_base  = num_base_q;
+  assign window_rid_num_pitch = num_pitch_q;
+
+  // Number of the probe's frame. A frame whose rollover or pairs were never
+  // seen takes the newest pair's number.
+  always_comb begin
+    if (frame_known_q[probe_copy] && (frame_tag_q[probe_copy] == prefetch_window_probe_frame)) begin
+      window_tag_newest_valid = frame_valid_q[probe_copy];
+      window_tag_newest_num   = frame_num_q[probe_copy];
+    end else begin
+      window_tag_newest_valid = newest_valid_q;
+      window_tag_newest_num   = newest_num_q;
+    end
+  end
 
   // The armed number goes to the tag stage a cycle late, which keeps the
   // compare of the flip buffer against the table off the probe handshake.
@@ -221,35 +300,86 @@ module vgm_cache_window
   logic       [FOOTPRINTS-1:0] s_chan_valid_q;
   logic       [     RGB_W-1:0] s_border_color_q;
   logic                        s_second_q;
-  logic                        s_load;
   logic                        s_done;
   logic                        win_last;
 
   assign s_done = win_valid && win_ready && win_last;
-  assign s_load = pair_valid && (num_hit || num_any_free) && (!s_valid_q || s_done);
+  assign s_load = pair_valid && (num_hit || pair_any_free) && (!s_valid_q || s_done);
   assign pair_ready = s_load;
 
-  // Claims in order of priority: a pair, a raster start, an armed flip
+  // Claims in order of priority: a pair, a raster start or rollover, an armed
+  // flip
+  assign roll_take = (roll_start_q || roll_frame_q) && !s_load && !timing_frame_start && !timing_rollover &&
+                     (roll_hit || roll_any_free);
   assign pair_claim = s_load && !num_hit;
-  assign start_claim = start_pending_q && !start_hit && num_any_free && !s_load;
-  assign flip_claim = timing_flip_valid && !flip_hit && flip_any_free && !pair_claim &&
-                      !start_claim;
-  assign window_tag_num_claim = pair_claim || start_claim || flip_claim;
-  assign window_tag_claim_num = flip_claim ? flip_free_index : num_free_index;
+  assign roll_claim = roll_take && !roll_hit;
+  assign flip_claim = timing_flip_valid && !flip_hit && flip_any_free && !pair_claim && !roll_claim;
+  assign window_tag_num_claim = pair_claim || roll_claim || flip_claim;
 
-  // Buffer of a raster start's first band, held until it has a number or a
-  // pair arrives
+  always_comb begin
+    if (pair_claim) begin
+      window_tag_claim_num = pair_free_index;
+    end else if (roll_claim) begin
+      window_tag_claim_num = roll_free_index;
+    end else begin
+      window_tag_claim_num = flip_free_index;
+    end
+  end
+
+  // A pair makes a raster start's buffer moot, and a pair of the next frame
+  // its rollover's buffer
+  assign roll_start_left = roll_start_q && !s_load;
+  assign roll_frame_left = roll_frame_q && !(s_load && (pair.tag.frame_tag == roll_tag_q));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_pending_q <= 1'b0;
-      start_base_q    <= '0;
-      start_pitch_q   <= '0;
-    end else if (timing_frame_start) begin
-      start_pending_q <= 1'b1;
-      start_base_q    <= timing_frame_src.base;
-      start_pitch_q   <= timing_frame_src.pitch;
-    end else if (s_load || start_hit || start_claim) begin
-      start_pending_q <= 1'b0;
+      roll_start_q <= 1'b0;
+      roll_frame_q <= 1'b0;
+      roll_tag_q   <= '0;
+      roll_base_q  <= '0;
+      roll_pitch_q <= '0;
+    end else if (timing_frame_start || timing_rollover) begin
+      roll_start_q <= timing_frame_start;
+      roll_frame_q <= timing_rollover;
+      roll_tag_q   <= timing_frame_tag;
+      roll_base_q  <= timing_frame_src.base;
+      roll_pitch_q <= timing_frame_src.pitch;
+    end else if (roll_take) begin
+      roll_start_q <= 1'b0;
+      roll_frame_q <= 1'b0;
+    end else begin
+      roll_start_q <= roll_start_left;
+      roll_frame_q <= roll_frame_left;
+    end
+  end
+
+  // Frame copies. A rollover marks its frame known without a number until
+  // the number is taken, and a pair of a frame retires the frame before it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_known_q <= '0;
+      frame_valid_q <= '0;
+      frame_tag_q   <= '0;
+      frame_num_q   <= '0;
+    end else begin
+      if (s_load) begin
+        frame_known_q[pair_copy] <= 1'b1;
+        frame_valid_q[pair_copy] <= 1'b1;
+        frame_tag_q[pair_copy]   <= pair.tag.frame_tag;
+        frame_num_q[pair_copy]   <= num_pick;
+        if (frame_tag_q[!pair_copy] != pair.tag.frame_tag + 1'b1) begin
+          frame_valid_q[!pair_copy] <= 1'b0;
+        end
+      end
+
+      if (timing_rollover) begin
+        frame_known_q[timing_frame_tag[0]] <= 1'b1;
+        frame_valid_q[timing_frame_tag[0]] <= 1'b0;
+        frame_tag_q[timing_frame_tag[0]]   <= timing_frame_tag;
+      end else if (roll_take && roll_frame_q) begin
+        frame_valid_q[roll_copy] <= 1'b1;
+        frame_num_q[roll_copy]   <= roll_pick;
+      end
     end
   end
 
@@ -276,24 +406,19 @@ module vgm_cache_window
         s_second_q <= 1'b1;
       end
 
-      if (start_pending_q && !s_load && !timing_frame_start) begin
-        if (start_hit) begin
-          newest_valid_q <= 1'b1;
-          newest_num_q   <= start_hit_index;
-        end else if (start_claim) begin
-          newest_valid_q <= 1'b1;
-          newest_num_q   <= num_free_index;
-        end
+      if (roll_take && roll_start_q) begin
+        newest_valid_q <= 1'b1;
+        newest_num_q   <= roll_pick;
       end
 
       if (pair_claim) begin
-        num_valid_q[num_free_index] <= 1'b1;
-        num_base_q[num_free_index]  <= pair.src.base;
-        num_pitch_q[num_free_index] <= pair.src.pitch;
-      end else if (start_claim) begin
-        num_valid_q[num_free_index] <= 1'b1;
-        num_base_q[num_free_index]  <= start_base_q;
-        num_pitch_q[num_free_index] <= start_pitch_q;
+        num_valid_q[pair_free_index] <= 1'b1;
+        num_base_q[pair_free_index]  <= pair.src.base;
+        num_pitch_q[pair_free_index] <= pair.src.pitch;
+      end else if (roll_claim) begin
+        num_valid_q[roll_free_index] <= 1'b1;
+        num_base_q[roll_free_index]  <= roll_base_q;
+        num_pitch_q[roll_free_index] <= roll_pitch_q;
       end else if (flip_claim) begin
         num_valid_q[flip_free_index] <= 1'b1;
         num_base_q[flip_free_index]  <= timing_flip_src.base;

@@ -19,8 +19,10 @@ module vgm_texel_cache
     input  logic                         timing_flip_valid,
     input  logic          [  BAND_W-1:0] timing_flip_band,
     input  src_desc_t                    timing_flip_src,
-    // raster start
+    // raster start or rollover, and the next frame's buffer
     input  logic                         timing_frame_start,
+    input  logic                         timing_rollover,
+    input  logic          [FRAME_TAG_W-1:0] timing_frame_tag,
     input  src_desc_t                    timing_frame_src,
     // windows to the filter
     output logic                         cache_filter_valid,
@@ -87,6 +89,8 @@ module vgm_texel_cache
   // ---------------------------------------------------------------------------
   // Window stage
   // ---------------------------------------------------------------------------
+  logic [FRAME_TAG_W-1:0] prefetch_tag_probe_frame;
+
   logic                                       win_valid;
   logic                                       win_ready;
   win_req_t                                   win;
@@ -109,7 +113,10 @@ module vgm_texel_cache
       .timing_flip_valid      (timing_flip_valid),
       .timing_flip_src        (timing_flip_src),
       .timing_frame_start     (timing_frame_start),
+      .timing_rollover        (timing_rollover),
+      .timing_frame_tag       (timing_frame_tag),
       .timing_frame_src       (timing_frame_src),
+      .prefetch_window_probe_frame(prefetch_tag_probe_frame),
       .tag_window_num_busy    (tag_window_num_busy),
       .window_tag_num_claim   (window_tag_num_claim),
       .window_tag_claim_num   (window_tag_claim_num),
@@ -217,12 +224,8 @@ module vgm_texel_cache
   logic             data_prefetch_pair_valid;
   pair_tag_t        data_prefetch_pair_tag;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The engine's probe total, which cache_stats_probe_issued also gives, and
-  // the frame tag of each probe. The tag stage names a probe's buffer by
-  // next_buffer alone, because the frame's buffer is the newest one unless a
-  // flip is armed.
+  // The engine's probe total, which cache_stats_probe_issued also gives
   logic      [           31:0] prefetch_cache_probe_count;
-  logic      [FRAME_TAG_W-1:0] prefetch_tag_probe_frame;
   /* verilator lint_on UNUSEDSIGNAL */
 
   vgm_cache_prefetch u_prefetch (
