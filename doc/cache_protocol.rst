@@ -427,6 +427,8 @@ cache_stats_slot_wait            1      A miss in the tag stage waits for a fill
 cache_stats_pair_offered         1      A pair offered and the output not held by the
                                         filter, the clocks-per-pair cycle count
 cache_stats_pair_accepted        1      A pair accepted
+cache_stats_data_cycle           1      The data stage serves an entry or reads a probe,
+                                        deferred or own fill line from the fill buffer
 ===============================  =====  ===================================================
 
 3. Protocol Rules

@@ -282,6 +282,7 @@ module vgm_eye
     .cache_stats_rid_busy     (eye_stats.rid_busy),
     .cache_stats_slot_busy    (eye_stats.slot_busy),
     .cache_stats_slot_wait    (eye_stats.slot_wait),
+    .cache_stats_data_cycle   (eye_stats.data_cycle),
     .cache_stats_pair_offered (eye_stats.pair_offered),
     .cache_stats_pair_accepted(eye_stats.pair_accepted)
   );

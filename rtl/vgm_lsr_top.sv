@@ -85,7 +85,9 @@ module vgm_lsr_top
   output logic [vgm_cache_pkg::SCOUNT_W-1:0] stat_eye0_slot_busy,
   output logic [vgm_cache_pkg::SCOUNT_W-1:0] stat_eye1_slot_busy,
   output logic                   stat_eye0_slot_wait,
-  output logic                   stat_eye1_slot_wait
+  output logic                   stat_eye1_slot_wait,
+  output logic                   stat_eye0_data_cycle,
+  output logic                   stat_eye1_data_cycle
 `endif
 );
 
@@ -344,6 +346,8 @@ module vgm_lsr_top
   assign stat_eye1_slot_busy    = eye_stats[1].slot_busy;
   assign stat_eye0_slot_wait    = eye_stats[0].slot_wait;
   assign stat_eye1_slot_wait    = eye_stats[1].slot_wait;
+  assign stat_eye0_data_cycle   = eye_stats[0].data_cycle;
+  assign stat_eye1_data_cycle   = eye_stats[1].data_cycle;
 `else
   // Statistics reach the ports of a performance build only
   eye_stats_t [NUM_EYES-1:0] unused_stats;

@@ -317,6 +317,7 @@ package vgm_pkg;
     logic [6:0] rid_busy;         // read IDs in flight
     logic [7:0] slot_busy;        // fill slots held
     logic       slot_wait;        // allocation waited for a slot with read IDs free
+    logic       data_cycle;       // data stage served an entry or wrote a line
     logic       pair_offered;     // pair valid at the cache input
     logic       pair_accepted;
     logic       lb_blocked;       // filter output held by the line buffer

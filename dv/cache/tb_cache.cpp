@@ -603,6 +603,7 @@ class Bench {
       fail("pair-accepted statistic");
     }
     if (top_->cache_stats_fill_issued) stat_fills_++;
+    if (top_->cache_stats_data_cycle) data_cycles_++;
     if (top_->cache_stats_probe_fill) {
       probe_fills_ += top_->cache_stats_probe_fill;
       if (top_->cache_filter_valid && !lb_allow) probe_fills_in_hold_ += top_->cache_stats_probe_fill;
@@ -704,6 +705,11 @@ class Bench {
     }
     if (poisoned_pixels_ != poisoned_pixels_expected_) fail("poisoned pixel count");
     if (stat_fills_ != fills_requested_) fail("fill statistic does not match the fills seen");
+    // Every window was served in a data-stage cycle, and every other data-stage
+    // cycle read a fill line. Up to three entries may be served and not yet out.
+    if (data_cycles_ < windows_ || data_cycles_ > windows_ + 3 + fills_requested_) {
+      fail("data-stage cycles " + std::to_string(data_cycles_) + " outside the windows and fills seen");
+    }
     if (mismatches_ != 0) fail(std::to_string(mismatches_) + " mismatches");
   }
 
@@ -712,6 +718,7 @@ class Bench {
   uint64_t accepted_ = 0;
   uint64_t offered_cycles_ = 0;
   uint64_t windows_ = 0;
+  uint64_t data_cycles_ = 0;
   uint64_t fills_requested_ = 0;
   uint64_t demand_fills_ = 0;
   uint64_t probe_kind_fills_ = 0;
@@ -1573,11 +1580,11 @@ static void report(const Bench& b, const std::string& name, double clocks_per_pa
   std::printf(
       "%s: pairs %llu windows %llu split_pairs %llu texels %llu fills %llu peak_fills %zu peak_rid_busy %u "
       "peak_slot_busy %u slot_wait_cycles %llu refetch_in_flight %llu error_pulses %llu poisoned_pixels %llu "
-      "probes %llu probe_fills %llu beats_during_output %llu cycles %llu clocks_per_pair %.3f\n",
+      "probes %llu probe_fills %llu beats_during_output %llu data_cycles %llu cycles %llu clocks_per_pair %.3f\n",
       name.c_str(), u(b.accepted_), u(b.windows_), u(b.split_pairs_), u(b.texels_checked_), u(b.fills_requested_),
       b.peak_fills_, b.peak_rid_busy_, b.peak_slot_busy_, u(b.slot_wait_cycles_), u(b.refetch_in_flight_),
       u(b.error_pulses_), u(b.poisoned_pixels_), u(b.probes_accepted_), u(b.probe_fills_), u(b.beats_while_output_),
-      u(b.cycle_), clocks_per_pair);
+      u(b.data_cycles_), u(b.cycle_), clocks_per_pair);
 }
 
 // -----------------------------------------------------------------------------

@@ -30,7 +30,8 @@ module vgm_cache_data
     output cache_window_t                 cache_filter_window,
     output logic          [          1:0] cache_regs_poisoned_pixels,
     output logic                          data_prefetch_pair_valid,
-    output pair_tag_t                     data_prefetch_pair_tag
+    output pair_tag_t                     data_prefetch_pair_tag,
+    output logic                          data_stats_cycle
 );
 
   localparam int unsigned POS_NUM = NUM_CHANNELS * BANK_NUM;
@@ -267,8 +268,11 @@ module vgm_cache_data
     end
   end
 
-  assign data_fill_re   = fill_re;
+  assign data_fill_re = fill_re;
   assign data_fill_slot = fill_slot;
+
+  // Data-stage cycle: an entry served, or a probe or fill line read on its own
+  assign data_stats_cycle = serve || fill_re;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

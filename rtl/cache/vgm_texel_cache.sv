@@ -37,10 +37,11 @@ module vgm_texel_cache
     output logic          [         1:0] cache_regs_poisoned_pixels,
     output logic                         cache_stats_fill_issued,
     output logic                         cache_stats_probe_issued,
-    output logic          [  BANK_W:0]   cache_stats_probe_fill,
+    output logic          [    BANK_W:0] cache_stats_probe_fill,
     output logic          [RCOUNT_W-1:0] cache_stats_rid_busy,
     output logic          [SCOUNT_W-1:0] cache_stats_slot_busy,
     output logic                         cache_stats_slot_wait,
+    output logic                         cache_stats_data_cycle,
     output logic                         cache_stats_pair_offered,
     output logic                         cache_stats_pair_accepted
 );
@@ -170,7 +171,7 @@ module vgm_texel_cache
   logic                                      tag_prefetch_probe_ready;
   probe_t                                    prefetch_tag_probe;
   logic                                      prefetch_tag_unpin;
-  logic         [    BANK_W:0]               tag_stats_probe_fill;
+  logic         [      BANK_W:0]             tag_stats_probe_fill;
   logic                                      tag_stats_slot_wait;
 
   vgm_cache_tag u_tag (
@@ -214,8 +215,8 @@ module vgm_texel_cache
   // ---------------------------------------------------------------------------
   // Prefetch engine
   // ---------------------------------------------------------------------------
-  logic             data_prefetch_pair_valid;
-  pair_tag_t        data_prefetch_pair_tag;
+  logic                        data_prefetch_pair_valid;
+  pair_tag_t                   data_prefetch_pair_tag;
   /* verilator lint_off UNUSEDSIGNAL */
   // The engine's probe total, which cache_stats_probe_issued also gives, and
   // the frame tag of each probe. The tag stage names a probe's buffer by
@@ -363,7 +364,8 @@ module vgm_texel_cache
       .cache_filter_window       (cache_filter_window),
       .cache_regs_poisoned_pixels(cache_regs_poisoned_pixels),
       .data_prefetch_pair_valid  (data_prefetch_pair_valid),
-      .data_prefetch_pair_tag    (data_prefetch_pair_tag)
+      .data_prefetch_pair_tag    (data_prefetch_pair_tag),
+      .data_stats_cycle          (cache_stats_data_cycle)
   );
 
   // ---------------------------------------------------------------------------
