@@ -205,12 +205,15 @@ module vgm_cache_rid_formal
   // ---------------------------------------------------------------------------
   // Invariants of the free lists and the request order
   // ---------------------------------------------------------------------------
-  function automatic logic [SLOT_W-1:0] slot_index(input logic [SLOT_W-1:0] head,
+  // The free-slot ring may be longer than the slot count (SLOT_RING)
+  localparam int unsigned RING_W = $clog2(SLOT_RING);
+
+  function automatic logic [RING_W-1:0] slot_index(input logic [RING_W-1:0] head,
                                                   input int unsigned step);
-    logic [SLOT_W:0] sum;
-    sum = {1'b0, head} + (SLOT_W + 1)'(step);
-    if (sum >= (SLOT_W + 1)'(SLOT_NUM)) sum = sum - (SLOT_W + 1)'(SLOT_NUM);
-    return sum[SLOT_W-1:0];
+    logic [RING_W:0] sum;
+    sum = {1'b0, head} + (RING_W + 1)'(step);
+    if (sum >= (RING_W + 1)'(SLOT_RING)) sum = sum - (RING_W + 1)'(SLOT_RING);
+    return sum[RING_W-1:0];
   endfunction
 
   logic [RCOUNT_W-1:0]                   idle_rid_num;
@@ -253,7 +256,7 @@ module vgm_cache_rid_formal
       // free lists hold exactly the idle read IDs and slots
       assert (rid_count == idle_rid_num);
       assert (slot_count == idle_slot_num);
-      assert ({1'b0, dut.slot_head_q} < (SLOT_W + 1)'(SLOT_NUM));
+      assert ({1'b0, dut.slot_head_q} < (RING_W + 1)'(SLOT_RING));
       for (int i = 0; i < READ_ID_NUM; i++) begin
         if (RCOUNT_W'(i) < rid_count) begin
           assert (!rid_live_q[rid_at[i]]);

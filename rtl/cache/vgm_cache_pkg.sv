@@ -28,6 +28,7 @@ package vgm_cache_pkg;
   localparam int unsigned SLOT_NUM      = 192;
   localparam int unsigned SLOT_W        = 8;
   localparam int unsigned SCOUNT_W      = 8;    // 0..192 slots
+  localparam int unsigned SLOT_RING     = (SLOT_NUM + BANK_NUM - 1) / BANK_NUM * BANK_NUM;
   localparam int unsigned RCOUNT_W      = READ_ID_W + 1;  // 0..64 read IDs
   localparam int unsigned RID_RESERVE   = 2;    // read IDs kept free of probes
   localparam int unsigned SLOT_RESERVE  = 2;    // fill slots kept free of probes

@@ -5,33 +5,33 @@ module vgm_cache_pwq
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     // push from the tag stage, one lane per bank
-    input  logic       [BANK_NUM-1:0]                tag_pwq_valid,
-    output logic                                     pwq_tag_ready,
-    input  pwq_entry_t [BANK_NUM-1:0]                tag_pwq_entry,
-    output logic       [PCOUNT_W-1:0]                pwq_tag_count,
+    input  logic       [BANK_NUM-1:0] tag_pwq_valid,
+    output logic                      pwq_tag_ready,
+    input  pwq_entry_t [BANK_NUM-1:0] tag_pwq_entry,
+    output logic       [PCOUNT_W-1:0] pwq_tag_count,
     // pop to the data stage
-    output logic                                     pwq_data_valid,
-    input  logic                                     data_pwq_pop,
-    output pwq_entry_t                               pwq_data_entry
+    output logic                      pwq_data_valid,
+    input  logic                      data_pwq_pop,
+    output pwq_entry_t                pwq_data_entry
 );
 
   localparam int unsigned PTR_W = $clog2(PWQ_DEPTH);
+  localparam int unsigned ROW_NUM = PWQ_DEPTH / BANK_NUM;
+  localparam int unsigned ROW_W = $clog2(ROW_NUM);
 
-  pwq_entry_t                                mem_q     [PWQ_DEPTH];
-  logic       [   PTR_W-1:0]                 wr_ptr_q;
-  logic       [   PTR_W-1:0]                 rd_ptr_q;
-  logic       [PCOUNT_W-1:0]                 count_q;
-  logic       [BANK_NUM-1:0][     BANK_W:0] push_rank;
-  logic       [   BANK_W:0]                  push_total;
-  logic                                      pop_fire;
+  logic [   PTR_W-1:0]           wr_ptr_q;
+  logic [   PTR_W-1:0]           rd_ptr_q;
+  logic [PCOUNT_W-1:0]           count_q;
+  logic [BANK_NUM-1:0][BANK_W:0] push_rank;
+  logic [    BANK_W:0]           push_total;
+  logic                          pop_fire;
 
   // Room for a whole row
   assign pwq_tag_ready  = count_q <= PCOUNT_W'(PWQ_DEPTH - BANK_NUM);
   assign pwq_data_valid = count_q != '0;
-  assign pwq_data_entry = mem_q[rd_ptr_q];
   assign pwq_tag_count  = count_q;
   assign pop_fire       = pwq_data_valid && data_pwq_pop;
 
@@ -67,13 +67,41 @@ module vgm_cache_pwq
     end
   end
 
+  // ---------------------------------------------------------------------------
   // Storage
+  // ---------------------------------------------------------------------------
+  // Queue position p is held in column p mod 4 at row p / 4. The lines of one
+  // cycle take consecutive positions, so each column is written at most once
+  // per cycle, by the lane whose rank brings the write pointer to it.
+  pwq_entry_t [BANK_NUM-1:0][ROW_NUM-1:0] mem_q;
+  logic       [BANK_NUM-1:0]              column_we;
+  logic       [BANK_NUM-1:0][  ROW_W-1:0] column_row;
+  pwq_entry_t [BANK_NUM-1:0]              column_entry;
+
+  always_comb begin
+    for (int j = 0; j < BANK_NUM; j++) begin
+      logic [BANK_W-1:0] rank;
+      rank            = BANK_W'(j) - wr_ptr_q[BANK_W-1:0];
+      column_we[j]    = 1'b0;
+      column_entry[j] = '0;
+      for (int b = 0; b < BANK_NUM; b++) begin
+        if (tag_pwq_valid[b] && (push_rank[b][BANK_W-1:0] == rank)) begin
+          column_we[j]    = 1'b1;
+          column_entry[j] = column_entry[j] | tag_pwq_entry[b];
+        end
+      end
+      column_row[j] = wr_ptr_q[PTR_W-1:BANK_W] + ROW_W'(BANK_W'(j) < wr_ptr_q[BANK_W-1:0]);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    for (int b = 0; b < BANK_NUM; b++) begin
-      if (tag_pwq_valid[b]) begin
-        mem_q[wr_ptr_q+PTR_W'(push_rank[b])] <= tag_pwq_entry[b];
+    for (int j = 0; j < BANK_NUM; j++) begin
+      if (column_we[j]) begin
+        mem_q[j][column_row[j]] <= column_entry[j];
       end
     end
   end
+
+  assign pwq_data_entry = mem_q[rd_ptr_q[BANK_W-1:0]][rd_ptr_q[PTR_W-1:BANK_W]];
 
 endmodule

@@ -70,6 +70,7 @@ module vgm_cache_queue
   logic         [      RB_W:0]                rb_count_q;
   logic         [      RB_W:0]                rb_room;
   logic         [         1:0]                rb_push_count;
+  logic         [    RB_W-1:0]                rb_tail;
   queue_entry_t [         1:0]                rb_push_entry;
 
   assign pr_write = pr_valid_q && (phase_q == wrow_q[0]);
@@ -78,6 +79,7 @@ module vgm_cache_queue
                      (RB_W + 2)'(RB_DEPTH));
   assign direct = (rows_q == '0) && !pr_valid_q && !inflight_q;
   assign rb_room = (RB_W + 1)'(RB_DEPTH) - rb_count_q;
+  assign rb_tail = rb_head_q + rb_count_q[RB_W-1:0];
 
   assign queue_tag_ready = (count_q != QCOUNT_W'(QUEUE_DEPTH)) && !(wb_valid_q && pr_valid_q && !pr_write);
   assign push = tag_queue_valid && queue_tag_ready;
@@ -169,6 +171,25 @@ module vgm_cache_queue
     end
   end
 
+  // Read buffer columns
+  // The two entries of a cycle take consecutive positions, one of each parity,
+  // so each half of the buffer takes at most one of them.
+  logic         [1:0]           rb_column_we;
+  logic         [1:0][RB_W-1:0] rb_column_index;
+  queue_entry_t [1:0]           rb_column_entry;
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      logic            push_index;
+      logic [RB_W-1:0] position;
+      push_index         = 1'(c) ^ rb_tail[0];
+      position           = rb_tail + RB_W'(push_index);
+      rb_column_we[c]    = rb_push_count > 2'(push_index);
+      rb_column_index[c] = {position[RB_W-1:1], 1'(c)};
+      rb_column_entry[c] = rb_push_entry[push_index];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
@@ -222,9 +243,9 @@ module vgm_cache_queue
     if (pr_load) begin
       pr_q <= pr_next;
     end
-    for (int k = 0; k < 2; k++) begin
-      if (rb_push_count > 2'(k)) begin
-        rb_q[rb_head_q+rb_count_q[RB_W-1:0]+RB_W'(k)] <= rb_push_entry[k];
+    for (int c = 0; c < 2; c++) begin
+      if (rb_column_we[c]) begin
+        rb_q[rb_column_index[c]] <= rb_column_entry[c];
       end
     end
   end

@@ -63,9 +63,19 @@ module vgm_cache_rid
   logic                                  rid_release;
   logic [  READ_ID_W-1:0]                rid_release_id;
 
+  // Ring position p lies in column p mod 4, and the four positions from the
+  // head lie in four columns, so each column is read at one row only.
+  logic [   BANK_NUM-1:0][READ_ID_W-1:0] rid_column;
+
   always_comb begin
+    for (int j = 0; j < BANK_NUM; j++) begin
+      logic [READ_ID_W-1:0] index;
+      index         = (rid_head_q & ~READ_ID_W'(BANK_NUM - 1)) | READ_ID_W'(j);
+      index         = index + READ_ID_W'((BANK_W'(j) < rid_head_q[BANK_W-1:0]) ? BANK_NUM : 0);
+      rid_column[j] = rid_ring_q[index];
+    end
     for (int r = 0; r < BANK_NUM; r++) begin
-      rid_free[r] = rid_ring_q[rid_head_q+READ_ID_W'(r)];
+      rid_free[r] = rid_column[rid_head_q[BANK_W-1:0]+BANK_W'(r)];
     end
     for (int b = 0; b < BANK_NUM; b++) begin
       alloc_rid[b] = rid_free[alloc_rank[b]];
@@ -93,31 +103,42 @@ module vgm_cache_rid
   // ---------------------------------------------------------------------------
   // Free fill slots
   // ---------------------------------------------------------------------------
-  localparam int unsigned SLOT_IW = SLOT_W;
+  // The ring has a whole number of rows of four, and is read by column as the
+  // read-ID ring is. It may be longer than the slot count.
+  localparam int unsigned SLOT_IW = $clog2(SLOT_RING);
 
   function automatic logic [SLOT_IW-1:0] ring_add(input logic [SLOT_IW-1:0] index,
                                                   input logic [SCOUNT_W-1:0] step);
     logic [SLOT_IW:0] sum;
     sum = {1'b0, index} + (SLOT_IW + 1)'(step);
-    if (sum >= (SLOT_IW + 1)'(SLOT_NUM)) begin
-      sum = sum - (SLOT_IW + 1)'(SLOT_NUM);
+    if (sum >= (SLOT_IW + 1)'(SLOT_RING)) begin
+      sum = sum - (SLOT_IW + 1)'(SLOT_RING);
     end
     return sum[SLOT_IW-1:0];
   endfunction
 
-  logic [SLOT_NUM-1:0][SLOT_W-1:0] slot_ring_q;
-  logic [ SLOT_IW-1:0]             slot_head_q;
-  logic [SCOUNT_W-1:0]             slot_count_q;
+  logic [SLOT_RING-1:0][SLOT_W-1:0] slot_ring_q;
+  logic [  SLOT_IW-1:0]             slot_head_q;
+  logic [ SCOUNT_W-1:0]             slot_count_q;
+  logic [ BANK_NUM-1:0][SLOT_W-1:0] slot_column;
 
   always_comb begin
+    for (int j = 0; j < BANK_NUM; j++) begin
+      logic [SLOT_IW-1:0] index;
+      index = (slot_head_q & ~SLOT_IW'(BANK_NUM - 1)) | SLOT_IW'(j);
+      if (BANK_W'(j) < slot_head_q[BANK_W-1:0]) begin
+        index = ring_add(index, SCOUNT_W'(BANK_NUM));
+      end
+      slot_column[j] = slot_ring_q[index];
+    end
     for (int r = 0; r < BANK_NUM; r++) begin
-      rid_tag_free_slot[r] = slot_ring_q[ring_add(slot_head_q, SCOUNT_W'(r))];
+      rid_tag_free_slot[r] = slot_column[slot_head_q[BANK_W-1:0]+BANK_W'(r)];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < SLOT_NUM; i++) begin
+      for (int i = 0; i < SLOT_RING; i++) begin
         slot_ring_q[i] <= SLOT_W'(i);
       end
       slot_head_q  <= '0;
@@ -147,7 +168,9 @@ module vgm_cache_rid
   logic                                 beat_last;
   logic                                 beat_error;
 
-  // The second beat of a burst carries RLAST and ends the fill
+  // The second beat of a burst carries RLAST and ends the fill. A free read
+  // ID has its error flag clear from its last beat, and a free slot its
+  // complete and error flags clear from its release, so allocation leaves them.
   assign beat_rid       = axi_cache_beat.rid;
   assign beat_slot      = rid_slot_q[beat_rid];
   assign beat_last      = axi_cache_beat.beat;
@@ -173,13 +196,6 @@ module vgm_cache_rid
       if (data_rid_slot_free) begin
         slot_complete_q[data_rid_slot_free_id] <= 1'b0;
         slot_error_q[data_rid_slot_free_id]    <= 1'b0;
-      end
-      for (int b = 0; b < BANK_NUM; b++) begin
-        if (tag_rid_alloc[b]) begin
-          rid_error_q[alloc_rid[b]]                   <= 1'b0;
-          slot_complete_q[tag_rid_alloc_info[b].slot] <= 1'b0;
-          slot_error_q[tag_rid_alloc_info[b].slot]    <= 1'b0;
-        end
       end
     end
   end
@@ -256,12 +272,43 @@ module vgm_cache_rid
     end
   end
 
+  // The allocations of a cycle take consecutive positions from the tail, so
+  // each column of four is written by one allocation at most.
+  logic  [BANK_NUM-1:0]                issue_we;
+  logic  [BANK_NUM-1:0][READ_ID_W-1:0] issue_index;
+  logic  [BANK_NUM-1:0][READ_ID_W-1:0] issue_wr_rid;
+  tile_t [BANK_NUM-1:0]                issue_wr_tile;
+  logic  [BANK_NUM-1:0][ BUFNUM_W-1:0] issue_wr_num;
+
+  always_comb begin
+    for (int j = 0; j < BANK_NUM; j++) begin
+      logic [1:0] rank;
+      logic       carry;
+      rank             = 2'(BANK_W'(j) - issue_tail[BANK_W-1:0]);
+      carry            = BANK_W'(j) < issue_tail[BANK_W-1:0];
+      issue_index[j]   = (issue_tail & ~READ_ID_W'(BANK_NUM - 1)) | READ_ID_W'(j);
+      issue_index[j]   = issue_index[j] + READ_ID_W'(carry ? BANK_NUM : 0);
+      issue_we[j]      = 1'b0;
+      issue_wr_rid[j]  = '0;
+      issue_wr_tile[j] = '0;
+      issue_wr_num[j]  = '0;
+      for (int b = 0; b < BANK_NUM; b++) begin
+        if (tag_rid_alloc[b] && (alloc_rank[b] == rank)) begin
+          issue_we[j]      = 1'b1;
+          issue_wr_rid[j]  = issue_wr_rid[j] | alloc_rid[b];
+          issue_wr_tile[j] = issue_wr_tile[j] | tag_rid_alloc_info[b].tile;
+          issue_wr_num[j]  = issue_wr_num[j] | tag_rid_alloc_info[b].num;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    for (int b = 0; b < BANK_NUM; b++) begin
-      if (tag_rid_alloc[b]) begin
-        issue_rid_q[issue_tail+READ_ID_W'(alloc_rank[b])]  <= alloc_rid[b];
-        issue_tile_q[issue_tail+READ_ID_W'(alloc_rank[b])] <= tag_rid_alloc_info[b].tile;
-        issue_num_q[issue_tail+READ_ID_W'(alloc_rank[b])]  <= tag_rid_alloc_info[b].num;
+    for (int j = 0; j < BANK_NUM; j++) begin
+      if (issue_we[j]) begin
+        issue_rid_q[issue_index[j]]  <= issue_wr_rid[j];
+        issue_tile_q[issue_index[j]] <= issue_wr_tile[j];
+        issue_num_q[issue_index[j]]  <= issue_wr_num[j];
       end
     end
   end

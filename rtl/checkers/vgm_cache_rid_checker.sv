@@ -28,8 +28,8 @@ module vgm_cache_rid_checker
     input logic       [READ_ID_NUM-1:0][READ_ID_W-1:0] rid_ring_q,
     input logic       [READ_ID_W-1:0]                  rid_head_q,
     input logic       [BANK_NUM-1:0][READ_ID_W-1:0]    rid_free,
-    input logic       [SLOT_NUM-1:0][SLOT_W-1:0]       slot_ring_q,
-    input logic       [SLOT_W-1:0]                     slot_head_q,
+    input logic       [SLOT_RING-1:0][SLOT_W-1:0]      slot_ring_q,
+    input logic       [$clog2(SLOT_RING)-1:0]          slot_head_q,
     input logic       [READ_ID_NUM-1:0][READ_ID_W-1:0] issue_rid_q,
     input logic       [READ_ID_W-1:0]                  issue_head_q,
     input logic       [RCOUNT_W-1:0]                   issue_count_q,
@@ -180,8 +180,8 @@ module vgm_cache_rid_checker
     for (int i = 0; i < SLOT_NUM; i++) begin
       int unsigned index;
       index = int'(slot_head_q) + i;
-      if (index >= SLOT_NUM) index = index - SLOT_NUM;
-      if ((SCOUNT_W'(i) < rid_tag_slot_count) && (index < SLOT_NUM) &&
+      if (index >= SLOT_RING) index = index - SLOT_RING;
+      if ((SCOUNT_W'(i) < rid_tag_slot_count) && (index < SLOT_RING) &&
           (int'(slot_ring_q[index]) < SLOT_NUM)) begin
         slot_listed[slot_ring_q[index]] += 1'b1;
       end
