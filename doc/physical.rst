@@ -259,7 +259,11 @@ The macros drive their outputs in every enabled cycle, including writes, and
 leave them undefined while idle. The behavioral wrappers hold the last read
 word until the next read instead, so each synthesis wrapper keeps the last read
 word in a register of ``WIDTH`` flops and selects it in every cycle that
-follows no read. A read and a write of the same word in one cycle of a 1R1W
+follows no read. A wrapper with the parameter ``HOLD`` clear has no such
+register, and its read word is valid only in the cycle after the read. Its
+behavioral model then gives all ones in every other cycle, so a user that
+relies on a held word fails in simulation. The texel cache's channel arrays,
+request queue halves, fill buffer and tag copies clear ``HOLD``. A read and a write of the same word in one cycle of a 1R1W
 wrapper return the old word, as in the behavioral model. The fakeregfile
 Liberty files do not state this behavior.
 

@@ -365,7 +365,8 @@ module vgm_cache_data
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
       vgm_ram_1p #(
           .DEPTH(DATA_LINES),
-          .WIDTH($bits(chan_line_t))
+          .WIDTH($bits(chan_line_t)),
+          .HOLD (1'b0)
       ) u_chan_ram (
           .clk      (clk),
           .ram_en   (bank_read[c] || array_we[b][c]),

@@ -53,7 +53,8 @@ module vgm_cache_fill_buffer
 
     vgm_ram_1r1w #(
         .DEPTH(2 * GROUP_SLOTS),
-        .WIDTH(BEAT_BITS)
+        .WIDTH(BEAT_BITS),
+        .HOLD (1'b0)
     ) u_group_ram (
         .clk      (clk),
         .ram_we   (rid_fill_we && (write_group == 2'(g))),

@@ -95,7 +95,8 @@ module vgm_cache_queue
 
     vgm_ram_1p #(
         .DEPTH(HALF_ROWS),
-        .WIDTH(2 * ENTRY_W)
+        .WIDTH(2 * ENTRY_W),
+        .HOLD (1'b0)
     ) u_half_ram (
         .clk      (clk),
         .ram_en   (write_here || read_here),

@@ -224,7 +224,8 @@ module vgm_cache_tag
 
       vgm_ram_1r1w #(
           .DEPTH(SET_NUM),
-          .WIDTH($bits(tag_row_t))
+          .WIDTH($bits(tag_row_t)),
+          .HOLD (1'b0)
       ) u_tag_ram (
           .clk      (clk),
           .ram_we   (bank_we[b]),

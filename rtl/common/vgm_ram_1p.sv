@@ -4,6 +4,7 @@
 module vgm_ram_1p #(
   parameter int unsigned DEPTH = 256,
   parameter int unsigned WIDTH = 64,
+  parameter bit          HOLD  = 1'b1,
   localparam int unsigned AW   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk,
@@ -19,13 +20,32 @@ module vgm_ram_1p #(
   logic [WIDTH-1:0] mem_q [DEPTH];
 
   always_ff @(posedge clk) begin
-    if (ram_en) begin
-      if (ram_we) begin
-        mem_q[ram_addr] <= ram_wdata;
-      end else begin
+    if (ram_en && ram_we) begin
+      mem_q[ram_addr] <= ram_wdata;
+    end
+  end
+
+  // With HOLD clear the read word is valid only in the cycle after the read,
+  // as at a macro output. All ones are shown in every other cycle, so that a
+  // user relying on a held word fails in simulation.
+  if (HOLD) begin : g_hold
+    always_ff @(posedge clk) begin
+      if (ram_en && !ram_we) begin
         ram_rdata <= mem_q[ram_addr];
       end
     end
+  end else begin : g_no_hold
+    logic             read_q;
+    logic [WIDTH-1:0] read_word_q;
+
+    always_ff @(posedge clk) begin
+      read_q <= ram_en && !ram_we;
+      if (ram_en && !ram_we) begin
+        read_word_q <= mem_q[ram_addr];
+      end
+    end
+
+    assign ram_rdata = read_q ? read_word_q : '1;
   end
 
 endmodule

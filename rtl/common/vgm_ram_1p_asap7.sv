@@ -9,6 +9,7 @@ module vgm_ram_1p
 #(
   parameter int unsigned DEPTH = 256,
   parameter int unsigned WIDTH = 64,
+  parameter bit HOLD = 1'b1,
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk,
@@ -57,7 +58,6 @@ module vgm_ram_1p
     logic                                      read_q;
     logic [      BANK_W-1:0]                   read_bank_q;
     logic [       WIDTH-1:0]                   read_word;
-    logic [       WIDTH-1:0]                   hold_q;
 
     assign addr_full    = FULL_AW'(ram_addr);
     assign addr_bank    = addr_full[FULL_AW-1:MACRO_AW];
@@ -234,20 +234,31 @@ module vgm_ram_1p
 
     // Read select and hold
     // The macros drive their outputs on every enabled cycle, writes included,
-    // and leave them undefined while idle. The last read word is therefore
-    // held in flops, to keep the behavioral wrapper's registered read.
+    // and leave them undefined while idle. Unless HOLD is clear, the last read
+    // word is therefore held in flops, to keep the behavioral wrapper's
+    // registered read.
     always_ff @(posedge clk) begin
       read_q <= ram_en && !ram_we;
       if (ram_en && !ram_we) begin
         read_bank_q <= addr_bank;
       end
-      if (read_q) begin
-        hold_q <= read_word;
-      end
     end
 
     assign read_word = rdata_bank[read_bank_q][WIDTH-1:0];
-    assign ram_rdata = read_q ? read_word : hold_q;
+
+    if (HOLD) begin : g_hold
+      logic [WIDTH-1:0] hold_q;
+
+      always_ff @(posedge clk) begin
+        if (read_q) begin
+          hold_q <= read_word;
+        end
+      end
+
+      assign ram_rdata = read_q ? read_word : hold_q;
+    end else begin : g_no_hold
+      assign ram_rdata = read_word;
+    end
   end
 
 endmodule

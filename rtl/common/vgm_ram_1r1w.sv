@@ -4,6 +4,7 @@
 module vgm_ram_1r1w #(
   parameter int unsigned DEPTH = 64,
   parameter int unsigned WIDTH = 64,
+  parameter bit          HOLD  = 1'b1,
   localparam int unsigned AW   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk,
@@ -25,10 +26,27 @@ module vgm_ram_1r1w #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ram_re) begin
-      ram_rdata <= mem_q[ram_raddr];
+  // With HOLD clear the read word is valid only in the cycle after the read,
+  // as at a macro output. All ones are shown in every other cycle, so that a
+  // user relying on a held word fails in simulation.
+  if (HOLD) begin : g_hold
+    always_ff @(posedge clk) begin
+      if (ram_re) begin
+        ram_rdata <= mem_q[ram_raddr];
+      end
     end
+  end else begin : g_no_hold
+    logic             read_q;
+    logic [WIDTH-1:0] read_word_q;
+
+    always_ff @(posedge clk) begin
+      read_q <= ram_re;
+      if (ram_re) begin
+        read_word_q <= mem_q[ram_raddr];
+      end
+    end
+
+    assign ram_rdata = read_q ? read_word_q : '1;
   end
 
 endmodule

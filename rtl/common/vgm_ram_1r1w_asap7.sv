@@ -9,6 +9,7 @@ module vgm_ram_1r1w
 #(
   parameter int unsigned DEPTH = 64,
   parameter int unsigned WIDTH = 64,
+  parameter bit HOLD = 1'b1,
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk,
@@ -61,7 +62,6 @@ module vgm_ram_1r1w
     logic                                      read_q;
     logic [      BANK_W-1:0]                   read_bank_q;
     logic [       WIDTH-1:0]                   read_word;
-    logic [       WIDTH-1:0]                   hold_q;
 
     assign waddr_full   = FULL_AW'(ram_waddr);
     assign raddr_full   = FULL_AW'(ram_raddr);
@@ -130,20 +130,31 @@ module vgm_ram_1r1w
     end
 
     // Read select and hold
-    // The read port of a macro is undefined while it is idle, so the last
-    // read word is held in flops as the behavioral wrapper does.
+    // The read port of a macro is undefined while it is idle, so unless HOLD
+    // is clear the last read word is held in flops as the behavioral wrapper
+    // does.
     always_ff @(posedge clk) begin
       read_q <= ram_re;
       if (ram_re) begin
         read_bank_q <= raddr_bank;
       end
-      if (read_q) begin
-        hold_q <= read_word;
-      end
     end
 
     assign read_word = rdata_bank[read_bank_q][WIDTH-1:0];
-    assign ram_rdata = read_q ? read_word : hold_q;
+
+    if (HOLD) begin : g_hold
+      logic [WIDTH-1:0] hold_q;
+
+      always_ff @(posedge clk) begin
+        if (read_q) begin
+          hold_q <= read_word;
+        end
+      end
+
+      assign ram_rdata = read_q ? read_word : hold_q;
+    end else begin : g_no_hold
+      assign ram_rdata = read_word;
+    end
   end
 
 endmodule
