@@ -95,12 +95,12 @@ module vgm_cache_data
   logic                defer_full;
   logic                defer_push;
   logic                defer_pop;
-  logic [   POS_NUM:0] defer_hit;
+  logic [ POS_NUM-1:0] defer_hit;
   logic [ POS_NUM-1:0] head_blocked;
   logic                probe_blocked;
 
   vgm_cache_defer #(
-      .LOOKUP_NUM(POS_NUM + 1)
+      .POS_NUM(POS_NUM)
   ) u_defer (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -115,14 +115,15 @@ module vgm_cache_data
       .defer_data_addr       (defer_addr),
       .defer_data_slot       (defer_slot),
       .data_defer_pop        (defer_pop),
-      .data_defer_lookup_bank({pwq_data_entry.bank, head_bank}),
-      .data_defer_lookup_addr({data_addr(pwq_data_entry.set, pwq_data_entry.way), head_addr}),
-      .defer_data_hit        (defer_hit)
+      .data_defer_head_addr  (head_addr),
+      .defer_data_head_hit   (defer_hit),
+      .data_defer_probe_bank (pwq_data_entry.bank),
+      .data_defer_probe_addr (data_addr(pwq_data_entry.set, pwq_data_entry.way)),
+      .defer_data_probe_hit  (probe_blocked)
   );
 
-  assign defer_full = (defer_count == DCOUNT_W'(DEFER_NUM));
-  assign head_blocked = head_need & defer_hit[POS_NUM-1:0];
-  assign probe_blocked = defer_hit[POS_NUM];
+  assign defer_full   = (defer_count == DCOUNT_W'(DEFER_NUM));
+  assign head_blocked = head_need & defer_hit;
 
   // ---------------------------------------------------------------------------
   // Fill readiness

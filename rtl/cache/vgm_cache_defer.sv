@@ -5,27 +5,30 @@ module vgm_cache_defer
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 #(
-    parameter int unsigned LOOKUP_NUM = NUM_CHANNELS * BANK_NUM + 1
+    parameter int unsigned POS_NUM = NUM_CHANNELS * BANK_NUM
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input  logic                             clk,
+    input  logic                             rst_n,
     // probe line leaving the probe write queue
-    input  logic                               data_defer_push,
-    input  logic [    BANK_W-1:0]              data_defer_push_bank,
-    input  logic [   DATA_AW-1:0]              data_defer_push_addr,
-    input  logic [    SLOT_W-1:0]              data_defer_push_slot,
-    output logic [  DCOUNT_W-1:0]              defer_data_count,
+    input  logic                             data_defer_push,
+    input  logic [  BANK_W-1:0]              data_defer_push_bank,
+    input  logic [ DATA_AW-1:0]              data_defer_push_addr,
+    input  logic [  SLOT_W-1:0]              data_defer_push_slot,
+    output logic [DCOUNT_W-1:0]              defer_data_count,
     // a line whose fill is complete, written when the port is free
-    input  logic [  SLOT_NUM-1:0]              rid_data_slot_complete,
-    output logic                               defer_data_valid,
-    output logic [    BANK_W-1:0]              defer_data_bank,
-    output logic [   DATA_AW-1:0]              defer_data_addr,
-    output logic [    SLOT_W-1:0]              defer_data_slot,
-    input  logic                               data_defer_pop,
-    // lines that must wait for a deferred line at the same place
-    input  logic [LOOKUP_NUM-1:0][ BANK_W-1:0] data_defer_lookup_bank,
-    input  logic [LOOKUP_NUM-1:0][DATA_AW-1:0] data_defer_lookup_addr,
-    output logic [LOOKUP_NUM-1:0]              defer_data_hit
+    input  logic [SLOT_NUM-1:0]              rid_data_slot_complete,
+    output logic                             defer_data_valid,
+    output logic [  BANK_W-1:0]              defer_data_bank,
+    output logic [ DATA_AW-1:0]              defer_data_addr,
+    output logic [  SLOT_W-1:0]              defer_data_slot,
+    input  logic                             data_defer_pop,
+    // lines that must wait for a deferred line at the same place: the head
+    // entry's, position p in bank p mod 4, and the probe line's
+    input  logic [ POS_NUM-1:0][DATA_AW-1:0] data_defer_head_addr,
+    output logic [ POS_NUM-1:0]              defer_data_head_hit,
+    input  logic [  BANK_W-1:0]              data_defer_probe_bank,
+    input  logic [ DATA_AW-1:0]              data_defer_probe_addr,
+    output logic                             defer_data_probe_hit
 );
 
   localparam int unsigned INDEX_W = $clog2(DEFER_NUM);
@@ -136,14 +139,29 @@ module vgm_cache_defer
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
+  // A head position compares addresses only with the lines of its own bank
+  logic [DEFER_NUM-1:0][BANK_NUM-1:0] valid_bank;
+
   always_comb begin
-    for (int p = 0; p < LOOKUP_NUM; p++) begin
-      defer_data_hit[p] = 1'b0;
+    for (int k = 0; k < DEFER_NUM; k++) begin
+      for (int b = 0; b < BANK_NUM; b++) begin
+        valid_bank[k][b] = valid_q[k] && (bank_q[k] == BANK_W'(b));
+      end
+    end
+
+    for (int p = 0; p < POS_NUM; p++) begin
+      defer_data_head_hit[p] = 1'b0;
       for (int k = 0; k < DEFER_NUM; k++) begin
-        if (valid_q[k] && (bank_q[k] == data_defer_lookup_bank[p]) &&
-            (addr_q[k] == data_defer_lookup_addr[p])) begin
-          defer_data_hit[p] = 1'b1;
+        if (valid_bank[k][p%BANK_NUM] && (addr_q[k] == data_defer_head_addr[p])) begin
+          defer_data_head_hit[p] = 1'b1;
         end
+      end
+    end
+
+    defer_data_probe_hit = 1'b0;
+    for (int k = 0; k < DEFER_NUM; k++) begin
+      if (valid_bank[k][data_defer_probe_bank] && (addr_q[k] == data_defer_probe_addr)) begin
+        defer_data_probe_hit = 1'b1;
       end
     end
   end

@@ -182,11 +182,11 @@ module vgm_cache_queue
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       logic            push_index;
-      logic [RB_W-1:0] position;
+      logic [RB_W-2:0] row;
       push_index         = 1'(c) ^ rb_tail[0];
-      position           = rb_tail + RB_W'(push_index);
+      row                = rb_tail[RB_W-1:1] + (RB_W - 1)'(rb_tail[0] && (c == 0));
       rb_column_we[c]    = rb_push_count > 2'(push_index);
-      rb_column_index[c] = {position[RB_W-1:1], 1'(c)};
+      rb_column_index[c] = {row, 1'(c)};
       rb_column_entry[c] = rb_push_entry[push_index];
     end
   end
