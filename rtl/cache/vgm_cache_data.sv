@@ -30,7 +30,8 @@ module vgm_cache_data
     output cache_window_t                 cache_filter_window,
     output logic          [          1:0] cache_regs_poisoned_pixels,
     output logic                          data_prefetch_pair_valid,
-    output pair_tag_t                     data_prefetch_pair_tag
+    output pair_tag_t                     data_prefetch_pair_tag,
+    output logic                          data_stats_cycle
 );
 
   localparam int unsigned POS_NUM = NUM_CHANNELS * BANK_NUM;
@@ -94,12 +95,12 @@ module vgm_cache_data
   logic                defer_full;
   logic                defer_push;
   logic                defer_pop;
-  logic [   POS_NUM:0] defer_hit;
+  logic [ POS_NUM-1:0] defer_hit;
   logic [ POS_NUM-1:0] head_blocked;
   logic                probe_blocked;
 
   vgm_cache_defer #(
-      .LOOKUP_NUM(POS_NUM + 1)
+      .POS_NUM(POS_NUM)
   ) u_defer (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -114,14 +115,15 @@ module vgm_cache_data
       .defer_data_addr       (defer_addr),
       .defer_data_slot       (defer_slot),
       .data_defer_pop        (defer_pop),
-      .data_defer_lookup_bank({pwq_data_entry.bank, head_bank}),
-      .data_defer_lookup_addr({data_addr(pwq_data_entry.set, pwq_data_entry.way), head_addr}),
-      .defer_data_hit        (defer_hit)
+      .data_defer_head_addr  (head_addr),
+      .defer_data_head_hit   (defer_hit),
+      .data_defer_probe_bank (pwq_data_entry.bank),
+      .data_defer_probe_addr (data_addr(pwq_data_entry.set, pwq_data_entry.way)),
+      .defer_data_probe_hit  (probe_blocked)
   );
 
-  assign defer_full = (defer_count == DCOUNT_W'(DEFER_NUM));
-  assign head_blocked = head_need & defer_hit[POS_NUM-1:0];
-  assign probe_blocked = defer_hit[POS_NUM];
+  assign defer_full   = (defer_count == DCOUNT_W'(DEFER_NUM));
+  assign head_blocked = head_need & defer_hit;
 
   // ---------------------------------------------------------------------------
   // Fill readiness
@@ -267,8 +269,11 @@ module vgm_cache_data
     end
   end
 
-  assign data_fill_re   = fill_re;
+  assign data_fill_re = fill_re;
   assign data_fill_slot = fill_slot;
+
+  // Data-stage cycle: an entry served, or a probe or fill line read on its own
+  assign data_stats_cycle = serve || fill_re;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,7 +366,8 @@ module vgm_cache_data
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
       vgm_ram_1p #(
           .DEPTH(DATA_LINES),
-          .WIDTH($bits(chan_line_t))
+          .WIDTH($bits(chan_line_t)),
+          .HOLD (1'b0)
       ) u_chan_ram (
           .clk      (clk),
           .ram_en   (bank_read[c] || array_we[b][c]),
