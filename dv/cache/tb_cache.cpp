@@ -1043,27 +1043,25 @@ class Bench {
   }
 #endif
 
+  template <typename Word>
+  static void put_source(Word& w, const Source& src) {
+    put_bits(w, 0, 30, src.border_color);
+    put_bits(w, 30, 1, src.border);
+    put_bits(w, 31, 12, src.height);
+    put_bits(w, 43, 12, src.width);
+    put_bits(w, 55, 16, src.pitch);
+    put_bits(w, 71, 34, src.base);
+  }
+
   void drive_flip() {
     top_->timing_flip_valid = flip_valid_;
     top_->timing_flip_band = static_cast<uint8_t>(flip_band_);
-    auto& w = top_->timing_flip_src;
-    put_bits(w, 0, 30, flip_src_.border_color);
-    put_bits(w, 30, 1, flip_src_.border);
-    put_bits(w, 31, 12, flip_src_.height);
-    put_bits(w, 43, 12, flip_src_.width);
-    put_bits(w, 55, 16, flip_src_.pitch);
-    put_bits(w, 71, 34, flip_src_.base);
+    put_source(top_->timing_flip_src, flip_src_);
   }
 
   void drive_start() {
     top_->timing_frame_start = start_pending_;
-    auto& w = top_->timing_frame_src;
-    put_bits(w, 0, 30, start_src_.border_color);
-    put_bits(w, 30, 1, start_src_.border);
-    put_bits(w, 31, 12, start_src_.height);
-    put_bits(w, 43, 12, start_src_.width);
-    put_bits(w, 55, 16, start_src_.pitch);
-    put_bits(w, 71, 34, start_src_.base);
+    put_source(top_->timing_frame_src, start_src_);
     if (start_pending_) {
       current_src_ = start_src_;
       have_current_ = true;
@@ -1474,14 +1472,20 @@ static void walk_trace(Bench& bench, const Walk& walk, const Source& src, int li
   }
 }
 
-// Scattered pairs: channels and pixels can land far apart, so pairs split
-static Pair random_pair(Bench& bench, const Source& src, int index, double margin, double spread) {
+// Pair number index placed in lines of 64 pairs
+static Pair numbered_pair(const Source& src, int index) {
   Pair p;
   p.line = static_cast<uint32_t>(index / 64);
   p.x = static_cast<uint32_t>((index % 64) * 2);
   p.epoch = static_cast<uint32_t>(index & 15);
   p.last_in_line = (index % 64) == 63;
   p.src = src;
+  return p;
+}
+
+// Scattered pairs: channels and pixels can land far apart, so pairs split
+static Pair random_pair(Bench& bench, const Source& src, int index, double margin, double spread) {
+  Pair p = numbered_pair(src, index);
   std::uniform_real_distribution<double> ux(-margin, src.width + margin);
   std::uniform_real_distribution<double> uy(-margin, src.height + margin);
   std::uniform_real_distribution<double> off(-spread, spread);
@@ -1517,12 +1521,7 @@ static Pair set_conflict_pair(Bench& bench, const Source& src, int index, int ti
 
 // Pair whose channels each read inside one given tile, pixel 1 next to pixel 0
 static Pair tile_pair(Bench& bench, const Source& src, const int tx[3], const int ty[3], int index) {
-  Pair p;
-  p.line = static_cast<uint32_t>(index / 64);
-  p.x = static_cast<uint32_t>((index % 64) * 2);
-  p.epoch = static_cast<uint32_t>(index & 15);
-  p.last_in_line = (index % 64) == 63;
-  p.src = src;
+  Pair p = numbered_pair(src, index);
   for (int c = 0; c < 3; c++) {
     const int x = 4 * tx[c] + bench.irange(0, 1);
     const int y = 4 * ty[c] + bench.irange(0, 2);
@@ -2082,6 +2081,28 @@ static void offer_line(Bench& bench, std::vector<Pair> pairs, int line) {
   }
 }
 
+// Arms a flip to the band, lets its band issue and sends pinning flip probes
+// for the first count tiles of a set, then waits for their fills
+static void probe_flip_set(Bench& bench, const Source& flip, int band, const int* tx, const int* ty, int count) {
+  bench.arm_flip(flip, band);
+  for (int i = 0; i < 4; i++) bench.step();
+  for (int k = 0; k < count; k++) bench.probe(tile_probe(tx[k], ty[k], true, true));
+  bench.run_until_idle();
+}
+
+// Offers the warm pairs and tiles 8 to 15 of the set from the old buffer on
+// the line before the flip band, then pins tiles 0 to 3 of the set from the
+// flip buffer until the band's first line has passed
+static void pin_flip_set(Bench& bench, std::vector<Pair> warm, const Source& old_src, const Source& flip, int band,
+                         const int* sx, const int* sy, int& index) {
+  for (int k = 8; k < 16; k++) warm.push_back(one_tile_pair(bench, old_src, sx[k], sy[k], index++));
+  offer_line(bench, warm, 16 * band - 1);
+  bench.run_until_idle();
+  probe_flip_set(bench, flip, band, sx, sy, kPinLimit);
+  bench.disarm_flip();
+  bench.unpin_after_line(16 * band);
+}
+
 // A request that hits a set's replacement choice with one channel and misses
 // in the same set with another: the miss must take another way
 static int run_hit_miss_set(const Config& cfg, Bench& bench, const std::string& name) {
@@ -2186,10 +2207,7 @@ static int run_pins(const Config& cfg, Bench& bench, const std::string& name) {
     const std::string round = std::to_string(r) + ": ";
 
     // Four flip probes reach the limit, and a fifth for the set is dropped
-    bench.arm_flip(flip, band);
-    for (int i = 0; i < 4; i++) bench.step();
-    for (int k = 0; k < kPinLimit; k++) bench.probe(tile_probe(tx[k], ty[k], true, true));
-    bench.run_until_idle();
+    probe_flip_set(bench, flip, band, tx, ty, kPinLimit);
     bench.probe(tile_probe(tx[kPinLimit], ty[kPinLimit], true, true));
     bench.run_until_idle();
     for (int k = 0; k < kPinLimit; k++) expect(flip_fills(k) == 1, round + "a flip probe below the limit made no fill");
@@ -2668,10 +2686,7 @@ static int run_flip_limit_miss(const Config& cfg, Bench& bench, const std::strin
     bench.run_until_idle();
 
     // Four flip probes reach the limit, a fifth is dropped
-    bench.arm_flip(flip, band);
-    for (int i = 0; i < 4; i++) bench.step();
-    for (int k = 0; k <= kPinLimit; k++) bench.probe(tile_probe(tx[k], ty[k], true, true));
-    bench.run_until_idle();
+    probe_flip_set(bench, flip, band, tx, ty, kPinLimit + 1);
     bool limit_ok = flip_fills(kPinLimit) == 0;
     for (int k = 0; k < kPinLimit; k++) limit_ok = limit_ok && flip_fills(k) == 1;
 
@@ -3426,15 +3441,7 @@ static int run_ce9_requeue(const Config& cfg, Bench& bench, const std::string& n
     std::vector<Pair> warm;
     warm.push_back(one_tile_pair(bench, old_src, mx, my, index++));
     warm.push_back(one_tile_pair(bench, old_src, nx, ny, index++));
-    for (int k = 8; k < 16; k++) warm.push_back(one_tile_pair(bench, old_src, sx[k], sy[k], index++));
-    offer_line(bench, warm, line - 1);
-    bench.run_until_idle();
-    bench.arm_flip(flip, band);
-    for (int i = 0; i < 4; i++) bench.step();
-    for (int k = 0; k < kPinLimit; k++) bench.probe(tile_probe(sx[k], sy[k], true, true));
-    bench.run_until_idle();
-    bench.disarm_flip();
-    bench.unpin_after_line(line);
+    pin_flip_set(bench, warm, old_src, flip, band, sx, sy, index);
     int x = 0;
     {
       const int px[3] = {sx[4], sx[5], sx[6]};
@@ -3498,16 +3505,7 @@ static int run_ce10_six_pinned(const Config& cfg, Bench& bench, const std::strin
     int sx[17], sy[17];
     for (int k = 0; k < 17; k++) same_set_tile(7 + 2 * r, 3, k, &sx[k], &sy[k]);
     const std::string round = "round " + std::to_string(r) + ": ";
-    std::vector<Pair> warm;
-    for (int k = 8; k < 16; k++) warm.push_back(one_tile_pair(bench, old_src, sx[k], sy[k], index++));
-    offer_line(bench, warm, line - 1);
-    bench.run_until_idle();
-    bench.arm_flip(flip, band);
-    for (int i = 0; i < 4; i++) bench.step();
-    for (int k = 0; k < kPinLimit; k++) bench.probe(tile_probe(sx[k], sy[k], true, true));
-    bench.run_until_idle();
-    bench.disarm_flip();
-    bench.unpin_after_line(line);
+    pin_flip_set(bench, {}, old_src, flip, band, sx, sy, index);
     int x = 0;
     {
       const int px[3] = {sx[4], sx[5], sx[0]};
