@@ -22,7 +22,9 @@ unit's state and outputs against that record.
 
 Every property is also a concurrent SVA assertion in the unit's bound checker
 under ``rtl/checkers``, which runs in every unit and top-level simulation. The
-tables of section 2 name the assertion of each property.
+tables of section 2 name the assertion of each property, and
+``make formal-twins`` runs these assertions on the broken copies of section 6
+in Verilator.
 
 The commit sequencer takes the width of a bank as a parameter. Its proof runs
 at 3 bits, the small size, and at 189 bits, the width of the register block's
@@ -94,19 +96,21 @@ in the following table.
 Property         Assertion                                                                                              Checker assertion
 ===============  =====================================================================================================  ========================================
 Occupancy bound  words in use never exceed ``RATE_DEPTH``, and a word is written only below it                          ``a_used_bound``, ``a_no_overflow``
-Occupancy match  ``write_ptr_q - release_ptr_q`` equals the recorded words in use                                       none
+Occupancy match  ``write_ptr_q - release_ptr_q`` equals the recorded words in use                                       ``a_used_match``
 Room             ``rate_ctl_room`` equals, one cycle late, room for a whole chunk and a free end-pointer slot           ``a_room_matches``
 Chunk bound      complete chunks never exceed ``CHUNK_FIFO_N`` and equal ``chunk_count_q``                              ``a_count_bound``, ``a_chunk_count``
 Avail            ``enc_pack_chunk_avail`` is high exactly while a complete chunk waits and the RAM port is not writing  ``a_avail_matches``
 Complete read    a read happens only with a complete chunk waiting, inside the oldest one                               ``a_no_underflow``, ``a_read_available``
-End pointers     every waiting chunk's end pointer equals the release pointer plus the sizes up to it                   none
+End pointers     every waiting chunk's end pointer equals the release pointer plus the sizes up to it                   ``a_end_pointers``
 ===============  =====================================================================================================  ========================================
 
 Occupancy bound is the overflow check. Complete read, with the release pointer
 advancing by whole chunks, is the underflow check and shows that the packer
-reads only complete chunks. Occupancy match and End pointers have no
-concurrent assertion. Both need the line size and coded words of every waiting
-chunk, which the checker does not see at the unit's ports.
+reads only complete chunks. For Occupancy match and End pointers the checker
+keeps its own record of the full size of every waiting chunk, taken from
+``bitpack_rate_chunk_words`` at chunk done, and of the words written to the
+chunk in progress. The proof also compares the coded words of every waiting
+chunk, which no concurrent assertion does.
 
 2.3 Register Block
 ------------------
@@ -114,8 +118,10 @@ chunk, which the checker does not see at the unit's ports.
 The proof covers the whole register block at full size, with both eyes'
 rollovers free in every cycle. The harness pairs write address and data
 phases in order, as AXI4-Lite requires, counts a write as accepted when its
-response is raised and counts the COMMIT writes answered OKAY. The properties
-and their assertions in ``vgm_regs_checker`` are listed in the following table.
+response is raised and counts the COMMIT writes answered OKAY. The checker
+pairs the phases at the unit's ports in the same way, so ``a_epoch_accepted``
+does not rely on the unit's own decode of a COMMIT. The properties and their
+assertions in ``vgm_regs_checker`` are listed in the following table.
 
 ==============  ==========================================================================================================================  ====================
 Property        Assertion                                                                                                                   Checker assertion
@@ -216,44 +222,57 @@ assertions ``a_beat_issued`` and ``a_last_beat_follows`` of
 
 The targets are listed in the following table.
 
-======================  ==============================================================================
+======================  ==================================================================================
 Target                  Runs
-======================  ==============================================================================
+======================  ==================================================================================
 ``make formal``         every proof of section 5, summary in ``build/formal/summary.txt``
-``make formal-broken``  every broken copy of section 6, summary in ``build/formal/broken/summary.txt``
-======================  ==============================================================================
+``make formal-broken``  every broken copy of section 6.1, summary in ``build/formal/broken/summary.txt``
+``make formal-twins``   every broken copy of section 6.2 in Verilator, summary in ``build/formal/twins/summary.txt``
+======================  ==================================================================================
 
 SymbiYosys runs one task at a time. Each task directory and log is kept under
 ``build/formal``. The limit per proof can be changed with ``FORMAL_LIMIT``
-(seconds).
+(seconds). ``TWIN_CYCLES`` sets the length of each Verilator run (20,000 cycles
+by default), and ``TWIN_ROWS``, a regular expression on the copy name, limits
+``make formal-twins`` to some copies.
 
 5. Results
 ==========
 
 Every proof below is unbounded, by k-induction at the depth given. The times
-are wall clock on a shared 8-core host under other load. The results are
-listed in the following table.
+are wall clock on a shared 8-core host, measured beside other jobs at a load
+average of about 20. The results are listed in the following table.
 
-================================  ================  ===============================  ===============  =====  ======  ====  ===============
-Property                          Unit              Size                             Engine           Depth  Result  Time  Target
-================================  ================  ===============================  ===============  =====  ======  ====  ===============
-No fill lost or duplicated (2.1)  read-ID file      4 read IDs, 6 slots, 4 banks     smtbmc bitwuzla  k=2    proved  7 s   ``make formal``
-No fill lost or duplicated (2.1)  read-ID file      8 read IDs, 5 slots, 4 banks     smtbmc bitwuzla  k=1    proved  32 s  ``make formal``
-Rate-buffer bounds (2.2)          rate buffer       8 words, 4 chunks of 3 words     smtbmc yices     k=6    proved  7 s   ``make formal``
-Rate-buffer bounds (2.2)          rate buffer       256 words, 4 chunks of 85 words  smtbmc bitwuzla  k=6    proved  41 s  ``make formal``
-EPOCH count and read (2.3)        registers         full size, 2 eyes                smtbmc yices     k=3    proved  2 s   ``make formal``
-Commit atomicity (2.4)            commit sequencer  2 eyes, 3-bit banks              smtbmc yices     k=2    proved  1 s   ``make formal``
-Commit atomicity (2.4)            commit sequencer  2 eyes, 189-bit banks            smtbmc yices     k=2    proved  15 s  ``make formal``
-One burst per ARID (2.5)          AXI master        full size, 8-bit ARID            smtbmc yices     k=3    proved  3 s   ``make formal``
-================================  ================  ===============================  ===============  =====  ======  ====  ===============
+================================  ================  ===============================  ===============  =====  ======  =====  ===============
+Property                          Unit              Size                             Engine           Depth  Result  Time   Target
+================================  ================  ===============================  ===============  =====  ======  =====  ===============
+No fill lost or duplicated (2.1)  read-ID file      4 read IDs, 6 slots, 4 banks     smtbmc bitwuzla  k=2    proved  43 s   ``make formal``
+No fill lost or duplicated (2.1)  read-ID file      8 read IDs, 5 slots, 4 banks     smtbmc bitwuzla  k=1    proved  236 s  ``make formal``
+Rate-buffer bounds (2.2)          rate buffer       8 words, 4 chunks of 3 words     smtbmc yices     k=6    proved  35 s   ``make formal``
+Rate-buffer bounds (2.2)          rate buffer       256 words, 4 chunks of 85 words  smtbmc bitwuzla  k=6    proved  156 s  ``make formal``
+EPOCH count and read (2.3)        registers         full size, 2 eyes                smtbmc yices     k=3    proved  7 s    ``make formal``
+Commit atomicity (2.4)            commit sequencer  2 eyes, 3-bit banks              smtbmc yices     k=2    proved  2 s    ``make formal``
+Commit atomicity (2.4)            commit sequencer  2 eyes, 189-bit banks            smtbmc yices     k=2    proved  58 s   ``make formal``
+One burst per ARID (2.5)          AXI master        full size, 8-bit ARID            smtbmc yices     k=3    proved  17 s   ``make formal``
+================================  ================  ===============================  ===============  =====  ======  =====  ===============
 
-The whole target took about 1 min 50 s, the sum of the proofs above. The 256-word rate buffer and the 8-ID read-ID file are the closest to the limit per proof.
+The whole target took 9 min 15 s of wall clock and 3 min 29 s of CPU. The
+8-ID read-ID file and the 256-word rate buffer are the closest to the limit
+per proof.
 
 6. Broken Copies
 ================
 
-Each row of ``dv/formal/broken.tsv`` changes one line in a copy of a unit under
-``build/formal/broken``, and its proof must then fail with a trace. These runs
+Each row of ``dv/formal/broken.tsv`` changes one line in a copy of a unit and
+names the concurrent assertions that must fail on it in Verilator. A row that
+also names a proof file runs in ``make formal-broken`` (section 6.1), and every
+row runs in ``make formal-twins`` (section 6.2).
+
+6.1 Proofs
+----------
+
+A copy is written under ``build/formal/broken``, and its proof must then fail
+with a trace. These runs
 are bounded searches at the small sizes, because a k-induction on a broken
 unit can end UNKNOWN before its base case reaches the bug. They read the
 harness with ``HEADLINE`` defined, which leaves out the induction invariants,
@@ -276,47 +295,153 @@ following table.
 ==============================  ========================================================================  ==================  ==========
 Copy                            Change                                                                    Failed property     Time
 ==============================  ========================================================================  ==================  ==========
-rid_head_stuck                  free read-ID head does not advance on allocation                          Offer idle          2 s
-rid_complete_first_beat         read ID released and slot completed by the first beat                     Offer idle          3 s
-slot_free_wrong_id              freed slot number plus one pushed to the slot ring                        Offer idle          8 s
-rid_issue_twice                 issue queue head does not advance                                         Fill once           3 s
-rid_issue_dropped               address stage drops a request behind a busy stage                         Fill kept           3 s
-rid_fill_repeat                 fill request stays valid after its handshake                              Fill kept           4 s
+rid_head_stuck                  free read-ID head does not advance on allocation                          Offer idle          3 s
+rid_complete_first_beat         read ID released and slot completed by the first beat                     Offer idle          7 s
+slot_free_wrong_id              freed slot number plus one pushed to the slot ring                        Offer idle          17 s
+rid_issue_twice                 issue queue head does not advance                                         Fill once           7 s
+rid_issue_dropped               address stage drops a request behind a busy stage                         Fill kept           6 s
+rid_fill_repeat                 fill request stays valid after its handshake                              Fill kept           8 s
 rate_room_size                  room ignores the chunk size                                               Occupancy bound     6 s
-rate_room_count                 room ignores a full end-pointer FIFO                                      none, time-out      120 s
-rate_avail_early                avail also raised by a word write                                         Avail               3 s
-rate_end_short                  chunk end pointer one word short                                          Complete read       3 s
-regs_commit_no_strobe           commit taken without ``wstrb[0]``                                         Epoch count         4 s
-regs_commit_any_global          commit taken on any global register                                       Epoch count         4 s
-regs_epoch_double               EPOCH steps by two                                                        Epoch count         4 s
-regs_epoch_read                 EPOCH reads back one high                                                 Epoch read          5 s
-axi_ar_repeat                   AR valid held after its handshake                                         One burst per ARID  3 s
-axi_id_no_eye                   fill ARID loses its eye bit                                               One burst per ARID  3 s
-regs_bank_take_in_commit_cycle  an enabled eye takes a COMMIT at a rollover in the COMMIT's own cycle     Applied             1 s
-regs_bank_active_from_shadow    an eye takes the shadow bank at its rollover instead of the pending bank  Active bank         1 s
-regs_bank_epoch_first_eye       the commit counts as applied when the first eye takes it                  Applied             2 s
-regs_bank_accept_while_pending  a COMMIT is accepted while one is pending                                 Epoch tag           2 s
+rate_room_count                 room ignores a full end-pointer FIFO                                      Chunk bound         359 s
+rate_avail_early                avail also raised by a word write                                         Avail               7 s
+rate_end_short                  chunk end pointer one word short                                          Complete read       7 s
+regs_commit_no_strobe           commit taken without ``wstrb[0]``                                         Epoch count         9 s
+regs_commit_any_global          commit taken on any global register                                       Epoch count         10 s
+regs_epoch_double               EPOCH steps by two                                                        Epoch count         9 s
+regs_epoch_read                 EPOCH reads back one high                                                 Epoch read          8 s
+axi_ar_repeat                   AR valid held after its handshake                                         One burst per ARID  8 s
+axi_id_no_eye                   fill ARID loses its eye bit                                               One burst per ARID  7 s
+regs_bank_take_in_commit_cycle  an enabled eye takes a COMMIT at a rollover in the COMMIT's own cycle     Applied             4 s
+regs_bank_active_from_shadow    an eye takes the shadow bank at its rollover instead of the pending bank  Active bank         2 s
+regs_bank_epoch_first_eye       the commit counts as applied when the first eye takes it                  Applied             3 s
+regs_bank_accept_while_pending  a COMMIT is accepted while one is pending                                 Epoch tag           3 s
 ==============================  ========================================================================  ==================  ==========
 
-The whole target took 3 min 15 s and failed, because the search on ``rate_room_count`` reached the 120 s limit without a trace. Every other copy failed its proof. Offer distinct, Complete filled, Free list exact, Order exact, Slot state, Occupancy match, Room, Chunk bound, End pointers, Response order, Phase lead, One grant, Sent granted, Next bank, Epoch count and Pending of the commit sequencer have not been shown to fail on a broken copy of their own.
+Every copy failed its proof. The whole target took 8 min 28 s of wall clock
+and 2 min 39 s of CPU, run beside other jobs at a load average of about 20, and
+``rate_room_count`` took 359 s of it. Offer distinct, Complete filled, Free list
+exact, Order exact, Slot state, Occupancy match, Room, End pointers, Response
+order, Phase lead, One grant, Sent granted, Next bank, Pending and the Epoch
+count of the commit sequencer have not been shown to fail on a broken copy of
+their own in a proof. Their concurrent assertions have (section 6.2).
 
-The same one-line changes were applied to a scratch copy of the source tree
-and run against one unit test, to show that the concurrent assertions fail in
-simulation. The first assertion reported for each copy is listed in the
-following table.
+6.2 Concurrent Assertions
+-------------------------
 
-=======================  ======================  ==========================================================
-Copy                     Test case               First failure
-=======================  ======================  ==========================================================
-rid_head_stuck           ``cache_mshr_exhaust``  ``a_rid_offer_idle``
-rid_complete_first_beat  ``cache_mshr_exhaust``  ``a_rid_count``
-slot_free_wrong_id       ``cache_mshr_exhaust``  ``a_slot_free_or_held``
-rid_issue_twice          ``cache_mshr_exhaust``  ``a_rid_order_once``
-rid_issue_dropped        ``cache_mshr_exhaust``  ``a_fill_kept``
-rid_fill_repeat          ``cache_mshr_exhaust``  the testbench's own check of a second request on a read ID
-=======================  ======================  ==========================================================
+``make formal-twins`` builds every copy in Verilator under a harness in
+``dv/formal/twins`` with the unit's bound checker. The harness drives the
+unit's inputs from ``$urandom`` and keeps the environment rules of section 3 by
+construction. The read-ID file and the rate buffer run with the reduced
+packages of the small proofs (4 read IDs and 6 slots, 8 words and chunks of at
+most 3 words), so that the rings wrap and the buffer fills early in a run.
+Every run lasts 20,000 cycles from seed 1 and goes on past a failure, so that
+every assertion named for a copy can be seen. A copy passes only if each of
+its assertions reports a failure. Each harness first runs on the unchanged
+unit, where no assertion may fail. The harnesses and their clean runs are
+listed in the following table.
 
-Every copy failed the test. The new assertions ``a_rid_offer_idle``, ``a_slot_free_or_held``, ``a_rid_order_once`` and ``a_fill_kept`` were each seen to fail first. ``a_slot_offer_idle``, the offer distinct pair, ``a_rid_ring_unique``, ``a_slot_ring_unique``, ``a_rid_free_or_flight``, ``a_slot_complete_filled``, ``a_slot_complete_exact``, ``a_rid_slot_kept`` and ``a_fill_once`` were not the first failure on any copy. The new assertions of the rate buffer, register and AXI checkers (``a_room_matches``, ``a_chunk_count``, ``a_response_order``, ``a_phase_lead``, ``a_epoch_read``, ``a_applied``, ``a_epoch_tag``, ``a_one_grant``, ``a_sent_granted`` and ``a_ar_granted``) pass in their unit tests but were not run on a broken copy.
+============  ================================================================  ========================================
+Unit          Harness                                                           Clean run
+============  ================================================================  ========================================
+Read-ID file  each bank allocates one cycle in two within both free counts,     7,033 allocations, 7,029 slots freed,
+              requests are taken three cycles in four, beats come for any       12,581 cycles with a free list empty
+              requested read ID in any order, and complete slots are freed at
+              random
+Rate buffer   chunks of 1 to 3 words are written in part or in full, the line   1,049 chunks read, 220 of them padded,
+              size changes only while the buffer is empty, and the packer       1,659 cycles with 4 chunks waiting
+              stalls in spells of some tens of cycles
+Registers     write phases run apart, mostly to CTRL with and without the       1,376 COMMIT writes, 489 refused, 887
+              COMMIT bit and its strobe and to the eyes' enable bits, reads     applied
+              are mostly of EPOCH, and rollovers come at random
+AXI master    two read IDs and two mesh tags per eye are reused after their     3,990 fills, 2,840 mesh requests, 6,825
+              last beat, AR is taken three cycles in four, and beats of the     bursts closed
+              open bursts are interleaved
+============  ================================================================  ========================================
+
+The copies that run only in Verilator are listed in the following table.
+
+===========================  ===================================================================================
+Copy                         Change
+===========================  ===================================================================================
+rid_offer_same               the second offered read ID repeats the first
+slot_offer_same              the second offered slot repeats the first
+slot_head_stuck              free-slot head does not advance on allocation
+rid_release_uncounted        a released read ID is written to the ring but not counted
+slot_complete_kept           freeing a slot leaves it complete
+slot_complete_never          the last beat does not set its slot complete
+rid_slot_by_bank             a read ID records the slot offered at its bank number instead of its rank
+slot_push_behind             a freed slot is written one place short of the ring's tail
+rate_count_done_pop          a chunk done in the cycle of a pop still counts up
+rate_pad_unused              the write pointer is not moved past the unwritten words of a chunk at done
+rate_read_step               the read pointer steps by two words
+regs_response_one_phase      a write fires with either phase
+regs_aw_ready_held           AW ready stays high while an address phase is held
+regs_bank_next_from_shadow   a waiting eye is offered the shadow bank instead of the pending bank
+regs_bank_pending_set        a COMMIT leaves pending set even when both eyes take it at once
+regs_bank_reject_on_apply    a COMMIT in the cycle the pending one is applied is neither refused nor taken
+regs_bank_epoch_tag_pending  the epoch tag leaves out the pending commit
+axi_fill_beside_mesh         an eye's fill request is taken beside its own mesh request
+===========================  ===================================================================================
+
+The assertions each copy must fail, the cycle of their first failure and the
+first assertion to fail on the copy are listed in the following table. Cycles
+are counted from the start of the run, whose first two cycles are in reset.
+
+==============================  ===================================================================  ==============================
+Copy                            Named assertions, first failure                                      First failure of any assertion
+==============================  ===================================================================  ==============================
+rid_head_stuck                  ``a_rid_offer_idle`` 3                                               ``a_rid_free_or_flight`` 3
+rid_complete_first_beat         ``a_slot_complete_filled`` 9, ``a_rid_ring_unique`` 13               ``a_rid_count`` 9
+slot_free_wrong_id              ``a_slot_free_or_held`` 12                                           ``a_slot_free_or_held`` 12
+rid_issue_twice                 ``a_rid_order_once`` 4                                               ``a_rid_order_once`` 4
+rid_issue_dropped               ``a_fill_kept`` 6                                                    ``a_rid_order_once`` 6
+rid_fill_repeat                 ``a_fill_once`` 12, ``a_one_request_per_alloc`` 12                   ``a_rid_order_once`` 11
+rid_offer_same                  ``a_rid_offer_distinct`` 2                                           ``a_rid_offer_distinct`` 2
+slot_offer_same                 ``a_slot_offer_distinct`` 2                                          ``a_slot_offer_distinct`` 2
+slot_head_stuck                 ``a_slot_offer_idle`` 3                                              ``a_slot_free_or_held`` 3
+rid_release_uncounted           ``a_rid_free_or_flight`` 10                                          ``a_rid_count`` 10
+slot_complete_kept              ``a_slot_complete_filled`` 12                                        ``a_slot_complete_filled`` 12
+slot_complete_never             ``a_slot_complete_exact`` 10                                         ``a_slot_complete_exact`` 10
+rid_slot_by_bank                ``a_rid_slot_kept`` 3                                                ``a_rid_slot_kept`` 3
+slot_push_behind                ``a_slot_ring_unique`` 12                                            ``a_slot_ring_unique`` 12
+rate_room_size                  ``a_room_matches`` 113, ``a_no_overflow`` 151, ``a_used_bound`` 152  ``a_room_matches`` 113
+rate_room_count                 ``a_room_matches`` 1065, ``a_count_bound`` 3413                      ``a_room_needs_slot`` 1065
+rate_avail_early                ``a_avail_matches`` 21                                               ``a_avail_matches`` 21
+rate_end_short                  ``a_end_pointers`` 9                                                 ``a_end_pointers`` 9
+rate_count_done_pop             ``a_chunk_count`` 502                                                ``a_chunk_count`` 502
+rate_pad_unused                 ``a_used_match`` 15                                                  ``a_used_match`` 15
+rate_read_step                  ``a_no_underflow`` 12                                                ``a_no_underflow`` 12
+regs_commit_no_strobe           ``a_epoch_accepted`` 29                                              ``a_epoch_accepted`` 29
+regs_commit_any_global          ``a_epoch_accepted`` 36                                              ``a_epoch_accepted`` 36
+regs_epoch_double               ``a_epoch_accepted`` 41, ``a_epoch_applied`` 41                      ``a_epoch_applied`` 41
+regs_epoch_read                 ``a_epoch_read`` 7                                                   ``a_epoch_read`` 7
+regs_response_one_phase         ``a_response_order`` 6                                               ``a_response_order`` 6
+regs_aw_ready_held              ``a_phase_lead`` 20                                                  ``a_aw_ready_hold`` 10
+regs_bank_take_in_commit_cycle  ``a_applied`` 105                                                    ``a_applied`` 105
+regs_bank_active_from_shadow    ``a_active_bank`` 184                                                ``a_active_bank`` 184
+regs_bank_epoch_first_eye       ``a_applied`` 106                                                    ``a_applied`` 106
+regs_bank_accept_while_pending  ``a_next_bank`` 271, ``a_epoch_tag`` 501                             ``a_next_bank`` 271
+regs_bank_next_from_shadow      ``a_next_bank`` 179                                                  ``a_next_bank`` 179
+regs_bank_pending_set           ``a_pending_record`` 41                                              ``a_epoch_accepted`` 41
+regs_bank_reject_on_apply       ``a_reject_pending`` 500                                             ``a_reject_pending`` 500
+regs_bank_epoch_tag_pending     ``a_epoch_tag`` 106                                                  ``a_epoch_tag`` 106
+axi_ar_repeat                   ``a_ar_granted`` 16, ``a_ar_one_per_id`` 16                          ``a_ar_one_per_id`` 16
+axi_id_no_eye                   ``a_ar_granted`` 4, ``a_sent_granted`` 5                             ``a_ar_granted`` 4
+axi_fill_beside_mesh            ``a_one_grant`` 5                                                    ``a_one_grant`` 5
+==============================  ===================================================================  ==============================
+
+Every named assertion failed, and every clean run passed. The whole target
+took 11 min 50 s of wall clock and 4 min 19 s of CPU on the shared host, most
+of it in the C++ compiler. Every assertion of section 2 failed on at least one
+copy except ``a_read_available``. It checks that the packer reads only while
+``enc_pack_chunk_avail`` is high, a rule on the rate buffer's own input, so no
+change to the rate buffer can make it fail under a harness that keeps the rule.
+It would need a broken packer, which was not run.
+
+Before this target, ``a_epoch_accepted`` counted the unit's internal COMMIT
+decision instead of the writes at the ports, and it passed on
+``regs_commit_no_strobe`` and ``regs_commit_any_global``. It now pairs the
+phases as the proof does (section 2.3).
 
 7. Limitations
 ==============

@@ -155,6 +155,50 @@ module vgm_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) (aw_open_q <= 3'd2) && (w_open_q <= 3'd2));
 
   // ---------------------------------------------------------------------------
+  // COMMIT writes answered OKAY
+  // ---------------------------------------------------------------------------
+  // Address and data phases pair in order, as AXI4-Lite requires. Each phase
+  // keeps one flag, set when that phase alone would make the write a COMMIT
+  // (CTRL, or wdata[0] under wstrb[0]), and the oldest pair is the one the next
+  // new response answers.
+  logic [ 3:0] aw_ctrl_q;
+  logic [ 3:0] w_go_q;
+  logic [ 3:0] aw_ctrl_pushed;
+  logic [ 3:0] w_go_pushed;
+  logic        commit_okay;
+  logic [31:0] commit_okay_count_q;
+
+  always_comb begin
+    aw_ctrl_pushed = aw_ctrl_q;
+    w_go_pushed    = w_go_q;
+    if (s_axil_awvalid && s_axil_awready) begin
+      aw_ctrl_pushed[aw_open_q[1:0]] = (s_axil_awaddr[11:2] == 10'(12'h008 >> 2));
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      w_go_pushed[w_open_q[1:0]] = s_axil_wstrb[0] && s_axil_wdata[0];
+    end
+    commit_okay = b_issue && aw_ctrl_q[0] && w_go_q[0] && (s_axil_bresp == 2'b00);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ctrl_q           <= '0;
+      w_go_q              <= '0;
+      commit_okay_count_q <= '0;
+    end else begin
+      aw_ctrl_q           <= b_issue ? (aw_ctrl_pushed >> 1) : aw_ctrl_pushed;
+      w_go_q              <= b_issue ? (w_go_pushed >> 1) : w_go_pushed;
+      commit_okay_count_q <= commit_okay_count_q + 32'(commit_okay);
+    end
+  end
+
+  // A COMMIT answered OKAY is pending until both eyes take it and is then
+  // counted in EPOCH. Its effect shows in the cycle its response is raised.
+  a_epoch_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    epoch + 32'(commit_pending) == commit_okay_count_q + 32'(commit_okay));
+
+  // ---------------------------------------------------------------------------
   // EPOCH read
   // ---------------------------------------------------------------------------
   logic        epoch_read_q;
@@ -192,7 +236,6 @@ module vgm_regs_checker
   logic [NUM_EYES-1:0][BANK_W-1:0] record_bank_q;
   logic [NUM_EYES-1:0][BANK_W-1:0] record_active_q;
   logic [        31:0]             record_epoch_q;
-  logic [        31:0]             record_accepted_q;
   logic [NUM_EYES-1:0]             record_take;
   logic                            record_accept;
 
@@ -212,11 +255,9 @@ module vgm_regs_checker
       record_bank_q    <= BANK_RESET;
       record_active_q  <= BANK_RESET;
       record_epoch_q   <= '0;
-      record_accepted_q <= '0;
     end else begin
       if (record_accept) begin
-        record_bank_q     <= bank_shadow;
-        record_accepted_q <= record_accepted_q + 1'b1;
+        record_bank_q <= bank_shadow;
       end
       for (int e = 0; e < NUM_EYES; e++) begin
         if (record_take[e]) begin
@@ -267,10 +308,6 @@ module vgm_regs_checker
   a_epoch_applied :
   assert property (@(posedge clk) disable iff (!rst_n) epoch == record_epoch_q);
 
-  // Every accepted COMMIT is pending or counted in EPOCH
-  a_epoch_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    epoch + 32'(commit_pending) == record_accepted_q);
 
   a_pending_record :
   assert property (@(posedge clk) disable iff (!rst_n) commit_pending == record_pending_q);
