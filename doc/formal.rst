@@ -438,10 +438,10 @@ copy except ``a_read_available``. It checks that the packer reads only while
 change to the rate buffer can make it fail under a harness that keeps the rule.
 It would need a broken packer, which was not run.
 
-Before this target, ``a_epoch_accepted`` counted the unit's internal COMMIT
-decision instead of the writes at the ports, and it passed on
-``regs_commit_no_strobe`` and ``regs_commit_any_global``. It now pairs the
-phases as the proof does (section 2.3).
+``a_epoch_accepted`` pairs the write phases at the ports as the proof does
+(section 2.3). A count of the unit's own COMMIT decision would pass on
+``regs_commit_no_strobe`` and ``regs_commit_any_global``, whose change is in
+that decision.
 
 7. Limitations
 ==============
