@@ -443,6 +443,13 @@ It would need a broken packer, which was not run.
 ``regs_commit_no_strobe`` and ``regs_commit_any_global``, whose change is in
 that decision.
 
+The rate-buffer and register checkers with ``a_used_match``,
+``a_end_pointers`` and this ``a_epoch_accepted`` pass ``make test-enc``,
+``make test-regs``, ``make test-regs-commit`` and every one of the 34
+top-level tests of ``make test-top``, each run on its own through
+``make top-run-<test>``. ``make test``, with its coverage builds, was not run
+with them.
+
 7. Limitations
 ==============
 
