@@ -65,9 +65,10 @@ syn-%: syn-filelist-check
 # must have finished on the current RTL first. Yosys writes the unit
 # parameters on each black-box instance, which the OpenSTA netlist reader
 # rejects, so the glue is timed from a copy without them.
-SYN_TOP_GLUE     = $(SYN_BUILD)/sta/$(SYN_TOP).glue.v
-SYN_TOP_NETLISTS = $(foreach unit,$(SYN_UNITS),$(call SYN_RESULTS,$(unit))/1_2_yosys.v) \
-                   $(SYN_TOP_GLUE)
+SYN_TOP_GLUE         = $(SYN_BUILD)/sta/$(SYN_TOP).glue.v
+SYN_STRIP_PARAMETERS = perl -0pe 's/ \#\(\n(\s*\.\w+\([^()\n]*\),?\n)*\s*\)//g'
+SYN_TOP_NETLISTS     = $(foreach unit,$(SYN_UNITS),$(call SYN_RESULTS,$(unit))/1_2_yosys.v) \
+                       $(SYN_TOP_GLUE)
 
 syn-$(SYN_TOP): syn-filelist-check
 	@mkdir -p $(SYN_BUILD)/sta
@@ -88,8 +89,7 @@ syn-$(SYN_TOP): syn-filelist-check
 	  $(abspath $(call SYN_RESULTS,$(SYN_TOP)))/1_2_yosys.v > $(SYN_BUILD)/sta/$(SYN_TOP).flow.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/sta/$(SYN_TOP).flow.log; \
 	       echo "SUMMARY $(SYN_TOP) synthesis_failed" > $(SYN_BUILD)/sta/$(SYN_TOP).sum; exit 1; }
-	perl -0pe 's/ #\(\n(\s*\.\w+\([^()\n]*\),?\n)*\s*\)//g' \
-	  $(call SYN_RESULTS,$(SYN_TOP))/1_2_yosys.v > $(SYN_TOP_GLUE)
+	$(SYN_STRIP_PARAMETERS) $(call SYN_RESULTS,$(SYN_TOP))/1_2_yosys.v > $(SYN_TOP_GLUE)
 	SYN_LIBS="$(call SYN_LIBS_OF,$(SYN_TOP))" SYN_NETLIST="$(SYN_TOP_NETLISTS)" \
 	  SYN_DESIGN=$(SYN_TOP) SYN_THROUGH_UNITS="$(SYN_UNITS)" SYN_SDC=syn/constraint.sdc \
 	  $(SYN_STA) > $(SYN_BUILD)/sta/$(SYN_TOP).rpt 2>&1 \
@@ -147,17 +147,22 @@ pnr: syn-filelist-check
 RAMCHECK_DIR    := $(SYN_BUILD)/ramcheck
 RAMCHECK_1P     := 128x670 256x512 270x60 540x32 2048x39 64x256 16x8 1024x161 128x952
 RAMCHECK_1R1W   := 64x256 192x256 256x64 256x107 8x288
-RAMCHECK_MACROS := $(sort $(shell grep -o 'fake[a-z0-9]*_[0-9]*x[0-9]*' syn/config.mk))
+SYN_MACROS      := $(sort $(shell grep -o 'fake[a-z0-9]*_[0-9]*x[0-9]*' syn/config.mk))
 
-.PHONY: syn-ramcheck
-syn-ramcheck:
-	@mkdir -p $(RAMCHECK_DIR)/models
-	@for name in $(RAMCHECK_MACROS); do \
+# Macro models into folder $(1), one per macro of syn/config.mk
+define syn-macro-models
+	@mkdir -p $(1)
+	@for name in $(SYN_MACROS); do \
 	  shape=$${name##*_}; template=syn/tb/macro_1p.sv.in; \
 	  case $$name in fakeregfile*) template=syn/tb/macro_1r1w.sv.in;; esac; \
 	  sed -e "s/@NAME@/$$name/g" -e "s/@DEPTH@/$${shape%x*}/g" -e "s/@WIDTH@/$${shape#*x}/g" \
-	    $$template > $(RAMCHECK_DIR)/models/$$name.sv; \
+	    $$template > $(1)/$$name.sv; \
 	done
+endef
+
+.PHONY: syn-ramcheck
+syn-ramcheck:
+	$(call syn-macro-models,$(RAMCHECK_DIR)/models)
 	@sed 's/module vgm_ram_1p/module ref_ram_1p/' rtl/common/vgm_ram_1p.sv > $(RAMCHECK_DIR)/ref_ram_1p.sv
 	@sed 's/module vgm_ram_1r1w/module ref_ram_1r1w/' rtl/common/vgm_ram_1r1w.sv > $(RAMCHECK_DIR)/ref_ram_1r1w.sv
 	@status=0; \

@@ -1,0 +1,130 @@
+# =============================================================================
+# syn_gate.mk : gate-level simulation of the ASAP7 netlists, outside CI
+# =============================================================================
+# The rules name variables of syn.mk, so this file must be read after it.
+GATE_BUILD   := $(BUILD)/gate
+GATE_RESULTS ?= $(SYN_BUILD)/results/asap7
+GATE_DESIGN  ?= $(SYN_TOP)
+GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS  := $(GATE_BUILD)/models
+GATE_GLUE    := $(GATE_BUILD)/$(SYN_TOP).glue.v
+
+GATE_NETLIST      = $(GATE_RESULTS)/$(1)/base/1_2_yosys.v
+GATE_TOP_NETLISTS = $(foreach unit,$(SYN_UNITS),$(call GATE_NETLIST,$(unit))) $(GATE_GLUE)
+GATE_NETLISTS_OF  = $(if $(filter $(SYN_TOP),$(1)),$(GATE_TOP_NETLISTS),$(call GATE_NETLIST,$(1)))
+GATE_PORTS_OF     = $(if $(filter $(SYN_TOP),$(1)),$(GATE_GLUE),$(call GATE_NETLIST,$(1)))
+
+.PHONY: gate-models gate-xreset gate-xreset-selftest gate-axi-rd gate-e2e
+
+# -----------------------------------------------------------------------------
+# Netlists and models
+# -----------------------------------------------------------------------------
+# The glue carries the unit parameters on its black-box instances, which the
+# unit netlists do not declare, so it is simulated from a copy without them.
+$(GATE_GLUE): $(call GATE_NETLIST,$(SYN_TOP))
+	@mkdir -p $(GATE_BUILD)
+	$(SYN_STRIP_PARAMETERS) $< > $@
+
+$(GATE_MODELS)/.done: syn/tb/macro_1p.sv.in syn/tb/macro_1r1w.sv.in syn/config.mk
+	$(call syn-macro-models,$(GATE_MODELS))
+	@touch $@
+
+gate-models: $(GATE_MODELS)/.done
+
+# Verilator does not run the UDP tables of the cell library's flops, so it
+# simulates cells that Yosys builds from the same Liberty files that timing
+# reads
+$(GATE_BUILD)/asap7_cells.v: syn/config.mk
+	@mkdir -p $(GATE_BUILD)
+	TMPDIR=/tmp yosys -q -p "read_liberty -ignore_miss_func \
+	  $$(echo $(call SYN_LIBS_OF,$(SYN_TOP)) | tr ' ' '\n' | grep -v '/fake' | tr '\n' ' '); write_verilog -noattr $@"
+
+# -----------------------------------------------------------------------------
+# Reset from unknown state, Icarus
+# -----------------------------------------------------------------------------
+# Every flop and RAM word starts unknown. The top is held in reset for 16
+# cycles and run for 200 more, and every control output must be known from the
+# fourth cycle of reset on. The levels are those of interface specification,
+# section 2.3. Inputs are idle, ready inputs high. A unit gets every output
+# named like a valid, ready, last or interrupt, and no level check.
+GATE_TOP_CONTROL := s_axil_awready s_axil_wready s_axil_bvalid s_axil_arready s_axil_rvalid irq \
+                    m_axi_arvalid m_axi_rready pose_ready \
+                    m_axis_eye0_tvalid m_axis_eye0_tlast m_axis_eye0_tuser \
+                    m_axis_eye1_tvalid m_axis_eye1_tlast m_axis_eye1_tuser
+GATE_TOP_LOW     := s_axil_awready s_axil_wready s_axil_bvalid s_axil_arready s_axil_rvalid irq \
+                    m_axi_arvalid m_axi_rready pose_ready m_axis_eye0_tvalid m_axis_eye1_tvalid
+GATE_TOP_HIGH    := m_axi_rready
+GATE_TOP_INPUTS  := s_axil_bready s_axil_rready m_axis_eye0_tready m_axis_eye1_tready
+
+GATE_XRESET_DIR   = $(GATE_BUILD)/xreset/$(GATE_DESIGN)$(1)
+GATE_XRESET_ARGS  = --netlist $(call GATE_PORTS_OF,$(GATE_DESIGN)) --design $(GATE_DESIGN) \
+                    $(if $(filter $(SYN_TOP),$(GATE_DESIGN)),--control $(GATE_TOP_CONTROL) \
+                      --low-in-reset $(GATE_TOP_LOW) --high-out-of-reset $(GATE_TOP_HIGH) \
+                      --high $(GATE_TOP_INPUTS))
+
+# Builds and runs the testbench in $(1) with the extra arguments $(2)
+define gate-xreset-run
+	@mkdir -p $(1)
+	python3 syn/scripts/gate_xreset_tb.py $(GATE_XRESET_ARGS) $(2) > $(1)/tb.sv
+	/usr/bin/time -f '%e s, %M kB' -o $(1)/build.time \
+	  iverilog -g2012 -o $(1)/sim.vvp -s vgm_gate_xreset_tb \
+	  $(GATE_CELLS)/asap7sc7p5t_*_RVT_*.v $(GATE_CELLS)/empty.v $(GATE_MODELS)/*.sv \
+	  $(call GATE_NETLISTS_OF,$(GATE_DESIGN)) $(1)/tb.sv > $(1)/build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(1)/build.log | tail -n 20; \
+	       echo "FAIL gate-xreset $(GATE_DESIGN) does not build, see $(1)/build.log"; exit 1; }
+	@/usr/bin/time -f '%e s, %M kB' -o $(1)/run.time vvp -n $(1)/sim.vvp > $(1)/run.log 2>&1; \
+	  grep -E '^(PASS|FAIL|INFO)' $(1)/run.log || echo "FAIL gate-xreset $(GATE_DESIGN) (no result line)"
+endef
+
+gate-xreset: $(GATE_MODELS)/.done $(call GATE_NETLISTS_OF,$(GATE_DESIGN))
+	$(call gate-xreset-run,$(call GATE_XRESET_DIR),)
+	@grep -q '^PASS' $(call GATE_XRESET_DIR)/run.log
+
+# The same testbench with rst_n never asserted must fail, which shows that the
+# checks see unknown values at all
+gate-xreset-selftest: $(GATE_MODELS)/.done $(call GATE_NETLISTS_OF,$(GATE_DESIGN))
+	$(call gate-xreset-run,$(call GATE_XRESET_DIR,-noreset),--no-reset)
+	@grep -q '^FAIL gate-xreset $(GATE_DESIGN): [0-9]* checks failed' $(call GATE_XRESET_DIR,-noreset)/run.log \
+	  && echo "PASS gate-xreset-selftest $(GATE_DESIGN): the run without reset fails" \
+	  || { echo "FAIL gate-xreset-selftest $(GATE_DESIGN): the run without reset did not fail"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Tests on netlists, Verilator
+# -----------------------------------------------------------------------------
+GATE_VSIM_FLAGS := $(VSIM_FLAGS) -Wno-MULTIDRIVEN
+GATE_AXI_BIN    := $(GATE_BUILD)/axi/Vvgm_axi_rd
+GATE_TOP_BIN    := $(GATE_BUILD)/top/obj/Vtop
+
+# The AXI read master's unit test on its netlist, which proves the flow on a
+# small design
+$(GATE_AXI_BIN): $(GATE_BUILD)/asap7_cells.v $(GATE_MODELS)/.done $(call GATE_NETLIST,vgm_axi_rd) \
+                 $(wildcard dv/axi/*) dv/common/tb_common.h
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(GATE_VSIM_FLAGS) --top-module vgm_axi_rd --Mdir $(dir $@) \
+	  -CFLAGS -I$(abspath dv/common) -CFLAGS -I$(abspath dv/axi) \
+	  $(GATE_BUILD)/asap7_cells.v $(call GATE_NETLIST,vgm_axi_rd) $(abspath dv/axi/tb_axi_rd.cpp) \
+	  > $(dir $@)build.log 2>&1 || { tail -n 40 $(dir $@)build.log; exit 1; }
+
+gate-axi-rd: $(GATE_AXI_BIN)
+	$(GATE_AXI_BIN) $(SIM_RUN) +cases=dv/tests/cases/axi_rd_runs.txt
+
+# The top-level testbench on the netlist of the whole top
+$(GATE_TOP_BIN): $(GATE_BUILD)/asap7_cells.v $(GATE_MODELS)/.done $(GATE_TOP_NETLISTS) \
+                 $(wildcard dv/tb/* dv/model/*)
+	@mkdir -p $(dir $@)
+	/usr/bin/time -f '%e s, %M kB' -o $(dir $@)build.time \
+	  $(VERILATOR) $(GATE_VSIM_FLAGS) --top-module vgm_lsr_top -Mdir $(dir $@) -o Vtop \
+	  -CFLAGS -I$(CURDIR)/dv/tb -CFLAGS -I$(CURDIR)/dv/model \
+	  $(GATE_BUILD)/asap7_cells.v $(GATE_MODELS)/*.sv $(GATE_TOP_NETLISTS) \
+	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) > $(dir $@)build.log 2>&1 \
+	  || { tail -n 40 $(dir $@)build.log; exit 1; }
+
+gate-run-%: $(GATE_TOP_BIN)
+	@mkdir -p $(GATE_BUILD)/top/logs
+	@/usr/bin/time -f '%e s, %M kB' -o $(GATE_BUILD)/top/logs/$*.time \
+	  $(GATE_TOP_BIN) +test=$* +case=$(TOP_CASES)/top_$*.txt +work=$(GATE_BUILD)/top/work/$* $(SIM_RUN) \
+	  > $(GATE_BUILD)/top/logs/$*.log 2>&1; \
+	  status=$$?; grep -E '^(PASS|FAIL)' $(GATE_BUILD)/top/logs/$*.log || echo "FAIL gate $* (no result line, status $$status)"; \
+	  exit $$status
+
+gate-e2e: gate-run-e2e
