@@ -45,8 +45,8 @@ $(GATE_BUILD)/asap7_cells.v: syn/config.mk
 # Every flop and RAM word starts unknown. The top is held in reset for 16
 # cycles and run for 200 more, and every control output must be known from the
 # fourth cycle of reset on. The levels are those of interface specification,
-# section 2.3. Inputs are idle, ready inputs high. A unit gets every output
-# named like a valid, ready, last or interrupt, and no level check.
+# section 2.3. Inputs are idle, ready inputs high. A unit gets every valid,
+# ready and 1-bit output, and no level check.
 GATE_TOP_CONTROL := s_axil_awready s_axil_wready s_axil_bvalid s_axil_arready s_axil_rvalid irq \
                     m_axi_arvalid m_axi_rready pose_ready \
                     m_axis_eye0_tvalid m_axis_eye0_tlast m_axis_eye0_tuser \

@@ -7,7 +7,7 @@ import re
 import sys
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\S+)\s*;")
-CONTROL_DEFAULT = re.compile(r"(valid|ready|last|irq)$")
+CONTROL_DEFAULT = re.compile(r"(valid|ready)$")
 RULE = "// " + "=" * 77
 
 
@@ -42,7 +42,7 @@ def parse_arguments():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--design", required=True)
     parser.add_argument("--control", nargs="*", default=None,
-                        help="outputs that must be known; default every output named like a valid or ready")
+                        help="outputs that must be known; default every valid, ready and 1-bit output")
     parser.add_argument("--high", nargs="*", default=[], help="inputs held at 1, the others at 0")
     parser.add_argument("--low-in-reset", nargs="*", default=[], help="outputs that must be 0 in reset")
     parser.add_argument("--high-out-of-reset", nargs="*", default=[],
@@ -67,7 +67,8 @@ def main():
     # Checked outputs
     outputs = [name for direction, name, _ in ports if direction == "output"]
     if args.control is None:
-        control = [name for name in outputs if CONTROL_DEFAULT.search(name)]
+        control = [name for direction, name, width in ports
+                   if direction == "output" and (width == 1 or CONTROL_DEFAULT.search(name))]
     else:
         control = args.control
     levels = [(name, 0) for name in args.low_in_reset] + [(name, 1) for name in args.high_out_of_reset]
