@@ -33,11 +33,21 @@ gate-models: $(GATE_MODELS)/.done
 
 # Verilator does not run the UDP tables of the cell library's flops, so it
 # simulates cells that Yosys builds from the same Liberty files that timing
-# reads
+# reads. Its inlining step grows with the square of a module's cell count, so
+# each unit netlist is also flattened into those cells before Verilator reads
+# it. The macros stay instances.
+GATE_LIBERTY = $$(echo $(call SYN_LIBS_OF,$(SYN_TOP)) | tr ' ' '\n' | grep -v '/fake' | tr '\n' ' ')
+GATE_FLAT    = $(GATE_BUILD)/flat/$(1).v
+
 $(GATE_BUILD)/asap7_cells.v: syn/config.mk
 	@mkdir -p $(GATE_BUILD)
-	TMPDIR=/tmp yosys -q -p "read_liberty -ignore_miss_func \
-	  $$(echo $(call SYN_LIBS_OF,$(SYN_TOP)) | tr ' ' '\n' | grep -v '/fake' | tr '\n' ' '); write_verilog -noattr $@"
+	TMPDIR=/tmp yosys -q -p "read_liberty -ignore_miss_func $(GATE_LIBERTY); write_verilog -noattr $@"
+
+$(GATE_BUILD)/flat/%.v: $(GATE_RESULTS)/%/base/1_2_yosys.v $(GATE_MODELS)/.done
+	@mkdir -p $(dir $@)
+	TMPDIR=/tmp yosys -q -l $(@:.v=.log) -p "read_liberty -ignore_miss_func $(GATE_LIBERTY); \
+	  read_verilog -sv -lib $(GATE_MODELS)/*.sv; read_verilog $<; hierarchy -top $*; \
+	  flatten; opt_clean -purge; write_verilog -noattr $@"
 
 # -----------------------------------------------------------------------------
 # Reset from unknown state, Icarus
@@ -91,40 +101,75 @@ gate-xreset-selftest: $(GATE_MODELS)/.done $(call GATE_NETLISTS_OF,$(GATE_DESIGN
 # -----------------------------------------------------------------------------
 # Tests on netlists, Verilator
 # -----------------------------------------------------------------------------
-GATE_VSIM_FLAGS := $(VSIM_FLAGS) -Wno-MULTIDRIVEN
+# The generated files are compiled one at a time, because a compile of the
+# grouped files of a netlist held about 2 GB per compiler.
+GATE_VSIM_FLAGS := $(VSIM_FLAGS) -Wno-MULTIDRIVEN --output-groups 0
 GATE_AXI_BIN    := $(GATE_BUILD)/axi/Vvgm_axi_rd
-GATE_TOP_BIN    := $(GATE_BUILD)/top/obj/Vtop
 
 # The AXI read master's unit test on its netlist, which proves the flow on a
 # small design
-$(GATE_AXI_BIN): $(GATE_BUILD)/asap7_cells.v $(GATE_MODELS)/.done $(call GATE_NETLIST,vgm_axi_rd) \
+$(GATE_AXI_BIN): $(call GATE_FLAT,vgm_axi_rd) \
                  $(wildcard dv/axi/*) dv/common/tb_common.h
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(GATE_VSIM_FLAGS) --top-module vgm_axi_rd --Mdir $(dir $@) \
 	  -CFLAGS -I$(abspath dv/common) -CFLAGS -I$(abspath dv/axi) \
-	  $(GATE_BUILD)/asap7_cells.v $(call GATE_NETLIST,vgm_axi_rd) $(abspath dv/axi/tb_axi_rd.cpp) \
+	  $(call GATE_FLAT,vgm_axi_rd) $(abspath dv/axi/tb_axi_rd.cpp) \
 	  > $(dir $@)build.log 2>&1 || { tail -n 40 $(dir $@)build.log; exit 1; }
 
 gate-axi-rd: $(GATE_AXI_BIN)
 	$(GATE_AXI_BIN) $(SIM_RUN) +cases=dv/tests/cases/axi_rd_runs.txt
 
-# The top-level testbench on the netlist of the whole top
-$(GATE_TOP_BIN): $(GATE_BUILD)/asap7_cells.v $(GATE_MODELS)/.done $(GATE_TOP_NETLISTS) \
-                 $(wildcard dv/tb/* dv/model/*)
+# The top-level testbench on the netlist of the whole top. GATE_RTL_UNITS
+# takes the listed units from the RTL instead, and GATE_RTL_GLUE=1 the eye
+# wrappers and the reset synchronizer. Such a mixed build leaves its own
+# folder, named after its RTL parts.
+GATE_RTL_UNITS ?=
+GATE_RTL_GLUE  ?= 0
+GATE_NET_UNITS  = $(filter-out $(GATE_RTL_UNITS),$(SYN_UNITS))
+GATE_TOP_PARTS  = $(foreach unit,$(GATE_NET_UNITS),$(call GATE_FLAT,$(unit))) \
+                  $(if $(filter 1,$(GATE_RTL_GLUE)),,$(GATE_GLUE))
+GATE_RTL_NAMES  = $(GATE_RTL_UNITS) $(if $(filter 1,$(GATE_RTL_GLUE)),$(SYN_TOP))
+GATE_TOP_DIR    = $(GATE_BUILD)/top$(if $(strip $(GATE_RTL_NAMES)),-rtl-$(subst $(space),-,$(strip \
+                    $(patsubst vgm_%,%,$(GATE_RTL_NAMES)))))
+GATE_TOP_BIN    = $(GATE_TOP_DIR)/obj/Vtop
+
+# RTL files of the parts that are not netlists. A netlist module replaces the
+# file that defines the same module, and the other files stay, unused.
+space := $(subst ,, )
+comma := ,
+GATE_NET_MODULES = $(GATE_NET_UNITS) $(if $(filter 1,$(GATE_RTL_GLUE)),,$(SYN_TOP))
+GATE_RTL_FILES   = $(if $(strip $(GATE_RTL_NAMES)),$(filter-out \
+                     $(shell grep -lE '^module ($(subst $(space),|,$(strip $(GATE_NET_MODULES))))\b' \
+                       $(RTL_FILES)),$(RTL_FILES)))
+
+# Verilator needs about 20 kB per cell, so with GATE_HIER=1 every unit netlist
+# is verilated and compiled as a block of its own, once for both eyes, to keep
+# the memory that one step needs within the largest unit's.
+GATE_HIER ?= $(if $(filter 1,$(GATE_RTL_GLUE)),0,1)
+
+# The glue netlist has no EYE parameter on the mesh fetchers, and the RTL glue
+# sets it on a netlist that has none. It does not change the unit's logic.
+$(GATE_BUILD)/top%/obj/Vtop: $(GATE_BUILD)/asap7_cells.v $(GATE_MODELS)/.done $(GATE_TOP_PARTS) \
+                             $(RTL_FILES) $(wildcard dv/tb/* dv/model/*)
 	@mkdir -p $(dir $@)
+	@echo "$(GATE_NET_UNITS) $(if $(filter 1,$(GATE_RTL_GLUE)),,glue)" > $(dir $@)netlists.txt
+	@{ echo '`verilator_config'; \
+	   $(if $(filter 1,$(GATE_HIER)),for unit in $(GATE_NET_UNITS); do echo "hier_block -module \"$$unit\""; done;) \
+	 } > $(dir $@)blocks.vlt
 	/usr/bin/time -f '%e s, %M kB' -o $(dir $@)build.time \
-	  $(VERILATOR) $(GATE_VSIM_FLAGS) --top-module vgm_lsr_top -Mdir $(dir $@) -o Vtop \
-	  -CFLAGS -I$(CURDIR)/dv/tb -CFLAGS -I$(CURDIR)/dv/model \
-	  $(GATE_BUILD)/asap7_cells.v $(GATE_MODELS)/*.sv $(GATE_TOP_NETLISTS) \
+	  $(VERILATOR) $(GATE_VSIM_FLAGS) -Wno-PINNOTFOUND --top-module vgm_lsr_top -Mdir $(dir $@) -o Vtop \
+	  $(if $(filter 1,$(GATE_HIER)),--hierarchical) -CFLAGS -I$(CURDIR)/dv/tb -CFLAGS -I$(CURDIR)/dv/model \
+	  $(dir $@)blocks.vlt $(GATE_BUILD)/asap7_cells.v $(GATE_MODELS)/*.sv $(GATE_RTL_FILES) $(GATE_TOP_PARTS) \
 	  $(abspath $(TOP_TB_SRC) $(TOP_MODEL_SRC)) > $(dir $@)build.log 2>&1 \
 	  || { tail -n 40 $(dir $@)build.log; exit 1; }
 
 gate-run-%: $(GATE_TOP_BIN)
-	@mkdir -p $(GATE_BUILD)/top/logs
-	@/usr/bin/time -f '%e s, %M kB' -o $(GATE_BUILD)/top/logs/$*.time \
-	  $(GATE_TOP_BIN) +test=$* +case=$(TOP_CASES)/top_$*.txt +work=$(GATE_BUILD)/top/work/$* $(SIM_RUN) \
-	  > $(GATE_BUILD)/top/logs/$*.log 2>&1; \
-	  status=$$?; grep -E '^(PASS|FAIL)' $(GATE_BUILD)/top/logs/$*.log || echo "FAIL gate $* (no result line, status $$status)"; \
+	@mkdir -p $(GATE_TOP_DIR)/logs
+	@echo "gate-run-$*: netlists of $$(cat $(GATE_TOP_DIR)/obj/netlists.txt)$(if $(strip $(GATE_RTL_NAMES)),$(comma) RTL of $(strip $(GATE_RTL_NAMES)))"
+	@/usr/bin/time -f '%e s, %M kB' -o $(GATE_TOP_DIR)/logs/$*.time \
+	  $(GATE_TOP_BIN) +test=$* +case=$(TOP_CASES)/top_$*.txt +work=$(GATE_TOP_DIR)/work/$* $(SIM_RUN) \
+	  > $(GATE_TOP_DIR)/logs/$*.log 2>&1; \
+	  status=$$?; grep -E '^(PASS|FAIL)' $(GATE_TOP_DIR)/logs/$*.log || echo "FAIL gate $* (no result line, status $$status)"; \
 	  exit $$status
 
 gate-e2e: gate-run-e2e
