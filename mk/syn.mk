@@ -65,10 +65,9 @@ syn-%: syn-filelist-check
 # must have finished on the current RTL first. Yosys writes the unit
 # parameters on each black-box instance, which the OpenSTA netlist reader
 # rejects, so the glue is timed from a copy without them.
-SYN_TOP_GLUE         = $(SYN_BUILD)/sta/$(SYN_TOP).glue.v
-SYN_STRIP_PARAMETERS = perl -0pe 's/ \#\(\n(\s*\.\w+\([^()\n]*\),?\n)*\s*\)//g'
-SYN_TOP_NETLISTS     = $(foreach unit,$(SYN_UNITS),$(call SYN_RESULTS,$(unit))/1_2_yosys.v) \
-                       $(SYN_TOP_GLUE)
+SYN_TOP_GLUE     = $(SYN_BUILD)/sta/$(SYN_TOP).glue.v
+SYN_TOP_NETLISTS = $(foreach unit,$(SYN_UNITS),$(call SYN_RESULTS,$(unit))/1_2_yosys.v) \
+                   $(SYN_TOP_GLUE)
 
 syn-$(SYN_TOP): syn-filelist-check
 	@mkdir -p $(SYN_BUILD)/sta
@@ -89,7 +88,8 @@ syn-$(SYN_TOP): syn-filelist-check
 	  $(abspath $(call SYN_RESULTS,$(SYN_TOP)))/1_2_yosys.v > $(SYN_BUILD)/sta/$(SYN_TOP).flow.log 2>&1 \
 	  || { tail -n 30 $(SYN_BUILD)/sta/$(SYN_TOP).flow.log; \
 	       echo "SUMMARY $(SYN_TOP) synthesis_failed" > $(SYN_BUILD)/sta/$(SYN_TOP).sum; exit 1; }
-	$(SYN_STRIP_PARAMETERS) $(call SYN_RESULTS,$(SYN_TOP))/1_2_yosys.v > $(SYN_TOP_GLUE)
+	perl -0pe 's/ #\(\n(\s*\.\w+\([^()\n]*\),?\n)*\s*\)//g' \
+	  $(call SYN_RESULTS,$(SYN_TOP))/1_2_yosys.v > $(SYN_TOP_GLUE)
 	SYN_LIBS="$(call SYN_LIBS_OF,$(SYN_TOP))" SYN_NETLIST="$(SYN_TOP_NETLISTS)" \
 	  SYN_DESIGN=$(SYN_TOP) SYN_THROUGH_UNITS="$(SYN_UNITS)" SYN_SDC=syn/constraint.sdc \
 	  $(SYN_STA) > $(SYN_BUILD)/sta/$(SYN_TOP).rpt 2>&1 \

@@ -3,11 +3,12 @@
 # =============================================================================
 # The rules name variables of syn.mk, so this file must be read after it.
 GATE_BUILD   := $(BUILD)/gate
-GATE_RESULTS ?= $(SYN_BUILD)/results/asap7
+GATE_SYN     ?= $(SYN_BUILD)
+GATE_RESULTS  = $(GATE_SYN)/results/asap7
+GATE_GLUE     = $(GATE_SYN)/sta/$(SYN_TOP).glue.v
 GATE_DESIGN  ?= $(SYN_TOP)
 GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MODELS  := $(GATE_BUILD)/models
-GATE_GLUE    := $(GATE_BUILD)/$(SYN_TOP).glue.v
 
 GATE_NETLIST      = $(GATE_RESULTS)/$(1)/base/1_2_yosys.v
 GATE_TOP_NETLISTS = $(foreach unit,$(SYN_UNITS),$(call GATE_NETLIST,$(unit))) $(GATE_GLUE)
@@ -19,12 +20,8 @@ GATE_PORTS_OF     = $(if $(filter $(SYN_TOP),$(1)),$(GATE_GLUE),$(call GATE_NETL
 # -----------------------------------------------------------------------------
 # Netlists and models
 # -----------------------------------------------------------------------------
-# The glue carries the unit parameters on its black-box instances, which the
-# unit netlists do not declare, so it is simulated from a copy without them.
-$(GATE_GLUE): $(call GATE_NETLIST,$(SYN_TOP))
-	@mkdir -p $(GATE_BUILD)
-	$(SYN_STRIP_PARAMETERS) $< > $@
-
+# The top is simulated from the copy of its glue that make syn-vgm_lsr_top
+# writes without the unit parameters, which the unit netlists do not declare
 $(GATE_MODELS)/.done: syn/tb/macro_1p.sv.in syn/tb/macro_1r1w.sv.in syn/config.mk
 	$(call syn-macro-models,$(GATE_MODELS))
 	@touch $@
