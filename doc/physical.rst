@@ -35,8 +35,8 @@ in place, and nothing from the flow is copied into the repository.
 2.1 Make Targets
 ----------------
 
-The targets in the following table run outside CI. Every build goes to
-``build/syn``.
+The targets in the following table run outside CI. Synthesis builds go to
+``build/syn`` and netlist simulations to ``build/gate``.
 
 ==========================  ================================================================
 Target                      Action
@@ -55,6 +55,10 @@ Target                      Action
 ``make syn-ramcheck``       Runs random traffic through the synthesis RAM wrappers and the
                             behavioral ones side by side and compares every read
 ``make syn-filelist``       Rewrites ``syn/vgm_lsr_syn.f`` from ``rtl/vgm_lsr.f``
+``make gate-xreset``        Starts a netlist from an unknown state in Icarus, resets it and
+                            checks that its control outputs are known (section 5.6)
+``make gate-e2e``           Runs the top-level test ``e2e`` on the netlists in Verilator
+                            (section 5.6)
 ==========================  ================================================================
 
 ``syn/vgm_lsr_syn.f`` is ``rtl/vgm_lsr.f`` with ``vgm_ram_1p.sv`` and
@@ -523,6 +527,111 @@ had 2,733,041 cells and 247,597 flops, its worst path (365.1 ps) lay inside
 the texel cache, and every path between units had at least 758.7 ps of
 slack.
 
+5.6 Netlist Simulation
+----------------------
+
+The netlists that ``make synth`` leaves in ``build/syn`` are simulated by the
+targets in the following table. ``GATE_SYN`` names the synthesis folder of
+another checkout. The top is the glue copy without unit parameters (section
+2.3) and the eleven unit netlists, and both eyes share each unit's netlist.
+The macros are simulated by models built from the two templates of ``make
+syn-ramcheck``, one per macro of ``syn/config.mk``, whose outputs are unknown
+while idle.
+
+==================================  ===========================================================
+Target                              Action
+==================================  ===========================================================
+``make gate-xreset``                Resets ``GATE_DESIGN`` (default the top) from an unknown
+                                    state in Icarus and checks its control outputs
+``make gate-xreset-selftest``       The same without reset, which passes only if the check
+                                    fails
+``make gate-axi-rd``                The unit test of ``make test-axi-rd`` on the netlist of
+                                    ``vgm_axi_rd``, in Verilator
+``make gate-e2e``                   The top-level test ``e2e`` of ``make test-top`` on the
+                                    netlists, in Verilator (``gate-run-<test>`` for any other)
+==================================  ===========================================================
+
+``make gate-xreset`` simulates the cell library's own Verilog models, whose
+flops start unknown, and every RAM word starts unknown too. Its testbench is
+written from the netlist's ports by ``syn/scripts/gate_xreset_tb.py``. Inputs
+are idle and the ready inputs high. ``rst_n`` is low for 16 cycles and high
+for 200, and the outputs are sampled at every falling edge from the fifth
+cycle of reset on. At the top, every output of the following table must be
+known in each sample, and the levels are those of interface specification,
+section 2.3. A unit run checks every valid, ready and 1-bit output for
+unknown values only.
+
+=================================================  =======================================
+Top-level outputs                                  Required
+=================================================  =======================================
+``s_axil_awready``, ``s_axil_wready``,             Known, low until the logic leaves reset
+``s_axil_bvalid``, ``s_axil_arready``,
+``s_axil_rvalid``, ``irq``, ``m_axi_arvalid``,
+``pose_ready``, ``m_axis_eye<n>_tvalid``
+``m_axi_rready``                                   Known, low in reset, then high
+``m_axis_eye<n>_tlast``, ``m_axis_eye<n>_tuser``   Known
+=================================================  =======================================
+
+Verilator does not run the UDP tables of the library's flops, so the Verilator
+targets simulate cells that Yosys builds from the Liberty files that timing
+reads, and each unit netlist is flattened into those cells first. Verilator's
+inlining time grows with the square of a module's cell count, and took 266 s
+of 457 s for the 69,220 cells of ``vgm_pose`` when the cells were modules. The
+variables in the following table select a mixed build, in which units or the
+glue come from the RTL.
+
+==================  =============  ==============================================================
+Variable            Default        Effect
+==================  =============  ==============================================================
+``GATE_SYN``        ``build/syn``  Synthesis folder whose netlists are simulated
+``GATE_DESIGN``     the top        Design of ``make gate-xreset``
+``GATE_RTL_UNITS``  none           Units taken from the RTL in ``make gate-e2e``
+``GATE_RTL_GLUE``   0              1 takes the eye wrappers and the reset synchronizer from the
+                                   RTL
+``GATE_HIER``       1              One Verilator block per unit netlist, 0 with
+                                   ``GATE_RTL_GLUE=1``
+==================  =============  ==============================================================
+
+The runs on the netlists of this release are listed in the following table.
+All were made with ``GATE_SYN`` set to a checkout of the same RTL, with the
+unit netlists of the run of section 5.1.
+
+==========================================  ================================  ==========================
+Run                                         Simulated                         Result
+==========================================  ================================  ==========================
+``make gate-xreset GATE_DESIGN=<unit>``     Each of the 11 units alone        9 pass, 2 fail (below)
+``make gate-xreset-selftest``               ``vgm_axi_rd``, ``vgm_packer``    Both fail without reset,
+                                                                              so both pass
+``make gate-axi-rd``                        ``vgm_axi_rd``                    Pass, 140,000 cycles,
+                                                                              figures equal to the RTL's
+``make gate-e2e GATE_RTL_GLUE=1``           Nine unit netlists (318,596       @E2E@
+``GATE_RTL_UNITS="vgm_coord_gen``           cells), RTL glue, coordinate
+``vgm_texel_cache"``                        generator and texel cache
+``make gate-xreset``                        Whole top (1,809,477 cells)       Not run, see below
+``make gate-e2e``                           Whole top                         Not run, see below
+==========================================  ================================  ==========================
+
+Two unit runs fail. In ``vgm_packer`` the stream's ``m_axis_tlast`` is
+unknown from reset until the first beat is loaded, because ``tlast_q`` and
+``tuser_q`` are payload flops without reset. Both reach the top as
+``m_axis_eye<n>_tlast`` and ``m_axis_eye<n>_tuser``, which the top-level
+check requires to be known, so the top cannot pass it until the packer resets
+them. In
+``vgm_mesh_fetch`` the 1-bit ``mesh_coord_rd_error`` is unknown in the same
+way, but it is a field of the vertex read and stays inside the eye.
+
+The whole top was not simulated. Over the unit runs from 2,208 to 401,775
+cells, Icarus needed 10.3 kB per cell to compile and 3.7 kB to run, so the top
+needs about 19 GB to compile. Verilator needed about 20 kB per cell and 5.4 GB
+for the mixed run above, and its C++ took 43 minutes to compile at ``-j2``.
+With ``GATE_HIER=1`` the largest block, the coordinate generator, is estimated
+at about 9 GB, and the whole compile at several hours, more than the time and
+memory that this release had. The netlists of the coordinate generator and the
+texel cache therefore ran in their unit reset checks only, and the glue
+netlist was not simulated. A Verilator lint (``-Wall``) of the glue with
+port-only copies of the eleven unit netlists found no missing pin and no width
+mismatch.
+
 6. Not Run
 ==========
 
@@ -541,8 +650,8 @@ The following were not run or did not complete:
   DRC count.
 - Hold timing after synthesis. Hold is checked at the fast corner in the
   layout run only.
-- A gate-level simulation of a synthesized netlist. The macro models that
-  ``make syn-ramcheck`` builds are for that check only. The flow's own
-  Verilog views of the macros do not match their Liberty and LEF pins for the
-  register files, and write the OR of old and new data, so they are not
-  suitable.
+- ``make gate-xreset`` and ``make gate-e2e`` on the whole top (section
+  5.6). The flow's own Verilog views of the macros do not match their Liberty
+  and LEF pins for the register files, and write the OR of old and new data,
+  so the netlist simulations use the models of ``make syn-ramcheck``
+  instead.

@@ -1,7 +1,9 @@
 # =============================================================================
 # syn_gate.mk : gate-level simulation of the ASAP7 netlists, outside CI
 # =============================================================================
-# The rules name variables of syn.mk, so this file must be read after it.
+# The rules name variables of syn.mk, so this file must be read after it. The
+# top is simulated from the copy of its glue that make syn-vgm_lsr_top writes
+# without the unit parameters, which the unit netlists do not declare.
 GATE_BUILD   := $(BUILD)/gate
 GATE_SYN     ?= $(SYN_BUILD)
 GATE_RESULTS  = $(GATE_SYN)/results/asap7
@@ -18,10 +20,8 @@ GATE_PORTS_OF     = $(if $(filter $(SYN_TOP),$(1)),$(GATE_GLUE),$(call GATE_NETL
 .PHONY: gate-models gate-xreset gate-xreset-selftest gate-axi-rd gate-e2e
 
 # -----------------------------------------------------------------------------
-# Netlists and models
+# Models
 # -----------------------------------------------------------------------------
-# The top is simulated from the copy of its glue that make syn-vgm_lsr_top
-# writes without the unit parameters, which the unit netlists do not declare
 $(GATE_MODELS)/.done: syn/tb/macro_1p.sv.in syn/tb/macro_1r1w.sv.in syn/config.mk
 	$(call syn-macro-models,$(GATE_MODELS))
 	@touch $@
@@ -51,7 +51,7 @@ $(GATE_BUILD)/flat/%.v: $(GATE_RESULTS)/%/base/1_2_yosys.v $(GATE_MODELS)/.done
 # -----------------------------------------------------------------------------
 # Every flop and RAM word starts unknown. The top is held in reset for 16
 # cycles and run for 200 more, and every control output must be known from the
-# fourth cycle of reset on. The levels are those of interface specification,
+# fifth cycle of reset on. The levels are those of interface specification,
 # section 2.3. Inputs are idle, ready inputs high. A unit gets every valid,
 # ready and 1-bit output, and no level check.
 GATE_TOP_CONTROL := s_axil_awready s_axil_wready s_axil_bvalid s_axil_arready s_axil_rvalid irq \
