@@ -604,12 +604,16 @@ Run                                         Simulated                         Re
                                                                               so both pass
 ``make gate-axi-rd``                        ``vgm_axi_rd``                    Pass, 140,000 cycles,
                                                                               figures equal to the RTL's
-``make gate-e2e GATE_RTL_GLUE=1``           Nine unit netlists (318,596       @E2E@
-``GATE_RTL_UNITS="vgm_coord_gen``           cells), RTL glue, coordinate
-``vgm_texel_cache"``                        generator and texel cache
+``make gate-e2e GATE_RTL_GLUE=1``           Nine unit netlists (318,596       Pass, 363,030 cycles in
+``GATE_RTL_UNITS="vgm_coord_gen``           cells), RTL glue, coordinate      19 minutes, every chunk
+``vgm_texel_cache"``                        generator and texel cache         as the model
 ``make gate-xreset``                        Whole top (1,809,477 cells)       Not run, see below
 ``make gate-e2e``                           Whole top                         Not run, see below
 ==========================================  ================================  ==========================
+
+The mixed ``e2e`` run compared all 3,072 chunks of each eye with the model,
+and its frame CRCs and cycle counts are those of ``make top-run-e2e`` on the
+same RTL.
 
 Two unit runs fail. In ``vgm_packer`` the stream's ``m_axis_tlast`` is
 unknown from reset until the first beat is loaded, because ``tlast_q`` and
