@@ -607,13 +607,16 @@ Run                                         Simulated                         Re
 ``make gate-e2e GATE_RTL_GLUE=1``           Nine unit netlists (318,596       Pass, 363,030 cycles in
 ``GATE_RTL_UNITS="vgm_coord_gen``           cells), RTL glue, coordinate      19 minutes, every chunk
 ``vgm_texel_cache"``                        generator and texel cache         as the model
+``gate-run-reset_first``, same variables    The same                          Pass, 172,251 cycles
+``gate-run-reset_fills``, same variables    The same                          Pass, 90,355 cycles
 ``make gate-xreset``                        Whole top (1,809,477 cells)       Not run, see below
 ``make gate-e2e``                           Whole top                         Not run, see below
 ==========================================  ================================  ==========================
 
-The mixed ``e2e`` run compared all 3,072 chunks of each eye with the model,
-and its frame CRCs and cycle counts are those of ``make top-run-e2e`` on the
-same RTL.
+The mixed ``e2e`` run compared all 3,072 chunks of each eye with the model.
+The logs of the three mixed runs, apart from their run times, are those of
+``make top-run-<test>`` on the same RTL line for line, frame CRCs and cycle
+counts included.
 
 Two unit runs fail. In ``vgm_packer`` the stream's ``m_axis_tlast`` is
 unknown from reset until the first beat is loaded, because ``tlast_q`` and
