@@ -623,9 +623,8 @@ unknown from reset until the first beat is loaded, because ``tlast_q`` and
 ``tuser_q`` are payload flops without reset. Both reach the top as
 ``m_axis_eye<n>_tlast`` and ``m_axis_eye<n>_tuser``, which the top-level
 check requires to be known, so the top cannot pass it until the packer resets
-them. In
-``vgm_mesh_fetch`` the 1-bit ``mesh_coord_rd_error`` is unknown in the same
-way, but it is a field of the vertex read and stays inside the eye.
+them. In ``vgm_mesh_fetch`` the 1-bit ``mesh_coord_rd_error`` is unknown in
+the same way, but it is a field of the vertex read and stays inside the eye.
 
 The whole top was not simulated. Over the unit runs from 2,208 to 401,775
 cells, Icarus needed 10.3 kB per cell to compile and 3.7 kB to run, so the top
