@@ -147,17 +147,22 @@ pnr: syn-filelist-check
 RAMCHECK_DIR    := $(SYN_BUILD)/ramcheck
 RAMCHECK_1P     := 128x670 256x512 270x60 540x32 2048x39 64x256 16x8 1024x161 128x952
 RAMCHECK_1R1W   := 64x256 192x256 256x64 256x107 8x288
-RAMCHECK_MACROS := $(sort $(shell grep -o 'fake[a-z0-9]*_[0-9]*x[0-9]*' syn/config.mk))
+SYN_MACROS      := $(sort $(shell grep -o 'fake[a-z0-9]*_[0-9]*x[0-9]*' syn/config.mk))
 
-.PHONY: syn-ramcheck
-syn-ramcheck:
-	@mkdir -p $(RAMCHECK_DIR)/models
-	@for name in $(RAMCHECK_MACROS); do \
+# Macro models into folder $(1), one per macro of syn/config.mk
+define syn-macro-models
+	@mkdir -p $(1)
+	@for name in $(SYN_MACROS); do \
 	  shape=$${name##*_}; template=syn/tb/macro_1p.sv.in; \
 	  case $$name in fakeregfile*) template=syn/tb/macro_1r1w.sv.in;; esac; \
 	  sed -e "s/@NAME@/$$name/g" -e "s/@DEPTH@/$${shape%x*}/g" -e "s/@WIDTH@/$${shape#*x}/g" \
-	    $$template > $(RAMCHECK_DIR)/models/$$name.sv; \
+	    $$template > $(1)/$$name.sv; \
 	done
+endef
+
+.PHONY: syn-ramcheck
+syn-ramcheck:
+	$(call syn-macro-models,$(RAMCHECK_DIR)/models)
 	@sed 's/module vgm_ram_1p/module ref_ram_1p/' rtl/common/vgm_ram_1p.sv > $(RAMCHECK_DIR)/ref_ram_1p.sv
 	@sed 's/module vgm_ram_1r1w/module ref_ram_1r1w/' rtl/common/vgm_ram_1r1w.sv > $(RAMCHECK_DIR)/ref_ram_1r1w.sv
 	@status=0; \
