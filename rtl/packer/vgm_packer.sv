@@ -502,12 +502,22 @@ module vgm_packer
     end
   end
 
+  // Stream sideband, known from reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tkeep_q <= '0;
+      tlast_q <= 1'b0;
+      tuser_q <= '0;
+    end else if (stream_load) begin
+      tkeep_q <= out_head.keep;
+      tlast_q <= out_head.last;
+      tuser_q <= out_head.user;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stream_load) begin
       tdata_q      <= out_head.data;
-      tkeep_q      <= out_head.keep;
-      tlast_q      <= out_head.last;
-      tuser_q      <= out_head.user;
       tframe_end_q <= out_head.frame_end;
     end
   end
