@@ -315,8 +315,9 @@ coordinate generator, the mesh fetcher and the texel cache changed after that
 commit and were synthesized again by their own targets, so their rows give the
 later commit, whose RTL is the release's. The texel cache of this release
 keeps all line state in its tag rows and is mapped with the speed script. Its
-run on 7e8a3b5 took about 35 minutes. The previous release's cache, with line
-state in flops, gave 724,606 cells with the area script (section 5.3).
+run on ae0d849 took about 43 minutes, and the run on 7e8a3b5 gave 343,663
+cells. The previous release's cache, with line state in flops, gave 724,606
+cells with the area script (section 5.3).
 
 ===================  ==============================  ========  ============  =======  ======  ==========
 Design               Make target                     Commit    Cells         Flops    Macros  Slack (ps)
@@ -326,7 +327,7 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_axi_rd``       ``make syn-vgm_axi_rd``         fa6744d   2,208         321      0       677.4
 ``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     a81ec73   4,913         721      8       1,070.4
 ``vgm_coord_gen``    ``make syn-vgm_coord_gen``      a81ec73   398,126       44,332   0       879.4
-``vgm_texel_cache``  ``make syn-vgm_texel_cache``    7e8a3b5   343,663       40,656   164     48.8
+``vgm_texel_cache``  ``make syn-vgm_texel_cache``    ae0d849   277,992       34,547   164     39.3
 ``vgm_filter``       ``make syn-vgm_filter``         fa6744d   58,253        1,757    0       1,450.5
 ``vgm_line_buffer``  ``make syn-vgm_line_buffer``    fa6744d   7,017         1,149    24      693.3
 ``vgm_slice_enc``    ``make syn-vgm_slice_enc``      fa6744d   24,485        3,079    4       1,076.0
@@ -335,13 +336,13 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_lsr_top``      ``make syn-vgm_lsr_top``        3a9ea7f   3,012,479     289,899  528     515.4
 ===================  ==============================  ========  ============  =======  ======  ==========
 
-Every finished unit meets 3,000 ps. The worst, 48.8 ps in ``vgm_texel_cache``,
+Every finished unit meets 3,000 ps. The worst, 39.3 ps in ``vgm_texel_cache``,
 runs from the flip source input through the armed buffer's number claim and
 the probe-ready condition to the ``cache_stats_probe_issued`` output and uses
-both port budgets of section 3. The cache's worst internal path has 360.3 ps,
-from the request queue's read buffer to the data stage's poison register. The
-cache's 343,663 cells exceed the architecture's budget of about 250,000 per
-eye. The top-level row below is from the previous release's cache. In the run on fa6744d the texel cache did not finish,
+both port budgets of section 3. The cache's worst internal path has 425.8 ps,
+from the tag stage's last-write register to the prefetch engine's probe
+counter. The cache's 277,992 cells exceed the architecture's budget of about
+250,000 per eye. The top-level row below is from the previous release's cache. In the run on fa6744d the texel cache did not finish,
 so ``make syn-vgm_lsr_top`` stopped with ``units_missing``. A later run on
 3a9ea7f linked the unit netlists of that commit, both eyes and the glue, and
 finished with ``SYN_THREADS=4`` after 1 hour 16 minutes of OpenSTA, which held
@@ -410,6 +411,41 @@ of ``vgm_axi_rd``, with 677.4 ps of slack against both port budgets.
 
 5.3 Texel Cache Synthesis Time
 ------------------------------
+
+The standard cells of each part of the texel cache, counted in the
+hierarchical netlist of ``make syn-vgm_texel_cache`` (``1_2_yosys.v``), are
+listed in the following table for commit 9ee82b5, whose cache RTL is that of
+7e8a3b5, and for commit ae0d849. Macros are not counted, and a part includes
+the RAM wrappers it instantiates.
+
+===============================  ===========================  ==========  ==========
+Part                             Module                       9ee82b5     ae0d849
+===============================  ===========================  ==========  ==========
+Data stage, own logic            ``vgm_cache_data``           26,960      26,937
+Deferred probe lines             ``vgm_cache_defer``          30,890      28,143
+Write queues, four               ``vgm_cache_write_queue``    24,006      23,981
+Output buffer                    ``vgm_fifo``                 19,027      19,027
+Channel array wrappers, twelve   ``vgm_ram_1p``               6,276       12
+Read IDs and fill slots          ``vgm_cache_rid``            54,561      36,930
+Request queue                    ``vgm_cache_queue``          46,035      36,552
+Probe write queue                ``vgm_cache_pwq``            43,700      22,031
+Prefetch engine                  ``vgm_cache_prefetch``       37,802      37,802
+Tag stage                        ``vgm_cache_tag``            32,362      26,937
+Window stage                     ``vgm_cache_window``         8,720       8,794
+Fill buffer                      ``vgm_cache_fill_buffer``    4,780       2,302
+Window buffer                    ``vgm_fifo``                 4,588       4,588
+Input buffer                     ``vgm_fifo``                 3,757       3,757
+Total                                                         343,499     277,828
+===============================  ===========================  ==========  ==========
+
+The rings and queues that take several entries per cycle (the probe write
+queue, the free read-ID and fill-slot rings, the fill issue queue and the
+request queue's read buffer) are split into columns by position, so each
+column has one write or read port. The channel arrays, the request queue
+halves, the fill buffer and the tag copies use RAM wrappers without the read
+hold register (section 4.1). The probe write queue is still built from
+flops, because its 3,968 bits lie below the wrapper's macro threshold, and
+its flops and read selector take most of its cells.
 
 Each submodule of the texel cache was read as ``make elab`` reads the design,
 with the synthesis RAM wrappers, and taken through Yosys's generic synthesis
