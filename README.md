@@ -63,7 +63,7 @@ known-issues list says where a target is missed or a run was not made.
 The tools are Verilator 5.052, slang, Yosys with the slang frontend, g++ and
 ffmpeg, and SymbiYosys for the proofs. `.ci/run` installs the Debian packages
 it needs and runs `make lint`, `make elab`, `make test`, `make coverage`,
-`make formal`, `make formal-broken` and `make mutants`, and prints the wall and
+`make formal`, `make formal-broken`, `make formal-twins` and `make mutants`, and prints the wall and
 CPU time of each. The test command is `make test`. It builds every test with
 coverage, so that `make coverage` reports on the data of the same run.
 
@@ -74,7 +74,7 @@ coverage, so that `make coverage` reports on the data of the same run.
 | `make elab` | Yosys elaboration: no latch, loop, undriven output or multiply driven net |
 | `make mutants` | Deliberate one-line RTL faults, each applied to a copy and run against its unit test |
 | `make coverage` | Line and branch coverage of the data of `make test`, with exclusions and cover points; fails below 90% |
-| `make formal` | SymbiYosys proofs at small sizes (`make formal-broken` runs each on broken copies) |
+| `make formal` | SymbiYosys proofs at small sizes (`make formal-broken` runs each on broken copies, `make formal-twins` runs their SVA twins on broken copies in Verilator) |
 | `make psnr` | RTL slice encoder on the codec test set, decoded by the model decoder |
 | `make top-run-reconfig RECONFIGS=500` | The full 500 random reconfigurations (CI runs 100) |
 | `make model` | Murphi models of the texel cache (not in CI) |
@@ -84,7 +84,8 @@ coverage, so that `make coverage` reports on the data of the same run.
 | `make test-cache-open` | Cache cases that fail on this release, outside `make test` (known issues) |
 | `make synth` | ASAP7 synthesis and timing per unit and of the top (not in CI) |
 | `make syn-through` | Lists every unit output that a unit input reaches without a flop (not in CI) |
-| `make pnr` | Place and route of one unit through the OpenROAD flow (not in CI) |
+| `make pnr` | Place and route of the units listed in the physical design document, with `make pnr-report` (not in CI) |
+| `make gate-xreset`, `make gate-e2e` | Synthesized netlists from unknown state in Icarus, and the end-to-end test on netlists in Verilator (not in CI) |
 
 The interface is specified in `doc/interface.rst`, the review findings and
 their coverage are in `doc/design_review.rst`, the texel cache's protocol and
@@ -106,13 +107,14 @@ the requirements.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Both panel streams against the model, 29 top-level tests, 1 to 12 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
+| Both panel streams against the model, 34 top-level tests, 1 to 12 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
 | Model decoder on the design's streams, every top-level test | encoder reconstruction | 0 decoder desyncs | `make test-top` |
 | Random reconfigurations in operation, commits, flips, mesh swaps, rate, border and refresh changes | 0 torn frames, 0 desyncs | 100 changes: 0 and 0; 500 changes: 0 and 0 (6,314,087 cycles, 27 minutes) | `make top-run-reconfig`, `RECONFIGS=500` |
 | Reset in traffic, then an AXI4-Lite write and read and a pose transfer in the first cycle out of reset | taken in that cycle (interface specification, section 2.3) | both taken in the first cycle, reset values, 2 frames bit for bit | `make test-top` (`reset_first`) |
 | Reset with 30 and 39 fills outstanding, the interconnect's read path reset with the block (DR-22) | no stale beat, new texels after the reset | 1 frame bit for bit, discarded read IDs reused | `make test-top` (`reset_fills`) |
 | Eight flips per eye over three buffers with FLIP_LEAD 0, a buffer number recycled during its scrub (DR-21) | every frame as the model | 2 frames bit for bit | `make test-top` (`flip_recycle`) |
 | Missed lines forced by a latency burst at full-size clocks per pair, 512 pixels | every line after the burst met | 12 and 11 lines missed in the burst, none after | `make test-top` (`miss_recovery`) |
+| A commit changing SRC_PITCH from 80 to 320 at a rollover, the next frame's first lines warmed in the blanking | every tile of lines 0 to 2 fetched at the new pitch, both frames bit for bit | 97 of 97 tiles, 2,048 of 2,048 chunks | `make test-top` (`pitch_rollover`) |
 | Flip band with FLIP_LEAD + JOB_LEAD above and below the blanking, armed across the window after a rollover | interface specification, section 8.4 | every FLIP_STATUS and flip band as predicted | `make test-top` (`flip_window`), `make test-timing` |
 | Raster start after the enabling COMMIT | the next cycle (section 8.1) | exact, band 0 at +0 cycles from the predicted raster | `make test-top`, `make test-ctrl` |
 | Fixed-point warp model against the double-precision model, 7 images of 2.56 M components | 99.9% within 1 LSB, never over 2 | 100% at 0 LSB | `make test-model` |
@@ -156,7 +158,8 @@ the requirements.
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
 | EPOCH counts applied commits, one AXI burst per ARID | proved | proved, full size (depth 3) | `make formal` |
 | Every proof against its broken copies, 20 copies | each copy fails | all 20 fail | `make formal-broken` |
-| Texel cache per eye, speed script, slow corner before placement, commit 7e8a3b5 | at least 0 at 3.0 ns; architecture budget about 250,000 cells | 343,663 cells (over budget), 40,656 flops, 164 macros; 0 failing endpoints, worst 48.8 ps on the port path from `timing_flip_src` to `cache_stats_probe_issued`, 360.3 ps inside | `make syn-vgm_texel_cache` |
+| SVA twin of every proved property on broken copies in Verilator, 38 copies (18 of them for Verilator only), random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 47 named failures seen, 4 unchanged units pass; every twin but `a_read_available` failed at least once | `make formal-twins` |
+| Texel cache per eye, speed script, slow corner before placement, commit ae0d849 | at least 0 at 3.0 ns; architecture budget about 250,000 cells | 277,992 cells (over budget; 343,663 on 7e8a3b5), 34,547 flops, 164 macros; 0 failing endpoints, worst 39.3 ps on the port path from `timing_flip_src` to `cache_stats_probe_issued`, 425.8 ps inside | `make syn-vgm_texel_cache` |
 | Slow-corner setup slack before placement, every other unit, previous release | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); not run again on this release | `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 3a9ea7f (previous release's cache) | at least 0 at 3.0 ns | 515.4 ps, 0 failing endpoints; 3,012,479 cells, 289,899 flops, 528 macros; not timed again on this release | `make syn-vgm_lsr_top` |
 
@@ -198,53 +201,74 @@ the requirements.
   12, and 1.932 and 1.476 for full-width lines at latency 100 to 600 (`make
   test-cache`). Started as a raster or frame start, with lines 0 to 3 probed
   in the blanking, it meets the target.
-- The texel cache synthesizes to 343,663 cells per eye (`make
-  syn-vgm_texel_cache`, speed script), above the architecture's budget of
-  about 250,000. Its largest parts on an earlier commit of this release were
-  the four bank write queues, the read-ID file (a 192-entry free-slot ring with
-  four read ports and an issue queue with four write ports), the request
-  queue's flop buffers, the data stage with its deferred-line lookup (about
-  29,000 cells) and the probe write queue in flops. The line-state selectors of
-  the previous release (724,606 cells) are gone.
+- The texel cache synthesizes to 277,992 cells per eye (`make
+  syn-vgm_texel_cache`, speed script, ae0d849), above the architecture's budget
+  of about 250,000, after two attempts (724,606 with line state in flops, then
+  343,663 and 277,992 on this organization). The largest remaining parts are
+  the read-ID file and the request queue (about 37,000 each), the deferred-line
+  lookup (28,000), the four write queues (24,000), the probe write queue
+  (22,000, still flops, because it takes four writes per cycle and its 3,968
+  bits are under the wrapper's macro threshold) and the two-window output FIFO
+  (19,000). The RAM wrappers' `HOLD=0` setting, which the cache uses, is
+  checked by simulation only, not by `make syn-ramcheck`.
 - The top was not timed again over this release's unit netlists (`make
   syn-vgm_lsr_top`, 1 hour 16 minutes of OpenSTA at more than 11 GB on the
   previous release). The unit timing of the other units was not repeated
   either, and the coordinate generator's carry-save fold was checked by Yosys
   equivalence and `make test-coord`, not by `make syn-vgm_coord_gen`.
 - Prefetch trace cover of a line at full width with 16-pixel segments is 1.889
-  at 20 degrees, above the 1.7 of the architecture's flip budget. 8-pixel
-  segments give 1.465 but 356.7 lookahead probes per line instead of 231.4
-  (`make coord-trace-seg8`, `make test-prefetch`). The product ships 16
-  pixels. The footprints are widened by a quarter texel, not the
+  at 20 degrees, above the 1.7 of the architecture's flip budget, after two
+  attempts. 8-pixel segments give 1.465 (`make coord-trace-seg8`) but 356.7
+  lookahead probes per line instead of 231.4 (`make test-prefetch`), and a
+  build that shipped them, with a deeper trace output queue, failed
+  `deadline_flip` (4 lines of a flip band missed on eye 0), so the product
+  ships 16 pixels. A tighter box per 16-pixel segment cannot reach 1.7 (1.86
+  for the exact box in a model outside the repository); a range per tile row,
+  about 1.10 in that model, needs a new trace format, walker, reference and
+  specification. The footprints are widened by a quarter texel, not the
   architecture's one texel, which the trace check covers while w' is at least
   1/4.
-- At a rollover, a commit that changes the pitch still probes the next frame's
-  first lines under the old buffer's number. The engine gives each probe its
-  frame tag, but the window stage keeps no number per frame.
-- The cause of line 0 of eye 0 missing in the 64-line full-size run of the
-  previous release (its pairs left the cache 394 cycles before the deadline)
-  was not found.
+- A commit that changes SRC_WIDTH or SRC_HEIGHT at a rollover is traced with
+  the old frame's size for the next frame's lines traced before band 0 issues.
+  The pitch and buffer number are now kept per frame (`pitch_rollover`).
+  Probes of the next frame are dropped until its buffer number is taken at the
+  rollover, one cycle normally and longer if no number is free.
+- The miss of line 0 of eye 0 in the 64-line full-size run of the previous
+  release (its pairs left the cache 394 cycles before the deadline) did not
+  recur in five 64-line runs of this release (seeds 909, 5 and 77, 0 and 20
+  degrees), and its cause was not found.
 - The read-ID proof runs at 4 read IDs with 6 slots and at 8 read IDs with 5
-  slots, not at 64 and 192. Ten of the new SVA twins of the read-ID file and
-  every new twin of the rate buffer, register and AXI proofs have not been
-  seen to fail on a broken copy (formal document, section 6). Two rate-buffer
-  properties have no twin, because the checker cannot see each chunk's size.
+  slots, not at 64 and 192. `a_read_available` (rate buffer) has not been seen
+  to fail: it checks the packer's own reads, which no rate-buffer fault
+  breaks, and no broken packer was run. The twin harnesses use one seed and
+  20,000 cycles at the proofs' small sizes. The end-pointer proof also
+  compares each waiting chunk's coded word count, which no concurrent
+  assertion does.
 - The Murphi models are cut down to stay under five minutes: the message model
   has one channel and no write queues, the pipeline model has no buffer
   numbers, queue and probe write queue depths are 2 and 1, and fills are
-  single-beat. Deferred probe lines and probe turns are not modeled; bound
-  checker assertions cover them in simulation.
+  single-beat. Deferred probe lines, probe turns and the per-frame buffer
+  numbers are not modeled; bound checker assertions cover them in simulation.
+- The review of the cache's departures from the architecture (design review,
+  section 5) found five faults that are not fixed: a warm flip at 20 degrees
+  needs about as many lines as the limit of four pinned lines per set allows,
+  and the pins raise the old buffer's fills (DR-26); with the request queue
+  full at a hold, clocks per pair equal data-stage cycles per line over 1,080
+  (DR-27); a probe that cannot allocate drops its tiles when a pair waits
+  (DR-28); a miss with a full queue can take the next line (DR-29); and
+  poisoned pixels of dropped lines are counted (DR-30).
 - No run of `.ci/run` on 2 cores was made; the 2-core figure is its CPU time
   over two.
 - `make test` now runs the coverage builds, which take about twice the CPU of
   plain builds for the texel cache. `make test-<unit>` alone builds without
   coverage. A new test target must also be bound in the coverage write module
   or coverage fails with "no data from" it.
-- `duplicates` finds repeated runs added by this release in the cache
-  testbench (`dv/cache/tb_cache.cpp`), between the new reset tests and the
-  live top-level tests (`dv/tb/tb_tests_reset.cpp`, `tb_tests_live.cpp`) and
-  between the two Murphi models. They were not folded. The prefetch
-  testbench keeps its own case reader, and its reference its own trace layout.
+- `duplicates` still finds repeats between the reset tests and the live
+  top-level tests (`dv/tb/tb_tests_reset.cpp`, `tb_tests_live.cpp`) and
+  between and within the two Murphi models; they were not folded. In the cache
+  testbench the source packing, pair numbering and flip-probe pinning are now
+  shared, and what remains is alike in shape only. The prefetch testbench
+  keeps its own case reader, and its reference its own trace layout.
 - `make mutants` does not fail on a row that no longer builds or whose line
   has moved; it reports such rows as not built or gone.
 - A flip armed in the very cycle of an eye's start is still given band 0. The
