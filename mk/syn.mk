@@ -7,7 +7,6 @@ SYN_UNITS   ?= vgm_timing vgm_pose vgm_axi_rd vgm_mesh_fetch vgm_coord_gen \
                vgm_packer vgm_regs
 SYN_TOP     ?= vgm_lsr_top
 SYN_THREADS ?= 2
-PNR_DESIGN  ?= vgm_regs
 
 # The flow runs as its own make, away from this one's flags and jobs. A short
 # TMPDIR keeps abc from hanging.
@@ -17,7 +16,7 @@ SYN_FLOW = env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp $(MAKE) --no-print-directory \
 
 SYN_RESULTS = $(SYN_BUILD)/results/asap7/$(1)/base
 
-.PHONY: synth pnr syn-filelist syn-filelist-check syn-table syn-$(SYN_TOP)
+.PHONY: synth syn-filelist syn-filelist-check syn-table syn-$(SYN_TOP)
 
 # -----------------------------------------------------------------------------
 # File list
@@ -131,12 +130,36 @@ syn-through: syn-filelist-check
 	done | tee $(SYN_BUILD)/through.txt
 
 # -----------------------------------------------------------------------------
-# Place and route of one small unit
+# Place and route, unit by unit
 # -----------------------------------------------------------------------------
+# Each unit has its own flow folder under build/pnr and goes from synthesis
+# through detailed routing and the final report, which times the extracted
+# routes at both corners. The layout is not written out as GDS.
+PNR_BUILD  := $(BUILD)/pnr
+PNR_UNITS  ?= vgm_axi_rd vgm_mesh_fetch vgm_line_buffer vgm_packer vgm_timing \
+              vgm_regs vgm_slice_enc
+PNR_FLOW    = env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp $(MAKE) --no-print-directory \
+              -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+              WORK_HOME=$(abspath $(PNR_BUILD))/$(1) NUM_CORES=$(SYN_THREADS) DESIGN_NAME=$(1)
+PNR_REPORT  = $(abspath $(PNR_BUILD))/$(1)/logs/asap7/$(1)/base/6_report.log
+
+.PHONY: pnr pnr-report
+
+pnr-%: syn-filelist-check
+	@mkdir -p $(PNR_BUILD)/$*
+	$(call PNR_FLOW,$*) $(call PNR_REPORT,$*) > $(PNR_BUILD)/$*/flow.log 2>&1 \
+	  || { tail -n 20 $(PNR_BUILD)/$*/flow.log; exit 1; }
+
+# Every unit is run, also after a failure, and the report covers them all
 pnr: syn-filelist-check
-	@mkdir -p $(SYN_BUILD)
-	set -o pipefail; $(SYN_FLOW) DESIGN_NAME=$(PNR_DESIGN) route 2>&1 \
-	  | tee $(SYN_BUILD)/$(PNR_DESIGN).pnr.log
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; exit $$status
+
+pnr-report:
+	@mkdir -p $(PNR_BUILD)
+	python3 syn/scripts/pnr_report.py --build $(PNR_BUILD) $(PNR_UNITS) \
+	  > $(PNR_BUILD)/summary.txt; status=$$?; cat $(PNR_BUILD)/summary.txt; exit $$status
 
 # -----------------------------------------------------------------------------
 # RAM wrapper check

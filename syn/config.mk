@@ -74,3 +74,18 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.55
 export MACRO_PLACE_HALO   = 2 2
+
+# -----------------------------------------------------------------------------
+# Per-design layout
+# -----------------------------------------------------------------------------
+# The AXI read unit has 1,613 ports and 2,200 cells. At the default
+# utilization its die edge holds only 1,192 pin positions, so the die is
+# sized by its pins instead.
+ifeq ($(DESIGN_NAME),vgm_axi_rd)
+export CORE_UTILIZATION = 12
+endif
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(VGM_ROOT)/syn/scripts/pnr_corners.tcl
