@@ -1,6 +1,6 @@
 ..
    ============================================================================
-   physical.rst : ASAP7 synthesis, timing and RAM mapping
+   physical.rst : ASAP7 synthesis, timing, layout and RAM mapping
    ============================================================================
 
 #########################################
@@ -25,6 +25,10 @@ glue logic (the eye wrappers and the reset synchronizer) is synthesized with
 every unit as a black box, and OpenSTA links the glue to the unit netlists. Every path between units is therefore timed
 through the gates of the units it crosses.
 
+The units below about 40,000 cells are also placed and routed, each on its
+own, from the same configuration and constraints. The layout is timed after
+routing at the slow corner and at the fast corner (FF, 0.77 V, 25 C).
+
 The flow is installed outside the repository and is found through
 ``$(FLOW_HOME)``. Its platform files (LEF, Liberty and the cell maps) are read
 in place, and nothing from the flow is copied into the repository.
@@ -35,8 +39,8 @@ in place, and nothing from the flow is copied into the repository.
 2.1 Make Targets
 ----------------
 
-The targets in the following table run outside CI. Every build goes to
-``build/syn``.
+The targets in the following table run outside CI. Synthesis builds go to
+``build/syn`` and each layout to its own folder ``build/pnr/<unit>``.
 
 ==========================  ================================================================
 Target                      Action
@@ -50,8 +54,14 @@ Target                      Action
 ``make syn-table``          Writes ``build/syn/summary.txt``, the tables of section 5
 ``make syn-through``        Lists the unit outputs that an input reaches without a flop, from
                             the RTL, in ``build/syn/through.txt``
-``make pnr``                Runs ``PNR_DESIGN`` (default ``vgm_regs``) through floorplan,
-                            placement, clock tree and routing
+``make pnr``                Runs ``pnr-<unit>`` for every unit in ``PNR_UNITS``, then
+                            ``pnr-report``, and fails if a unit stops or a figure is
+                            missing or violated
+``make pnr-<unit>``         Places and routes one unit and times it at both corners
+                            (``make pnr-vgm_regs``)
+``make pnr-report``         Writes ``build/pnr/summary.txt``, the table of section 5.4, and
+                            fails on a missing report, an unparsed line, an unrouted net, a
+                            router DRC violation, negative slack or a port without delays
 ``make syn-ramcheck``       Runs random traffic through the synthesis RAM wrappers and the
                             behavioral ones side by side and compares every read
 ``make syn-filelist``       Rewrites ``syn/vgm_lsr_syn.f`` from ``rtl/vgm_lsr.f``
@@ -70,6 +80,7 @@ Variable           Default   Effect
 ``SYN_THREADS``    2         Threads of OpenROAD and OpenSTA. Yosys and ABC run in one thread
 ``SYN_TIMEOUT``    4h        Limit on the synthesis step of one design
 ``SYN_UNITS``      all 11    Units of ``make synth`` and of the top-level netlist
+``PNR_UNITS``      seven     Units of ``make pnr``, those of section 5.4 that are routed whole
 =================  ========  ==================================================================
 
 ``make -j2 synth`` runs two units at once. In the run of this release the
@@ -127,7 +138,14 @@ Variable                     Value                            Reason
 ``ADDITIONAL_LEFS/LIBS``     the 18 macros of section 4
 ``MACRO_PLACE_HALO``         ``2 2``                          Footprint used by the macro choice
 ``GDS_ALLOW_EMPTY``          ``fake.*``                       The macros have no layout
+``CORE_UTILIZATION``         40, 12 for ``vgm_axi_rd``        Die of the AXI read unit sized by its 1,613 pins
+``PLACE_DENSITY``            0.55
+``POST_FINAL_REPORT_TCL``    ``syn/scripts/pnr_corners.tcl``  Worst slack of each corner after routing
 ===========================  ===============================  ==================================================
+
+The fakeram and fakeregfile Liberty files have one timing corner. Both the
+WC and the BC corner read that one view, so the macros have the same timing at
+both corners.
 
 ``-noabc`` was chosen on a small test design outside the repository, with a
 registered 32-bit adder and a 16x16 multiplier, synthesized both ways with
@@ -215,6 +233,16 @@ Output delay, minimum       -20 ps      Hold time of a receiving flop
 Input drive                 BUFx2
 Output load                 4 fF
 ==========================  ==========  ===========================================================
+
+Every port delay counts from the clock at one flop of the design (the first
+edge-triggered register that OpenSTA lists) instead of the clock port. The
+flops on the other side of a port hang on the same clock tree, so at the top
+level they launch and capture as late as the design's own. Measured from the
+clock port, the unit's own insertion delay counts against every input path
+to a flop. After clock tree synthesis 322 endpoints of ``vgm_axi_rd`` and
+1,070 of ``vgm_mesh_fetch`` then missed hold or removal, by up to 119.6 ps,
+and the flow's hold repair stopped at its buffer limit in both. With ideal
+clocks, as in synthesis, the reference makes no difference.
 
 The SDC holds one exception, a false path from ``rst_n`` that applies only
 where the design contains ``vgm_reset_sync``. At the top level the port is

@@ -26,10 +26,16 @@ set output_min -20
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_max  -clock clk $data_inputs
-set_input_delay  -min $input_min  -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+# The flops on the other side of a port hang on the same clock tree as this
+# design's own, so port delays count from the clock at one of its flops. After
+# clock tree synthesis that clock is late by the tree's insertion delay at each
+# corner, and with an ideal clock the reference adds nothing.
+set port_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+
+set_input_delay  -max $input_max  -clock clk -reference_pin $port_reference $data_inputs
+set_input_delay  -min $input_min  -clock clk -reference_pin $port_reference $data_inputs
+set_output_delay -max $output_max -clock clk -reference_pin $port_reference [all_outputs]
+set_output_delay -min $output_min -clock clk -reference_pin $port_reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]

@@ -27,7 +27,7 @@ SLACK_LINE = re.compile(r"SLACK (\w+) (\w+) (\w+) (none|-?\d+(?:\.\d+)?)")
 NETS_LINE = re.compile(r"NETS routed (\d+) total (\d+)")
 DELAY_LINE = re.compile(
     r"set_(input|output)_delay -?[\d.]+ -clock \[get_clocks \{clk\}\] -(min|max) -add_delay "
-    r"\[get_ports \{(\S+)\}\]")
+    r"(?:-reference_pin \[get_pins \{\S+\}\] )?\[get_ports \{(\S+)\}\]")
 PORT_LINE = re.compile(r"\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\S+?)\s*;")
 DRC_LINE = re.compile(r"violation type: .+")
 DRC_DETAIL = re.compile(r"\s+(srcs:|bbox =|congestion information:|comment:).*")
