@@ -22,7 +22,11 @@ METRICS = {
     "macros": "finish__design__instance__count__macros",
     "area": "finish__design__instance__area",
     "die": "finish__design__die__area",
+    "slew": "finish__timing__drv__max_slew",
+    "capacitance": "finish__timing__drv__max_cap",
+    "fanout": "finish__timing__drv__max_fanout",
 }
+ELECTRICAL = ("slew", "capacitance", "fanout")
 SLACK_LINE = re.compile(r"SLACK (\w+) (\w+) (\w+) (none|-?\d+(?:\.\d+)?)")
 NETS_LINE = re.compile(r"NETS routed (\d+) total (\d+)")
 DELAY_LINE = re.compile(
@@ -86,7 +90,7 @@ def read_corners(reports):
     return slacks, nets
 
 
-def read_drc(reports):
+def read_drc(logs, reports):
     path = reports / "5_route_drc.rpt"
     if not path.is_file():
         raise ReportError(f"{path} is missing")
@@ -96,6 +100,15 @@ def read_drc(reports):
             count += 1
         elif line.strip() and not DRC_DETAIL.fullmatch(line):
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+
+    # The router's own count must agree with its report
+    metrics_path = logs / "5_2_route.json"
+    try:
+        routed = json.loads(metrics_path.read_text())["detailedroute__route__drc_errors"]
+    except (OSError, ValueError, KeyError) as error:
+        raise ReportError(f"{metrics_path}: {error}") from None
+    if int(routed) != count:
+        raise ReportError(f"{path} lists {count} violations, the router counted {routed}")
     return count
 
 
@@ -122,7 +135,7 @@ def read_ports(results):
 
 
 def unconstrained_ports(results, ports):
-    path = results / "6_final.sdc"
+    path = results / "6_1_fill.sdc"
     if not path.is_file():
         raise ReportError(f"{path} is missing")
     delays = set()
@@ -154,7 +167,7 @@ def unit_result(build, unit):
         slacks, nets = read_corners(reports)
         row["slacks"] = slacks
         row["nets"] = nets
-        row["drc"] = read_drc(reports)
+        row["drc"] = read_drc(logs, reports)
         missing = unconstrained_ports(results, read_ports(results))
     except ReportError as error:
         row["error"] = str(error)
@@ -165,6 +178,9 @@ def unit_result(build, unit):
             failures.append(f"no {' '.join(key)} path")
         elif value < 0:
             failures.append(f"negative {' '.join(key)} slack {value}")
+    for check in ELECTRICAL:
+        if row[check]:
+            failures.append(f"{row[check]:.0f} max {check} violations")
     if nets[0] != nets[1]:
         failures.append(f"{nets[1] - nets[0]} unrouted nets")
     if row["drc"]:
