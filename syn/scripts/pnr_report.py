@@ -194,7 +194,7 @@ def format_row(row):
     if "error" in row:
         return f"{row['unit']:<16}  {row['step']}"
     slacks = row["slacks"]
-    figures = [f"{slacks[(corner, check, 'all')]:9.1f}" for corner in CORNERS for check in CHECKS]
+    figures = [f"{slacks[(corner, check, 'all')]:9,.1f}" for corner in CORNERS for check in CHECKS]
     return (f"{row['unit']:<16}  {row['cells']:8,.0f}  {row['macros']:6.0f}  {row['area']:10,.1f}  "
             f"{row['die']:10,.1f}  {'  '.join(figures)}  {row['drc']:5d}  "
             f"{row['nets'][0]:,}/{row['nets'][1]:,}")
