@@ -509,37 +509,85 @@ the area script, with more memory free, finished in 64 minutes at a peak of
 5.4 Place and Route
 -------------------
 
-``make pnr`` took ``vgm_regs`` through floorplan, placement, clock tree
-synthesis and global routing with ``SYN_THREADS=1``, using the configuration
-and constraints above. The results after global routing are listed in the
-following table. Slack is the worst over the WC and BC corners, with
-parasitics estimated from the global routes, and recovery and removal are
-those of the asynchronous reset pins.
+``make pnr`` lays out every unit below about 40,000 cells on its own, from
+``syn/config.mk`` and ``syn/constraint.sdc``. Each run goes from synthesis
+through floorplan, placement, clock tree synthesis and global and detailed
+routing to the flow's final report, which extracts the parasitics of the
+routes with OpenRCX and times them at both corners. No GDS is written. The
+step ``syn/scripts/pnr_corners.tcl`` then adds the worst setup and hold slack
+of each corner and counts the routed nets, and ``make pnr-report`` checks
+every figure and the delays of every port.
 
-====================================  ==============
-Quantity                              Value
-====================================  ==============
-Die area                              6,217 um2
-Standard-cell area                    2,552 um2
-Utilization                           46%
-Instances                             20,459
-Global route wirelength               124,730 um
-Global route overflow                 0
-Worst setup slack                     990.9 ps
-Worst hold slack                      14.0 ps
-Worst recovery slack                  1,282.1 ps
-Worst removal slack                   18.8 ps
-Slew, capacitance, fanout violations  0
-====================================  ==============
+The units that finished are listed in the following table, with the figures
+that ``make pnr-report`` printed for them. The runs used the configuration,
+constraints and RTL of commit 5eed41f. The SDC of the two runs in the table
+differed from it only in the wording of one comment. Cells count every
+instance but the fill and tap cells, so they include the port buffers and tie
+cells that the flow adds, and the area is theirs with the macros.
+Slack is the worst over all paths at the corner, recovery and removal at the
+asynchronous reset pins included.
 
-After clock tree synthesis 1,112 endpoints had hold violations, which the
-flow repaired with 1,173 buffers. Detailed routing was stopped 8 minutes into
-its first iteration to leave memory to two synthesis runs on the same
-machine, and restarted from the global routes once memory was free. The
-restarted run had reached 80% of its first iteration with 3,031 open
-violations after 43 minutes, at 5.3 GB, when it was stopped at the end of the
-time for this release. The routed wirelength, the final timing and the
-router DRC count are therefore not known.
+==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
+Unit                Cells   Macros  Area (um2)  Die (um2)   WC setup  WC hold  BC setup  BC hold  DRC  Routed nets
+                                                            (ps)      (ps)     (ps)      (ps)
+==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
+``vgm_axi_rd``      3,406   0       350.2       2,664.9     540.5     20.8     834.5     19.5     0    3,432/3,432
+``vgm_mesh_fetch``  7,127   8       3,030.2     7,965.4     1,098.3   33.0     1,560.3   3.0      0    7,153/7,153
+==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
+
+The state of every unit at the end of the time for this release is given in
+the following table, with its cells after synthesis from section 5.1. The
+time is that of the whole run, on a shared eight-core machine with other runs
+going. ``vgm_axi_rd``, ``vgm_mesh_fetch`` and ``vgm_regs`` ran with
+``SYN_THREADS=2``, ``vgm_packer`` and ``vgm_line_buffer`` with 1. The run of
+``vgm_line_buffer`` was stopped by hand at 10% of its first routing
+iteration, when the machine had less than 2 GB of memory left, to leave room
+for ``vgm_regs`` and a timing run of another design. Its global routing had
+no overflow, and its timing with parasitics from the global routes had 518.8
+ps of setup and 0.2 ps of hold slack.
+
+===================  =========  ==============================================  ==========
+Unit                 Cells      State                                           Time (min)
+===================  =========  ==============================================  ==========
+``vgm_axi_rd``       2,208      Routed, every check passes                      52
+``vgm_mesh_fetch``   4,913      Routed, every check passes                      106
+``vgm_packer``       8,388      In detailed routing, second iteration
+``vgm_line_buffer``  7,017      Stopped in the first routing iteration
+``vgm_regs``         15,706     In detailed routing, third iteration
+``vgm_timing``       12,658     Not started
+``vgm_slice_enc``    24,485     Not started
+``vgm_pose``         69,220     Not laid out, above 40,000 cells
+``vgm_filter``       58,253     Not laid out, above 40,000 cells
+``vgm_coord_gen``    398,126    Not in the scope of this layout
+``vgm_texel_cache``  343,663    Not in the scope of this layout
+===================  =========  ==============================================  ==========
+
+The earlier run of ``vgm_regs`` was stopped at 80% of the router's first
+iteration with 3,031 open violations after 43 minutes. That count does not
+point to a fault. The first iteration routes every net once and leaves the
+repair to the later ones, and the run of this release stood at 2,820
+violations at the same point and ended the iteration with 4,921, 3,517 of them
+on M2. Global routing had no overflow, with M2 at 35% and M3 at 30% of their
+capacity and the upper layers nearly empty, so the violations come from the
+crowded cell rows and their pins rather than from congestion between them.
+In this release the second iteration left 606 violations, and the run was
+still in its third iteration at the end of the time. The earlier run was slow
+for three reasons:
+
+- It ran on one thread. The first routing iteration of ``vgm_regs`` takes
+  about 50 minutes of processor time (49.8 in this release, in 30.5 minutes
+  on two threads), so 80% of it after 43 minutes was the expected pace.
+- Its port delays counted from the clock port, so the flow added 1,173 hold
+  buffers in front of its flops (section 3). No hold buffer is needed now.
+- 2,656 of its 2,712 flops have an asynchronous reset. The platform's only
+  such flop, DFFASRHQNx1, also has a set pin, and the flow ties each unused
+  set pin through a tie cell of its own. These 2,656 tie cells make up 14% of
+  the unit's instances and add their pins to the crowded rows.
+
+The router of ``vgm_regs`` held 5.7 GB, that of ``vgm_mesh_fetch`` 3.7 GB.
+``vgm_pose`` (69,220 cells) and ``vgm_filter`` (58,253 cells) are above
+40,000 cells and were not laid out. The coordinate generator and the texel
+cache were not in the scope of this release's layout.
 
 5.5 Previous Release
 --------------------
@@ -564,9 +612,8 @@ The following were not run or did not complete:
 - ``make syn-vgm_lsr_top`` of this release, which needs every unit first, and
   with it the paths between units that start or end in the texel cache
   (section 5.2).
-- Detailed routing of ``make pnr``, which was stopped in its first iteration
-  (section 5.4), and with it the final timing at both corners and the router
-  DRC count.
+- Layout of ``vgm_pose``, ``vgm_filter``, ``vgm_coord_gen`` and
+  ``vgm_texel_cache``, and of the units that section 5.4 lists as stopped.
 - Hold timing after synthesis. Hold is checked at the fast corner in the
   layout run only.
 - A gate-level simulation of a synthesized netlist. The macro models that
