@@ -47,7 +47,7 @@ def step_reached(logs):
     if running:
         return f"in {running[-1]}, not finished"
     if done:
-        return f"finished {done[-1]}"
+        return f"stopped after {done[-1]}"
     return "not started"
 
 
