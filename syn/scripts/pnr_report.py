@@ -41,14 +41,19 @@ class ReportError(Exception):
     pass
 
 
-def step_reached(logs):
+def step_reached(logs, results):
     done = [step for step in STEPS if (logs / f"{step}.log").is_file()]
     running = [step for step in STEPS if (logs / f"{step}.tmp.log").is_file()]
     if running:
         return f"in {running[-1]}, not finished"
-    if done:
-        return f"stopped after {done[-1]}"
-    return "not started"
+    if not done:
+        return "not started"
+
+    # A step that failed leaves its log but no database
+    last = done[-1]
+    if last != "6_report" and not (results / f"{last}.odb").is_file():
+        return f"stopped in {last}"
+    return f"stopped after {last}"
 
 
 def read_metrics(logs):
@@ -160,7 +165,7 @@ def unit_result(build, unit):
     logs = base / "logs" / "asap7" / unit / "base"
     reports = base / "reports" / "asap7" / unit / "base"
     results = base / "results" / "asap7" / unit / "base"
-    row = {"unit": unit, "step": step_reached(logs)}
+    row = {"unit": unit, "step": step_reached(logs, results)}
     failures = []
     try:
         row.update(read_metrics(logs))
