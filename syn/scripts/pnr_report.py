@@ -51,7 +51,8 @@ def step_reached(logs, results):
 
     # A step that failed leaves its log but no database
     last = done[-1]
-    if last != "6_report" and not (results / f"{last}.odb").is_file():
+    output = results / (f"{last}.v" if last == "1_2_yosys" else f"{last}.odb")
+    if last != "6_report" and not output.is_file():
         return f"stopped in {last}"
     return f"stopped after {last}"
 
