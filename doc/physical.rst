@@ -614,8 +614,8 @@ The following were not run or did not complete:
   (section 5.2).
 - Layout of ``vgm_pose``, ``vgm_filter``, ``vgm_coord_gen`` and
   ``vgm_texel_cache``, and of the units that section 5.4 lists as stopped.
-- Hold timing after synthesis. Hold is checked at the fast corner in the
-  layout run only.
+- Hold timing after synthesis. Hold is checked in the layout runs only, at
+  both corners.
 - A gate-level simulation of a synthesized netlist. The macro models that
   ``make syn-ramcheck`` builds are for that check only. The flow's own
   Verilog views of the macros do not match their Liberty and LEF pins for the
