@@ -539,8 +539,9 @@ The state of every unit at the end of the time for this release is given in
 the following table, with its cells after synthesis from section 5.1. The
 time is that of the whole run, on a shared eight-core machine with other runs
 going. ``vgm_axi_rd``, ``vgm_mesh_fetch`` and ``vgm_regs`` ran with
-``SYN_THREADS=2``, ``vgm_packer`` and ``vgm_line_buffer`` with 1. The run of
-``vgm_line_buffer`` was stopped by hand at 10% of its first routing
+``SYN_THREADS=2``, ``vgm_packer`` and ``vgm_line_buffer`` with 1. The router
+of ``vgm_packer`` left 1,639 violations after its first iteration and 133
+after its second. The run of ``vgm_line_buffer`` was stopped by hand at 10% of its first routing
 iteration, when the machine had less than 2 GB of memory left, to leave room
 for ``vgm_regs`` and a timing run of another design. Its global routing had
 no overflow, and its timing with parasitics from the global routes had 518.8
@@ -551,7 +552,7 @@ Unit                 Cells      State                                           
 ===================  =========  ==============================================  ==========
 ``vgm_axi_rd``       2,208      Routed, every check passes                      52
 ``vgm_mesh_fetch``   4,913      Routed, every check passes                      106
-``vgm_packer``       8,388      In detailed routing, second iteration
+``vgm_packer``       8,388      In detailed routing, third iteration
 ``vgm_line_buffer``  7,017      Stopped in the first routing iteration
 ``vgm_regs``         15,706     In detailed routing, third iteration
 ``vgm_timing``       12,658     Not started
