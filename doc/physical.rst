@@ -554,7 +554,7 @@ Unit                 Cells      State                                           
 ``vgm_mesh_fetch``   4,913      Routed, every check passes                      106
 ``vgm_packer``       8,388      In detailed routing, third iteration
 ``vgm_line_buffer``  7,017      Stopped in the first routing iteration
-``vgm_regs``         15,706     In detailed routing, third iteration
+``vgm_regs``         15,706     In detailed routing, fourth iteration
 ``vgm_timing``       12,658     Not started
 ``vgm_slice_enc``    24,485     Not started
 ``vgm_pose``         69,220     Not laid out, above 40,000 cells
@@ -571,8 +571,8 @@ violations at the same point and ended the iteration with 4,921, 3,517 of them
 on M2. Global routing had no overflow, with M2 at 35% and M3 at 30% of their
 capacity and the upper layers nearly empty, so the violations come from the
 crowded cell rows and their pins rather than from congestion between them.
-In this release the second iteration left 606 violations, and the run was
-still in its third iteration at the end of the time. The earlier run was slow
+In this release the second iteration left 606 violations and the third 325,
+and the run was still in its fourth iteration at the end of the time. The earlier run was slow
 for three reasons:
 
 - It ran on one thread. The first routing iteration of ``vgm_regs`` takes
