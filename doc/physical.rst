@@ -1,6 +1,6 @@
 ..
    ============================================================================
-   physical.rst : ASAP7 synthesis, timing and RAM mapping
+   physical.rst : ASAP7 synthesis, timing, layout and RAM mapping
    ============================================================================
 
 #########################################
@@ -25,6 +25,10 @@ glue logic (the eye wrappers and the reset synchronizer) is synthesized with
 every unit as a black box, and OpenSTA links the glue to the unit netlists. Every path between units is therefore timed
 through the gates of the units it crosses.
 
+The units below about 40,000 cells are also placed and routed, each on its
+own, from the same configuration and constraints. The layout is timed after
+routing at the slow corner and at the fast corner (FF, 0.77 V, 25 C).
+
 The flow is installed outside the repository and is found through
 ``$(FLOW_HOME)``. Its platform files (LEF, Liberty and the cell maps) are read
 in place, and nothing from the flow is copied into the repository.
@@ -36,7 +40,8 @@ in place, and nothing from the flow is copied into the repository.
 ----------------
 
 The targets in the following table run outside CI. Synthesis builds go to
-``build/syn`` and netlist simulations to ``build/gate``.
+``build/syn``, each layout to its own folder ``build/pnr/<unit>`` and netlist
+simulations to ``build/gate``.
 
 ==========================  ================================================================
 Target                      Action
@@ -50,8 +55,14 @@ Target                      Action
 ``make syn-table``          Writes ``build/syn/summary.txt``, the tables of section 5
 ``make syn-through``        Lists the unit outputs that an input reaches without a flop, from
                             the RTL, in ``build/syn/through.txt``
-``make pnr``                Runs ``PNR_DESIGN`` (default ``vgm_regs``) through floorplan,
-                            placement, clock tree and routing
+``make pnr``                Runs ``pnr-<unit>`` for every unit in ``PNR_UNITS``, then
+                            ``pnr-report``, and fails if a unit stops or a figure is
+                            missing or violated
+``make pnr-<unit>``         Places and routes one unit and times it at both corners
+                            (``make pnr-vgm_regs``)
+``make pnr-report``         Writes ``build/pnr/summary.txt``, the table of section 5.4, and
+                            fails on a missing report, an unparsed line, an unrouted net, a
+                            router DRC violation, negative slack or a port without delays
 ``make syn-ramcheck``       Runs random traffic through the synthesis RAM wrappers and the
                             behavioral ones side by side and compares every read
 ``make syn-filelist``       Rewrites ``syn/vgm_lsr_syn.f`` from ``rtl/vgm_lsr.f``
@@ -74,6 +85,7 @@ Variable           Default   Effect
 ``SYN_THREADS``    2         Threads of OpenROAD and OpenSTA. Yosys and ABC run in one thread
 ``SYN_TIMEOUT``    4h        Limit on the synthesis step of one design
 ``SYN_UNITS``      all 11    Units of ``make synth`` and of the top-level netlist
+``PNR_UNITS``      seven     Units of ``make pnr``, those of section 5.4 that are routed whole
 =================  ========  ==================================================================
 
 ``make -j2 synth`` runs two units at once. In the run of this release the
@@ -131,7 +143,14 @@ Variable                     Value                            Reason
 ``ADDITIONAL_LEFS/LIBS``     the 18 macros of section 4
 ``MACRO_PLACE_HALO``         ``2 2``                          Footprint used by the macro choice
 ``GDS_ALLOW_EMPTY``          ``fake.*``                       The macros have no layout
+``CORE_UTILIZATION``         40, 12 for ``vgm_axi_rd``        Die of the AXI read unit sized by its 1,613 pins
+``PLACE_DENSITY``            0.55
+``POST_FINAL_REPORT_TCL``    ``syn/scripts/pnr_corners.tcl``  Worst slack of each corner after routing
 ===========================  ===============================  ==================================================
+
+The fakeram and fakeregfile Liberty files have one timing corner. Both the
+WC and the BC corner read that one view, so the macros have the same timing at
+both corners.
 
 ``-noabc`` was chosen on a small test design outside the repository, with a
 registered 32-bit adder and a 16x16 multiplier, synthesized both ways with
@@ -219,6 +238,16 @@ Output delay, minimum       -20 ps      Hold time of a receiving flop
 Input drive                 BUFx2
 Output load                 4 fF
 ==========================  ==========  ===========================================================
+
+Every port delay counts from the clock at one flop of the design (the first
+edge-triggered register that OpenSTA lists) instead of the clock port. The
+flops on the other side of a port hang on the same clock tree, so at the top
+level they launch and capture as late as the design's own. Measured from the
+clock port, the unit's own insertion delay counts against every input path
+to a flop. After clock tree synthesis 322 endpoints of ``vgm_axi_rd`` and
+1,070 of ``vgm_mesh_fetch`` then missed hold or removal, by up to 119.6 ps,
+and the flow's hold repair stopped at its buffer limit in both. With ideal
+clocks, as in synthesis, the reference makes no difference.
 
 The SDC holds one exception, a false path from ``rst_n`` that applies only
 where the design contains ``vgm_reset_sync``. At the top level the port is
@@ -525,37 +554,86 @@ the area script, with more memory free, finished in 64 minutes at a peak of
 5.4 Place and Route
 -------------------
 
-``make pnr`` took ``vgm_regs`` through floorplan, placement, clock tree
-synthesis and global routing with ``SYN_THREADS=1``, using the configuration
-and constraints above. The results after global routing are listed in the
-following table. Slack is the worst over the WC and BC corners, with
-parasitics estimated from the global routes, and recovery and removal are
-those of the asynchronous reset pins.
+``make pnr`` lays out every unit below about 40,000 cells on its own, from
+``syn/config.mk`` and ``syn/constraint.sdc``. Each run goes from synthesis
+through floorplan, placement, clock tree synthesis and global and detailed
+routing to the flow's final report, which extracts the parasitics of the
+routes with OpenRCX and times them at both corners. No GDS is written. The
+step ``syn/scripts/pnr_corners.tcl`` then adds the worst setup and hold slack
+of each corner and counts the routed nets, and ``make pnr-report`` checks
+every figure and the delays of every port.
 
-====================================  ==============
-Quantity                              Value
-====================================  ==============
-Die area                              6,217 um2
-Standard-cell area                    2,552 um2
-Utilization                           46%
-Instances                             20,459
-Global route wirelength               124,730 um
-Global route overflow                 0
-Worst setup slack                     990.9 ps
-Worst hold slack                      14.0 ps
-Worst recovery slack                  1,282.1 ps
-Worst removal slack                   18.8 ps
-Slew, capacitance, fanout violations  0
-====================================  ==============
+The units that finished are listed in the following table, with the figures
+that ``make pnr-report`` printed for them. The runs used the configuration,
+constraints and RTL of commit 5eed41f. The SDC of the two runs in the table
+differed from it only in the wording of one comment. Cells count every
+instance but the fill and tap cells, so they include the port buffers and tie
+cells that the flow adds, and the area is theirs with the macros.
+Slack is the worst over all paths at the corner, recovery and removal at the
+asynchronous reset pins included.
 
-After clock tree synthesis 1,112 endpoints had hold violations, which the
-flow repaired with 1,173 buffers. Detailed routing was stopped 8 minutes into
-its first iteration to leave memory to two synthesis runs on the same
-machine, and restarted from the global routes once memory was free. The
-restarted run had reached 80% of its first iteration with 3,031 open
-violations after 43 minutes, at 5.3 GB, when it was stopped at the end of the
-time for this release. The routed wirelength, the final timing and the
-router DRC count are therefore not known.
+==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
+Unit                Cells   Macros  Area (um2)  Die (um2)   WC setup  WC hold  BC setup  BC hold  DRC  Routed nets
+                                                            (ps)      (ps)     (ps)      (ps)
+==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
+``vgm_axi_rd``      3,406   0       350.2       2,664.9     540.5     20.8     834.5     19.5     0    3,432/3,432
+``vgm_mesh_fetch``  7,127   8       3,030.2     7,965.4     1,098.3   33.0     1,560.3   3.0      0    7,153/7,153
+==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
+
+The state of every unit at the end of the time for this release is given in
+the following table, with its cells after synthesis from section 5.1. The
+time is that of the whole run, on a shared eight-core machine with other runs
+going. ``vgm_axi_rd``, ``vgm_mesh_fetch`` and ``vgm_regs`` ran with
+``SYN_THREADS=2``, ``vgm_packer`` and ``vgm_line_buffer`` with 1. The router
+of ``vgm_packer`` left 1,639 violations after its first iteration and 133
+after its second. The run of ``vgm_line_buffer`` was stopped by hand at 10% of its first routing
+iteration, when the machine had less than 2 GB of memory left, to leave room
+for ``vgm_regs`` and a timing run of another design. Its global routing had
+no overflow, and its timing with parasitics from the global routes had 518.8
+ps of setup and 0.2 ps of hold slack.
+
+===================  =========  ==============================================  ==========
+Unit                 Cells      State                                           Time (min)
+===================  =========  ==============================================  ==========
+``vgm_axi_rd``       2,208      Routed, every check passes                      52
+``vgm_mesh_fetch``   4,913      Routed, every check passes                      106
+``vgm_packer``       8,388      In detailed routing, third iteration
+``vgm_line_buffer``  7,017      Stopped in the first routing iteration
+``vgm_regs``         15,706     In detailed routing, fourth iteration
+``vgm_timing``       12,658     Not started
+``vgm_slice_enc``    24,485     Not started
+``vgm_pose``         69,220     Not laid out, above 40,000 cells
+``vgm_filter``       58,253     Not laid out, above 40,000 cells
+``vgm_coord_gen``    398,126    Not in the scope of this layout
+``vgm_texel_cache``  343,663    Not in the scope of this layout
+===================  =========  ==============================================  ==========
+
+The earlier run of ``vgm_regs`` was stopped at 80% of the router's first
+iteration with 3,031 open violations after 43 minutes. That count does not
+point to a fault. The first iteration routes every net once and leaves the
+repair to the later ones, and the run of this release stood at 2,820
+violations at the same point and ended the iteration with 4,921, 3,517 of them
+on M2. Global routing had no overflow, with M2 at 35% and M3 at 30% of their
+capacity and the upper layers nearly empty, so the violations come from the
+crowded cell rows and their pins rather than from congestion between them.
+In this release the second iteration left 606 violations and the third 325,
+and the run was still in its fourth iteration at the end of the time. The earlier run was slow
+for three reasons:
+
+- It ran on one thread. The first routing iteration of ``vgm_regs`` takes
+  about 50 minutes of processor time (49.8 in this release, in 30.5 minutes
+  on two threads), so 80% of it after 43 minutes was the expected pace.
+- Its port delays counted from the clock port, so the flow added 1,173 hold
+  buffers in front of its flops (section 3). No hold buffer is needed now.
+- 2,656 of its 2,712 flops have an asynchronous reset. The platform's only
+  such flop, DFFASRHQNx1, also has a set pin, and the flow ties each unused
+  set pin through a tie cell of its own. These 2,656 tie cells make up 14% of
+  the unit's instances and add their pins to the crowded rows.
+
+The router of ``vgm_regs`` held 5.7 GB, that of ``vgm_mesh_fetch`` 3.7 GB.
+``vgm_pose`` (69,220 cells) and ``vgm_filter`` (58,253 cells) are above
+40,000 cells and were not laid out. The coordinate generator and the texel
+cache were not in the scope of this release's layout.
 
 5.5 Previous Release
 --------------------
@@ -691,11 +769,10 @@ The following were not run or did not complete:
 - ``make syn-vgm_lsr_top`` of this release, which needs every unit first, and
   with it the paths between units that start or end in the texel cache
   (section 5.2).
-- Detailed routing of ``make pnr``, which was stopped in its first iteration
-  (section 5.4), and with it the final timing at both corners and the router
-  DRC count.
-- Hold timing after synthesis. Hold is checked at the fast corner in the
-  layout run only.
+- Layout of ``vgm_pose``, ``vgm_filter``, ``vgm_coord_gen`` and
+  ``vgm_texel_cache``, and of the units that section 5.4 lists as stopped.
+- Hold timing after synthesis. Hold is checked in the layout runs only, at
+  both corners.
 - ``make gate-xreset`` and ``make gate-e2e`` on the whole top (section
   5.6). The flow's own Verilog views of the macros do not match their Liberty
   and LEF pins for the register files, and write the OR of old and new data,
