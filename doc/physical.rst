@@ -339,53 +339,44 @@ shape passed.
 5.1 Synthesis and Timing
 ------------------------
 
-The units of this release were synthesized by ``make -j2 synth`` on commit
-fa6744d. The results are listed in the following table, taken from the
-summary of each finished run. The cell count includes macros. The slack is
-the worst setup slack at the slow corner with ideal clocks and without wire
-load. A design without a finished run has no figures. The timing unit, the
-coordinate generator, the mesh fetcher and the texel cache changed after that
-commit and were synthesized again by their own targets, so their rows give the
-later commit, whose RTL is the release's. The texel cache of this release
-keeps all line state in its tag rows and is mapped with the speed script. Its
-run on ae0d849 took about 43 minutes, and the run on 7e8a3b5 gave 343,663
-cells. The previous release's cache, with line state in flops, gave 724,606
-cells with the area script (section 5.3).
+Every unit of this release was synthesized by ``make -j4 synth`` on commit
+77ca87c. The texel cache and the packer changed after that commit and were
+synthesized again by their own targets, so their second rows give the later
+commit, whose RTL is the release's. The results are listed in the following
+table, taken from the summary of each finished run. The cell count includes
+macros. The slack is the worst setup slack at the slow corner with ideal
+clocks and without wire load.
 
 ===================  ==============================  ========  ============  =======  ======  ==========
 Design               Make target                     Commit    Cells         Flops    Macros  Slack (ps)
 ===================  ==============================  ========  ============  =======  ======  ==========
-``vgm_timing``       ``make syn-vgm_timing``         fd3b0e9   12,658        862      0       262.6
-``vgm_pose``         ``make syn-vgm_pose``           fa6744d   69,220        13,165   0       513.3
-``vgm_axi_rd``       ``make syn-vgm_axi_rd``         fa6744d   2,208         321      0       677.4
-``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     a81ec73   4,913         721      8       1,070.4
-``vgm_coord_gen``    ``make syn-vgm_coord_gen``      a81ec73   398,126       44,332   0       879.4
+``vgm_timing``       ``make syn-vgm_timing``         77ca87c   12,658        862      0       262.6
+``vgm_pose``         ``make syn-vgm_pose``           77ca87c   69,220        13,165   0       513.3
+``vgm_axi_rd``       ``make syn-vgm_axi_rd``         77ca87c   2,208         321      0       677.4
+``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     77ca87c   4,913         721      8       1,070.4
+``vgm_coord_gen``    ``make syn-vgm_coord_gen``      77ca87c   401,775       44,745   0       432.3
+``vgm_texel_cache``  ``make syn-vgm_texel_cache``    77ca87c   343,663       40,656   164     48.8
 ``vgm_texel_cache``  ``make syn-vgm_texel_cache``    ae0d849   277,992       34,547   164     39.3
-``vgm_filter``       ``make syn-vgm_filter``         fa6744d   58,253        1,757    0       1,450.5
-``vgm_line_buffer``  ``make syn-vgm_line_buffer``    fa6744d   7,017         1,149    24      693.3
-``vgm_slice_enc``    ``make syn-vgm_slice_enc``      fa6744d   24,485        3,079    4       1,076.0
-``vgm_packer``       ``make syn-vgm_packer``         fa6744d   8,388         1,006    0       733.9
-``vgm_regs``         ``make syn-vgm_regs``           fa6744d   15,706        2,715    0       1,319.1
-``vgm_lsr_top``      ``make syn-vgm_lsr_top``        3a9ea7f   3,012,479     289,899  528     515.4
+``vgm_filter``       ``make syn-vgm_filter``         77ca87c   58,253        1,757    0       1,450.5
+``vgm_line_buffer``  ``make syn-vgm_line_buffer``    77ca87c   7,017         1,149    24      693.3
+``vgm_slice_enc``    ``make syn-vgm_slice_enc``      77ca87c   24,485        3,079    4       1,076.0
+``vgm_packer``       ``make syn-vgm_packer``         77ca87c   8,388         1,006    0       733.9
+``vgm_packer``       ``make syn-vgm_packer``         5ba4987   8,552         1,006    0       766.6
+``vgm_regs``         ``make syn-vgm_regs``           77ca87c   15,740        2,712    0       1,162.9
+``vgm_lsr_top``      ``make syn-vgm_lsr_top``        77ca87c   @TOPCELLS@    @TOPFLOPS@ @TOPMAC@ @TOPSLACK@
 ===================  ==============================  ========  ============  =======  ======  ==========
 
-Every finished unit meets 3,000 ps. The worst, 39.3 ps in ``vgm_texel_cache``,
-runs from the flip source input through the armed buffer's number claim and
-the probe-ready condition to the ``cache_stats_probe_issued`` output and uses
-both port budgets of section 3. The cache's worst internal path has 425.8 ps,
-from the tag stage's last-write register to the prefetch engine's probe
-counter. The cache's 277,992 cells exceed the architecture's budget of about
-250,000 per eye. The top-level row below is from the previous release's cache. In the run on fa6744d the texel cache did not finish,
-so ``make syn-vgm_lsr_top`` stopped with ``units_missing``. A later run on
-3a9ea7f linked the unit netlists of that commit, both eyes and the glue, and
-finished with ``SYN_THREADS=4`` after 1 hour 16 minutes of OpenSTA, which held
-more than 11 GB. The timing unit, the coordinate generator, the mesh fetcher
-and the texel cache have changed since, and the top was not timed again with
-their new netlists. The run has no failing endpoint. Its worst path, 515.4 ps, is the texel cache's own
-worst internal path, from the request queue's read pointer through the tag
-stage's busy query to a channel RAM address, as in the cache's unit run. The
-top level's cells, flops and macros are those of its unit instances and the
-glue.
+Every unit meets 3,000 ps. The worst, 39.3 ps in ``vgm_texel_cache``, runs
+from the flip source input through the armed buffer's number claim and the
+probe-ready condition to the ``cache_stats_probe_issued`` output and uses both
+port budgets of section 3. The cache's worst internal path has 425.8 ps, from
+the tag stage's last-write register to the prefetch engine's probe counter. The
+cache's 277,992 cells exceed the architecture's budget of about 250,000 per
+eye. Its run on ae0d849 took about 43 minutes. The previous release's cache,
+with line state in flops, gave 724,606 cells with the area script (section
+5.3). The packer's stream sideband registers gained a reset on 5ba4987.
+
+@TOPTEXT@
 
 5.2 Paths Between Units
 -----------------------

@@ -144,12 +144,13 @@ the requirements.
 | Codec PSNR, the same set at full slice width (W 540) | 40 dB at 8 bpp, 46 dB at 10 bpp | 54.45 dB and 58.29 dB (previous release) | `make psnr` |
 | Encode slot to the last chunk of a line | none at 256x256 | 196 cycles | `make test-top` (`e2e`) |
 | Packer stall with no dropped chunk | at least two frames | 3.0 frames held, 8 and 10 frames drop whole frames | `make test-packer` |
-| Full size, two frames, both eyes, head path up to 20 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, a flip per frame per eye, FLIP_LEAD of three band times, this release's RTL | no missed line | eye 0 missed 27 of 4,320 lines, eye 1 31 (missed), all in the first 11 to 16 lines of the four flip bands; 0 torn frames, 0 decoder desyncs (7,400,263 cycles, 31 minutes) | `make perf PERF_STATS=1` |
-| The same run, clocks per pair in the cache | at most 1.15 | 1.149 and 1.150 | `make perf PERF_STATS=1` |
-| The same run, fills and prefetch tile probes per line, peak read IDs, R beats per cycle per eye | reported | 199.6 fills each, 119.8 and 118.6 probes, 64 of 64, 0.236 each | `make perf PERF_STATS=1` |
-| The same run, flip warm-up from the new buffer's first pose | the flip band's first L + 1 lines in time | first pose 67,808 to 91,906 cycles after arming, at or after the flip band's issue, so no warm-up; the first 4 lines missed on all 4 flips (missed) | `make perf PERF_STATS=1` |
-| The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,926 and 3,991 cycles worst, over 31 late-pose bands per eye | `make perf PERF_STATS=1` |
-| The same run on commit a47cc1a, before the probe turns | | 26 and 31 lines missed, all in flip bands, at 1.154 and 1.157 clocks per pair | `make perf PERF_STATS=1` |
+| Full size, two frames, both eyes, head path 16 to 17.3 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, a flip per frame per eye with FLIP_LEAD of three band times and the flip band's pose 1,600 cycles after the FLIP_STATUS read, commit 438b301 | no missed line | eye 0 missed 26 of 4,320 lines, eye 1 31 (missed), every one in a flip band; 0 torn frames, 0 decoder desyncs (7,400,260 cycles) | `make perf PERF_STATS=1` |
+| The same run, clocks per pair in the cache | at most 1.15 | 1.150 and 1.150 | `make perf PERF_STATS=1` |
+| The same run, per eye: fills and prefetch probes per line, peak read IDs and fill slots, slot waits with read IDs free, refetches of a tile with its fill outstanding, data-stage cycles per line (mean, peak in a line time) | reported | 200.1 and 199.6 fills, 118.0 and 118.8 probes, 64 of 64 read IDs, 179 and 188 of 192 slots, 0 slot waits, 0 refetches, 1,152.8 and 1,152.7 cycles (peak 1,455 and 1,415) | `make perf PERF_STATS=1` |
+| The same run, flips: fills of the new buffer before the flip band, flip warm-up, missed lines of the flip bands | the flip band's lines in time | 17 to 63 new-buffer fills per flip before its band, so no warm-up to measure; 26 and 31 lines missed over 2 flips per eye (missed) | `make perf PERF_STATS=1` |
+| The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,924 and 4,004 cycles worst, over 31 late-pose bands per eye | `make perf PERF_STATS=1` |
+| The same scenario unrotated, commit 438b301 | no missed line, at most 1.15 clocks per pair | 388 and 409 lines missed (missed), 25 and 30 of them in flip bands, the rest in bands 7 to 14 and 121 to 127 of each frame; 1.206 and 1.208 clocks per pair (missed) | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
+| The unrotated run, per eye | reported | 214.4 fills and 74.6 and 73.8 probes per line, 64 of 64 read IDs, 189 and 192 of 192 slots, 0 and 78 slot waits, 0 refetches, 1,134.6 and 1,133.4 data-stage cycles per line; 3,912 and 3,995 cycles from a late pose to the last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores: lint, elab, test, coverage, formal, formal-broken, mutants | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,283 s wall and 7,218 s of CPU (`make test` 936 s wall and 4,928 s CPU, `make mutants` 340 s and 2,014 s); about 60 minutes on 2 cores by CPU time, not run on 2 cores | `.ci/run` |
 | Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36); M16 and M18 left with the removed MSHR file and tag stage, M40 and M41 drawn for the cache | `make mutants` |
 | RTL line and branch coverage of the data of `make test`, with exclusions | 90% | 99.5% of lines (4,464 of 4,488), 99.3% of branches (3,718 of 3,744), all 10 cover points hit | `make coverage` |
@@ -165,16 +166,26 @@ the requirements.
 
 ## Known issues
 
-- Full-size operation still misses the first lines of every flip band. The
-  two-frame run (`make perf PERF_STATS=1`) missed 27 and 31 of 4,320 lines,
-  every one of them in the first 11 to 16 lines of a flip band, at 1.149 and
-  1.150 clocks per pair. The testbench's pose source sends the new buffer's
-  first pose 67,808 to 91,906 cycles after arming, at or after the flip band's
-  issue with a lead of 79,920 cycles, so the flip prefetch never starts in
-  time. The sequence of the interface specification, section 8.4 (a pose for
-  the flip band within one line time of reading it), is not yet what the run's
-  pose source does. No run was made at 0 degrees (the run has no such option
-  yet), and no recovery run with a latency burst at full size.
+- Full-size operation misses lines (`make perf PERF_STATS=1`, commit
+  438b301). At 20 degrees 26 and 31 of 4,320 lines were missed, all in flip
+  bands, although the flip band's pose now arrives 1,600 cycles after the
+  FLIP_STATUS read as the interface specification, section 8.4, asks: the
+  flip prefetch made only 17 to 63 fills of the new buffer before each flip
+  band. Short runs point at the lookahead trace taking the trace port ahead of
+  the flip trace, which is not yet confirmed in the RTL. Unrotated
+  (`PERF_CASE=perf_rot0`) 388 and 409 lines were missed at 1.206 and 1.208
+  clocks per pair. Apart from 25 and 30 lines in flip bands, the misses lie in
+  bands 7 to 14 and 121 to 127, where the barrel mesh bends the lines: there
+  lookahead probes fall to almost none, demand takes all 64 read IDs (about
+  300 demand fills per line against a capacity of about 305), and a probe then
+  gets neither a turn nor a free read ID (design review, DR-28). In 96-line
+  runs with an early flip the unrotated flip band missed 34 and 36 lines,
+  which the pinned flip lines may explain (DR-26), unconfirmed.
+- The full-size run's buffers share one head path, so a flip trace that used
+  the old buffer's homography would go unnoticed (DR-14); its early flip pose
+  differs from the band's own by at most 0.05 degrees. The fill model
+  (`make perf-model`) does not take the unrotated case's settings and still
+  divides by `max_degrees`.
 - The texel cache's tag stage gives a waiting probe one cycle after every four
   accepted pairs while at least 32 read IDs and 64 fill slots are free. The
   architecture (section 6) lets probes use only cycles without an accepted
