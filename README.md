@@ -142,7 +142,7 @@ the requirements.
 | Chunk size on adversarial content (noise, extremes, noise beside flat) | never over bpp x W | never over | `make test-enc`, `make test-model` |
 | Codec PSNR, mean over the 17-image set, design's streams through the model decoder, W 64 | 40 dB at 8 bpp, 46 dB at 10 bpp | 44.24 dB and 49.11 dB (previous release) | `make psnr` |
 | Codec PSNR, the same set at full slice width (W 540) | 40 dB at 8 bpp, 46 dB at 10 bpp | 54.45 dB and 58.29 dB (previous release) | `make psnr` |
-| Encode slot to the last chunk of a line | none at 256x256 | 196 cycles | `make test-top` (`e2e`) |
+| Encode slot to the last chunk of a line | none at 256x256 | 205 and 206 cycles | `make test-top` (`e2e`) |
 | Packer stall with no dropped chunk | at least two frames | 3.0 frames held, 8 and 10 frames drop whole frames | `make test-packer` |
 | Full size, two frames, both eyes, head path 16 to 17.3 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, a flip per frame per eye with FLIP_LEAD of three band times and the flip band's pose 1,600 cycles after the FLIP_STATUS read, commit 438b301 | no missed line | eye 0 missed 26 of 4,320 lines, eye 1 31 (missed), every one in a flip band; 0 torn frames, 0 decoder desyncs (7,400,260 cycles) | `make perf PERF_STATS=1` |
 | The same run, clocks per pair in the cache | at most 1.15 | 1.150 and 1.150 | `make perf PERF_STATS=1` |
@@ -163,6 +163,10 @@ the requirements.
 | Texel cache per eye, speed script, slow corner before placement, commit ae0d849 | at least 0 at 3.0 ns; architecture budget about 250,000 cells | 277,992 cells (over budget; 343,663 on 7e8a3b5), 34,547 flops, 164 macros; 0 failing endpoints, worst 39.3 ps on the port path from `timing_flip_src` to `cache_stats_probe_issued`, 425.8 ps inside | `make syn-vgm_texel_cache` |
 | Slow-corner setup slack before placement, every other unit, previous release | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); not run again on this release | `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 3a9ea7f (previous release's cache) | at least 0 at 3.0 ns | 515.4 ps, 0 failing endpoints; 3,012,479 cells, 289,899 flops, 528 macros; not timed again on this release | `make syn-vgm_lsr_top` |
+| Layout of `vgm_axi_rd` and `vgm_mesh_fetch`, whole, 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | 3,406 and 7,127 cells; setup 540.5 and 1,098.3 ps at WC, 834.5 and 1,560.3 at BC; hold 20.8 and 33.0 ps at WC, 19.5 and 3.0 at BC; 0 DRC; 3,432 of 3,432 and 7,153 of 7,153 nets routed | `make pnr-report` |
+| Layout of `vgm_regs`, `vgm_packer`, `vgm_line_buffer`, `vgm_timing`, `vgm_slice_enc` | as above | not finished (see known issues) | `make pnr` |
+| Synthesized unit netlists from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 10 of 11 units pass (`vgm_packer` after its sideband reset, 5ba4987); `vgm_mesh_fetch` leaves its internal `mesh_coord_rd_error` unknown | `make gate-xreset GATE_DESIGN=<unit>` |
+| `e2e` on 9 unit netlists with the coordinate generator, the texel cache and the glue as RTL, commit 77ca87c netlists | bit for bit | 3,072 of 3,072 chunks per eye; `reset_first` and `reset_fills` also pass | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
 
 ## Known issues
 
@@ -288,10 +292,24 @@ the requirements.
 - The flip band past a rollover is searched among that frame's bands 0 to 6
   only, so FLIP_LEAD is limited as the interface specification, section 8.4,
   states. The timing checker flags an arming outside that range.
-- `make pnr` of `vgm_regs` stopped in detailed routing (80% of the first
-  iteration after 43 minutes), so there is no post-route slack or DRC count.
-  After global routing setup slack was 990.9 ps and hold 14.0 ps. The ASAP7
-  macro Liberty files are typical-corner only.
+- `make pnr` does not pass yet: of the seven units it routes whole (those
+  below about 40,000 cells), only `vgm_axi_rd` and `vgm_mesh_fetch` finished.
+  `vgm_regs` and `vgm_packer` were still in detailed routing at 325 and 133
+  open violations, `vgm_line_buffer` was stopped in its first routing pass to
+  free memory, and `vgm_timing` and `vgm_slice_enc` were not started.
+  `vgm_pose` and `vgm_filter` (above 40,000 cells) are not routed, and the
+  coordinate generator and the texel cache are not laid out in this release.
+  Hold margin is thin in places (3.0 ps at BC in `vgm_mesh_fetch`). The ASAP7
+  macro Liberty files have one timing corner, used at both.
+- Port delays in the layout runs count from the clock pin of one flop of the
+  unit, as the neighbouring units' flops sit on the same clock tree, so skew
+  between that flop and the others is not seen.
+- The synthesized top (1,809,477 cells) was not simulated: Icarus would need
+  about 19 GB to compile it and Verilator several hours. The end-to-end test
+  passed on 9 unit netlists with the coordinate generator, the texel cache
+  and the glue as RTL, and the reset check from unknown state ran on each unit
+  alone with idle inputs. The netlists simulated are those of 77ca87c, and the
+  Yosys flattening before Verilator was not checked for equivalence.
 - The prefetch trace is guaranteed to contain every footprint only while w' is
   at least 1/4 at both segment ends. A flip trace starts only once the flip
   band is less than 64 lines ahead of the pixel path, because its mesh rows
