@@ -304,7 +304,7 @@ the requirements.
 - Port delays in the layout runs count from the clock pin of one flop of the
   unit, as the neighbouring units' flops sit on the same clock tree, so skew
   between that flop and the others is not seen.
-- The synthesized top (1,809,477 cells) was not simulated: Icarus would need
+- The synthesized top was not simulated as a whole: Icarus would need
   about 19 GB to compile it and Verilator several hours. The end-to-end test
   passed on 9 unit netlists with the coordinate generator, the texel cache
   and the glue as RTL, and the reset check from unknown state ran on each unit
