@@ -88,18 +88,17 @@ Variable           Default   Effect
 ``PNR_UNITS``      seven     Units of ``make pnr``, those of section 5.4 that are routed whole
 =================  ========  ==================================================================
 
-``make -j2 synth`` runs two units at once. In the run of this release the
-Yosys steps took the times in the following table, on a shared eight-core
-machine with other runs going.
+``make -j4 synth`` runs four units at once. In the run of this release on
+77ca87c the Yosys steps took the times in the following table, on a shared
+eight-core machine with other runs going, with ``SYN_THREADS=4``.
 
 ==============================  ==========  ==================================================
 Target                          Time (min)  Note
 ==============================  ==========  ==================================================
-``make syn-vgm_coord_gen``      78          Flat, area script
-``make syn-vgm_texel_cache``    no figure   Did not finish ABC on the tag stage (section 6)
-Nine other ``syn-<unit>``       19          In total, ``vgm_filter`` longest at 8
-``make syn-vgm_lsr_top``        no figure   Needs the texel cache. The previous release took
-                                            41 min, almost all in OpenSTA, with 11 GB
+``make syn-vgm_coord_gen``      96          Flat, area script
+``make syn-vgm_texel_cache``    104         Hierarchical, speed script
+Nine other ``syn-<unit>``       44          In total, ``vgm_filter`` longest at 15
+``make syn-vgm_lsr_top``        90          Almost all in OpenSTA, at up to 7.3 GB
 ==============================  ==========  ==================================================
 
 Each design leaves one summary line in ``build/syn/sta/<design>.sum``, next to
@@ -363,7 +362,7 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_packer``       ``make syn-vgm_packer``         77ca87c   8,388         1,006    0       733.9
 ``vgm_packer``       ``make syn-vgm_packer``         5ba4987   8,552         1,006    0       766.6
 ``vgm_regs``         ``make syn-vgm_regs``           77ca87c   15,740        2,712    0       1,162.9
-``vgm_lsr_top``      ``make syn-vgm_lsr_top``        77ca87c   @TOPCELLS@    @TOPFLOPS@ @TOPMAC@ @TOPSLACK@
+``vgm_lsr_top``      ``make syn-vgm_lsr_top``        77ca87c   1,956,387     222,624  424     360.3
 ===================  ==============================  ========  ============  =======  ======  ==========
 
 Every unit meets 3,000 ps. The worst, 39.3 ps in ``vgm_texel_cache``, runs
@@ -376,7 +375,21 @@ eye. Its run on ae0d849 took about 43 minutes. The previous release's cache,
 with line state in flops, gave 724,606 cells with the area script (section
 5.3). The packer's stream sideband registers gained a reset on 5ba4987.
 
-@TOPTEXT@
+``make syn-vgm_lsr_top`` linked the unit netlists of 77ca87c, both eyes and
+the glue, and finished after about 1 hour 20 minutes of OpenSTA with
+``SYN_THREADS=4`` on a shared machine, at up to 7.3 GB. It has no failing
+endpoint. Its worst path, 360.3 ps, is the texel cache's own worst internal
+path on that commit, from the request queue's read buffer to the data stage's
+poison register. The top level's cells, flops and macros are those of its unit
+instances and the glue. The texel cache and the packer changed after 77ca87c
+(rows above), and the top was not timed again with their new netlists.
+
+The same run timed the worst path through each unit instance (section 5.2).
+The paths with the least slack are the pose unit's port-to-port path
+(523.2 ps) and a path from the register bank's pending flag through
+``vgm_timing`` to the prefetch engine's probe counter of the texel cache
+(572.6 ps, 580.6 ps for the other eye). Every other path through a unit has at
+least 1,193.9 ps.
 
 5.2 Paths Between Units
 -----------------------
@@ -752,14 +765,8 @@ mismatch.
 
 The following were not run or did not complete:
 
-- ``make syn-vgm_texel_cache`` of this release. Every run ended in ABC on
-  the tag stage. The run on b36c7db was stopped after more than 24 minutes
-  there. On fa6744d the run with the speed script was stopped after 57
-  minutes in Yosys, and ABC of the run with the area script was killed by the
-  operating system at 8.0 GB after 56 minutes (section 5.3).
-- ``make syn-vgm_lsr_top`` of this release, which needs every unit first, and
-  with it the paths between units that start or end in the texel cache
-  (section 5.2).
+- ``make syn-vgm_lsr_top`` over the netlists of the texel cache on ae0d849
+  and the packer on 5ba4987 (section 5.1).
 - Layout of ``vgm_pose``, ``vgm_filter``, ``vgm_coord_gen`` and
   ``vgm_texel_cache``, and of the units that section 5.4 lists as stopped.
 - Hold timing after synthesis. Hold is checked in the layout runs only, at
