@@ -161,8 +161,8 @@ the requirements.
 | Every proof against its broken copies, 20 copies | each copy fails | all 20 fail | `make formal-broken` |
 | SVA twin of every proved property on broken copies in Verilator, 38 copies (18 of them for Verilator only), random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 47 named failures seen, 4 unchanged units pass; every twin but `a_read_available` failed at least once | `make formal-twins` |
 | Texel cache per eye, speed script, slow corner before placement, commit ae0d849 | at least 0 at 3.0 ns; architecture budget about 250,000 cells | 277,992 cells (over budget; 343,663 on 7e8a3b5), 34,547 flops, 164 macros; 0 failing endpoints, worst 39.3 ps on the port path from `timing_flip_src` to `cache_stats_probe_issued`, 425.8 ps inside | `make syn-vgm_texel_cache` |
-| Slow-corner setup slack before placement, every other unit, previous release | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); not run again on this release | `make syn-<unit>` |
-| Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 3a9ea7f (previous release's cache) | at least 0 at 3.0 ns | 515.4 ps, 0 failing endpoints; 3,012,479 cells, 289,899 flops, 528 macros; not timed again on this release | `make syn-vgm_lsr_top` |
+| Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
+| Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
 | Layout of `vgm_axi_rd` and `vgm_mesh_fetch`, whole, 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | 3,406 and 7,127 cells; setup 540.5 and 1,098.3 ps at WC, 834.5 and 1,560.3 at BC; hold 20.8 and 33.0 ps at WC, 19.5 and 3.0 at BC; 0 DRC; 3,432 of 3,432 and 7,153 of 7,153 nets routed | `make pnr-report` |
 | Layout of `vgm_regs`, `vgm_packer`, `vgm_line_buffer`, `vgm_timing`, `vgm_slice_enc` | as above | not finished (see known issues) | `make pnr` |
 | Synthesized unit netlists from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 10 of 11 units pass (`vgm_packer` after its sideband reset, 5ba4987); `vgm_mesh_fetch` leaves its internal `mesh_coord_rd_error` unknown | `make gate-xreset GATE_DESIGN=<unit>` |
@@ -226,11 +226,10 @@ the requirements.
   bits are under the wrapper's macro threshold) and the two-window output FIFO
   (19,000). The RAM wrappers' `HOLD=0` setting, which the cache uses, is
   checked by simulation only, not by `make syn-ramcheck`.
-- The top was not timed again over this release's unit netlists (`make
-  syn-vgm_lsr_top`, 1 hour 16 minutes of OpenSTA at more than 11 GB on the
-  previous release). The unit timing of the other units was not repeated
-  either, and the coordinate generator's carry-save fold was checked by Yosys
-  equivalence and `make test-coord`, not by `make syn-vgm_coord_gen`.
+- The whole top was timed over the unit netlists of 77ca87c (`make
+  syn-vgm_lsr_top`, 0 failing endpoints). The texel cache's area change
+  (ae0d849) and the packer's sideband reset (5ba4987) came after it and were
+  timed as units only.
 - Prefetch trace cover of a line at full width with 16-pixel segments is 1.889
   at 20 degrees, above the 1.7 of the architecture's flip budget, after two
   attempts. 8-pixel segments give 1.465 (`make coord-trace-seg8`) but 356.7
