@@ -403,7 +403,7 @@ rid_release_uncounted           ``a_rid_free_or_flight`` 10                     
 slot_complete_kept              ``a_slot_complete_filled`` 12                                        ``a_slot_complete_filled`` 12
 slot_complete_never             ``a_slot_complete_exact`` 10                                         ``a_slot_complete_exact`` 10
 rid_slot_by_bank                ``a_rid_slot_kept`` 3                                                ``a_rid_slot_kept`` 3
-slot_push_behind                ``a_slot_ring_unique`` 12                                            ``a_slot_ring_unique`` 12
+slot_push_behind                ``a_slot_free_or_held`` 12                                           ``a_slot_free_or_held`` 12
 rate_room_size                  ``a_room_matches`` 113, ``a_no_overflow`` 151, ``a_used_bound`` 152  ``a_room_matches`` 113
 rate_room_count                 ``a_room_matches`` 1065, ``a_count_bound`` 3413                      ``a_room_needs_slot`` 1065
 rate_avail_early                ``a_avail_matches`` 21                                               ``a_avail_matches`` 21
@@ -430,10 +430,16 @@ axi_id_no_eye                   ``a_ar_granted`` 4, ``a_sent_granted`` 5        
 axi_fill_beside_mesh            ``a_one_grant`` 5                                                    ``a_one_grant`` 5
 ==============================  ===================================================================  ==============================
 
-Every named assertion failed, and every clean run passed. The whole target
+Every named assertion failed, and every clean run passed. The read-ID file's
+rings were later read by column (commit b4bc4e9). On that RTL the copies
+``rid_offer_same`` and ``slot_offer_same`` break the column selects instead of
+the ring reads, with the same cycles, and ``slot_push_behind`` no longer makes
+``a_slot_ring_unique`` fail within the run, so its row names
+``a_slot_free_or_held``, which fails in cycle 12. The whole target
 took 11 min 50 s of wall clock and 4 min 19 s of CPU on the shared host, most
 of it in the C++ compiler. Every assertion of section 2 failed on at least one
-copy except ``a_read_available``. It checks that the packer reads only while
+copy except ``a_read_available`` and, on the column-read rings,
+``a_slot_ring_unique``. It checks that the packer reads only while
 ``enc_pack_chunk_avail`` is high, a rule on the rate buffer's own input, so no
 change to the rate buffer can make it fail under a harness that keeps the rule.
 It would need a broken packer, which was not run.

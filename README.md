@@ -159,7 +159,7 @@ the requirements.
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
 | EPOCH counts applied commits, one AXI burst per ARID | proved | proved, full size (depth 3) | `make formal` |
 | Every proof against its broken copies, 20 copies | each copy fails | all 20 fail | `make formal-broken` |
-| SVA twin of every proved property on broken copies in Verilator, 38 copies (18 of them for Verilator only), random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 47 named failures seen, 4 unchanged units pass; every twin but `a_read_available` failed at least once | `make formal-twins` |
+| SVA twin of every proved property on broken copies in Verilator, 38 copies (18 of them for Verilator only), random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 47 named failures seen, 4 unchanged units pass; every twin but `a_read_available` and `a_slot_ring_unique` failed at least once | `make formal-twins` |
 | Texel cache per eye, speed script, slow corner before placement, commit ae0d849 | at least 0 at 3.0 ns; architecture budget about 250,000 cells | 277,992 cells (over budget; 343,663 on 7e8a3b5), 34,547 flops, 164 macros; 0 failing endpoints, worst 39.3 ps on the port path from `timing_flip_src` to `cache_stats_probe_issued`, 425.8 ps inside | `make syn-vgm_texel_cache` |
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
@@ -254,7 +254,8 @@ the requirements.
 - The read-ID proof runs at 4 read IDs with 6 slots and at 8 read IDs with 5
   slots, not at 64 and 192. `a_read_available` (rate buffer) has not been seen
   to fail: it checks the packer's own reads, which no rate-buffer fault
-  breaks, and no broken packer was run. The twin harnesses use one seed and
+  breaks, and no broken packer was run. `a_slot_ring_unique` has not been seen
+  to fail on the read-ID file whose rings are read by column. The twin harnesses use one seed and
   20,000 cycles at the proofs' small sizes. The end-pointer proof also
   compares each waiting chunk's coded word count, which no concurrent
   assertion does.
