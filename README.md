@@ -142,7 +142,7 @@ the requirements.
 | Chunk size on adversarial content (noise, extremes, noise beside flat) | never over bpp x W | never over | `make test-enc`, `make test-model` |
 | Codec PSNR, mean over the 17-image set, design's streams through the model decoder, W 64 | 40 dB at 8 bpp, 46 dB at 10 bpp | 44.24 dB and 49.11 dB (previous release) | `make psnr` |
 | Codec PSNR, the same set at full slice width (W 540) | 40 dB at 8 bpp, 46 dB at 10 bpp | 54.45 dB and 58.29 dB (previous release) | `make psnr` |
-| Encode slot to the last chunk of a line | none at 256x256 | 205 and 206 cycles | `make test-top` (`e2e`) |
+| Encode slot to the last chunk of a line | none at 256x256 | 196 cycles (previous release; not read again on this one) | `make test-top` (`e2e`) |
 | Packer stall with no dropped chunk | at least two frames | 3.0 frames held, 8 and 10 frames drop whole frames | `make test-packer` |
 | Full size, two frames, both eyes, head path 16 to 17.3 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, a flip per frame per eye with FLIP_LEAD of three band times and the flip band's pose 1,600 cycles after the FLIP_STATUS read, commit 438b301 | no missed line | eye 0 missed 26 of 4,320 lines, eye 1 31 (missed), every one in a flip band; 0 torn frames, 0 decoder desyncs (7,400,260 cycles) | `make perf PERF_STATS=1` |
 | The same run, clocks per pair in the cache | at most 1.15 | 1.150 and 1.150 | `make perf PERF_STATS=1` |
