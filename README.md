@@ -282,8 +282,9 @@ the requirements.
   top-level tests (`dv/tb/tb_tests_reset.cpp`, `tb_tests_live.cpp`) and
   between and within the two Murphi models; they were not folded. In the cache
   testbench the source packing, pair numbering and flip-probe pinning are now
-  shared, and what remains is alike in shape only. The prefetch testbench
-  keeps its own case reader, and its reference its own trace layout.
+  shared, and what remains is alike in shape only. The `HOLD` choice repeats
+  in the two synthesis RAM wrappers. The prefetch testbench keeps its own case
+  reader, and its reference its own trace layout.
 - `make mutants` does not fail on a row that no longer builds or whose line
   has moved; it reports such rows as not built or gone.
 - A flip armed in the very cycle of an eye's start is still given band 0. The
