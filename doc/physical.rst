@@ -569,8 +569,10 @@ every figure and the delays of every port.
 
 The units that finished are listed in the following table, with the figures
 that ``make pnr-report`` printed for them. The runs used the configuration,
-constraints and RTL of commit 5eed41f. The SDC of the two runs in the table
-differed from it only in the wording of one comment. Cells count every
+constraints and RTL of commit 5eed41f. The SDC of the runs of ``vgm_axi_rd``
+and ``vgm_mesh_fetch`` differed from it only in the wording of one comment.
+The packer's sideband reset (5ba4987) came after these runs, so its layout is
+of the packer before that change. Cells count every
 instance but the fill and tap cells, so they include the port buffers and tie
 cells that the flow adds, and the area is theirs with the macros.
 Slack is the worst over all paths at the corner, recovery and removal at the
@@ -582,6 +584,8 @@ Unit                Cells   Macros  Area (um2)  Die (um2)   WC setup  WC hold  B
 ==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
 ``vgm_axi_rd``      3,406   0       350.2       2,664.9     540.5     20.8     834.5     19.5     0    3,432/3,432
 ``vgm_mesh_fetch``  7,127   8       3,030.2     7,965.4     1,098.3   33.0     1,560.3   3.0      0    7,153/7,153
+``vgm_regs``        19,308  0       2,471.0     6,210.7     810.3     30.7     951.0     12.5     0    18,511/18,511
+``vgm_packer``      9,078   0       1,138.4     3,149.7     561.9     33.7     953.5     18.7     0    8,743/8,743
 ==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
 
 The state of every unit at the end of the time for this release is given in
@@ -590,7 +594,7 @@ time is that of the whole run, on a shared eight-core machine with other runs
 going. ``vgm_axi_rd``, ``vgm_mesh_fetch`` and ``vgm_regs`` ran with
 ``SYN_THREADS=2``, ``vgm_packer`` and ``vgm_line_buffer`` with 1. The router
 of ``vgm_packer`` left 1,639 violations after its first iteration and 133
-after its second. The run of ``vgm_line_buffer`` was stopped by hand at 10% of its first routing
+after its second, and both it and ``vgm_regs`` ended with none. The run of ``vgm_line_buffer`` was stopped by hand at 10% of its first routing
 iteration, when the machine had less than 2 GB of memory left, to leave room
 for ``vgm_regs`` and a timing run of another design. Its global routing had
 no overflow, and its timing with parasitics from the global routes had 518.8
@@ -601,9 +605,9 @@ Unit                 Cells      State                                           
 ===================  =========  ==============================================  ==========
 ``vgm_axi_rd``       2,208      Routed, every check passes                      52
 ``vgm_mesh_fetch``   4,913      Routed, every check passes                      106
-``vgm_packer``       8,388      In detailed routing, third iteration
+``vgm_packer``       8,388      Routed, every check passes
 ``vgm_line_buffer``  7,017      Stopped in the first routing iteration
-``vgm_regs``         15,706     In detailed routing, fourth iteration
+``vgm_regs``         15,706     Routed, every check passes
 ``vgm_timing``       12,658     Not started
 ``vgm_slice_enc``    24,485     Not started
 ``vgm_pose``         69,220     Not laid out, above 40,000 cells
@@ -621,7 +625,7 @@ on M2. Global routing had no overflow, with M2 at 35% and M3 at 30% of their
 capacity and the upper layers nearly empty, so the violations come from the
 crowded cell rows and their pins rather than from congestion between them.
 In this release the second iteration left 606 violations and the third 325,
-and the run was still in its fourth iteration at the end of the time. The earlier run was slow
+and the later iterations cleared the rest. The earlier run was slow
 for three reasons:
 
 - It ran on one thread. The first routing iteration of ``vgm_regs`` takes

@@ -163,8 +163,8 @@ the requirements.
 | Texel cache per eye, speed script, slow corner before placement, commit ae0d849 | at least 0 at 3.0 ns; architecture budget about 250,000 cells | 277,992 cells (over budget; 343,663 on 7e8a3b5), 34,547 flops, 164 macros; 0 failing endpoints, worst 39.3 ps on the port path from `timing_flip_src` to `cache_stats_probe_issued`, 425.8 ps inside | `make syn-vgm_texel_cache` |
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
-| Layout of `vgm_axi_rd` and `vgm_mesh_fetch`, whole, 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | 3,406 and 7,127 cells; setup 540.5 and 1,098.3 ps at WC, 834.5 and 1,560.3 at BC; hold 20.8 and 33.0 ps at WC, 19.5 and 3.0 at BC; 0 DRC; 3,432 of 3,432 and 7,153 of 7,153 nets routed | `make pnr-report` |
-| Layout of `vgm_regs`, `vgm_packer`, `vgm_line_buffer`, `vgm_timing`, `vgm_slice_enc` | as above | not finished (see known issues) | `make pnr` |
+| Layout of `vgm_axi_rd`, `vgm_mesh_fetch`, `vgm_regs` and `vgm_packer` (before its sideband reset), each whole, 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all four pass: 3,406, 7,127, 19,308 and 9,078 cells; least setup slack 540.5 ps (WC), least hold slack 3.0 ps (`vgm_mesh_fetch`, BC); 0 DRC; every net routed | `make pnr-report` |
+| Layout of `vgm_line_buffer`, `vgm_timing`, `vgm_slice_enc` | as above | not finished (see known issues) | `make pnr` |
 | Synthesized unit netlists from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 10 of 11 units pass (`vgm_packer` after its sideband reset, 5ba4987); `vgm_mesh_fetch` leaves its internal `mesh_coord_rd_error` unknown | `make gate-xreset GATE_DESIGN=<unit>` |
 | `e2e` on 9 unit netlists with the coordinate generator, the texel cache and the glue as RTL, commit 77ca87c netlists | bit for bit | 3,072 of 3,072 chunks per eye; `reset_first` and `reset_fills` also pass | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
 
@@ -294,10 +294,10 @@ the requirements.
   only, so FLIP_LEAD is limited as the interface specification, section 8.4,
   states. The timing checker flags an arming outside that range.
 - `make pnr` does not pass yet: of the seven units it routes whole (those
-  below about 40,000 cells), only `vgm_axi_rd` and `vgm_mesh_fetch` finished.
-  `vgm_regs` and `vgm_packer` were still in detailed routing at 325 and 133
-  open violations, `vgm_line_buffer` was stopped in its first routing pass to
-  free memory, and `vgm_timing` and `vgm_slice_enc` were not started.
+  below about 40,000 cells), `vgm_axi_rd`, `vgm_mesh_fetch`, `vgm_regs` and
+  `vgm_packer` finished and pass, the packer before its sideband reset.
+  `vgm_line_buffer` was stopped in its first routing pass to free memory, and
+  `vgm_timing` and `vgm_slice_enc` were not started.
   `vgm_pose` and `vgm_filter` (above 40,000 cells) are not routed, and the
   coordinate generator and the texel cache are not laid out in this release.
   Hold margin is thin in places (3.0 ps at BC in `vgm_mesh_fetch`). The ASAP7
