@@ -151,9 +151,9 @@ the requirements.
 | The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,924 and 4,004 cycles worst, over 31 late-pose bands per eye | `make perf PERF_STATS=1` |
 | The same scenario unrotated, commit 438b301 | no missed line, at most 1.15 clocks per pair | 388 and 409 lines missed (missed), 25 and 30 of them in flip bands, the rest in bands 7 to 14 and 121 to 127 of each frame; 1.206 and 1.208 clocks per pair (missed) | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The unrotated run, per eye | reported | 214.4 fills and 74.6 and 73.8 probes per line, 64 of 64 read IDs, 189 and 192 of 192 slots, 0 and 78 slot waits, 0 refetches, 1,134.6 and 1,133.4 data-stage cycles per line; 3,912 and 3,995 cycles from a late pose to the last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores: lint, elab, test, coverage, formal, formal-broken, mutants | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,283 s wall and 7,218 s of CPU (`make test` 936 s wall and 4,928 s CPU, `make mutants` 340 s and 2,014 s); about 60 minutes on 2 cores by CPU time, not run on 2 cores | `.ci/run` |
-| Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36); M16 and M18 left with the removed MSHR file and tag stage, M40 and M41 drawn for the cache | `make mutants` |
-| RTL line and branch coverage of the data of `make test`, with exclusions | 90% | 99.5% of lines (4,464 of 4,488), 99.3% of branches (3,718 of 3,744), all 10 cover points hit | `make coverage` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores with layout runs going beside it: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,916 s wall and 11,005 s of CPU (`make test` 1,416 s wall and 7,913 s CPU, `make mutants` 488 s and 2,405 s); about 92 minutes on 2 cores by CPU time, not run on 2 cores | `.ci/run` |
+| Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36); M34 and M41 moved with the cache's area change and were killed at their new lines | `make mutants` |
+| RTL line and branch coverage of the data of `make test`, with exclusions | 90% | 99.5% of lines (4,588 of 4,612), 99.3% of branches (3,788 of 3,813), all 10 cover points hit | `make coverage` |
 | Read-ID file: no fill lost or duplicated, at 4 read IDs and 6 slots, and at 8 read IDs and 5 slots | proved | proved by k-induction (depth 2 and 1) | `make formal` |
 | Rate buffer bounds of the one-port writer, at 8 words and at the real 256 words | proved | proved by k-induction (depth 6) | `make formal` |
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
