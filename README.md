@@ -273,7 +273,8 @@ the requirements.
   (DR-28); a miss with a full queue can take the next line (DR-29); and
   poisoned pixels of dropped lines are counted (DR-30).
 - No run of `.ci/run` on 2 cores was made; the 2-core figure is its CPU time
-  over two.
+  over two, about 92 minutes, within CI's limit but three times the half hour
+  aimed at. Most of it is `make test` on coverage builds.
 - `make test` now runs the coverage builds, which take about twice the CPU of
   plain builds for the texel cache. `make test-<unit>` alone builds without
   coverage. A new test target must also be bound in the coverage write module
