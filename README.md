@@ -199,8 +199,10 @@ the requirements.
   `cache_pf_raster_start_rot0` gave 1.582 clocks per pair. The three
   thresholds were chosen by measurement on the unit cases only, and
   `cache_pf_frame_start_rot0` sits at the limit (1.150). The 20-degree raster
-  and frame starts went from 1.046 and 1.052 to 1.104 and 1.103. This needs a
-  review of section 6 (texel cache protocol document, section 2.4).
+  and frame starts went from 1.046 and 1.052 to 1.104 and 1.103. The
+  departure was reviewed (design review, section 5), which found DR-28 in the
+  probes it admits, and the architecture's section 6 has not been changed to
+  match it.
 - Other deviations of the cache from the architecture's wording, each stated
   with its reason in the texel cache protocol document: no probe enters the
   tag stage while a pair waits in it for a read ID or fill slot, a probe line
