@@ -25,9 +25,12 @@ Protocol and reads no RTL. Its set index and line tag are those of the cache
 package (``vgm_cache_pkg``), and the self-test compares the model's index with
 them bit by bit over every tile.
 
-``make perf-model`` builds the program, prints the fill tables of the
-specified organization and writes every line's figures to
-``build/model/cache_fill_model.csv``. It takes about 40 s from a clean build.
+``make perf-model`` builds the program and runs it on the cases named by
+``FILL_MODEL_CASE``, by default ``perf`` and ``perf_rot0``, which select
+``dv/tests/cases/top_<case>.txt`` as ``PERF_CASE`` does for ``make perf``. It
+prints the fill tables of the specified organization for each case and writes
+every line's and every band's figures to ``<case>.csv`` and
+``<case>_bands.csv`` in ``build/model/perf-model/``.
 Sections 5 and 6 give the results of the first plan's organization of 4,096
 lines, which led to the present one. ``make test-model`` runs the model's self-test (section 3.2).
 
@@ -37,16 +40,23 @@ lines, which led to the present one. ``make test-model`` runs the model's self-t
 2.1 Workload
 ------------
 
-The scenario is read from ``dv/tests/cases/top_perf.txt``: 2160 x 2160 output
-pixels from a 2700 x 2700 source, clamp mode, W_MIN of 0x1000 and the
+The scenario is read from the case file of the full-size run: 2160 x 2160
+output pixels from a 2700 x 2700 source, clamp mode, W_MIN of 0x1000 and the
 chromatic barrel mesh of ``chromatic_mesh`` with 16 texels of red-to-blue
 separation at the edge. Two workloads are run. The first holds every band at
-0 degrees for one frame. The second follows the head path of the top-level
-performance test for two frames and each eye. Its first band turns by 15 to
-20 degrees and each later band by at most 0.05 degrees more, with shift and
-perspective drifting in proportion, and every eighth band takes a late pose.
-The homographies come from ``perspective_homography`` and the line
-homographies from ``interpolate_line``, restarting at band 0.
+0 degrees, without shift or perspective, for one frame. The second follows the
+head path of the top-level performance test for the case's frames and each
+eye, built as that test builds it. Its first band turns by three quarters to
+all of ``max_degrees`` and each later band by at most ``max_degrees_per_band``
+more, within ``max_degrees``. Shift and perspective drift per band by up to
+``drift_per_band`` of their ranges, which defaults to the turn's share
+(``max_degrees_per_band`` over ``max_degrees``) and to no drift when
+``max_degrees`` is 0. Every eighth band takes a late pose. In
+``top_perf.txt`` the head path turns by up to 20 degrees, and in
+``top_perf_rot0.txt`` it stays at 0 degrees and only drifts, by at most 0.02
+texels of shift per band. The homographies come from ``shifted_homography``
+and the line homographies from ``interpolate_line``, restarting at band 0 and
+at a flip band.
 
 The head path is a new draw of the same random walk, not the draw of a
 particular performance run, because that draw depends on every other use of
@@ -108,11 +118,55 @@ tag-stage probe cycles, the probe write queue and lines cut at their
 deadlines, which only ``--pairs`` imitates. A way reallocated while its
 earlier fill is outstanding therefore cannot be told from one reallocated
 later. The model counts instead the lines reallocated while an entry among the
-last 512 names them, an upper bound of the case. Flips, pins and poisoned
-tiles are not modeled, although the performance run flips once per frame and
-eye. A lookahead line is traced with its own line homography, where the design uses
+last 512 names them, an upper bound of the case. Poisoned tiles are not
+modeled, and flips only when asked for (section 2.5). A lookahead line is
+traced with its own line homography, where the design uses
 the newest accepted pose for a band not yet issued. The pseudo-LRU choice when
 the pointed-to way is not a candidate is the model's own.
+
+2.5 Flips
+---------
+
+With ``--flip`` and ``--flip-band`` each frame flips at the given band, and
+the lines from that band on read the next buffer number. Lines still held
+under that number are scrubbed at the start of the flip trace. The flip trace starts
+``flip_lead`` less ``flip_pose_delay`` of the case before the flip band's first
+line, 47 lines in both cases, with a pose that differs from the band's by up
+to ``max_degrees_per_band``. It starts again 8 lines before the band with the
+band's own pose, as the pose source of the performance test sends it in the
+middle of the band before. Flip probes run at the end of each line and take
+only the fills that the line's demand and lookahead leave below 305 per line
+time (``--fill-capacity``). Those not made by the band's issue are counted as
+not reached. The two rules are listed in the following table.
+
+================  ==============================================================
+Rule              Flip tiles and pins
+================  ==============================================================
+``architecture``  The trace ranges of the first lookahead + 1 lines of the flip
+                  band, the first line in full and the rest as additions. Every
+                  line allocated under the armed number is pinned and counts
+                  toward the limit (Vignemale-LSR Architecture, section 6).
+``first-line``    The footprint tiles of the flip band's first line, without
+                  widening. Only the flip lines are pinned and counted.
+================  ==============================================================
+
+A pinned way is skipped by victim choice where another way is left. A flip
+probe for a set whose count has reached the pin limit (``--pin-limit``, 4 by
+default) is dropped. The lookahead does not trace lines of the armed flip band
+before its issue, and the first line it traces after the issue restarts.
+Every pin is released after the flip band's first line. For each flip the run
+prints the flip probes made, hit, filled, dropped at the limit and not
+reached, the dropped tiles that the first line reads, the first line's tiles
+absent from the cache at the band's issue, the pinned lines per set at the
+issue, and the old buffer's fills per line over the warm-up lines whose
+lookahead line precedes the flip band. With ``--flip none`` and a flip band
+the same lines are reported without a flip.
+
+``make perf-model-flip`` runs the 20-degree case with a flip at band 64
+(``FILL_FLIP_BAND``) of each frame, without a flip and under each rule at pin
+limits of 4 to 6, and 8 for the first-line rule. It keeps the output and a
+CSV file per run in ``build/model/flip/band<B>/`` and prints one row per flip with
+the excess of the old buffer's fills over the run without a flip.
 
 3. Running
 ==========
@@ -120,14 +174,19 @@ the pointed-to way is not a candidate is the model's own.
 3.1 Options
 -----------
 
-``make perf-model`` passes ``FILL_MODEL_ARGS`` to the program. Its options
-are listed in the following table.
+``make perf-model`` passes ``FILL_MODEL_ARGS`` to the program and the band
+groups 7 to 14 and 121 to 127, where the unrotated full-size run missed its
+lines. Each group and the other bands of every frame get one summary row of
+fills per line and the most fills in one line. The options are listed in the
+following table.
 
 ========================  ==================================================================
 Option                    Effect
 ========================  ==================================================================
 ``--case FILE``           Scenario file, ``dv/tests/cases/top_perf.txt`` by default
 ``--csv FILE``            Figures of every line, per channel and shared
+``--band-csv FILE``       Figures of every band, per line, and its peak line
+``--band-groups LIST``    Band ranges summarized per frame, such as ``7-14,121-127``
 ``--eyes N``              Head paths modeled, 2 by default
 ``--frames N``            Frames of the head path, the scenario's count by default
 ``--lines N``             First N lines of one frame only
@@ -149,6 +208,12 @@ Option                    Effect
 ``--start-sign S``        Sign of the head path's first turn, +1 or -1
 ``--start-degrees D``     First turn of each eye's head path, a comma list
 ``--lookahead N``         Trace distance in lines, the scenario's or 3 by default
+``--flip RULE``           none (the default), architecture or first-line (section 2.5)
+``--flip-band B``         Flip band of every frame
+``--flip-lead-lines N``   Lines of flip warm-up, from the case by default
+``--pin-limit N``         Flip lines per set, 4 by default
+``--fill-capacity N``     Fills per line time, 305 by default
+``--flip-csv FILE``       One row of figures per flip
 ========================  ==================================================================
 
 3.2 Self-Test
@@ -177,6 +242,11 @@ Replacement                     Pseudo-LRU victims of A B C D E A B C in one set
 Queue                           A referenced way is no victim, a generation of 4 entries
                                 leaves as a whole, a probe without a legal way is dropped,
                                 a probed tile hits on demand
+Pins                            A buffer number keeps the bank and set and takes its own
+                                line, pinned ways are skipped, a fifth flip probe is dropped
+                                at a limit of four, demand under the armed number counts
+                                only under the architecture's rule, a miss with every way
+                                pinned evicts one, release and scrub
 Pairs                           One window, a split pair, clamped and invalid footprints
 Trace                           Widening and limits of a range, probe choice on a restart
                                 line, after a previous line and with the neighbour rule

@@ -46,19 +46,41 @@ model-selftest: test-model
 # -----------------------------------------------------------------------------
 # Texel cache fill model on the full-size scenario, outside CI
 # -----------------------------------------------------------------------------
-FILL_MODEL_BIN  := $(MODEL_BUILD)/cache_fill_model
-FILL_MODEL_CASE := dv/tests/cases/top_perf.txt
-FILL_MODEL_ARGS ?=
+FILL_MODEL_BIN    := $(MODEL_BUILD)/cache_fill_model
+FILL_MODEL_DIR    := $(MODEL_BUILD)/perf-model
+FILL_MODEL_CASE   ?= perf perf_rot0
+FILL_MODEL_ARGS   ?=
+FILL_CASES_DIR    := dv/tests/cases
+FILL_CASE_FILE     = $(FILL_CASES_DIR)/top_$(1).txt
 
-.PHONY: perf-model
+# The other targets model the 20-degree case
+FILL_BASE_CASE    := $(call FILL_CASE_FILE,perf)
+
+# Bands in which the unrotated full-size run missed its lines
+FILL_BAND_GROUPS  := 7-14,121-127
+
+.PHONY: perf-model fill-model-always
 
 $(FILL_MODEL_BIN): $(MODEL_DIR)/tests/cache_fill_model.cpp $(MODEL_LIB)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_LIB) -o $@
 
-# Prints the fill table of the 8,192-line organization with round-robin
-# replacement and writes every line's figures to a CSV file
-perf-model: $(FILL_MODEL_BIN)
-	$(FILL_MODEL_BIN) --case $(FILL_MODEL_CASE) --csv $(MODEL_BUILD)/cache_fill_model.csv $(FILL_MODEL_ARGS)
+fill-model-always:
+
+# One run per case (FILL_MODEL_CASE names top_<case>.txt, as PERF_CASE does),
+# every line's and band's figures in CSV files beside the printed tables
+$(FILL_MODEL_DIR)/%.txt: $(FILL_MODEL_BIN) $(call FILL_CASE_FILE,%) fill-model-always
+	@mkdir -p $(dir $@)
+	$(FILL_MODEL_BIN) --case $(call FILL_CASE_FILE,$*) --csv $(FILL_MODEL_DIR)/$*.csv \
+	  --band-csv $(FILL_MODEL_DIR)/$*_bands.csv --band-groups $(FILL_BAND_GROUPS) $(FILL_MODEL_ARGS) > $@.part; \
+	  status=$$?; mv $@.part $@; [ $$status -eq 0 ] || tail -n 5 $@; exit $$status
+
+# Prints the fill tables of the 8,192-line organization with round-robin
+# replacement for each case
+perf-model: $(foreach case,$(FILL_MODEL_CASE),$(FILL_MODEL_DIR)/$(case).txt)
+	@for run in $^; do \
+	  echo "== $$run"; cat $$run; \
+	  grep -q '^DONE cache_fill_model' $$run || { echo "FAIL perf-model: $$run did not finish"; exit 1; }; \
+	done
 
 # -----------------------------------------------------------------------------
 # Organizations of 4,096 lines on three source sizes, outside CI
@@ -101,7 +123,7 @@ FILL_SIZE_RUNS   := $(foreach org,$(FILL_SIZE_ORGS),$(foreach source,$(FILL_ORG_
 # head path of eye 0
 $(FILL_ORG_DIR)/%.txt: $(FILL_MODEL_BIN)
 	@mkdir -p $(dir $@)
-	$(FILL_MODEL_BIN) --case $(FILL_MODEL_CASE) --frames 1 --eyes 1 --first-lines 0 $(FILL_FIRST_PLAN) \
+	$(FILL_MODEL_BIN) --case $(FILL_BASE_CASE) --frames 1 --eyes 1 --first-lines 0 $(FILL_FIRST_PLAN) \
 	  $(FILL_ORG_ARGS_$(firstword $(subst _, ,$*))) \
 	  --source $(lastword $(subst _, ,$*))x$(lastword $(subst _, ,$*)) > $@.part
 	mv $@.part $@
@@ -150,7 +172,7 @@ FILL_REPL_RUNS   := $(foreach org,$(FILL_REPL_ORGS),$(foreach kind,$(FILL_REPL_K
 # banks, no last-reference rule
 $(FILL_REPL_DIR)/%.txt: $(FILL_MODEL_BIN)
 	@mkdir -p $(dir $@)
-	$(FILL_MODEL_BIN) --case $(FILL_MODEL_CASE) --first-lines 0 --victim-rule order --index folded \
+	$(FILL_MODEL_BIN) --case $(FILL_BASE_CASE) --first-lines 0 --victim-rule order --index folded \
 	  $(FILL_REPL_ARGS_$(firstword $(subst _, ,$*))) --replacement $(lastword $(subst _, ,$*)) > $@.part
 	mv $@.part $@
 
@@ -187,3 +209,49 @@ perf-model-replacement: $(FILL_REPL_RUNS)
 	    printf "8,192 lines: round-robin costs at most %.2f%% more fills than pseudo-LRU (limit %d%%)\n", worst, limit; \
 	    if (worst > limit) print "DECISION pseudo-LRU bits per set in flops"; \
 	    else print "DECISION round-robin pointer in the tag row" }' $(FILL_REPL_DIR)/table.txt
+
+# -----------------------------------------------------------------------------
+# Flip prefetch with pinned lines, outside CI
+# -----------------------------------------------------------------------------
+FILL_FLIP_BAND   ?= 64
+FILL_FLIP_DIR    := $(MODEL_BUILD)/flip/band$(FILL_FLIP_BAND)
+FILL_FLIP_RUNS   := none_4 architecture_4 architecture_5 architecture_6 first-line_4 first-line_5 first-line_6 \
+                    first-line_8
+
+.PHONY: perf-model-flip
+
+# A warm flip in each frame of both workloads at the 20-degree case's lead:
+# no flip, the architecture's flip trace and the first line's footprints, each
+# at several pin limits
+$(FILL_FLIP_DIR)/%.txt: $(FILL_MODEL_BIN) fill-model-always
+	@mkdir -p $(dir $@)
+	$(FILL_MODEL_BIN) --case $(FILL_BASE_CASE) --first-lines 0 --flip-band $(FILL_FLIP_BAND) \
+	  --flip $(firstword $(subst _, ,$*)) --pin-limit $(lastword $(subst _, ,$*)) \
+	  --flip-csv $(FILL_FLIP_DIR)/$*.csv > $@.part
+	mv $@.part $@
+
+# Per flip: flip fills, flip probes and distinct tiles dropped at the limit,
+# dropped tiles that the flip band's first line reads, its tiles absent at the
+# band's issue, flip probes not reached, pinned lines per set, and the old
+# buffer's fills and demand fills per line over the warm-up against the run
+# without a flip
+perf-model-flip: $(foreach run,$(FILL_FLIP_RUNS),$(FILL_FLIP_DIR)/$(run).txt)
+	@for run in $^; do \
+	  grep -q '^DONE cache_fill_model' $$run || { echo "FAIL perf-model-flip: $$run did not finish"; exit 1; }; \
+	done
+	@awk -F, ' \
+	  FNR == 1 { next } \
+	  { key = $$1 "," $$2; rows++; \
+	    if ($$4 == "none") { base[key] = $$18; seen[key] = 1; next } \
+	    line[rows] = $$0 } \
+	  END { \
+	    printf "%-16s %5s %-12s %5s %5s %7s %5s %4s %4s %6s %6s %6s %6s %7s %7s\n", "workload", "frame", "rule", "limit", \
+	      "fills", "dropped", "tiles", "read", "cold", "unrchd", "pinned", "old", "demand", "no flip", "excess"; \
+	    if (rows == 0) { print "FAIL perf-model-flip: no flips"; exit 1 } \
+	    for (i = 1; i <= rows; ++i) { \
+	      if (!(i in line)) continue; \
+	      split(line[i], f, ","); key = f[1] "," f[2]; \
+	      if (!(key in seen)) { print "FAIL perf-model-flip: " key " lacks the run without a flip"; exit 1 } \
+	      printf "%-16s %5s %-12s %5s %5s %7s %5s %4s %4s %6s %6s %6.1f %6.1f %7.1f %6.1f%%\n", f[1], f[2], f[4], f[5], \
+	        f[8], f[10], f[11], f[12], f[15], f[13], f[16], f[18], f[19], base[key], 100 * (f[18] / base[key] - 1) } }' \
+	  $(foreach run,$(FILL_FLIP_RUNS),$(FILL_FLIP_DIR)/$(run).csv)

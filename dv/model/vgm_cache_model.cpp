@@ -85,7 +85,7 @@ bool TileSeen::touch(uint32_t key) {
 }
 
 LruCache::LruCache(int capacity)
-    : capacity_(capacity), previous_(kTileKeys, -1), next_(kTileKeys, -1), present_(kTileKeys, 0) {}
+    : capacity_(capacity), previous_(kLineKeys, -1), next_(kLineKeys, -1), present_(kLineKeys, 0) {}
 
 void LruCache::unlink(uint32_t key) {
   int32_t before = previous_[key], after = next_[key];
@@ -203,7 +203,8 @@ SetCache::SetCache(const CacheOrganization& organization)
     : organization_(organization),
       way_(size_t(4) * organization.sets * organization.ways),
       replacement_(size_t(4) * organization.sets, 0),
-      queue_count_(kTileKeys, 0) {
+      queue_count_(kLineKeys, 0),
+      pin_count_(size_t(4) * organization.sets, 0) {
   auto power_of_two = [](int value) { return value > 0 && (value & (value - 1)) == 0; };
   if (!power_of_two(organization.sets) || !power_of_two(organization.ways) || organization.ways < 2 ||
       organization.ways > 16)
@@ -253,6 +254,11 @@ int SetCache::victim(uint32_t key, const int* exclude, int excluded) const {
     if (!used && !referenced(way_[size_t(entry[w])])) candidate |= 1u << w;
   }
   if (!candidate) return -1;
+
+  uint32_t unpinned = candidate;
+  for (int w = 0; w < count; ++w)
+    if (way_[size_t(entry[w])].valid && way_[size_t(entry[w])].pinned) unpinned &= ~(1u << w);
+  if (unpinned) candidate = unpinned;
 
   // Round-robin takes the first candidate from the pointer on, valid or not
   if (organization_.replacement == Replacement::kRoundRobin) {
@@ -361,16 +367,7 @@ int SetCache::request(const CacheRequest& request, int64_t fills[kChannels]) {
           entry = victim(key, uses, used);
         }
         if (entry < 0) throw std::logic_error("SetCache: no victim with an empty queue");
-        Way& way = way_[size_t(entry)];
-        if (way.valid) {
-          ++evictions_;
-          if (queued(way.key)) ++queued_evictions_;
-        }
-        way.valid = true;
-        way.key   = key;
-        allocate(entry);
-        ++tag_writes_;
-        ++fills_;
+        place(entry, key, false);
         ++fills[k];
         ++made;
       }
@@ -397,18 +394,81 @@ bool SetCache::probe(uint32_t key) {
     ++probe_drops_;
     return false;
   }
-  Way& way = way_[size_t(entry)];
+  place(entry, key, false);
+  touch(entry);
+  return true;
+}
+
+void SetCache::place(int position, uint32_t key, bool flip) {
+  Way& way = way_[size_t(position)];
   if (way.valid) {
     ++evictions_;
     if (queued(way.key)) ++queued_evictions_;
+    if (way.pinned) ++pinned_evictions_;
   }
-  way.valid = true;
-  way.key   = key;
-  allocate(entry);
-  touch(entry);
+  way.valid  = true;
+  way.key    = key;
+  way.pinned = false;
+  if (pin_buffer_ >= 0 && tile_buffer(key) == pin_buffer_ && (flip || pin_every_)) {
+    way.pinned = true;
+    uint8_t& count = pin_count_[size_t(position / organization_.ways)];
+    if (count < 255) ++count;
+  }
+  allocate(position);
   ++tag_writes_;
   ++fills_;
-  return true;
+}
+
+// -----------------------------------------------------------------------------
+// Flip pins
+// -----------------------------------------------------------------------------
+void SetCache::arm_pins(int buffer, int limit, bool pin_buffer) {
+  release_pins();
+  pin_buffer_ = buffer;
+  pin_limit_  = limit;
+  pin_every_  = pin_buffer;
+}
+
+void SetCache::release_pins() {
+  for (Way& way : way_) way.pinned = false;
+  std::fill(pin_count_.begin(), pin_count_.end(), 0);
+  pin_buffer_ = -1;
+}
+
+ProbeResult SetCache::flip_probe(uint32_t key) {
+  if (lookup(key) >= 0) return ProbeResult::kHit;
+  if (pin_buffer_ < 0 || tile_buffer(key) != pin_buffer_) throw std::logic_error("SetCache: flip probe not armed");
+  if (pin_count_[size_t(position(key, 0) / organization_.ways)] >= pin_limit_) return ProbeResult::kDropped;
+  int entry = victim(key, nullptr, 0);
+  if (entry < 0) {
+    ++probe_drops_;
+    return ProbeResult::kDropped;
+  }
+  place(entry, key, true);
+  touch(entry);
+  return ProbeResult::kFill;
+}
+
+void SetCache::scrub(int buffer) {
+  for (Way& way : way_)
+    if (way.valid && tile_buffer(way.key) == buffer) {
+      way.valid  = false;
+      way.pinned = false;
+      ++evictions_;
+    }
+}
+
+int SetCache::pinned_lines() const {
+  int count = 0;
+  for (const Way& way : way_) count += way.valid && way.pinned;
+  return count;
+}
+
+int SetCache::sets_at_pin_limit() const {
+  if (pin_buffer_ < 0) return 0;
+  int count = 0;
+  for (uint8_t pins : pin_count_) count += pins >= pin_limit_;
+  return count;
 }
 
 int SetCache::resident() const {
@@ -502,40 +562,50 @@ FillModel::FillModel(int width, int height, int h_active, const CacheOrganizatio
       set_(organization),
       prefetch_(organization),
       store_(h_active / kTraceSegment) {
-  for (auto& stamp : stamp_) stamp.assign(kTileKeys, 0);
+  for (auto& stamp : stamp_) stamp.assign(kLineKeys, 0);
 }
 
 void FillModel::new_frame() {
   for (auto& seen : seen_) seen.clear();
 }
 
-void FillModel::probe_segment(int s, const SegmentRanges& ranges, bool restart, LineFigures& figures) {
+void FillModel::arm_flip(int buffer, int limit, bool pin_buffer) {
+  set_.scrub(buffer);
+  prefetch_.scrub(buffer);
+  prefetch_.arm_pins(buffer, limit, pin_buffer);
+}
+
+void FillModel::probe_segment(int s, const SegmentRanges& ranges, bool restart, int buffer, LineFigures& figures) {
   store_.segment(s, ranges, restart, probes_);
   for (uint32_t key : probes_) {
     ++figures.probes;
-    figures.probe_fills += prefetch_.probe(key);
+    figures.probe_fills += prefetch_.probe(line_key(key, buffer));
   }
 }
 
-LineFigures FillModel::trace_only(const std::vector<SegmentRanges>& trace, bool restart) {
+LineFigures FillModel::trace_only(const std::vector<SegmentRanges>& trace, bool restart, int buffer) {
   LineFigures figures;
-  for (size_t s = 0; s < trace.size(); ++s) probe_segment(int(s), trace[s], restart, figures);
+  for (size_t s = 0; s < trace.size(); ++s) probe_segment(int(s), trace[s], restart, buffer, figures);
   return figures;
 }
 
 LineFigures FillModel::line(const std::vector<Coord>& coords, const std::vector<SegmentRanges>* trace,
-                            bool restart, int pair_limit) {
+                            bool restart, int pair_limit, int buffer, int trace_buffer) {
   LineFigures figures;
   ++line_count_;
   line_tiles_.clear();
   for (int x = 0; x < h_active_; x += 2) {
     int s = x / kTraceSegment;
     if (trace && x % kTraceSegment == 0 && size_t(s) < trace->size())
-      probe_segment(s, (*trace)[size_t(s)], restart, figures);
+      probe_segment(s, (*trace)[size_t(s)], restart, trace_buffer, figures);
     if (pair_limit >= 0 && x / 2 >= pair_limit) continue;
 
     CacheRequest requests[2];
     int          count = pair_requests(&coords[size_t(3 * x)], &coords[size_t(3 * x + 3)], width_, height_, requests);
+    if (buffer)
+      for (int r = 0; r < count; ++r)
+        for (int k = 0; k < kChannels; ++k)
+          for (int i = 0; i < requests[r].count[k]; ++i) requests[r].tile[k][i] = line_key(requests[r].tile[k][i], buffer);
     ++figures.pairs;
     figures.requests += count;
 

@@ -17,12 +17,18 @@ namespace vgm {
 // -----------------------------------------------------------------------------
 constexpr int kTileCoordBits = 10;
 constexpr int kTileKeys      = 1 << (2 * kTileCoordBits);
+constexpr int kBufferBits    = 2;
+constexpr int kLineKeys      = kTileKeys << kBufferBits;
 constexpr int kChannels      = 3;
 constexpr int kTraceSegment  = 16;
 
+// A tile key holds the tile coordinates, and a line key adds the 2-bit buffer
+// number above them, as a tag does
 inline uint32_t tile_key(int tx, int ty) { return uint32_t(ty) << kTileCoordBits | uint32_t(tx); }
+inline uint32_t line_key(uint32_t key, int buffer) { return key | uint32_t(buffer) << (2 * kTileCoordBits); }
 inline int      tile_x(uint32_t key) { return int(key & ((1u << kTileCoordBits) - 1)); }
-inline int      tile_y(uint32_t key) { return int(key >> kTileCoordBits); }
+inline int      tile_y(uint32_t key) { return int(key >> kTileCoordBits & ((1u << kTileCoordBits) - 1)); }
+inline int      tile_buffer(uint32_t key) { return int(key >> (2 * kTileCoordBits)); }
 
 // Tiles of one cache request per channel, each tile once per channel. The
 // consumers merge a tile named by several channels onto the lowest one.
@@ -120,6 +126,8 @@ int cache_bank(uint32_t key, const CacheOrganization& organization);
 // Set of the tile in the given way; only the skewed index depends on the way
 int cache_set(uint32_t key, const CacheOrganization& organization, int way = 0);
 
+enum class ProbeResult { kHit, kFill, kDropped };
+
 class SetCache {
  public:
   explicit SetCache(const CacheOrganization& organization);
@@ -128,6 +136,20 @@ class SetCache {
   int request(const CacheRequest& request, int64_t fills[kChannels]);
   // Lookahead probe; true when it allocated a line
   bool probe(uint32_t key);
+
+  // Flip pins. A pinned way is skipped by victim choice where another
+  // candidate is left. A flip probe allocates a pinned line and counts toward
+  // its set's limit, and one for a set at the limit is dropped. With
+  // pin_buffer every other allocation under the armed number is pinned and
+  // counted too.
+  void        arm_pins(int buffer, int limit, bool pin_buffer);
+  void        release_pins();
+  ProbeResult flip_probe(uint32_t key);
+  // Invalidates every line of a buffer number before it is given again
+  void        scrub(int buffer);
+  int         pinned_lines() const;
+  int         sets_at_pin_limit() const;
+  int64_t     pinned_evictions() const { return pinned_evictions_; }
 
   bool    holds(uint32_t key) const;
   int     resident() const;
@@ -154,6 +176,7 @@ class SetCache {
     int64_t  last = -1;  // sequence number of the last queue entry naming it
     int64_t  used = 0;   // last use, request or probe
     int64_t  stamp = 0;  // request sequence at the last use
+    bool     pinned = false;
   };
 
   // Entry of the tile's line in one way, bank-major then set then way
@@ -163,6 +186,7 @@ class SetCache {
   int   victim(uint32_t key, const int* exclude, int excluded) const;
   void  touch(int position);
   void  allocate(int position);
+  void  place(int position, uint32_t key, bool flip);
   void  pop();
   bool  queued(uint32_t key) const;
 
@@ -174,6 +198,10 @@ class SetCache {
   std::vector<int32_t>  queue_count_;
   int64_t fills_ = 0, evictions_ = 0, stall_pops_ = 0, probe_drops_ = 0, tag_writes_ = 0;
   int64_t queued_evictions_ = 0;
+  std::vector<uint8_t>  pin_count_;  // per set
+  int     pin_buffer_ = -1, pin_limit_ = 0;
+  bool    pin_every_ = false;
+  int64_t pinned_evictions_ = 0;
 };
 
 // -----------------------------------------------------------------------------
@@ -235,13 +263,19 @@ class FillModel {
 
   void new_frame();
   // Probes of a trace line with no demand, as at a warm-up
-  LineFigures trace_only(const std::vector<SegmentRanges>& trace, bool restart);
+  LineFigures trace_only(const std::vector<SegmentRanges>& trace, bool restart, int buffer = 0);
   // One output line, coords[3 x + k], with the probes of a trace line segment
   // by segment ahead of the demand pairs of the same segment, or no trace.
   // Pairs from pair_limit on are dropped as on a missed line, while the trace
-  // is still probed.
+  // is still probed. The demand reads buffer number buffer and the trace
+  // probes trace_buffer.
   LineFigures line(const std::vector<Coord>& coords, const std::vector<SegmentRanges>* trace,
-                   bool restart, int pair_limit = -1);
+                   bool restart, int pair_limit = -1, int buffer = 0, int trace_buffer = 0);
+
+  // Flip prefetch into the lookahead organization (d)
+  void        arm_flip(int buffer, int limit, bool pin_buffer);
+  void        release_flip() { prefetch_.release_pins(); }
+  ProbeResult flip_probe(uint32_t key) { return prefetch_.flip_probe(key); }
 
   // Distinct tiles of the last line, any channel
   const std::vector<uint32_t>& line_tiles() const { return line_tiles_; }
@@ -250,7 +284,7 @@ class FillModel {
   const LruCache& lru_cache() const { return lru_; }
 
  private:
-  void probe_segment(int s, const SegmentRanges& ranges, bool restart, LineFigures& figures);
+  void probe_segment(int s, const SegmentRanges& ranges, bool restart, int buffer, LineFigures& figures);
 
   int                   width_, height_, h_active_;
   LruCache              lru_;

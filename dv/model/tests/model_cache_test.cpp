@@ -3,6 +3,7 @@
 // =============================================================================
 #include <cstdio>
 #include <exception>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -357,6 +358,96 @@ void queue_cases(CheckLog& log) {
   log.check(later.fills() == 1 && demand[0] == 0, "probed tile hits on demand");
 }
 
+// -----------------------------------------------------------------------------
+// Flip pins and buffer numbers
+// -----------------------------------------------------------------------------
+void pin_cases(CheckLog& log) {
+  CacheOrganization organization = request_order_organization();
+  std::vector<uint32_t> key = same_set_tiles(organization, 16);
+  if (!log.check(key.size() == 16, "sixteen tiles in one set, pin cases")) return;
+  int64_t fills[kChannels] = {};
+  auto    armed = [](uint32_t tile) { return line_key(tile, 1); };
+
+  // Line keys of two buffer numbers share the set and never hit each other
+  log.check(cache_set(armed(key[0]), organization) == cache_set(key[0], organization) &&
+                cache_bank(armed(key[0]), organization) == cache_bank(key[0], organization) &&
+                tile_buffer(armed(key[0])) == 1 && tile_buffer(key[0]) == 0,
+            "a buffer number leaves bank and set unchanged");
+  SetCache numbers(organization);
+  numbers.probe(key[0]);
+  numbers.request(single(armed(key[0])), fills);
+  log.check(numbers.fills() == 2 && numbers.holds(key[0]) && numbers.holds(armed(key[0])),
+            "the same tile under two numbers takes two lines");
+
+  // Flip lines in ways 0 and 1, then old-buffer misses go round them
+  SetCache pinned(organization);
+  pinned.arm_pins(1, 4, false);
+  bool filled = pinned.flip_probe(armed(key[0])) == ProbeResult::kFill &&
+                pinned.flip_probe(armed(key[1])) == ProbeResult::kFill;
+  for (int i = 2; i < 16; ++i) pinned.request(single(key[size_t(i)]), fills);
+  log.check(filled && pinned.holds(armed(key[0])) && pinned.holds(armed(key[1])) && pinned.pinned_lines() == 2 &&
+                pinned.pinned_evictions() == 0 && pinned.holds(key[15]) && !pinned.holds(key[2]),
+            "victim choice skips pinned ways", text(pinned.pinned_lines()) + " pinned");
+  log.check(pinned.flip_probe(armed(key[0])) == ProbeResult::kHit, "flip probe of a resident line hits");
+
+  // Four flip lines reach the limit and the fifth probe is dropped
+  SetCache limited(organization);
+  limited.arm_pins(1, 4, false);
+  int made = 0;
+  for (int i = 0; i < 4; ++i) made += limited.flip_probe(armed(key[size_t(i)])) == ProbeResult::kFill;
+  ProbeResult fifth = limited.flip_probe(armed(key[4]));
+  log.check(made == 4 && fifth == ProbeResult::kDropped && !limited.holds(armed(key[4])) &&
+                limited.sets_at_pin_limit() == 1 && limited.probe_drops() == 0,
+            "flip probe dropped at the limit of four");
+
+  // Under the architecture's rule a demand allocation under the armed number
+  // is pinned and counted, so the next flip probe finds the set at the limit
+  SetCache every(organization);
+  every.arm_pins(1, 2, true);
+  every.request(single(armed(key[0])), fills);
+  every.request(single(key[1]), fills);
+  bool counted = every.flip_probe(armed(key[2])) == ProbeResult::kFill &&
+                 every.flip_probe(armed(key[3])) == ProbeResult::kDropped;
+  log.check(counted && every.pinned_lines() == 2, "demand under the armed number counts toward the limit",
+            text(every.pinned_lines()) + " pinned");
+  SetCache flip_only(organization);
+  flip_only.arm_pins(1, 2, false);
+  flip_only.request(single(armed(key[0])), fills);
+  log.check(flip_only.flip_probe(armed(key[2])) == ProbeResult::kFill &&
+                flip_only.flip_probe(armed(key[3])) == ProbeResult::kFill && flip_only.pinned_lines() == 2,
+            "without it only flip lines are pinned");
+
+  // With every way pinned a demand miss still takes one, and release frees all
+  CacheOrganization two_way = organization;
+  two_way.ways = 2;
+  SetCache small(two_way);
+  std::vector<uint32_t> pair_key = same_set_tiles(two_way, 3);
+  small.arm_pins(1, 2, false);
+  small.flip_probe(armed(pair_key[0]));
+  small.flip_probe(armed(pair_key[1]));
+  small.request(single(pair_key[2]), fills);
+  log.check(small.holds(pair_key[2]) && small.pinned_evictions() == 1 && small.stall_pops() == 0,
+            "a miss with every way pinned evicts a pinned line");
+  small.release_pins();
+  log.check(small.pinned_lines() == 0 && small.sets_at_pin_limit() == 0, "release clears every pin");
+
+  // A scrub clears one number only
+  SetCache scrubbed(organization);
+  scrubbed.probe(key[0]);
+  scrubbed.probe(armed(key[1]));
+  scrubbed.scrub(1);
+  log.check(scrubbed.holds(key[0]) && !scrubbed.holds(armed(key[1])) &&
+                scrubbed.fills() == scrubbed.evictions() + scrubbed.resident(),
+            "scrub clears the lines of its number only");
+  bool threw = false;
+  try {
+    scrubbed.flip_probe(armed(key[2]));
+  } catch (const std::logic_error&) {
+    threw = true;
+  }
+  log.check(threw, "flip probe without armed pins is refused");
+}
+
 void pair_cases(CheckLog& log) {
   auto at = [](double u, double v) { return Coord{true, int32_t(u * 256), int32_t(v * 256)}; };
   Coord        near0[3] = {at(10.5, 20.5), at(10.5, 20.5), at(10.5, 20.5)};
@@ -645,6 +736,7 @@ int main() {
     replacement_cases(log);
     round_robin_cases(log);
     queue_cases(log);
+    pin_cases(log);
     pair_cases(log);
     lookahead_cases(log);
     scenario_cases(log);
