@@ -37,6 +37,7 @@ rtl/cache/vgm_cache_tag_bank.sv
 rtl/cache/vgm_cache_tag_scrub.sv
 rtl/cache/vgm_cache_prefetch_if.sv
 rtl/cache/vgm_cache_tag.sv
+rtl/cache/vgm_cache_column_write.sv
 rtl/cache/vgm_cache_rid.sv
 rtl/cache/vgm_cache_fill_buffer.sv
 rtl/cache/vgm_cache_queue.sv

@@ -175,7 +175,8 @@ if [ "$mode" = twins ]; then
   # fills within a short run
   sources_of() {
     case $1 in
-      cache_rid)   echo "$work/pkg4/vgm_pkg.sv $work/pkg4/vgm_cache_pkg.sv rtl/cache/vgm_cache_rid.sv" \
+      cache_rid)   echo "$work/pkg4/vgm_pkg.sv $work/pkg4/vgm_cache_pkg.sv rtl/cache/vgm_cache_column_write.sv" \
+                        "rtl/cache/vgm_cache_rid.sv" \
                         "rtl/checkers/vgm_cache_rid_checker.sv" ;;
       rate_buffer) echo "rtl/vgm_pkg.sv $work/pkg8w/vgm_enc_pkg.sv rtl/common/vgm_ram_1p.sv" \
                         "rtl/enc/vgm_enc_rate_buffer.sv rtl/checkers/vgm_enc_rate_buffer_checker.sv" ;;

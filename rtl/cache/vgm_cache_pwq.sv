@@ -22,12 +22,12 @@ module vgm_cache_pwq
   localparam int unsigned ROW_NUM = PWQ_DEPTH / BANK_NUM;
   localparam int unsigned ROW_W = $clog2(ROW_NUM);
 
-  logic [   PTR_W-1:0]           wr_ptr_q;
-  logic [   PTR_W-1:0]           rd_ptr_q;
-  logic [PCOUNT_W-1:0]           count_q;
-  logic [BANK_NUM-1:0][BANK_W:0] push_rank;
-  logic [    BANK_W:0]           push_total;
-  logic                          pop_fire;
+  logic [   PTR_W-1:0]             wr_ptr_q;
+  logic [   PTR_W-1:0]             rd_ptr_q;
+  logic [PCOUNT_W-1:0]             count_q;
+  logic [BANK_NUM-1:0][BANK_W-1:0] push_rank;
+  logic [    BANK_W:0]             push_total;
+  logic                            pop_fire;
 
   // Room for a whole row
   assign pwq_tag_ready  = count_q <= PCOUNT_W'(PWQ_DEPTH - BANK_NUM);
@@ -42,7 +42,7 @@ module vgm_cache_pwq
     logic [BANK_W:0] total;
     total = '0;
     for (int b = 0; b < BANK_NUM; b++) begin
-      push_rank[b] = total;
+      push_rank[b] = total[BANK_W-1:0];
       total        = total + (BANK_W + 1)'(tag_pwq_valid[b]);
     end
     push_total = total;
@@ -78,18 +78,19 @@ module vgm_cache_pwq
   logic       [BANK_NUM-1:0][  ROW_W-1:0] column_row;
   pwq_entry_t [BANK_NUM-1:0]              column_entry;
 
+  vgm_cache_column_write #(
+      .entry_t(pwq_entry_t)
+  ) u_column_write (
+      .lane_valid  (tag_pwq_valid),
+      .lane_rank   (push_rank),
+      .lane_entry  (tag_pwq_entry),
+      .write_column(wr_ptr_q[BANK_W-1:0]),
+      .column_we   (column_we),
+      .column_entry(column_entry)
+  );
+
   always_comb begin
     for (int j = 0; j < BANK_NUM; j++) begin
-      logic [BANK_W-1:0] rank;
-      rank            = BANK_W'(j) - wr_ptr_q[BANK_W-1:0];
-      column_we[j]    = 1'b0;
-      column_entry[j] = '0;
-      for (int b = 0; b < BANK_NUM; b++) begin
-        if (tag_pwq_valid[b] && (push_rank[b][BANK_W-1:0] == rank)) begin
-          column_we[j]    = 1'b1;
-          column_entry[j] = column_entry[j] | tag_pwq_entry[b];
-        end
-      end
       column_row[j] = wr_ptr_q[PTR_W-1:BANK_W] + ROW_W'(BANK_W'(j) < wr_ptr_q[BANK_W-1:0]);
     end
   end

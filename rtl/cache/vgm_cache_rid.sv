@@ -67,12 +67,17 @@ module vgm_cache_rid
   // head lie in four columns, so each column is read at one row only.
   logic [   BANK_NUM-1:0][READ_ID_W-1:0] rid_column;
 
+  // Ring position in column j of the four positions from pointer
+  function automatic logic [READ_ID_W-1:0] column_index(input logic [READ_ID_W-1:0] pointer,
+                                                        input logic [BANK_W-1:0] column);
+    logic [READ_ID_W-1:0] index;
+    index = (pointer & ~READ_ID_W'(BANK_NUM - 1)) | READ_ID_W'(column);
+    return index + READ_ID_W'((column < pointer[BANK_W-1:0]) ? BANK_NUM : 0);
+  endfunction
+
   always_comb begin
     for (int j = 0; j < BANK_NUM; j++) begin
-      logic [READ_ID_W-1:0] index;
-      index         = (rid_head_q & ~READ_ID_W'(BANK_NUM - 1)) | READ_ID_W'(j);
-      index         = index + READ_ID_W'((BANK_W'(j) < rid_head_q[BANK_W-1:0]) ? BANK_NUM : 0);
-      rid_column[j] = rid_ring_q[index];
+      rid_column[j] = rid_ring_q[column_index(rid_head_q, BANK_W'(j))];
     end
     for (int r = 0; r < BANK_NUM; r++) begin
       rid_free[r] = rid_column[rid_head_q[BANK_W-1:0]+BANK_W'(r)];
@@ -274,41 +279,45 @@ module vgm_cache_rid
 
   // The allocations of a cycle take consecutive positions from the tail, so
   // each column of four is written by one allocation at most.
-  logic  [BANK_NUM-1:0]                issue_we;
-  logic  [BANK_NUM-1:0][READ_ID_W-1:0] issue_index;
-  logic  [BANK_NUM-1:0][READ_ID_W-1:0] issue_wr_rid;
-  tile_t [BANK_NUM-1:0]                issue_wr_tile;
-  logic  [BANK_NUM-1:0][ BUFNUM_W-1:0] issue_wr_num;
+  typedef struct packed {
+    logic [READ_ID_W-1:0] rid;
+    tile_t                tile;
+    logic [BUFNUM_W-1:0]  num;
+  } issue_t;
+
+  issue_t [BANK_NUM-1:0]                issue_lane;
+  logic   [BANK_NUM-1:0]                issue_we;
+  logic   [BANK_NUM-1:0][READ_ID_W-1:0] issue_index;
+  issue_t [BANK_NUM-1:0]                issue_wr;
 
   always_comb begin
+    for (int b = 0; b < BANK_NUM; b++) begin
+      issue_lane[b].rid  = alloc_rid[b];
+      issue_lane[b].tile = tag_rid_alloc_info[b].tile;
+      issue_lane[b].num  = tag_rid_alloc_info[b].num;
+    end
     for (int j = 0; j < BANK_NUM; j++) begin
-      logic [1:0] rank;
-      logic       carry;
-      rank             = 2'(BANK_W'(j) - issue_tail[BANK_W-1:0]);
-      carry            = BANK_W'(j) < issue_tail[BANK_W-1:0];
-      issue_index[j]   = (issue_tail & ~READ_ID_W'(BANK_NUM - 1)) | READ_ID_W'(j);
-      issue_index[j]   = issue_index[j] + READ_ID_W'(carry ? BANK_NUM : 0);
-      issue_we[j]      = 1'b0;
-      issue_wr_rid[j]  = '0;
-      issue_wr_tile[j] = '0;
-      issue_wr_num[j]  = '0;
-      for (int b = 0; b < BANK_NUM; b++) begin
-        if (tag_rid_alloc[b] && (alloc_rank[b] == rank)) begin
-          issue_we[j]      = 1'b1;
-          issue_wr_rid[j]  = issue_wr_rid[j] | alloc_rid[b];
-          issue_wr_tile[j] = issue_wr_tile[j] | tag_rid_alloc_info[b].tile;
-          issue_wr_num[j]  = issue_wr_num[j] | tag_rid_alloc_info[b].num;
-        end
-      end
+      issue_index[j] = column_index(issue_tail, BANK_W'(j));
     end
   end
+
+  vgm_cache_column_write #(
+      .entry_t(issue_t)
+  ) u_issue_write (
+      .lane_valid  (tag_rid_alloc),
+      .lane_rank   (alloc_rank),
+      .lane_entry  (issue_lane),
+      .write_column(issue_tail[BANK_W-1:0]),
+      .column_we   (issue_we),
+      .column_entry(issue_wr)
+  );
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < BANK_NUM; j++) begin
       if (issue_we[j]) begin
-        issue_rid_q[issue_index[j]]  <= issue_wr_rid[j];
-        issue_tile_q[issue_index[j]] <= issue_wr_tile[j];
-        issue_num_q[issue_index[j]]  <= issue_wr_num[j];
+        issue_rid_q[issue_index[j]]  <= issue_wr[j].rid;
+        issue_tile_q[issue_index[j]] <= issue_wr[j].tile;
+        issue_num_q[issue_index[j]]  <= issue_wr[j].num;
       end
     end
   end

@@ -188,6 +188,12 @@ module vgm_cache_window
   assign pair_next_held = frame_held[!pair_copy] &&
                           (frame_tag_q[!pair_copy] == pair.tag.frame_tag + 1'b1);
 
+  // Table entry num names the buffer of this base and pitch
+  function automatic logic names_buffer(input int unsigned num, input logic [LINE_ADDR_W-1:0] base,
+                                        input logic [PITCH_W-1:0] pitch);
+    return num_valid_q[num] && (num_base_q[num] == base) && (num_pitch_q[num] == pitch);
+  endfunction
+
   // Free numbers per claimant. A number that a frame or the newest pair still
   // names is kept from the claims of a rollover and a flip, because probes of
   // that frame would otherwise read the new buffer under it.
@@ -216,13 +222,10 @@ module vgm_cache_window
       end
       other_named = frame_held[!roll_copy] && (frame_num_q[!roll_copy] == BUFNUM_W'(n));
 
-      num_match[n] = num_valid_q[n] && (num_base_q[n] == pair.src.base) &&
-                     (num_pitch_q[n] == pair.src.pitch);
-      flip_match[n] = timing_flip_valid && num_valid_q[n] &&
-                      (num_base_q[n] == timing_flip_src.base) &&
-                      (num_pitch_q[n] == timing_flip_src.pitch);
-      roll_match[n] = num_valid_q[n] && (num_base_q[n] == roll_base_q) &&
-                      (num_pitch_q[n] == roll_pitch_q);
+      num_match[n] = names_buffer(n, pair.src.base, pair.src.pitch);
+      flip_match[n] = timing_flip_valid &&
+          names_buffer(n, timing_flip_src.base, timing_flip_src.pitch);
+      roll_match[n] = names_buffer(n, roll_base_q, roll_pitch_q);
       num_free[n] = !tag_window_num_busy[n] && !(s_valid_q && (s_num_q == BUFNUM_W'(n))) &&
                     !flip_match[n];
       pair_free[n] = num_free[n] && !(pair_next_held && (frame_num_q[!pair_copy] == BUFNUM_W'(n)));
