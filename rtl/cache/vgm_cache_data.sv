@@ -370,6 +370,7 @@ module vgm_cache_data
           .HOLD (1'b0)
       ) u_chan_ram (
           .clk      (clk),
+          .rst_n    (rst_n),
           .ram_en   (bank_read[c] || array_we[b][c]),
           .ram_we   (array_we[b][c]),
           .ram_addr (array_we[b][c] ? write_addr[c] : bank_read_addr[c]),

@@ -99,6 +99,7 @@ module vgm_cache_queue
         .HOLD (1'b0)
     ) u_half_ram (
         .clk      (clk),
+        .rst_n    (rst_n),
         .ram_en   (write_here || read_here),
         .ram_we   (write_here),
         .ram_addr (write_here ? wrow_q[ROW_W-1:1] : rrow_q[ROW_W-1:1]),

@@ -2,22 +2,26 @@
 // vgm_ram_1p.sv : one-port RAM wrapper, registered read
 // =============================================================================
 module vgm_ram_1p #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 64,
-  parameter bit          HOLD  = 1'b1,
-  localparam int unsigned AW   = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter  int unsigned DEPTH = 256,
+  parameter  int unsigned WIDTH = 64,
+  parameter  bit          HOLD  = 1'b1,
+  localparam int unsigned AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the read flag of HOLD clear is reset
+  input  logic             rst_n,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic             ram_en,
   input  logic             ram_we,
-  input  logic [AW-1:0]    ram_addr,
+  input  logic [   AW-1:0] ram_addr,
   input  logic [WIDTH-1:0] ram_wdata,
   output logic [WIDTH-1:0] ram_rdata
 );
 
   // Behavioral model for simulation. Synthesis reads vgm_ram_1p_asap7.sv
   // instead, which maps each shape onto ASAP7 macros.
-  logic [WIDTH-1:0] mem_q [DEPTH];
+  logic [WIDTH-1:0] mem_q[DEPTH];
 
   always_ff @(posedge clk) begin
     if (ram_en && ram_we) begin
@@ -38,8 +42,15 @@ module vgm_ram_1p #(
     logic             read_q;
     logic [WIDTH-1:0] read_word_q;
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= ram_en && !ram_we;
+      end
+    end
+
     always_ff @(posedge clk) begin
-      read_q <= ram_en && !ram_we;
       if (ram_en && !ram_we) begin
         read_word_q <= mem_q[ram_addr];
       end

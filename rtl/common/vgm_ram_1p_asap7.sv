@@ -13,6 +13,10 @@ module vgm_ram_1p
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Not used by arrays in flops
+  input  logic             rst_n,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic             ram_en,
   input  logic             ram_we,
   input  logic [   AW-1:0] ram_addr,
@@ -237,8 +241,15 @@ module vgm_ram_1p
     // and leave them undefined while idle. Unless HOLD is clear, the last read
     // word is therefore held in flops, to keep the behavioral wrapper's
     // registered read.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= ram_en && !ram_we;
+      end
+    end
+
     always_ff @(posedge clk) begin
-      read_q <= ram_en && !ram_we;
       if (ram_en && !ram_we) begin
         read_bank_q <= addr_bank;
       end
@@ -246,19 +257,15 @@ module vgm_ram_1p
 
     assign read_word = rdata_bank[read_bank_q][WIDTH-1:0];
 
-    if (HOLD) begin : g_hold
-      logic [WIDTH-1:0] hold_q;
-
-      always_ff @(posedge clk) begin
-        if (read_q) begin
-          hold_q <= read_word;
-        end
-      end
-
-      assign ram_rdata = read_q ? read_word : hold_q;
-    end else begin : g_no_hold
-      assign ram_rdata = read_word;
-    end
+    vgm_ram_hold_asap7 #(
+      .WIDTH(WIDTH),
+      .HOLD (HOLD)
+    ) u_hold (
+      .clk       (clk),
+      .read_valid(read_q),
+      .read_word (read_word),
+      .ram_rdata (ram_rdata)
+    );
   end
 
 endmodule

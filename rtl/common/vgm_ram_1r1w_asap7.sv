@@ -142,19 +142,15 @@ module vgm_ram_1r1w
 
     assign read_word = rdata_bank[read_bank_q][WIDTH-1:0];
 
-    if (HOLD) begin : g_hold
-      logic [WIDTH-1:0] hold_q;
-
-      always_ff @(posedge clk) begin
-        if (read_q) begin
-          hold_q <= read_word;
-        end
-      end
-
-      assign ram_rdata = read_q ? read_word : hold_q;
-    end else begin : g_no_hold
-      assign ram_rdata = read_word;
-    end
+    vgm_ram_hold_asap7 #(
+      .WIDTH(WIDTH),
+      .HOLD (HOLD)
+    ) u_hold (
+      .clk       (clk),
+      .read_valid(read_q),
+      .read_word (read_word),
+      .ram_rdata (ram_rdata)
+    );
   end
 
 endmodule

@@ -57,6 +57,7 @@ module vgm_enc_above_store
     .WIDTH(YCC_W)
   ) u_above_ram (
     .clk      (clk),
+    .rst_n    (rst_n),
     .ram_en   (ctl_above_rd_en || write_go),
     .ram_we   (write_go),
     .ram_addr (ctl_above_rd_en ? ctl_above_rd_addr : pending_x_q),

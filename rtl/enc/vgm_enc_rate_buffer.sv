@@ -162,6 +162,7 @@ module vgm_enc_rate_buffer
     .WIDTH(AXIS_DATA_W)
   ) u_rate_ram (
     .clk      (clk),
+    .rst_n    (rst_n),
     .ram_en   (ram_write_q || (pack_enc_rd_en && !read_pad)),
     .ram_we   (ram_write_q),
     .ram_addr (ram_write_q ? ram_waddr_q : read_ptr_q[RATE_AW-1:0]),

@@ -324,6 +324,7 @@ module vgm_line_buffer
         .WIDTH(PAIR_W)
       ) u_ram (
         .clk      (clk),
+        .rst_n    (rst_n),
         .ram_en   (ram_en),
         .ram_we   (bank_we[h][b]),
         .ram_addr (ram_addr),

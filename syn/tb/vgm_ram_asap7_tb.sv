@@ -10,6 +10,7 @@ module vgm_ram_asap7_tb #(
 );
 
   logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
   logic                    en;
   logic                    we;
   logic                    re;
@@ -59,6 +60,7 @@ module vgm_ram_asap7_tb #(
       .WIDTH(WIDTH)
     ) u_ref (
       .clk      (clk),
+      .rst_n    (rst_n),
       .ram_en   (en),
       .ram_we   (we),
       .ram_addr (addr),
@@ -71,6 +73,7 @@ module vgm_ram_asap7_tb #(
       .WIDTH(WIDTH)
     ) u_dut (
       .clk      (clk),
+      .rst_n    (rst_n),
       .ram_en   (en),
       .ram_we   (we),
       .ram_addr (addr),
@@ -106,6 +109,8 @@ module vgm_ram_asap7_tb #(
     addr  = '0;
     raddr = '0;
     wdata = '0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
 
     // Fill, so that no read returns an unwritten word
     for (int unsigned row = 0; row < DEPTH; row++) begin

@@ -285,9 +285,20 @@ the requirements.
   top-level tests (`dv/tb/tb_tests_reset.cpp`, `tb_tests_live.cpp`) and
   between and within the two Murphi models; they were not folded. In the cache
   testbench the source packing, pair numbering and flip-probe pinning are now
-  shared, and what remains is alike in shape only. The `HOLD` choice repeats
-  in the two synthesis RAM wrappers. The prefetch testbench keeps its own case
-  reader, and its reference its own trace layout.
+  shared, and what remains is alike in shape only. The prefetch testbench
+  keeps its own case reader, and its reference its own trace layout. In the
+  texel cache RTL it still finds the six first-match searches over the buffer
+  number table in `vgm_cache_window.sv`, the reset and push blocks of the two
+  free rings in `vgm_cache_rid.sv`, and one modular ring add written in both
+  `vgm_cache_rid.sv` and `vgm_cache_write_queue.sv`. The probe write queue's
+  row of a column (`column_row`) is the read-ID file's `column_index` in
+  another form. The two synthesis RAM wrappers repeat their macro tiling
+  (bank and column split, padding and the case over macro types). None of
+  these was folded.
+- The one-read one-write RAM wrapper (`vgm_ram_1r1w`, behavioral and
+  synthesis) keeps the flag of the cycle after a read without a reset, unlike
+  the one-port wrapper. Resetting it needs an `rst_n` port connected in every
+  instance, among them those of the tag stage and the prefetch engine.
 - `make mutants` does not fail on a row that no longer builds or whose line
   has moved; it reports such rows as not built or gone.
 - A flip armed in the very cycle of an eye's start is still given band 0. The
