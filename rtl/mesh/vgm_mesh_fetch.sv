@@ -337,8 +337,11 @@ module vgm_mesh_fetch
     .ram_rdata(read_data)
   );
 
-  always_ff @(posedge clk) begin
-    if (coord_mesh_rd_en) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_half_q  <= 1'b0;
+      read_error_q <= 1'b0;
+    end else if (coord_mesh_rd_en) begin
       read_half_q  <= coord_mesh_rd_col[0];
       read_error_q <= slot_q[read_slot].error;
     end
