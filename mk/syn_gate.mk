@@ -12,8 +12,13 @@ GATE_DESIGN  ?= $(SYN_TOP)
 GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MODELS  := $(GATE_BUILD)/models
 
+GATE_RTL_UNITS   ?=
+GATE_NET_UNITS    = $(filter-out $(GATE_RTL_UNITS),$(SYN_UNITS))
+
 GATE_NETLIST      = $(GATE_RESULTS)/$(1)/base/1_2_yosys.v
-GATE_TOP_NETLISTS = $(foreach unit,$(SYN_UNITS),$(call GATE_NETLIST,$(unit))) $(GATE_GLUE)
+GATE_RTL_VERILOG  = $(GATE_BUILD)/rtl/$(1).v
+GATE_TOP_NETLISTS = $(foreach unit,$(GATE_NET_UNITS),$(call GATE_NETLIST,$(unit))) \
+                    $(foreach unit,$(GATE_RTL_UNITS),$(call GATE_RTL_VERILOG,$(unit))) $(GATE_GLUE)
 GATE_NETLISTS_OF  = $(if $(filter $(SYN_TOP),$(1)),$(GATE_TOP_NETLISTS),$(call GATE_NETLIST,$(1)))
 GATE_PORTS_OF     = $(if $(filter $(SYN_TOP),$(1)),$(GATE_GLUE),$(call GATE_NETLIST,$(1)))
 
@@ -27,6 +32,26 @@ $(GATE_MODELS)/.done: syn/tb/macro_1p.sv.in syn/tb/macro_1r1w.sv.in syn/config.m
 	@touch $@
 
 gate-models: $(GATE_MODELS)/.done
+
+# Icarus does not read the RTL, so a unit of GATE_RTL_UNITS enters the top's
+# reset check as Verilog that Yosys elaborates from the synthesis sources. Its
+# multiplexers are written as selects and gates rather than case statements,
+# so that an unknown select gives an unknown result as in a netlist. Its flops
+# are mapped to the library's flops, because Icarus took more than seven
+# minutes to merge the events of one always block per flop. The macros stay
+# instances of the models.
+GATE_BLACKBOXES = $(addprefix --blackboxed-module ,$(SYN_MACROS))
+GATE_SEQ_LIB    = $$(echo $(GATE_LIBERTY) | tr ' ' '\n' | grep _SEQ_)
+
+$(GATE_BUILD)/rtl/%.v: $(SYN_SOURCES) $(GATE_MODELS)/.done
+	@mkdir -p $(dir $@)
+	TMPDIR=/tmp yosys -q -l $(@:.v=.log) -p "read_slang -D SYNTHESIS --compat=vcs --ignore-assertions \
+	  --no-implicit-memories $(GATE_BLACKBOXES) --top $* $(SYN_SOURCES) $(GATE_MODELS)/*.sv; \
+	  hierarchy -top $*; proc; pmuxtree; bmuxmap; demuxmap; bwmuxmap; \
+	  opt_dff -nodffe -nosdff; simplemap t:\$$dff t:\$$dffe t:\$$adff t:\$$adffe t:\$$aldff t:\$$aldffe; \
+	  dfflegalize -cell \$$_DFF_P_ 01 -cell \$$_DFF_PN0_ 01 -cell \$$_DFF_PN1_ 01; \
+	  dfflibmap -liberty $(GATE_SEQ_LIB); opt_clean -purge; write_verilog -noattr $@"
+	@! grep -q 'always @' $@ || { echo "$@: flops left unmapped"; exit 1; }
 
 # Verilator does not run the UDP tables of the cell library's flops, so it
 # simulates cells that Yosys builds from the same Liberty files that timing
@@ -53,7 +78,8 @@ $(GATE_BUILD)/flat/%.v: $(GATE_RESULTS)/%/base/1_2_yosys.v $(GATE_MODELS)/.done
 # cycles and run for 200 more, and every control output must be known from the
 # fifth cycle of reset on. The levels are those of interface specification,
 # section 2.3. Inputs are idle, ready inputs high. A unit gets every valid,
-# ready and 1-bit output, and no level check.
+# ready and 1-bit output, and no level check. At the top, GATE_RTL_UNITS takes
+# the listed units from the RTL, as Yosys elaborates it (above).
 GATE_TOP_CONTROL := s_axil_awready s_axil_wready s_axil_bvalid s_axil_arready s_axil_rvalid irq \
                     m_axi_arvalid m_axi_rready pose_ready \
                     m_axis_eye0_tvalid m_axis_eye0_tlast m_axis_eye0_tuser \
@@ -63,7 +89,9 @@ GATE_TOP_LOW     := s_axil_awready s_axil_wready s_axil_bvalid s_axil_arready s_
 GATE_TOP_HIGH    := m_axi_rready
 GATE_TOP_INPUTS  := s_axil_bready s_axil_rready m_axis_eye0_tready m_axis_eye1_tready
 
-GATE_XRESET_DIR   = $(GATE_BUILD)/xreset/$(GATE_DESIGN)$(1)
+GATE_XRESET_DIR   = $(GATE_BUILD)/xreset/$(GATE_DESIGN)$(if $(and $(filter $(SYN_TOP),$(GATE_DESIGN)), \
+                      $(strip $(GATE_RTL_UNITS))),-rtl-$(subst $(space),-,$(strip \
+                      $(patsubst vgm_%,%,$(GATE_RTL_UNITS)))))$(1)
 GATE_XRESET_ARGS  = --netlist $(call GATE_PORTS_OF,$(GATE_DESIGN)) --design $(GATE_DESIGN) \
                     $(if $(filter $(SYN_TOP),$(GATE_DESIGN)),--control $(GATE_TOP_CONTROL) \
                       --low-in-reset $(GATE_TOP_LOW) --high-out-of-reset $(GATE_TOP_HIGH) \
@@ -120,9 +148,7 @@ gate-axi-rd: $(GATE_AXI_BIN)
 # takes the listed units from the RTL instead, and GATE_RTL_GLUE=1 the eye
 # wrappers and the reset synchronizer. Such a mixed build leaves its own
 # folder, named after its RTL parts.
-GATE_RTL_UNITS ?=
 GATE_RTL_GLUE  ?= 0
-GATE_NET_UNITS  = $(filter-out $(GATE_RTL_UNITS),$(SYN_UNITS))
 GATE_TOP_PARTS  = $(foreach unit,$(GATE_NET_UNITS),$(call GATE_FLAT,$(unit))) \
                   $(if $(filter 1,$(GATE_RTL_GLUE)),,$(GATE_GLUE))
 GATE_RTL_NAMES  = $(GATE_RTL_UNITS) $(if $(filter 1,$(GATE_RTL_GLUE)),$(SYN_TOP))

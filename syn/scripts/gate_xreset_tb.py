@@ -196,6 +196,9 @@ def main():
     emit("    payload_unknown = 0;")
     for name in payload:
         emit(f"    payload_unknown += $countbits({name}, 1'bx, 1'bz);")
+        emit(f"    if ($isunknown({name}))")
+        emit(f"      $display(\"INFO gate-xreset {args.design}: {name} has %0d unknown bits at the end\",")
+        emit(f"               $countbits({name}, 1'bx, 1'bz));")
     emit(f"    $display(\"INFO gate-xreset {args.design}: %0d unknown bits on the other {len(payload)} outputs at the end\",")
     emit("             payload_unknown);")
     emit("    if (failing == 0)")
