@@ -685,7 +685,8 @@ for 200, and the outputs are sampled at every falling edge from the fifth
 cycle of reset on. At the top, every output of the following table must be
 known in each sample, and the levels are those of interface specification,
 section 2.3. A unit run checks every valid, ready and 1-bit output for
-unknown values only.
+unknown values only. Every other output that is still unknown at the end is
+named in an ``INFO`` line, which is not a failure.
 
 =================================================  =======================================
 Top-level outputs                                  Required
@@ -711,32 +712,55 @@ Variable            Default        Effect
 ==================  =============  ==============================================================
 ``GATE_SYN``        ``build/syn``  Synthesis folder whose netlists are simulated
 ``GATE_DESIGN``     the top        Design of ``make gate-xreset``
-``GATE_RTL_UNITS``  none           Units taken from the RTL in ``make gate-e2e``
+``GATE_RTL_UNITS``  none           Units taken from the RTL in ``make gate-e2e`` and in ``make
+                                   gate-xreset`` of the top
 ``GATE_RTL_GLUE``   0              1 takes the eye wrappers and the reset synchronizer from the
                                    RTL
 ``GATE_HIER``       1              One Verilator block per unit netlist, 0 with
                                    ``GATE_RTL_GLUE=1``
 ==================  =============  ==============================================================
 
+Icarus does not read the RTL. In a reset check of the top, a unit of
+``GATE_RTL_UNITS`` is therefore Verilog that Yosys elaborates from the
+synthesis sources. Its multiplexers are written as selects and gates, so an
+unknown select gives an unknown result as in a netlist, and its flops are
+mapped to the library's flops, whose models are those of the netlists. Icarus
+had not finished merging the events of one ``always`` block per flop after
+seven minutes. The macros are instances of the same models as in the
+netlists.
+
 The runs on the netlists of this release are listed in the following table.
-All were made with ``GATE_SYN`` set to a checkout of the same RTL, with the
-unit netlists of the run of section 5.1.
+Each netlist is named by the commit of its RTL. A top-level run uses the glue
+netlist of 77ca87c and was made from a checkout of 77ca87c, so that its RTL
+parts, testbench and model are those of the netlists. The unit netlists are
+those of the run of section 5.1, apart from the two later ones named in the
+table.
 
 ==========================================  ================================  ==========================
 Run                                         Simulated                         Result
 ==========================================  ================================  ==========================
-``make gate-xreset GATE_DESIGN=<unit>``     Each of the 11 units alone        9 pass, 2 fail (below)
-``make gate-xreset-selftest``               ``vgm_axi_rd``, ``vgm_packer``    Both fail without reset,
-                                                                              so both pass
+``make gate-xreset GATE_DESIGN=<unit>``     Each of the 11 units alone,       9 pass, 2 fail (below)
+                                            77ca87c
+``make gate-xreset GATE_DESIGN=<unit>``     ``vgm_packer`` of 5ba4987 (8,552  Both pass
+                                            cells), ``vgm_mesh_fetch`` of
+                                            cc479b4 (5,200 cells)
+``make gate-xreset-selftest``               ``vgm_axi_rd``, ``vgm_packer``,   All fail without reset,
+                                            ``vgm_mesh_fetch`` of cc479b4     so all pass
 ``make gate-axi-rd``                        ``vgm_axi_rd``                    Pass, 140,000 cycles,
                                                                               figures equal to the RTL's
+``make gate-xreset GATE_RTL_UNITS=``        Top, 77ca87c: nine unit           Fail, 4 of 15 outputs
+``"vgm_coord_gen vgm_texel_cache"``         netlists in both eyes and the     unknown (below)
+                                            glue netlist (465,511 cells),
+                                            coordinate generator and texel
+                                            cache elaborated from the RTL
 ``make gate-e2e GATE_RTL_GLUE=1``           Nine unit netlists (318,596       Pass, 363,030 cycles in
 ``GATE_RTL_UNITS="vgm_coord_gen``           cells), RTL glue, coordinate      19 minutes, every chunk
 ``vgm_texel_cache"``                        generator and texel cache         as the model
 ``gate-run-reset_first``, same variables    The same                          Pass, 172,251 cycles
 ``gate-run-reset_fills``, same variables    The same                          Pass, 90,355 cycles
-``make gate-xreset``                        Whole top (1,809,477 cells)       Not run, see below
-``make gate-e2e``                           Whole top                         Not run, see below
+``make gate-e2e GATE_RTL_GLUE=1``           As above with the texel cache     Build stopped at 9.3 GB
+``GATE_RTL_UNITS=vgm_coord_gen``            netlist (343,663 cells)           (below)
+``make gate-xreset``, ``make gate-e2e``     Whole top (1,956,387 cells)       Not run (below)
 ==========================================  ================================  ==========================
 
 The mixed ``e2e`` run compared all 3,072 chunks of each eye with the model.
@@ -744,25 +768,36 @@ The logs of the three mixed runs, apart from their run times, are those of
 ``make top-run-<test>`` on the same RTL line for line, frame CRCs and cycle
 counts included.
 
-Two unit runs fail. In ``vgm_packer`` the stream's ``m_axis_tlast`` is
-unknown from reset until the first beat is loaded, because ``tlast_q`` and
-``tuser_q`` are payload flops without reset. Both reach the top as
-``m_axis_eye<n>_tlast`` and ``m_axis_eye<n>_tuser``, which the top-level
-check requires to be known, so the top cannot pass it until the packer resets
-them. In ``vgm_mesh_fetch`` the 1-bit ``mesh_coord_rd_error`` is unknown in
-the same way, but it is a field of the vertex read and stays inside the eye.
+Two unit runs of 77ca87c fail. In ``vgm_packer`` the stream's
+``m_axis_tlast`` is unknown from reset until the first beat is loaded,
+because ``tlast_q`` and ``tuser_q`` are payload flops without reset. In
+``vgm_mesh_fetch`` the 1-bit ``mesh_coord_rd_error`` is unknown, because the
+flop behind it was loaded only on a vertex read and had no reset, and with
+idle inputs no vertex is read. It is a field of the vertex read and stays
+inside the eye. The packer's sideband flops are reset on 5ba4987 and the mesh
+fetcher's read flops on cc479b4, and both later netlists pass.
 
-The whole top was not simulated. Over the unit runs from 2,208 to 401,775
-cells, Icarus needed 10.3 kB per cell to compile and 3.7 kB to run, so the top
-needs about 19 GB to compile. Verilator needed about 20 kB per cell and 5.4 GB
-for the mixed run above, and its C++ took 43 minutes to compile at ``-j2``.
-With ``GATE_HIER=1`` the largest block, the coordinate generator, is estimated
-at about 9 GB, and the whole compile at several hours, more than the time and
-memory that this release had. The netlists of the coordinate generator and the
-texel cache therefore ran in their unit reset checks only, and the glue
-netlist was not simulated. A Verilator lint (``-Wall``) of the glue with
-port-only copies of the eleven unit netlists found no missing pin and no width
-mismatch.
+The reset check of the top on 77ca87c fails on ``m_axis_eye0_tlast``,
+``m_axis_eye0_tuser``, ``m_axis_eye1_tlast`` and ``m_axis_eye1_tuser``, which
+are unknown in each of the 212 samples. These are the packer outputs of the
+unit run above. The other 11 outputs of the table above are known in every
+sample and at their levels, ``irq``, every valid and ready output of both AXI
+interfaces, ``pose_ready`` and both ``tvalid`` included. At the end of the run
+``m_axi_arid``, ``m_axi_araddr`` and 4 bits of ``m_axi_arlen`` are unknown
+while ``m_axi_arvalid`` is low, as are both streams' ``tdata`` and ``tkeep``.
+The compile took 327 s and 7.6 GB, the run 239 s and 3.0 GB. The top has
+not been checked with the packer of 5ba4987 and the mesh fetcher of cc479b4,
+and ``tkeep`` is not among the outputs the check requires.
+
+The whole top was not simulated. In their unit runs the netlists of the
+coordinate generator and the texel cache took 4.3 GB and 3.6 GB to compile in
+Icarus, so their four instances alone need about 15.8 GB, and the whole top
+more than 20 GB. In Verilator the mixed build with the texel cache netlist
+was stopped when it reached 9.3 GB, 317 s after Verilator started and still
+in its front end. The build was limited to 8 GB on this machine, so the
+coordinate generator, at 401,775 cells flat, was not tried. The glue netlist has run in the reset check only. A Verilator lint (``-Wall``) of
+the glue with port-only copies of the eleven unit netlists found no missing
+pin and no width mismatch.
 
 6. Not Run
 ==========
@@ -775,8 +810,15 @@ The following were not run or did not complete:
   ``vgm_texel_cache``, and of the units that section 5.4 lists as stopped.
 - Hold timing after synthesis. Hold is checked in the layout runs only, at
   both corners.
-- ``make gate-xreset`` and ``make gate-e2e`` on the whole top (section
-  5.6). The flow's own Verilog views of the macros do not match their Liberty
-  and LEF pins for the register files, and write the OR of old and new data,
-  so the netlist simulations use the models of ``make syn-ramcheck``
-  instead.
+- ``make gate-xreset`` with every unit a netlist, which needs more than 20 GB
+  in Icarus (section 5.6).
+- ``make gate-e2e`` with the netlist of the coordinate generator, the texel
+  cache or the glue. The build with the texel cache was stopped at 9.3 GB,
+  and the other two were not tried.
+- The reset check of the top with the packer of 5ba4987 and the mesh fetcher
+  of cc479b4.
+- Any simulation of the texel cache netlist of ae0d849.
+
+The flow's own Verilog views of the macros do not match their Liberty and LEF
+pins for the register files, and write the OR of old and new data, so the
+netlist simulations use the models of ``make syn-ramcheck`` instead.
