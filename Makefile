@@ -16,6 +16,18 @@ CHECKERS   := $(wildcard rtl/checkers/*.sv)
 # compiled at -O1, since -O2 simulated the texel cache no faster and took 50%
 # longer to build, and the code run once at start at -O0.
 VSIM_OPT   ?= OPT_FAST=-O1 OPT_SLOW= OPT_GLOBAL=-O1
+
+# Compiler cache. The builds of one run share a cache keyed on the compiled
+# text, so an identical model, runtime or testbench file compiles once (the
+# mutant copies rebuild mostly unchanged models). The cache sits in the build
+# folder and paths under the source folder are made relative, so the copies
+# under it hit too. OBJECT_CACHE= builds without it.
+OBJECT_CACHE ?= $(shell command -v ccache)
+ifneq ($(OBJECT_CACHE),)
+VSIM_OPT   += OBJCACHE=$(OBJECT_CACHE)
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
 VSIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique \
               --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
               -CFLAGS -std=c++17 $(addprefix -MAKEFLAGS ,$(VSIM_OPT)) -Irtl
@@ -49,9 +61,12 @@ all: lint test elab
 
 include $(sort $(wildcard mk/*.mk))
 
+# Targets start longest first, so that the last to finish are short ones
+TEST_FIRST   := test-top test-cache test-enc test-coord test-frontctl
+
 test:
-	@BUILD=$(TEST_BUILD) COVERAGE=1 dv/run_tests.sh $(filter test-top,$(TEST_TARGETS)) \
-	  $(filter-out test-top,$(TEST_TARGETS))
+	@BUILD=$(TEST_BUILD) COVERAGE=1 dv/run_tests.sh $(filter $(TEST_TARGETS),$(TEST_FIRST)) \
+	  $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 
 clean:
 	rm -rf $(BUILD)

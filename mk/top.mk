@@ -56,8 +56,12 @@ top-run-%: $(TOP_BIN)
 	  status=$$?; times > $(TOP_BUILD)/logs/$*.times; grep -E '^(PASS|FAIL)' $(TOP_BUILD)/logs/$*.log || echo "FAIL $* (no result line, status $$status)"; \
 	  exit $$status
 
+# Runs start longest first, so that the last to finish are short ones
+TOP_FIRST := reconfig stall_bound flip_window corner_commit flip_random mesh_tear live_rate e2e
+TOP_ORDER := $(filter $(TOP_TESTS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
+
 test-top: top-selftest $(TOP_BIN)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix top-run-,$(TOP_TESTS)); status=$$?; \
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix top-run-,$(TOP_ORDER)); status=$$?; \
 	  if [ $$status -ne 0 ]; then echo "test-top: failures, logs in $(TOP_BUILD)/logs"; fi; exit $$status
 
 # -----------------------------------------------------------------------------

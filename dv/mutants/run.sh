@@ -10,10 +10,15 @@ table="$root/dv/mutants/table.tsv"
 waivers="$root/dv/mutants/waivers.tsv"
 work="$root/${BUILD:-build}/mutants"
 cores=$(nproc)
-parallel=${MUTANT_PARALLEL:-$(( cores > 3 ? cores / 2 : 1 ))}
+parallel=${MUTANT_PARALLEL:-$(( cores > 3 ? cores / 2 : 2 ))}
 jobs=${MUTANT_JOBS:-2}
 limit=${MUTANT_TIMEOUT:-2700}
 mkdir -p "$work"
+
+# Every copy compiles through one cache, with paths relative to the source
+# folder, so a model that the row leaves unchanged is not compiled again
+export CCACHE_DIR=${CCACHE_DIR:-$root/${BUILD:-build}/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
 [ -f "$table" ] || { echo "mutants: no table"; exit 1; }
 
