@@ -26,6 +26,10 @@ units=" $* "
 rows=$(tail -n +2 "$table" | awk -F'\t' -v units="$units" 'index(units, " " $2 " ")')
 [ -n "$rows" ] || { echo "mutants: no rows for units:$units"; exit 1; }
 
+# Rows of the texel cache build two models of the largest unit, so they start
+# first and the last rows to finish are short ones
+rows=$(echo "$rows" | awk -F'\t' '{ print ($9 == "test-cache" ? 0 : 1) "\t" $0 }' | sort -s -t$'\t' -k1,1n | cut -f2-)
+
 # -----------------------------------------------------------------------------
 # One mutant
 # -----------------------------------------------------------------------------
