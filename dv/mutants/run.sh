@@ -10,16 +10,25 @@ table="$root/dv/mutants/table.tsv"
 waivers="$root/dv/mutants/waivers.tsv"
 work="$root/${BUILD:-build}/mutants"
 cores=$(nproc)
-parallel=${MUTANT_PARALLEL:-$(( cores > 3 ? cores / 2 : 1 ))}
+parallel=${MUTANT_PARALLEL:-$(( cores > 3 ? cores / 2 : 2 ))}
 jobs=${MUTANT_JOBS:-2}
 limit=${MUTANT_TIMEOUT:-2700}
 mkdir -p "$work"
+
+# Every copy compiles through one cache, with paths relative to the source
+# folder, so a model that the row leaves unchanged is not compiled again
+export CCACHE_DIR=${CCACHE_DIR:-$root/${BUILD:-build}/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
 [ -f "$table" ] || { echo "mutants: no table"; exit 1; }
 
 units=" $* "
 rows=$(tail -n +2 "$table" | awk -F'\t' -v units="$units" 'index(units, " " $2 " ")')
 [ -n "$rows" ] || { echo "mutants: no rows for units:$units"; exit 1; }
+
+# Rows of the texel cache build two models of the largest unit, so they start
+# first and the last rows to finish are short ones
+rows=$(echo "$rows" | awk -F'\t' '{ print ($9 == "test-cache" ? 0 : 1) "\t" $0 }' | sort -s -t$'\t' -k1,1n | cut -f2-)
 
 # -----------------------------------------------------------------------------
 # One mutant
