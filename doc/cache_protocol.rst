@@ -450,6 +450,23 @@ cache_stats_data_cycle           1      The data stage serves an entry or reads 
                                         deferred or own fill line from the fill buffer
 ===============================  =====  ===================================================
 
+The flip prefetch has a statistics output of its own, ``cache_stats_flip``
+(``flip_stats_t``), whose fields are listed in the following table. Each field
+counts the events of one cycle.
+
+===============  =====  =========================================================
+Field            Width  Meaning
+===============  =====  =========================================================
+segment          1      A flip trace segment accepted
+line_done        1      The last segment of a flip line accepted
+run_start        1      Segment 0 of a flip line with restart accepted
+probe            1      A flip probe accepted by the tag stage
+probe_wait       1      A flip probe offered and not accepted
+probe_fill       3      Lines allocated by a flip probe
+limit_drop       4      Flip tiles dropped at the pin limit
+abandon          1      A flip probe dropped its tiles for a waiting pair
+===============  =====  =========================================================
+
 3. Protocol Rules
 =================
 

@@ -56,7 +56,9 @@ module vgm_eye
   output logic [AXIS_USER_W-1:0]   m_axis_tuser,
 
   // Performance statistics
-  output eye_stats_t               eye_stats
+  output eye_stats_t               eye_stats,
+  // Flip prefetch statistics
+  output flip_stats_t              eye_flip_stats
 );
 
   // ---------------------------------------------------------------------------
@@ -286,7 +288,8 @@ module vgm_eye
     .cache_stats_slot_wait    (eye_stats.slot_wait),
     .cache_stats_data_cycle   (eye_stats.data_cycle),
     .cache_stats_pair_offered (eye_stats.pair_offered),
-    .cache_stats_pair_accepted(eye_stats.pair_accepted)
+    .cache_stats_pair_accepted(eye_stats.pair_accepted),
+    .cache_stats_flip         (eye_flip_stats)
   );
 
   assign eye_stats.lb_blocked = filter_lb_valid && !lb_filter_ready;

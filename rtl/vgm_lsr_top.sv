@@ -87,7 +87,10 @@ module vgm_lsr_top
   output logic                   stat_eye0_slot_wait,
   output logic                   stat_eye1_slot_wait,
   output logic                   stat_eye0_data_cycle,
-  output logic                   stat_eye1_data_cycle
+  output logic                   stat_eye1_data_cycle,
+  // Flip prefetch statistics of a performance build
+  output vgm_pkg::flip_stats_t   stat_eye0_flip,
+  output vgm_pkg::flip_stats_t   stat_eye1_flip
 `endif
 );
 
@@ -150,6 +153,7 @@ module vgm_lsr_top
   logic       [NUM_EYES-1:0]                  eye_axis_tlast;
   logic       [NUM_EYES-1:0][AXIS_USER_W-1:0] eye_axis_tuser;
   eye_stats_t [NUM_EYES-1:0]                  eye_stats;
+  flip_stats_t [NUM_EYES-1:0]                 eye_flip_stats;
 
   // ---------------------------------------------------------------------------
   // Control registers
@@ -303,7 +307,8 @@ module vgm_lsr_top
       .m_axis_tkeep           (eye_axis_tkeep[eye]),
       .m_axis_tlast           (eye_axis_tlast[eye]),
       .m_axis_tuser           (eye_axis_tuser[eye]),
-      .eye_stats              (eye_stats[eye])
+      .eye_stats              (eye_stats[eye]),
+      .eye_flip_stats         (eye_flip_stats[eye])
     );
 
     always_comb begin
@@ -352,6 +357,17 @@ module vgm_lsr_top
   // Statistics reach the ports of a performance build only
   eye_stats_t [NUM_EYES-1:0] unused_stats;
   assign unused_stats = eye_stats;
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Flip prefetch statistics
+  // ---------------------------------------------------------------------------
+`ifdef VGM_STATS
+  assign stat_eye0_flip = eye_flip_stats[0];
+  assign stat_eye1_flip = eye_flip_stats[1];
+`else
+  flip_stats_t [NUM_EYES-1:0] unused_flip_stats;
+  assign unused_flip_stats = eye_flip_stats;
 `endif
 
 endmodule

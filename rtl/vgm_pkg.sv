@@ -323,4 +323,18 @@ package vgm_pkg;
     logic       lb_blocked;       // filter output held by the line buffer
   } eye_stats_t;
 
+  // ---------------------------------------------------------------------------
+  // Flip prefetch statistics of each eye, one cycle each
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic       segment;          // flip trace segment accepted
+    logic       line_done;        // last segment of a flip line accepted
+    logic       run_start;        // first segment of a flip run accepted
+    logic       probe;            // flip probe taken by the tag stage
+    logic       probe_wait;       // flip probe offered and not taken
+    logic [2:0] probe_fill;       // lines allocated by flip probes
+    logic [3:0] limit_drop;       // flip tiles dropped at the pin limit
+    logic       abandon;          // flip probe gave up its tiles to a pair
+  } flip_stats_t;
+
 endpackage

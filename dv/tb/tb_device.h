@@ -42,6 +42,12 @@ template <typename Top>
 struct HasDataStats<Top, std::void_t<decltype(std::declval<Top&>().stat_eye0_data_cycle),
                                      decltype(std::declval<Top&>().stat_eye1_data_cycle)>> : std::true_type {};
 
+template <typename Top, typename = void>
+struct HasFlipStats : std::false_type {};
+template <typename Top>
+struct HasFlipStats<Top, std::void_t<decltype(std::declval<Top&>().stat_eye0_flip),
+                                     decltype(std::declval<Top&>().stat_eye1_flip)>> : std::true_type {};
+
 template <typename Top>
 void capture_optional_stats(Top& t, StatsPins& stats) {
   if constexpr (HasProbeStats<Top>::value) {
@@ -65,6 +71,11 @@ void capture_optional_stats(Top& t, StatsPins& stats) {
     stats.data_available = true;
     stats.data_cycle[0]  = t.stat_eye0_data_cycle;
     stats.data_cycle[1]  = t.stat_eye1_data_cycle;
+  }
+  if constexpr (HasFlipStats<Top>::value) {
+    stats.flip_available = true;
+    stats.flip[0]        = t.stat_eye0_flip;
+    stats.flip[1]        = t.stat_eye1_flip;
   }
 }
 

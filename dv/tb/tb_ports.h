@@ -65,6 +65,18 @@ struct StatsPins {
   bool     data_available = false;
   uint32_t probe_tiles[2] = {}, rid_busy[2] = {}, slot_busy[2] = {}, data_cycle[2] = {};
   bool     slot_wait[2] = {};
+  // Flip prefetch statistics
+  bool     flip_available = false;
+  uint32_t flip[2]        = {};  // flip_stats_t, decoded by FlipStats
+};
+
+// Fields of flip_stats_t, most significant first
+struct FlipStats {
+  bool     segment, line_done, run_start, probe, probe_wait, abandon;
+  uint32_t probe_fill, limit_drop;
+  explicit FlipStats(uint32_t bits)
+      : segment(bits >> 12 & 1), line_done(bits >> 11 & 1), run_start(bits >> 10 & 1), probe(bits >> 9 & 1),
+        probe_wait(bits >> 8 & 1), abandon(bits & 1), probe_fill(bits >> 5 & 7), limit_drop(bits >> 1 & 15) {}
 };
 
 struct TopPins {

@@ -1101,6 +1101,11 @@ TB_TEST(perf) {
     uint64_t            first_pose = 0, restart = 0;
     uint64_t            fills_before_pose = 0, fills_first = 0, fills_restart = 0;
     uint64_t            last_first_fill = 0;
+    // Flip statistics port, up to the restarting pose and after it
+    struct Counts {
+      uint64_t segments = 0, lines = 0, runs = 0, probes = 0, waits = 0, fills = 0, drops = 0, abandons = 0;
+      uint64_t last_line = 0;
+    } counts[2];
   };
   std::list<FlipRecord> flip_records;
 
@@ -1247,6 +1252,25 @@ TB_TEST(perf) {
     if (ar) {
       ++open_tiles[ar_eye][tile];
       fill_tile[ar_eye][axi.arid & 63] = tile;
+    }
+  });
+
+  // Flip statistics from the flip's first pose to its band issue
+  env.monitors.push_back([&](const TopPins& pins, const CycleInfo& info) {
+    if (info.in_reset || !pins.stats.flip_available) return;
+    for (FlipRecord& flip : flip_records) {
+      if (!flip.first_pose || info.cycle >= flip.issue) continue;
+      FlipStats             bits(pins.stats.flip[flip.eye]);
+      FlipRecord::Counts&   counts = flip.counts[flip.restart && info.cycle >= flip.restart];
+      counts.segments += bits.segment;
+      counts.lines += bits.line_done;
+      counts.runs += bits.run_start;
+      counts.probes += bits.probe;
+      counts.waits += bits.probe_wait;
+      counts.fills += bits.probe_fill;
+      counts.drops += bits.limit_drop;
+      counts.abandons += bits.abandon;
+      if (bits.line_done) counts.last_line = info.cycle;
     }
   });
 
@@ -1411,6 +1435,20 @@ TB_TEST(perf) {
               (unsigned long long)flip.fills_before_pose, (unsigned long long)flip.fills_first,
               flip.restart ? "the restarting pose" : "the band issue", flip.fills_first ? warm : 0.0,
               (unsigned long long)flip.fills_restart, lead_left, first, band_missed, head_missed, count);
+      for (int part = 0; part < 2; ++part) {
+        const FlipRecord::Counts& counts = flip.counts[part];
+        uint64_t from_cycle = part ? flip.restart : flip.first_pose;
+        if (part && !flip.restart) continue;
+        TB_INFO("perf eye %d flip band %d of frame %d, %s: %llu flip segments, %llu lines (last %.1f lines after it), "
+                "%llu runs; %llu flip probes taken, %llu cycles offered and not taken; %llu flip-probe lines, "
+                "%llu tiles dropped at the pin limit, %llu probes abandoned",
+                eye, flip.band.second, flip.band.first, part ? "from the restarting pose" : "from the first pose",
+                (unsigned long long)counts.segments, (unsigned long long)counts.lines,
+                counts.lines ? double(counts.last_line - from_cycle) / double(h_total) : 0.0,
+                (unsigned long long)counts.runs, (unsigned long long)counts.probes, (unsigned long long)counts.waits,
+                (unsigned long long)counts.fills, (unsigned long long)counts.drops,
+                (unsigned long long)counts.abandons);
+      }
       if (!stored) {
         TB_ERROR(env.cycle(), "perf: eye %d flip band %d of frame %d: its pose was not stored", eye, flip.band.second,
                  flip.band.first);

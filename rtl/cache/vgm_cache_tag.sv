@@ -46,7 +46,11 @@ module vgm_cache_tag
     output pwq_entry_t   [  BANK_NUM-1:0]             tag_pwq_entry,
     // statistics
     output logic         [    BANK_W:0]               tag_stats_probe_fill,
-    output logic                                      tag_stats_slot_wait
+    output logic                                      tag_stats_slot_wait,
+    // flip prefetch statistics
+    output logic         [    BANK_W:0]               tag_stats_flip_fill,
+    output logic         [           3:0]             tag_stats_flip_drop,
+    output logic                                      tag_stats_flip_abandon
 );
 
   // Lookup slot k = c * BANK_NUM + b is channel c in bank b, read through
@@ -612,5 +616,14 @@ module vgm_cache_tag
 
   assign tag_stats_probe_fill = t1_probe_q ? (BANK_W + 1)'($countones(bank_alloc)) : '0;
   assign tag_stats_slot_wait  = slot_short && !rid_short;
+
+  // ---------------------------------------------------------------------------
+  // Flip prefetch statistics
+  // ---------------------------------------------------------------------------
+  // A tile dropped at the pin limit stays dropped while its probe stays, so
+  // only the first cycle of each drop is counted.
+  assign tag_stats_flip_fill    = t1_flip_q ? (BANK_W + 1)'($countones(bank_alloc)) : '0;
+  assign tag_stats_flip_drop    = 4'($countones(limit_drop & ~slot_drop_q));
+  assign tag_stats_flip_abandon = probe_abandon && t1_flip_q;
 
 endmodule

@@ -45,7 +45,9 @@ module vgm_texel_cache
     output logic                         cache_stats_slot_wait,
     output logic                         cache_stats_data_cycle,
     output logic                         cache_stats_pair_offered,
-    output logic                         cache_stats_pair_accepted
+    output logic                         cache_stats_pair_accepted,
+    // flip prefetch statistics
+    output flip_stats_t                  cache_stats_flip
 );
 
   // ---------------------------------------------------------------------------
@@ -180,6 +182,9 @@ module vgm_texel_cache
   logic                                      prefetch_tag_unpin;
   logic         [      BANK_W:0]             tag_stats_probe_fill;
   logic                                      tag_stats_slot_wait;
+  logic         [      BANK_W:0]             tag_stats_flip_fill;
+  logic         [           3:0]             tag_stats_flip_drop;
+  logic                                      tag_stats_flip_abandon;
 
   vgm_cache_tag u_tag (
       .clk                     (clk),
@@ -216,7 +221,10 @@ module vgm_texel_cache
       .pwq_tag_ready           (pwq_tag_ready),
       .tag_pwq_entry           (tag_pwq_entry),
       .tag_stats_probe_fill    (tag_stats_probe_fill),
-      .tag_stats_slot_wait     (tag_stats_slot_wait)
+      .tag_stats_slot_wait     (tag_stats_slot_wait),
+      .tag_stats_flip_fill     (tag_stats_flip_fill),
+      .tag_stats_flip_drop     (tag_stats_flip_drop),
+      .tag_stats_flip_abandon  (tag_stats_flip_abandon)
   );
 
   // ---------------------------------------------------------------------------
@@ -384,5 +392,25 @@ module vgm_texel_cache
   assign cache_stats_slot_wait = tag_stats_slot_wait;
   assign cache_stats_pair_offered  = coord_cache_valid && !(cache_filter_valid && !filter_cache_ready);
   assign cache_stats_pair_accepted = coord_cache_valid && cache_coord_ready;
+
+  // ---------------------------------------------------------------------------
+  // Flip prefetch statistics
+  // ---------------------------------------------------------------------------
+  logic flip_segment_taken;
+
+  assign flip_segment_taken = coord_cache_trace_valid && cache_coord_trace_ready &&
+                              coord_cache_trace.flip;
+
+  assign cache_stats_flip.segment    = flip_segment_taken;
+  assign cache_stats_flip.line_done  = flip_segment_taken && coord_cache_trace.last_segment;
+  assign cache_stats_flip.run_start  = flip_segment_taken && coord_cache_trace.restart &&
+                                       (coord_cache_trace.segment == '0);
+  assign cache_stats_flip.probe      = prefetch_tag_probe_valid && tag_prefetch_probe_ready &&
+                                       prefetch_tag_probe.pin;
+  assign cache_stats_flip.probe_wait = prefetch_tag_probe_valid && !tag_prefetch_probe_ready &&
+                                       prefetch_tag_probe.pin;
+  assign cache_stats_flip.probe_fill = tag_stats_flip_fill;
+  assign cache_stats_flip.limit_drop = tag_stats_flip_drop;
+  assign cache_stats_flip.abandon    = tag_stats_flip_abandon;
 
 endmodule
