@@ -148,6 +148,8 @@ the requirements.
 | The same run, clocks per pair in the cache | at most 1.15 | 1.150 and 1.150 | `make perf PERF_STATS=1` |
 | The same run, per eye: fills and prefetch probes per line, peak read IDs and fill slots, slot waits with read IDs free, refetches of a tile with its fill outstanding, data-stage cycles per line (mean, peak in a line time) | reported | 200.1 and 199.6 fills, 118.0 and 118.8 probes, 64 of 64 read IDs, 179 and 188 of 192 slots, 0 slot waits, 0 refetches, 1,152.8 and 1,152.7 cycles (peak 1,455 and 1,415) | `make perf PERF_STATS=1` |
 | The same run, flips: fills of the new buffer before the flip band, flip warm-up, missed lines of the flip bands | the flip band's lines in time | 17 to 63 new-buffer fills per flip before its band, so no warm-up to measure; 26 and 31 lines missed over 2 flips per eye (missed) | `make perf PERF_STATS=1` |
+| The same run cut to 96 lines, each eye's first flip armed at line 8 (flip band 4): new-buffer fills before the flip band (first run, after the restarting pose), flip segments of the first run, missed lines of the flip band, clocks per pair, commit 124976d (flip segments from the statistics port of 5d32845, same fills and misses) | the flip band's lines in time, at most 1.15 | 0 and 561, 0 and 563; 0 segments; 14 and 13 lines missed (missed); 1.212 and 1.207 (missed) | `make perf PERF_STATS=1 PERF_LINES=96` |
+| The same 96-line run unrotated, commit 124976d | as above | 1,937 and 2,006 new-buffer fills before the band; 16 and 16 flip-band lines missed, 34 and 36 in all (missed); 1.387 and 1.399 (missed) | `make perf PERF_STATS=1 PERF_LINES=96 PERF_CASE=perf_rot0` |
 | The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,924 and 4,004 cycles worst, over 31 late-pose bands per eye | `make perf PERF_STATS=1` |
 | The same scenario unrotated, commit 438b301 | no missed line, at most 1.15 clocks per pair | 388 and 409 lines missed (missed), 25 and 30 of them in flip bands, the rest in bands 7 to 14 and 121 to 127 of each frame; 1.206 and 1.208 clocks per pair (missed) | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The unrotated run, per eye | reported | 214.4 fills and 74.6 and 73.8 probes per line, 64 of 64 read IDs, 189 and 192 of 192 slots, 0 and 78 slot waits, 0 refetches, 1,134.6 and 1,133.4 data-stage cycles per line; 3,912 and 3,995 cycles from a late pose to the last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
@@ -175,8 +177,24 @@ the requirements.
   bands, although the flip band's pose now arrives 1,600 cycles after the
   FLIP_STATUS read as the interface specification, section 8.4, asks: the
   flip prefetch made only 17 to 63 fills of the new buffer before each flip
-  band. Short runs point at the lookahead trace taking the trace port ahead of
-  the flip trace, which is not yet confirmed in the RTL. Unrotated
+  band. The flip statistics of 96-line runs (`make perf PERF_STATS=1
+  PERF_LINES=96`) show two causes. First, the flip trace never starts: the
+  first flip run traced no segment in the 55 line times from its pose to its
+  band, because each lookahead line waits at the cache for probe cycles for
+  about a line time and the next one may be traced whenever the trace falls
+  idle. The flip trace ran only once the lookahead stopped at the unissued
+  flip band, about four lines before it. Second, the lookahead seems to take
+  all the probe cycles that the tag stage gives, which is inferred from the
+  following run and not measured directly. Letting the flip trace go ahead of
+  a lookahead line that is not behind its distance started the flip at its
+  pose, but it stalled after 3 and 9 lines with 300 and 591 fills (flip
+  probes waited 1,517 and 3,358 cycles for the tag stage), the flip band
+  still missed 14 and 13 lines, and the unrotated 96-line run went from 34 and
+  36 missed lines at 1.387 and 1.399 clocks per pair to 37 and 39 at 1.408 and
+  1.441, so that change was not kept. A fix needs more probe cycles in the tag
+  stage or a share of them for the flip. In the unrotated 96-line run the flip
+  trace does run (1,937 and 2,006 new-buffer fills before the band) and the
+  flip band still misses all 16 lines. Unrotated
   (`PERF_CASE=perf_rot0`) 388 and 409 lines were missed at 1.206 and 1.208
   clocks per pair. Apart from 25 and 30 lines in flip bands, the misses lie in
   bands 7 to 14 and 121 to 127, where the barrel mesh bends the lines: there
