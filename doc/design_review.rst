@@ -446,8 +446,10 @@ written as well. The findings are listed in the following table.
      - Open. Proposed: warm only the first line's footprints without
        widening and pin nothing else, and set the pin limit from the fill
        model with the pins in place.
-     - Not covered. Needs the fill model with a pinned flip set and the
-       full-size runs' flip figures (``make perf``).
+     - ``make perf-model-flip``: at the limit of four the architecture's rule
+       drops 299 to 388 flip tiles at band 64, 47 to 61 of them read by the
+       first line, and the first line alone drops 0 to 7. Flip figures of the
+       full-size runs (``make perf PERF_STATS=1``).
    * - DR-27
      - medium
      - With the request queue full when a line-buffer hold starts, every probe
@@ -467,11 +469,15 @@ written as well. The findings are listed in the following table.
        and the trace never names them again, so each becomes a demand fill
        three lines later. The model drops 15 to 16% of probe lines, about 35
        demand fills per line unrotated.
-     - Open. Proposed: hand the remaining tiles back to the probe port, or
-       take a probe only when it cannot run out of read IDs, slots or probe
-       write queue room.
-     - Not covered. Needs a cache case with every read ID in use and a pair
-       offered in every cycle, and dropped probe tiles in the full-size runs.
+     - Open. Handing the remaining tiles back to the probe port was built and
+       measured. In the first 256 lines of the unrotated full-size run it cut
+       the dropped probe tiles from 4.1 and 4.8 per line to 0.1 and the missed
+       lines from 135 and 125 to 127 and 122, but ``cache_pf_lb_hold_rot0``
+       then missed two lines, so it is not in this release. Taking a probe only
+       when it fits raised the unrotated raster and frame starts above 1.15.
+     - Not covered in this release. The drop counts above come from a
+       statistic of that trial build (``make perf PERF_STATS=1
+       PERF_CASE=perf_rot0 PERF_LINES=256``).
    * - DR-29
      - low
      - A line missed with the request queue full leaves up to 512 entries that

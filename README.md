@@ -84,7 +84,7 @@ first. The longest test targets and top-level runs start first.
 | `make top-run-reconfig RECONFIGS=500` | The full 500 random reconfigurations (CI runs 100) |
 | `make model` | Murphi models of the texel cache (not in CI) |
 | `make perf` | Full-size run (not in CI) |
-| `make perf-model` | Fill model of the texel cache on the full-size scenario (`perf-model-organizations`, `perf-model-sizes` for other organizations; not in CI) |
+| `make perf-model` | Fill model of the texel cache on both full-size scenarios, with figures per band (`perf-model-flip` for a warm flip with pinned lines, `perf-model-organizations` and `perf-model-sizes` for other organizations; not in CI) |
 | `make perf-model-replacement` | Fill model: round-robin against pseudo-LRU on both workloads (not in CI) |
 | `make test-cache-open` | Cache cases that fail on this release, outside `make test` (known issues) |
 | `make synth` | ASAP7 synthesis and timing per unit and of the top (not in CI) |
@@ -141,6 +141,9 @@ the requirements.
 | Lookahead probes per 2160-wide line (three windows of up to four tiles each), unrotated, 20 degrees with 16 texels of chromatic offset | a few hundred (architecture budget) | 124.6 probes for 207.7 tiles (405 for 675 on a new tile row), 231.4 for 390.0 | `make test-prefetch` |
 | A flip's first line traced in full, 0 and 20 degrees | | 539 probes for 2,646 tiles, 979 for 4,698 | `make test-prefetch` |
 | Fill model, 8,192 lines in 8 ways, full-size scenario, fills per line with lookahead, 0 degrees and head path, round-robin against pseudo-LRU | architecture budget 211 to 254, round-robin within 5% of pseudo-LRU | round-robin 233.2 and 195.2 to 204.2, pseudo-LRU 254.3 and 210.8 to 219.7; round-robin kept | `make perf-model-replacement` |
+| Fill model of both full-size scenarios as the full-size run plays them, fills per line with lookahead, per band | fill capacity of 305 per line time (architecture, section 13) | unrotated: 372.6 to 373.2 in bands 7 to 14 and 360.3 to 364.4 in bands 121 to 127, of which 277.6 to 278.1 are first fetches, and 215.7 to 216.7 in the other bands; 20 degrees: 186.5 to 219.3 in every band | `make perf-model` |
+| The same bands unrotated under other organizations (one eye and frame, run by hand with the model's options) | | 8,192 lines skewed 512 by 4 with exact last use: 278.9 and 275.8; 16,384 lines folded 8-way: 279.0 and 275.9; the 8,192-line folded 8-way organization with pseudo-LRU: 410.3 and 402.5 | `make perf-model` options |
+| Fill model, warm flip at band 64 with a lead of 47 lines at 20 degrees, flip lines pinned at four per set (DR-26) | no tile of the flip band's first line dropped | architecture's rule (first four lines traced): 299 to 388 flip tiles dropped, 47 to 61 of them read by the first line, old buffer's fills up 8.9 to 13.8%; first line only: 0 to 7 dropped, 0 to 6 read, up 1.5 to 2.8%; flip at band 8: both rules drop tiles the first line reads (25 to 124 and 26 to 68) | `make perf-model-flip` |
 | Murphi models of the request-order cache, messages and pipeline | no violation, drains, every cover reached | 2,513,279 and 1,313,848 states, pass; 10 of 10 relaxed rules give their counterexample | `make model`, `make model-cex` |
 | Slice encoder against the model encoder, every mode and coded qp, W 64 and 540, both rates | bit for bit | 0 differences in 39,996 groups | `make test-enc` |
 | Slice encoder loop and chunk completion | 1 pixel per 2 cycles per slice | held, chunk complete at most 22 cycles after the last pixel | `make test-enc` |
@@ -174,8 +177,10 @@ the requirements.
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
 | Layout of `vgm_axi_rd`, `vgm_mesh_fetch`, `vgm_regs` and `vgm_packer` (before its sideband reset), each whole, 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all four pass: 3,406, 7,127, 19,308 and 9,078 cells; least setup slack 540.5 ps (WC), least hold slack 3.0 ps (`vgm_mesh_fetch`, BC); 0 DRC; every net routed | `make pnr-report` |
 | Layout of `vgm_line_buffer`, `vgm_timing`, `vgm_slice_enc` | as above | not finished (see known issues) | `make pnr` |
-| Synthesized unit netlists from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 10 of 11 units pass (`vgm_packer` after its sideband reset, 5ba4987); `vgm_mesh_fetch` leaves its internal `mesh_coord_rd_error` unknown | `make gate-xreset GATE_DESIGN=<unit>` |
+| Synthesized unit netlists from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 11 of 11 pass on each unit's latest netlist: nine of 77ca87c, `vgm_packer` of 5ba4987, `vgm_mesh_fetch` of cc479b4 (read flops reset); on 77ca87c the packer and the mesh fetcher fail | `make gate-xreset GATE_DESIGN=<unit>` |
+| Synthesized top from unknown state in Icarus, inputs idle: nine unit netlists and the glue netlist of 77ca87c, coordinate generator and texel cache elaborated from the RTL of 77ca87c | every valid, ready, interrupt and AXI control output known after reset, at the levels of the interface specification, section 2.3 | fail: `m_axis_eye<n>_tlast` and `m_axis_eye<n>_tuser` unknown in all 212 samples (packer of 77ca87c, reset on 5ba4987 and not yet run at the top); the other 11 known and at their levels | `make gate-xreset GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
 | `e2e` on 9 unit netlists with the coordinate generator, the texel cache and the glue as RTL, commit 77ca87c netlists | bit for bit | 3,072 of 3,072 chunks per eye; `reset_first` and `reset_fills` also pass | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
+| `e2e` build with the texel cache netlist (343,663 cells, 77ca87c), the coordinate generator and the glue as RTL | builds within 8 GB and 60 minutes | stopped at 9.3 GB, 317 s into Verilator's front end; the coordinate generator's netlist was not tried | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS=vgm_coord_gen` |
 
 ## Known issues
 
@@ -212,9 +217,11 @@ the requirements.
   which the pinned flip lines may explain (DR-26), unconfirmed.
 - The full-size run's buffers share one head path, so a flip trace that used
   the old buffer's homography would go unnoticed (DR-14); its early flip pose
-  differs from the band's own by at most 0.05 degrees. The fill model
-  (`make perf-model`) does not take the unrotated case's settings and still
-  divides by `max_degrees`.
+  differs from the band's own by at most 0.05 degrees. The fill model draws
+  its own head path by the same rule, not the run's own draw. It has no time:
+  its probes run at the end of each line, limited only by the fill capacity
+  left, not by tag-stage cycles, read IDs or the probe reserve, and its flip
+  pins are released as soon as the flip band's first line is modeled.
 - The texel cache's tag stage gives a waiting probe one cycle after every four
   accepted pairs while at least 32 read IDs and 64 fill slots are free. The
   architecture (section 6) lets probes use only cycles without an accepted
@@ -348,12 +355,21 @@ the requirements.
 - Port delays in the layout runs count from the clock pin of one flop of the
   unit, as the neighbouring units' flops sit on the same clock tree, so skew
   between that flop and the others is not seen.
-- The synthesized top was not simulated as a whole: Icarus would need
-  about 19 GB to compile it and Verilator several hours. The end-to-end test
-  passed on 9 unit netlists with the coordinate generator, the texel cache
-  and the glue as RTL, and the reset check from unknown state ran on each unit
-  alone with idle inputs. The netlists simulated are those of 77ca87c, and the
-  Yosys flattening before Verilator was not checked for equivalence.
+- The synthesized top was not simulated as a whole. Icarus would need more
+  than 20 GB to compile it, and the Verilator build with the texel cache
+  netlist was stopped at 9.3 GB. The reset check of the top ran with the
+  coordinate generator and the texel cache elaborated from the RTL by Yosys,
+  and failed on the streams' `tlast` and `tuser`, which come from the packer
+  of 77ca87c. The packer of 5ba4987 and the mesh fetcher of cc479b4 pass
+  alone but were not run at the top, for want of memory beside the other
+  runs. The end-to-end test passed on 9 unit netlists with the coordinate
+  generator, the texel cache and the glue as RTL. Every netlist simulated at
+  the top is of 77ca87c, and neither the Yosys flattening nor the RTL
+  elaboration was checked for equivalence. The reset check covers 200 cycles
+  with idle inputs, and does not require `tkeep`, which is unknown on
+  77ca87c, or the AR address fields, unknown while `arvalid` is low.
+- The mesh fetcher's beat counters (`tag_word_q`) have no reset. Each is
+  written before it is used.
 - The prefetch trace is guaranteed to contain every footprint only while w' is
   at least 1/4 at both segment ends. A flip trace starts only once the flip
   band is less than 64 lines ahead of the pixel path, because its mesh rows
