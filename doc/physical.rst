@@ -49,7 +49,8 @@ Target                      Action
 ``make synth``              Runs ``syn-<unit>`` for every unit, then ``syn-vgm_lsr_top`` and
                             ``syn-table``, and fails if a design does not finish or has
                             negative setup slack
-``make syn-<unit>``         Synthesizes and times one unit (``make syn-vgm_filter``)
+``make syn-<unit>``         Synthesizes and times one unit (``make syn-vgm_filter``), or any
+                            module of the design as a top of its own
 ``make syn-vgm_lsr_top``    Synthesizes the top-level glue and times the whole design from
                             the unit netlists
 ``make syn-table``          Writes ``build/syn/summary.txt``, the tables of section 5
@@ -58,8 +59,8 @@ Target                      Action
 ``make pnr``                Runs ``pnr-<unit>`` for every unit in ``PNR_UNITS``, then
                             ``pnr-report``, and fails if a unit stops or a figure is
                             missing or violated
-``make pnr-<unit>``         Places and routes one unit and times it at both corners
-                            (``make pnr-vgm_regs``)
+``make pnr-<unit>``         Places and routes one unit or module and times it at both
+                            corners (``make pnr-vgm_regs``)
 ``make pnr-report``         Writes ``build/pnr/summary.txt``, the table of section 5.4, and
                             fails on a missing report, an unparsed line, an unrouted net, a
                             router DRC violation, negative slack or a port without delays
@@ -79,14 +80,17 @@ differ in any other line.
 
 The variables in the following table control the runs.
 
-=================  ========  ==================================================================
-Variable           Default   Effect
-=================  ========  ==================================================================
-``SYN_THREADS``    2         Threads of OpenROAD and OpenSTA. Yosys and ABC run in one thread
-``SYN_TIMEOUT``    4h        Limit on the synthesis step of one design
-``SYN_UNITS``      all 11    Units of ``make synth`` and of the top-level netlist
-``PNR_UNITS``      seven     Units of ``make pnr``, those of section 5.4 that are routed whole
-=================  ========  ==================================================================
+======================  =========  ============================================================
+Variable                Default    Effect
+======================  =========  ============================================================
+``SYN_THREADS``         2          Threads of OpenROAD and OpenSTA. Yosys and ABC run in one
+                                   thread
+``SYN_TIMEOUT``         4h         Limit on the synthesis step of one design
+``SYN_UNITS``           all 11     Units of ``make synth`` and of the top-level netlist
+``PNR_UNITS``           ten        Designs of ``make pnr``, those of section 5.4
+``PNR_CACHE_SET_W``     6          Set index width of the texel cache in its layout (64 sets
+                                   per bank)
+======================  =========  ============================================================
 
 ``make -j4 synth`` runs four units at once. In the run of this release on
 77ca87c the Yosys steps took the times in the following table, on a shared
@@ -135,13 +139,14 @@ Variable                     Value                            Reason
 ``SYNTH_SLANG_ARGS``         ``--no-implicit-memories``       Shift registers stay flops, see below
 ``SYNTH_HIERARCHICAL``       1 for ``vgm_texel_cache``        One ABC run per large submodule, see below
 ``SYNTH_MINIMUM_KEEP_SIZE``  1,000 for the same               Submodules kept, in NAND2 equivalents
-``ABC_AREA``                 1 for ``vgm_coord_gen``, cache   One mapping pass instead of five, see below
+``ABC_AREA``                 1 for ``vgm_coord_gen``          One mapping pass instead of five, see below
 ``CORNER``, ``CORNERS``      ``WC``, ``WC BC``                Setup at SS, hold at FF
 ``WC_LIB_FILES``             SS cells and macros
 ``BC_LIB_FILES``             FF cells and macros
 ``ADDITIONAL_LEFS/LIBS``     the 18 macros of section 4
 ``MACRO_PLACE_HALO``         ``2 2``                          Footprint used by the macro choice
 ``GDS_ALLOW_EMPTY``          ``fake.*``                       The macros have no layout
+``VERILOG_FILES``            package copy for the cache       Texel cache layout at 64 sets, section 5.4
 ``CORE_UTILIZATION``         40, 12 for ``vgm_axi_rd``        Die of the AXI read unit sized by its 1,613 pins
 ``PLACE_DENSITY``            0.55
 ``POST_FINAL_REPORT_TCL``    ``syn/scripts/pnr_corners.tcl``  Worst slack of each corner after routing
@@ -172,9 +177,9 @@ than its input. The texel cache is therefore synthesized hierarchically
 equivalents keeps its own module and ABC run, smaller ones are flattened into
 their parent, and the netlist keeps the hierarchy. The coordinate generator
 runs flat, because its hierarchical run stops with a segmentation fault in
-Yosys. It and the texel cache are mapped with the flow's area script
-(``VGM_ABC_AREA``), because the speed script repeats resynthesis and mapping
-five times. The tag stage of
+Yosys. It is mapped with the flow's area script (``VGM_ABC_AREA``), because
+the speed script repeats resynthesis and mapping five times. The texel cache
+and every other design use the speed script. The tag stage of
 the cache is now the largest single ABC input of the design (section 5.3).
 
 The previous release was synthesized both ways, and the results are compared
@@ -558,8 +563,10 @@ the area script, with more memory free, finished in 64 minutes at a peak of
 5.4 Place and Route
 -------------------
 
-``make pnr`` lays out every unit below about 40,000 cells on its own, from
-``syn/config.mk`` and ``syn/constraint.sdc``. Each run goes from synthesis
+``make pnr`` lays out each design of ``PNR_UNITS`` on its own, from
+``syn/config.mk`` and ``syn/constraint.sdc``. These are every unit below about
+40,000 cells, the texel cache at 64 sets per bank and the two largest
+submodules of the coordinate generator that fit. Each run goes from synthesis
 through floorplan, placement, clock tree synthesis and global and detailed
 routing to the flow's final report, which extracts the parasitics of the
 routes with OpenRCX and times them at both corners. No GDS is written. The
@@ -588,33 +595,34 @@ Unit                Cells   Macros  Area (um2)  Die (um2)   WC setup  WC hold  B
 ``vgm_packer``      9,078   0       1,138.4     3,149.7     561.9     33.7     953.5     18.7     0    8,743/8,743
 ==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
 
-The state of every unit at the end of the time for this release is given in
-the following table, with its cells after synthesis from section 5.1. The
-time is that of the whole run, on a shared eight-core machine with other runs
-going. ``vgm_axi_rd``, ``vgm_mesh_fetch`` and ``vgm_regs`` ran with
-``SYN_THREADS=2``, ``vgm_packer`` and ``vgm_line_buffer`` with 1. The router
-of ``vgm_packer`` left 1,639 violations after its first iteration and 133
-after its second, and both it and ``vgm_regs`` ended with none. The run of ``vgm_line_buffer`` was stopped by hand at 10% of its first routing
-iteration, when the machine had less than 2 GB of memory left, to leave room
-for ``vgm_regs`` and a timing run of another design. Its global routing had
-no overflow, and its timing with parasitics from the global routes had 518.8
-ps of setup and 0.2 ps of hold slack.
+The state of every design at the end of the time for this release is given
+in the following table, with its cells after synthesis. The time is that of
+the whole run, on a shared eight-core machine with other runs going.
+``vgm_axi_rd``, ``vgm_mesh_fetch`` and ``vgm_regs`` ran on 5eed41f, the
+other runs on 124976d, all with ``SYN_THREADS=2`` but the packer's first run,
+which had 1. The router of ``vgm_packer`` left 1,639 violations after its
+first iteration and 133 after its second, and both it and ``vgm_regs`` ended
+with none.
 
-===================  =========  ==============================================  ==========
-Unit                 Cells      State                                           Time (min)
-===================  =========  ==============================================  ==========
-``vgm_axi_rd``       2,208      Routed, every check passes                      52
-``vgm_mesh_fetch``   4,913      Routed, every check passes                      106
-``vgm_packer``       8,388      Routed, every check passes
-``vgm_line_buffer``  7,017      Stopped in the first routing iteration
-``vgm_regs``         15,706     Routed, every check passes
-``vgm_timing``       12,658     Not started
-``vgm_slice_enc``    24,485     Not started
-``vgm_pose``         69,220     Not laid out, above 40,000 cells
-``vgm_filter``       58,253     Not laid out, above 40,000 cells
-``vgm_coord_gen``    398,126    Not in the scope of this layout
-``vgm_texel_cache``  343,663    Not in the scope of this layout
-===================  =========  ==============================================  ==========
+======================  =========  ==========================================  ==========
+Design                  Cells      State                                       Time (min)
+======================  =========  ==========================================  ==========
+``vgm_axi_rd``          2,208      Routed, every check passes                  52
+``vgm_mesh_fetch``      4,913      Routed, every check passes                  106
+``vgm_packer``          8,388      Routed on 5eed41f, before its sideband
+                                   reset, every check passes
+``vgm_line_buffer``     7,017      In detailed routing
+``vgm_regs``            15,706     Routed, every check passes
+``vgm_timing``          12,658     In detailed routing
+``vgm_slice_enc``       24,485     Not started
+``vgm_pose``            69,220     Not laid out, above 40,000 cells
+``vgm_filter``          58,253     Not laid out, above 40,000 cells
+``vgm_texel_cache``     274,405    64 sets per bank, stopped by hand in        70
+                                   macro placement, see below
+``vgm_coord_gen``       401,775    Not laid out whole, see below
+``vgm_coord_divide``    41,743     In global routing
+``vgm_coord_setup``     40,631     In placement
+======================  =========  ==========================================  ==========
 
 The earlier run of ``vgm_regs`` was stopped at 80% of the router's first
 iteration with 3,031 open violations after 43 minutes. That count does not
@@ -640,8 +648,62 @@ for three reasons:
 
 The router of ``vgm_regs`` held 5.7 GB, that of ``vgm_mesh_fetch`` 3.7 GB.
 ``vgm_pose`` (69,220 cells) and ``vgm_filter`` (58,253 cells) are above
-40,000 cells and were not laid out. The coordinate generator and the texel
-cache were not in the scope of this release's layout.
+40,000 cells and were not laid out.
+
+The texel cache keeps its set count in ``vgm_cache_pkg`` (``SET_NUM`` and
+``SET_W``), and a package constant cannot be overridden by a parameter. For
+the layout, ``mk/syn.mk`` therefore writes a copy of the package with
+``2^PNR_CACHE_SET_W`` sets into the cache's layout folder, and
+``syn/config.mk`` reads that copy in place of the RTL one. ``make
+syn-vgm_texel_cache``, the simulations and the shipped RTL keep 256 sets. The
+set index keeps the low ``SET_W`` bits of the folded index while the line tag
+stays as it is, so lines that differ only in the dropped bits share a tag. The
+reduced cache is therefore a layout model, and its netlist is never
+simulated. At 64 sets every RAM of the cache is still a macro. At 32 sets
+each tag copy (32 x 107 bits) falls below the 4,096-bit threshold of section
+4.1, and the twelve copies would add 41,088 flops and their read selectors.
+
+Most of the cache's logic does not scale with its sets. The layout's synthesis
+at 64 sets gave 274,405 cells with 150 macros, against 277,992 cells with 164
+macros at 256 sets (section 5.1), 1.3% fewer. The floorplan put 281,614
+instances, 7,838 of them tie cells added by the flow, in a die of 526 x 526 um
+(277,024 um2), with 35,556 um2 of standard cells and 73,916 um2 of macros.
+Synthesis took 36 minutes and the floorplan 28 minutes at a peak of 1.7 GB.
+The run was stopped by hand in macro placement, because the router could not
+be run here. The router needed 5.7 GB for the 19,308 cells of ``vgm_regs`` and
+6.6 GB for the 7,017 cells and 24 macros of ``vgm_line_buffer``, and a design
+of 14 times the cells of ``vgm_regs`` would need far more than the 23 GB that
+the machine shares among all its runs. The floorplan's setup slack of
+-10,550.7 ps lies on the reset net, which has no buffer tree before
+placement (section 3), and is not a result.
+
+The coordinate generator has 401,775 cells flat and was not laid out whole.
+Each of its submodules was synthesized as a design of its own by ``make
+syn-<module>`` on 124976d, with the speed script, while the unit runs flat
+with the area script (section 2.2). The results are listed in the following
+table. The submodules add up to 466,419 cells with their instance counts,
+more than the flat unit, because constant propagation and logic sharing stop
+at a module's ports. The slack is taken against the port budgets of section
+3, which a submodule's ports do not have inside the unit.
+
+======================  =========  ======  ======  ==========  ====================
+Module                  Instances  Cells   Flops   Slack (ps)  Synthesis time (min)
+======================  =========  ======  ======  ==========  ====================
+``vgm_coord_trace``     1          67,840  6,305   -431.7      21
+``vgm_coord_cells``     1          59,804  9,226   1,256.0     6
+``vgm_coord_divide``    6          41,743  2,705   976.6       7
+``vgm_coord_setup``     1          40,631  5,696   120.1       4
+``vgm_coord_lines``     1          10,030  1,617   979.2       2
+``vgm_coord_step``      24         1,569   228     1,701.1     0.4
+======================  =========  ======  ======  ==========  ====================
+
+The prefetch trace misses 3,000 ps only on a path from its input
+``lines_trace_entry`` straight to its output ``trace_read_req``, which takes
+both port budgets, and its worst path between flops has 897.1 ps of slack.
+The six dividers hold 250,458 of the 466,419 cells. The divider and the setup
+stage are the largest submodules that fit the machine, and ``make pnr`` lays
+them out. The prefetch trace and the cell stage, at 67,840 and 59,804 cells, are
+not laid out.
 
 5.5 Previous Release
 --------------------
@@ -771,8 +833,9 @@ The following were not run or did not complete:
 
 - ``make syn-vgm_lsr_top`` over the netlists of the texel cache on ae0d849
   and the packer on 5ba4987 (section 5.1).
-- Layout of ``vgm_pose``, ``vgm_filter``, ``vgm_coord_gen`` and
-  ``vgm_texel_cache``, and of the units that section 5.4 lists as stopped.
+- Layout of ``vgm_pose`` and ``vgm_filter``, of the whole coordinate
+  generator and of its prefetch trace and cell stage, routing of the texel
+  cache at 64 sets, and the designs that section 5.4 lists as stopped.
 - Hold timing after synthesis. Hold is checked in the layout runs only, at
   both corners.
 - ``make gate-xreset`` and ``make gate-e2e`` on the whole top (section

@@ -134,16 +134,37 @@ syn-through: syn-filelist-check
 # -----------------------------------------------------------------------------
 # Each unit has its own flow folder under build/pnr and goes from synthesis
 # through detailed routing and the final report, which times the extracted
-# routes at both corners. The layout is not written out as GDS.
+# routes at both corners. The layout is not written out as GDS. The coordinate
+# generator is too large to route whole, so its two largest submodules that
+# fit are laid out as designs of their own.
 PNR_BUILD  := $(BUILD)/pnr
 PNR_UNITS  ?= vgm_axi_rd vgm_mesh_fetch vgm_line_buffer vgm_packer vgm_timing \
-              vgm_regs vgm_slice_enc
+              vgm_regs vgm_slice_enc vgm_texel_cache vgm_coord_divide \
+              vgm_coord_setup
 PNR_FLOW    = env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp $(MAKE) --no-print-directory \
               -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-              WORK_HOME=$(abspath $(PNR_BUILD))/$(1) NUM_CORES=$(SYN_THREADS) DESIGN_NAME=$(1)
+              WORK_HOME=$(abspath $(PNR_BUILD))/$(1) NUM_CORES=$(SYN_THREADS) DESIGN_NAME=$(1) \
+              VGM_CACHE_PKG=$(abspath $(PNR_CACHE_PKG))
 PNR_REPORT  = $(abspath $(PNR_BUILD))/$(1)/logs/asap7/$(1)/base/6_report.log
 
 .PHONY: pnr pnr-report
+
+# The texel cache is laid out with 2^PNR_CACHE_SET_W sets per bank instead of
+# 256, from a copy of its package. Below 64 sets the tag copies fall under the
+# RAM wrapper's macro threshold and turn into flops.
+PNR_CACHE_SET_W ?= 6
+PNR_CACHE_SETS   = $(shell echo $$((1 << $(PNR_CACHE_SET_W))))
+PNR_CACHE_PKG    = $(PNR_BUILD)/vgm_texel_cache/vgm_cache_pkg_$(PNR_CACHE_SETS).sv
+
+$(PNR_CACHE_PKG): rtl/cache/vgm_cache_pkg.sv
+	@mkdir -p $(@D)
+	sed -e 's/^\(  localparam int unsigned SET_NUM *= *\)256;/\1$(PNR_CACHE_SETS);/' \
+	    -e 's/^\(  localparam int unsigned SET_W *= *\)8;/\1$(PNR_CACHE_SET_W);/' $< > $@.tmp
+	@[ $$(diff $< $@.tmp | grep -c '^>') -eq 2 ] \
+	  || { echo "$<: SET_NUM and SET_W not found"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+pnr-vgm_texel_cache: $(PNR_CACHE_PKG)
 
 pnr-%: syn-filelist-check
 	@mkdir -p $(PNR_BUILD)/$*

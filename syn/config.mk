@@ -8,8 +8,16 @@ VGM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 # -----------------------------------------------------------------------------
 export PLATFORM           = asap7
 export DESIGN_NAME       ?= vgm_lsr_top
-export VERILOG_FILES      = $(addprefix $(VGM_ROOT)/,$(shell grep -v '^\s*$$' $(VGM_ROOT)/syn/vgm_lsr_syn.f))
+VGM_SOURCES              := $(addprefix $(VGM_ROOT)/,$(shell grep -v '^\s*$$' $(VGM_ROOT)/syn/vgm_lsr_syn.f))
+export VERILOG_FILES      = $(VGM_SOURCES)
 export SDC_FILE           = $(VGM_ROOT)/syn/constraint.sdc
+
+# The texel cache's set count is a package constant, which no parameter can
+# override. The layout of the cache at fewer sets reads VGM_CACHE_PKG, a copy
+# of the package that mk/syn.mk writes, in place of the RTL one.
+ifneq ($(and $(VGM_CACHE_PKG),$(filter vgm_texel_cache,$(DESIGN_NAME))),)
+export VERILOG_FILES      = $(patsubst $(VGM_ROOT)/rtl/cache/vgm_cache_pkg.sv,$(VGM_CACHE_PKG),$(VGM_SOURCES))
+endif
 
 # -----------------------------------------------------------------------------
 # Synthesis
