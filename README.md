@@ -152,14 +152,14 @@ the requirements.
 | Codec PSNR, the same set at full slice width (W 540) | 40 dB at 8 bpp, 46 dB at 10 bpp | 54.45 dB and 58.29 dB (previous release) | `make psnr` |
 | Encode slot to the last chunk of a line | none at 256x256 | 196 cycles (previous release; not read again on this one) | `make test-top` (`e2e`) |
 | Packer stall with no dropped chunk | at least two frames | 3.0 frames held, 8 and 10 frames drop whole frames | `make test-packer` |
-| Full size, two frames, both eyes, head path 16 to 17.3 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, a flip per frame per eye with FLIP_LEAD of three band times and the flip band's pose 1,600 cycles after the FLIP_STATUS read, commit 438b301 | no missed line | eye 0 missed 26 of 4,320 lines, eye 1 31 (missed), every one in a flip band; 0 torn frames, 0 decoder desyncs (7,400,260 cycles) | `make perf PERF_STATS=1` |
+| Full size, two frames, both eyes, head path 16 to 17.3 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, a flip per frame per eye with FLIP_LEAD of three band times and the flip band's pose 1,600 cycles after the FLIP_STATUS read, commit b83cc4d | no missed line | eye 0 missed 26 of 4,320 lines, eye 1 31 (missed), every one in a flip band; 0 torn frames, 0 decoder desyncs (7,400,260 cycles) | `make perf PERF_STATS=1` |
 | The same run, clocks per pair in the cache | at most 1.15 | 1.150 and 1.150 | `make perf PERF_STATS=1` |
 | The same run, per eye: fills and prefetch probes per line, peak read IDs and fill slots, slot waits with read IDs free, refetches of a tile with its fill outstanding, data-stage cycles per line (mean, peak in a line time) | reported | 200.1 and 199.6 fills, 118.0 and 118.8 probes, 64 of 64 read IDs, 179 and 188 of 192 slots, 0 slot waits, 0 refetches, 1,152.8 and 1,152.7 cycles (peak 1,455 and 1,415) | `make perf PERF_STATS=1` |
-| The same run, flips: fills of the new buffer before the flip band, flip warm-up, missed lines of the flip bands | the flip band's lines in time | 17 to 63 new-buffer fills per flip before its band, so no warm-up to measure; 26 and 31 lines missed over 2 flips per eye (missed) | `make perf PERF_STATS=1` |
+| The same run, flips: fills of the new buffer before the flip band, flip trace segments from the first and from the restarting pose, flip warm-up, missed lines of the flip bands | the flip band's lines in time | 17 to 63 new-buffer fills per flip before its band; 0 segments from the first pose and 5 to 14 from the restarting one in each of 4 flips, so no warm-up to measure; 26 and 31 lines missed over 2 flips per eye (missed) | `make perf PERF_STATS=1` |
 | The same run cut to 96 lines, each eye's first flip armed at line 8 (flip band 4): new-buffer fills before the flip band (first run, after the restarting pose), flip segments of the first run, missed lines of the flip band, clocks per pair, commit 124976d (flip segments from the statistics port of 5d32845, same fills and misses) | the flip band's lines in time, at most 1.15 | 0 and 561, 0 and 563; 0 segments; 14 and 13 lines missed (missed); 1.212 and 1.207 (missed) | `make perf PERF_STATS=1 PERF_LINES=96` |
 | The same 96-line run unrotated, commit 124976d | as above | 1,937 and 2,006 new-buffer fills before the band; 16 and 16 flip-band lines missed, 34 and 36 in all (missed); 1.387 and 1.399 (missed) | `make perf PERF_STATS=1 PERF_LINES=96 PERF_CASE=perf_rot0` |
 | The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,924 and 4,004 cycles worst, over 31 late-pose bands per eye | `make perf PERF_STATS=1` |
-| The same scenario unrotated, commit 438b301 | no missed line, at most 1.15 clocks per pair | 388 and 409 lines missed (missed), 25 and 30 of them in flip bands, the rest in bands 7 to 14 and 121 to 127 of each frame; 1.206 and 1.208 clocks per pair (missed) | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
+| The same scenario unrotated, commit b83cc4d | no missed line, at most 1.15 clocks per pair | 388 and 409 lines missed (missed), 25 and 30 of them in flip bands, the rest in bands 7 to 14 and 121 to 127 of each frame; 1.206 and 1.208 clocks per pair (missed) | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The unrotated run, per eye | reported | 214.4 fills and 74.6 and 73.8 probes per line, 64 of 64 read IDs, 189 and 192 of 192 slots, 0 and 78 slot waits, 0 refetches, 1,134.6 and 1,133.4 data-stage cycles per line; 3,912 and 3,995 cycles from a late pose to the last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores with two full-size runs and layout runs going beside it: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit b83cc4d | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 2,387 s wall and 10,791 s of CPU (`make test` 1,864 s wall and 7,993 s CPU, `make mutants` 511 s and 2,073 s; compiler cache 430 hits, 644 misses); about 90 minutes on 2 cores by CPU time, not run on 2 cores | `.ci/run` |
 | Coverage builds of the 17 unit models of `make test`, in its order, 2 jobs, without and with the compiler cache | within the CI run's time above | 1,263 s and 804 s of CPU, every binary byte for byte the same; the top's build (614 s without the cache) runs first and takes nothing from it | model targets of `make test` (`COVERAGE=1 JOBS=2`) |
@@ -184,37 +184,46 @@ the requirements.
 
 ## Known issues
 
-- Full-size operation misses lines (`make perf PERF_STATS=1`, commit
-  438b301). At 20 degrees 26 and 31 of 4,320 lines were missed, all in flip
-  bands, although the flip band's pose now arrives 1,600 cycles after the
-  FLIP_STATUS read as the interface specification, section 8.4, asks: the
-  flip prefetch made only 17 to 63 fills of the new buffer before each flip
-  band. The flip statistics of 96-line runs (`make perf PERF_STATS=1
-  PERF_LINES=96`) show two causes. First, the flip trace never starts: the
-  first flip run traced no segment in the 55 line times from its pose to its
-  band, because each lookahead line waits at the cache for probe cycles for
-  about a line time and the next one may be traced whenever the trace falls
-  idle. The flip trace ran only once the lookahead stopped at the unissued
-  flip band, about four lines before it. Second, the lookahead seems to take
-  all the probe cycles that the tag stage gives, which is inferred from the
-  following run and not measured directly. Letting the flip trace go ahead of
-  a lookahead line that is not behind its distance started the flip at its
-  pose, but it stalled after 3 and 9 lines with 300 and 591 fills (flip
-  probes waited 1,517 and 3,358 cycles for the tag stage), the flip band
-  still missed 14 and 13 lines, and the unrotated 96-line run went from 34 and
-  36 missed lines at 1.387 and 1.399 clocks per pair to 37 and 39 at 1.408 and
-  1.441, so that change was not kept. A fix needs more probe cycles in the tag
-  stage or a share of them for the flip. In the unrotated 96-line run the flip
-  trace does run (1,937 and 2,006 new-buffer fills before the band) and the
-  flip band still misses all 16 lines. Unrotated
-  (`PERF_CASE=perf_rot0`) 388 and 409 lines were missed at 1.206 and 1.208
-  clocks per pair. Apart from 25 and 30 lines in flip bands, the misses lie in
-  bands 7 to 14 and 121 to 127, where the barrel mesh bends the lines: there
-  lookahead probes fall to almost none, demand takes all 64 read IDs (about
-  300 demand fills per line against a capacity of about 305), and a probe then
-  gets neither a turn nor a free read ID (design review, DR-28). In 96-line
-  runs with an early flip the unrotated flip band missed 34 and 36 lines,
-  which the pinned flip lines may explain (DR-26), unconfirmed.
+- Full-size operation misses the requirements' targets after two attempts
+  (`make perf PERF_STATS=1`, commit b83cc4d, the same figures as on
+  438b301). At 20 degrees 26 and 31 of 4,320 lines were missed, every one in
+  a flip band, at 1.150 clocks per pair. Unrotated (`PERF_CASE=perf_rot0`)
+  388 and 409 lines were missed at 1.206 and 1.208 clocks per pair.
+- Flip bands miss because the flip trace does not run before the lookahead
+  stops at the unissued flip band. In each of the four flips of the 20-degree
+  run the flip trace traced no segment between the flip's first pose and the
+  restarting pose, and only 5 to 14 segments after it, so 17 to 63 fills of
+  the new buffer came before each flip band. Each lookahead line waits at the
+  cache for probe cycles for about a line time, and the next lookahead line is
+  ready whenever the trace falls idle, so the flip line never gets its turn
+  under the rule that the lookahead goes first (architecture, section 5).
+  Letting the flip trace go ahead of a lookahead line that had not fallen
+  behind its distance started the flip at its pose, but the flip trace then
+  stalled after 3 and 9 lines with its probes waiting for the tag stage, the
+  flip band still missed 14 and 13 lines in the 96-line run (`make perf
+  PERF_STATS=1 PERF_LINES=96`), and the unrotated 96-line run got worse (37
+  and 39 missed lines at 1.408 and 1.441 clocks per pair, against 34 and 36
+  at 1.387 and 1.399), so that change is not in this release. A fix needs
+  more probe cycles in the tag stage, or a share of them for the flip, which
+  departs from the architecture's priority rule. In the unrotated 96-line run
+  the flip trace does run (1,937 and 2,006 new-buffer fills before the band)
+  and the flip band still misses all 16 lines, which the pinned flip lines
+  may explain (DR-26), unconfirmed.
+- Outside the flip bands the unrotated misses lie in bands 7 to 14 and 121 to
+  127, where the barrel mesh bends the lines across tile rows, and there the
+  cache runs at its fill capacity. A monitor of a 256-line run counted about
+  287 fills per line there, nearly all first fetches, with 62.5 of 64 read IDs
+  busy on average, against about 294 fills per line time at the measured mean
+  latency of 354 cycles, and after a few lines of 320 to 350 fills every line
+  of the band missed. The fill model (`make perf-model`) needs 360 to 373
+  fills per line in those bands, 278 of them first fetches, so the folded
+  8-way organization of 8,192 lines adds about 90 per line through set
+  conflicts there, where a skewed organization of the same size or 16,384
+  lines would not. Probe policy cannot lift this. The monitor was a temporary
+  one and is not in the testbench. A build that handed a blocked probe's
+  tiles back to the probe port (DR-28) cut the missed lines of that run only
+  from 135 and 125 to 127 and 122 and made `cache_pf_lb_hold_rot0` miss two
+  lines, so it is not in this release.
 - The full-size run's buffers share one head path, so a flip trace that used
   the old buffer's homography would go unnoticed (DR-14); its early flip pose
   differs from the band's own by at most 0.05 degrees. The fill model draws
