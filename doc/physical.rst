@@ -583,7 +583,7 @@ that ``make pnr-report`` printed for them. The runs used the configuration,
 constraints and RTL of commit 5eed41f. The SDC of the runs of ``vgm_axi_rd``
 and ``vgm_mesh_fetch`` differed from it only in the wording of one comment.
 The packer's sideband reset (5ba4987) came after these runs, so its layout is
-of the packer before that change. Cells count every
+of the packer before that change. ``vgm_timing`` ran on 124976d. Cells count every
 instance but the fill and tap cells, so they include the port buffers and tie
 cells that the flow adds, and the area is theirs with the macros.
 Slack is the worst over all paths at the corner, recovery and removal at the
@@ -597,6 +597,7 @@ Unit                Cells   Macros  Area (um2)  Die (um2)   WC setup  WC hold  B
 ``vgm_mesh_fetch``  7,127   8       3,030.2     7,965.4     1,098.3   33.0     1,560.3   3.0      0    7,153/7,153
 ``vgm_regs``        19,308  0       2,471.0     6,210.7     810.3     30.7     951.0     12.5     0    18,511/18,511
 ``vgm_packer``      9,078   0       1,138.4     3,149.7     561.9     33.7     953.5     18.7     0    8,743/8,743
+``vgm_timing``      13,976  0       1,632.0     4,411.2     223.2     22.5     708.1     16.0     0    13,546/13,546
 ==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
 
 The state of every design at the end of the time for this release is given
@@ -615,17 +616,17 @@ Design                  Cells      State                                       T
 ``vgm_mesh_fetch``      4,913      Routed, every check passes                  106
 ``vgm_packer``          8,388      Routed on 5eed41f, before its sideband
                                    reset, every check passes
-``vgm_line_buffer``     7,017      In detailed routing
+``vgm_line_buffer``     7,017      Third routing pass, 447 violations left
 ``vgm_regs``            15,706     Routed, every check passes
-``vgm_timing``          12,658     In detailed routing
-``vgm_slice_enc``       24,485     Not started
+``vgm_timing``          12,658     Routed, every check passes                  150
+``vgm_slice_enc``       24,485     Not started, queued behind the line buffer
 ``vgm_pose``            69,220     Not laid out, above 40,000 cells
 ``vgm_filter``          58,253     Not laid out, above 40,000 cells
 ``vgm_texel_cache``     274,405    64 sets per bank, stopped by hand in        70
                                    macro placement, see below
 ``vgm_coord_gen``       401,775    Not laid out whole, see below
-``vgm_coord_divide``    41,743     In global routing
-``vgm_coord_setup``     40,631     In placement
+``vgm_coord_divide``    41,743     Stopped in detailed routing
+``vgm_coord_setup``     40,631     Stopped in global routing
 ======================  =========  ==========================================  ==========
 
 The earlier run of ``vgm_regs`` was stopped at 80% of the router's first

@@ -176,7 +176,8 @@ the requirements.
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
 | Layout of `vgm_axi_rd`, `vgm_mesh_fetch`, `vgm_regs` and `vgm_packer` (before its sideband reset), each whole, 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all four pass: 3,406, 7,127, 19,308 and 9,078 cells; least setup slack 540.5 ps (WC), least hold slack 3.0 ps (`vgm_mesh_fetch`, BC); 0 DRC; every net routed | `make pnr-report` |
-| Layout of `vgm_line_buffer`, `vgm_timing`, `vgm_slice_enc` | as above | not finished (see known issues) | `make pnr` |
+| Layout of `vgm_timing` whole, commit 124976d, as above | every net routed, no router DRC violation, no negative setup or hold slack | passes: 13,976 cells, setup slack 223.2 ps (WC) and 708.1 ps (BC), hold slack 22.5 ps (WC) and 16.0 ps (BC), 0 DRC, 13,546 of 13,546 nets routed, 150 minutes | `make pnr-vgm_timing`, `make pnr-report` |
+| Layout of `vgm_line_buffer`, `vgm_slice_enc`, the packer after its sideband reset, the texel cache at 64 sets, and the coordinate generator's divider and setup stage | as above | not finished: `vgm_line_buffer` in its router's third pass (447 violations left, 7 GB) when this release was cut, `vgm_slice_enc` and the packer not started, the cache (274,405 cells at 64 sets) stopped in macro placement, the divider stopped in detailed routing and the setup stage in global routing (see known issues) | `make pnr` |
 | Synthesized unit netlists from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 11 of 11 pass on each unit's latest netlist: nine of 77ca87c, `vgm_packer` of 5ba4987, `vgm_mesh_fetch` of cc479b4 (read flops reset); on 77ca87c the packer and the mesh fetcher fail | `make gate-xreset GATE_DESIGN=<unit>` |
 | Synthesized top from unknown state in Icarus, inputs idle: nine unit netlists and the glue netlist of 77ca87c, coordinate generator and texel cache elaborated from the RTL of 77ca87c | every valid, ready, interrupt and AXI control output known after reset, at the levels of the interface specification, section 2.3 | fail: `m_axis_eye<n>_tlast` and `m_axis_eye<n>_tuser` unknown in all 212 samples (packer of 77ca87c, reset on 5ba4987 and not yet run at the top); the other 11 known and at their levels | `make gate-xreset GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
 | `e2e` on 9 unit netlists with the coordinate generator, the texel cache and the glue as RTL, commit 77ca87c netlists | bit for bit | 3,072 of 3,072 chunks per eye; `reset_first` and `reset_fills` also pass | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
@@ -352,15 +353,28 @@ the requirements.
 - The flip band past a rollover is searched among that frame's bands 0 to 6
   only, so FLIP_LEAD is limited as the interface specification, section 8.4,
   states. The timing checker flags an arming outside that range.
-- `make pnr` does not pass yet: of the seven units it routes whole (those
-  below about 40,000 cells), `vgm_axi_rd`, `vgm_mesh_fetch`, `vgm_regs` and
-  `vgm_packer` finished and pass, the packer before its sideband reset.
-  `vgm_line_buffer` was stopped in its first routing pass to free memory, and
-  `vgm_timing` and `vgm_slice_enc` were not started.
-  `vgm_pose` and `vgm_filter` (above 40,000 cells) are not routed, and the
-  coordinate generator and the texel cache are not laid out in this release.
-  Hold margin is thin in places (3.0 ps at BC in `vgm_mesh_fetch`). The ASAP7
-  macro Liberty files have one timing corner, used at both.
+- `make pnr` does not pass on this machine, after two attempts. Of the seven
+  units it routes whole (those below about 40,000 cells), `vgm_axi_rd`,
+  `vgm_mesh_fetch`, `vgm_regs`, `vgm_packer` (before its sideband reset) and
+  `vgm_timing` pass. `vgm_line_buffer` was still in detailed routing when this
+  release was cut, in its router's third pass with 447 violations left after
+  2,575 in the first, at 7 GB. `vgm_slice_enc` and the packer after its reset
+  were not started, because they queued behind it. The texel cache at 64 sets
+  per bank (the layout reads a copy of the cache package with fewer sets)
+  synthesizes to 274,405 cells, only 1.3% fewer than at 256 sets, and was
+  stopped by hand in macro placement after 70 minutes. The router used 5.7 GB
+  for the 19,308 cells of `vgm_regs` and 7 GB for the 7,017 of
+  `vgm_line_buffer`, so the cache cannot be routed within this machine's
+  memory. The 64-set cache is a layout model only, whose lines alias, and its
+  netlist is never simulated. The coordinate generator is not routed whole,
+  and its largest submodules (the trace at 67,840 cells and the cell stage at
+  59,804) are above what the router can take here. Its divider (41,743 cells)
+  was stopped in detailed routing and its setup stage (40,631) in global
+  routing, where their runs were stopped before they finished, and both
+  are timed against the unit port budgets, which their ports do not have
+  inside the unit. `vgm_pose` and `vgm_filter` (above 40,000 cells) are not
+  routed. Hold margin is thin in places (3.0 ps at BC in `vgm_mesh_fetch`).
+  The ASAP7 macro Liberty files have one timing corner, used at both.
 - Port delays in the layout runs count from the clock pin of one flop of the
   unit, as the neighbouring units' flops sit on the same clock tree, so skew
   between that flop and the others is not seen.
