@@ -583,22 +583,23 @@ that ``make pnr-report`` printed for them. The runs used the configuration,
 constraints and RTL of commit 5eed41f. The SDC of the runs of ``vgm_axi_rd``
 and ``vgm_mesh_fetch`` differed from it only in the wording of one comment.
 The packer's sideband reset (5ba4987) came after these runs, so its layout is
-of the packer before that change. ``vgm_timing`` ran on 124976d. Cells count every
+of the packer before that change. ``vgm_timing`` and ``vgm_line_buffer`` ran on 124976d. Cells count every
 instance but the fill and tap cells, so they include the port buffers and tie
 cells that the flow adds, and the area is theirs with the macros.
 Slack is the worst over all paths at the corner, recovery and removal at the
 asynchronous reset pins included.
 
-==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
-Unit                Cells   Macros  Area (um2)  Die (um2)   WC setup  WC hold  BC setup  BC hold  DRC  Routed nets
-                                                            (ps)      (ps)     (ps)      (ps)
-==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
-``vgm_axi_rd``      3,406   0       350.2       2,664.9     540.5     20.8     834.5     19.5     0    3,432/3,432
-``vgm_mesh_fetch``  7,127   8       3,030.2     7,965.4     1,098.3   33.0     1,560.3   3.0      0    7,153/7,153
-``vgm_regs``        19,308  0       2,471.0     6,210.7     810.3     30.7     951.0     12.5     0    18,511/18,511
-``vgm_packer``      9,078   0       1,138.4     3,149.7     561.9     33.7     953.5     18.7     0    8,743/8,743
-``vgm_timing``      13,976  0       1,632.0     4,411.2     223.2     22.5     708.1     16.0     0    13,546/13,546
-==================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
+====================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
+Unit                  Cells   Macros  Area (um2)  Die (um2)   WC setup  WC hold  BC setup  BC hold  DRC  Routed nets
+                                                              (ps)      (ps)     (ps)      (ps)
+====================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
+``vgm_axi_rd``        3,406   0       350.2       2,664.9     540.5     20.8     834.5     19.5     0    3,432/3,432
+``vgm_mesh_fetch``    7,127   8       3,030.2     7,965.4     1,098.3   33.0     1,560.3   3.0      0    7,153/7,153
+``vgm_regs``          19,308  0       2,471.0     6,210.7     810.3     30.7     951.0     12.5     0    18,511/18,511
+``vgm_packer``        9,078   0       1,138.4     3,149.7     561.9     33.7     953.5     18.7     0    8,743/8,743
+``vgm_timing``        13,976  0       1,632.0     4,411.2     223.2     22.5     708.1     16.0     0    13,546/13,546
+``vgm_line_buffer``   9,757   24      9,826.3     25,376.5    621.6     38.8     875.0     4.6      0    9,516/9,516
+====================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
 
 The state of every design at the end of the time for this release is given
 in the following table, with its cells after synthesis. The time is that of
@@ -616,10 +617,10 @@ Design                  Cells      State                                       T
 ``vgm_mesh_fetch``      4,913      Routed, every check passes                  106
 ``vgm_packer``          8,388      Routed on 5eed41f, before its sideband
                                    reset, every check passes
-``vgm_line_buffer``     7,017      Third routing pass, 447 violations left
+``vgm_line_buffer``     7,017      Routed, every check passes                  187
 ``vgm_regs``            15,706     Routed, every check passes
 ``vgm_timing``          12,658     Routed, every check passes                  150
-``vgm_slice_enc``       24,485     Not started, queued behind the line buffer
+``vgm_slice_enc``       24,485     Started after the line buffer
 ``vgm_pose``            69,220     Not laid out, above 40,000 cells
 ``vgm_filter``          58,253     Not laid out, above 40,000 cells
 ``vgm_texel_cache``     274,405    64 sets per bank, stopped by hand in        70
@@ -820,6 +821,9 @@ Run                                         Simulated                         Re
                                             glue netlist (465,511 cells),
                                             coordinate generator and texel
                                             cache elaborated from the RTL
+The same with ``GATE_SYN`` set to a         As above, with ``vgm_packer`` of  Pass, 15 outputs known,
+folder of mixed netlists                    5ba4987 and ``vgm_mesh_fetch``    12 at their reset levels
+                                            of cc479b4
 ``make gate-e2e GATE_RTL_GLUE=1``           Nine unit netlists (318,596       Pass, 363,030 cycles in
 ``GATE_RTL_UNITS="vgm_coord_gen``           cells), RTL glue, coordinate      19 minutes, every chunk
 ``vgm_texel_cache"``                        generator and texel cache         as the model
@@ -852,9 +856,11 @@ sample and at their levels, ``irq``, every valid and ready output of both AXI
 interfaces, ``pose_ready`` and both ``tvalid`` included. At the end of the run
 ``m_axi_arid``, ``m_axi_araddr`` and 4 bits of ``m_axi_arlen`` are unknown
 while ``m_axi_arvalid`` is low, as are both streams' ``tdata`` and ``tkeep``.
-The compile took 327 s and 7.6 GB, the run 239 s and 3.0 GB. The top has
-not been checked with the packer of 5ba4987 and the mesh fetcher of cc479b4,
-and ``tkeep`` is not among the outputs the check requires.
+The compile took 327 s and 7.6 GB, the run 239 s and 3.0 GB. With the
+packer of 5ba4987 and the mesh fetcher of cc479b4 in place of their 77ca87c
+netlists, whose ports and the glue's they match, every one of the 15 outputs
+is known from cycle -12 to 199 and the 12 with a reset level are at it.
+``tkeep`` is not among the outputs the check requires.
 
 The whole top was not simulated. In their unit runs the netlists of the
 coordinate generator and the texel cache took 4.3 GB and 3.6 GB to compile in

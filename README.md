@@ -176,10 +176,10 @@ the requirements.
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
 | Layout of `vgm_axi_rd`, `vgm_mesh_fetch`, `vgm_regs` and `vgm_packer` (before its sideband reset), each whole, 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all four pass: 3,406, 7,127, 19,308 and 9,078 cells; least setup slack 540.5 ps (WC), least hold slack 3.0 ps (`vgm_mesh_fetch`, BC); 0 DRC; every net routed | `make pnr-report` |
-| Layout of `vgm_timing` whole, commit 124976d, as above | every net routed, no router DRC violation, no negative setup or hold slack | passes: 13,976 cells, setup slack 223.2 ps (WC) and 708.1 ps (BC), hold slack 22.5 ps (WC) and 16.0 ps (BC), 0 DRC, 13,546 of 13,546 nets routed, 150 minutes | `make pnr-vgm_timing`, `make pnr-report` |
-| Layout of `vgm_line_buffer`, `vgm_slice_enc`, the packer after its sideband reset, the texel cache at 64 sets, and the coordinate generator's divider and setup stage | as above | not finished: `vgm_line_buffer` in its router's third pass (447 violations left, 7 GB) when this release was cut, `vgm_slice_enc` and the packer not started, the cache (274,405 cells at 64 sets) stopped in macro placement, the divider stopped in detailed routing and the setup stage in global routing (see known issues) | `make pnr` |
+| Layout of `vgm_timing` and `vgm_line_buffer` whole, commit 124976d, as above | every net routed, no router DRC violation, no negative setup or hold slack | both pass: 13,976 and 9,757 cells (24 macros in the line buffer), setup slack 223.2 and 621.6 ps (WC) and 708.1 and 875.0 ps (BC), hold slack 22.5 and 38.8 ps (WC) and 16.0 and 4.6 ps (BC), 0 DRC, every net routed (13,546 and 9,516), 150 and 187 minutes | `make pnr-vgm_timing`, `make pnr-vgm_line_buffer`, `make pnr-report` |
+| Layout of `vgm_slice_enc`, the packer after its sideband reset, the texel cache at 64 sets, and the coordinate generator's divider and setup stage | as above | not finished: `vgm_slice_enc` and the packer started only when the line buffer finished and were in synthesis when this release was cut, the cache (274,405 cells at 64 sets) stopped in macro placement, the divider stopped in detailed routing and the setup stage in global routing (see known issues) | `make pnr` |
 | Synthesized unit netlists from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 11 of 11 pass on each unit's latest netlist: nine of 77ca87c, `vgm_packer` of 5ba4987, `vgm_mesh_fetch` of cc479b4 (read flops reset); on 77ca87c the packer and the mesh fetcher fail | `make gate-xreset GATE_DESIGN=<unit>` |
-| Synthesized top from unknown state in Icarus, inputs idle: nine unit netlists and the glue netlist of 77ca87c, coordinate generator and texel cache elaborated from the RTL of 77ca87c | every valid, ready, interrupt and AXI control output known after reset, at the levels of the interface specification, section 2.3 | fail: `m_axis_eye<n>_tlast` and `m_axis_eye<n>_tuser` unknown in all 212 samples (packer of 77ca87c, reset on 5ba4987 and not yet run at the top); the other 11 known and at their levels | `make gate-xreset GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
+| Synthesized top from unknown state in Icarus, inputs idle: nine unit netlists and the glue netlist, coordinate generator and texel cache elaborated from the RTL | every valid, ready, interrupt and AXI control output known after reset, at the levels of the interface specification, section 2.3 | with the packer of 5ba4987 and the mesh fetcher of cc479b4 and the rest of 77ca87c: pass, 15 control outputs known and 12 at their reset levels from cycle -12 to 199; with every netlist of 77ca87c: fail, `tlast` and `tuser` of both streams unknown (the packer before its sideband reset) | `make gate-xreset GATE_SYN=<netlist folder> GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
 | `e2e` on 9 unit netlists with the coordinate generator, the texel cache and the glue as RTL, commit 77ca87c netlists | bit for bit | 3,072 of 3,072 chunks per eye; `reset_first` and `reset_fills` also pass | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
 | `e2e` build with the texel cache netlist (343,663 cells, 77ca87c), the coordinate generator and the glue as RTL | builds within 8 GB and 60 minutes | stopped at 9.3 GB, 317 s into Verilator's front end; the coordinate generator's netlist was not tried | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS=vgm_coord_gen` |
 
@@ -357,39 +357,38 @@ the requirements.
   states. The timing checker flags an arming outside that range.
 - `make pnr` does not pass on this machine, after two attempts. Of the seven
   units it routes whole (those below about 40,000 cells), `vgm_axi_rd`,
-  `vgm_mesh_fetch`, `vgm_regs`, `vgm_packer` (before its sideband reset) and
-  `vgm_timing` pass. `vgm_line_buffer` was still in detailed routing when this
-  release was cut, in its router's third pass with 447 violations left after
-  2,575 in the first, at 7 GB. `vgm_slice_enc` and the packer after its reset
-  were not started, because they queued behind it. The texel cache at 64 sets
-  per bank (the layout reads a copy of the cache package with fewer sets)
-  synthesizes to 274,405 cells, only 1.3% fewer than at 256 sets, and was
-  stopped by hand in macro placement after 70 minutes. The router used 5.7 GB
-  for the 19,308 cells of `vgm_regs` and 7 GB for the 7,017 of
+  `vgm_mesh_fetch`, `vgm_regs`, `vgm_packer` (before its sideband reset),
+  `vgm_timing` and `vgm_line_buffer` pass. `vgm_slice_enc` and the packer
+  after its reset started only when the line buffer finished, after 187
+  minutes, and had not finished when this release was cut. The texel cache at
+  64 sets per bank (the layout reads a copy of the cache package with fewer
+  sets) synthesizes to 274,405 cells, only 1.3% fewer than at 256 sets, and
+  was stopped by hand in macro placement after 70 minutes. The router used
+  5.7 GB for the 19,308 cells of `vgm_regs` and 7 GB for the 9,757 of
   `vgm_line_buffer`, so the cache cannot be routed within this machine's
   memory. The 64-set cache is a layout model only, whose lines alias, and its
   netlist is never simulated. The coordinate generator is not routed whole,
   and its largest submodules (the trace at 67,840 cells and the cell stage at
   59,804) are above what the router can take here. Its divider (41,743 cells)
   was stopped in detailed routing and its setup stage (40,631) in global
-  routing, where their runs were stopped before they finished, and both
-  are timed against the unit port budgets, which their ports do not have
-  inside the unit. `vgm_pose` and `vgm_filter` (above 40,000 cells) are not
-  routed. Hold margin is thin in places (3.0 ps at BC in `vgm_mesh_fetch`).
-  The ASAP7 macro Liberty files have one timing corner, used at both.
+  routing, where their runs were stopped before they finished, and both are
+  timed against the unit port budgets, which their ports do not have inside
+  the unit. `vgm_pose` and `vgm_filter` (above 40,000 cells) are not routed.
+  Hold margin is thin in places (3.0 ps at BC in `vgm_mesh_fetch`, 4.6 ps at
+  BC in `vgm_line_buffer`). The ASAP7 macro Liberty files have one timing
+  corner, used at both.
 - Port delays in the layout runs count from the clock pin of one flop of the
   unit, as the neighbouring units' flops sit on the same clock tree, so skew
   between that flop and the others is not seen.
 - The synthesized top was not simulated as a whole. Icarus would need more
   than 20 GB to compile it, and the Verilator build with the texel cache
   netlist was stopped at 9.3 GB. The reset check of the top ran with the
-  coordinate generator and the texel cache elaborated from the RTL by Yosys,
-  and failed on the streams' `tlast` and `tuser`, which come from the packer
-  of 77ca87c. The packer of 5ba4987 and the mesh fetcher of cc479b4 pass
-  alone but were not run at the top, for want of memory beside the other
-  runs. The end-to-end test passed on 9 unit netlists with the coordinate
-  generator, the texel cache and the glue as RTL. Every netlist simulated at
-  the top is of 77ca87c, and neither the Yosys flattening nor the RTL
+  coordinate generator and the texel cache elaborated from the RTL by Yosys.
+  It passes with the packer of 5ba4987 and the mesh fetcher of cc479b4 beside
+  the other netlists of 77ca87c, whose glue and ports they match, and fails
+  with the packer of 77ca87c. The end-to-end test passed on 9 unit netlists with the coordinate
+  generator, the texel cache and the glue as RTL. The other netlists simulated
+  at the top are of 77ca87c, and neither the Yosys flattening nor the RTL
   elaboration was checked for equivalence. The reset check covers 200 cycles
   with idle inputs, and does not require `tkeep`, which is unknown on
   77ca87c, or the AR address fields, unknown while `arvalid` is low.
