@@ -161,7 +161,7 @@ the requirements.
 | The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,924 and 4,004 cycles worst, over 31 late-pose bands per eye | `make perf PERF_STATS=1` |
 | The same scenario unrotated, commit b83cc4d | no missed line, at most 1.15 clocks per pair | 388 and 409 lines missed (missed), 25 and 30 of them in flip bands, the rest in bands 7 to 14 and 121 to 127 of each frame; 1.206 and 1.208 clocks per pair (missed) | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The unrotated run, per eye | reported | 214.4 fills and 74.6 and 73.8 probes per line, 64 of 64 read IDs, 189 and 192 of 192 slots, 0 and 78 slot waits, 0 refetches, 1,134.6 and 1,133.4 data-stage cycles per line; 3,912 and 3,995 cycles from a late pose to the last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores with two full-size runs and layout runs going beside it: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit b83cc4d | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 2,387 s wall and 10,791 s of CPU (`make test` 1,864 s wall and 7,993 s CPU, `make mutants` 511 s and 2,073 s; compiler cache 430 hits, 644 misses); about 90 minutes on 2 cores by CPU time, not run on 2 cores | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores with layout runs going beside it: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit 4116c8a | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,600 s wall and 10,220 s of CPU (`make test` 1,245 s wall and 7,746 s CPU, `make mutants` 343 s and 1,780 s; compiler cache 433 hits, 641 misses); about 85 minutes on 2 cores by CPU time, not run on 2 cores | `.ci/run` |
 | Coverage builds of the 17 unit models of `make test`, in its order, 2 jobs, without and with the compiler cache | within the CI run's time above | 1,263 s and 804 s of CPU, every binary byte for byte the same; the top's build (614 s without the cache) runs first and takes nothing from it | model targets of `make test` (`COVERAGE=1 JOBS=2`) |
 | `make mutants` pinned to 2 cores with other jobs on them, compiler cache | within the CI run's time above | 29 killed, 1 waived in 2,929 s wall and 1,879 s of CPU (3,539 s in the last 8-core CI run without the cache); 307 of 455 compiles from the cache | `make mutants` |
 | Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36); M35 moved with the one-port RAM wrapper's reset and was killed at its new line | `make mutants` |
@@ -317,7 +317,7 @@ the requirements.
   (DR-28); a miss with a full queue can take the next line (DR-29); and
   poisoned pixels of dropped lines are counted (DR-30).
 - No run of `.ci/run` on 2 cores was made. With the compiler cache its CPU
-  time was 10,791 s on 8 cores, about 90 minutes on 2 cores, within CI's limit
+  time was 10,220 s on 8 cores, about 85 minutes on 2 cores, within CI's limit
   but three times the half hour aimed at. The cache starts empty in CI, so it
   saves only within one run (the mutants' unchanged models and the Verilator
   runtime). Most of the time is the runs of `make test` on coverage builds,
