@@ -284,25 +284,32 @@ const char* flip_rule_name(FlipRule rule) {
   return rule == FlipRule::kArchitecture ? "architecture" : rule == FlipRule::kFirstLine ? "first-line" : "none";
 }
 
+// Distinct footprint tiles of a line, in the order its pairs first name them
+std::vector<uint32_t> footprint_tiles(const Scenario& scenario, const std::vector<Coord>& coords) {
+  std::vector<uint32_t> keys;
+  std::vector<uint8_t>  seen(size_t(kTileKeys), 0);
+  for (int x = 0; x < scenario.h_active; x += 2) {
+    CacheRequest requests[2];
+    int count = pair_requests(&coords[size_t(3 * x)], &coords[size_t(3 * x + 3)], scenario.width, scenario.height,
+                              requests);
+    for (int r = 0; r < count; ++r)
+      for (int k = 0; k < kChannels; ++k)
+        for (int i = 0; i < requests[r].count[k]; ++i) {
+          uint32_t key = requests[r].tile[k][i];
+          if (!seen[key]) keys.push_back(key);
+          seen[key] = 1;
+        }
+  }
+  return keys;
+}
+
 std::vector<uint32_t> flip_tiles(const Scenario& scenario, const Flip& flip, const Homography& pose, FlipRule rule) {
   int                   y = flip.first_line % scenario.v_active;
   std::vector<uint32_t> keys;
   if (rule == FlipRule::kFirstLine) {
-    std::vector<Coord>   coords;
-    std::vector<uint8_t> seen(size_t(kTileKeys), 0);
+    std::vector<Coord> coords;
     line_coords(scenario, interpolate_line(pose, pose, 0), y, coords);
-    for (int x = 0; x < scenario.h_active; x += 2) {
-      CacheRequest requests[2];
-      int count = pair_requests(&coords[size_t(3 * x)], &coords[size_t(3 * x + 3)], scenario.width, scenario.height,
-                                requests);
-      for (int r = 0; r < count; ++r)
-        for (int k = 0; k < kChannels; ++k)
-          for (int i = 0; i < requests[r].count[k]; ++i) {
-            uint32_t key = requests[r].tile[k][i];
-            if (!seen[key]) keys.push_back(key);
-            seen[key] = 1;
-          }
-    }
+    keys = footprint_tiles(scenario, coords);
   }
   else {
     LookaheadStore             store(scenario.h_active / kTraceSegment);
@@ -322,19 +329,8 @@ std::vector<uint32_t> flip_tiles(const Scenario& scenario, const Flip& flip, con
 
 // Tiles of a line's footprints that the lookahead organization lacks
 int64_t cold_tiles(const Scenario& scenario, const FillModel& model, const std::vector<Coord>& coords, int buffer) {
-  std::vector<uint32_t> keys;
-  for (int x = 0; x < scenario.h_active; x += 2) {
-    CacheRequest requests[2];
-    int count = pair_requests(&coords[size_t(3 * x)], &coords[size_t(3 * x + 3)], scenario.width, scenario.height,
-                              requests);
-    for (int r = 0; r < count; ++r)
-      for (int k = 0; k < kChannels; ++k)
-        for (int i = 0; i < requests[r].count[k]; ++i) keys.push_back(line_key(requests[r].tile[k][i], buffer));
-  }
-  std::sort(keys.begin(), keys.end());
-  keys.erase(std::unique(keys.begin(), keys.end()), keys.end());
   int64_t cold = 0;
-  for (uint32_t key : keys) cold += !model.prefetch_cache().holds(key);
+  for (uint32_t key : footprint_tiles(scenario, coords)) cold += !model.prefetch_cache().holds(line_key(key, buffer));
   return cold;
 }
 
