@@ -237,10 +237,8 @@ module vgm_ram_1p
     end
 
     // Read select and hold
-    // The macros drive their outputs on every enabled cycle, writes included,
-    // and leave them undefined while idle. Unless HOLD is clear, the last read
-    // word is therefore held in flops, to keep the behavioral wrapper's
-    // registered read.
+    // The macros also drive their outputs on write cycles, so only a read
+    // cycle marks the word for the hold.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         read_q <= 1'b0;

@@ -130,9 +130,6 @@ module vgm_ram_1r1w
     end
 
     // Read select and hold
-    // The read port of a macro is undefined while it is idle, so unless HOLD
-    // is clear the last read word is held in flops as the behavioral wrapper
-    // does.
     always_ff @(posedge clk) begin
       read_q <= ram_re;
       if (ram_re) begin
