@@ -341,8 +341,7 @@ the requirements.
   another form. The two synthesis RAM wrappers repeat their macro tiling
   (bank and column split, padding and the case over macro types), their
   instance of the read-word hold, and the one-port wrappers their reset read
-  flag. The fill model walks a line's pair requests tile by tile in two places
-  (the flip's first-line keys and the cold tiles). None of these was folded.
+  flag. None of these was folded.
 - The one-read one-write RAM wrapper (`vgm_ram_1r1w`, behavioral and
   synthesis) keeps the flag of the cycle after a read without a reset, unlike
   the one-port wrapper. Resetting it needs an `rst_n` port connected in every
