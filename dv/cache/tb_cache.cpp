@@ -3750,6 +3750,8 @@ static int run_deferred_probes(const Config& cfg, Bench& bench, const std::strin
   return finish_case(bench, name, v);
 }
 
+#include "tb_cache_dual.cpp"
+
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
@@ -3823,6 +3825,7 @@ int main(int argc, char** argv) {
     rc = run_rollover_pitch(cfg, bench, name);
   } else if (test == "deferred_probes") {
     rc = run_deferred_probes(cfg, bench, name);
+  } else if (run_dual_case(test, cfg, bench, name, rc)) {
   } else {
     std::printf("FAIL: unknown test '%s'\n", test.c_str());
     return 1;
