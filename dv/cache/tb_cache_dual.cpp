@@ -38,6 +38,14 @@ static void drain_pairs(Bench& bench) {
   while (bench.pending() != 0) bench.step();
 }
 
+// Pairs taken at the input reach the tag stage a few cycles later, and a
+// probe offered before that could be looked up ahead of them. Wait for the
+// lookup so that probe marks fall where the case needs them.
+static void settle_pairs(Bench& bench) {
+  drain_pairs(bench);
+  for (int i = 0; i < 8; i++) bench.step();
+}
+
 static uint64_t requests_between(const Bench& bench, uint64_t line_addr, uint64_t from, uint64_t to) {
   uint64_t count = 0;
   for (const auto& r : bench.request_log()) {
@@ -248,13 +256,13 @@ static int run_probe_lines_one_way(const Config& cfg, Bench& bench, const std::s
     drain_probes(bench, 2000);
     bench.offer(at_line(pair_of(8, 8, 8), out_line, 2 * x++, false));
     bench.offer(at_line(pair_of(8, 3, 8), out_line, 2 * x++, false));
-    drain_pairs(bench);
+    settle_pairs(bench);
     for (int k = 9; k < 16; k++) {
       bench.probe(tile_probe(tiles[k].first, tiles[k].second, false, false));
       drain_probes(bench, 2000);
     }
     bench.offer(at_line(pair_of(8, 8, 8), out_line, 2 * x++, false));
-    drain_pairs(bench);
+    settle_pairs(bench);
     bench.probe(tile_probe(tiles[16].first, tiles[16].second, false, false));
     drain_probes(bench, 2000);
     bench.offer(at_line(pair_of(16, 16, 16), out_line, 2 * x++, false));
@@ -320,7 +328,7 @@ static int run_due_lines_full(const Config& cfg, Bench& bench, const std::string
     for (int i = 0; i < count; i++) {
       const auto& h = hits[static_cast<size_t>(bench.irange(0, static_cast<int>(hits.size()) - 1))];
       before_mark.push_back(bench.offer(at_line(one_tile_pair(bench, src, h.first, h.second, index++), out_line, 2 * x++, false)));
-      drain_pairs(bench);
+      settle_pairs(bench);
       const int hold = i + 1 == count ? last_hold : bench.irange(hold_min, hold_max);
       bench.hold_fill(tile_line(src, probed[i].first, probed[i].second), hold);
       bench.probe(tile_probe(probed[i].first, probed[i].second, false, false));
@@ -560,7 +568,7 @@ static int run_reset_due_lines(const Config& cfg, Bench& bench, const std::strin
     for (const auto& t : probed) {
       const auto& h = hits[static_cast<size_t>(bench.irange(0, 31))];
       bench.offer(at_line(one_tile_pair(bench, src, h.first, h.second, index++), 1, 2 * x++, false));
-      drain_pairs(bench);
+      settle_pairs(bench);
       bench.hold_fill(tile_line(src, t.first, t.second), hold);
       bench.probe(tile_probe(t.first, t.second, false, false));
       drain_probes(bench, 2000);
@@ -704,17 +712,14 @@ static int run_scrub_probe_wait(const Config& cfg, Bench& bench, const std::stri
 // DR-31: probes allocating in the set that a staying pair hits
 // -----------------------------------------------------------------------------
 // Tiles 0 to 7 fill set S of bank 0, so its pointer names tile 0's way. Pair
-// P reads tile 0 in red and stays in the pair port, either with two misses in
-// bank 1 or waiting for read IDs that slow demand fills hold. A probe of tile
-// 8 of S is presented a few cycles after P. Whenever the probe is looked up
-// while P stays, it must skip tile 0's way, and P must read tile 0.
+// P reads tile 0 in red and misses twice in bank 1, so it stays in the pair
+// port for a second cycle. A probe of tile 8 of S is offered zero to
+// max_delay cycles after P. A probe looked up while P stays must skip tile
+// 0's way, and P must read tile 0 whatever the probe did.
 static int run_dr31_staying_pair(const Config& cfg, Bench& bench, const std::string& name) {
   Source src = make_source(cfg, 0x7800000ULL);
   const int rounds = static_cast<int>(cfg.num("rounds", 16));
   const int max_delay = static_cast<int>(cfg.num("max_delay", 8));
-  const bool rid_wait = cfg.num("rid_wait", 0) != 0;
-  const int busy_pairs = static_cast<int>(cfg.num("busy_pairs", kSpecReadIds));
-  const int hold = static_cast<int>(cfg.num("hold_latency", 600));
   Verdict v;
   bench.set_filter_mode(1);
   int index = 0;
@@ -731,19 +736,8 @@ static int run_dr31_staying_pair(const Config& cfg, Bench& bench, const std::str
     const uint64_t fills0 = bench.fills_of(line0);
 
     // Two cold tiles of bank 1 (odd column, even row)
-    const int mx[2] = {101 + 4 * r, 201 + 4 * r};
-    const int my[2] = {60 + 2 * (r % 4), 62 + 2 * (r % 4)};
-    if (rid_wait) {
-      for (int i = 0; i < busy_pairs; i++) {
-        const int cx = 300 + 2 * (i % 64) + 1;
-        const int cy = 200 + 8 * r + 2 * (i / 64) + 1;
-        bench.hold_fill(tile_line(src, cx, cy), hold + i);
-        bench.offer(one_tile_pair(bench, src, cx, cy, index++));
-      }
-      drain_pairs(bench);
-    }
-    const int px[3] = {tiles[0].first, mx[0], mx[1]};
-    const int py[3] = {tiles[0].second, my[0], my[1]};
+    const int px[3] = {tiles[0].first, 101 + 4 * r, 201 + 4 * r};
+    const int py[3] = {tiles[0].second, 60 + 2 * (r % 4), 62 + 2 * (r % 4)};
     const uint64_t at = bench.cycle_ + 4;
     Pair p = at_line(tile_pair(bench, src, px, py, index++), 1 + 2 * r, 0, true);
     p.offer_cycle = at;
@@ -785,6 +779,85 @@ static int run_dr31_staying_pair(const Config& cfg, Bench& bench, const std::str
               name.c_str(), before, skipped, after);
   v.expect(skipped >= static_cast<int>(cfg.num("min_skipped", 1)),
            "the case did not arise: no probe allocated in the set while the pair stayed");
+  return finish_case(bench, name, v);
+}
+
+// -----------------------------------------------------------------------------
+// DR-31: probe waiting for a read ID while a pair allocates in its set
+// -----------------------------------------------------------------------------
+// Slow demand fills in other sets hold every read ID. A probe of tile 8 of
+// set S waits at the probe port, then pair P hits tile 0 in S (the pointer's
+// way) with red and misses tile 9 of S with green and blue, and waits for a
+// read ID too. Whichever allocates first, neither may write back an old row:
+// tiles 0, 8 and 9 all stay resident, each fetched once, and P reads tiles 0
+// and 9.
+static int run_dr31_waiting_probe(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x7a00000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 6));
+  const int busy_pairs = static_cast<int>(cfg.num("busy_pairs", kSpecReadIds));
+  const int hold = static_cast<int>(cfg.num("hold_latency", 600));
+  const int gap = static_cast<int>(cfg.num("pair_gap", 20));
+  Verdict v;
+  bench.set_filter_mode(1);
+  int index = 0;
+  int arose = 0;
+  for (int r = 0; r < rounds; r++) {
+    const std::string label = "round " + std::to_string(r) + ": ";
+    std::pair<int, int> tiles[kWays + 2];
+    for (int k = 0; k <= kWays + 1; k++) tiles[k] = set_tile(2 + 2 * (r % 8), 4 + 2 * (r / 8), k);
+    fill_set(bench, src, tiles, index);
+    auto line = [&](int k) { return tile_line(src, tiles[k].first, tiles[k].second); };
+    const uint64_t fills0 = bench.fills_of(line(0));
+
+    // Read IDs held by slow fills of bank 3 tiles
+    for (int i = 0; i < busy_pairs; i++) {
+      const int cx = 300 + 2 * (i % 64) + 1;
+      const int cy = 200 + 8 * r + 2 * (i / 64) + 1;
+      bench.hold_fill(tile_line(src, cx, cy), hold + i);
+      bench.offer(one_tile_pair(bench, src, cx, cy, index++));
+    }
+    drain_pairs(bench);
+    for (int i = 0; i < gap; i++) bench.step();
+    const uint32_t busy = bench.rid_busy();
+    bench.probe(tile_probe(tiles[kWays].first, tiles[kWays].second, false, false));
+    uint64_t taken = UINT64_MAX;
+    for (int i = 0; i < gap; i++) {
+      if (step_probe(bench)) taken = bench.cycle_ - 1;
+    }
+    const bool probe_waiting = bench.probes_pending() != 0;
+    const int px[3] = {tiles[0].first, tiles[kWays + 1].first, tiles[kWays + 1].first};
+    const int py[3] = {tiles[0].second, tiles[kWays + 1].second, tiles[kWays + 1].second};
+    const uint64_t id = bench.offer(at_line(tile_pair(bench, src, px, py, index++), 1 + 2 * r, 0, true));
+    if (probe_waiting) taken = drain_probes(bench, 20000);
+    bench.run_until_idle();
+    const uint64_t accepted = bench.accepted_at(id);
+    const bool waited_together = probe_waiting && taken > accepted;
+    if (waited_together) arose++;
+    const uint64_t fills8 = bench.fills_of(line(kWays));
+    const uint64_t fills9 = bench.fills_of(line(kWays + 1));
+    const uint64_t fills_zero = bench.fills_of(line(0)) - fills0;
+
+    const uint64_t before = bench.fills_requested_;
+    offer_line(bench, {one_tile_pair(bench, src, tiles[0].first, tiles[0].second, index++),
+                       one_tile_pair(bench, src, tiles[kWays].first, tiles[kWays].second, index++),
+                       one_tile_pair(bench, src, tiles[kWays + 1].first, tiles[kWays + 1].second, index++)},
+               2 + 2 * r);
+    bench.run_until_idle();
+    const uint64_t misses = bench.fills_requested_ - before;
+    std::printf("%s: %s%u read IDs busy when the probe was offered, probe %s when the pair came, pair taken at %llu, "
+                "probe taken at %llu; tile 0 fetched %llu more times, tile 8 %llu, tile 9 %llu, %llu misses reading "
+                "them again\n",
+                name.c_str(), label.c_str(), busy, probe_waiting ? "waiting" : "gone",
+                static_cast<unsigned long long>(accepted), static_cast<unsigned long long>(taken),
+                static_cast<unsigned long long>(fills_zero), static_cast<unsigned long long>(fills8),
+                static_cast<unsigned long long>(fills9), static_cast<unsigned long long>(misses));
+    v.expect(busy >= static_cast<uint32_t>(kSpecReadIds),
+             label + "the case did not arise: " + std::to_string(busy) + " read IDs busy");
+    v.expect(fills_zero == 0, label + "tile 0, hit by the pair, was fetched again");
+    v.expect(fills8 == 1 && fills9 == 1, label + "tile 8 or 9 was not fetched exactly once");
+    v.expect(misses == 0, label + "a tile of the set was lost");
+  }
+  v.expect(arose > 0, "the case did not arise: the probe never waited at the port while the pair was taken");
   return finish_case(bench, name, v);
 }
 
@@ -974,6 +1047,7 @@ static bool run_dual_case(const std::string& test, const Config& cfg, Bench& ben
       {"reset_due_lines", run_reset_due_lines},
       {"scrub_probe_wait", run_scrub_probe_wait},
       {"dr31_staying_pair", run_dr31_staying_pair},
+      {"dr31_waiting_probe", run_dr31_waiting_probe},
       {"slot_hold", run_slot_hold},
       {"probe_rate", run_probe_rate},
   };
