@@ -537,6 +537,29 @@ const std::vector<uint32_t>& Predictor::expected_line(int eye, int frame, int li
   return state.line_pixels;
 }
 
+int Predictor::line_poisoned_pixels(int eye, int frame, int line) {
+  expected_line(eye, frame, line);
+  return eyes_[eye].line_poisoned;
+}
+
+uint64_t Predictor::poisoned_counter(int eye, uint64_t cycle, int frames, bool* undecided) {
+  const PredictorStats& stats = eyes_[eye].stats;
+  int      lines = eyes_[eye].raster.v_active;
+  uint64_t sum   = 0;
+  *undecided     = false;
+  for (int frame = 0; frame < frames; ++frame)
+    for (int line = 0; line < lines; ++line) {
+      if (slot_cycle(eye, frame, line) > cycle) continue;
+      auto found = stats.line_poison.find({frame, line});
+      if (found == stats.line_poison.end()) {
+        *undecided = true;
+        continue;
+      }
+      if (found->second.sent) sum += uint64_t(found->second.pixels);
+    }
+  return sum;
+}
+
 // -----------------------------------------------------------------------------
 // Scoreboard
 // -----------------------------------------------------------------------------
@@ -665,6 +688,7 @@ void Predictor::on_chunk(const Chunk& chunk) {
     if (slice == 0) {
       ++state.stats.copy_above_lines;
       state.stats.copy_above.push_back({frame, line});
+      state.stats.line_poison[{frame, line}] = {slot, 0, false};
     }
     if (state.stats.first_copy_cycle == ~0ull) {
       state.stats.first_copy_cycle = cycle;
@@ -683,6 +707,7 @@ void Predictor::on_chunk(const Chunk& chunk) {
     if (slice == 3) {
       if (chunk.last_cycle > slot) state.stats.max_latency = std::max(state.stats.max_latency, chunk.last_cycle - slot);
       state.stats.poisoned_pixels += uint64_t(state.line_poisoned);
+      state.stats.line_poison[{frame, line}] = {slot, state.line_poisoned, true};
     }
   }
   if (slice == 3) state.stats.line_done[{frame, line}] = chunk.last_cycle;

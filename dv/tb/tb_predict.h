@@ -96,6 +96,14 @@ struct FrameConfig {
   uint32_t epoch = 0;  // commits taken by the eye up to this frame
 };
 
+// Poisoned pixels of one line, added to POISONED_PIXELS at its deadline if the
+// line is sent (architecture, section 6)
+struct LinePoison {
+  uint64_t deadline = 0;
+  int      pixels   = 0;
+  bool     sent     = false;
+};
+
 struct PredictorStats {
   uint64_t chunks = 0, matched = 0, mismatched = 0;
   uint64_t copy_above_lines = 0, decode_checks = 0, decode_mismatches = 0;
@@ -109,6 +117,7 @@ struct PredictorStats {
   std::set<int> torn_frames;                    // frames with a chunk unlike the model
   uint64_t epoch_splits = 0;                    // frames whose chunks carry two epochs
   std::map<std::pair<int, int>, uint64_t> line_done;  // last beat of slice 3 per frame and line
+  std::map<std::pair<int, int>, LinePoison> line_poison;  // per frame and line, once its chunks arrived
 };
 
 class Predictor {
@@ -173,6 +182,11 @@ class Predictor {
   const FrameConfig&    frame_config(int eye, int frame);
   // Warped pixels of one line, valid once its band has issued
   const std::vector<uint32_t>& expected_line(int eye, int frame, int line);
+  // Pixels of one line with a poisoned footprint, whether or not it was sent
+  int      line_poisoned_pixels(int eye, int frame, int line);
+  // POISONED_PIXELS after every deadline up to cycle. Sets undecided when a
+  // line of the given frames has not arrived yet.
+  uint64_t poisoned_counter(int eye, uint64_t cycle, int frames, bool* undecided);
 
   // Checks after the run: frames received and decoder agreement
   void final_checks(int frames_expected);
