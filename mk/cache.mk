@@ -10,7 +10,7 @@ CACHE_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_ram_1p.sv rtl/common/vgm_ram_1r1
                   rtl/cache/vgm_cache_rid.sv \
                   rtl/cache/vgm_cache_fill_buffer.sv rtl/cache/vgm_cache_queue.sv \
                   rtl/cache/vgm_cache_pwq.sv rtl/cache/vgm_cache_write_queue.sv \
-                  rtl/cache/vgm_cache_defer.sv \
+                  rtl/cache/vgm_cache_due.sv \
                   rtl/cache/vgm_cache_data.sv rtl/cache/vgm_texel_cache.sv
 # The unit testbench drives probes through a stand-in for the prefetch engine
 CACHE_PREFETCH := dv/cache/vgm_cache_prefetch_standin.sv

@@ -45,7 +45,7 @@ rtl/cache/vgm_cache_fill_buffer.sv
 rtl/cache/vgm_cache_queue.sv
 rtl/cache/vgm_cache_pwq.sv
 rtl/cache/vgm_cache_write_queue.sv
-rtl/cache/vgm_cache_defer.sv
+rtl/cache/vgm_cache_due.sv
 rtl/cache/vgm_cache_data.sv
 rtl/cache/vgm_cache_prefetch_unpin.sv
 rtl/cache/vgm_cache_prefetch_walk.sv

@@ -79,51 +79,50 @@ module vgm_cache_data
   end
 
   // ---------------------------------------------------------------------------
-  // Deferred probe lines
+  // Due probe lines
   // ---------------------------------------------------------------------------
-  // A probe line that cannot be written when its mark is reached is put aside
-  // instead of holding the pair at the mark, and written once its fill is
-  // complete. Until then any entry naming its bank, set and way waits, so
-  // every entry that can observe the line still sees the order of the tag
-  // stage. Deferred lines at different places are written in any order, and
-  // a probe line at the place of one still deferred waits for it.
-  logic [DCOUNT_W-1:0] defer_count;
-  logic                defer_valid;
-  logic [  BANK_W-1:0] defer_bank;
-  logic [ DATA_AW-1:0] defer_addr;
-  logic [  SLOT_W-1:0] defer_slot;
-  logic                defer_full;
-  logic                defer_push;
-  logic                defer_pop;
-  logic [ POS_NUM-1:0] defer_hit;
-  logic [ POS_NUM-1:0] head_blocked;
-  logic                probe_blocked;
+  // Probe lines move from the probe write queue into the due table whenever
+  // it has room. The head may pass a mark only once every line of that mark
+  // is in the table, and it then waits only for due lines that it names.
+  logic [DUE_COUNT_W-1:0] due_count;
+  logic                   due_valid;
+  logic [     BANK_W-1:0] due_bank;
+  logic [    DATA_AW-1:0] due_addr;
+  logic [     SLOT_W-1:0] due_slot;
+  logic                   due_room;
+  logic                   due_push;
+  logic                   due_pop;
+  logic [    POS_NUM-1:0] due_hit;
+  logic [    POS_NUM-1:0] head_blocked;
+  logic                   probe_at_head;
 
-  vgm_cache_defer #(
+  vgm_cache_due #(
       .POS_NUM(POS_NUM)
-  ) u_defer (
+  ) u_due (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .data_defer_push       (defer_push),
-      .data_defer_push_bank  (pwq_data_entry.bank),
-      .data_defer_push_addr  (data_addr(pwq_data_entry.set, pwq_data_entry.way)),
-      .data_defer_push_slot  (pwq_data_entry.slot),
-      .defer_data_count      (defer_count),
+      .data_due_push         (due_push),
+      .data_due_push_mark    (pwq_data_entry.mark),
+      .data_due_push_bank    (pwq_data_entry.bank),
+      .data_due_push_addr    (data_addr(pwq_data_entry.set, pwq_data_entry.way)),
+      .data_due_push_slot    (pwq_data_entry.slot),
+      .due_data_count        (due_count),
+      .data_due_seq          (queue_data_seq),
       .rid_data_slot_complete(rid_data_slot_complete),
-      .defer_data_valid      (defer_valid),
-      .defer_data_bank       (defer_bank),
-      .defer_data_addr       (defer_addr),
-      .defer_data_slot       (defer_slot),
-      .data_defer_pop        (defer_pop),
-      .data_defer_head_addr  (head_addr),
-      .defer_data_head_hit   (defer_hit),
-      .data_defer_probe_bank (pwq_data_entry.bank),
-      .data_defer_probe_addr (data_addr(pwq_data_entry.set, pwq_data_entry.way)),
-      .defer_data_probe_hit  (probe_blocked)
+      .due_data_valid        (due_valid),
+      .due_data_bank         (due_bank),
+      .due_data_addr         (due_addr),
+      .due_data_slot         (due_slot),
+      .data_due_pop          (due_pop),
+      .data_due_head_need    (head_need),
+      .data_due_head_addr    (head_addr),
+      .due_data_head_hit     (due_hit)
   );
 
-  assign defer_full   = (defer_count == DCOUNT_W'(DEFER_NUM));
-  assign head_blocked = head_need & defer_hit;
+  assign due_room      = (due_count != DUE_COUNT_W'(DUE_NUM));
+  assign due_push      = pwq_data_valid && due_room;
+  assign head_blocked  = head_need & due_hit;
+  assign probe_at_head = pwq_data_valid && (pwq_data_entry.mark == queue_data_seq);
 
   // ---------------------------------------------------------------------------
   // Fill readiness
@@ -142,7 +141,7 @@ module vgm_cache_data
   logic [ POS_NUM-1:0]                 alloc_ready;
   logic                                left_single;
   logic [ POS_NUM-1:0]                 first_ready;
-  logic                                defer_ready;
+  logic                                due_ready;
 
   always_comb begin
     for (int b = 0; b < BANK_NUM; b++) begin
@@ -150,7 +149,7 @@ module vgm_cache_data
                    < (WQ_COUNT_W + 1)'(WQ_DEPTH);
     end
 
-    // An own fill at a deferred line's place waits for that line
+    // An own fill at a due line's place waits for that line
     alloc_left = head_alloc & ~taken_q;
     for (int p = 0; p < POS_NUM; p++) begin
       alloc_ready[p] = alloc_left[p] && !head_blocked[p] && rid_data_slot_complete[head_slot[p]] &&
@@ -158,25 +157,8 @@ module vgm_cache_data
     end
     left_single = (alloc_left & (alloc_left - POS_NUM'(1))) == '0;
     first_ready = alloc_ready & (~alloc_ready + POS_NUM'(1));
-    defer_ready = defer_valid && wq_room[defer_bank];
+    due_ready   = due_valid && wq_room[due_bank];
   end
-
-  // ---------------------------------------------------------------------------
-  // Probe lines at their marks
-  // ---------------------------------------------------------------------------
-  // A probe line is due once the pairs ahead of its mark have been served. The
-  // line whose mark is the next pair's is taken with the serving of the head,
-  // written when the head reads no fill in that cycle and put aside otherwise.
-  // A probe line at the place of a deferred one waits, and so does the pair at
-  // its mark.
-  logic probe_due;
-  logic probe_next;
-  logic probe_ready;
-
-  assign probe_due = pwq_data_valid && (pwq_data_entry.mark == queue_data_seq);
-  assign probe_next = pwq_data_valid && (pwq_data_entry.mark == queue_data_seq + QSEQ_W'(1));
-  assign probe_ready = !probe_blocked && rid_data_slot_complete[pwq_data_entry.slot] &&
-                       wq_room[pwq_data_entry.bank];
 
   // ---------------------------------------------------------------------------
   // Serve decision and fill-buffer port
@@ -188,9 +170,8 @@ module vgm_cache_data
   logic               serve;
   logic               read_own;
   logic               read_ahead;
-  logic               write_probe;
-  logic               write_defer;
-  logic               take_probe;
+  logic               write_due;
+  logic               head_held;
   logic [POS_NUM-1:0] read_pos;
   logic [POS_NUM-1:0] from_fill;
   logic [POS_NUM-1:0] array_read;
@@ -206,21 +187,19 @@ module vgm_cache_data
   assign credit = ({1'b0, out_count} + 3'(d1_valid_q)) <= (3'd1 + 3'(out_pop));
 
   always_comb begin
-    serve = queue_data_valid && !probe_due && credit && (head_blocked == '0) && left_single &&
+    serve = queue_data_valid && !probe_at_head && credit && (head_blocked == '0) && left_single &&
             ((alloc_left == '0) || (alloc_ready != '0));
     read_own = serve && (alloc_left != '0);
 
-    // Probe line at its mark, written at once or put aside
-    write_probe = (probe_due && probe_ready) || (serve && !read_own && probe_next && probe_ready);
-    take_probe = write_probe || ((probe_due || (serve && probe_next)) && !probe_blocked && !defer_full);
-    defer_push = take_probe && !write_probe;
-
-    // A deferred line with its fill complete, whenever the port is free
-    write_defer = defer_ready && !write_probe && !read_own;
-    defer_pop = write_defer;
-
-    read_ahead = queue_data_valid && !probe_due && !serve && !write_defer && (alloc_ready != '0);
+    // Own fills read ahead only past the mark, because probe lines of the
+    // head's mark were allocated before them
+    read_ahead = queue_data_valid && !probe_at_head && !serve && (alloc_ready != '0);
     read_pos = (read_own || read_ahead) ? first_ready : '0;
+
+    // A due line takes the port whenever the head reads no own fill
+    write_due = due_ready && !read_own && !read_ahead;
+    due_pop = write_due;
+    head_held = queue_data_valid && credit && (probe_at_head || (head_blocked != '0));
 
     // Channels reading the line taken in the serving cycle use the fill-buffer
     // line and leave their arrays free
@@ -232,7 +211,7 @@ module vgm_cache_data
   end
 
   assign data_queue_pop = serve;
-  assign data_pwq_pop   = take_probe;
+  assign data_pwq_pop   = due_push;
 
   // Fill-buffer read
   logic               fill_re;
@@ -245,16 +224,12 @@ module vgm_cache_data
   logic [DATA_AW-1:0] fill_addr;
 
   always_comb begin
-    fill_re    = write_probe || write_defer || read_own || read_ahead;
-    fill_probe = write_probe || write_defer;
-    if (write_probe) begin
-      fill_slot = pwq_data_entry.slot;
-      fill_bank = pwq_data_entry.bank;
-      fill_addr = data_addr(pwq_data_entry.set, pwq_data_entry.way);
-    end else if (write_defer) begin
-      fill_slot = defer_slot;
-      fill_bank = defer_bank;
-      fill_addr = defer_addr;
+    fill_re    = write_due || read_own || read_ahead;
+    fill_probe = write_due;
+    if (write_due) begin
+      fill_slot = due_slot;
+      fill_bank = due_bank;
+      fill_addr = due_addr;
     end else begin
       fill_slot = '0;
       fill_bank = '0;
@@ -272,8 +247,11 @@ module vgm_cache_data
   assign data_fill_re = fill_re;
   assign data_fill_slot = fill_slot;
 
-  // Data-stage cycle: an entry served, or a probe or fill line read on its own
-  assign data_stats_cycle = serve || fill_re;
+  // Data-stage cycle: an entry served, an own fill read ahead, or a due line
+  // written while the head waits for the due table. A due line written while
+  // the output is full or the queue empty costs the head nothing and is not
+  // counted.
+  assign data_stats_cycle = serve || read_ahead || (write_due && head_held);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

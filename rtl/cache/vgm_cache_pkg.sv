@@ -42,8 +42,8 @@ package vgm_cache_pkg;
   localparam int unsigned QCOUNT_W      = 10;
   localparam int unsigned PWQ_DEPTH     = 128;
   localparam int unsigned PCOUNT_W      = 8;    // 0..128 entries
-  localparam int unsigned DEFER_NUM     = 64;   // probe lines written after their mark
-  localparam int unsigned DCOUNT_W      = 7;    // 0..64 deferred lines
+  localparam int unsigned DUE_NUM       = 64;   // probe lines waiting for their writes
+  localparam int unsigned DUE_COUNT_W   = 7;    // 0..64 due lines
 
   // ---------------------------------------------------------------------------
   // Structures

@@ -48,11 +48,9 @@ module vgm_cache_data_checker
   // ---------------------------------------------------------------------------
   logic [QSEQ_W-1:0] mark_ahead;
   logic              probe_at_head;
-  logic              probe_at_next;
 
   assign mark_ahead    = pwq_data_entry.mark - queue_data_seq;
   assign probe_at_head = pwq_data_valid && (mark_ahead == '0);
-  assign probe_at_next = pwq_data_valid && (mark_ahead == QSEQ_W'(1));
 
   // A probe line never falls behind the data stage, and the pair at its mark
   // waits for it
@@ -67,33 +65,32 @@ module vgm_cache_data_checker
   assert property (@(posedge clk) disable iff (!rst_n) data_pwq_pop |-> pwq_data_valid);
 
   // ---------------------------------------------------------------------------
-  // Probe lines taken at their marks, and written in order at each place
+  // Due probe lines, written in order at each place
   // ---------------------------------------------------------------------------
-  // A probe line leaves the probe write queue at its mark and is written then
-  // or later. The model keeps the lines taken and not yet written, each with
-  // its age. Lines at different places may be written in any order.
-  localparam int unsigned MODEL_NUM = 2 * DEFER_NUM;
+  // The model keeps every probe line that has left the probe write queue and
+  // is not yet written, with its mark and age. A line is due from the cycle
+  // in which the head reaches its mark. Lines at different places may be
+  // written in any order.
+  localparam int unsigned MODEL_NUM = 2 * DUE_NUM;
   localparam int unsigned MODEL_W = $clog2(MODEL_NUM);
 
   logic                      model_valid_q    [MODEL_NUM];
+  logic                      model_due_q      [MODEL_NUM];
+  logic        [ QSEQ_W-1:0] model_mark_q     [MODEL_NUM];
   logic        [ BANK_W-1:0] model_bank_q     [MODEL_NUM];
   logic        [DATA_AW-1:0] model_addr_q     [MODEL_NUM];
   logic        [ SLOT_W-1:0] model_slot_q     [MODEL_NUM];
   logic        [       31:0] model_age_q      [MODEL_NUM];
+  logic                      model_due        [MODEL_NUM];
   logic        [       31:0] age_q;
   logic                      model_write;
   logic                      model_found;
   logic                      model_older;
   logic                      model_free_found;
-  logic                      pwq_place_taken;
   logic        [MODEL_W-1:0] model_hit;
   logic        [MODEL_W-1:0] model_free;
   int unsigned               model_count;
-  logic        [DATA_AW-1:0] pwq_addr;
-  logic                      direct_write;
   logic                      model_push;
-
-  assign pwq_addr = data_addr(pwq_data_entry.set, pwq_data_entry.way);
 
   always_comb begin
     model_found      = 1'b0;
@@ -101,16 +98,13 @@ module vgm_cache_data_checker
     model_free_found = 1'b0;
     model_free       = '0;
     model_count      = 0;
-    pwq_place_taken  = 1'b0;
     for (int k = 0; k < MODEL_NUM; k++) begin
+      model_due[k] = model_valid_q[k] && (model_due_q[k] || (model_mark_q[k] == queue_data_seq));
       if (model_valid_q[k]) begin
         model_count++;
         if (fill_probe && (model_slot_q[k] == data_fill_slot)) begin
           model_found = 1'b1;
           model_hit   = MODEL_W'(k);
-        end
-        if ((model_bank_q[k] == pwq_data_entry.bank) && (model_addr_q[k] == pwq_addr)) begin
-          pwq_place_taken = 1'b1;
         end
       end else if (!model_free_found) begin
         model_free_found = 1'b1;
@@ -129,9 +123,8 @@ module vgm_cache_data_checker
       end
     end
 
-    direct_write = fill_probe && !model_found;
-    model_write  = fill_probe && model_found;
-    model_push   = data_pwq_pop && !direct_write;
+    model_write = fill_probe && model_found;
+    model_push  = data_pwq_pop;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,13 +132,18 @@ module vgm_cache_data_checker
       age_q <= '0;
       for (int k = 0; k < MODEL_NUM; k++) begin
         model_valid_q[k] <= 1'b0;
+        model_due_q[k]   <= 1'b0;
       end
     end else begin
+      for (int k = 0; k < MODEL_NUM; k++) begin
+        model_due_q[k] <= model_due[k];
+      end
       if (model_write) begin
         model_valid_q[model_hit] <= 1'b0;
       end
       if (model_push) begin
         model_valid_q[model_free] <= 1'b1;
+        model_due_q[model_free]   <= (pwq_data_entry.mark == queue_data_seq);
         age_q                     <= age_q + 1;
       end
     end
@@ -153,29 +151,29 @@ module vgm_cache_data_checker
 
   always_ff @(posedge clk) begin
     if (model_push) begin
+      model_mark_q[model_free] <= pwq_data_entry.mark;
       model_bank_q[model_free] <= pwq_data_entry.bank;
-      model_addr_q[model_free] <= pwq_addr;
+      model_addr_q[model_free] <= data_addr(pwq_data_entry.set, pwq_data_entry.way);
       model_slot_q[model_free] <= pwq_data_entry.slot;
       model_age_q[model_free]  <= age_q;
     end
   end
 
-  a_probe_take_point :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    data_pwq_pop |-> (probe_at_head || (probe_at_next && data_queue_pop)));
+  // A probe line is written only once it is due, and never before an older
+  // line at its place
+  a_probe_write_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_probe |-> model_found);
 
-  // A probe line written at its mark is the one leaving the probe write queue,
-  // with no line taken earlier still waiting at its place
-  a_probe_write_direct :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    direct_write |-> (data_pwq_pop && (data_fill_slot == pwq_data_entry.slot) && !pwq_place_taken));
+  a_probe_write_due :
+  assert property (@(posedge clk) disable iff (!rst_n) model_write |-> model_due[model_hit]);
 
   a_probe_write_place_order :
   assert property (@(posedge clk) disable iff (!rst_n) model_write |-> !model_older);
 
-  a_probe_deferred_bound :
+  // Lines not yet due share the due table's 64 entries
+  a_due_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (model_count <= DEFER_NUM) && (!model_push || model_free_found));
+    (model_count <= DUE_NUM) && (!model_push || model_free_found));
 
   // ---------------------------------------------------------------------------
   // Fill-buffer reads at their point of allocation
@@ -184,7 +182,7 @@ module vgm_cache_data_checker
   // the probe lines at the head's mark have been taken.
   logic [POS_NUM-1:0] head_need;
   logic [POS_NUM-1:0] head_alloc;
-  logic [POS_NUM-1:0] head_deferred;
+  logic [POS_NUM-1:0] head_due;
   logic [POS_NUM-1:0] read_match;
   logic [POS_NUM-1:0] taken_q;
 
@@ -198,10 +196,10 @@ module vgm_cache_data_checker
                                    queue_data_entry.line[c][b].alloc;
         read_match[c*BANK_NUM+b] = data_fill_re && !fill_probe && head_alloc[c*BANK_NUM+b] &&
                                    (queue_data_entry.line[c][b].slot == data_fill_slot);
-        head_deferred[c*BANK_NUM+b] = 1'b0;
+        head_due[c*BANK_NUM+b] = 1'b0;
         for (int k = 0; k < MODEL_NUM; k++) begin
-          if (model_valid_q[k] && (model_bank_q[k] == BANK_W'(b)) && (model_addr_q[k] == addr)) begin
-            head_deferred[c*BANK_NUM+b] = 1'b1;
+          if (model_due[k] && (model_bank_q[k] == BANK_W'(b)) && (model_addr_q[k] == addr)) begin
+            head_due[c*BANK_NUM+b] = 1'b1;
           end
         end
       end
@@ -232,13 +230,13 @@ module vgm_cache_data_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     data_queue_pop |-> ((head_alloc & ~(taken_q | read_match)) == '0));
 
-  // An entry naming a probe line not yet written neither reads nor replaces it
-  a_serve_not_deferred :
+  // An entry naming a due line not yet written neither reads nor replaces it
+  a_serve_not_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-    data_queue_pop |-> ((head_need & head_deferred) == '0));
+    data_queue_pop |-> ((head_need & head_due) == '0));
 
-  a_own_fill_not_deferred :
-  assert property (@(posedge clk) disable iff (!rst_n) (read_match & head_deferred) == '0);
+  a_own_fill_not_due :
+  assert property (@(posedge clk) disable iff (!rst_n) (read_match & head_due) == '0);
 
   // ---------------------------------------------------------------------------
   // Slot release after the three channel writes
