@@ -109,15 +109,22 @@ module vgm_eye
   logic                         filter_cache_ready;
   cache_window_t                cache_filter_window;
   logic                         cache_regs_fill_error;
+  // The cache's count per pair is checked by the cache testbench. The counter
+  // takes the line buffer's count per line instead, which leaves out missed
+  // lines.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0]                   cache_regs_poisoned_pixels;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                         filter_lb_valid;
   logic                         lb_filter_ready;
   pixel_pair_t                  filter_lb_pair;
+  logic [1:0]                   filter_lb_poison;
 
   logic                         lb_coord_abort;
   logic [LINE_W-1:0]            lb_coord_abort_line;
   logic                         lb_regs_miss;
+  logic [LINE_W-1:0]            lb_regs_poisoned;
 
   logic                         lb_enc_line_valid;
   line_cmd_t                    lb_enc_line;
@@ -305,7 +312,8 @@ module vgm_eye
     .cache_filter_window(cache_filter_window),
     .filter_lb_valid    (filter_lb_valid),
     .lb_filter_ready    (lb_filter_ready),
-    .filter_lb_pair     (filter_lb_pair)
+    .filter_lb_pair     (filter_lb_pair),
+    .filter_lb_poison   (filter_lb_poison)
   );
 
   // ---------------------------------------------------------------------------
@@ -317,6 +325,7 @@ module vgm_eye
     .filter_lb_valid    (filter_lb_valid),
     .lb_filter_ready    (lb_filter_ready),
     .filter_lb_pair     (filter_lb_pair),
+    .filter_lb_poison   (filter_lb_poison),
     .timing_lb_slot_valid(timing_slot_valid),
     .timing_lb_slot     (timing_slot),
     .timing_lb_vblank   (timing_vblank_start),
@@ -331,7 +340,8 @@ module vgm_eye
     .lb_enc_pix         (lb_enc_pix),
     .lb_pack_line_valid (lb_pack_line_valid),
     .lb_pack_line       (lb_pack_line),
-    .lb_regs_miss       (lb_regs_miss)
+    .lb_regs_miss       (lb_regs_miss),
+    .lb_regs_poisoned   (lb_regs_poisoned)
   );
 
   // ---------------------------------------------------------------------------
@@ -384,7 +394,7 @@ module vgm_eye
   assign eye_regs_event.line_missed   = lb_regs_miss;
   assign eye_regs_event.pose_rejected = 1'b0;
   assign eye_regs_event.fill_error    = cache_regs_fill_error;
-  assign eye_regs_event.poisoned_pixels = cache_regs_poisoned_pixels;
+  assign eye_regs_event.poisoned_pixels = lb_regs_poisoned;
   assign eye_regs_event.mesh_error    = mesh_regs_error;
   assign eye_regs_event.flip_replaced = timing_flip_replaced;
   assign eye_regs_event.frame_done    = pack_regs_frame_done;

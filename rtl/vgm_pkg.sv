@@ -297,14 +297,14 @@ package vgm_pkg;
   // Status events from each eye to the register block
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic       frame_dropped;    // packer dropped a whole frame past its stall bound
-    logic       line_missed;
-    logic       pose_rejected;
-    logic       fill_error;
-    logic [1:0] poisoned_pixels;  // pixels of this cycle's pair given border for poison
-    logic       mesh_error;
-    logic       flip_replaced;
-    logic       frame_done;
+    logic              frame_dropped;    // packer dropped a whole frame past its stall bound
+    logic              line_missed;
+    logic              pose_rejected;
+    logic              fill_error;
+    logic [LINE_W-1:0] poisoned_pixels;  // poisoned pixels of a line sent at its deadline
+    logic              mesh_error;
+    logic              flip_replaced;
+    logic              frame_done;
   } eye_event_t;
 
   // ---------------------------------------------------------------------------

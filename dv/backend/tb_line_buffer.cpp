@@ -183,6 +183,8 @@ class LineBufferBench {
     put_bits(pair, 63, 4, frame_epoch(frame));
     put_bits(pair, 67, 12, x);
     put_bits(pair, 79, 12, line);
+    // Poison flags follow from the pixel data, so a held pair keeps them
+    dut->filter_lb_poison = (data.rgb[x] ^ (data.rgb[x + 1] >> 1)) & 3;
     dut->filter_lb_valid = 1;
   }
 

@@ -19,7 +19,7 @@ static const unsigned EYE_RW_NUM = 17;
 static const unsigned COUNTER_NUM = 7;
 static const unsigned EVENT_NUM = 7;
 
-// Single-bit events of eye_event_t; poisoned_pixels is a count of 0 to 2
+// Single-bit events of eye_event_t; poisoned_pixels is a count of 0 to 2160 per line
 enum EventIndex { EV_LINE_MISSED, EV_POSE, EV_FILL, EV_MESH, EV_FLIP_REPL, EV_FRAME_DONE, EV_FRAME_DROPPED };
 
 // Shadowed eye registers, taken through the pending bank at a commit
@@ -321,7 +321,7 @@ struct Model {
     if (mapped && eye == 2 && offset == VGM_COMMIT_ERRORS) commit_errors = 0;
 
     for (unsigned e = 0; e < NUM_EYES; ++e) {
-      // Counters in address order; POISONED_PIXELS (-1) steps by 0 to 2 a cycle
+      // Counters in address order; POISONED_PIXELS (-1) steps by up to 2160 a cycle
       static const int counter_event[COUNTER_NUM] = {EV_LINE_MISSED, EV_POSE, EV_FILL,         EV_MESH,
                                                      EV_FLIP_REPL,   -1,      EV_FRAME_DROPPED};
       for (unsigned c = 0; c < COUNTER_NUM; ++c) {
@@ -552,26 +552,27 @@ class RegsBench {
       in.flip_pending[e] = rand32() & 1;
       in.frame_crc[e] = rand32();
       for (unsigned k = 0; k < EVENT_NUM; ++k) in.event[e][k] = int(rng() % 1000) < event_permille;
-      in.poisoned[e] = int(rng() % 1000) < event_permille ? 1 + uint32_t(rng() % 2) : 0;
+      in.poisoned[e] = int(rng() % 1000) < event_permille ? 1 + uint32_t(rng() % 2160) : 0;
       in.rollover[e] = force_rollover[e] || int(rng() % 1000) < rollover_permille;
       force_rollover[e] = false;
     }
   }
 
   // eye_event_t per eye, most significant first: frame_dropped, line_missed,
-  // pose_rejected, fill_error, poisoned_pixels[1:0], mesh_error, flip_replaced,
+  // pose_rejected, fill_error, poisoned_pixels[11:0], mesh_error, flip_replaced,
   // frame_done
   void apply_inputs() {
-    uint32_t band = 0, pending = 0, events = 0, rollover = 0;
+    uint32_t band = 0, pending = 0, rollover = 0;
+    uint64_t events = 0;
     for (unsigned e = 0; e < NUM_EYES; ++e) {
       band |= in.flip_band[e] << (8 * e);
       pending |= uint32_t(in.flip_pending[e]) << e;
       rollover |= uint32_t(in.rollover[e]) << e;
-      uint32_t ev = (uint32_t(in.event[e][EV_FRAME_DROPPED]) << 8) | (uint32_t(in.event[e][EV_LINE_MISSED]) << 7) | (uint32_t(in.event[e][EV_POSE]) << 6) |
-                    (uint32_t(in.event[e][EV_FILL]) << 5) | (in.poisoned[e] << 3) |
-                    (uint32_t(in.event[e][EV_MESH]) << 2) | (uint32_t(in.event[e][EV_FLIP_REPL]) << 1) |
-                    uint32_t(in.event[e][EV_FRAME_DONE]);
-      events |= ev << (9 * e);
+      uint64_t ev = (uint64_t(in.event[e][EV_FRAME_DROPPED]) << 18) | (uint64_t(in.event[e][EV_LINE_MISSED]) << 17) |
+                    (uint64_t(in.event[e][EV_POSE]) << 16) | (uint64_t(in.event[e][EV_FILL]) << 15) |
+                    (uint64_t(in.poisoned[e]) << 3) | (uint64_t(in.event[e][EV_MESH]) << 2) |
+                    (uint64_t(in.event[e][EV_FLIP_REPL]) << 1) | uint64_t(in.event[e][EV_FRAME_DONE]);
+      events |= ev << (19 * e);
     }
     dut->eye_regs_flip_band = band;
     dut->eye_regs_flip_pending = pending;

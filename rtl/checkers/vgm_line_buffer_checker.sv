@@ -13,6 +13,9 @@ module vgm_line_buffer_checker
   input logic                                            filter_lb_valid,
   input logic                                            lb_filter_ready,
   input pixel_pair_t                                     filter_lb_pair,
+  input logic        [            1:0]                   filter_lb_poison,
+  input logic                                            in_write,
+  input logic                                            in_half,
   input logic                                            timing_lb_slot_valid,
   input logic                                            slot_half,
   input logic        [EPOCH_TAG_W-1:0]                   slot_epoch,
@@ -24,6 +27,7 @@ module vgm_line_buffer_checker
   input logic        [ NUM_SLICES-1:0]                   lb_enc_pix_valid,
   input logic                                            lb_coord_abort,
   input logic                                            lb_regs_miss,
+  input logic        [     LINE_W-1:0]                   lb_regs_poisoned,
   input logic        [ NUM_HALVES-1:0][   NUM_BANKS-1:0] bank_we,
   input logic        [ NUM_HALVES-1:0][   NUM_BANKS-1:0] bank_re,
   input logic                                            stream_active,
@@ -42,7 +46,7 @@ module vgm_line_buffer_checker
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff (rst_n)
     !lb_filter_ready && !lb_enc_line_valid && !lb_pack_line_valid && (lb_enc_pix_valid == '0) &&
-    !lb_coord_abort && !lb_regs_miss);
+    !lb_coord_abort && !lb_regs_miss && (lb_regs_poisoned == '0));
 
   // ---------------------------------------------------------------------------
   // Pair handshake, held by the filter until taken
@@ -109,6 +113,51 @@ module vgm_line_buffer_checker
     lb_enc_line_valid |-> (lb_regs_miss == lb_enc_line.copy_above) &&
                           (lb_coord_abort == lb_enc_line.copy_above));
 
+  // ---------------------------------------------------------------------------
+  // Poisoned pixels per half
+  // ---------------------------------------------------------------------------
+  // The model counts the poisoned pixels written into each half since it
+  // was last empty. Only a line sent at its slot reports its count.
+  logic [NUM_HALVES-1:0][LINE_W-1:0] poison_model_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_model_q <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HALVES; h++) begin
+        logic [LINE_W-1:0] base;
+        base = (half_count[h] == '0) ? '0 : poison_model_q[h];
+        if (in_write && (in_half == 1'(h))) begin
+          poison_model_q[h] <= base + LINE_W'(filter_lb_poison[0]) + LINE_W'(filter_lb_poison[1]);
+        end else begin
+          poison_model_q[h] <= base;
+        end
+      end
+    end
+  end
+
+  logic [LINE_W-1:0] slot_poison_model;
+
+  assign slot_poison_model = poison_model_q[slot_half];
+
+  a_poison_sent_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timing_lb_slot_valid && slot_coded |=> (lb_regs_poisoned == $past(
+      slot_poison_model
+  )));
+
+  a_poison_only_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lb_regs_poisoned != '0) |-> (lb_enc_line_valid && !lb_enc_line.copy_above));
+
+  // At most two per pair, checked after each write because the model
+  // clears a half one cycle after it opens
+  for (genvar h = 0; h < NUM_HALVES; h++) begin : g_poison
+    a_poison_per_pair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_write && (in_half == 1'(h)) |=> (32'(poison_model_q[h]) <= 2 * 32'(half_count[h])));
+  end
+
   a_pixel_rate :
   assert property (@(posedge clk) disable iff (!rst_n)
     (lb_enc_pix_valid != '0) |=> (lb_enc_pix_valid == '0));
@@ -125,6 +174,9 @@ bind vgm_line_buffer vgm_line_buffer_checker #(
   .filter_lb_valid     (filter_lb_valid),
   .lb_filter_ready     (lb_filter_ready),
   .filter_lb_pair      (filter_lb_pair),
+  .filter_lb_poison    (filter_lb_poison),
+  .in_write            (in_write),
+  .in_half             (in_half),
   .timing_lb_slot_valid(timing_lb_slot_valid),
   .slot_half           (timing_lb_slot.line[0]),
   .slot_epoch          (timing_lb_slot.epoch),
@@ -136,6 +188,7 @@ bind vgm_line_buffer vgm_line_buffer_checker #(
   .lb_enc_pix_valid    (lb_enc_pix_valid),
   .lb_coord_abort      (lb_coord_abort),
   .lb_regs_miss        (lb_regs_miss),
+  .lb_regs_poisoned    (lb_regs_poisoned),
   .bank_we             (bank_we),
   .bank_re             (bank_re),
   .stream_active       (stream_active_q),

@@ -11,7 +11,8 @@ module vgm_filter
   input  cache_window_t cache_filter_window,
   output logic          filter_lb_valid,
   input  logic          lb_filter_ready,
-  output pixel_pair_t   filter_lb_pair
+  output pixel_pair_t   filter_lb_pair,
+  output logic [1:0]    filter_lb_poison
 );
 
   // ---------------------------------------------------------------------------
@@ -28,6 +29,7 @@ module vgm_filter
   localparam int unsigned OUT_DEPTH = 6;  // pipeline plus one
   localparam int unsigned OCC_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned PAIR_W = $bits(pixel_pair_t);
+  localparam int unsigned OUT_W = PAIR_W + 2;
 
   typedef logic [COMP_W-1:0] comp_t;
   typedef logic [HORIZ_W-1:0] horiz_t;
@@ -40,6 +42,7 @@ module vgm_filter
     logic [RGB_W-1:0]      border_color;
     logic [FOOTPRINTS-1:0] serve;
     logic [FOOTPRINTS-1:0] filtered;      // served, channel valid, not poisoned
+    logic [FOOTPRINTS-1:0] poisoned;      // served, channel valid, poisoned
   } window_info_t;
 
   // ---------------------------------------------------------------------------
@@ -114,6 +117,8 @@ module vgm_filter
       info_in.serve[f] = sel.serve;
       info_in.filtered[f] = sel.serve && cache_filter_window.chan_valid[f] &&
                             !cache_filter_window.poison[f];
+      info_in.poisoned[f] = sel.serve && cache_filter_window.chan_valid[f] &&
+                            cache_filter_window.poison[f];
 
       // corners t00 t01 t10 t11
       texel_in[f][0] = window_comp(window, sel.x0, sel.y0);
@@ -231,7 +236,10 @@ module vgm_filter
   logic                         pair_open_q;
   comp_t       [FOOTPRINTS-1:0] pair_comp_q;
   comp_t       [FOOTPRINTS-1:0] pair_comp_next;
+  logic        [FOOTPRINTS-1:0] pair_poison_q;
+  logic        [FOOTPRINTS-1:0] pair_poison_next;
   pixel_pair_t                  pair_out;
+  logic        [           1:0] pair_out_poison;
   logic                         pair_push;
 
   always_comb begin
@@ -241,10 +249,14 @@ module vgm_filter
       sum               = SUM_W'(upper_s3[f]) + SUM_W'(lower_s3[f]) + SUM_W'(ROUND);
       border            = info_s3.border_color[COMP_W*(f%CHANNELS)+:COMP_W];
       pair_comp_next[f] = pair_open_q ? pair_comp_q[f] : border;
+      pair_poison_next[f] = pair_open_q && pair_poison_q[f];
       if (info_s3.filtered[f]) begin
         pair_comp_next[f] = comp_t'(sum >> SHIFT);
       end else if (info_s3.serve[f]) begin
         pair_comp_next[f] = border;
+      end
+      if (info_s3.serve[f]) begin
+        pair_poison_next[f] = info_s3.poisoned[f];
       end
     end
   end
@@ -259,7 +271,8 @@ module vgm_filter
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      pair_comp_q <= pair_comp_next;
+      pair_comp_q   <= pair_comp_next;
+      pair_poison_q <= pair_poison_next;
     end
   end
 
@@ -269,6 +282,7 @@ module vgm_filter
       for (int c = 0; c < CHANNELS; c++) begin
         pair_out.rgb[p][COMP_W*c+:COMP_W] = pair_comp_next[CHANNELS*p+c];
       end
+      pair_out_poison[p] = (pair_poison_next[CHANNELS*p+:CHANNELS] != '0);
     end
   end
 
@@ -286,17 +300,17 @@ module vgm_filter
   assign pair_release = filter_lb_valid && lb_filter_ready;
 
   vgm_fifo #(
-    .WIDTH(PAIR_W),
+    .WIDTH(OUT_W),
     .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
     .clk       (clk),
     .rst_n     (rst_n),
     .push_valid(pair_push),
     .push_ready(out_push_ready),
-    .push_data (pair_out),
+    .push_data ({pair_out_poison, pair_out}),
     .pop_valid (filter_lb_valid),
     .pop_ready (lb_filter_ready),
-    .pop_data  (filter_lb_pair),
+    .pop_data  ({filter_lb_poison, filter_lb_pair}),
     .fifo_count(out_count)
   );
 

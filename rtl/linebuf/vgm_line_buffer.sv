@@ -13,6 +13,7 @@ module vgm_line_buffer
   input  logic                                      filter_lb_valid,
   output logic                                      lb_filter_ready,
   input  pixel_pair_t                               filter_lb_pair,
+  input  logic         [            1:0]            filter_lb_poison,
   input  logic                                      timing_lb_slot_valid,
   input  encode_slot_t                              timing_lb_slot,
   input  logic                                      timing_lb_vblank,
@@ -27,7 +28,8 @@ module vgm_line_buffer
   output logic         [ NUM_SLICES-1:0][RGB_W-1:0] lb_enc_pix,
   output logic                                      lb_pack_line_valid,
   output line_cmd_t                                 lb_pack_line,
-  output logic                                      lb_regs_miss
+  output logic                                      lb_regs_miss,
+  output logic         [     LINE_W-1:0]            lb_regs_poisoned
 );
 
   // ---------------------------------------------------------------------------
@@ -51,6 +53,7 @@ module vgm_line_buffer
   logic      [ NUM_HALVES-1:0][      LINE_W-1:0] half_line_q;
   logic      [ NUM_HALVES-1:0][ FRAME_TAG_W-1:0] half_tag_q;
   logic      [ NUM_HALVES-1:0][PAIR_INDEX_W-1:0] half_count_q;
+  logic      [ NUM_HALVES-1:0][      LINE_W-1:0] half_poison_q;
   // The epoch of each half is compared with the slot by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [ NUM_HALVES-1:0][ EPOCH_TAG_W-1:0] half_epoch_q;
@@ -157,6 +160,7 @@ module vgm_line_buffer
       half_line_q   <= '0;
       half_tag_q    <= '0;
       half_count_q  <= '0;
+      half_poison_q <= '0;
       half_epoch_q  <= '0;
       frame_known_q <= 1'b0;
       slot_line_q   <= '0;
@@ -167,20 +171,24 @@ module vgm_line_buffer
         for (int h = 0; h < NUM_HALVES; h++) begin
           half_open_q[h]  <= 1'b1;
           half_line_q[h]  <= LINE_W'(h);
-          half_tag_q[h]   <= timing_lb_vblank_tag;
-          half_count_q[h] <= '0;
+          half_tag_q[h]    <= timing_lb_vblank_tag;
+          half_count_q[h]  <= '0;
+          half_poison_q[h] <= '0;
         end
       end else if (timing_lb_slot_valid) begin
         half_open_q[slot_half] <= 1'b0;
         if (!timing_lb_slot.last_line && !slot_next_kept) begin
           half_open_q[slot_next_half]  <= 1'b1;
           half_line_q[slot_next_half]  <= slot_next_line;
-          half_tag_q[slot_next_half]   <= timing_lb_slot.frame_tag;
-          half_count_q[slot_next_half] <= '0;
+          half_tag_q[slot_next_half]    <= timing_lb_slot.frame_tag;
+          half_count_q[slot_next_half]  <= '0;
+          half_poison_q[slot_next_half] <= '0;
         end
       end else if (in_write) begin
-        half_count_q[in_half] <= half_count_q[in_half] + 1'b1;
-        half_epoch_q[in_half] <= in_tag.epoch;
+        half_count_q[in_half]  <= half_count_q[in_half] + 1'b1;
+        half_poison_q[in_half] <= half_poison_q[in_half] + LINE_W'(filter_lb_poison[0]) +
+                                  LINE_W'(filter_lb_poison[1]);
+        half_epoch_q[in_half]  <= in_tag.epoch;
       end
 
       // Blanking follows the last slot of a frame, so every line of the
@@ -201,11 +209,12 @@ module vgm_line_buffer
   // ---------------------------------------------------------------------------
   // Line commands, abort and miss
   // ---------------------------------------------------------------------------
-  logic      line_valid_q;
-  line_cmd_t line_cmd_q;
-  logic      abort_q;
-  logic      miss_q;
-  line_cmd_t slot_cmd;
+  logic                    line_valid_q;
+  line_cmd_t               line_cmd_q;
+  logic                    abort_q;
+  logic                    miss_q;
+  logic       [LINE_W-1:0] poisoned_q;
+  line_cmd_t               slot_cmd;
 
   always_comb begin
     slot_cmd             = '0;
@@ -224,10 +233,12 @@ module vgm_line_buffer
       line_valid_q <= 1'b0;
       abort_q      <= 1'b0;
       miss_q       <= 1'b0;
+      poisoned_q   <= '0;
     end else begin
       line_valid_q <= timing_lb_slot_valid;
       abort_q      <= timing_lb_slot_valid && !slot_coded;
       miss_q       <= timing_lb_slot_valid && !slot_coded;
+      poisoned_q   <= (timing_lb_slot_valid && slot_coded) ? half_poison_q[slot_half] : '0;
     end
   end
 
@@ -244,6 +255,7 @@ module vgm_line_buffer
   assign lb_coord_abort      = abort_q;
   assign lb_coord_abort_line = line_cmd_q.line;
   assign lb_regs_miss        = miss_q;
+  assign lb_regs_poisoned    = poisoned_q;
 
   // ---------------------------------------------------------------------------
   // Slice read schedule

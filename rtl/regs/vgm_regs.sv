@@ -400,16 +400,16 @@ module vgm_regs
   // ---------------------------------------------------------------------------
   // Eye registers
   // ---------------------------------------------------------------------------
-  logic [NUM_EYES-1:0][ EYE_RW_NUM-1:0][31:0] eye_rw_q;
-  logic [NUM_EYES-1:0][           31:0]       wr_rw_merged;
-  logic [NUM_EYES-1:0][COUNTER_NUM-1:0][31:0] eye_count_q;
-  logic [NUM_EYES-1:0][COUNTER_NUM-1:0][ 1:0] eye_count_step;
-  logic [NUM_EYES-1:0][COUNTER_NUM-1:0]       eye_count_clear;
-  logic [NUM_EYES-1:0][           31:0]       frame_count_q;
-  logic [NUM_EYES-1:0][           31:0]       frame_crc_q;
-  logic [NUM_EYES-1:0]                        flip_arm_q;
-  logic [NUM_EYES-1:0][LINE_ADDR_W-1:0]       buf_base_q;
-  logic [NUM_EYES-1:0][     ADDR_W-6:0]       mesh_base_q;
+  logic [NUM_EYES-1:0][ EYE_RW_NUM-1:0][      31:0] eye_rw_q;
+  logic [NUM_EYES-1:0][           31:0]             wr_rw_merged;
+  logic [NUM_EYES-1:0][COUNTER_NUM-1:0][      31:0] eye_count_q;
+  logic [NUM_EYES-1:0][COUNTER_NUM-1:0][LINE_W-1:0] eye_count_step;
+  logic [NUM_EYES-1:0][COUNTER_NUM-1:0]             eye_count_clear;
+  logic [NUM_EYES-1:0][           31:0]             frame_count_q;
+  logic [NUM_EYES-1:0][           31:0]             frame_crc_q;
+  logic [NUM_EYES-1:0]                              flip_arm_q;
+  logic [NUM_EYES-1:0][LINE_ADDR_W-1:0]             buf_base_q;
+  logic [NUM_EYES-1:0][     ADDR_W-6:0]             mesh_base_q;
 
   // Addressed RW word after the write, byte strobes and field masks applied
   always_comb begin
@@ -426,13 +426,13 @@ module vgm_regs
 
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      eye_count_step[e][CNT_MISSED]    = {1'b0, eye_regs_event[e].line_missed};
-      eye_count_step[e][CNT_POSE]      = {1'b0, eye_regs_event[e].pose_rejected};
-      eye_count_step[e][CNT_FILL]      = {1'b0, eye_regs_event[e].fill_error};
-      eye_count_step[e][CNT_MESH]      = {1'b0, eye_regs_event[e].mesh_error};
-      eye_count_step[e][CNT_FLIP_REPL] = {1'b0, eye_regs_event[e].flip_replaced};
+      eye_count_step[e][CNT_MISSED]    = LINE_W'(eye_regs_event[e].line_missed);
+      eye_count_step[e][CNT_POSE]      = LINE_W'(eye_regs_event[e].pose_rejected);
+      eye_count_step[e][CNT_FILL]      = LINE_W'(eye_regs_event[e].fill_error);
+      eye_count_step[e][CNT_MESH]      = LINE_W'(eye_regs_event[e].mesh_error);
+      eye_count_step[e][CNT_FLIP_REPL] = LINE_W'(eye_regs_event[e].flip_replaced);
       eye_count_step[e][CNT_POISONED]  = eye_regs_event[e].poisoned_pixels;
-      eye_count_step[e][CNT_DROPPED]   = {1'b0, eye_regs_event[e].frame_dropped};
+      eye_count_step[e][CNT_DROPPED]   = LINE_W'(eye_regs_event[e].frame_dropped);
       for (int c = 0; c < COUNTER_NUM; c++) begin
         eye_count_clear[e][c] = wr_eye[e] && (wr_dec.index == COUNTER_INDEX[c]);
       end
@@ -504,7 +504,8 @@ module vgm_regs
     end
   end
 
-  function automatic logic [31:0] saturating_add(input logic [31:0] count, input logic [1:0] step);
+  function automatic logic [31:0] saturating_add(input logic [31:0] count,
+                                                 input logic [LINE_W-1:0] step);
     logic [32:0] sum;
     sum = {1'b0, count} + 33'(step);
     return sum[32] ? '1 : sum[31:0];
