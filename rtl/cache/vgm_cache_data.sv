@@ -5,33 +5,34 @@ module vgm_cache_data
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
     // queue head
-    input  logic                          queue_data_valid,
-    output logic                          data_queue_pop,
-    input  queue_entry_t                  queue_data_entry,
-    input  logic          [   QSEQ_W-1:0] queue_data_seq,
+    input  logic                            queue_data_valid,
+    output logic                            data_queue_pop,
+    input  queue_entry_t                    queue_data_entry,
+    input  logic          [     QSEQ_W-1:0] queue_data_seq,
     // probe write queue head
-    input  logic                          pwq_data_valid,
-    output logic                          data_pwq_pop,
-    input  pwq_entry_t                    pwq_data_entry,
+    input  logic                            pwq_data_valid,
+    output logic                            data_pwq_pop,
+    input  pwq_entry_t                      pwq_data_entry,
+    output logic          [DUE_COUNT_W-1:0] data_pwq_held,
     // fill slots
-    input  logic          [ SLOT_NUM-1:0] rid_data_slot_complete,
-    input  logic          [ SLOT_NUM-1:0] rid_data_slot_error,
-    output logic                          data_rid_slot_free,
-    output logic          [   SLOT_W-1:0] data_rid_slot_free_id,
-    output logic                          data_fill_re,
-    output logic          [   SLOT_W-1:0] data_fill_slot,
-    input  logic          [LINE_BITS-1:0] fill_data_rdata,
+    input  logic          [   SLOT_NUM-1:0] rid_data_slot_complete,
+    input  logic          [   SLOT_NUM-1:0] rid_data_slot_error,
+    output logic                            data_rid_slot_free,
+    output logic          [     SLOT_W-1:0] data_rid_slot_free_id,
+    output logic                            data_fill_re,
+    output logic          [     SLOT_W-1:0] data_fill_slot,
+    input  logic          [  LINE_BITS-1:0] fill_data_rdata,
     // windows to the filter
-    output logic                          cache_filter_valid,
-    input  logic                          filter_cache_ready,
-    output cache_window_t                 cache_filter_window,
-    output logic          [          1:0] cache_regs_poisoned_pixels,
-    output logic                          data_prefetch_pair_valid,
-    output pair_tag_t                     data_prefetch_pair_tag,
-    output logic                          data_stats_cycle
+    output logic                            cache_filter_valid,
+    input  logic                            filter_cache_ready,
+    output cache_window_t                   cache_filter_window,
+    output logic          [            1:0] cache_regs_poisoned_pixels,
+    output logic                            data_prefetch_pair_valid,
+    output pair_tag_t                       data_prefetch_pair_tag,
+    output logic                            data_stats_cycle
 );
 
   localparam int unsigned POS_NUM = NUM_CHANNELS * BANK_NUM;
@@ -95,6 +96,7 @@ module vgm_cache_data
   logic [    POS_NUM-1:0] due_hit;
   logic [    POS_NUM-1:0] head_blocked;
   logic                   probe_at_head;
+  logic [   BANK_NUM-1:0] wq_room;
 
   vgm_cache_due #(
       .POS_NUM(POS_NUM)
@@ -114,6 +116,7 @@ module vgm_cache_data
       .due_data_addr         (due_addr),
       .due_data_slot         (due_slot),
       .data_due_pop          (due_pop),
+      .data_due_bank_room    (wq_room),
       .data_due_head_need    (head_need),
       .data_due_head_addr    (head_addr),
       .due_data_head_hit     (due_hit)
@@ -130,7 +133,6 @@ module vgm_cache_data
   // A line may be read from the fill buffer once its fill is complete and its
   // bank's write queue has room for it behind the line still in flight.
   logic [BANK_NUM-1:0][WQ_COUNT_W-1:0] wq_count;
-  logic [BANK_NUM-1:0]                 wq_room;
   logic                                rd_valid_q;
   logic [  BANK_W-1:0]                 rd_bank_q;
   logic [ DATA_AW-1:0]                 rd_addr_q;
@@ -212,6 +214,7 @@ module vgm_cache_data
 
   assign data_queue_pop = serve;
   assign data_pwq_pop   = due_push;
+  assign data_pwq_held  = due_count;
 
   // Fill-buffer read
   logic               fill_re;

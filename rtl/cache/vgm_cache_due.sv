@@ -25,6 +25,7 @@ module vgm_cache_due
     output logic [    DATA_AW-1:0]              due_data_addr,
     output logic [     SLOT_W-1:0]              due_data_slot,
     input  logic                                data_due_pop,
+    input  logic [   BANK_NUM-1:0]              data_due_bank_room,
     // head entry lines, position p in bank p mod 4
     input  logic [    POS_NUM-1:0]              data_due_head_need,
     input  logic [    POS_NUM-1:0][DATA_AW-1:0] data_due_head_addr,
@@ -92,11 +93,13 @@ module vgm_cache_due
   // ---------------------------------------------------------------------------
   // Line to write
   // ---------------------------------------------------------------------------
-  // The choice is registered and stays until the line is written. Lines that
-  // the head waits for go first.
+  // The choice is registered and stays until the line is written, or until
+  // its bank's write queue is full, so that a busy bank does not stall the
+  // others. Lines that the head waits for go first.
   logic               cand_valid_q;
   logic [INDEX_W-1:0] cand_entry_q;
   logic [DUE_NUM-1:0] ready;
+  logic [DUE_NUM-1:0] ready_room;
   logic [DUE_NUM-1:0] ready_named;
   logic [DUE_NUM-1:0] pick_from;
   logic               next_valid;
@@ -108,16 +111,19 @@ module vgm_cache_due
     if (cand_valid_q) begin
       ready[cand_entry_q] = 1'b0;
     end
-    ready_named = ready & head_named;
-    pick_from   = (ready_named != '0) ? ready_named : ready;
-    next_valid  = (ready != '0);
+    for (int k = 0; k < DUE_NUM; k++) begin
+      ready_room[k] = ready[k] && data_due_bank_room[bank_q[k]];
+    end
+    ready_named = ready_room & head_named;
+    pick_from   = (ready_named != '0) ? ready_named : ready_room;
+    next_valid  = (ready_room != '0);
     next_entry  = '0;
     for (int k = DUE_NUM - 1; k >= 0; k--) begin
       if (pick_from[k]) begin
         next_entry = INDEX_W'(k);
       end
     end
-    cand_load = !cand_valid_q || data_due_pop;
+    cand_load = !cand_valid_q || data_due_pop || !data_due_bank_room[bank_q[cand_entry_q]];
   end
 
   assign due_data_valid = cand_valid_q;

@@ -5,17 +5,19 @@ module vgm_cache_pwq
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // push from the tag stage, one lane per bank
-    input  logic       [BANK_NUM-1:0] tag_pwq_valid,
-    output logic                      pwq_tag_ready,
-    input  pwq_entry_t [BANK_NUM-1:0] tag_pwq_entry,
-    output logic       [PCOUNT_W-1:0] pwq_tag_count,
+    input  logic       [   BANK_NUM-1:0] tag_pwq_valid,
+    output logic                         pwq_tag_ready,
+    input  pwq_entry_t [   BANK_NUM-1:0] tag_pwq_entry,
+    output logic       [   PCOUNT_W-1:0] pwq_tag_count,
+    // lines that have moved on to the due table and are not yet written
+    input  logic       [DUE_COUNT_W-1:0] data_pwq_held,
     // pop to the data stage
-    output logic                      pwq_data_valid,
-    input  logic                      data_pwq_pop,
-    output pwq_entry_t                pwq_data_entry
+    output logic                         pwq_data_valid,
+    input  logic                         data_pwq_pop,
+    output pwq_entry_t                   pwq_data_entry
 );
 
   localparam int unsigned PTR_W = $clog2(PWQ_DEPTH);
@@ -29,11 +31,14 @@ module vgm_cache_pwq
   logic [    BANK_W:0]             push_total;
   logic                            pop_fire;
 
-  // Room for a whole row
-  assign pwq_tag_ready  = count_q <= PCOUNT_W'(PWQ_DEPTH - BANK_NUM);
+  // Room for a whole row. Lines held in the due table count against the
+  // queue, so probe lines in flight and the fill slots they hold stay within
+  // the queue's depth.
+  assign pwq_tag_ready  = ({1'b0, count_q} + (PCOUNT_W + 1)'(data_pwq_held)) <=
+                          (PCOUNT_W + 1)'(PWQ_DEPTH - BANK_NUM);
   assign pwq_data_valid = count_q != '0;
-  assign pwq_tag_count  = count_q;
-  assign pop_fire       = pwq_data_valid && data_pwq_pop;
+  assign pwq_tag_count = count_q;
+  assign pop_fire = pwq_data_valid && data_pwq_pop;
 
   // Lanes in bank order
   // The lines of one probe cycle share a mark and lie in different banks, so

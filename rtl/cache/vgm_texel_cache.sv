@@ -318,6 +318,7 @@ module vgm_texel_cache
   logic                        pwq_data_valid;
   logic                        data_pwq_pop;
   pwq_entry_t                  pwq_data_entry;
+  logic      [DUE_COUNT_W-1:0] data_pwq_held;
   /* verilator lint_off UNUSEDSIGNAL */
   // The tag stage checks room with the push handshake alone
   logic         [PCOUNT_W-1:0] pwq_tag_count;
@@ -345,6 +346,7 @@ module vgm_texel_cache
       .pwq_tag_ready (pwq_tag_ready),
       .tag_pwq_entry (tag_pwq_entry),
       .pwq_tag_count (pwq_tag_count),
+      .data_pwq_held (data_pwq_held),
       .pwq_data_valid(pwq_data_valid),
       .data_pwq_pop  (data_pwq_pop),
       .pwq_data_entry(pwq_data_entry)
@@ -363,6 +365,7 @@ module vgm_texel_cache
       .pwq_data_valid            (pwq_data_valid),
       .data_pwq_pop              (data_pwq_pop),
       .pwq_data_entry            (pwq_data_entry),
+      .data_pwq_held             (data_pwq_held),
       .rid_data_slot_complete    (rid_data_slot_complete),
       .rid_data_slot_error       (rid_data_slot_error),
       .data_rid_slot_free        (data_rid_slot_free),

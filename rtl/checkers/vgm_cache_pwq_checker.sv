@@ -13,6 +13,7 @@ module vgm_cache_pwq_checker
     input logic                                     pwq_tag_ready,
     input pwq_entry_t [BANK_NUM-1:0]                tag_pwq_entry,
     input logic       [PCOUNT_W-1:0]                pwq_tag_count,
+    input logic       [DUE_COUNT_W-1:0]             data_pwq_held,
     input logic                                     pwq_data_valid,
     input logic                                     data_pwq_pop,
     input pwq_entry_t                               pwq_data_entry
@@ -41,8 +42,13 @@ module vgm_cache_pwq_checker
       pwq_tag_count == $past(pwq_tag_count) + PCOUNT_W'($countones($past(tag_pwq_valid))) -
                        PCOUNT_W'($past(data_pwq_pop)));
 
+  // Lines held in the due table share the queue's depth
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pwq_tag_count <= PCOUNT_W'(PWQ_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(pwq_tag_count) + 32'(data_pwq_held)) <= PWQ_DEPTH);
+
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(data_pwq_held) <= DUE_NUM);
 
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) data_pwq_pop |-> pwq_data_valid);
@@ -59,6 +65,7 @@ bind vgm_cache_pwq vgm_cache_pwq_checker u_pwq_checker (
     .pwq_tag_ready (pwq_tag_ready),
     .tag_pwq_entry (tag_pwq_entry),
     .pwq_tag_count (pwq_tag_count),
+    .data_pwq_held (data_pwq_held),
     .pwq_data_valid(pwq_data_valid),
     .data_pwq_pop  (data_pwq_pop),
     .pwq_data_entry(pwq_data_entry)
