@@ -231,9 +231,13 @@ MISSED_LINES counts every line that misses its slot (section 9.1). Such a line
 goes out as copy-above chunks, unless its frame is later dropped by the packer
 (section 7.5), in which case it is counted but never sent.
 
-POISONED_PIXELS counts every output pixel whose footprint read a poisoned cache
-line in any channel. It can grow by two in one cycle, one for each pixel of a
-pair. FRAME_COUNT saturates but is not cleared by a write.
+POISONED_PIXELS counts the pixels of sent lines that output the border color in
+at least one channel because that channel's footprint read a poisoned cache
+line (section 6.3). The line buffer counts such pixels per half as it accepts
+their pairs, and at the encode slot of line L it adds the count of line L to
+the counter only if the line is coded. A missed line adds nothing, even when
+its pixels read poisoned lines, so the counter can grow by up to H_ACTIVE in
+one cycle. FRAME_COUNT saturates but is not cleared by a write.
 
 3.5 Interrupt Bits
 ------------------
@@ -563,7 +567,7 @@ and sets the eye's fill-error interrupt bit, whether the fill was made for a
 pixel or ahead of one by prefetch. The tile is then poisoned in the eye's
 cache. Every channel whose footprint reads a texel of a poisoned tile from the
 cache outputs the border color component, and each pixel with at least one
-such channel is reported to the register block once as a poisoned pixel.
+such channel counts once in POISONED_PIXELS when its line is sent.
 Texels that read as the border color in border mode do not count as read. A
 tile stays poisoned until its cache line is replaced, and a later fill of the
 same tile decides for the reads that follow it. A mesh burst with an error
@@ -978,6 +982,19 @@ rate buffer lacks room for a full chunk, or when the packer has no free run
 (section 7.5), the line is missed. A missed line goes out as four copy-above
 chunks, counts one MISSED_LINES, sets the eye's line-missed interrupt bit, and
 the rest of its pairs are dropped.
+
+Pairs of a missed line that have already entered the texel cache are still
+served by its data stage, because later pairs rely on the cache writes they
+make, and the line buffer then discards them. At most 520 such entries remain
+(512 in the request queue, 7 in the stages ahead of it and the pair offered at
+the deadline). Each takes one
+data-stage cycle, plus one for every fill line beyond the first that the entry
+allocated, and waits for its own fills as any entry does. A line that follows
+a miss therefore loses up to 520 cycles of its line time to hits of the missed
+line, and at full size it keeps at least 1,145 of its 1,665 cycles. A line
+that needs more than that after a miss is missed as well. The cache testbench
+case ``cache_dr29_recovery`` measures the cycles lost behind a full queue of
+hits.
 
 A pair is written when its line and 2-bit frame tag match an open half. A pair
 of a later line of the frame being slotted, or of the frame that follows it,

@@ -3066,6 +3066,74 @@ static int run_dropped_line(const Config& cfg, Bench& bench, const std::string& 
   return 0;
 }
 
+// A line missed with the request queue full. Hits of line 0 queue behind a
+// blocked filter until the cache stops taking them, the deadline then drops
+// the rest of the line, and line 1 is offered as the output is released. The
+// entries of the missed line still in the cache are served first, and the
+// cycles they take from line 1 are held to the interface specification's
+// recovery bound of one data-stage cycle per entry.
+static int run_miss_recovery(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x1700000ULL);
+  const int offered = static_cast<int>(cfg.num("offered_pairs", 1080));
+  const int slack = static_cast<int>(cfg.num("drain_slack", 12));
+  const int min_entries = static_cast<int>(cfg.num("min_entries", 512));
+  const int x0 = 10;
+  int index = 0;
+  bench.set_filter_mode(1);
+  std::vector<Pair> warm;
+  for (int i = 0; i < 64; i++) warm.push_back(one_tile_pair(bench, src, x0 + i % 16, 2 + i / 16, index++));
+  for (const Pair& p : warm) bench.offer(p);
+  bench.run_until_idle();
+  const uint64_t warm_windows = bench.windows_;
+
+  bench.set_filter_mode(2);
+  std::vector<Pair> missed;
+  for (int i = 0; i < offered; i++) missed.push_back(one_tile_pair(bench, src, x0 + i % 16, 2 + (i / 16) % 4, index++));
+  offer_line(bench, missed, 0);
+  uint64_t seen = bench.accepted_;
+  for (int quiet = 0; quiet < 200 || bench.cycle_ < 5000;) {
+    bench.step();
+    quiet = (bench.accepted_ == seen) ? quiet + 1 : 0;
+    seen = bench.accepted_;
+  }
+
+  // Deadline of line 0 now, line 1 free and due one release time later
+  const uint64_t release = bench.cycle_;
+  bench.set_line_buffer(0, release);
+  bench.set_drop_late(true);
+  const uint64_t in_cache = bench.outstanding_pairs();
+  std::vector<Pair> next;
+  for (int i = 0; i < 256; i++) next.push_back(one_tile_pair(bench, src, x0 + i % 16, 2 + (i / 16) % 4, index++));
+  offer_line(bench, next, 1);
+  bench.set_filter_mode(1);
+  bench.step();
+  const uint64_t served_missed = static_cast<uint64_t>(offered) - bench.dropped_pairs_;
+  while (bench.windows_ < warm_windows + served_missed) bench.step();
+  const uint64_t lost = bench.cycle_ - release;
+  bench.run_until_idle();
+  bench.finish_checks();
+  report(bench, name, static_cast<double>(bench.offered_cycles_) / static_cast<double>(bench.accepted_));
+  // The filter was blocked from the first pair of line 0, so every served pair
+  // of it leaves after the release
+  std::printf("%s: %llu entries of the missed line in the cache at its deadline, %llu pairs of it served and %llu "
+              "dropped; line 1 lost %llu cycles (bound %llu)\n",
+              name.c_str(), static_cast<unsigned long long>(in_cache), static_cast<unsigned long long>(served_missed),
+              static_cast<unsigned long long>(bench.dropped_pairs_), static_cast<unsigned long long>(lost),
+              static_cast<unsigned long long>(served_missed + slack));
+  int rc = 0;
+  if (in_cache < static_cast<uint64_t>(min_entries) || bench.dropped_pairs_ == 0) {
+    std::printf("FAIL: the case did not arise: %llu entries in the cache at the deadline, %llu pairs dropped\n",
+                static_cast<unsigned long long>(in_cache), static_cast<unsigned long long>(bench.dropped_pairs_));
+    rc = 1;
+  }
+  if (lost > served_missed + static_cast<uint64_t>(slack)) {
+    std::printf("FAIL: the missed line's entries took %llu cycles from the next line\n",
+                static_cast<unsigned long long>(lost));
+    rc = 1;
+  }
+  return rc;
+}
+
 // -----------------------------------------------------------------------------
 // Counterexamples of the protocol models, as directed cases
 // -----------------------------------------------------------------------------
@@ -3801,6 +3869,8 @@ int main(int argc, char** argv) {
     rc = run_probe_marks(cfg, bench, name);
   } else if (test == "dropped_line") {
     rc = run_dropped_line(cfg, bench, name);
+  } else if (test == "miss_recovery") {
+    rc = run_miss_recovery(cfg, bench, name);
   } else if (test == "ce1_scrub") {
     rc = run_ce1_scrub(cfg, bench, name);
   } else if (test == "ce2_slow_probe") {
