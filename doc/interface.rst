@@ -987,9 +987,9 @@ Pairs of a missed line that have already entered the texel cache are still
 served by its data stage, because later pairs rely on the cache writes they
 make, and the line buffer then discards them. At most 520 such entries remain
 (512 in the request queue, 7 in the stages ahead of it and the pair offered at
-the deadline). Each takes one
-data-stage cycle, plus one for every fill line beyond the first that the entry
-allocated, and waits for its own fills as any entry does. A line that follows
+the deadline). Each takes one data-stage cycle, plus one for every fill line
+beyond the first that the entry allocated, and waits for its own fills as any
+entry does. A line that follows
 a miss therefore loses up to 520 cycles of its line time to hits of the missed
 line, and at full size it keeps at least 1,145 of its 1,665 cycles. A line
 that needs more than that after a miss is missed as well. The cache testbench

@@ -69,15 +69,15 @@ module vgm_filter_checker
   localparam int unsigned EXPECT_NUM = 16;
   localparam int unsigned EXPECT_W = $clog2(EXPECT_NUM);
 
-  logic [FOOTPRINTS-1:0]      open_poison_q;
-  logic                       open_q;
-  logic [FOOTPRINTS-1:0]      window_poison;
-  logic [           1:0]      expect_q     [EXPECT_NUM];
-  logic [  EXPECT_W-1:0]      expect_wr_q;
-  logic [  EXPECT_W-1:0]      expect_rd_q;
-  logic [    EXPECT_W:0]      expect_count_q;
-  logic                       in_fire;
-  logic                       out_fire;
+  logic [FOOTPRINTS-1:0] open_poison_q;
+  logic                  open_q;
+  logic [FOOTPRINTS-1:0] window_poison;
+  logic [           1:0] expect_q       [EXPECT_NUM];
+  logic [  EXPECT_W-1:0] expect_wr_q;
+  logic [  EXPECT_W-1:0] expect_rd_q;
+  logic [    EXPECT_W:0] expect_count_q;
+  logic                  in_fire;
+  logic                  out_fire;
 
   assign in_fire  = cache_filter_valid && filter_cache_ready;
   assign out_fire = filter_lb_valid && lb_filter_ready;

@@ -4,15 +4,15 @@
 module vgm_filter
   import vgm_pkg::*;
 (
-  input  logic          clk,
-  input  logic          rst_n,
-  input  logic          cache_filter_valid,
-  output logic          filter_cache_ready,
-  input  cache_window_t cache_filter_window,
-  output logic          filter_lb_valid,
-  input  logic          lb_filter_ready,
-  output pixel_pair_t   filter_lb_pair,
-  output logic [1:0]    filter_lb_poison
+  input  logic                clk,
+  input  logic                rst_n,
+  input  logic                cache_filter_valid,
+  output logic                filter_cache_ready,
+  input  cache_window_t       cache_filter_window,
+  output logic                filter_lb_valid,
+  input  logic                lb_filter_ready,
+  output pixel_pair_t         filter_lb_pair,
+  output logic          [1:0] filter_lb_poison
 );
 
   // ---------------------------------------------------------------------------
@@ -246,9 +246,9 @@ module vgm_filter
     for (int f = 0; f < FOOTPRINTS; f++) begin
       logic  [SUM_W-1:0] sum;
       comp_t             border;
-      sum               = SUM_W'(upper_s3[f]) + SUM_W'(lower_s3[f]) + SUM_W'(ROUND);
-      border            = info_s3.border_color[COMP_W*(f%CHANNELS)+:COMP_W];
-      pair_comp_next[f] = pair_open_q ? pair_comp_q[f] : border;
+      sum                 = SUM_W'(upper_s3[f]) + SUM_W'(lower_s3[f]) + SUM_W'(ROUND);
+      border              = info_s3.border_color[COMP_W*(f%CHANNELS)+:COMP_W];
+      pair_comp_next[f]   = pair_open_q ? pair_comp_q[f] : border;
       pair_poison_next[f] = pair_open_q && pair_poison_q[f];
       if (info_s3.filtered[f]) begin
         pair_comp_next[f] = comp_t'(sum >> SHIFT);

@@ -185,10 +185,10 @@ module vgm_line_buffer
           half_poison_q[slot_next_half] <= '0;
         end
       end else if (in_write) begin
-        half_count_q[in_half]  <= half_count_q[in_half] + 1'b1;
+        half_count_q[in_half] <= half_count_q[in_half] + 1'b1;
         half_poison_q[in_half] <= half_poison_q[in_half] + LINE_W'(filter_lb_poison[0]) +
                                   LINE_W'(filter_lb_poison[1]);
-        half_epoch_q[in_half]  <= in_tag.epoch;
+        half_epoch_q[in_half] <= in_tag.epoch;
       end
 
       // Blanking follows the last slot of a frame, so every line of the
@@ -209,12 +209,12 @@ module vgm_line_buffer
   // ---------------------------------------------------------------------------
   // Line commands, abort and miss
   // ---------------------------------------------------------------------------
-  logic                    line_valid_q;
-  line_cmd_t               line_cmd_q;
-  logic                    abort_q;
-  logic                    miss_q;
-  logic       [LINE_W-1:0] poisoned_q;
-  line_cmd_t               slot_cmd;
+  logic                   line_valid_q;
+  line_cmd_t              line_cmd_q;
+  logic                   abort_q;
+  logic                   miss_q;
+  logic      [LINE_W-1:0] poisoned_q;
+  line_cmd_t              slot_cmd;
 
   always_comb begin
     slot_cmd             = '0;
