@@ -18,17 +18,20 @@ and each bank has 256 sets of 8 ways, so a window names at most one tile per
 bank and a request at most three tiles per bank. Tags, fills and fill slots
 are shared by the three channels, while texel data is stored per channel.
 
-The cache is decoupled and works in request order. The tag stage looks up and
-allocates one request per cycle and pushes an entry for each pair into the
-request queue. Fills go out under one of 64 read IDs into one of 192 fill
-slots and return in any order. The data stage serves the queue in the same
+The cache is decoupled and works in request order. The tag stage has two
+lookup ports. The pair port looks up and allocates one pair per cycle and
+pushes an entry for each pair into the request queue. The probe port looks up
+prefetch probes of up to four tiles, one per bank, through a tag-RAM copy of
+its own. Fills go out under one of 128 read IDs into one of 320 fill slots and
+return in any order. The data stage serves the queue in the same
 order, and a fill reaches the channel arrays only when the data stage reaches
 the point in the order at which its line was allocated. Every entry ahead of
 that point has read the old tile, and every entry behind it that names the
 line expects the new one. A victim therefore needs no reference count or
-fill-outstanding bit, and all line state is kept in the tag rows. Prefetch
-probes are looked up like pairs but take no queue entry. Their lines wait in a
-probe write queue, each marked with the queue position of the next pair.
+fill-outstanding bit, and all line state is kept in the tag rows. A probe
+takes no queue entry. Its lines wait in a probe write queue, each marked with
+the queue position of the next pair, and become due lines once the data stage
+has served every pair ahead of the mark.
 
 The sizes are listed in the following table.
 
@@ -37,12 +40,13 @@ Item                            Size
 ==============================  =================================================
 Banks, sets per bank, ways      4, 256, 8
 Channel array                   2,048 lines of 161 bits per channel and bank
-Read IDs                        64
-Fill slots                      192
+Read IDs                        128
+Fill slots                      320
 Probe reserve                   2 read IDs and 2 fill slots
+Flip-probe limit                32 read IDs and 64 fill slots
 Request queue                   512 entries
 Probe write queue               128 lines
-Deferred probe lines            64
+Due-line table                  64 lines
 Write queue                     2 lines per bank
 Flip-probe pin limit            4 lines of the armed number per set
 Output buffer                   2 windows
@@ -54,7 +58,8 @@ at which requests collide, before its RTL was written. The two models in
 lookup expected, that every read ID and fill slot has exactly one owner, that
 a tile is held by one way, that probe lines and pairs are written and served
 in request order and that the cache always drains. The rules of section 3.2
-were fixed while writing them.
+were fixed while writing them, the last time for the two lookup ports and the
+due-line rule.
 
 2. Request Processing
 =====================
@@ -112,21 +117,27 @@ ltag         10 per way            Line tag of the tile
 pointer      3 per set             Round-robin victim pointer
 ===========  ====================  ========================================================
 
-A row holds 107 bits. Each bank keeps its RAM in three 1R1W read copies, and
-lookup position k = 4 × channel + bank reads copy ``channel`` of its bank. The
-copies are written together, by allocations and by the scrub, so a hit writes
-nothing. A lookup hits a way that is valid and carries both the request's
-buffer number and the tile's line tag.
+A row holds 107 bits. Each bank keeps its RAM in four 1R1W read copies. Pair
+lookup position k = 4 × channel + bank reads copy ``channel`` of its bank, and
+the probe port reads the fourth copy. The copies are written together, by
+allocations of either port and by the scrub, so a hit writes nothing. A lookup
+hits a way that is valid and carries both the request's buffer number and the
+tile's line tag.
 
-The tag stage holds one request, a pair or a probe. Its rows are read in the
-cycle in which it is taken and compared in the next. A request with no miss
-left leaves in that cycle, and the next request is taken in the same cycle,
-so the stage takes one request per cycle. A request that stays reads all its
-rows again in every cycle. A RAM read does not return the row written in the
-previous cycle, so each bank keeps its last write in a register, and a read of
-the same set takes the row from there (bypass). A tile allocated in one cycle
-is thus a hit in the next, for the request that allocated it and for the next
-one, and no tile is allocated twice.
+Each port holds one request, the pair port a pair and the probe port a probe.
+A port reads its rows in the cycle in which it takes a request and compares
+them in the next. A request with no miss left leaves in that cycle, and the
+next request is taken in the same cycle, so each port takes one request per
+cycle. A request stays in its port while it has more misses in one bank than
+it can allocate at once, or while it waits for a read ID, a fill slot, a queue
+entry or, for a probe, a probe-write-queue entry. A request that stays reads
+all its rows again in every cycle, so its misses are looked up, and its row
+write is built, on the newest row. A hit found in one cycle is kept for the
+rest of the stay. A RAM read does not return the row written in the previous
+cycle, so each bank keeps its last write in a register, whichever port made
+it, and a read of the same set by either port takes the row from there
+(bypass). A tile allocated in one cycle is thus a hit in the next, in both
+ports, and no tile is allocated twice.
 
 A pair is taken into the tag stage when the stage is free, the reset scrub is
 done, no scrub is running under its buffer number, no bank's scrub is starved
@@ -161,12 +172,15 @@ new pointer. A way may be reallocated while its earlier line is still being
 fetched or waits for the data stage, because the data stage writes both lines
 in request order. The tile it held may then be fetched again.
 
-The allocations of one cycle take read IDs and fill slots in bank order
+Each bank makes at most one allocation per cycle over both ports, and the
+pair port goes first, so a probe allocates in a bank only in a cycle in which
+the pair port does not. The allocations of one cycle take read IDs and fill
+slots in bank order, those of the pair port ahead of those of the probe port
 (section 2.6). A pair allocates in a bank only when the misses of the lower
 banks in that cycle leave a free read ID and a free fill slot, so it may
-allocate in some banks and wait for the rest. It leaves the stage, and pushes
-its queue entry, in the cycle that allocates its last miss in every bank. A
-queue entry holds the fields listed in the following table.
+allocate in some banks and wait for the rest. It leaves the pair port, and
+pushes its queue entry, in the cycle that allocates its last miss in every
+bank. A queue entry holds the fields listed in the following table.
 
 ==========  =================  ===================================================
 Field       Per                Meaning
@@ -184,8 +198,8 @@ meta        Entry              Pair tag, last, channel valid flags, border color
 2.4 Prefetch Probes
 -------------------
 
-A probe has the form of a demand request, three windows of up to four tiles
-each, one tile per bank, with the flags listed in the following table.
+A probe holds up to four tiles, at most one per bank, with the flags listed
+in the following table.
 
 ============  ==================================================================
 Flag          Meaning
@@ -196,51 +210,35 @@ pin           Flip probe, to which the pin limit applies
 ============  ==================================================================
 
 The buffer of the probe's frame is the one the window stage keeps for the
-probe's frame tag (``prefetch_tag_probe_frame``, section 2.5).
-``tag_prefetch_probe_ready`` is high when the tag stage is free, no pair is
-taken in that cycle, the reset scrub is done, no bank's scrub is starved and
-the probe's number is neither being scrubbed nor claimed in that cycle, and
-either no pair is offered or the probe has its turn. Pairs go first, and probes
-take the cycles without an accepted pair. A probe that has waited also takes
-one turn after every four accepted pairs (PROBE_PAIRS), while at least 32 read
-IDs (PROBE_RIDS) and 64 fill slots (PROBE_SLOTS) are free. Without the turns, an
-unrotated line, whose pairs all hit and arrive in every cycle, leaves probes
-only the gap at the end of the line, where the read IDs allow about 135 probe
-fills against the 210 new tiles that a line needs on average. The turns go
-beyond the architecture, which gives probes only cycles without an accepted
-pair, and their three thresholds were set by measurement on the unit cases. A
+probe's frame tag (``prefetch_tag_probe_frame``, section 2.5). The probe port
+takes a probe when it is free, the reset scrub is done, no bank's scrub is
+starved and the probe's number is neither being scrubbed nor claimed in that
+cycle. It reads its own tag-RAM copy, so pairs never lose a cycle to probes
+and a hit stream runs at one pair per clock whatever the prefetch does. A
 probe for a buffer without a number is taken and dropped. That is a probe
 with next_buffer while no flip is armed or the armed buffer has no number
 yet, or a probe of a frame whose buffer has no number yet.
 
-In the tag stage a probe is looked up like a pair, and its hits change
-nothing. A missing tile of a flip probe in a set that already holds four
-pinned lines is dropped. Every other miss allocates a line with the victim
-rule of section 2.3, one allocation per bank per cycle as for a pair, and
-each line takes one entry of the probe write queue, which has a lane per bank.
-A probe
+A probe's hits change nothing. A missing tile of a flip probe in a set that
+already holds four pinned lines is dropped. Every other miss allocates a line
+with the victim rule of section 2.3, in a cycle in which the pair port makes
+no allocation in that bank. While a pair stays in the pair port, the probe
+port also skips every way that the pair hits or has chosen (rule P-4). A pair
+uses at most three ways of a set and a probe one, so a victim remains. A probe
 allocation needs more than two free read IDs, more than two free fill slots
-and room in the probe write queue. A probe that cannot allocate waits in the
-stage, unless a pair is waiting to enter, in which case it drops its
-remaining tiles and leaves. A probe with several misses in one bank keeps the
-stage for one cycle per miss in that bank, and a pair waits behind it.
-
-The architecture gives probes every tag-stage cycle without an accepted
-demand request, stalled cycles included. In the RTL a pair that waits in the
-stage for read IDs or fill slots keeps the stage, so no probe is looked up
-during that wait. Such a probe could not allocate either, because it needs
-the same resources and a reserve on top. A pair held before the stage, by a
-full queue or a scrub, leaves the cycles to probes.
+and room in the probe write queue. A flip probe also needs its eye to hold
+fewer than 32 read IDs and 64 fill slots for flip probes. A probe that lacks
+any of them waits in the probe port, reads its rows again in every cycle and
+drops nothing.
 
 Each probe line is pushed into the probe write queue with its bank, set, way
 and fill slot and a mark, the queue position that the next pair will take. A
-pair pushed in the same cycle takes that position, so the probe line is
-written before that pair is served. Marks never decrease. The probe write
-queue holds 128 lines in four bank lanes with one shared order, and takes up
-to four lines per cycle. Its entries are visible to the data stage in the
-cycle after the push, as a pair pushed into an empty request queue is.
-Because probes take no queue entry, a full request queue does not stop
-prefetch.
+probe line allocated in the cycle in which a pair is pushed is marked behind
+that pair, because that pair was looked up against the old row and must read
+the line that the probe replaces (rule P-15). Marks never decrease. The probe
+write queue holds 128 lines in four bank lanes with one shared order, and
+takes up to four lines per cycle. Because probes take no queue entry, a full
+request queue does not stop prefetch.
 
 Lines of the armed buffer number are pinned while the armed buffer has a
 number, and until the prefetch engine's unpin pulse (``prefetch_tag_unpin``)
@@ -249,12 +247,11 @@ when it is valid and carries the armed number, whichever flip probe, lookahead
 probe or pair allocated it, and every such line counts toward the limit of
 four.
 
-The prefetch engine walks each channel's added tiles in aligned 2x2-tile
-blocks, one block per channel and cycle, which gives the probe its windows.
-Lookahead probes go first. The flip walker steps only while no lookahead
-segment is queued, in a stage of the engine or being walked, so a flip never
-delays the lookahead. Flip probes stop once the flip band has issued or the
-flip is withdrawn.
+The prefetch engine packs the tiles of each trace segment's ranges into
+probes of up to four tiles, one per bank. When lookahead and flip probes both
+wait, the probe port takes them in turn, and the trace alternates in the same
+way between the lookahead line and the flip band's first line. Flip probes
+stop once the flip band has issued or the flip is withdrawn.
 
 2.5 Buffer Numbers and Scrub
 ----------------------------
@@ -347,10 +344,10 @@ response. A slot is freed once its line has been written into all three
 channel arrays, at most one slot per cycle with the banks taking turns. A
 probe line and a pair's own line are handled alike.
 
-The fill buffer is built from three 1R1W RAMs of 128 × 256 bits. Beat h of a
-slot s is held in RAM (s[7:6] + h) mod 3 at row {h, s[5:0]}, so the two beats
-of a slot are in different RAMs, and one beat is written and one whole line
-read in every cycle.
+The fill buffer holds 320 slots of 512 bits in 1R1W RAMs. The two beats of a
+slot are held in different RAMs, so one beat is written and one whole line
+read in every cycle. The fill-buffer read port is the one port through which
+every line, a pair's own line or a due probe line, reaches the arrays.
 
 2.7 Data Stage
 --------------
@@ -364,8 +361,9 @@ the filter, and each window that leaves is reported to the prefetch engine.
 The head entry is served in a cycle in which all of the following hold:
 
 * the output buffer has room for its window;
-* no probe line is due at the head's position (below);
-* none of its lines is a deferred probe line (below);
+* no due line names the bank, set and way of any line it reads (below);
+* the due table has room, or no probe line has its mark at the head's
+  position (below);
 * at most one of its own fills is left to read, and that fill is complete and
   its bank's write queue has room for it.
 
@@ -385,29 +383,24 @@ line, the line entering in that cycle included, and a line already written
 into the array still forwards. A line leaves its queue, and its slot is freed,
 once all three channels have written it.
 
-The head of the probe write queue is due when its mark equals the head's
-position. A due line is written at once when its fill is complete, its bank's
-write queue has room and no deferred line holds its bank, set and way.
-Otherwise it is deferred, and in either case the head is not served in that
-cycle. A probe line whose mark is the position after the head is taken in the
-head's serving cycle, written when the head reads no own fill in that cycle
-and the line is ready, and deferred otherwise. Only the probe lines beyond the
-first at one mark therefore cost a data-stage cycle each. A probe line at the
-place of a deferred line is never deferred. It stays in its queue, and the
-pair at its mark waits, until that line is written. The same holds for every
-probe line while 64 lines are deferred.
+A probe line becomes due once every pair ahead of its mark has been served,
+that is when its mark equals the head's position. It then leaves the probe
+write queue for the due table, which holds 64 lines of bank, set, way and fill
+slot in allocation order. A due line is written when its fill is complete, its
+bank's write queue has room and the fill-buffer port is free. The port is free
+in a cycle in which the head reads no own fill, because a pair's own fills
+take the port first. Due lines of one bank, set and way are written in the
+order of their allocation (rule P-16), and due lines of different places in
+any order as their fills complete.
 
-A deferred line is written as soon as its fill is complete, its bank's write
-queue has room and the fill-buffer port is free, which it is unless a due
-probe line is written or the head reads its own fill in its serving cycle.
-Deferred lines go ahead of own fills read beforehand. No two deferred lines
-share a place, so they are written in any order as their fills complete. An entry that names the bank, set and way of a deferred line is not
-served, and its own fill of that line is not read, until the deferred line is
-written. Every entry that can observe a deferred line thus still sees the
-order of the tag stage. The architecture writes a probe line before the pair
-at its mark is served. Deferral departs from it because a probe fill that
-returns late would otherwise stall every pair behind its mark, although most
-of them never read its way.
+The head waits for a due line only if it names that line's bank, set and way
+(rule P-2), and it reads no own fill of such a place until the due line is
+written (rule P-3). Every other entry passes, so a late probe fill, or the
+many probe lines of one mark, hold only the entries that read their lines.
+When the due table is full, the queue stops at the next entry that names one
+of its lines or at the next mark, whichever comes first, until a due line is
+written. Every entry that can observe a probe line thus still sees the order
+of the tag stage.
 
 The poison bit of a line is written with the data into each channel array and
 read with it. A footprint is poisoned when it is served, its channel is valid
@@ -419,9 +412,7 @@ after the pair's last window leaves, and is zero otherwise.
 The data stage has no notion of a raster line dropped after a missed
 deadline. The entries of such a line are served like any other, make their
 writes, read their arrays and send their windows, and the line buffer
-discards them by line number. The architecture has these entries read and
-filter nothing. The RTL serves them in full because later entries rely on
-their writes, the data stage has no input that marks a dropped line, and
+discards them by line number. Later entries rely on their writes, and
 skipping the reads would save no cycle, since an entry takes its serving
 cycle either way.
 
@@ -438,16 +429,16 @@ cache_stats_fill_issued          1      A fill address accepted by the AXI read 
 cache_stats_probe_issued         1      A probe accepted by the tag stage, dropped ones
                                         included
 cache_stats_probe_fill           1      A probe line allocated
-cache_stats_rid_busy             7      Read IDs allocated and not yet freed by their last
+cache_stats_rid_busy             8      Read IDs allocated and not yet freed by their last
                                         beat
-cache_stats_slot_busy            8      Fill slots held
+cache_stats_slot_busy            9      Fill slots held
 cache_stats_slot_wait            1      A miss in the tag stage waits for a fill slot
                                         while read IDs are free
 cache_stats_pair_offered         1      A pair offered and the output not held by the
                                         filter, the clocks-per-pair cycle count
 cache_stats_pair_accepted        1      A pair accepted
-cache_stats_data_cycle           1      The data stage serves an entry or reads a probe,
-                                        deferred or own fill line from the fill buffer
+cache_stats_data_cycle           1      The data stage serves an entry or reads a due or
+                                        own fill line from the fill buffer
 ===============================  =====  ===================================================
 
 The flip prefetch has a statistics output of its own, ``cache_stats_flip``
@@ -464,7 +455,6 @@ probe            1      A flip probe accepted by the tag stage
 probe_wait       1      A flip probe offered and not accepted
 probe_fill       3      Lines allocated by a flip probe
 limit_drop       4      Flip tiles dropped at the pin limit
-abandon          1      A flip probe dropped its tiles for a waiting pair
 ===============  =====  =========================================================
 
 3. Protocol Rules
@@ -491,8 +481,9 @@ Fill outstanding   Read ID and fill slot held, address in the   Second beat
                    issue queue or burst in flight
 Fill complete      Fill slot marked complete                    Read from the fill buffer at the line's
                                                                 point in the request order
-Deferred           Probe line past its mark, fill outstanding   Write once its fill is complete
-                   or complete
+Due                Probe line whose mark the data stage has     Write once its fill is complete and the
+                   reached, in the due table                    fill-buffer port is free, after every
+                                                                older due line of its place
 In write queue     Bank's write queue, fill slot held, reads    Last of the three channel writes, which
                    forward from it                              frees the slot
 Written            Channel arrays                               Next line written into the way
@@ -513,26 +504,23 @@ P-1    The read ID is freed by the fill's last beat. The fill slot   CE-3
        channel arrays. A slot freed at the last beat can be
        reserved again while its line still waits for its point in
        the request order.
-P-2    The pair at a probe line's mark is served only after that     CE-2
-       line is written or deferred, and an entry that names the
-       way of a deferred line only after that line is written.
-P-3    The pair at a probe line's mark also takes its own fill       CE-7
-       lines from the fill buffer only after that probe line is
-       written or deferred, and a line of a deferred line's way
-       only after that line is written. The pair may have
-       reallocated the probe's way, and a head that writes its own
-       lines while it waits for its other fills would have them
-       overwritten by the probe line.
-P-4    A request that waits in the tag stage (for a read ID or a     CE-6
-       fill slot) keeps the ways its channels hit or chose. A probe
-       handled in such a cycle skips those ways as well as pinned
-       ones, and is dropped when no way is left. Otherwise the
-       probe's line, written at the waiting pair's mark, replaces a
-       line that the pair reads. The RTL takes no probe while a
-       request waits in the tag stage, so the case cannot arise.
-P-5    A waiting request looks up all its tiles again in every       None
-       cycle, on the row as it stands, so a tile allocated
-       meanwhile is a hit.
+P-2    The head is served only when no due line names the bank,    CE-2
+       set and way of a line it reads. Every other entry passes a
+       due line.
+P-3    The head reads an own fill of a place that a due line names   CE-7
+       from the fill buffer only after that due line is written.
+       The head may have reallocated the probe's way, and its own
+       line written first would be overwritten by the probe line.
+P-4    While a pair stays in the pair port, the probe port skips     CE-6
+       every way that the pair hits or has chosen. A probe line in
+       such a way is marked with the pair's position, so it is
+       written before the pair is served and replaces a line that
+       the pair reads (DR-31).
+P-5    A request that stays looks up its open tiles, and builds its  CE-11
+       row write, on the newest row in every cycle, with the bypass
+       of both ports' writes. A hit found in an earlier cycle is
+       kept for the rest of the stay. A probe that writes back the
+       row it read on entry undoes a pair's allocation made since.
 P-6    The victim skips every way that the same request hits or has  CE-5
        chosen.
 P-7    The round-robin pointer moves to the way after the one        None
@@ -547,9 +535,8 @@ P-9    A read takes the newest entry of its line from the write      CE-8
 P-10   A line is read from the fill buffer only when its bank's      None
        write queue has room for it, and a head pair that needs it
        waits with it.
-P-11   A probe line uses the fill-buffer port in the cycle that      None
-       serves the pair before its mark only when that pair takes no
-       line of its own, and it is written after that pair's reads.
+P-11   A due line uses the fill-buffer port only in a cycle in       None
+       which the head reads no own fill.
 P-12   Pinned lines are the valid lines of the set that carry the    CE-4, CE-10
        armed number, from arming until the flip band's first line
        has passed the data stage. Lookahead and demand allocations
@@ -563,33 +550,49 @@ P-14   A number is claimed only when no request between the window   None
        slot allocated under it is held. Lines of its old buffer
        cannot be overwritten by a later allocation, because they
        are written in request order ahead of it.
+P-15   A probe line allocated in the cycle in which a pair is        CE-12
+       pushed is marked behind that pair. That pair was looked up
+       on the old row and reads the line that the probe replaces.
+P-16   Due lines of one bank, set and way are written in the order   CE-13
+       of their allocation.
+P-17   A probe line enters the due table when the data stage         None
+       reaches its mark. While the table is full, the head waits at
+       the next mark, because an entry behind it cannot be checked
+       against a line that is not in the table.
+P-18   Each bank makes one allocation per cycle, the pair port       None
+       first. A probe allocates in a bank only in a cycle in which
+       the pair port allocates in no set of it.
+P-19   A probe that lacks a read ID, a fill slot or a probe write    None
+       queue entry, or finds no legal way, waits in the probe port
+       and drops nothing. At full size a way is always left.
 =====  ============================================================  ================
 
-Rules P-1, P-2, P-6, P-9, P-12 and P-13 restate Vignemale-LSR Architecture,
-section 6, where P-1 adds the write queues, P-2 the deferred lines and P-12
-the lines allocated after the flip. Rules P-3, P-4 and P-8 are missing from
-it. The cache RTL needs P-3 and P-8, and it meets P-4 by taking no probe
-while a request waits in the tag stage.
+Rules P-1, P-2, P-4, P-5, P-6, P-9, P-12, P-13, P-15, P-16, P-17, P-18 and
+P-19 restate Vignemale-LSR Architecture, section 6, where P-1 adds the write
+queues, P-5 keeps the hits of earlier cycles, P-12 adds the lines allocated
+after the flip and P-17 fixes when a line enters the due table. Rules P-3,
+P-8 and P-11 are missing from it.
 
-Where the models check a rule in another form than the RTL implements, the
-model's form is listed in the following table. The deferred probe lines are
-not modeled (section 6).
+Where the models check a rule in another form than the cache implements, the
+model's form is listed in the following table.
 
 =====  ===================================================================
 Rule   Model
 =====  ===================================================================
 P-1    The slot is freed once the line is in every channel array or its
-       write queue, earlier than in the RTL.
-P-2    A probe line is never deferred. The pair at its mark waits until it
-       is written.
-P-4    A probe is handled in every cycle in which the tag stage neither
-       allocates nor pushes a pair (pipeline model).
+       write queue.
+P-4    The pair stays in its port while it waits for a queue entry (one
+       bank). A stay for misses in another bank leaves the bank's row to
+       the probe port in the same way.
 P-8    A line is written into an idle array directly while the array's
        write queue is empty. Each array has its own write queue.
 P-10   A line that meets a read of an array whose write queue is full
        stays in the fill buffer for a cycle.
 P-14   A number can be armed while probe lines and fills of its old buffer
        are outstanding.
+P-17   A line moves into the due table one cycle after the mark is
+       reached, and the head checks both the table and the lines at its
+       mark in that cycle.
 =====  ===================================================================
 
 4. Models

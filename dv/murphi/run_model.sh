@@ -3,6 +3,7 @@
 # run_model.sh : generate, build and run one Murphi model
 # =============================================================================
 # Usage: run_model.sh MODEL.m BUILD_DIR [expect-error] [CONSTANT=value ...]
+#        [skip-cover="name" ...]
 set -euo pipefail
 
 model=$1
@@ -16,18 +17,35 @@ fi
 
 name=$(basename "$model" .m)
 for setting in "$@"; do
-  name="${name}_${setting%%=*}"
+  case $setting in
+    skip-cover=*) ;;
+    *) name="${name}_${setting%%=*}" ;;
+  esac
 done
 mkdir -p "$build"
 source="$build/$name.m"
 cp "$model" "$source"
 
-# Design-choice constants are overridden in the copy only
+# Constants are overridden, and covers that the size cannot reach are
+# removed, in the copy only
+skipped=""
 for setting in "$@"; do
-  constant=${setting%%=*}
-  value=${setting#*=}
-  grep -Eq "^\s+$constant\s*:" "$source" || { echo "FAIL $name: no constant $constant"; exit 1; }
-  sed -Ei "s/^(\s+$constant\s*:\s*)[^;]+;/\1$value;/" "$source"
+  case $setting in
+    skip-cover=*)
+      cover=${setting#skip-cover=}
+      grep -Fxq "cover \"$cover\"" "$source" || { echo "FAIL $name: no cover \"$cover\""; exit 1; }
+      awk -v head="cover \"$cover\"" '$0 == head { drop = 1 } drop && /^$/ { drop = 0 } !drop' \
+        "$source" > "$source.tmp"
+      mv "$source.tmp" "$source"
+      skipped="$skipped, cover \"$cover\" skipped"
+      ;;
+    *)
+      constant=${setting%%=*}
+      value=${setting#*=}
+      grep -Eq "^\s+$constant\s*:" "$source" || { echo "FAIL $name: no constant $constant"; exit 1; }
+      sed -Ei "s/^(\s+$constant\s*:\s*)[^;]+;/\1$value;/" "$source"
+      ;;
+  esac
 done
 
 command -v rumur > /dev/null || { echo "FAIL $name: rumur not found"; exit 1; }
@@ -66,7 +84,7 @@ if [ "$expect" = pass ]; then
     echo "FAIL $name: $found ($states, $elapsed s), trace in $build/$name.out"
     exit 1
   fi
-  echo "PASS $name: $states in $elapsed s"
+  echo "PASS $name: $states in $elapsed s$skipped"
 else
   if [ -z "$found" ] || [ "$found" = "$uncovered" ]; then
     echo "FAIL $name: expected a counterexample, none found ($states, $elapsed s)"

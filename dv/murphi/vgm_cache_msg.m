@@ -23,8 +23,9 @@ const
   FLIPS               : true;
   -- Every lookup under a number being scrubbed waits for the scrub.
   SCRUB_WAIT          : true;
-  -- The pair at a probe line's mark waits until that line is written.
-  PROBE_BEFORE_MARK   : true;
+  -- The head pair waits for a due probe line only if it names that line's
+  -- way, and due lines of one way are written in allocation order.
+  HEAD_WAITS_FOR_DUE  : true;
   -- A fill slot is freed by the data stage's writes, not by the last beat.
   SLOT_FREE_AT_WRITE  : true;
   -- Pinned ways are skipped only where another way is left.
@@ -401,24 +402,33 @@ end;
 -- -----------------------------------------------------------------------------
 -- Data stage
 -- -----------------------------------------------------------------------------
-rule "probe line written"
-  pwq_count > 0 & pwq[0].mark = 0 & slots[pwq[0].slot].full
-==>
+-- A probe line is due once every pair ahead of its mark has been served.
+function due_names(w : way_t) : boolean;
 begin
-  write_line(pwq[0].way, pwq[0].slot);
-  for p : pidx_t do
-    if p + 1 < pwq_count then
-      pwq[p] := pwq[p + 1];
+  return exists p : pidx_t do p < pwq_count & pwq[p].mark = 0 & pwq[p].way = w endexists;
+end;
+
+ruleset d : pidx_t do
+  rule "due line written"
+    d < pwq_count & pwq[d].mark = 0 & slots[pwq[d].slot].full
+    & !exists p : pidx_t do p < d & pwq[p].way = pwq[d].way endexists
+  ==>
+  begin
+    write_line(pwq[d].way, pwq[d].slot);
+    for p : pidx_t do
+      if p >= d & p + 1 < pwq_count then
+        pwq[p] := pwq[p + 1];
+      end;
     end;
+    pwq_count := pwq_count - 1;
+    undefine pwq[pwq_count];
   end;
-  pwq_count := pwq_count - 1;
-  undefine pwq[pwq_count];
 end;
 
 -- The head writes its own fill, then reads its line in every channel.
 rule "pair served"
   queue_count > 0
-  & !(PROBE_BEFORE_MARK & pwq_count > 0 & pwq[0].mark = 0)
+  & !(HEAD_WAITS_FOR_DUE & due_names(queue[0].way))
   & (!queue[0].own | slots[queue[0].slot].full)
 ==>
 var e    : entry_t;
@@ -566,8 +576,11 @@ end;
 cover "way reallocated while its earlier line waits"
   exists w : way_t do pending_writes(w) >= 2 endexists;
 
-cover "pair waits for the probe line at its mark"
-  queue_count > 0 & pwq_count > 0 & pwq[0].mark = 0;
+cover "pair waits for a due line of its way"
+  queue_count > 0 & due_names(queue[0].way);
+
+cover "pair passes a due line of another way"
+  queue_count > 0 & pwq_count > 0 & pwq[0].mark = 0 & !due_names(queue[0].way);
 
 cover "lookup waits for the scrub"
   request.valid & scrubbing = request.num;

@@ -1,5 +1,5 @@
 -- =============================================================================
--- vgm_cache_pipe.m : texel cache tag stage, probes and data stage by cycle
+-- vgm_cache_pipe.m : texel cache lookup ports and data stage by cycle
 -- =============================================================================
 
 -- -----------------------------------------------------------------------------
@@ -13,23 +13,37 @@ const
   NUM_SLOTS    : 2;
   QUEUE_DEPTH  : 2;
   PWQ_DEPTH    : 1;
+  DUE_DEPTH    : 2;
   WQ_DEPTH     : 1;
   PIN_LIMIT    : 1;
 
   -- The victim skips every way that the same request hits or has chosen.
-  EXCLUDE_OWN_WAYS        : true;
-  -- A probe in a cycle in which a demand request waits in the tag stage skips
-  -- the ways that request hits or has chosen.
-  PROBE_SKIPS_DEMAND_WAYS : true;
+  EXCLUDE_OWN_WAYS      : true;
+  -- While a pair stays in the pair port, the probe port skips the ways that
+  -- the pair hits or has chosen.
+  PROBE_SKIPS_PAIR_WAYS : true;
+  -- A probe line allocated in the cycle in which a pair is pushed is marked
+  -- behind that pair.
+  MARK_BEHIND_PUSH      : true;
+  -- The probe port looks its tile up again, and rebuilds its row write, in
+  -- every cycle in which it stays.
+  PROBE_REREADS_ROW     : true;
+  -- The head is not served while a due line names a way that it reads.
+  HEAD_WAITS_FOR_DUE    : true;
+  -- The head takes an own line of a way that a due line names only after
+  -- that due line is written.
+  OWN_AFTER_DUE         : true;
+  -- Due lines of one way are written in allocation order.
+  DUE_IN_ORDER          : true;
+  -- Flip probes pin their lines. Pins multiply the states about fivefold, so
+  -- they are checked in a run of their own at a smaller size.
+  FLIP_PROBES           : false;
   -- Pinned ways are skipped only where another way is left.
-  PIN_SKIP_WHERE_LEFT     : true;
+  PIN_SKIP_WHERE_LEFT   : true;
   -- A read of a line still in its array's write queue takes it from there.
-  WQ_FORWARD              : true;
+  WQ_FORWARD            : true;
   -- An array is written directly only while its write queue is empty.
-  WRITE_BEHIND_QUEUE      : true;
-  -- The pair at a probe line's mark takes its own fills only after that
-  -- line is written, not merely before it reads.
-  OWN_AFTER_PROBE_LINES   : true;
+  WRITE_BEHIND_QUEUE    : true;
 
 type
   way_t    : 0..NUM_WAYS-1;
@@ -41,6 +55,8 @@ type
   qcount_t : 0..QUEUE_DEPTH;
   pidx_t   : 0..PWQ_DEPTH-1;
   pcount_t : 0..PWQ_DEPTH;
+  didx_t   : 0..DUE_DEPTH-1;
+  dcount_t : 0..DUE_DEPTH;
   widx_t   : 0..WQ_DEPTH-1;
   wcount_t : 0..WQ_DEPTH;
 
@@ -48,6 +64,11 @@ type
     valid : boolean;
     tile  : tile_t;
     pin   : boolean;
+  end;
+
+  row_t : record
+    tags    : array [way_t] of tag_t;
+    pointer : way_t;
   end;
 
   slot_rec_t : record
@@ -61,14 +82,13 @@ type
     slot : slot_t;
   end;
 
-  -- Channel of a request or queue entry: its way, and the slot of the fill
-  -- that it allocated itself
+  -- Channel of a pair: the way it hit or chose, and the slot of a fill
+  -- that the pair allocated itself and has not yet written
   use_t : record
-    done    : boolean;   -- looked up, hit or allocated
-    way     : way_t;
-    own     : boolean;
-    slot    : slot_t;
-    written : boolean;   -- own fill taken from the fill buffer
+    done : boolean;
+    way  : way_t;
+    own  : boolean;
+    slot : slot_t;
   end;
 
   entry_t : record
@@ -79,7 +99,12 @@ type
   pwq_entry_t : record
     way  : way_t;
     slot : slot_t;
-    mark : qcount_t;
+    mark : qcount_t;      -- pairs still queued ahead of the mark
+  end;
+
+  due_entry_t : record
+    way  : way_t;
+    slot : slot_t;
   end;
 
   wq_entry_t : record
@@ -88,8 +113,7 @@ type
   end;
 
 var
-  tags        : array [way_t] of tag_t;
-  pointer     : way_t;
+  row         : row_t;
   arrays      : array [chan_t] of array [way_t] of tile_t;
   wq          : array [chan_t] of array [widx_t] of wq_entry_t;
   wq_count    : array [chan_t] of wcount_t;
@@ -99,7 +123,9 @@ var
   queue_count : qcount_t;
   pwq         : array [pidx_t] of pwq_entry_t;
   pwq_count   : pcount_t;
-  request     : record
+  due         : array [didx_t] of due_entry_t;
+  due_count   : dcount_t;
+  pair        : record
     valid : boolean;
     entry : entry_t;
   end;
@@ -107,26 +133,25 @@ var
     valid : boolean;
     tile  : tile_t;
     pin   : boolean;
+    row   : row_t;        -- row read on entry, used only without the re-read
   end;
 
 -- -----------------------------------------------------------------------------
--- Helpers on the state at the start of the cycle
+-- Helpers
 -- -----------------------------------------------------------------------------
-function hit_way(t : tile_t; w : way_t) : boolean;
+function hit_way(r : row_t; t : tile_t; w : way_t) : boolean;
 begin
-  return tags[w].valid & tags[w].tile = t;
+  return r.tags[w].valid & r.tags[w].tile = t;
 end;
 
-function is_hit(t : tile_t) : boolean;
+function is_hit(r : row_t; t : tile_t) : boolean;
 begin
-  return exists w : way_t do hit_way(t, w) endexists;
+  return exists w : way_t do hit_way(r, t, w) endexists;
 end;
 
--- A way that the waiting request hits or has chosen
-function request_way(w : way_t) : boolean;
+function entry_way(e : entry_t; w : way_t) : boolean;
 begin
-  return request.valid
-         & exists c : chan_t do request.entry.use[c].done & request.entry.use[c].way = w endexists;
+  return exists c : chan_t do e.use[c].done & e.use[c].way = w endexists;
 end;
 
 function pins() : 0..NUM_WAYS;
@@ -134,7 +159,7 @@ var n : 0..NUM_WAYS;
 begin
   n := 0;
   for w : way_t do
-    if tags[w].valid & tags[w].pin then
+    if row.tags[w].valid & row.tags[w].pin then
       n := n + 1;
     end;
   end;
@@ -151,64 +176,145 @@ begin
   return exists s : slot_t do !slots[s].reserved endexists;
 end;
 
+-- A way with a due line, or with a probe line whose mark the data stage has
+-- reached but which is not yet in the due table
+function due_names(w : way_t) : boolean;
+begin
+  return (exists d : didx_t do d < due_count & due[d].way = w endexists)
+         | (exists p : pidx_t do p < pwq_count & pwq[p].mark = 0 & pwq[p].way = w endexists);
+end;
+
+-- First legal way from the row's pointer. Pinned ways are skipped where
+-- another legal way is left.
+procedure pick_victim(r : row_t; skip : array [way_t] of boolean; var w : way_t; var found : boolean);
+var legal    : array [way_t] of boolean;
+var unpinned : boolean;
+begin
+  unpinned := false;
+  for v : way_t do
+    legal[v] := !skip[v];
+    unpinned := unpinned | (legal[v] & !(r.tags[v].valid & r.tags[v].pin));
+  end;
+  for v : way_t do
+    if r.tags[v].valid & r.tags[v].pin & (unpinned | !PIN_SKIP_WHERE_LEFT) then
+      legal[v] := false;
+    end;
+  end;
+  found := false;
+  for step : way_t do
+    if !found & legal[(r.pointer + step) % NUM_WAYS] then
+      w     := (r.pointer + step) % NUM_WAYS;
+      found := true;
+    end;
+  end;
+end;
+
+-- Lowest free read ID and fill slot
+procedure take_id_slot(var i_new : id_t; var s_new : slot_t);
+var found : boolean;
+begin
+  found := false;
+  for i : id_t do
+    if !found & !ids[i].busy then
+      i_new := i;
+      found := true;
+    end;
+  end;
+  found := false;
+  for s : slot_t do
+    if !found & !slots[s].reserved then
+      s_new := s;
+      found := true;
+    end;
+  end;
+end;
+
 -- -----------------------------------------------------------------------------
 -- One clock cycle
 -- -----------------------------------------------------------------------------
 -- Inputs: the read ID whose fill returns (none when beat is false), the
--- filter's ready and an unpin pulse. Every unit works on the state at the
--- start of the cycle.
+-- filter's ready and an unpin pulse. Every unit decides on the state at the
+-- start of the cycle, and the writes are applied at its end.
 procedure clock(beat : boolean; beat_id : id_t; filter_ready : boolean; unpin : boolean);
-var head      : entry_t;
-var served    : boolean;
-var port      : boolean;      -- fill-buffer read port taken
-var read      : array [chan_t] of boolean;
-var line_way  : way_t;
-var line_tile : tile_t;
-var line_slot : slot_t;
-var line      : boolean;
-var probe_out : boolean;
-var own_c     : chan_t;
-var own_found : boolean;
-var got       : tile_t;
-var hit       : boolean;
-var busy_tag  : boolean;      -- the tag stage allocated or pushed
-var alloc_c   : chan_t;
-var alloc     : boolean;
-var w         : way_t;
-var found     : boolean;
-var i_new     : id_t;
-var s_new     : slot_t;
-var legal     : array [way_t] of boolean;
-var unpinned  : boolean;
-var room      : boolean;
+var head        : entry_t;
+var served      : boolean;
+var port        : boolean;
+var read        : array [chan_t] of boolean;
+var line        : boolean;
+var line_way    : way_t;
+var line_tile   : tile_t;
+var line_slot   : slot_t;
+var due_out     : boolean;
+var due_index   : didx_t;
+var promote     : boolean;
+var own_c       : chan_t;
+var own_found   : boolean;
+var stop        : boolean;
+var room        : boolean;
+var got         : tile_t;
+var hit         : boolean;
+var found       : boolean;
+var entry       : entry_t;
+var pair_alloc  : boolean;
+var pair_push   : boolean;
+var pair_stays  : boolean;
+var alloc_c     : chan_t;
+var pair_w      : way_t;
+var probe_alloc : boolean;
+var probe_leave : boolean;
+var probe_w     : way_t;
+var probe_row   : row_t;
+var skip        : array [way_t] of boolean;
+var i_new       : id_t;
+var s_new       : slot_t;
+var end_count   : qcount_t;
 begin
-  served    := false;
-  port      := false;
-  line      := false;
-  probe_out := false;
-  busy_tag  := false;
-  alloc     := false;
+  served      := false;
+  port        := false;
+  line        := false;
+  due_out     := false;
+  promote     := false;
+  pair_alloc  := false;
+  pair_push   := false;
+  pair_stays  := false;
+  probe_alloc := false;
+  probe_leave := false;
   undefine head;
   undefine line_way;
   undefine line_tile;
   undefine line_slot;
+  undefine due_index;
   undefine own_c;
+  undefine entry;
   undefine alloc_c;
+  undefine pair_w;
+  undefine probe_w;
+  undefine probe_row;
+  undefine got;
   for c : chan_t do
     read[c] := false;
   end;
 
-  -- data stage: the head's own fills, one line per cycle from the fill buffer
+  -- Data stage: the head
   if queue_count > 0 then
-    head      := queue[0];
+    head := queue[0];
+
+    -- The queue stops at a mark while the due table is full, and at an entry
+    -- that names a due line.
+    stop := pwq_count > 0 & pwq[0].mark = 0 & due_count = DUE_DEPTH;
+    if HEAD_WAITS_FOR_DUE & exists c : chan_t do due_names(head.use[c].way) endexists then
+      stop := true;
+    end;
+
     own_found := false;
     for c : chan_t do
-      if !own_found & head.use[c].own & !head.use[c].written then
+      if !own_found & head.use[c].own
+         & !(OWN_AFTER_DUE & due_names(head.use[c].way)) then
         own_found := true;
         own_c     := c;
       end;
     end;
-    if own_found & !(OWN_AFTER_PROBE_LINES & pwq_count > 0 & pwq[0].mark = 0) then
+    if own_found then
       if slots[head.use[own_c].slot].full then
         port      := true;
         line      := true;
@@ -218,10 +324,9 @@ begin
       end;
     end;
 
-    -- served once every own fill is taken, after the probe lines of its mark
-    if filter_ready & !(pwq_count > 0 & pwq[0].mark = 0)
+    if filter_ready & !stop
        & forall c : chan_t do
-           !head.use[c].own | head.use[c].written | (line & own_c = c)
+           !head.use[c].own | (line & own_c = c)
          endforall then
       served := true;
       for c : chan_t do
@@ -230,21 +335,28 @@ begin
     end;
   end;
 
-  -- a probe line at its mark, or in the cycle serving the pair before its
-  -- mark when the port is free
-  if !port & pwq_count > 0 then
-    if (pwq[0].mark = 0 | (pwq[0].mark = 1 & served)) & slots[pwq[0].slot].full then
+  -- Data stage: a due line in a cycle that leaves the fill-buffer port free
+  if !port then
+    for d : didx_t do
+      if !due_out & d < due_count then
+        if slots[due[d].slot].full
+           & !(DUE_IN_ORDER & exists e : didx_t do e < d & due[e].way = due[d].way endexists) then
+          due_out   := true;
+          due_index := d;
+        end;
+      end;
+    end;
+    if due_out then
       port      := true;
       line      := true;
-      probe_out := true;
-      line_way  := pwq[0].way;
-      line_tile := slots[pwq[0].slot].tile;
-      line_slot := pwq[0].slot;
+      line_way  := due[due_index].way;
+      line_tile := slots[due[due_index].slot].tile;
+      line_slot := due[due_index].slot;
     end;
   end;
 
-  -- a line needs a write-queue place in every array read in this cycle; one
-  -- that finds none stays in the fill buffer, with the head if it is its own
+  -- A line needs a write-queue place in every array read in this cycle. One
+  -- that finds none stays in the fill buffer, with the head if it is its own.
   room := true;
   if line then
     for c : chan_t do
@@ -254,20 +366,21 @@ begin
     end;
   end;
   if line & !room then
-    if !probe_out then
+    if !due_out then
       served := false;
       for c : chan_t do
         read[c] := false;
       end;
     end;
-    line      := false;
-    probe_out := false;
+    line    := false;
+    due_out := false;
   end;
-  if line & !probe_out then
-    head.use[own_c].written := true;
+  if line & !due_out then
+    head.use[own_c].own := false;
+    undefine head.use[own_c].slot;
   end;
 
-  -- reads, with the head's own line of this cycle visible through its queue
+  -- Reads, with the head's own line of this cycle visible through its queue
   if served then
     for c : chan_t do
       hit := false;
@@ -282,7 +395,7 @@ begin
           end;
         end;
       end;
-      if line & !probe_out & line_way = head.use[c].way then
+      if line & !due_out & line_way = head.use[c].way then
         got := line_tile;
         hit := true;
       end;
@@ -298,72 +411,82 @@ begin
     end;
   end;
 
-  -- tag stage: lookups of the waiting request on the row as it stands
-  if request.valid then
+  -- The probe line at its mark enters the due table.
+  promote := pwq_count > 0 & pwq[0].mark = 0 & due_count < DUE_DEPTH;
+
+  -- Pair port: lookups of the open channels on the row as it stands
+  if pair.valid then
+    entry := pair.entry;
     for c : chan_t do
-      if !request.entry.use[c].done then
+      if !entry.use[c].done then
         for v : way_t do
-          if hit_way(request.entry.tile[c], v) then
-            request.entry.use[c].done := true;
-            request.entry.use[c].way  := v;
-            request.entry.use[c].own  := false;
+          if hit_way(row, entry.tile[c], v) then
+            entry.use[c].done := true;
+            entry.use[c].way  := v;
+            entry.use[c].own  := false;
           end;
         end;
       end;
     end;
-    -- equal tiles follow the lowest channel
-    for c : chan_t do
-      for d : chan_t do
-        if d < c & !request.entry.use[c].done & request.entry.use[d].done
-           & request.entry.tile[d] = request.entry.tile[c] then
-          request.entry.use[c].done := true;
-          request.entry.use[c].way  := request.entry.use[d].way;
-          request.entry.use[c].own  := false;
-        end;
-      end;
-    end;
 
-    -- one allocation per cycle, in channel order, when a read ID, a slot and
-    -- a queue entry are free
+    -- One allocation per cycle, in channel order, with a read ID, a slot and
+    -- a queue entry free
     found := false;
     for c : chan_t do
-      if !found & !request.entry.use[c].done then
+      if !found & !entry.use[c].done then
         found   := true;
         alloc_c := c;
       end;
     end;
     if found & free_id_exists() & free_slot_exists() & queue_count < QUEUE_DEPTH then
-      unpinned  := false;
       for v : way_t do
-        legal[v] := !(EXCLUDE_OWN_WAYS & request_way(v));
-        unpinned  := unpinned | (legal[v] & !tags[v].pin);
+        skip[v] := EXCLUDE_OWN_WAYS & entry_way(entry, v);
       end;
-      for v : way_t do
-        if tags[v].pin & (unpinned | !PIN_SKIP_WHERE_LEFT) then
-          legal[v] := false;
+      pick_victim(row, skip, pair_w, pair_alloc);
+    end;
+    if pair_alloc then
+      take_id_slot(i_new, s_new);
+      entry.use[alloc_c].done := true;
+      entry.use[alloc_c].way  := pair_w;
+      entry.use[alloc_c].own  := true;
+      entry.use[alloc_c].slot := s_new;
+      -- equal tiles take the way of the lowest channel
+      for c : chan_t do
+        if !entry.use[c].done & entry.tile[c] = entry.tile[alloc_c] then
+          entry.use[c].done := true;
+          entry.use[c].way  := pair_w;
+          entry.use[c].own  := false;
         end;
-      end;
-      found := false;
-      for step : way_t do
-        if !found & legal[(pointer + step) % NUM_WAYS] then
-          w     := (pointer + step) % NUM_WAYS;
-          found := true;
-        end;
-      end;
-      if found then
-        alloc    := true;
-        busy_tag := true;
       end;
     end;
 
-    -- push once every channel has its way
-    if !busy_tag & queue_count < QUEUE_DEPTH
-       & forall c : chan_t do request.entry.use[c].done endforall then
-      busy_tag := true;
+    pair_push  := queue_count < QUEUE_DEPTH
+                  & forall c : chan_t do entry.use[c].done endforall;
+    pair_stays := !pair_push;
+  end;
+
+  -- Probe port: the bank goes to the pair port when that allocates.
+  if probe.valid then
+    if PROBE_REREADS_ROW then
+      probe_row := row;
+    else
+      probe_row := probe.row;
+    end;
+    if is_hit(probe_row, probe.tile) | (probe.pin & pins() >= PIN_LIMIT) then
+      probe_leave := true;
+    elsif !pair_alloc & free_id_exists() & free_slot_exists() & pwq_count < PWQ_DEPTH then
+      for v : way_t do
+        skip[v] := false;
+        if PROBE_SKIPS_PAIR_WAYS & pair_stays then
+          skip[v] := entry_way(entry, v);
+        end;
+      end;
+      pick_victim(probe_row, skip, probe_w, probe_alloc);
+      probe_leave := probe_alloc;
     end;
   end;
 
-  -- R beat: the fill is complete in its slot and the read ID is free
+  -- R beat: the fill is complete in its slot and the read ID is free.
   if beat then
     if !ids[beat_id].busy then
       error "beat for a read ID that expects none";
@@ -376,8 +499,8 @@ begin
     ids[beat_id].busy := false;
   end;
 
-  -- array writes: a line goes directly into an idle array, behind its write
-  -- queue if that holds anything, and into the queue when the array is read
+  -- Array writes: a line goes directly into an idle array, behind its write
+  -- queue if that holds anything, and into the queue when the array is read.
   for c : chan_t do
     if line & !read[c] & !(WRITE_BEHIND_QUEUE & wq_count[c] > 0) then
       arrays[c][line_way] := line_tile;
@@ -403,13 +526,27 @@ begin
     end;
   end;
 
-  -- the slot is free once the line is in every array or write queue
+  -- The slot is free once the line is in every array or write queue.
   if line then
     undefine slots[line_slot];
     slots[line_slot].reserved := false;
     slots[line_slot].full     := false;
   end;
-  if probe_out then
+
+  -- Due table
+  if due_out then
+    for d : didx_t do
+      if d >= due_index & d + 1 < due_count then
+        due[d] := due[d + 1];
+      end;
+    end;
+    due_count := due_count - 1;
+    undefine due[due_count];
+  end;
+  if promote then
+    due[due_count].way  := pwq[0].way;
+    due[due_count].slot := pwq[0].slot;
+    due_count := due_count + 1;
     for p : pidx_t do
       if p + 1 < pwq_count then
         pwq[p] := pwq[p + 1];
@@ -419,7 +556,7 @@ begin
     undefine pwq[pwq_count];
   end;
 
-  -- queue pop
+  -- Queue pop
   if served then
     for q : qidx_t do
       if q + 1 < queue_count then
@@ -437,150 +574,105 @@ begin
     queue[0] := head;
   end;
 
-  -- probe in a cycle without a demand allocation or push: dropped on a hit,
-  -- a set at the pin limit or no way left
-  if probe.valid & !busy_tag then
-    if is_hit(probe.tile) | (probe.pin & pins() >= PIN_LIMIT) then
-      undefine probe;
-      probe.valid := false;
-    elsif free_id_exists() & free_slot_exists() & pwq_count < PWQ_DEPTH then
-      unpinned := false;
-      for v : way_t do
-        legal[v] := !(PROBE_SKIPS_DEMAND_WAYS & request_way(v));
-        unpinned := unpinned | (legal[v] & !tags[v].pin);
-      end;
-      for v : way_t do
-        if tags[v].pin & (unpinned | !PIN_SKIP_WHERE_LEFT) then
-          legal[v] := false;
-        end;
-      end;
-      found := false;
-      for step : way_t do
-        if !found & legal[(pointer + step) % NUM_WAYS] then
-          w     := (pointer + step) % NUM_WAYS;
-          found := true;
-        end;
-      end;
-      if found then
-        -- read ID and slot, lowest free
-        found := false;
-        for i : id_t do
-          if !found & !ids[i].busy then
-            i_new := i;
-            found := true;
-          end;
-        end;
-        found := false;
-        for s : slot_t do
-          if !found & !slots[s].reserved then
-            s_new := s;
-            found := true;
-          end;
-        end;
-        tags[w].valid := true;
-        tags[w].tile  := probe.tile;
-        tags[w].pin   := probe.pin;
-        pointer       := (w + 1) % NUM_WAYS;
-        ids[i_new].busy           := true;
-        ids[i_new].slot           := s_new;
-        slots[s_new].reserved     := true;
-        slots[s_new].full         := false;
-        slots[s_new].tile         := probe.tile;
-        pwq[pwq_count].way  := w;
-        pwq[pwq_count].slot := s_new;
-        pwq[pwq_count].mark := queue_count;
-        pwq_count := pwq_count + 1;
-      end;
-      undefine probe;
-      probe.valid := false;
-    end;
+  -- Pair allocation and push
+  if pair_alloc then
+    row.tags[pair_w].valid := true;
+    row.tags[pair_w].tile  := entry.tile[alloc_c];
+    row.tags[pair_w].pin   := false;
+    row.pointer            := (pair_w + 1) % NUM_WAYS;
+    ids[i_new].busy        := true;
+    ids[i_new].slot        := s_new;
+    slots[s_new].reserved  := true;
+    slots[s_new].full      := false;
+    slots[s_new].tile      := entry.tile[alloc_c];
+  end;
+  if pair_push then
+    queue[queue_count] := entry;
+    queue_count := queue_count + 1;
+    undefine pair;
+    pair.valid := false;
+  elsif pair.valid then
+    pair.entry := entry;
   end;
 
-  -- demand allocation
-  if alloc then
-    found := false;
-    for i : id_t do
-      if !found & !ids[i].busy then
-        i_new := i;
-        found := true;
-      end;
+  -- Probe allocation. The whole row is written back, so a row read on entry
+  -- would undo any allocation made since.
+  if probe_alloc then
+    take_id_slot(i_new, s_new);
+    row := probe_row;
+    row.tags[probe_w].valid := true;
+    row.tags[probe_w].tile  := probe.tile;
+    row.tags[probe_w].pin   := probe.pin;
+    row.pointer             := (probe_w + 1) % NUM_WAYS;
+    ids[i_new].busy         := true;
+    ids[i_new].slot         := s_new;
+    slots[s_new].reserved   := true;
+    slots[s_new].full       := false;
+    slots[s_new].tile       := probe.tile;
+    end_count := queue_count;
+    if !MARK_BEHIND_PUSH & pair_push then
+      end_count := queue_count - 1;
     end;
-    found := false;
-    for s : slot_t do
-      if !found & !slots[s].reserved then
-        s_new := s;
-        found := true;
-      end;
-    end;
-    tags[w].valid := true;
-    tags[w].tile  := request.entry.tile[alloc_c];
-    tags[w].pin   := false;
-    pointer       := (w + 1) % NUM_WAYS;
-    ids[i_new].busy       := true;
-    ids[i_new].slot       := s_new;
-    slots[s_new].reserved := true;
-    slots[s_new].full     := false;
-    slots[s_new].tile     := request.entry.tile[alloc_c];
-    request.entry.use[alloc_c].done    := true;
-    request.entry.use[alloc_c].way     := w;
-    request.entry.use[alloc_c].own     := true;
-    request.entry.use[alloc_c].slot    := s_new;
-    request.entry.use[alloc_c].written := false;
-  elsif busy_tag then
-    -- push
-    queue[queue_count] := request.entry;
-    queue_count := queue_count + 1;
-    undefine request;
-    request.valid := false;
+    pwq[pwq_count].way  := probe_w;
+    pwq[pwq_count].slot := s_new;
+    pwq[pwq_count].mark := end_count;
+    pwq_count := pwq_count + 1;
+  end;
+  if probe_leave then
+    undefine probe;
+    probe.valid := false;
   end;
 
   if unpin then
     for v : way_t do
-      tags[v].pin := false;
+      row.tags[v].pin := false;
     end;
   end;
 end;
 
--- An unpin is offered only while no request waits in the tag stage, because
--- the pins fall once the flip band's first line has passed the data stage,
--- which can depend on that request.
+-- An unpin is offered only while no pair waits in the pair port, because the
+-- pins fall once the flip band's first line has passed the data stage, which
+-- can depend on that pair.
 ruleset beat : boolean; beat_id : id_t; filter_ready : boolean; unpin : boolean do
   rule "cycle"
     (beat -> ids[beat_id].busy)
-    & (!unpin | ((exists v : way_t do tags[v].pin endexists) & !request.valid))
+    & (!unpin | ((exists v : way_t do row.tags[v].valid & row.tags[v].pin endexists) & !pair.valid))
   ==>
   begin
     clock(beat, beat_id, filter_ready, unpin);
   end;
 end;
 
--- A request or probe enters its tag-stage register when that is empty, as
--- if accepted at the last clock edge.
+-- A pair or probe enters its port register when that is empty, as if
+-- accepted at the last clock edge.
 ruleset t0 : tile_t; t1 : tile_t do
-  rule "request"
-    !request.valid
+  rule "pair"
+    !pair.valid
   ==>
   begin
-    undefine request;
-    request.valid := true;
-    request.entry.tile[0] := t0;
-    request.entry.tile[1] := t1;
+    undefine pair;
+    pair.valid := true;
+    pair.entry.tile[0] := t0;
+    pair.entry.tile[1] := t1;
     for c : chan_t do
-      request.entry.use[c].done    := false;
-      request.entry.use[c].own     := false;
-      request.entry.use[c].written := false;
+      pair.entry.use[c].done := false;
+      pair.entry.use[c].own  := false;
     end;
   end;
 end;
 
 ruleset t : tile_t; pin : boolean do
   rule "probe"
-    !probe.valid
+    !probe.valid & (pin -> FLIP_PROBES)
   ==>
   begin
+    undefine probe;
     probe.valid := true;
     probe.tile  := t;
     probe.pin   := pin;
+    if !PROBE_REREADS_ROW then
+      probe.row := row;
+    end;
   end;
 end;
 
@@ -590,12 +682,12 @@ end;
 -- The reset scrub has cleared every line.
 startstate
 begin
+  undefine row;
   for v : way_t do
-    undefine tags[v];
-    tags[v].valid := false;
-    tags[v].pin   := false;
+    row.tags[v].valid := false;
+    row.tags[v].pin   := false;
   end;
-  pointer := 0;
+  row.pointer := 0;
   undefine arrays;
   undefine wq;
   for c : chan_t do
@@ -614,8 +706,10 @@ begin
   queue_count := 0;
   undefine pwq;
   pwq_count := 0;
-  undefine request;
-  request.valid := false;
+  undefine due;
+  due_count := 0;
+  undefine pair;
+  pair.valid := false;
   undefine probe;
   probe.valid := false;
 end;
@@ -625,7 +719,7 @@ end;
 -- -----------------------------------------------------------------------------
 invariant "a tile is held by one way"
   forall v : way_t do forall w : way_t do
-    (v != w & tags[v].valid & tags[w].valid) -> tags[v].tile != tags[w].tile
+    (v != w & row.tags[v].valid & row.tags[w].valid) -> row.tags[v].tile != row.tags[w].tile
   endforall endforall;
 
 invariant "a busy read ID fills a reserved slot of its own"
@@ -635,35 +729,83 @@ invariant "a busy read ID fills a reserved slot of its own"
        & forall j : id_t do (j != i & ids[j].busy) -> ids[j].slot != ids[i].slot endforall)
   endforall;
 
-invariant "pins within the limit"
-  pins() <= PIN_LIMIT;
-
-invariant "probe marks within the queue"
-  forall p : pidx_t do p < pwq_count -> pwq[p].mark <= queue_count endforall;
-
-liveness "pipeline drains"
-  queue_count = 0 & pwq_count = 0 & !request.valid & !probe.valid
-  & (forall i : id_t do !ids[i].busy endforall)
-  & (forall s : slot_t do !slots[s].reserved endforall)
-  & (forall c : chan_t do wq_count[c] = 0 endforall);
-
--- Collisions the size must reach
-function pending_writes(w : way_t) : 0..2 * QUEUE_DEPTH + PWQ_DEPTH + 2;
-var n : 0..2 * QUEUE_DEPTH + PWQ_DEPTH + 2;
+-- Consumers of a slot: an own line of a queued or waiting pair not yet
+-- written, a probe line in the probe write queue or in the due table
+function slot_users(s : slot_t) : 0..QUEUE_DEPTH * NUM_CHANNELS + NUM_CHANNELS + PWQ_DEPTH + DUE_DEPTH;
+var n : 0..QUEUE_DEPTH * NUM_CHANNELS + NUM_CHANNELS + PWQ_DEPTH + DUE_DEPTH;
 begin
   n := 0;
   for q : qidx_t do
     for c : chan_t do
       if q < queue_count then
-        if queue[q].use[c].own & !queue[q].use[c].written & queue[q].use[c].way = w then
+        if queue[q].use[c].own & queue[q].use[c].slot = s then
           n := n + 1;
         end;
       end;
     end;
   end;
   for c : chan_t do
-    if request.valid then
-      if request.entry.use[c].done & request.entry.use[c].own & request.entry.use[c].way = w then
+    if pair.valid then
+      if pair.entry.use[c].done & pair.entry.use[c].own & pair.entry.use[c].slot = s then
+        n := n + 1;
+      end;
+    end;
+  end;
+  for p : pidx_t do
+    if p < pwq_count then
+      if pwq[p].slot = s then
+        n := n + 1;
+      end;
+    end;
+  end;
+  for d : didx_t do
+    if d < due_count then
+      if due[d].slot = s then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+invariant "a reserved slot has exactly one consumer"
+  forall s : slot_t do
+    (slots[s].reserved -> slot_users(s) = 1) & (!slots[s].reserved -> slot_users(s) = 0)
+  endforall;
+
+invariant "pins within the limit"
+  pins() <= PIN_LIMIT;
+
+invariant "probe marks in order and within the queue"
+  forall p : pidx_t do
+    p < pwq_count -> (pwq[p].mark <= queue_count & (p > 0 -> pwq[p - 1].mark <= pwq[p].mark))
+  endforall;
+
+liveness "pipeline drains"
+  queue_count = 0 & pwq_count = 0 & due_count = 0 & !pair.valid & !probe.valid
+  & (forall i : id_t do !ids[i].busy endforall)
+  & (forall s : slot_t do !slots[s].reserved endforall)
+  & (forall c : chan_t do wq_count[c] = 0 endforall);
+
+-- -----------------------------------------------------------------------------
+-- Collisions the size must reach
+-- -----------------------------------------------------------------------------
+function pending_writes(w : way_t) : 0..QUEUE_DEPTH * NUM_CHANNELS + NUM_CHANNELS + PWQ_DEPTH + DUE_DEPTH;
+var n : 0..QUEUE_DEPTH * NUM_CHANNELS + NUM_CHANNELS + PWQ_DEPTH + DUE_DEPTH;
+begin
+  n := 0;
+  for q : qidx_t do
+    for c : chan_t do
+      if q < queue_count then
+        if queue[q].use[c].own & queue[q].use[c].way = w then
+          n := n + 1;
+        end;
+      end;
+    end;
+  end;
+  for c : chan_t do
+    if pair.valid then
+      if pair.entry.use[c].done & pair.entry.use[c].own & pair.entry.use[c].way = w then
         n := n + 1;
       end;
     end;
@@ -675,19 +817,37 @@ begin
       end;
     end;
   end;
+  for d : didx_t do
+    if d < due_count then
+      if due[d].way = w then
+        n := n + 1;
+      end;
+    end;
+  end;
   return n;
 end;
 
 cover "way reallocated while its earlier line waits"
   exists w : way_t do pending_writes(w) >= 2 endexists;
 
-cover "probe offered while a pair waits in the tag stage with a way"
-  probe.valid & request.valid
-  & (exists c : chan_t do request.entry.use[c].done endexists)
-  & !(forall c : chan_t do request.entry.use[c].done endforall);
+cover "probe waits beside a pair that stays with a way"
+  probe.valid & pair.valid
+  & (exists c : chan_t do pair.entry.use[c].done endexists)
+  & (queue_count = QUEUE_DEPTH | !(forall c : chan_t do pair.entry.use[c].done endforall));
 
-cover "head waits for the probe line at its mark"
-  queue_count > 0 & pwq_count > 0 & pwq[0].mark = 0;
+cover "head waits for a due line it names"
+  queue_count > 0 & due_count > 0
+  & exists c : chan_t do exists d : didx_t do d < due_count & due[d].way = queue[0].use[c].way endexists endexists;
+
+cover "head passes a due line of another way"
+  queue_count > 0 & due_count > 0
+  & !exists c : chan_t do exists d : didx_t do d < due_count & due[d].way = queue[0].use[c].way endexists endexists;
+
+cover "two due lines of one way"
+  due_count = 2 & due[0].way = due[1].way;
+
+cover "due table full with a line at its mark"
+  due_count = DUE_DEPTH & pwq_count > 0 & pwq[0].mark = 0 & queue_count > 0;
 
 cover "write queue holds a line of a way that the queue names"
   exists c : chan_t do exists q : qidx_t do
@@ -695,5 +855,5 @@ cover "write queue holds a line of a way that the queue names"
   endexists endexists;
 
 cover "a way pinned and the other hit by a waiting pair"
-  request.valid & exists v : way_t do tags[v].valid & tags[v].pin & !request_way(v)
-    & forall w : way_t do w != v -> request_way(w) endforall endexists;
+  pair.valid & exists v : way_t do row.tags[v].valid & row.tags[v].pin & !entry_way(pair.entry, v)
+    & forall w : way_t do w != v -> entry_way(pair.entry, w) endforall endexists;
