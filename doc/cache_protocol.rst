@@ -139,11 +139,12 @@ it, and a read of the same set by either port takes the row from there
 (bypass). A tile allocated in one cycle is thus a hit in the next, in both
 ports, and no tile is allocated twice.
 
-A pair is taken into the tag stage when the stage is free, the reset scrub is
+A pair is taken into the pair port when the port is free, the reset scrub is
 done, no scrub is running under its buffer number, no bank's scrub is starved
 (section 2.5) and the request queue has room for its entry, counting the pair
-already in the stage. A pair therefore never waits in the stage for a queue
-entry.
+already in the port. A pair therefore never waits in the pair port for a
+queue entry, and it stays only for misses in one bank or for read IDs and
+fill slots.
 
 2.3 Allocation
 --------------
@@ -383,24 +384,25 @@ line, the line entering in that cycle included, and a line already written
 into the array still forwards. A line leaves its queue, and its slot is freed,
 once all three channels have written it.
 
-A probe line becomes due once every pair ahead of its mark has been served,
-that is when its mark equals the head's position. It then leaves the probe
-write queue for the due table, which holds 64 lines of bank, set, way and fill
-slot in allocation order. A due line is written when its fill is complete, its
-bank's write queue has room and the fill-buffer port is free. The port is free
-in a cycle in which the head reads no own fill, because a pair's own fills
-take the port first. Due lines of one bank, set and way are written in the
-order of their allocation (rule P-16), and due lines of different places in
-any order as their fills complete.
+A probe line becomes due once every pair ahead of its mark has been served.
+It then leaves the probe write queue for the due table, in the cycle in which
+the last of those pairs is served. The table holds 64 lines of bank, set, way
+and fill slot in allocation order. A due line is written when its fill is
+complete, its bank's write queue has room and the fill-buffer port is free.
+The port is free in a cycle in which the head reads no own fill, because a
+pair's own fills take the port first. Due lines of one bank, set and way are
+written in the order of their allocation (rule P-16), and due lines of
+different places in any order as their fills complete.
 
 The head waits for a due line only if it names that line's bank, set and way
 (rule P-2), and it reads no own fill of such a place until the due line is
 written (rule P-3). Every other entry passes, so a late probe fill, or the
 many probe lines of one mark, hold only the entries that read their lines.
-When the due table is full, the queue stops at the next entry that names one
-of its lines or at the next mark, whichever comes first, until a due line is
-written. Every entry that can observe a probe line thus still sees the order
-of the tag stage.
+When the table is full, a line whose mark is reached stays in the probe write
+queue. The queue then stops at the next entry that names a due line or at
+that mark, whichever comes first, and the head at the mark reads no own fill
+until the line has entered the table (rule P-17). Every entry that can
+observe a probe line thus still sees the order of the tag stage.
 
 The poison bit of a line is written with the data into each channel array and
 read with it. A footprint is poisoned when it is served, its channel is valid
@@ -504,7 +506,7 @@ P-1    The read ID is freed by the fill's last beat. The fill slot   CE-3
        channel arrays. A slot freed at the last beat can be
        reserved again while its line still waits for its point in
        the request order.
-P-2    The head is served only when no due line names the bank,    CE-2
+P-2    The head is served only when no due line names the bank,      CE-2
        set and way of a line it reads. Every other entry passes a
        due line.
 P-3    The head reads an own fill of a place that a due line names   CE-7
@@ -555,10 +557,12 @@ P-15   A probe line allocated in the cycle in which a pair is        CE-12
        on the old row and reads the line that the probe replaces.
 P-16   Due lines of one bank, set and way are written in the order   CE-13
        of their allocation.
-P-17   A probe line enters the due table when the data stage         None
-       reaches its mark. While the table is full, the head waits at
-       the next mark, because an entry behind it cannot be checked
-       against a line that is not in the table.
+P-17   A probe line enters the due table in the cycle in which the   CE-14
+       last pair ahead of its mark is served, or later once the
+       table has room. While a line at the head's position is still
+       outside the table, the head is not served and reads no own
+       fill, because it can be checked only against lines in the
+       table.
 P-18   Each bank makes one allocation per cycle, the pair port       None
        first. A probe allocates in a bank only in a cycle in which
        the pair port allocates in no set of it.
@@ -590,9 +594,8 @@ P-10   A line that meets a read of an array whose write queue is full
        stays in the fill buffer for a cycle.
 P-14   A number can be armed while probe lines and fills of its old buffer
        are outstanding.
-P-17   A line moves into the due table one cycle after the mark is
-       reached, and the head checks both the table and the lines at its
-       mark in that cycle.
+P-17   One line enters the due table per cycle, and the room is counted
+       at the start of the cycle.
 =====  ===================================================================
 
 4. Models
@@ -607,12 +610,14 @@ set of two ways. Rules fire in any order, so every interleaving of the units is
 explored. A message that arrives in a state that does not expect it stops the
 run with an ``error`` statement. A pair enters the tag stage with the current
 buffer number and then hits or misses, a lookahead probe or a flip probe
-allocates, beats return for any busy read ID, the data stage writes a probe
-line or serves the head pair, and the flip rules arm a free number, scrub it,
+allocates, beats return for any busy read ID, the data stage writes a due
+line or serves the head pair, which waits only for a due line of its own way,
+and the flip rules arm a free number, scrub it,
 issue the flip band and release the pins once the flip band's first line has
 passed. Each line carries a ghost copy of its tile and of the image of its
 buffer at issue, and each entry the tile and image that its lookup expected.
-The size is listed in the following table.
+A pair's lookup and push are one rule, so the message model has no pair that
+stays in its port. The size is listed in the following table.
 
 ========================  =====  =================================================
 Item                      Size   Reason
@@ -635,38 +640,53 @@ Beats per fill            1      Beat order does not change the protocol
 4.2 Pipeline Model
 ------------------
 
-``vgm_cache_pipe.m`` models the tag stage, the probe register, the read IDs and
-fill slots, the probe write queue, the request queue, the fill-buffer port and
-the two channel arrays with their write queues clock by clock, at the size in
-the following table.
+``vgm_cache_pipe.m`` models the pair port, the probe port, the read IDs and
+fill slots, the probe write queue, the due table, the request queue, the
+fill-buffer port and the two channel arrays with their write queues clock by
+clock. One rule is a clock cycle, whose parameters are the inputs of that
+cycle: an R beat and its read ID, the filter's ready and an unpin pulse. Two
+more rules place a new pair (any two tiles, equal tiles included) or a new
+probe (any tile, flip or lookahead) into an empty port register, as if
+accepted at the last clock edge. Within a cycle every unit decides on the
+state at the start of the cycle, and the writes are applied at its end, so a
+row written in one cycle is seen by both ports in the next, as through the
+bypass.
 
-========================  =====  =================================================
-Item                      Size   Reason
-========================  =====  =================================================
-Sets and ways             1, 2   Collisions happen within one set
-Channels per request      2      Two channels hit and miss in one set
-Tiles                     3      One more than the ways
-Read IDs and fill slots   2, 2   Fills of a pair and of a probe outstanding together
-Request queue             2      A pair at the head and one behind it
-Probe write queue         1      One probe line and its mark
-Array write queues        1      One line waiting per array
-Pin limit                 1      Half the ways
-========================  =====  =================================================
-
-One rule is a clock cycle, whose parameters are the inputs of that cycle: an R
-beat and its read ID, the filter's ready and an unpin pulse. Two more rules
-place a new pair (any two tiles, equal tiles included) or a new probe (any
-tile, flip or lookahead) into the empty tag-stage registers, as if accepted at
-the last clock edge. Within a cycle every unit works on the state at the start
-of the cycle, and the writes are applied at its end. In a cycle the data stage
-takes at most one line from the fill buffer, the head's own line or a probe
-line, writes it into both arrays, directly or through their write queues, and
-serves the head pair. The tag stage makes at most one allocation, or pushes the
-pair once each channel has its way, and a probe is handled in every cycle in
-which it does neither. Victims follow the round-robin pointer. An unpin is
-offered only while no pair waits in the tag stage, because the pins fall once
-the flip band's first line has passed the data stage, which can depend on that
+In a cycle the pair port looks up the pair's open channels, makes at most one
+allocation and pushes the pair in the cycle in which its last channel has a
+way and the queue has room. The probe port looks up its tile, leaves on a
+hit or at the pin limit, and otherwise allocates when the pair port made no
+allocation, a read ID, a fill slot and a probe write queue entry are free and
+a legal way is left. It waits otherwise. The data stage takes at most one line
+from the fill buffer, the head's own line or else the oldest writable due
+line, writes it into both arrays, directly or through their write queues,
+and serves the head. A probe line at its mark enters the due table at the end
+of the cycle. Victims follow the round-robin pointer. An unpin is offered
+only while no pair waits in the pair port, because the pins fall once the
+flip band's first line has passed the data stage, which can depend on that
 pair.
+
+With flip probes and pins the states grow past the time limit, so the model
+runs at two sizes, listed in the following table. The ports run has no flip probes.
+The pins run has flip probes, a due table of one line and a request queue of
+one entry.
+
+========================  ======  ======  =========================================
+Item                      Ports   Pins    Reason
+========================  ======  ======  =========================================
+Banks, sets, ways         1, 1,   1, 1,   Collisions happen within one set
+                          2       2
+Channels per pair         2       2       Two channels hit and miss in one set
+Tiles                     3       3       One more than the ways
+Read IDs, fill slots      2, 2    2, 2    Fills of a pair and of a probe
+                                          outstanding together
+Request queue             2       1       A pair at the head and one behind it
+Probe write queue         1       1       One probe line and its mark
+Due table                 2       1       Two due lines of one way (ports), a
+                                          full table at a mark (pins)
+Array write queues        1       1       One line waiting per array
+Flip probes, pin limit    none    1       Half the ways
+========================  ======  ======  =========================================
 
 5. Properties
 =============
@@ -681,8 +701,9 @@ Data                                  Every read returns the tile (and in the me
                                       a line that was never written
 Read ID ownership                     A busy read ID fills a reserved slot that no other    Both
                                       busy ID fills, and a beat arrives only for a busy ID
-Slot ownership                        A reserved slot has exactly one consumer, a queued    Message
-                                      pair or a probe line
+Slot ownership                        A reserved slot has exactly one consumer: an own      Both
+                                      line of a queued or waiting pair, a probe line or a
+                                      due line
 One way per tile                      No two valid ways hold the same tile and number       Both
 Order                                 Probe marks lie within the queue and in order. The    Both
                                       order of writes and reads is checked through the
@@ -690,17 +711,22 @@ Order                                 Probe marks lie within the queue and in or
 Pin limit                             No more flip-pinned ways in a set than the limit      Pipeline
 Deadlock                              No state without an enabled rule (message model),     Both
                                       and from every state a state is reachable with the
-                                      queues, write queues and tag-stage registers empty
-                                      and every read ID and slot free (liveness)
+                                      queues, the due table, the write queues and both
+                                      port registers empty and every read ID and slot free
+                                      (liveness)
 Collisions reached                    Cover properties, each of which fails the run when    Both
                                       no state reaches it: a way reallocated while an
-                                      earlier line of it waits, a pair waiting for the
-                                      probe line at its mark, a lookup waiting for the
-                                      scrub, every way pinned, both queues full (message
-                                      model), a probe offered while a pair waits with a
-                                      way, a write queue holding a line that a queued pair
-                                      names and a pinned way beside one the waiting pair
-                                      hits (pipeline model)
+                                      earlier line of it waits, a pair waiting for a due
+                                      line of its way and a pair passing one of another
+                                      way, a lookup waiting for the scrub, every way
+                                      pinned, both queues full (message model), a probe
+                                      waiting beside a pair that stays with a way, the
+                                      head waiting for a due line it names and passing one
+                                      of another way, two due lines of one way (ports
+                                      run), a full due table with a line at its mark (pins
+                                      run), a write queue holding a line that a queued
+                                      pair names (ports run) and a pinned way beside one
+                                      the waiting pair hits (pins run)
 ====================================  ====================================================  =========
 
 5.1 Review Findings
@@ -714,14 +740,23 @@ ID     Coverage
 =====  ===========================================================================
 DR-13  Victim exclusion, one allocation per cycle in channel order and a pin that
        never stalls the tag stage (pipeline model, CE-5, CE-10).
-DR-19  Probes take no queue entry and their lines are written at their marks
+DR-19  Probes take no queue entry and their lines become due at their marks
        (both models, CE-2, CE-7).
 DR-20  Pins skipped only where another way is left, with lookahead and demand
        allocations under the pinned number (message model, CE-4).
 DR-21  Lookups under a number being scrubbed wait (message model, CE-1).
-DR-23  A probe line shares the fill-buffer port of the pair before its mark
+DR-23  Due lines use the fill-buffer port in cycles that the head leaves free
        (pipeline model, rule P-11).
+DR-31  Both ports re-read their rows while they stay, and the probe port skips the
+       ways of a pair that stays (pipeline model, CE-6, CE-11). A probe line
+       allocated in the cycle of a push is marked behind that pair (CE-12). Due
+       lines hold only the entries that name them, in allocation order per place
+       (both models, CE-2, CE-7, CE-13).
 =====  ===========================================================================
+
+Findings DR-32 to DR-35 concern read-ID and fill-slot limits of flip probes,
+the pin limit, the number of fill slots and the poison counter. None of them
+changes a protocol rule, and the models do not check them.
 
 6. Omissions
 ============
@@ -731,15 +766,24 @@ The models leave out the parts of the cache listed in the following table.
 ==================================  =========  =====================================================
 Left out                            Models     Reason or coverage
 ==================================  =========  =====================================================
-Several banks and sets              Both       Banks share only the read IDs, slots and queues
+Several banks and sets              Both       Banks share only the read IDs, slots and queues.
+                                               A pair that stays for misses in another bank is
+                                               modeled by a pair that waits for a queue entry
 Third channel                       Pipeline   Two channels collide in one set as three do
+Probes of several tiles             Pipeline   One bank leaves one tile per probe
 Channel arrays and write queues     Message    In the pipeline model
 Buffer numbers, flips and scrub     Pipeline   In the message model. Flip probes pin their line,
                                                up to the limit, and the pipeline model has no
                                                other pinned lines
+Flip probes with a due table of     Pipeline   Checked separately, flip probes at a due table of
+two lines and a queue of two                   one line and a queue of one entry (pins run), two
+                                               due lines and two queue entries without flip probes
+                                               (ports run)
 Scrub walking the sets              Message    One set is scrubbed in one step. The wait of
                                                lookups under the number is modeled.
-Probe reserve of IDs and slots      Both       A reserve only delays probes
+Probe reserve of IDs and slots,     Both       A reserve or a cap only delays probes
+flip-probe caps
+Lookahead and flip probe turns      Both       An arbitration that only orders probes
 Two-beat fills, AXI address         Both       The last beat frees the read ID, earlier beats and
 backpressure                                   the address channel change no protocol state
 Request-queue halves                Both       Throughput structure without protocol state
@@ -748,17 +792,20 @@ Poison                              Both       A bit that travels with the line
 Reset                               Both       A reset clears every table, the tag rows through
                                                the scrub of section 2.5, and the read path
                                                (DR-22), outside the protocol
-Deferred probe lines                Both       The data-stage checker asserts that no entry is
-                                               served, and no own fill read, at the place of a
-                                               deferred line
-Queue and probe write queue depth   Both       2 and 1 entries against 512 and 128. A full queue
-                                               and a full probe write queue are reached
+Queue, probe write queue and due    Both       2, 1 and 2 entries against 512, 128 and 64. A full
+table depth                                    queue, a full probe write queue and a full due
+                                               table are reached
 ==================================  =========  =====================================================
 
 With two channels, flips and write queues in one model, the message model ran
 past five minutes (more than 17 million states without an end). It was therefore
 cut to one channel without write queues, and the pipeline model was given no
-buffer numbers.
+buffer numbers. With flip probes at a due table of two lines and a queue of
+two entries, the pipeline model had explored 2.4 million states without an end
+at five minutes. Without flip probes but with three fill slots, which a full
+due table with a line at its mark needs, it explored 1.7 million states and
+its liveness check was unfinished at five minutes. It therefore runs at the
+two sizes of section 4.2.
 
 7. Results
 ==========
@@ -810,14 +857,17 @@ in sets that the scrub reaches last. Expected: every pair of the flip band
 waits until the scrub is done and reads the new buffer, and the frames match
 the reference model.
 
-8.2 CE-2, Pair Served ahead of Its Mark
----------------------------------------
+8.2 CE-2, Head Passes a Due Line It Names
+-----------------------------------------
 
-A probe allocates tile B into a way, and its line waits for its fill. The next
-pair hits tile B and is served before the probe line is written, so it reads
-the line that the way held before. Test: a probe of tile B with a long fill
-latency, followed at once by a pair that uses tile B, while the data stage is
-idle. Expected: the pair waits for the probe line and reads tile B.
+A probe allocates tile B into way 0 while the queue is empty, so its line is
+due at once, and its fill is still outstanding. A pair then hits tile B in
+way 0 and reaches the head. Without rule P-2 it is served before the due line
+is written and reads a line that was never written (both models). Test: a
+probe of tile B in set S with its fill held back by the memory model, then
+pairs using tiles of other sets, then a pair using tile B. Expected: the pairs
+of other sets are served while B's fill is outstanding, and the pair using B
+waits until B's line is written and reads B.
 
 8.3 CE-3, Slot Freed by the Last Beat
 -------------------------------------
@@ -825,9 +875,9 @@ idle. Expected: the pair waits for the probe line and reads tile B.
 A probe's fill completes in its slot. With the slot freed at the last beat,
 the slot is free while the probe line still waits for its mark, and the next
 allocation's beats overwrite it before it is written. Test: the data stage
-held (filter not ready, or a line-buffer hold) while more than 64 misses are
+held (filter not ready, or a line-buffer hold) while more than 128 misses are
 made, so that read IDs are reused while their lines wait. Expected: allocation
-waits only when all 192 slots are reserved, no slot is reserved while its line
+waits only when all 320 slots are reserved, no slot is reserved while its line
 waits, and every pair reads its tiles after the hold.
 
 8.4 CE-4, Pinned Set after the Flip
@@ -853,34 +903,37 @@ set (red and blue footprints 64 texels apart), with the pointer of that set
 naming the way that one channel hits. Expected: one fill for the missing tile
 and none for the hit one, every channel reading its own tile.
 
-8.6 CE-6, Probe Takes a Waiting Pair's Way
-------------------------------------------
+8.6 CE-6, Probe Takes the Way of a Pair That Stays
+--------------------------------------------------
 
-A pair in the tag stage hits tile A in way w with channel 0 and misses tile B
-with channel 1, and it waits because no fill slot (or read ID, or queue entry)
-is free. In a cycle of that wait the probe of tile C misses in the same set,
-the pointer names way w, and the probe takes it. Its line is marked with the
-waiting pair's position and written before the pair is served, so channel 0
-reads tile C. With rule P-4 the probe skips way w. Test: every fill slot
-reserved and the data stage held, a pair whose channels hit and miss in one
-set, and lookahead probes of other tiles of that set during the wait, the set's
-pointer naming the hit way. Expected: no probe takes a way the waiting pair
-hits or has chosen, and the pair reads tiles A and B. In the RTL no probe is
-accepted while the pair waits in the tag stage.
+Pair P1 allocates tile A into way 0 and tile B into way 1 and is pushed, which
+brings the set's pointer back to way 0. Pair P2 hits tile A and is pushed, so
+the queue is full. Pair P3 hits tile A in way 0 and stays in the pair port for
+a queue entry. In the cycle in which P1 is served, a probe misses tile C in
+the set and, without rule P-4, takes way 0. Its line is marked behind P2 and
+therefore ahead of P3, it is written before P3 is served, and P3 reads tile C
+for tile A. With rule P-4 the probe takes way 1. Test (DR-31): in bank 0,
+set 37, a pair that hits way 2 and stays in the pair port, once because it
+has two misses in bank 1 and once because every read ID is busy and a second
+miss waits, with the pointer of bank 0, set 37 naming way 2, and a probe of a
+new tile of that set offered in every cycle of the stay. Expected: the probe
+allocates a way other than 2 and other than any way the pair chose, and the
+pair reads its own tiles in every channel.
 
-8.7 CE-7, Own Line Written before the Probe Line
-------------------------------------------------
+8.7 CE-7, Own Line Written before a Due Line
+--------------------------------------------
 
-A probe allocates tile C into way 1 behind a pair at the head. The next pair
-hits tile A in way 0 and misses tile B, and its victim is way 1, the only way
-it has not used. When the first pair leaves, the second pair is at the probe's
-mark. It takes its own line B from the fill buffer and writes it into way 1,
-then the probe line C is written into way 1 at its mark, and the pair reads
-tile C for tile B. With rule P-3 the probe line is written first. Test: in one
-set, a probe whose fill returns late, then allocations that bring the set's
-pointer round to the probe's way, then a pair that reallocates that way while
-the probe line waits. Expected: the pair reads its own tile, and the tile of
-the probe is fetched again if a later pair needs it.
+Pair P1 allocates tile A into way 0. A probe then allocates tile C into way 1
+behind P1, with a late fill. Pair P2 hits tile A and misses tile D, and its
+victim is way 1, the only way it does not use. When P1 is served, C's line is
+due and P2 is at the head. P2 waits for C because it names way 1, but without
+rule P-3 it takes its own line D from the fill buffer and writes it into
+way 1 first. C is then written over it, and P2 reads tile C for tile D. Test:
+in one set, a probe whose fill is held back, then allocations that bring the
+set's pointer round to the probe's way, then a pair that reallocates that way
+while the probe's line is due. Expected: the pair reads its own tile, written
+after the probe's line, and the probe's tile is fetched again if a later pair
+needs it.
 
 8.8 CE-8, Read Past the Write Queue
 -----------------------------------
@@ -910,8 +963,8 @@ own tile.
 
 One way is pinned by a flip probe and the other is hit by the request itself,
 whose second channel misses. If pinned ways were always skipped no way would be
-a candidate, and the tag stage would wait for an unpin that waits for the
-request. The pipeline model finds this as a liveness failure. In the RTL a
+a candidate, and the pair port would wait for an unpin that waits for the
+request. The pipeline model finds this as a liveness failure. At full size a
 request uses at most three ways, so the case needs more pinned lines than the
 limit of four, which lookahead and demand allocations under the flip buffer's
 number make after the flip (CE-4). Test: after a flip, a set holding six lines
@@ -919,13 +972,71 @@ of the flip buffer before its first line has passed, the other two ways hit by
 a request whose third channel misses in the set. Expected: no stall, and the
 miss takes a pinned way.
 
+8.11 CE-11, Probe Writes Back an Old Row
+----------------------------------------
+
+A probe of tile B reads the set's row (way 0 holding tile A, pointer at
+way 1) and waits, because the pair port allocates in the bank in the next two
+cycles. That pair allocates tile B into way 1 and tile C into way 0. Without
+rule P-5 the probe then misses B on its old row, allocates way 1 from the old
+pointer and writes the old row back, so way 0 is tagged with tile A again
+while the pair's line C is written into it. A later pair that hits tile A
+reads tile C. Test: a probe of tile B in set S offered while a pair with
+misses B and C in set S (two channels) holds the bank for two cycles.
+Expected: the probe finds B as a hit and makes no fill, the row keeps the
+pair's tags, and later pairs using A, B and C read their own tiles.
+
+8.12 CE-12, Probe Line Marked Ahead of a Pushed Pair
+----------------------------------------------------
+
+Pair P3 hits tile A in way 0 and is pushed in the same cycle in which a probe
+misses tile T in that set and takes way 0, the way the pointer names. P3 was
+looked up on the row before the probe's write. Without rule P-15 the probe
+line is marked at P3's position, written before P3 is served, and P3 reads
+tile T for tile A. Test: a set whose pointer names the way of tile A, an
+otherwise empty pair port, and a probe of a new tile of that set offered in
+the cycle in which a pair using A enters and leaves the pair port. Expected:
+the probe line is written after that pair is served, and the pair reads A.
+
+8.13 CE-13, Due Lines of One Way out of Order
+---------------------------------------------
+
+A probe allocates tile A into way 0, and its fill is held back. A pair using
+tile B in way 1 is served past the due line, which it does not name. A second
+probe allocates tile C into way 0 again, and its line is due at once. C's fill
+returns first. Without rule P-16 C is written before A, A is written over it,
+and a pair that hits tile C reads tile A. Test: in set S, a probe of tile A
+with its fill held back, allocations that bring the pointer round to A's way
+(seven at eight ways), then a probe of tile C into that way whose fill
+returns before A's, then a pair using C. Expected: A is written before C, and
+the pair reads C.
+
+8.14 CE-14, Head Passes a Mark That Found the Due Table Full
+------------------------------------------------------------
+
+A probe allocates tile A into way 0 with the queue empty. Its line enters the
+due table, which holds one line at the model's size, and its fill is held
+back. A second probe allocates tile C into way 1, and its line finds the table
+full and stays in the probe write queue at its mark. A pair then hits tile C
+and reaches the head at that mark. Without rule P-17 the head is checked only
+against the table, is served, and reads way 1 before C's line is written.
+Test: 64 probe lines in distinct places, due with their fills held back, so
+that the due table is full, then a probe of tile C, then a pair using C, with
+C's fill returned at once. Expected: the pair waits until one of the held
+fills returns, its line is written, C's line enters the table and is written,
+and then reads C.
+
 9. Running the Models
 =====================
 
-``make model`` generates, builds and runs both models and fails on any error,
-a time-out of five minutes or a missing result. ``make model-cex`` runs each
+``make model`` generates, builds and runs the message model and the two runs
+of the pipeline model, and fails on any error, a time-out of five minutes, a
+cover that is not reached or a missing result. ``make model-cex`` runs each
 model with one rule relaxed and passes only if each run still finds its
-counterexample. The script ``dv/murphi/run_model.sh`` sets a design-choice
-constant in a copy of the model, for example ``dv/murphi/run_model.sh
-dv/murphi/vgm_cache_pipe.m build/murphi expect-error PROBE_SKIPS_DEMAND_WAYS=false``.
-Traces are written to ``build/murphi``. Neither target is part of CI.
+counterexample. The script ``dv/murphi/run_model.sh`` sets a constant in a
+copy of the model and removes from the copy each cover named with
+``skip-cover``, which it reports in its result line, for example
+``dv/murphi/run_model.sh dv/murphi/vgm_cache_pipe.m build/murphi expect-error
+PROBE_SKIPS_PAIR_WAYS=false``. The sizes of the two pipeline runs and the
+covers that each leaves out are set in ``mk/model_murphi.mk``. Traces are
+written to ``build/murphi``. Neither target is part of CI.

@@ -36,6 +36,7 @@ model-cex:
 	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error $(PIPE_PORTS) HEAD_WAITS_FOR_DUE=false || status=1; \
 	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error $(PIPE_PORTS) OWN_AFTER_DUE=false || status=1; \
 	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error $(PIPE_PORTS) DUE_IN_ORDER=false || status=1; \
+	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error $(PIPE_PINS) DUE_FULL_STOP=false || status=1; \
 	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error $(PIPE_PORTS) WQ_FORWARD=false || status=1; \
 	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error $(PIPE_PORTS) WRITE_BEHIND_QUEUE=false || status=1; \
 	$(MURPHI_RUN) $(MURPHI_PIPE) $(MURPHI_BUILD) expect-error $(PIPE_PINS) PIN_SKIP_WHERE_LEFT=false || status=1; \

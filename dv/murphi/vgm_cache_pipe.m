@@ -35,8 +35,10 @@ const
   OWN_AFTER_DUE         : true;
   -- Due lines of one way are written in allocation order.
   DUE_IN_ORDER          : true;
-  -- Flip probes pin their lines. Pins multiply the states about fivefold, so
-  -- they are checked in a run of their own at a smaller size.
+  -- The head stops at a mark whose line found the due table full.
+  DUE_FULL_STOP         : true;
+  -- Flip probes pin their lines. With pins the states grow past the time
+  -- limit, so they are checked in a run of their own at a smaller size.
   FLIP_PROBES           : false;
   -- Pinned ways are skipped only where another way is left.
   PIN_SKIP_WHERE_LEFT   : true;
@@ -176,12 +178,16 @@ begin
   return exists s : slot_t do !slots[s].reserved endexists;
 end;
 
--- A way with a due line, or with a probe line whose mark the data stage has
--- reached but which is not yet in the due table
 function due_names(w : way_t) : boolean;
 begin
-  return (exists d : didx_t do d < due_count & due[d].way = w endexists)
-         | (exists p : pidx_t do p < pwq_count & pwq[p].mark = 0 & pwq[p].way = w endexists);
+  return exists d : didx_t do d < due_count & due[d].way = w endexists;
+end;
+
+-- A probe line at the head's position that found the due table full. The
+-- head cannot be checked against it until it is in the table.
+function line_at_mark() : boolean;
+begin
+  return pwq_count > 0 & pwq[0].mark = 0;
 end;
 
 -- First legal way from the row's pointer. Pinned ways are skipped where
@@ -301,14 +307,14 @@ begin
 
     -- The queue stops at a mark while the due table is full, and at an entry
     -- that names a due line.
-    stop := pwq_count > 0 & pwq[0].mark = 0 & due_count = DUE_DEPTH;
+    stop := DUE_FULL_STOP & line_at_mark();
     if HEAD_WAITS_FOR_DUE & exists c : chan_t do due_names(head.use[c].way) endexists then
       stop := true;
     end;
 
     own_found := false;
     for c : chan_t do
-      if !own_found & head.use[c].own
+      if !own_found & head.use[c].own & !(DUE_FULL_STOP & line_at_mark())
          & !(OWN_AFTER_DUE & due_names(head.use[c].way)) then
         own_found := true;
         own_c     := c;
@@ -411,8 +417,10 @@ begin
     end;
   end;
 
-  -- The probe line at its mark enters the due table.
-  promote := pwq_count > 0 & pwq[0].mark = 0 & due_count < DUE_DEPTH;
+  -- A probe line enters the due table when the last pair ahead of its mark
+  -- is served, or later when the table has room again.
+  promote := pwq_count > 0 & due_count < DUE_DEPTH
+             & (pwq[0].mark = 0 | (pwq[0].mark = 1 & served));
 
   -- Pair port: lookups of the open channels on the row as it stands
   if pair.valid then
