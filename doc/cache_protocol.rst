@@ -571,11 +571,28 @@ P-19   A probe that lacks a read ID, a fill slot or a probe write    None
        and drops nothing. At full size a way is always left.
 =====  ============================================================  ================
 
-Rules P-1, P-2, P-4, P-5, P-6, P-9, P-12, P-13, P-15, P-16, P-17, P-18 and
-P-19 restate Vignemale-LSR Architecture, section 6, where P-1 adds the write
-queues, P-5 keeps the hits of earlier cycles, P-12 adds the lines allocated
-after the flip and P-17 fixes when a line enters the due table. Rules P-3,
-P-8 and P-11 are missing from it.
+Rules P-1, P-2, P-4, P-5, P-6, P-9, P-11, P-12, P-13, P-15, P-16, P-17,
+P-18 and P-19 restate Vignemale-LSR Architecture, section 6, where P-1 adds
+the write queues, P-5 keeps the hits of earlier cycles, P-12 adds the lines
+allocated after the flip and P-17 fixes when a line enters the due table.
+Rules P-3 and P-8 are missing from it.
+
+The two lookup ports and the due lines left the following points open, and
+the models fix them as stated:
+
+* The probe port skips a pair's ways only in cycles in which the pair stays.
+  In the cycle in which the pair is pushed, the mark of P-15 keeps a probe
+  line in one of its ways behind it, so the skip is not needed there.
+* A hit that a staying request found in an earlier cycle is kept. Only its
+  open tiles are looked up again, and only the probe port's skip keeps the
+  kept hits valid.
+* A pair's own fills take the fill-buffer port ahead of due lines, and a
+  head that waits for a due line still reads its own fills of other places.
+* The head can be checked only against lines in the due table, so a line
+  whose mark is reached while the table is full stops the head at that mark.
+* A probe that finds no legal way waits like one that lacks a read ID. At
+  full size this cannot happen, and at the models' two ways a staying pair
+  can hold both.
 
 Where the models check a rule in another form than the cache implements, the
 model's form is listed in the following table.
@@ -811,27 +828,37 @@ two sizes of section 4.2.
 ==========
 
 The runs of ``make model`` and ``make model-cex`` gave the results in the
-following table, measured with rumur 2025.02.02 on two threads. The verifier
-stops at the first error, so a run that finds a counterexample explores only
-part of the space, and its state count can vary from run to run.
+following table, measured with rumur 2025.02.02 on two threads of a shared,
+heavily loaded machine, so the times vary with the load. Each pipeline run
+leaves out the two covers that its size cannot reach (section 4.2). The
+verifier stops at the first error, so a run that finds a counterexample
+explores only part of the space, and its state count can vary from run to
+run. A liveness failure is found only after the whole space is explored.
 
 =========================================  ==========  ============  =========  ===============================
 Run                                        States      Rules fired   Time       Result
 =========================================  ==========  ============  =========  ===============================
-Message model                              2,513,279   7,701,119     94 s       No error, liveness proved,
+Message model                              3,323,917   10,842,357    160 s      No error, liveness proved,
                                                                                 every cover reached
-Pipeline model                             1,313,848   9,431,169     128 s      No error, liveness proved,
-                                                                                every cover reached
-Message model, P-13 relaxed                252,925     695,366       4 s        CE-1
+Pipeline model, ports run                  519,386     3,705,705     64 s       No error, liveness proved,
+                                                                                every cover of the run reached
+Pipeline model, pins run                   300,106     2,190,792     32 s       No error, liveness proved,
+                                                                                every cover of the run reached
+Message model, P-13 relaxed                241,189     677,799       5 s        CE-1
 Message model, P-2 relaxed                 51          167           below 1 s  CE-2
 Message model, P-1 relaxed                 9           38            below 1 s  CE-3
-Message model, P-12 relaxed                1,241       2,992         below 1 s  CE-4, deadlock
-Pipeline model, P-6 relaxed                17,247      54,942        below 1 s  CE-5
-Pipeline model, P-4 relaxed                38,345      130,440       1 s        CE-6
-Pipeline model, P-3 relaxed                40,001      128,055       1 s        CE-7
-Pipeline model, P-9 relaxed                1,183       3,507         below 1 s  CE-8
-Pipeline model, P-8 relaxed                42,714      146,541       1 s        CE-9
-Pipeline model, P-12 relaxed               1,314,842   9,436,641     158 s      CE-10, liveness violated
+Message model, P-12 relaxed                9,879       26,330        below 1 s  CE-4, deadlock
+Pipeline model, P-6 relaxed                16,019      53,235        below 1 s  CE-5
+Pipeline model, P-4 relaxed                92,199      384,495       4 s        CE-6
+Pipeline model, P-2 relaxed                129         349           below 1 s  CE-2
+Pipeline model, P-3 relaxed                79,115      350,274       4 s        CE-7
+Pipeline model, P-9 relaxed                131         372           below 1 s  CE-8
+Pipeline model, P-8 relaxed                21,686      73,803        1 s        CE-9
+Pipeline model pins run, P-12 relaxed      300,106     2,190,792     48 s       CE-10, liveness violated
+Pipeline model, P-5 relaxed                292,314     1,198,567     14 s       CE-11
+Pipeline model, P-15 relaxed               62,202      263,274       3 s        CE-12
+Pipeline model, P-16 relaxed               254,739     1,447,151     17 s       CE-13
+Pipeline model pins run, P-17 relaxed      23,381      98,748        1 s        CE-14
 =========================================  ==========  ============  =========  ===============================
 
 The constants that relax each rule are listed in ``mk/model_murphi.mk``.
