@@ -23,15 +23,15 @@ lookup ports. The pair port looks up and allocates one pair per cycle and
 pushes an entry for each pair into the request queue. The probe port looks up
 prefetch probes of up to four tiles, one per bank, through a tag-RAM copy of
 its own. Fills go out under one of 128 read IDs into one of 320 fill slots and
-return in any order. The data stage serves the queue in the same
-order, and a fill reaches the channel arrays only when the data stage reaches
-the point in the order at which its line was allocated. Every entry ahead of
-that point has read the old tile, and every entry behind it that names the
-line expects the new one. A victim therefore needs no reference count or
-fill-outstanding bit, and all line state is kept in the tag rows. A probe
-takes no queue entry. Its lines wait in a probe write queue, each marked with
-the queue position of the next pair, and become due lines once the data stage
-has served every pair ahead of the mark.
+return in any order. The data stage serves the queue in the same order, and a
+fill reaches the channel arrays only when the data stage reaches the point in
+the order at which its line was allocated. Every entry ahead of that point has
+read the old tile, and every entry behind it that names the line expects the
+new one. A victim therefore needs no reference count or fill-outstanding bit,
+and all line state is kept in the tag rows. A probe takes no queue entry. Its
+lines wait in a probe write queue, each marked with the queue position of the
+next pair, and become due lines once the data stage has served every pair
+ahead of the mark.
 
 The sizes are listed in the following table.
 
@@ -58,8 +58,8 @@ at which requests collide, before its RTL was written. The two models in
 lookup expected, that every read ID and fill slot has exactly one owner, that
 a tile is held by one way, that probe lines and pairs are written and served
 in request order and that the cache always drains. The rules of section 3.2
-were fixed while writing them, the last time for the two lookup ports and the
-due-line rule.
+were fixed while writing them, those of the two lookup ports and the due
+lines included.
 
 2. Request Processing
 =====================

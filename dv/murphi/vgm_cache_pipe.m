@@ -217,7 +217,7 @@ end;
 
 -- Lowest free read ID and fill slot
 procedure take_id_slot(var i_new : id_t; var s_new : slot_t);
-var found : boolean;
+var found       : boolean;
 begin
   found := false;
   for i : id_t do
@@ -265,15 +265,15 @@ var pair_alloc  : boolean;
 var pair_push   : boolean;
 var pair_stays  : boolean;
 var alloc_c     : chan_t;
-var pair_w      : way_t;
+var pair_way    : way_t;
 var probe_alloc : boolean;
 var probe_leave : boolean;
-var probe_w     : way_t;
+var probe_way   : way_t;
 var probe_row   : row_t;
 var skip        : array [way_t] of boolean;
 var i_new       : id_t;
 var s_new       : slot_t;
-var end_count   : qcount_t;
+var probe_mark  : qcount_t;
 begin
   served      := false;
   port        := false;
@@ -293,8 +293,8 @@ begin
   undefine own_c;
   undefine entry;
   undefine alloc_c;
-  undefine pair_w;
-  undefine probe_w;
+  undefine pair_way;
+  undefine probe_way;
   undefine probe_row;
   undefine got;
   for c : chan_t do
@@ -450,19 +450,19 @@ begin
       for v : way_t do
         skip[v] := EXCLUDE_OWN_WAYS & entry_way(entry, v);
       end;
-      pick_victim(row, skip, pair_w, pair_alloc);
+      pick_victim(row, skip, pair_way, pair_alloc);
     end;
     if pair_alloc then
       take_id_slot(i_new, s_new);
       entry.use[alloc_c].done := true;
-      entry.use[alloc_c].way  := pair_w;
+      entry.use[alloc_c].way  := pair_way;
       entry.use[alloc_c].own  := true;
       entry.use[alloc_c].slot := s_new;
       -- equal tiles take the way of the lowest channel
       for c : chan_t do
         if !entry.use[c].done & entry.tile[c] = entry.tile[alloc_c] then
           entry.use[c].done := true;
-          entry.use[c].way  := pair_w;
+          entry.use[c].way  := pair_way;
           entry.use[c].own  := false;
         end;
       end;
@@ -489,7 +489,7 @@ begin
           skip[v] := entry_way(entry, v);
         end;
       end;
-      pick_victim(probe_row, skip, probe_w, probe_alloc);
+      pick_victim(probe_row, skip, probe_way, probe_alloc);
       probe_leave := probe_alloc;
     end;
   end;
@@ -584,15 +584,16 @@ begin
 
   -- Pair allocation and push
   if pair_alloc then
-    row.tags[pair_w].valid := true;
-    row.tags[pair_w].tile  := entry.tile[alloc_c];
-    row.tags[pair_w].pin   := false;
-    row.pointer            := (pair_w + 1) % NUM_WAYS;
-    ids[i_new].busy        := true;
-    ids[i_new].slot        := s_new;
-    slots[s_new].reserved  := true;
-    slots[s_new].full      := false;
-    slots[s_new].tile      := entry.tile[alloc_c];
+    row.tags[pair_way].valid := true;
+    row.tags[pair_way].tile  := entry.tile[alloc_c];
+    row.tags[pair_way].pin   := false;
+    row.pointer              := (pair_way + 1) % NUM_WAYS;
+
+    ids[i_new].busy       := true;
+    ids[i_new].slot       := s_new;
+    slots[s_new].reserved := true;
+    slots[s_new].full     := false;
+    slots[s_new].tile     := entry.tile[alloc_c];
   end;
   if pair_push then
     queue[queue_count] := entry;
@@ -608,22 +609,24 @@ begin
   if probe_alloc then
     take_id_slot(i_new, s_new);
     row := probe_row;
-    row.tags[probe_w].valid := true;
-    row.tags[probe_w].tile  := probe.tile;
-    row.tags[probe_w].pin   := probe.pin;
-    row.pointer             := (probe_w + 1) % NUM_WAYS;
-    ids[i_new].busy         := true;
-    ids[i_new].slot         := s_new;
-    slots[s_new].reserved   := true;
-    slots[s_new].full       := false;
-    slots[s_new].tile       := probe.tile;
-    end_count := queue_count;
+    row.tags[probe_way].valid := true;
+    row.tags[probe_way].tile  := probe.tile;
+    row.tags[probe_way].pin   := probe.pin;
+    row.pointer               := (probe_way + 1) % NUM_WAYS;
+
+    ids[i_new].busy       := true;
+    ids[i_new].slot       := s_new;
+    slots[s_new].reserved := true;
+    slots[s_new].full     := false;
+    slots[s_new].tile     := probe.tile;
+
+    probe_mark := queue_count;
     if !MARK_BEHIND_PUSH & pair_push then
-      end_count := queue_count - 1;
+      probe_mark := queue_count - 1;
     end;
-    pwq[pwq_count].way  := probe_w;
+    pwq[pwq_count].way  := probe_way;
     pwq[pwq_count].slot := s_new;
-    pwq[pwq_count].mark := end_count;
+    pwq[pwq_count].mark := probe_mark;
     pwq_count := pwq_count + 1;
   end;
   if probe_leave then
