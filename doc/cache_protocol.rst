@@ -227,10 +227,10 @@ no allocation in that bank. While a pair stays in the pair port, the probe
 port also skips every way that the pair hits or has chosen (rule P-4). A pair
 uses at most three ways of a set and a probe one, so a victim remains. A probe
 allocation needs more than two free read IDs, more than two free fill slots
-and room in the probe write queue. A flip probe also needs its eye to hold
-fewer than 32 read IDs and 64 fill slots for flip probes. A probe that lacks
-any of them waits in the probe port, reads its rows again in every cycle and
-drops nothing.
+and room in the probe write queue. A flip probe also needs the eye's flip
+probes to hold fewer than 32 read IDs and fewer than 64 fill slots. A probe
+that lacks any of them waits in the probe port, reads its rows again in every
+cycle and drops nothing.
 
 Each probe line is pushed into the probe write queue with its bank, set, way
 and fill slot and a mark, the queue position that the next pair will take. A
@@ -838,27 +838,27 @@ run. A liveness failure is found only after the whole space is explored.
 =========================================  ==========  ============  =========  ===============================
 Run                                        States      Rules fired   Time       Result
 =========================================  ==========  ============  =========  ===============================
-Message model                              3,323,917   10,842,357    160 s      No error, liveness proved,
+Message model                              3,323,917   10,842,357    149 s      No error, liveness proved,
                                                                                 every cover reached
-Pipeline model, ports run                  519,386     3,705,705     64 s       No error, liveness proved,
+Pipeline model, ports run                  519,386     3,705,705     69 s       No error, liveness proved,
                                                                                 every cover of the run reached
-Pipeline model, pins run                   300,106     2,190,792     32 s       No error, liveness proved,
+Pipeline model, pins run                   300,106     2,190,792     38 s       No error, liveness proved,
                                                                                 every cover of the run reached
-Message model, P-13 relaxed                241,189     677,799       5 s        CE-1
-Message model, P-2 relaxed                 51          167           below 1 s  CE-2
+Message model, P-13 relaxed                253,062     704,617       6 s        CE-1
+Message model, P-2 relaxed                 144         350           below 1 s  CE-2
 Message model, P-1 relaxed                 9           38            below 1 s  CE-3
-Message model, P-12 relaxed                9,879       26,330        below 1 s  CE-4, deadlock
-Pipeline model, P-6 relaxed                16,019      53,235        below 1 s  CE-5
-Pipeline model, P-4 relaxed                92,199      384,495       4 s        CE-6
-Pipeline model, P-2 relaxed                129         349           below 1 s  CE-2
-Pipeline model, P-3 relaxed                79,115      350,274       4 s        CE-7
+Message model, P-12 relaxed                6,196       16,557        1 s        CE-4, deadlock
+Pipeline model, P-6 relaxed                18,829      64,839        below 1 s  CE-5
+Pipeline model, P-4 relaxed                46,975      182,671       1 s        CE-6
+Pipeline model, P-2 relaxed                974         2,408         below 1 s  CE-2
+Pipeline model, P-3 relaxed                108,557     477,789       4 s        CE-7
 Pipeline model, P-9 relaxed                131         372           below 1 s  CE-8
-Pipeline model, P-8 relaxed                21,686      73,803        1 s        CE-9
-Pipeline model pins run, P-12 relaxed      300,106     2,190,792     48 s       CE-10, liveness violated
-Pipeline model, P-5 relaxed                292,314     1,198,567     14 s       CE-11
-Pipeline model, P-15 relaxed               62,202      263,274       3 s        CE-12
-Pipeline model, P-16 relaxed               254,739     1,447,151     17 s       CE-13
-Pipeline model pins run, P-17 relaxed      23,381      98,748        1 s        CE-14
+Pipeline model, P-8 relaxed                21,217      70,904        below 1 s  CE-9
+Pipeline model pins run, P-12 relaxed      300,106     2,190,792     41 s       CE-10, liveness violated
+Pipeline model, P-5 relaxed                287,615     1,175,953     10 s       CE-11
+Pipeline model, P-15 relaxed               23,622      80,697        1 s        CE-12
+Pipeline model, P-16 relaxed               290,769     1,717,029     16 s       CE-13
+Pipeline model pins run, P-17 relaxed      18,973      71,908        1 s        CE-14
 =========================================  ==========  ============  =========  ===============================
 
 The constants that relax each rule are listed in ``mk/model_murphi.mk``.
@@ -1046,7 +1046,8 @@ due table, which holds one line at the model's size, and its fill is held
 back. A second probe allocates tile C into way 1, and its line finds the table
 full and stays in the probe write queue at its mark. A pair then hits tile C
 and reaches the head at that mark. Without rule P-17 the head is checked only
-against the table, is served, and reads way 1 before C's line is written.
+against the table, is served, and reads way 1 before C's line is written
+(a line never written, or the tile that way 1 held before).
 Test: 64 probe lines in distinct places, due with their fills held back, so
 that the due table is full, then a probe of tile C, then a pair using C, with
 C's fill returned at once. Expected: the pair waits until one of the held
