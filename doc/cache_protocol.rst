@@ -18,17 +18,20 @@ and each bank has 256 sets of 8 ways, so a window names at most one tile per
 bank and a request at most three tiles per bank. Tags, fills and fill slots
 are shared by the three channels, while texel data is stored per channel.
 
-The cache is decoupled and works in request order. The tag stage looks up and
-allocates one request per cycle and pushes an entry for each pair into the
-request queue. Fills go out under one of 64 read IDs into one of 192 fill
-slots and return in any order. The data stage serves the queue in the same
-order, and a fill reaches the channel arrays only when the data stage reaches
-the point in the order at which its line was allocated. Every entry ahead of
-that point has read the old tile, and every entry behind it that names the
-line expects the new one. A victim therefore needs no reference count or
-fill-outstanding bit, and all line state is kept in the tag rows. Prefetch
-probes are looked up like pairs but take no queue entry. Their lines wait in a
-probe write queue, each marked with the queue position of the next pair.
+The cache is decoupled and works in request order. The tag stage has two
+lookup ports. The pair port looks up and allocates one pair per cycle and
+pushes an entry for each pair into the request queue. The probe port looks up
+prefetch probes of up to four tiles, one per bank, through a tag-RAM copy of
+its own. Fills go out under one of 128 read IDs into one of 320 fill slots and
+return in any order. The data stage serves the queue in the same order, and a
+fill reaches the channel arrays only when the data stage reaches the point in
+the order at which its line was allocated. Every entry ahead of that point has
+read the old tile, and every entry behind it that names the line expects the
+new one. A victim therefore needs no reference count or fill-outstanding bit,
+and all line state is kept in the tag rows. A probe takes no queue entry. Its
+lines wait in a probe write queue, each marked with the queue position of the
+next pair, and become due lines once the data stage has served every pair
+ahead of the mark.
 
 The sizes are listed in the following table.
 
@@ -37,12 +40,13 @@ Item                            Size
 ==============================  =================================================
 Banks, sets per bank, ways      4, 256, 8
 Channel array                   2,048 lines of 161 bits per channel and bank
-Read IDs                        64
-Fill slots                      192
+Read IDs                        128
+Fill slots                      320
 Probe reserve                   2 read IDs and 2 fill slots
+Flip-probe limit                32 read IDs and 64 fill slots
 Request queue                   512 entries
 Probe write queue               128 lines
-Deferred probe lines            64
+Due-line table                  64 lines
 Write queue                     2 lines per bank
 Flip-probe pin limit            4 lines of the armed number per set
 Output buffer                   2 windows
@@ -54,7 +58,8 @@ at which requests collide, before its RTL was written. The two models in
 lookup expected, that every read ID and fill slot has exactly one owner, that
 a tile is held by one way, that probe lines and pairs are written and served
 in request order and that the cache always drains. The rules of section 3.2
-were fixed while writing them.
+were fixed while writing them, those of the two lookup ports and the due
+lines included.
 
 2. Request Processing
 =====================
@@ -112,27 +117,34 @@ ltag         10 per way            Line tag of the tile
 pointer      3 per set             Round-robin victim pointer
 ===========  ====================  ========================================================
 
-A row holds 107 bits. Each bank keeps its RAM in three 1R1W read copies, and
-lookup position k = 4 × channel + bank reads copy ``channel`` of its bank. The
-copies are written together, by allocations and by the scrub, so a hit writes
-nothing. A lookup hits a way that is valid and carries both the request's
-buffer number and the tile's line tag.
+A row holds 107 bits. Each bank keeps its RAM in four 1R1W read copies. Pair
+lookup position k = 4 × channel + bank reads copy ``channel`` of its bank, and
+the probe port reads the fourth copy. The copies are written together, by
+allocations of either port and by the scrub, so a hit writes nothing. A lookup
+hits a way that is valid and carries both the request's buffer number and the
+tile's line tag.
 
-The tag stage holds one request, a pair or a probe. Its rows are read in the
-cycle in which it is taken and compared in the next. A request with no miss
-left leaves in that cycle, and the next request is taken in the same cycle,
-so the stage takes one request per cycle. A request that stays reads all its
-rows again in every cycle. A RAM read does not return the row written in the
-previous cycle, so each bank keeps its last write in a register, and a read of
-the same set takes the row from there (bypass). A tile allocated in one cycle
-is thus a hit in the next, for the request that allocated it and for the next
-one, and no tile is allocated twice.
+Each port holds one request, the pair port a pair and the probe port a probe.
+A port reads its rows in the cycle in which it takes a request and compares
+them in the next. A request with no miss left leaves in that cycle, and the
+next request is taken in the same cycle, so each port takes one request per
+cycle. A request stays in its port while it has more misses in one bank than
+it can allocate at once, or while it waits for a read ID, a fill slot, a queue
+entry or, for a probe, a probe-write-queue entry. A request that stays reads
+all its rows again in every cycle, so its misses are looked up, and its row
+write is built, on the newest row. A hit found in one cycle is kept for the
+rest of the stay. A RAM read does not return the row written in the previous
+cycle, so each bank keeps its last write in a register, whichever port made
+it, and a read of the same set by either port takes the row from there
+(bypass). A tile allocated in one cycle is thus a hit in the next, in both
+ports, and no tile is allocated twice.
 
-A pair is taken into the tag stage when the stage is free, the reset scrub is
+A pair is taken into the pair port when the port is free, the reset scrub is
 done, no scrub is running under its buffer number, no bank's scrub is starved
 (section 2.5) and the request queue has room for its entry, counting the pair
-already in the stage. A pair therefore never waits in the stage for a queue
-entry.
+already in the port. A pair therefore never waits in the pair port for a
+queue entry, and it stays only for misses in one bank or for read IDs and
+fill slots.
 
 2.3 Allocation
 --------------
@@ -161,12 +173,15 @@ new pointer. A way may be reallocated while its earlier line is still being
 fetched or waits for the data stage, because the data stage writes both lines
 in request order. The tile it held may then be fetched again.
 
-The allocations of one cycle take read IDs and fill slots in bank order
+Each bank makes at most one allocation per cycle over both ports, and the
+pair port goes first, so a probe allocates in a bank only in a cycle in which
+the pair port does not. The allocations of one cycle take read IDs and fill
+slots in bank order, those of the pair port ahead of those of the probe port
 (section 2.6). A pair allocates in a bank only when the misses of the lower
 banks in that cycle leave a free read ID and a free fill slot, so it may
-allocate in some banks and wait for the rest. It leaves the stage, and pushes
-its queue entry, in the cycle that allocates its last miss in every bank. A
-queue entry holds the fields listed in the following table.
+allocate in some banks and wait for the rest. It leaves the pair port, and
+pushes its queue entry, in the cycle that allocates its last miss in every
+bank. A queue entry holds the fields listed in the following table.
 
 ==========  =================  ===================================================
 Field       Per                Meaning
@@ -184,8 +199,8 @@ meta        Entry              Pair tag, last, channel valid flags, border color
 2.4 Prefetch Probes
 -------------------
 
-A probe has the form of a demand request, three windows of up to four tiles
-each, one tile per bank, with the flags listed in the following table.
+A probe holds up to four tiles, at most one per bank, with the flags listed
+in the following table.
 
 ============  ==================================================================
 Flag          Meaning
@@ -196,51 +211,35 @@ pin           Flip probe, to which the pin limit applies
 ============  ==================================================================
 
 The buffer of the probe's frame is the one the window stage keeps for the
-probe's frame tag (``prefetch_tag_probe_frame``, section 2.5).
-``tag_prefetch_probe_ready`` is high when the tag stage is free, no pair is
-taken in that cycle, the reset scrub is done, no bank's scrub is starved and
-the probe's number is neither being scrubbed nor claimed in that cycle, and
-either no pair is offered or the probe has its turn. Pairs go first, and probes
-take the cycles without an accepted pair. A probe that has waited also takes
-one turn after every four accepted pairs (PROBE_PAIRS), while at least 32 read
-IDs (PROBE_RIDS) and 64 fill slots (PROBE_SLOTS) are free. Without the turns, an
-unrotated line, whose pairs all hit and arrive in every cycle, leaves probes
-only the gap at the end of the line, where the read IDs allow about 135 probe
-fills against the 210 new tiles that a line needs on average. The turns go
-beyond the architecture, which gives probes only cycles without an accepted
-pair, and their three thresholds were set by measurement on the unit cases. A
+probe's frame tag (``prefetch_tag_probe_frame``, section 2.5). The probe port
+takes a probe when it is free, the reset scrub is done, no bank's scrub is
+starved and the probe's number is neither being scrubbed nor claimed in that
+cycle. It reads its own tag-RAM copy, so pairs never lose a cycle to probes
+and a hit stream runs at one pair per clock whatever the prefetch does. A
 probe for a buffer without a number is taken and dropped. That is a probe
 with next_buffer while no flip is armed or the armed buffer has no number
 yet, or a probe of a frame whose buffer has no number yet.
 
-In the tag stage a probe is looked up like a pair, and its hits change
-nothing. A missing tile of a flip probe in a set that already holds four
-pinned lines is dropped. Every other miss allocates a line with the victim
-rule of section 2.3, one allocation per bank per cycle as for a pair, and
-each line takes one entry of the probe write queue, which has a lane per bank.
-A probe
+A probe's hits change nothing. A missing tile of a flip probe in a set that
+already holds four pinned lines is dropped. Every other miss allocates a line
+with the victim rule of section 2.3, in a cycle in which the pair port makes
+no allocation in that bank. While a pair stays in the pair port, the probe
+port also skips every way that the pair hits or has chosen (rule P-4). A pair
+uses at most three ways of a set and a probe one, so a victim remains. A probe
 allocation needs more than two free read IDs, more than two free fill slots
-and room in the probe write queue. A probe that cannot allocate waits in the
-stage, unless a pair is waiting to enter, in which case it drops its
-remaining tiles and leaves. A probe with several misses in one bank keeps the
-stage for one cycle per miss in that bank, and a pair waits behind it.
-
-The architecture gives probes every tag-stage cycle without an accepted
-demand request, stalled cycles included. In the RTL a pair that waits in the
-stage for read IDs or fill slots keeps the stage, so no probe is looked up
-during that wait. Such a probe could not allocate either, because it needs
-the same resources and a reserve on top. A pair held before the stage, by a
-full queue or a scrub, leaves the cycles to probes.
+and room in the probe write queue. A flip probe also needs the eye's flip
+probes to hold fewer than 32 read IDs and fewer than 64 fill slots. A probe
+that lacks any of them waits in the probe port, reads its rows again in every
+cycle and drops nothing.
 
 Each probe line is pushed into the probe write queue with its bank, set, way
 and fill slot and a mark, the queue position that the next pair will take. A
-pair pushed in the same cycle takes that position, so the probe line is
-written before that pair is served. Marks never decrease. The probe write
-queue holds 128 lines in four bank lanes with one shared order, and takes up
-to four lines per cycle. Its entries are visible to the data stage in the
-cycle after the push, as a pair pushed into an empty request queue is.
-Because probes take no queue entry, a full request queue does not stop
-prefetch.
+probe line allocated in the cycle in which a pair is pushed is marked behind
+that pair, because that pair was looked up against the old row and must read
+the line that the probe replaces (rule P-15). Marks never decrease. The probe
+write queue holds 128 lines in four bank lanes with one shared order, and
+takes up to four lines per cycle. Because probes take no queue entry, a full
+request queue does not stop prefetch.
 
 Lines of the armed buffer number are pinned while the armed buffer has a
 number, and until the prefetch engine's unpin pulse (``prefetch_tag_unpin``)
@@ -249,12 +248,11 @@ when it is valid and carries the armed number, whichever flip probe, lookahead
 probe or pair allocated it, and every such line counts toward the limit of
 four.
 
-The prefetch engine walks each channel's added tiles in aligned 2x2-tile
-blocks, one block per channel and cycle, which gives the probe its windows.
-Lookahead probes go first. The flip walker steps only while no lookahead
-segment is queued, in a stage of the engine or being walked, so a flip never
-delays the lookahead. Flip probes stop once the flip band has issued or the
-flip is withdrawn.
+The prefetch engine packs the tiles of each trace segment's ranges into
+probes of up to four tiles, one per bank. When lookahead and flip probes both
+wait, the probe port takes them in turn, and the trace alternates in the same
+way between the lookahead line and the flip band's first line. Flip probes
+stop once the flip band has issued or the flip is withdrawn.
 
 2.5 Buffer Numbers and Scrub
 ----------------------------
@@ -347,10 +345,10 @@ response. A slot is freed once its line has been written into all three
 channel arrays, at most one slot per cycle with the banks taking turns. A
 probe line and a pair's own line are handled alike.
 
-The fill buffer is built from three 1R1W RAMs of 128 × 256 bits. Beat h of a
-slot s is held in RAM (s[7:6] + h) mod 3 at row {h, s[5:0]}, so the two beats
-of a slot are in different RAMs, and one beat is written and one whole line
-read in every cycle.
+The fill buffer holds 320 slots of 512 bits in 1R1W RAMs. The two beats of a
+slot are held in different RAMs, so one beat is written and one whole line
+read in every cycle. The fill-buffer read port is the one port through which
+every line, a pair's own line or a due probe line, reaches the arrays.
 
 2.7 Data Stage
 --------------
@@ -364,8 +362,9 @@ the filter, and each window that leaves is reported to the prefetch engine.
 The head entry is served in a cycle in which all of the following hold:
 
 * the output buffer has room for its window;
-* no probe line is due at the head's position (below);
-* none of its lines is a deferred probe line (below);
+* no due line names the bank, set and way of any line it reads (below);
+* the due table has room, or no probe line has its mark at the head's
+  position (below);
 * at most one of its own fills is left to read, and that fill is complete and
   its bank's write queue has room for it.
 
@@ -385,29 +384,25 @@ line, the line entering in that cycle included, and a line already written
 into the array still forwards. A line leaves its queue, and its slot is freed,
 once all three channels have written it.
 
-The head of the probe write queue is due when its mark equals the head's
-position. A due line is written at once when its fill is complete, its bank's
-write queue has room and no deferred line holds its bank, set and way.
-Otherwise it is deferred, and in either case the head is not served in that
-cycle. A probe line whose mark is the position after the head is taken in the
-head's serving cycle, written when the head reads no own fill in that cycle
-and the line is ready, and deferred otherwise. Only the probe lines beyond the
-first at one mark therefore cost a data-stage cycle each. A probe line at the
-place of a deferred line is never deferred. It stays in its queue, and the
-pair at its mark waits, until that line is written. The same holds for every
-probe line while 64 lines are deferred.
+A probe line becomes due once every pair ahead of its mark has been served.
+It then leaves the probe write queue for the due table, in the cycle in which
+the last of those pairs is served. The table holds 64 lines of bank, set, way
+and fill slot in allocation order. A due line is written when its fill is
+complete, its bank's write queue has room and the fill-buffer port is free.
+The port is free in a cycle in which the head reads no own fill, because a
+pair's own fills take the port first. Due lines of one bank, set and way are
+written in the order of their allocation (rule P-16), and due lines of
+different places in any order as their fills complete.
 
-A deferred line is written as soon as its fill is complete, its bank's write
-queue has room and the fill-buffer port is free, which it is unless a due
-probe line is written or the head reads its own fill in its serving cycle.
-Deferred lines go ahead of own fills read beforehand. No two deferred lines
-share a place, so they are written in any order as their fills complete. An entry that names the bank, set and way of a deferred line is not
-served, and its own fill of that line is not read, until the deferred line is
-written. Every entry that can observe a deferred line thus still sees the
-order of the tag stage. The architecture writes a probe line before the pair
-at its mark is served. Deferral departs from it because a probe fill that
-returns late would otherwise stall every pair behind its mark, although most
-of them never read its way.
+The head waits for a due line only if it names that line's bank, set and way
+(rule P-2), and it reads no own fill of such a place until the due line is
+written (rule P-3). Every other entry passes, so a late probe fill, or the
+many probe lines of one mark, hold only the entries that read their lines.
+When the table is full, a line whose mark is reached stays in the probe write
+queue. The queue then stops at the next entry that names a due line or at
+that mark, whichever comes first, and the head at the mark reads no own fill
+until the line has entered the table (rule P-17). Every entry that can
+observe a probe line thus still sees the order of the tag stage.
 
 The poison bit of a line is written with the data into each channel array and
 read with it. A footprint is poisoned when it is served, its channel is valid
@@ -419,9 +414,7 @@ after the pair's last window leaves, and is zero otherwise.
 The data stage has no notion of a raster line dropped after a missed
 deadline. The entries of such a line are served like any other, make their
 writes, read their arrays and send their windows, and the line buffer
-discards them by line number. The architecture has these entries read and
-filter nothing. The RTL serves them in full because later entries rely on
-their writes, the data stage has no input that marks a dropped line, and
+discards them by line number. Later entries rely on their writes, and
 skipping the reads would save no cycle, since an entry takes its serving
 cycle either way.
 
@@ -438,16 +431,16 @@ cache_stats_fill_issued          1      A fill address accepted by the AXI read 
 cache_stats_probe_issued         1      A probe accepted by the tag stage, dropped ones
                                         included
 cache_stats_probe_fill           1      A probe line allocated
-cache_stats_rid_busy             7      Read IDs allocated and not yet freed by their last
+cache_stats_rid_busy             8      Read IDs allocated and not yet freed by their last
                                         beat
-cache_stats_slot_busy            8      Fill slots held
+cache_stats_slot_busy            9      Fill slots held
 cache_stats_slot_wait            1      A miss in the tag stage waits for a fill slot
                                         while read IDs are free
 cache_stats_pair_offered         1      A pair offered and the output not held by the
                                         filter, the clocks-per-pair cycle count
 cache_stats_pair_accepted        1      A pair accepted
-cache_stats_data_cycle           1      The data stage serves an entry or reads a probe,
-                                        deferred or own fill line from the fill buffer
+cache_stats_data_cycle           1      The data stage serves an entry or reads a due or
+                                        own fill line from the fill buffer
 ===============================  =====  ===================================================
 
 The flip prefetch has a statistics output of its own, ``cache_stats_flip``
@@ -464,7 +457,6 @@ probe            1      A flip probe accepted by the tag stage
 probe_wait       1      A flip probe offered and not accepted
 probe_fill       3      Lines allocated by a flip probe
 limit_drop       4      Flip tiles dropped at the pin limit
-abandon          1      A flip probe dropped its tiles for a waiting pair
 ===============  =====  =========================================================
 
 3. Protocol Rules
@@ -491,8 +483,9 @@ Fill outstanding   Read ID and fill slot held, address in the   Second beat
                    issue queue or burst in flight
 Fill complete      Fill slot marked complete                    Read from the fill buffer at the line's
                                                                 point in the request order
-Deferred           Probe line past its mark, fill outstanding   Write once its fill is complete
-                   or complete
+Due                Probe line whose mark the data stage has     Write once its fill is complete and the
+                   reached, in the due table                    fill-buffer port is free, after every
+                                                                older due line of its place
 In write queue     Bank's write queue, fill slot held, reads    Last of the three channel writes, which
                    forward from it                              frees the slot
 Written            Channel arrays                               Next line written into the way
@@ -513,26 +506,23 @@ P-1    The read ID is freed by the fill's last beat. The fill slot   CE-3
        channel arrays. A slot freed at the last beat can be
        reserved again while its line still waits for its point in
        the request order.
-P-2    The pair at a probe line's mark is served only after that     CE-2
-       line is written or deferred, and an entry that names the
-       way of a deferred line only after that line is written.
-P-3    The pair at a probe line's mark also takes its own fill       CE-7
-       lines from the fill buffer only after that probe line is
-       written or deferred, and a line of a deferred line's way
-       only after that line is written. The pair may have
-       reallocated the probe's way, and a head that writes its own
-       lines while it waits for its other fills would have them
-       overwritten by the probe line.
-P-4    A request that waits in the tag stage (for a read ID or a     CE-6
-       fill slot) keeps the ways its channels hit or chose. A probe
-       handled in such a cycle skips those ways as well as pinned
-       ones, and is dropped when no way is left. Otherwise the
-       probe's line, written at the waiting pair's mark, replaces a
-       line that the pair reads. The RTL takes no probe while a
-       request waits in the tag stage, so the case cannot arise.
-P-5    A waiting request looks up all its tiles again in every       None
-       cycle, on the row as it stands, so a tile allocated
-       meanwhile is a hit.
+P-2    The head is served only when no due line names the bank,      CE-2
+       set and way of a line it reads. Every other entry passes a
+       due line.
+P-3    The head reads an own fill of a place that a due line names   CE-7
+       from the fill buffer only after that due line is written.
+       The head may have reallocated the probe's way, and its own
+       line written first would be overwritten by the probe line.
+P-4    While a pair stays in the pair port, the probe port skips     CE-6
+       every way that the pair hits or has chosen. A probe line in
+       such a way is marked with the pair's position, so it is
+       written before the pair is served and replaces a line that
+       the pair reads (DR-31).
+P-5    A request that stays looks up its open tiles, and builds its  CE-11
+       row write, on the newest row in every cycle, with the bypass
+       of both ports' writes. A hit found in an earlier cycle is
+       kept for the rest of the stay. A probe that writes back the
+       row it read on entry undoes a pair's allocation made since.
 P-6    The victim skips every way that the same request hits or has  CE-5
        chosen.
 P-7    The round-robin pointer moves to the way after the one        None
@@ -547,9 +537,8 @@ P-9    A read takes the newest entry of its line from the write      CE-8
 P-10   A line is read from the fill buffer only when its bank's      None
        write queue has room for it, and a head pair that needs it
        waits with it.
-P-11   A probe line uses the fill-buffer port in the cycle that      None
-       serves the pair before its mark only when that pair takes no
-       line of its own, and it is written after that pair's reads.
+P-11   A due line uses the fill-buffer port only in a cycle in       None
+       which the head reads no own fill.
 P-12   Pinned lines are the valid lines of the set that carry the    CE-4, CE-10
        armed number, from arming until the flip band's first line
        has passed the data stage. Lookahead and demand allocations
@@ -563,33 +552,67 @@ P-14   A number is claimed only when no request between the window   None
        slot allocated under it is held. Lines of its old buffer
        cannot be overwritten by a later allocation, because they
        are written in request order ahead of it.
+P-15   A probe line allocated in the cycle in which a pair is        CE-12
+       pushed is marked behind that pair. That pair was looked up
+       on the old row and reads the line that the probe replaces.
+P-16   Due lines of one bank, set and way are written in the order   CE-13
+       of their allocation.
+P-17   A probe line enters the due table in the cycle in which the   CE-14
+       last pair ahead of its mark is served, or later once the
+       table has room. While a line at the head's position is still
+       outside the table, the head is not served and reads no own
+       fill, because it can be checked only against lines in the
+       table.
+P-18   Each bank makes one allocation per cycle, the pair port       None
+       first. A probe allocates in a bank only in a cycle in which
+       the pair port allocates in no set of it.
+P-19   A probe that lacks a read ID, a fill slot or a probe write    None
+       queue entry, or finds no legal way, waits in the probe port
+       and drops nothing. At full size a way is always left.
 =====  ============================================================  ================
 
-Rules P-1, P-2, P-6, P-9, P-12 and P-13 restate Vignemale-LSR Architecture,
-section 6, where P-1 adds the write queues, P-2 the deferred lines and P-12
-the lines allocated after the flip. Rules P-3, P-4 and P-8 are missing from
-it. The cache RTL needs P-3 and P-8, and it meets P-4 by taking no probe
-while a request waits in the tag stage.
+Rules P-1, P-2, P-4, P-5, P-6, P-9, P-11, P-12, P-13, P-15, P-16, P-17,
+P-18 and P-19 restate Vignemale-LSR Architecture, section 6, where P-1 adds
+the write queues, P-5 keeps the hits of earlier cycles, P-12 adds the lines
+allocated after the flip and P-17 fixes when a line enters the due table.
+Rules P-3 and P-8 are missing from it.
 
-Where the models check a rule in another form than the RTL implements, the
-model's form is listed in the following table. The deferred probe lines are
-not modeled (section 6).
+The two lookup ports and the due lines left the following points open, and
+the models fix them as stated:
+
+* The probe port skips a pair's ways only in cycles in which the pair stays.
+  In the cycle in which the pair is pushed, the mark of P-15 keeps a probe
+  line in one of its ways behind it, so the skip is not needed there.
+* A hit that a staying request found in an earlier cycle is kept. Only its
+  open tiles are looked up again, and only the probe port's skip keeps the
+  kept hits valid.
+* A pair's own fills take the fill-buffer port ahead of due lines, and a
+  head that waits for a due line still reads its own fills of other places.
+* The head can be checked only against lines in the due table, so a line
+  whose mark is reached while the table is full stops the head at that mark.
+* A probe that finds no legal way waits like one that lacks a read ID. At
+  full size this cannot happen, and at the models' two ways a staying pair
+  can hold both.
+
+Where the models check a rule in another form than the cache implements, the
+model's form is listed in the following table.
 
 =====  ===================================================================
 Rule   Model
 =====  ===================================================================
 P-1    The slot is freed once the line is in every channel array or its
-       write queue, earlier than in the RTL.
-P-2    A probe line is never deferred. The pair at its mark waits until it
-       is written.
-P-4    A probe is handled in every cycle in which the tag stage neither
-       allocates nor pushes a pair (pipeline model).
+       write queue.
+P-4    The pair stays in its port while it waits for a queue entry (one
+       bank). A stay for misses in another bank leaves the bank's row to
+       the probe port in the same way.
 P-8    A line is written into an idle array directly while the array's
        write queue is empty. Each array has its own write queue.
 P-10   A line that meets a read of an array whose write queue is full
        stays in the fill buffer for a cycle.
 P-14   A number can be armed while probe lines and fills of its old buffer
        are outstanding.
+P-17   One line enters the due table per cycle, and the room is counted
+       at the start of the cycle.
 =====  ===================================================================
 
 4. Models
@@ -604,12 +627,14 @@ set of two ways. Rules fire in any order, so every interleaving of the units is
 explored. A message that arrives in a state that does not expect it stops the
 run with an ``error`` statement. A pair enters the tag stage with the current
 buffer number and then hits or misses, a lookahead probe or a flip probe
-allocates, beats return for any busy read ID, the data stage writes a probe
-line or serves the head pair, and the flip rules arm a free number, scrub it,
+allocates, beats return for any busy read ID, the data stage writes a due
+line or serves the head pair, which waits only for a due line of its own way,
+and the flip rules arm a free number, scrub it,
 issue the flip band and release the pins once the flip band's first line has
 passed. Each line carries a ghost copy of its tile and of the image of its
 buffer at issue, and each entry the tile and image that its lookup expected.
-The size is listed in the following table.
+A pair's lookup and push are one rule, so the message model has no pair that
+stays in its port. The size is listed in the following table.
 
 ========================  =====  =================================================
 Item                      Size   Reason
@@ -632,38 +657,53 @@ Beats per fill            1      Beat order does not change the protocol
 4.2 Pipeline Model
 ------------------
 
-``vgm_cache_pipe.m`` models the tag stage, the probe register, the read IDs and
-fill slots, the probe write queue, the request queue, the fill-buffer port and
-the two channel arrays with their write queues clock by clock, at the size in
-the following table.
+``vgm_cache_pipe.m`` models the pair port, the probe port, the read IDs and
+fill slots, the probe write queue, the due table, the request queue, the
+fill-buffer port and the two channel arrays with their write queues clock by
+clock. One rule is a clock cycle, whose parameters are the inputs of that
+cycle: an R beat and its read ID, the filter's ready and an unpin pulse. Two
+more rules place a new pair (any two tiles, equal tiles included) or a new
+probe (any tile, flip or lookahead) into an empty port register, as if
+accepted at the last clock edge. Within a cycle every unit decides on the
+state at the start of the cycle, and the writes are applied at its end, so a
+row written in one cycle is seen by both ports in the next, as through the
+bypass.
 
-========================  =====  =================================================
-Item                      Size   Reason
-========================  =====  =================================================
-Sets and ways             1, 2   Collisions happen within one set
-Channels per request      2      Two channels hit and miss in one set
-Tiles                     3      One more than the ways
-Read IDs and fill slots   2, 2   Fills of a pair and of a probe outstanding together
-Request queue             2      A pair at the head and one behind it
-Probe write queue         1      One probe line and its mark
-Array write queues        1      One line waiting per array
-Pin limit                 1      Half the ways
-========================  =====  =================================================
-
-One rule is a clock cycle, whose parameters are the inputs of that cycle: an R
-beat and its read ID, the filter's ready and an unpin pulse. Two more rules
-place a new pair (any two tiles, equal tiles included) or a new probe (any
-tile, flip or lookahead) into the empty tag-stage registers, as if accepted at
-the last clock edge. Within a cycle every unit works on the state at the start
-of the cycle, and the writes are applied at its end. In a cycle the data stage
-takes at most one line from the fill buffer, the head's own line or a probe
-line, writes it into both arrays, directly or through their write queues, and
-serves the head pair. The tag stage makes at most one allocation, or pushes the
-pair once each channel has its way, and a probe is handled in every cycle in
-which it does neither. Victims follow the round-robin pointer. An unpin is
-offered only while no pair waits in the tag stage, because the pins fall once
-the flip band's first line has passed the data stage, which can depend on that
+In a cycle the pair port looks up the pair's open channels, makes at most one
+allocation and pushes the pair in the cycle in which its last channel has a
+way and the queue has room. The probe port looks up its tile, leaves on a
+hit or at the pin limit, and otherwise allocates when the pair port made no
+allocation, a read ID, a fill slot and a probe write queue entry are free and
+a legal way is left. It waits otherwise. The data stage takes at most one line
+from the fill buffer, the head's own line or else the oldest writable due
+line, writes it into both arrays, directly or through their write queues,
+and serves the head. A probe line at its mark enters the due table at the end
+of the cycle. Victims follow the round-robin pointer. An unpin is offered
+only while no pair waits in the pair port, because the pins fall once the
+flip band's first line has passed the data stage, which can depend on that
 pair.
+
+With flip probes and pins the states grow past the time limit, so the model
+runs at two sizes, listed in the following table. The ports run has no flip probes.
+The pins run has flip probes, a due table of one line and a request queue of
+one entry.
+
+========================  ======  ======  =========================================
+Item                      Ports   Pins    Reason
+========================  ======  ======  =========================================
+Banks, sets, ways         1, 1,   1, 1,   Collisions happen within one set
+                          2       2
+Channels per pair         2       2       Two channels hit and miss in one set
+Tiles                     3       3       One more than the ways
+Read IDs, fill slots      2, 2    2, 2    Fills of a pair and of a probe
+                                          outstanding together
+Request queue             2       1       A pair at the head and one behind it
+Probe write queue         1       1       One probe line and its mark
+Due table                 2       1       Two due lines of one way (ports), a
+                                          full table at a mark (pins)
+Array write queues        1       1       One line waiting per array
+Flip probes, pin limit    none    1       Half the ways
+========================  ======  ======  =========================================
 
 5. Properties
 =============
@@ -678,8 +718,9 @@ Data                                  Every read returns the tile (and in the me
                                       a line that was never written
 Read ID ownership                     A busy read ID fills a reserved slot that no other    Both
                                       busy ID fills, and a beat arrives only for a busy ID
-Slot ownership                        A reserved slot has exactly one consumer, a queued    Message
-                                      pair or a probe line
+Slot ownership                        A reserved slot has exactly one consumer: an own      Both
+                                      line of a queued or waiting pair, a probe line or a
+                                      due line
 One way per tile                      No two valid ways hold the same tile and number       Both
 Order                                 Probe marks lie within the queue and in order. The    Both
                                       order of writes and reads is checked through the
@@ -687,17 +728,22 @@ Order                                 Probe marks lie within the queue and in or
 Pin limit                             No more flip-pinned ways in a set than the limit      Pipeline
 Deadlock                              No state without an enabled rule (message model),     Both
                                       and from every state a state is reachable with the
-                                      queues, write queues and tag-stage registers empty
-                                      and every read ID and slot free (liveness)
+                                      queues, the due table, the write queues and both
+                                      port registers empty and every read ID and slot free
+                                      (liveness)
 Collisions reached                    Cover properties, each of which fails the run when    Both
                                       no state reaches it: a way reallocated while an
-                                      earlier line of it waits, a pair waiting for the
-                                      probe line at its mark, a lookup waiting for the
-                                      scrub, every way pinned, both queues full (message
-                                      model), a probe offered while a pair waits with a
-                                      way, a write queue holding a line that a queued pair
-                                      names and a pinned way beside one the waiting pair
-                                      hits (pipeline model)
+                                      earlier line of it waits, a pair waiting for a due
+                                      line of its way and a pair passing one of another
+                                      way, a lookup waiting for the scrub, every way
+                                      pinned, both queues full (message model), a probe
+                                      waiting beside a pair that stays with a way, the
+                                      head waiting for a due line it names and passing one
+                                      of another way, two due lines of one way (ports
+                                      run), a full due table with a line at its mark (pins
+                                      run), a write queue holding a line that a queued
+                                      pair names (ports run) and a pinned way beside one
+                                      the waiting pair hits (pins run)
 ====================================  ====================================================  =========
 
 5.1 Review Findings
@@ -711,14 +757,23 @@ ID     Coverage
 =====  ===========================================================================
 DR-13  Victim exclusion, one allocation per cycle in channel order and a pin that
        never stalls the tag stage (pipeline model, CE-5, CE-10).
-DR-19  Probes take no queue entry and their lines are written at their marks
+DR-19  Probes take no queue entry and their lines become due at their marks
        (both models, CE-2, CE-7).
 DR-20  Pins skipped only where another way is left, with lookahead and demand
        allocations under the pinned number (message model, CE-4).
 DR-21  Lookups under a number being scrubbed wait (message model, CE-1).
-DR-23  A probe line shares the fill-buffer port of the pair before its mark
+DR-23  Due lines use the fill-buffer port in cycles that the head leaves free
        (pipeline model, rule P-11).
+DR-31  Both ports re-read their rows while they stay, and the probe port skips the
+       ways of a pair that stays (pipeline model, CE-6, CE-11). A probe line
+       allocated in the cycle of a push is marked behind that pair (CE-12). Due
+       lines hold only the entries that name them, in allocation order per place
+       (both models, CE-2, CE-7, CE-13).
 =====  ===========================================================================
+
+Findings DR-32 to DR-35 concern read-ID and fill-slot limits of flip probes,
+the pin limit, the number of fill slots and the poison counter. None of them
+changes a protocol rule, and the models do not check them.
 
 6. Omissions
 ============
@@ -728,15 +783,24 @@ The models leave out the parts of the cache listed in the following table.
 ==================================  =========  =====================================================
 Left out                            Models     Reason or coverage
 ==================================  =========  =====================================================
-Several banks and sets              Both       Banks share only the read IDs, slots and queues
+Several banks and sets              Both       Banks share only the read IDs, slots and queues.
+                                               A pair that stays for misses in another bank is
+                                               modeled by a pair that waits for a queue entry
 Third channel                       Pipeline   Two channels collide in one set as three do
+Probes of several tiles             Pipeline   One bank leaves one tile per probe
 Channel arrays and write queues     Message    In the pipeline model
 Buffer numbers, flips and scrub     Pipeline   In the message model. Flip probes pin their line,
                                                up to the limit, and the pipeline model has no
                                                other pinned lines
+Flip probes with a due table of     Pipeline   Checked separately, flip probes at a due table of
+two lines and a queue of two                   one line and a queue of one entry (pins run), two
+                                               due lines and two queue entries without flip probes
+                                               (ports run)
 Scrub walking the sets              Message    One set is scrubbed in one step. The wait of
                                                lookups under the number is modeled.
-Probe reserve of IDs and slots      Both       A reserve only delays probes
+Probe reserve of IDs and slots,     Both       A reserve or a cap only delays probes
+flip-probe caps
+Lookahead and flip probe turns      Both       An arbitration that only orders probes
 Two-beat fills, AXI address         Both       The last beat frees the read ID, earlier beats and
 backpressure                                   the address channel change no protocol state
 Request-queue halves                Both       Throughput structure without protocol state
@@ -745,43 +809,56 @@ Poison                              Both       A bit that travels with the line
 Reset                               Both       A reset clears every table, the tag rows through
                                                the scrub of section 2.5, and the read path
                                                (DR-22), outside the protocol
-Deferred probe lines                Both       The data-stage checker asserts that no entry is
-                                               served, and no own fill read, at the place of a
-                                               deferred line
-Queue and probe write queue depth   Both       2 and 1 entries against 512 and 128. A full queue
-                                               and a full probe write queue are reached
+Queue, probe write queue and due    Both       2, 1 and 2 entries against 512, 128 and 64. A full
+table depth                                    queue, a full probe write queue and a full due
+                                               table are reached
 ==================================  =========  =====================================================
 
 With two channels, flips and write queues in one model, the message model ran
 past five minutes (more than 17 million states without an end). It was therefore
 cut to one channel without write queues, and the pipeline model was given no
-buffer numbers.
+buffer numbers. With flip probes at a due table of two lines and a queue of
+two entries, the pipeline model had explored 2.4 million states without an end
+at five minutes. Without flip probes but with three fill slots, which a full
+due table with a line at its mark needs, it explored 1.7 million states and
+its liveness check was unfinished at five minutes. It therefore runs at the
+two sizes of section 4.2.
 
 7. Results
 ==========
 
 The runs of ``make model`` and ``make model-cex`` gave the results in the
-following table, measured with rumur 2025.02.02 on two threads. The verifier
-stops at the first error, so a run that finds a counterexample explores only
-part of the space, and its state count can vary from run to run.
+following table, measured with rumur 2025.02.02 on two threads of a shared,
+heavily loaded machine, so the times vary with the load. Each pipeline run
+leaves out the two covers that its size cannot reach (section 4.2). The
+verifier stops at the first error, so a run that finds a counterexample
+explores only part of the space, and its state count can vary from run to
+run. A liveness failure is found only after the whole space is explored.
 
 =========================================  ==========  ============  =========  ===============================
 Run                                        States      Rules fired   Time       Result
 =========================================  ==========  ============  =========  ===============================
-Message model                              2,513,279   7,701,119     94 s       No error, liveness proved,
+Message model                              3,323,917   10,842,357    149 s      No error, liveness proved,
                                                                                 every cover reached
-Pipeline model                             1,313,848   9,431,169     128 s      No error, liveness proved,
-                                                                                every cover reached
-Message model, P-13 relaxed                252,925     695,366       4 s        CE-1
-Message model, P-2 relaxed                 51          167           below 1 s  CE-2
+Pipeline model, ports run                  519,386     3,705,705     69 s       No error, liveness proved,
+                                                                                every cover of the run reached
+Pipeline model, pins run                   300,106     2,190,792     38 s       No error, liveness proved,
+                                                                                every cover of the run reached
+Message model, P-13 relaxed                253,062     704,617       6 s        CE-1
+Message model, P-2 relaxed                 144         350           below 1 s  CE-2
 Message model, P-1 relaxed                 9           38            below 1 s  CE-3
-Message model, P-12 relaxed                1,241       2,992         below 1 s  CE-4, deadlock
-Pipeline model, P-6 relaxed                17,247      54,942        below 1 s  CE-5
-Pipeline model, P-4 relaxed                38,345      130,440       1 s        CE-6
-Pipeline model, P-3 relaxed                40,001      128,055       1 s        CE-7
-Pipeline model, P-9 relaxed                1,183       3,507         below 1 s  CE-8
-Pipeline model, P-8 relaxed                42,714      146,541       1 s        CE-9
-Pipeline model, P-12 relaxed               1,314,842   9,436,641     158 s      CE-10, liveness violated
+Message model, P-12 relaxed                6,196       16,557        1 s        CE-4, deadlock
+Pipeline model, P-6 relaxed                18,829      64,839        below 1 s  CE-5
+Pipeline model, P-4 relaxed                46,975      182,671       1 s        CE-6
+Pipeline model, P-2 relaxed                974         2,408         below 1 s  CE-2
+Pipeline model, P-3 relaxed                108,557     477,789       4 s        CE-7
+Pipeline model, P-9 relaxed                131         372           below 1 s  CE-8
+Pipeline model, P-8 relaxed                21,217      70,904        below 1 s  CE-9
+Pipeline model pins run, P-12 relaxed      300,106     2,190,792     41 s       CE-10, liveness violated
+Pipeline model, P-5 relaxed                287,615     1,175,953     10 s       CE-11
+Pipeline model, P-15 relaxed               23,622      80,697        1 s        CE-12
+Pipeline model, P-16 relaxed               290,769     1,717,029     16 s       CE-13
+Pipeline model pins run, P-17 relaxed      18,973      71,908        1 s        CE-14
 =========================================  ==========  ============  =========  ===============================
 
 The constants that relax each rule are listed in ``mk/model_murphi.mk``.
@@ -807,14 +884,17 @@ in sets that the scrub reaches last. Expected: every pair of the flip band
 waits until the scrub is done and reads the new buffer, and the frames match
 the reference model.
 
-8.2 CE-2, Pair Served ahead of Its Mark
----------------------------------------
+8.2 CE-2, Head Passes a Due Line It Names
+-----------------------------------------
 
-A probe allocates tile B into a way, and its line waits for its fill. The next
-pair hits tile B and is served before the probe line is written, so it reads
-the line that the way held before. Test: a probe of tile B with a long fill
-latency, followed at once by a pair that uses tile B, while the data stage is
-idle. Expected: the pair waits for the probe line and reads tile B.
+A probe allocates tile B into way 0 while the queue is empty, so its line is
+due at once, and its fill is still outstanding. A pair then hits tile B in
+way 0 and reaches the head. Without rule P-2 it is served before the due line
+is written and reads a line that was never written (both models). Test: a
+probe of tile B in set S with its fill held back by the memory model, then
+pairs using tiles of other sets, then a pair using tile B. Expected: the pairs
+of other sets are served while B's fill is outstanding, and the pair using B
+waits until B's line is written and reads B.
 
 8.3 CE-3, Slot Freed by the Last Beat
 -------------------------------------
@@ -822,9 +902,9 @@ idle. Expected: the pair waits for the probe line and reads tile B.
 A probe's fill completes in its slot. With the slot freed at the last beat,
 the slot is free while the probe line still waits for its mark, and the next
 allocation's beats overwrite it before it is written. Test: the data stage
-held (filter not ready, or a line-buffer hold) while more than 64 misses are
+held (filter not ready, or a line-buffer hold) while more than 128 misses are
 made, so that read IDs are reused while their lines wait. Expected: allocation
-waits only when all 192 slots are reserved, no slot is reserved while its line
+waits only when all 320 slots are reserved, no slot is reserved while its line
 waits, and every pair reads its tiles after the hold.
 
 8.4 CE-4, Pinned Set after the Flip
@@ -850,34 +930,37 @@ set (red and blue footprints 64 texels apart), with the pointer of that set
 naming the way that one channel hits. Expected: one fill for the missing tile
 and none for the hit one, every channel reading its own tile.
 
-8.6 CE-6, Probe Takes a Waiting Pair's Way
-------------------------------------------
+8.6 CE-6, Probe Takes the Way of a Pair That Stays
+--------------------------------------------------
 
-A pair in the tag stage hits tile A in way w with channel 0 and misses tile B
-with channel 1, and it waits because no fill slot (or read ID, or queue entry)
-is free. In a cycle of that wait the probe of tile C misses in the same set,
-the pointer names way w, and the probe takes it. Its line is marked with the
-waiting pair's position and written before the pair is served, so channel 0
-reads tile C. With rule P-4 the probe skips way w. Test: every fill slot
-reserved and the data stage held, a pair whose channels hit and miss in one
-set, and lookahead probes of other tiles of that set during the wait, the set's
-pointer naming the hit way. Expected: no probe takes a way the waiting pair
-hits or has chosen, and the pair reads tiles A and B. In the RTL no probe is
-accepted while the pair waits in the tag stage.
+Pair P1 allocates tile A into way 0 and tile B into way 1 and is pushed, which
+brings the set's pointer back to way 0. Pair P2 hits tile A and is pushed, so
+the queue is full. Pair P3 hits tile A in way 0 and stays in the pair port for
+a queue entry. In the cycle in which P1 is served, a probe misses tile C in
+the set and, without rule P-4, takes way 0. Its line is marked behind P2 and
+therefore ahead of P3, it is written before P3 is served, and P3 reads tile C
+for tile A. With rule P-4 the probe takes way 1. Test (DR-31): in bank 0,
+set 37, a pair that hits way 2 and stays in the pair port, once because it
+has two misses in bank 1 and once because every read ID is busy and a second
+miss waits, with the pointer of bank 0, set 37 naming way 2, and a probe of a
+new tile of that set offered in every cycle of the stay. Expected: the probe
+allocates a way other than 2 and other than any way the pair chose, and the
+pair reads its own tiles in every channel.
 
-8.7 CE-7, Own Line Written before the Probe Line
-------------------------------------------------
+8.7 CE-7, Own Line Written before a Due Line
+--------------------------------------------
 
-A probe allocates tile C into way 1 behind a pair at the head. The next pair
-hits tile A in way 0 and misses tile B, and its victim is way 1, the only way
-it has not used. When the first pair leaves, the second pair is at the probe's
-mark. It takes its own line B from the fill buffer and writes it into way 1,
-then the probe line C is written into way 1 at its mark, and the pair reads
-tile C for tile B. With rule P-3 the probe line is written first. Test: in one
-set, a probe whose fill returns late, then allocations that bring the set's
-pointer round to the probe's way, then a pair that reallocates that way while
-the probe line waits. Expected: the pair reads its own tile, and the tile of
-the probe is fetched again if a later pair needs it.
+Pair P1 allocates tile A into way 0. A probe then allocates tile C into way 1
+behind P1, with a late fill. Pair P2 hits tile A and misses tile D, and its
+victim is way 1, the only way it does not use. When P1 is served, C's line is
+due and P2 is at the head. P2 waits for C because it names way 1, but without
+rule P-3 it takes its own line D from the fill buffer and writes it into
+way 1 first. C is then written over it, and P2 reads tile C for tile D. Test:
+in one set, a probe whose fill is held back, then allocations that bring the
+set's pointer round to the probe's way, then a pair that reallocates that way
+while the probe's line is due. Expected: the pair reads its own tile, written
+after the probe's line, and the probe's tile is fetched again if a later pair
+needs it.
 
 8.8 CE-8, Read Past the Write Queue
 -----------------------------------
@@ -907,8 +990,8 @@ own tile.
 
 One way is pinned by a flip probe and the other is hit by the request itself,
 whose second channel misses. If pinned ways were always skipped no way would be
-a candidate, and the tag stage would wait for an unpin that waits for the
-request. The pipeline model finds this as a liveness failure. In the RTL a
+a candidate, and the pair port would wait for an unpin that waits for the
+request. The pipeline model finds this as a liveness failure. At full size a
 request uses at most three ways, so the case needs more pinned lines than the
 limit of four, which lookahead and demand allocations under the flip buffer's
 number make after the flip (CE-4). Test: after a flip, a set holding six lines
@@ -916,13 +999,72 @@ of the flip buffer before its first line has passed, the other two ways hit by
 a request whose third channel misses in the set. Expected: no stall, and the
 miss takes a pinned way.
 
+8.11 CE-11, Probe Writes Back an Old Row
+----------------------------------------
+
+A probe of tile B reads the set's row (way 0 holding tile A, pointer at
+way 1) and waits, because the pair port allocates in the bank in the next two
+cycles. That pair allocates tile B into way 1 and tile C into way 0. Without
+rule P-5 the probe then misses B on its old row, allocates way 1 from the old
+pointer and writes the old row back, so way 0 is tagged with tile A again
+while the pair's line C is written into it. A later pair that hits tile A
+reads tile C. Test: a probe of tile B in set S offered while a pair with
+misses B and C in set S (two channels) holds the bank for two cycles.
+Expected: the probe finds B as a hit and makes no fill, the row keeps the
+pair's tags, and later pairs using A, B and C read their own tiles.
+
+8.12 CE-12, Probe Line Marked Ahead of a Pushed Pair
+----------------------------------------------------
+
+Pair P3 hits tile A in way 0 and is pushed in the same cycle in which a probe
+misses tile T in that set and takes way 0, the way the pointer names. P3 was
+looked up on the row before the probe's write. Without rule P-15 the probe
+line is marked at P3's position, written before P3 is served, and P3 reads
+tile T for tile A. Test: a set whose pointer names the way of tile A, an
+otherwise empty pair port, and a probe of a new tile of that set offered in
+the cycle in which a pair using A enters and leaves the pair port. Expected:
+the probe line is written after that pair is served, and the pair reads A.
+
+8.13 CE-13, Due Lines of One Way out of Order
+---------------------------------------------
+
+A probe allocates tile A into way 0, and its fill is held back. A pair using
+tile B in way 1 is served past the due line, which it does not name. A second
+probe allocates tile C into way 0 again, and its line is due at once. C's fill
+returns first. Without rule P-16 C is written before A, A is written over it,
+and a pair that hits tile C reads tile A. Test: in set S, a probe of tile A
+with its fill held back, allocations that bring the pointer round to A's way
+(seven at eight ways), then a probe of tile C into that way whose fill
+returns before A's, then a pair using C. Expected: A is written before C, and
+the pair reads C.
+
+8.14 CE-14, Head Passes a Mark That Found the Due Table Full
+------------------------------------------------------------
+
+A probe allocates tile A into way 0 with the queue empty. Its line enters the
+due table, which holds one line at the model's size, and its fill is held
+back. A second probe allocates tile C into way 1, and its line finds the table
+full and stays in the probe write queue at its mark. A pair then hits tile C
+and reaches the head at that mark. Without rule P-17 the head is checked only
+against the table, is served, and reads way 1 before C's line is written
+(a line never written, or the tile that way 1 held before).
+Test: 64 probe lines in distinct places, due with their fills held back, so
+that the due table is full, then a probe of tile C, then a pair using C, with
+C's fill returned at once. Expected: the pair waits until one of the held
+fills returns, its line is written, C's line enters the table and is written,
+and then reads C.
+
 9. Running the Models
 =====================
 
-``make model`` generates, builds and runs both models and fails on any error,
-a time-out of five minutes or a missing result. ``make model-cex`` runs each
+``make model`` generates, builds and runs the message model and the two runs
+of the pipeline model, and fails on any error, a time-out of five minutes, a
+cover that is not reached or a missing result. ``make model-cex`` runs each
 model with one rule relaxed and passes only if each run still finds its
-counterexample. The script ``dv/murphi/run_model.sh`` sets a design-choice
-constant in a copy of the model, for example ``dv/murphi/run_model.sh
-dv/murphi/vgm_cache_pipe.m build/murphi expect-error PROBE_SKIPS_DEMAND_WAYS=false``.
-Traces are written to ``build/murphi``. Neither target is part of CI.
+counterexample. The script ``dv/murphi/run_model.sh`` sets a constant in a
+copy of the model and removes from the copy each cover named with
+``skip-cover``, which it reports in its result line, for example
+``dv/murphi/run_model.sh dv/murphi/vgm_cache_pipe.m build/murphi expect-error
+PROBE_SKIPS_PAIR_WAYS=false``. The sizes of the two pipeline runs and the
+covers that each leaves out are set in ``mk/model_murphi.mk``. Traces are
+written to ``build/murphi``. Neither target is part of CI.
