@@ -61,7 +61,7 @@ struct Scenario {
   int                          flip_band = -1;       // armed flip with two poses
   vgm::Homography              flip_hom[2];
   TraceBuffer                  flip_buffer{0, 0, false};
-  int                          flip_new_after = -1;  // run-0 lines before the newer pose
+  int                          flip_new_after = -1;  // run-0 segments before the newer pose
   uint64_t                     block_from = 0;       // pairs before the output blocks
   int                          block_cycles = 0;
   bool                         measure_cover = false;  // tiles named per line against touched
@@ -382,7 +382,7 @@ std::vector<Scenario> build_scenarios() {
     list.push_back(s);
   }
   {
-    // A newer flip pose arrives while the first flip run is being traced
+    // A newer flip pose arrives while the first flip line is being traced
     Scenario s;
     s.name = "flip_restart";
     s.v = 96;
@@ -394,7 +394,7 @@ std::vector<Scenario> build_scenarios() {
     s.flip_band = 5;
     s.flip_hom[0] = rotation(rand_real(-15, 15), 200, 60);
     s.flip_hom[1] = rotation(rand_real(-15, 15), 200, 60, 1.1);
-    s.flip_new_after = 2;
+    s.flip_new_after = 6;
     s.flip_buffer = TraceBuffer{400, 200, false};
     s.ready_pct = 45;
     s.trace_ready_pct = 50;
@@ -744,6 +744,7 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
   int      flip_runs = 0, flip_next_line = 0;
   bool     flip_pose = false, flip_pulsed = false, flip_armed = s.flip_band >= 0;
   int      flip_done_lines[2] = {0, 0};
+  int      flip_first_segments = 0;
   const int segments = s.h / kSegPixels;
   const TraceTally trace_before = tb.trace;
 
@@ -793,11 +794,12 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
     }
 
     // Armed flip: the first pose after eight lines, a newer one once the first
-    // run is traced, and the flip band's issue ends it
+    // run's line is traced or part of it, and the flip band's issue ends it
     top->pose_coord_flip_new = 0;
     if (flip_armed && !flip_pose && pairs >= uint64_t(8 * pairs_per_line)) flip_pose = true;
-    const int new_after = s.flip_new_after < 0 ? s.lookahead + 1 : s.flip_new_after;
-    if (flip_armed && flip_pose && !flip_pulsed && flip_done_lines[0] == new_after) {
+    const bool new_due = s.flip_new_after < 0 ? flip_done_lines[0] == 1
+                                              : flip_first_segments == s.flip_new_after;
+    if (flip_armed && flip_pose && !flip_pulsed && new_due) {
       flip_pulsed = true;
       top->pose_coord_flip_new = 1;
     }
@@ -854,8 +856,8 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
     bool line_taken = offering && top->coord_pose_line_ready;
     if (line_taken && sent % 16 == 0) band_accept[sent / 16] = tb.cycle;
 
-    // Prefetch trace segments. A flip line may pause for a lookahead line and
-    // resume after it, so each trace keeps its own line in progress.
+    // Prefetch trace segments. Each trace keeps its own line in progress,
+    // because a newer pose leaves a flip line unfinished.
     // A line of more than 512 segments does not fit the segment field, so
     // such a scenario's trace is not checked.
     if (top->coord_cache_trace_valid && trace_ready) {
@@ -959,6 +961,7 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
         tl.expect = seg.last ? 0 : seg.segment + 1;
         if (seg.segment == 0) tl.cover = s.measure_cover && tl.refs.size() == 1;
         if (seg.flip && seg.last && flip_runs >= 1 && flip_runs <= 2) flip_done_lines[flip_runs - 1]++;
+        if (seg.flip && flip_runs == 1) flip_first_segments++;
         if (tl.refs.empty()) {
           tb.unchecked++;
         } else {
@@ -1178,10 +1181,10 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
   if (s.flip_band >= 0) {
     std::printf("%-14s flip band %d: runs %d, lines traced per run %d and %d\n", s.name.c_str(),
                 s.flip_band, flip_runs, flip_done_lines[0], flip_done_lines[1]);
-    // A newer pose during the first run ends it after the line in progress
-    const int new_after = s.flip_new_after < 0 ? s.lookahead + 1 : s.flip_new_after;
-    if (flip_runs != 2 || flip_done_lines[0] < new_after || flip_done_lines[0] > new_after + 1 ||
-        flip_done_lines[1] != s.lookahead + 1)
+    // Each run traces the flip band's first line once. A newer pose in mid-line
+    // drops the first run's line, and the second run traces it in full.
+    const int first_lines = s.flip_new_after < 0 ? 1 : 0;
+    if (flip_runs != 2 || flip_done_lines[0] != first_lines || flip_done_lines[1] != 1)
       tb.error("flip trace runs incomplete");
   }
   total.checked += tally.checked;
@@ -1250,12 +1253,12 @@ int main(int argc, char** argv) {
               tt.ranges ? tt.reported_tiles / double(tt.ranges) : 0.0,
               tt.ranges ? tt.exact_tiles / double(tt.ranges) : 0.0);
   if (tt.segments == 0 || tb.look_lines == 0) tb.error("no trace checked");
-  std::printf("trace: flip lines resumed after a lookahead line %llu, late first poses %llu, "
+  std::printf("trace: flip lines interleaved with a lookahead line %llu, late first poses %llu, "
               "lookahead started over %llu, next frame's last lookahead line from a frame's last "
               "line %llu\n",
               (unsigned long long)tb.flip_resumes, (unsigned long long)tb.peek_switches,
               (unsigned long long)tb.peek_restarts, (unsigned long long)tb.next_last_lines);
-  if (tb.flip_resumes == 0) tb.error("no flip line gave way to a lookahead line");
+  if (tb.flip_resumes != 0) tb.error("a flip line was interleaved with a lookahead line");
   if (tb.peek_switches == 0) tb.error("no late first pose");
   if (tb.peek_restarts < tb.peek_switches) tb.error("lookahead did not start over after a newer pose");
   if (tb.next_last_lines == 0) tb.error("the next frame's last lookahead line waited for its band 0");

@@ -35,6 +35,14 @@ module vgm_coord_gen_checker
   input trace_seg_t                           coord_cache_trace,
   input logic                                 trace_push,
   input logic                                 trace_push_ready,
+  input logic                                 trace_look_want,
+  input logic                                 trace_flip_want,
+  input logic                                 trace_start_look,
+  input logic                                 trace_start_flip,
+  input logic                                 trace_last_flip,
+  input logic                                 trace_flip_segment,
+  input logic                                 trace_flip_restart,
+  input logic                                 trace_flip_band_first,
   input logic                                 coord_cache_valid,
   input logic                                 cache_coord_ready,
   input coord_pair_t                          coord_cache_pair,
@@ -90,6 +98,24 @@ module vgm_coord_gen_checker
   // Column starts reserve room for their segments
   a_trace_room :
   assert property (@(posedge clk) disable iff (!rst_n) trace_push |-> trace_push_ready);
+
+  // Lookahead and flip lines take turns when both wait
+  a_trace_turns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trace_look_want && trace_flip_want && (trace_start_look || trace_start_flip) |->
+      trace_start_flip == !trace_last_flip);
+
+  c_trace_turn :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    trace_look_want && trace_flip_want && (trace_start_look || trace_start_flip));
+
+  a_trace_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(trace_start_look && trace_start_flip));
+
+  // A flip run is the first line of the flip band alone, traced in full
+  a_trace_flip_first_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trace_flip_segment |-> trace_flip_restart && trace_flip_band_first);
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_trace_range
     a_trace_ordered :
@@ -368,6 +394,14 @@ bind vgm_coord_gen vgm_coord_gen_checker u_coord_gen_checker (
   .coord_cache_trace(coord_cache_trace),
   .trace_push(u_trace.push),
   .trace_push_ready(u_trace.out_push_ready),
+  .trace_look_want(u_trace.look_want),
+  .trace_flip_want(u_trace.flip_want),
+  .trace_start_look(u_trace.start_look),
+  .trace_start_flip(u_trace.start_flip),
+  .trace_last_flip(u_trace.last_flip_q),
+  .trace_flip_segment(coord_cache_trace_valid && coord_cache_trace.flip),
+  .trace_flip_restart(coord_cache_trace.restart),
+  .trace_flip_band_first(coord_cache_trace.line[LINE_IN_BAND_W-1:0] == '0),
   .coord_cache_valid(coord_cache_valid),
   .cache_coord_ready(cache_coord_ready),
   .coord_cache_pair(coord_cache_pair),

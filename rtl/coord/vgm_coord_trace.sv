@@ -193,7 +193,6 @@ module vgm_coord_trace
   logic         [        LINE_W-1:0] jump_line;
   logic                              jump_wrap;
   logic                              peek_restart;
-  logic         [    MESH_COL_W-1:0] start_col_q;
   logic         [    MESH_COL_W-1:0] col_q;
 
   // Pixel path position. From a raster start until the pixel path takes a
@@ -327,30 +326,16 @@ module vgm_coord_trace
   );
 
   // ---------------------------------------------------------------------------
-  // Flip lines
+  // Flip line
   // ---------------------------------------------------------------------------
-  // A flip line gives way to the lookahead at a column boundary. It is paused
-  // there and resumed from the column before, which only restores the
-  // interpolation, once no lookahead line is ready. A newer pose or the end
-  // of the flip drops it.
-  logic                      flip_run_q;
-  logic                      flip_seen_q;
-  logic                      flip_first_q;
-  logic [LINE_IN_BAND_W-1:0] flip_index_q;
-  logic                      flip_begin;
-  logic                      flip_gone;
-  logic                      flip_paused_q;
-  logic [    MESH_COL_W-1:0] flip_resume_col_q;
-  logic                      flip_pause;
-  logic                      flip_drop;
-  logic [        LINE_W-1:0] flip_saved_line_q;
-  logic [   FRAME_TAG_W-1:0] flip_saved_tag_q;
-  logic                      flip_saved_restart_q;
-  logic [        LINE_W-1:0] flip_saved_h_active_q;
-  logic [              31:0] flip_saved_w_min_q;
-  logic                      flip_saved_border_q;
-  logic [       TSPAN_W-1:0] flip_saved_x_max_q;
-  logic [       TSPAN_W-1:0] flip_saved_y_max_q;
+  // Only the first line of the flip band is traced, once per flip pose. A
+  // newer pose or the end of the flip drops a line in progress, and a newer
+  // pose traces the line again.
+  logic flip_run_q;
+  logic flip_seen_q;
+  logic flip_begin;
+  logic flip_gone;
+  logic flip_drop;
 
   assign flip_begin = timing_flip_valid && pose_coord_flip_valid &&
                       (pose_coord_flip_new || !flip_seen_q);
@@ -358,38 +343,16 @@ module vgm_coord_trace
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flip_run_q   <= 1'b0;
-      flip_seen_q  <= 1'b0;
-      flip_first_q <= 1'b0;
-      flip_index_q <= '0;
+      flip_run_q  <= 1'b0;
+      flip_seen_q <= 1'b0;
     end else if (!timing_flip_valid || !pose_coord_flip_valid) begin
       flip_run_q  <= 1'b0;
       flip_seen_q <= 1'b0;
     end else if (flip_begin) begin
-      flip_run_q   <= 1'b1;
-      flip_seen_q  <= 1'b1;
-      flip_first_q <= 1'b1;
-      flip_index_q <= '0;
+      flip_run_q  <= 1'b1;
+      flip_seen_q <= 1'b1;
     end else if (commit_flip) begin
-      flip_first_q <= 1'b0;
-      flip_index_q <= flip_index_q + 1'b1;
-      if (flip_index_q == regs_coord_lookahead) begin
-        flip_run_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flip_paused_q     <= 1'b0;
-      flip_resume_col_q <= '0;
-    end else if (flip_gone) begin
-      flip_paused_q <= 1'b0;
-    end else if (flip_pause) begin
-      flip_paused_q     <= 1'b1;
-      flip_resume_col_q <= (col_q > start_col_q) ? col_q - 1'b1 : start_col_q;
-    end else if (commit && kind_flip_q) begin
-      flip_paused_q <= 1'b0;
+      flip_run_q <= 1'b0;
     end
   end
 
@@ -413,14 +376,29 @@ module vgm_coord_trace
   logic       [     LINE_W-1:0] src_tiles_x;
   logic       [     LINE_W-1:0] src_tiles_y;
   logic                         src_border;
-  logic                         resume_q;
   logic                         abort_q;
   logic                         stale_q;
   logic                         flip_stale;
 
-  assign start_look = (state_q == TRACE_IDLE) && !look_behind && look_ready && !peek_restart;
-  assign start_flip = (state_q == TRACE_IDLE) && !start_look && !flip_gone && newest_valid_q &&
-                      (flip_paused_q || flip_run_q);
+  // Turns between the lookahead and the flip line. When both could start,
+  // the kind that did not start last goes, so a flip line waits for at most
+  // one lookahead line and the lookahead for at most one flip line.
+  logic                         look_want;
+  logic                         flip_want;
+  logic                         last_flip_q;
+
+  assign look_want  = !look_behind && look_ready && !peek_restart;
+  assign flip_want  = !flip_gone && newest_valid_q && flip_run_q;
+  assign start_look = (state_q == TRACE_IDLE) && look_want && (!flip_want || last_flip_q);
+  assign start_flip = (state_q == TRACE_IDLE) && flip_want && (!look_want || !last_flip_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_flip_q <= 1'b0;
+    end else if (start_look || start_flip) begin
+      last_flip_q <= start_flip;
+    end
+  end
 
   always_comb begin
     if (!start_look) begin
@@ -441,23 +419,12 @@ module vgm_coord_trace
   assign src_tiles_x = (src_width + LINE_W'(3)) >> 2;
   assign src_tiles_y = (src_height + LINE_W'(3)) >> 2;
 
-  // A line is committed, and the lookahead or flip position moves on, only
-  // once its mesh rows are resident. A flip line waiting for its rows is
-  // dropped when a newer flip pose restarts the run, and a resumed flip line
-  // was committed when it began.
+  // A line is committed, and the lookahead position moves on or the flip line
+  // is done, only once its mesh rows are resident. A flip line waiting for its
+  // rows is dropped when a newer flip pose restarts the run.
   assign commit = (state_q == TRACE_WAIT) && mesh_coord_trace_ready && !abort_q && !flip_stale;
   assign commit_look = commit && !kind_flip_q;
-  assign commit_flip = commit && kind_flip_q && !resume_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resume_q    <= 1'b0;
-      start_col_q <= '0;
-    end else if (start_look || start_flip) begin
-      resume_q    <= start_flip && flip_paused_q;
-      start_col_q <= (start_flip && flip_paused_q) ? flip_resume_col_q : '0;
-    end
-  end
+  assign commit_flip = commit && kind_flip_q;
 
   // A flip line in progress belongs to a run that a newer pose or the end of
   // the flip has closed, which the pulse of a newer pose shows for one cycle
@@ -487,34 +454,11 @@ module vgm_coord_trace
   end
 
   always_ff @(posedge clk) begin
-    if (start_look || (start_flip && !flip_paused_q)) begin
+    if (start_look || start_flip) begin
       kind_flip_q   <= start_flip;
       border_q      <= src_border;
       tiles_x_max_q <= TSPAN_W'(src_tiles_x) - TSPAN_W'(1);
       tiles_y_max_q <= TSPAN_W'(src_tiles_y) - TSPAN_W'(1);
-    end
-    if (start_flip && !flip_paused_q) begin
-      flip_saved_line_q     <= LINE_W'({timing_flip_band, flip_index_q});
-      flip_saved_tag_q      <= flip_tag;
-      flip_saved_restart_q  <= flip_first_q;
-      flip_saved_h_active_q <= newest_job_q.h_active;
-      flip_saved_w_min_q    <= newest_job_q.w_min;
-      flip_saved_border_q   <= src_border;
-      flip_saved_x_max_q    <= TSPAN_W'(src_tiles_x) - TSPAN_W'(1);
-      flip_saved_y_max_q    <= TSPAN_W'(src_tiles_y) - TSPAN_W'(1);
-    end
-    if (start_flip && flip_paused_q) begin
-      kind_flip_q   <= 1'b1;
-      line_q        <= flip_saved_line_q;
-      tag_q         <= flip_saved_tag_q;
-      flip_q        <= 1'b1;
-      restart_q     <= flip_saved_restart_q;
-      h_active_q    <= flip_saved_h_active_q;
-      w_min_q       <= flip_saved_w_min_q;
-      border_q      <= flip_saved_border_q;
-      tiles_x_max_q <= flip_saved_x_max_q;
-      tiles_y_max_q <= flip_saved_y_max_q;
-      hom_q         <= truncate_pose(pose_coord_flip_hom);
     end
     if (start_look) begin
       line_q    <= look_line_q;
@@ -530,11 +474,11 @@ module vgm_coord_trace
         w_min_q    <= newest_job_q.w_min;
         hom_q      <= pose_coord_peek_valid ? truncate_pose(pose_coord_peek_hom) : newest_hom_q;
       end
-    end else if (start_flip && !flip_paused_q) begin
-      line_q     <= LINE_W'({timing_flip_band, flip_index_q});
+    end else if (start_flip) begin
+      line_q     <= LINE_W'({timing_flip_band, LINE_IN_BAND_W'(0)});
       tag_q      <= flip_tag;
       flip_q     <= 1'b1;
-      restart_q  <= flip_first_q;
+      restart_q  <= 1'b1;
       h_active_q <= newest_job_q.h_active;
       w_min_q    <= newest_job_q.w_min;
       hom_q      <= truncate_pose(pose_coord_flip_hom);
@@ -560,18 +504,16 @@ module vgm_coord_trace
   assign last_col = MESH_COL_W'((h_active_q + LINE_W'(31)) >> 5);
   assign wait_expired = (wait_q == TIMER_W'(WAIT_LIMIT - 1));
   assign col_left = h_active_q - LINE_W'({col_q - 1'b1, 5'b0});
-  assign col_segments = (col_q == start_col_q) ? '0 :
+  assign col_segments = (col_q == '0) ? '0 :
                         (col_left >= LINE_W'(32)) ? COUNT_W'(CELL_POINTS) :
                                                     COUNT_W'(col_left >> SEG_SHIFT);
   assign col_room = (out_count + owed_q + col_segments) <=
                     (kind_flip_q ? COUNT_W'(FLIP_OUT_LIMIT) : COUNT_W'(OUT_DEPTH));
 
-  // A flip line pauses, or is dropped, between columns
+  // A stale flip line is dropped between columns
   assign flip_drop = (state_q == TRACE_COLUMNS) && !second_q && flip_stale;
-  assign flip_pause = (state_q == TRACE_COLUMNS) && kind_flip_q && !second_q && !flip_stale &&
-                      !look_behind && look_ready;
-  assign col_go       = (state_q == TRACE_COLUMNS) && !second_q && !flip_pause && !flip_drop &&
-                        !abort_q && (col_timer_q == TIMER_W'(COL_PERIOD - 1)) && col_room;
+  assign col_go    = (state_q == TRACE_COLUMNS) && !second_q && !flip_drop && !abort_q &&
+                     (col_timer_q == TIMER_W'(COL_PERIOD - 1)) && col_room;
 
   assign trace_read_req = col_go || ((state_q == TRACE_COLUMNS) && second_q);
   assign trace_read_lower = second_q;
@@ -610,14 +552,14 @@ module vgm_coord_trace
         TRACE_WAIT: begin
           wait_q <= wait_q + 1'b1;
           if (commit) begin
-            col_q   <= start_col_q;
+            col_q   <= '0;
             state_q <= TRACE_COLUMNS;
           end else if (wait_expired || abort_q || flip_stale) begin
             state_q <= TRACE_IDLE;
           end
         end
         TRACE_COLUMNS: begin
-          if (flip_pause || flip_drop || (abort_q && !second_q)) begin
+          if (flip_drop || (abort_q && !second_q)) begin
             state_q <= TRACE_DRAIN;
           end else if (read_first) begin
             second_q <= 1'b1;
@@ -679,7 +621,7 @@ module vgm_coord_trace
     .read_first          (read_first),
     .read_second         (read_second),
     .read_col            (col_q),
-    .read_run_first      (col_q == start_col_q),
+    .read_run_first      (col_q == '0),
     .mesh_coord_rd_vertex(mesh_coord_rd_vertex),
     .mesh_coord_rd_error (mesh_coord_rd_error),
     .line_weight         (line_q[4:0]),
