@@ -5,7 +5,8 @@ CACHE_BUILD    := $(BUILD)/cache
 CACHE_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_ram_1p.sv rtl/common/vgm_ram_1r1w.sv \
                   rtl/common/vgm_fifo.sv rtl/cache/vgm_cache_pkg.sv \
                   rtl/cache/vgm_cache_window.sv rtl/cache/vgm_cache_tag_bank.sv \
-                  rtl/cache/vgm_cache_tag_scrub.sv rtl/cache/vgm_cache_prefetch_if.sv \
+                  rtl/cache/vgm_cache_tag_ram.sv rtl/cache/vgm_cache_tag_scrub.sv \
+                  rtl/cache/vgm_cache_prefetch_if.sv rtl/cache/vgm_cache_tag_probe.sv \
                   rtl/cache/vgm_cache_tag.sv rtl/cache/vgm_cache_column_write.sv \
                   rtl/cache/vgm_cache_rid.sv \
                   rtl/cache/vgm_cache_fill_buffer.sv rtl/cache/vgm_cache_queue.sv \

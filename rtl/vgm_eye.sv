@@ -283,6 +283,7 @@ module vgm_eye
     .cache_stats_fill_issued  (eye_stats.fill_issued),
     .cache_stats_probe_issued (eye_stats.probe_issued),
     .cache_stats_probe_fill   (eye_stats.probe_fill),
+    .cache_stats_probe_busy   (eye_stats.probe_busy),
     .cache_stats_rid_busy     (eye_stats.rid_busy),
     .cache_stats_slot_busy    (eye_stats.slot_busy),
     .cache_stats_slot_wait    (eye_stats.slot_wait),

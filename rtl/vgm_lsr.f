@@ -34,8 +34,10 @@ rtl/coord/vgm_coord_trace.sv
 rtl/coord/vgm_coord_gen.sv
 rtl/cache/vgm_cache_window.sv
 rtl/cache/vgm_cache_tag_bank.sv
+rtl/cache/vgm_cache_tag_ram.sv
 rtl/cache/vgm_cache_tag_scrub.sv
 rtl/cache/vgm_cache_prefetch_if.sv
+rtl/cache/vgm_cache_tag_probe.sv
 rtl/cache/vgm_cache_tag.sv
 rtl/cache/vgm_cache_column_write.sv
 rtl/cache/vgm_cache_rid.sv

@@ -313,6 +313,7 @@ package vgm_pkg;
   typedef struct packed {
     logic       fill_issued;
     logic       probe_issued;
+    logic       probe_busy;       // probe port holding a probe
     logic [2:0] probe_fill;       // lines allocated by probes
     logic [6:0] rid_busy;         // read IDs in flight
     logic [7:0] slot_busy;        // fill slots held
@@ -334,7 +335,6 @@ package vgm_pkg;
     logic       probe_wait;       // flip probe offered and not taken
     logic [2:0] probe_fill;       // lines allocated by flip probes
     logic [3:0] limit_drop;       // flip tiles dropped at the pin limit
-    logic       abandon;          // flip probe gave up its tiles to a pair
   } flip_stats_t;
 
 endpackage

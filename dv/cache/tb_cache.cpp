@@ -47,12 +47,12 @@ constexpr int kWinLast = 2160;
 constexpr int kWinTag = 2161;
 constexpr int kTagW = 31;
 constexpr int kChanWindowW = 640;
-// probe_t, 254 bits: channel c window at 2 + 84 c, tile of bank b at 20 b
-// (ty low, tx high), need bits above the four tiles
+// probe_t, 86 bits: one window at 2, tile of bank b at 2 + 20 b (ty low, tx
+// high), need bits above the four tiles
 constexpr int kProbePin = 0;
 constexpr int kProbeNext = 1;
-constexpr int kProbeChan = 2;
-constexpr int kProbeChanW = 84;
+constexpr int kProbeTiles = 2;
+constexpr int kProbeTilesW = 84;
 constexpr int kProbeTileW = 20;
 constexpr int kProbeNeed = 80;
 // fill_beat_t, 264 bits
@@ -309,9 +309,9 @@ static int tile_set(int tx, int ty) {
 // -----------------------------------------------------------------------------
 // Testbench
 // -----------------------------------------------------------------------------
-// Probe of up to four tiles per channel window, at most one per bank
+// Probe of one window of up to four tiles, at most one per bank
 struct Probe {
-  std::vector<std::pair<int, int>> tiles[3];
+  std::vector<std::pair<int, int>> tiles;
   bool next_buffer = false;
   bool pin = false;
   int frame = -1;  // frame tag, the newest pair's when negative
@@ -319,10 +319,27 @@ struct Probe {
 
 static Probe tile_probe(int tx, int ty, bool next_buffer, bool pin) {
   Probe p;
-  p.tiles[0].push_back({tx, ty});
+  p.tiles.push_back({tx, ty});
   p.next_buffer = next_buffer;
   p.pin = pin;
   return p;
+}
+
+// Channel windows of one request sent as probes, one per window in channel
+// order, leaving out a window equal to an earlier one
+static std::vector<Probe> window_probes(const std::vector<std::pair<int, int>> (&windows)[3]) {
+  std::vector<Probe> probes;
+  std::vector<std::set<std::pair<int, int>>> sent;
+  for (int c = 0; c < 3; c++) {
+    if (windows[c].empty()) continue;
+    const std::set<std::pair<int, int>> window(windows[c].begin(), windows[c].end());
+    if (std::find(sent.begin(), sent.end(), window) != sent.end()) continue;
+    sent.push_back(window);
+    Probe p;
+    p.tiles = windows[c];
+    probes.push_back(p);
+  }
+  return probes;
 }
 
 struct TraceSeg {
@@ -653,9 +670,7 @@ class Bench {
       const Probe& p = probes_.front();
       const int frame = probe_frame(p);
       const Source& s = p.next_buffer ? flip_src_ : (frame_src_known_[frame] ? frame_src_[frame] : current_src_);
-      for (int c = 0; c < 3; c++) {
-        for (const auto& t : p.tiles[c]) tile_place_[tile_address(s, t.first, t.second)] = {t.first, t.second};
-      }
+      for (const auto& t : p.tiles) tile_place_[tile_address(s, t.first, t.second)] = {t.first, t.second};
       probes_.pop_front();
       probes_accepted_++;
     }
@@ -1046,24 +1061,22 @@ class Bench {
     root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid = !probes_.empty();
     auto& w = root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe;
     put_bits(w, 0, 2, 0);
-    for (int c = 0; c < 3; c++) put_bits(w, layout::kProbeChan + layout::kProbeChanW * c, layout::kProbeChanW, 0);
+    put_bits(w, layout::kProbeTiles, layout::kProbeTilesW, 0);
     if (probes_.empty()) return;
     const Probe& p = probes_.front();
     root->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_frame = static_cast<uint8_t>(probe_frame(p));
     put_bits(w, layout::kProbePin, 1, p.pin);
     put_bits(w, layout::kProbeNext, 1, p.next_buffer);
-    for (int c = 0; c < 3; c++) {
-      const int base = layout::kProbeChan + layout::kProbeChanW * c;
-      uint32_t need = 0;
-      for (const auto& t : p.tiles[c]) {
-        const int bank = ((t.second & 1) << 1) | (t.first & 1);
-        if ((need >> bank) & 1) fail("test error: probe names two tiles of one bank in one channel");
-        need |= 1u << bank;
-        put_bits(w, base + layout::kProbeTileW * bank, 10, static_cast<uint64_t>(t.second & 1023));
-        put_bits(w, base + layout::kProbeTileW * bank + 10, 10, static_cast<uint64_t>(t.first & 1023));
-      }
-      put_bits(w, base + layout::kProbeNeed, 4, need);
+    const int base = layout::kProbeTiles;
+    uint32_t need = 0;
+    for (const auto& t : p.tiles) {
+      const int bank = ((t.second & 1) << 1) | (t.first & 1);
+      if ((need >> bank) & 1) fail("test error: probe names two tiles of one bank");
+      need |= 1u << bank;
+      put_bits(w, base + layout::kProbeTileW * bank, 10, static_cast<uint64_t>(t.second & 1023));
+      put_bits(w, base + layout::kProbeTileW * bank + 10, 10, static_cast<uint64_t>(t.first & 1023));
     }
+    put_bits(w, base + layout::kProbeNeed, 4, need);
   }
 #endif
 
@@ -1741,28 +1754,32 @@ static int run_stream(const Config& cfg, Bench& bench, const std::string& name) 
       bench.probe(tile_probe(tx, ty, false, false));
     }
   }
-  // Each probe carries up to twelve tiles, one per channel and bank
+  // Tiles are gathered three windows at a time, one tile per channel and
+  // bank, and each window goes out as a probe
   for (const auto& lt : line_tiles) {
     if (lt.first < probe_lookahead) continue;
-    Probe probe;
+    std::vector<std::pair<int, int>> windows[3];
     int used = 0;
+    auto send = [&]() {
+      for (const Probe& p : window_probes(windows)) bench.probe_at_line(lt.first - probe_lookahead, p);
+      for (auto& w : windows) w.clear();
+    };
     for (const auto& t : lt.second) {
       const int bank = tile_bank(t.first, t.second);
       bool placed = false;
       for (int c = 0; c < 3 && !placed; c++) {
         if ((used >> (4 * c + bank)) & 1) continue;
-        probe.tiles[c].push_back(t);
+        windows[c].push_back(t);
         used |= 1 << (4 * c + bank);
         placed = true;
       }
       if (!placed) {
-        bench.probe_at_line(lt.first - probe_lookahead, probe);
-        probe = Probe();
-        probe.tiles[0].push_back(t);
+        send();
+        windows[0].push_back(t);
         used = 1 << bank;
       }
     }
-    if (used != 0) bench.probe_at_line(lt.first - probe_lookahead, probe);
+    if (used != 0) send();
   }
   bench.run_until_idle();
   bench.finish_checks();
@@ -2726,12 +2743,12 @@ static int run_hold_probe(const Config& cfg, Bench& bench, const std::string& na
     const uint64_t probe_fills0 = bench.probe_fills_;
     const uint64_t beats0 = bench.beats_sent_;
     for (int i = 0; i < row_tiles; i += 4) {
-      Probe p;
+      std::vector<std::pair<int, int>> windows[3];
       for (int c = 0; c < 3; c++) {
-        p.tiles[c].push_back({x0 + i + c, row + 1});
-        p.tiles[c].push_back({x0 + i + c + 1, row + 1});
+        windows[c].push_back({x0 + i + c, row + 1});
+        windows[c].push_back({x0 + i + c + 1, row + 1});
       }
-      bench.probe(p);
+      for (const Probe& p : window_probes(windows)) bench.probe(p);
     }
     while (bench.cycle_ < hold_start + static_cast<uint64_t>(hold_cycles)) bench.step();
     if (!bench.input_blocked()) bench.fail("test error: the input was not blocked through the hold");

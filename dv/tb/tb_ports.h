@@ -72,11 +72,11 @@ struct StatsPins {
 
 // Fields of flip_stats_t, most significant first
 struct FlipStats {
-  bool     segment, line_done, run_start, probe, probe_wait, abandon;
+  bool     segment, line_done, run_start, probe, probe_wait;
   uint32_t probe_fill, limit_drop;
   explicit FlipStats(uint32_t bits)
-      : segment(bits >> 12 & 1), line_done(bits >> 11 & 1), run_start(bits >> 10 & 1), probe(bits >> 9 & 1),
-        probe_wait(bits >> 8 & 1), abandon(bits & 1), probe_fill(bits >> 5 & 7), limit_drop(bits >> 1 & 15) {}
+      : segment(bits >> 11 & 1), line_done(bits >> 10 & 1), run_start(bits >> 9 & 1), probe(bits >> 8 & 1),
+        probe_wait(bits >> 7 & 1), probe_fill(bits >> 4 & 7), limit_drop(bits & 15) {}
 };
 
 struct TopPins {

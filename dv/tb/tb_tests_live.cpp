@@ -1103,7 +1103,7 @@ TB_TEST(perf) {
     uint64_t            last_first_fill = 0;
     // Flip statistics port, up to the restarting pose and after it
     struct Counts {
-      uint64_t segments = 0, lines = 0, runs = 0, probes = 0, waits = 0, fills = 0, drops = 0, abandons = 0;
+      uint64_t segments = 0, lines = 0, runs = 0, probes = 0, waits = 0, fills = 0, drops = 0;
       uint64_t last_line = 0;
     } counts[2];
   };
@@ -1269,7 +1269,6 @@ TB_TEST(perf) {
       counts.waits += bits.probe_wait;
       counts.fills += bits.probe_fill;
       counts.drops += bits.limit_drop;
-      counts.abandons += bits.abandon;
       if (bits.line_done) counts.last_line = info.cycle;
     }
   });
@@ -1441,13 +1440,12 @@ TB_TEST(perf) {
         if (part && !flip.restart) continue;
         TB_INFO("perf eye %d flip band %d of frame %d, %s: %llu flip segments, %llu lines (last %.1f lines after it), "
                 "%llu runs; %llu flip probes taken, %llu cycles offered and not taken; %llu flip-probe lines, "
-                "%llu tiles dropped at the pin limit, %llu probes abandoned",
+                "%llu tiles dropped at the pin limit",
                 eye, flip.band.second, flip.band.first, part ? "from the restarting pose" : "from the first pose",
                 (unsigned long long)counts.segments, (unsigned long long)counts.lines,
                 counts.lines ? double(counts.last_line - from_cycle) / double(h_total) : 0.0,
                 (unsigned long long)counts.runs, (unsigned long long)counts.probes, (unsigned long long)counts.waits,
-                (unsigned long long)counts.fills, (unsigned long long)counts.drops,
-                (unsigned long long)counts.abandons);
+                (unsigned long long)counts.fills, (unsigned long long)counts.drops);
       }
       if (!stored) {
         TB_ERROR(env.cycle(), "perf: eye %d flip band %d of frame %d: its pose was not stored", eye, flip.band.second,

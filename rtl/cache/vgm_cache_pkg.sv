@@ -17,7 +17,9 @@ package vgm_cache_pkg;
   localparam int unsigned LINE_BITS     = 512;
   localparam int unsigned BEAT_BITS     = 256;
   localparam int unsigned BUFNUM_NUM    = 4;
-  localparam int unsigned COPY_NUM      = 3;    // tag read copies per bank
+  localparam int unsigned COPY_NUM      = 3;    // pair-port tag read copies per bank
+  localparam int unsigned TAG_COPY_NUM  = 4;    // tag read copies per bank, probe port's last
+  localparam int unsigned PROBE_COPY    = 3;
   localparam int unsigned PIN_MAX       = 4;    // lines of the armed number per set
   localparam int unsigned DATA_LINES    = SET_NUM * WAY_NUM;  // lines per channel array
   localparam int unsigned DATA_AW       = SET_W + WAY_W;
@@ -32,9 +34,8 @@ package vgm_cache_pkg;
   localparam int unsigned RCOUNT_W      = READ_ID_W + 1;  // 0..64 read IDs
   localparam int unsigned RID_RESERVE   = 2;    // read IDs kept free of probes
   localparam int unsigned SLOT_RESERVE  = 2;    // fill slots kept free of probes
-  localparam int unsigned PROBE_PAIRS   = 4;    // accepted pairs per cycle given to a probe
-  localparam int unsigned PROBE_RIDS    = 32;   // free read IDs needed to give that cycle
-  localparam int unsigned PROBE_SLOTS   = 64;   // free fill slots needed to give that cycle
+  localparam int unsigned FLIP_RID_MAX  = 32;   // read IDs held by flip probes
+  localparam int unsigned FLIP_SLOT_MAX = 64;   // fill slots held by flip probes
 
   // Request queue and probe write queue
   localparam int unsigned QUEUE_DEPTH   = 512;
@@ -72,14 +73,14 @@ package vgm_cache_pkg;
     chan_tiles_t [NUM_CHANNELS-1:0] chan;
   } win_req_t;
 
-  // Prefetch probe, prefetch engine to tag stage: three windows of up to four
-  // tiles, like a demand request. The tag stage maps the buffer to its number,
-  // the armed flip buffer when next_buffer is set and otherwise the buffer of
-  // the newest demand request.
+  // Prefetch probe, prefetch engine to tag stage: one window of up to four
+  // tiles, one per bank. The tag stage maps the buffer to its number, the
+  // armed flip buffer when next_buffer is set and otherwise the buffer of the
+  // newest demand request.
   typedef struct packed {
-    chan_tiles_t [NUM_CHANNELS-1:0] chan;
-    logic                           next_buffer;
-    logic                           pin;          // flip prefetch
+    chan_tiles_t tiles;
+    logic        next_buffer;
+    logic        pin;          // flip prefetch
   } probe_t;
 
   // One way of a tag row
@@ -127,6 +128,7 @@ package vgm_cache_pkg;
     logic [BUFNUM_W-1:0] num;
     logic [SLOT_W-1:0]   slot;
     logic                probe;
+    logic                flip;
   } alloc_t;
 
   // One channel of a line in a data array, with the poison bit of its fill

@@ -7,8 +7,8 @@ module vgm_cache_prefetch_if
 (
     input  logic                  clk,
     input  logic                  rst_n,
-    // tag stage free for a probe in this cycle
-    input  logic                  tag_probe_slot_free,
+    // probe port free for a probe in this cycle
+    input  logic                  tag_probe_port_free,
     // buffer numbers
     input  logic                  window_tag_newest_valid,
     input  logic [  BUFNUM_W-1:0] window_tag_newest_num,
@@ -58,7 +58,7 @@ module vgm_cache_prefetch_if
                                 (window_tag_num_claim && (window_tag_claim_num == tag_probe_num)));
   end
 
-  assign tag_prefetch_probe_ready = running_q && tag_probe_slot_free && !num_blocked;
+  assign tag_prefetch_probe_ready = running_q && tag_probe_port_free && !num_blocked;
   assign tag_probe_keep = prefetch_tag_probe_valid && tag_prefetch_probe_ready && num_valid;
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// vgm_cache_tag.sv : channel-window and probe lookup, victims, allocation
+// vgm_cache_tag.sv : pair and probe lookup ports, allocation
 // =============================================================================
 module vgm_cache_tag
   import vgm_pkg::*;
@@ -29,6 +29,8 @@ module vgm_cache_tag
     // read IDs and fill slots
     input  logic         [  RCOUNT_W-1:0]             rid_tag_rid_count,
     input  logic         [  SCOUNT_W-1:0]             rid_tag_slot_count,
+    input  logic         [  RCOUNT_W-1:0]             rid_tag_flip_rid_count,
+    input  logic         [  SCOUNT_W-1:0]             rid_tag_flip_slot_count,
     input  logic         [  BANK_NUM-1:0][SLOT_W-1:0] rid_tag_free_slot,
     input  logic         [BUFNUM_NUM-1:0]             rid_tag_num_held,
     output logic         [  BANK_NUM-1:0]             tag_rid_alloc,
@@ -45,16 +47,16 @@ module vgm_cache_tag
     input  logic                                      pwq_tag_ready,
     output pwq_entry_t   [  BANK_NUM-1:0]             tag_pwq_entry,
     // statistics
-    output logic         [    BANK_W:0]               tag_stats_probe_fill,
+    output logic         [      BANK_W:0]             tag_stats_probe_fill,
+    output logic                                      tag_stats_probe_busy,
     output logic                                      tag_stats_slot_wait,
     // flip prefetch statistics
-    output logic         [    BANK_W:0]               tag_stats_flip_fill,
-    output logic         [           3:0]             tag_stats_flip_drop,
-    output logic                                      tag_stats_flip_abandon
+    output logic         [      BANK_W:0]             tag_stats_flip_fill,
+    output logic         [           3:0]             tag_stats_flip_drop
 );
 
-  // Lookup slot k = c * BANK_NUM + b is channel c in bank b, read through
-  // copy c of bank b's tag RAM.
+  // Pair lookup k = c * BANK_NUM + b is channel c in bank b, read through
+  // copy c of bank b's tag RAM. The probe port reads through PROBE_COPY.
   localparam int unsigned SLOTS = LOOKUPS;
 
   function automatic int unsigned slot_of(input int unsigned c, input int unsigned b);
@@ -67,22 +69,18 @@ module vgm_cache_tag
   logic                                         scrub_init;
   logic      [BUFNUM_NUM-1:0]                   scrub_wait;
   logic                                         scrub_hungry;
-  logic      [  BANK_NUM-1:0][NUM_CHANNELS-1:0] scrub_read;
+  logic      [  BANK_NUM-1:0][TAG_COPY_NUM-1:0] scrub_read;
   logic      [  BANK_NUM-1:0][       SET_W-1:0] scrub_read_set;
   logic      [  BANK_NUM-1:0]                   scrub_write;
   logic      [  BANK_NUM-1:0][       SET_W-1:0] scrub_write_set;
   tag_row_t  [  BANK_NUM-1:0]                   scrub_write_row;
-  logic      [  BANK_NUM-1:0][NUM_CHANNELS-1:0] copy_busy;
-  tag_row_t  [  BANK_NUM-1:0][NUM_CHANNELS-1:0] copy_rdata;
 
   // ---------------------------------------------------------------------------
-  // Request in the tag stage
+  // Pair in the pair port
   // ---------------------------------------------------------------------------
-  logic                                         t1_valid_q;
-  logic                                         t1_probe_q;
-  logic                                         t1_flip_q;
-  logic      [  BUFNUM_W-1:0]                   t1_num_q;
-  win_meta_t                                    t1_meta_q;
+  logic                                         pair_valid_q;
+  logic      [  BUFNUM_W-1:0]                   pair_num_q;
+  win_meta_t                                    pair_meta_q;
   logic      [     SLOTS-1:0]                   slot_need_q;
   tile_t     [     SLOTS-1:0]                   slot_tile_q;
   logic      [     SLOTS-1:0][       SET_W-1:0] slot_set_q;
@@ -90,89 +88,32 @@ module vgm_cache_tag
   logic      [     SLOTS-1:0]                   slot_merged_q;
   logic      [     SLOTS-1:0]                   slot_alloc_q;
   logic      [     SLOTS-1:0][      SLOT_W-1:0] slot_fill_q;
-  logic      [     SLOTS-1:0]                   slot_drop_q;
-  logic                                         t1_done;
-  logic                                         t1_free;
+  logic                                         pair_done;
+  logic                                         pair_free;
 
-  assign t1_free = !t1_valid_q || t1_done;
+  assign pair_free = !pair_valid_q || pair_done;
 
   // ---------------------------------------------------------------------------
-  // Accept
+  // Pair accept
   // ---------------------------------------------------------------------------
-  // A demand request waits for room in the queue before it enters, so it never
-  // holds the stage while the queue is full and probes keep running.
-  logic                           queue_room;
-  logic                           probe_turn;
-  logic                           demand_open;
-  logic                           demand_ready;
-  logic                           win_accept;
-  logic                           probe_keep;
-  logic        [    BUFNUM_W-1:0] probe_num;
-  logic                           load;
-  chan_tiles_t [NUM_CHANNELS-1:0] load_chan;
-  logic        [    BUFNUM_W-1:0] load_num;
-
-  assign queue_room = ({1'b0, queue_tag_count} + (QCOUNT_W + 1)'(t1_valid_q && !t1_probe_q)) <
-                      (QCOUNT_W + 1)'(QUEUE_DEPTH);
-  assign demand_open  = !scrub_init && !scrub_hungry && !scrub_wait[win.num] && queue_room;
-  assign demand_ready = demand_open && !probe_turn;
-  assign win_ready = demand_ready && t1_free;
-  assign win_accept = win_valid && win_ready;
-
-  vgm_cache_prefetch_if u_probe_if (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .tag_probe_slot_free     (t1_free && !scrub_init && !scrub_hungry && !win_accept),
-      .window_tag_newest_valid (window_tag_newest_valid),
-      .window_tag_newest_num   (window_tag_newest_num),
-      .window_tag_flip_valid   (window_tag_flip_valid),
-      .window_tag_flip_num     (window_tag_flip_num),
-      .window_tag_num_claim    (window_tag_num_claim),
-      .window_tag_claim_num    (window_tag_claim_num),
-      .scrub_tag_wait          (scrub_wait),
-      .prefetch_tag_probe_valid(prefetch_tag_probe_valid),
-      .tag_prefetch_probe_ready(tag_prefetch_probe_ready),
-      .prefetch_tag_probe_next (prefetch_tag_probe.next_buffer),
-      .tag_probe_keep          (probe_keep),
-      .tag_probe_num           (probe_num)
-  );
-
-  // Probe turns
-  // When every pair hits, the input offers a pair in every cycle and probes
-  // would run only in the gap between lines, where the read IDs run out long
-  // before a new tile row is fetched. A waiting probe therefore takes one cycle
-  // after every PROBE_PAIRS accepted pairs while enough read IDs and fill
-  // slots are free.
-  logic [$clog2(PROBE_PAIRS+1)-1:0] turn_pairs_q;
-
-  assign probe_turn = (turn_pairs_q == $bits(turn_pairs_q)'(PROBE_PAIRS)) &&
-                      prefetch_tag_probe_valid && t1_free &&
-                      (rid_tag_rid_count >= RCOUNT_W'(PROBE_RIDS)) &&
-                      (rid_tag_slot_count >= SCOUNT_W'(PROBE_SLOTS));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_pairs_q <= '0;
-    end else if (probe_turn) begin
-      turn_pairs_q <= '0;
-    end else if (win_accept && (turn_pairs_q != $bits(turn_pairs_q)'(PROBE_PAIRS))) begin
-      turn_pairs_q <= turn_pairs_q + 1'b1;
-    end
-  end
-
-  assign load      = win_accept || probe_keep;
-  assign load_chan = win_accept ? win.chan : prefetch_tag_probe.chan;
-  assign load_num  = win_accept ? win.num : probe_num;
-
-  // Tiles equal to a lower channel's tile of the same bank are merged
+  // A pair waits for room in the queue before it enters, so it never holds
+  // the port while the queue is full.
+  logic             queue_room;
+  logic             win_accept;
   logic [SLOTS-1:0] load_merged;
 
+  assign queue_room = ({1'b0, queue_tag_count} + (QCOUNT_W + 1)'(pair_valid_q)) <
+                      (QCOUNT_W + 1)'(QUEUE_DEPTH);
+  assign win_ready  = pair_free && !scrub_init && !scrub_hungry && !scrub_wait[win.num] && queue_room;
+  assign win_accept = win_valid && win_ready;
+
+  // Tiles equal to a lower channel's tile of the same bank are merged
   always_comb begin
     for (int b = 0; b < BANK_NUM; b++) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         load_merged[slot_of(c, b)] = 1'b0;
         for (int o = 0; o < c; o++) begin
-          if (load_chan[o].need[b] && (load_chan[o].tile[b] == load_chan[c].tile[b])) begin
+          if (win.chan[o].need[b] && (win.chan[o].tile[b] == win.chan[c].tile[b])) begin
             load_merged[slot_of(c, b)] = 1'b1;
           end
         end
@@ -181,81 +122,84 @@ module vgm_cache_tag
   end
 
   // ---------------------------------------------------------------------------
-  // Tag RAMs, three read copies per bank written together
+  // Tag RAMs, four read copies per bank written together
   // ---------------------------------------------------------------------------
-  // A request re-reads its rows in every cycle it stays, so the stage holds
-  // no row. Only the write of the previous cycle is missing from a read, and
-  // it is taken from the last-write register.
-  logic     [   SLOTS-1:0]            lookup_read;
-  logic     [   SLOTS-1:0][SET_W-1:0] lookup_set;
-  tag_row_t [   SLOTS-1:0]            ram_row;
-  logic     [BANK_NUM-1:0]            bank_alloc;
-  logic     [BANK_NUM-1:0][SET_W-1:0] alloc_set;
-  tag_row_t [BANK_NUM-1:0]            alloc_row;
-  logic     [BANK_NUM-1:0]            bank_we;
-  logic     [BANK_NUM-1:0][SET_W-1:0] bank_waddr;
-  tag_row_t [BANK_NUM-1:0]            bank_wdata;
-  logic     [BANK_NUM-1:0]            last_write_q;
-  logic     [BANK_NUM-1:0][SET_W-1:0] last_set_q;
-  tag_row_t [BANK_NUM-1:0]            last_row_q;
+  logic     [BANK_NUM-1:0][TAG_COPY_NUM-1:0]            lookup_read;
+  logic     [BANK_NUM-1:0][TAG_COPY_NUM-1:0][SET_W-1:0] lookup_set;
+  logic     [BANK_NUM-1:0][TAG_COPY_NUM-1:0]            ram_read;
+  logic     [BANK_NUM-1:0][TAG_COPY_NUM-1:0][SET_W-1:0] ram_read_set;
+  tag_row_t [BANK_NUM-1:0][TAG_COPY_NUM-1:0]            ram_row;
+  tag_row_t [BANK_NUM-1:0]                              probe_row;
+  logic     [BANK_NUM-1:0]                              probe_read;
+  logic     [BANK_NUM-1:0][       SET_W-1:0]            probe_read_set;
+  logic     [BANK_NUM-1:0]                              pair_alloc;
+  logic     [BANK_NUM-1:0][       SET_W-1:0]            pair_write_set;
+  tag_row_t [BANK_NUM-1:0]                              pair_write_row;
+  logic     [BANK_NUM-1:0]                              probe_alloc;
+  logic     [BANK_NUM-1:0][       SET_W-1:0]            probe_write_set;
+  tag_row_t [BANK_NUM-1:0]                              probe_write_row;
+  logic     [BANK_NUM-1:0]                              bank_alloc;
+  logic     [BANK_NUM-1:0]                              bank_we;
+  logic     [BANK_NUM-1:0][       SET_W-1:0]            bank_waddr;
+  tag_row_t [BANK_NUM-1:0]                              bank_wdata;
 
   always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int b = 0; b < BANK_NUM; b++) begin
-        int unsigned k;
-        k = slot_of(c, b);
-        if (load) begin
-          lookup_read[k] = load_chan[c].need[b];
-          lookup_set[k]  = set_index(load_chan[c].tile[b]);
+    for (int b = 0; b < BANK_NUM; b++) begin
+      for (int c = 0; c < COPY_NUM; c++) begin
+        if (win_accept) begin
+          lookup_read[b][c] = win.chan[c].need[b];
+          lookup_set[b][c]  = set_index(win.chan[c].tile[b]);
         end else begin
-          lookup_read[k] = t1_valid_q && !t1_done && slot_need_q[k];
-          lookup_set[k]  = slot_set_q[k];
+          lookup_read[b][c] = pair_valid_q && !pair_done && slot_need_q[slot_of(c, b)];
+          lookup_set[b][c]  = slot_set_q[slot_of(c, b)];
         end
-        copy_busy[b][c]  = lookup_read[k];
-        copy_rdata[b][c] = ram_row[k];
       end
-    end
-    for (int b = 0; b < BANK_NUM; b++) begin
+      lookup_read[b][PROBE_COPY] = probe_read[b];
+      lookup_set[b][PROBE_COPY]  = probe_read_set[b];
+      probe_row[b]               = ram_row[b][PROBE_COPY];
+
+      for (int c = 0; c < TAG_COPY_NUM; c++) begin
+        ram_read[b][c]     = lookup_read[b][c] || scrub_read[b][c];
+        ram_read_set[b][c] = lookup_read[b][c] ? lookup_set[b][c] : scrub_read_set[b];
+      end
+
+      // One allocation per bank and cycle, the pair port's first
+      bank_alloc[b] = pair_alloc[b] || probe_alloc[b];
       bank_we[b]    = bank_alloc[b] || scrub_write[b];
-      bank_waddr[b] = bank_alloc[b] ? alloc_set[b] : scrub_write_set[b];
-      bank_wdata[b] = bank_alloc[b] ? alloc_row[b] : scrub_write_row[b];
-    end
-  end
-
-  for (genvar c = 0; c < COPY_NUM; c++) begin : g_copy
-    for (genvar b = 0; b < BANK_NUM; b++) begin : g_bank
-      localparam int unsigned K = c * BANK_NUM + b;
-
-      vgm_ram_1r1w #(
-          .DEPTH(SET_NUM),
-          .WIDTH($bits(tag_row_t)),
-          .HOLD (1'b0)
-      ) u_tag_ram (
-          .clk      (clk),
-          .ram_we   (bank_we[b]),
-          .ram_waddr(bank_waddr[b]),
-          .ram_wdata(bank_wdata[b]),
-          .ram_re   (lookup_read[K] || scrub_read[b][c]),
-          .ram_raddr(lookup_read[K] ? lookup_set[K] : scrub_read_set[b]),
-          .ram_rdata(ram_row[K])
-      );
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_write_q <= '0;
-    end else begin
-      last_write_q <= bank_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < BANK_NUM; b++) begin
-      if (bank_we[b]) begin
-        last_set_q[b] <= bank_waddr[b];
-        last_row_q[b] <= bank_wdata[b];
+      if (pair_alloc[b]) begin
+        bank_waddr[b] = pair_write_set[b];
+        bank_wdata[b] = pair_write_row[b];
+      end else if (probe_alloc[b]) begin
+        bank_waddr[b] = probe_write_set[b];
+        bank_wdata[b] = probe_write_row[b];
+      end else begin
+        bank_waddr[b] = scrub_write_set[b];
+        bank_wdata[b] = scrub_write_row[b];
       end
+    end
+  end
+
+  vgm_cache_tag_ram u_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ram_read     (ram_read),
+      .ram_read_set (ram_read_set),
+      .ram_row      (ram_row),
+      .ram_write    (bank_we),
+      .ram_write_set(bank_waddr),
+      .ram_write_row(bank_wdata)
+  );
+
+  // Numbers that lines were allocated under in this cycle
+  logic                  probe_valid;
+  logic                  probe_flip;
+  logic [  BUFNUM_W-1:0] probe_num;
+  logic [BUFNUM_NUM-1:0] alloc_num;
+
+  always_comb begin
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
+      alloc_num[n] = ((pair_alloc != '0) && (pair_num_q == BUFNUM_W'(n))) ||
+                     ((probe_alloc != '0) && (probe_num == BUFNUM_W'(n)));
     end
   end
 
@@ -264,17 +208,13 @@ module vgm_cache_tag
       .rst_n               (rst_n),
       .window_tag_num_claim(window_tag_num_claim),
       .window_tag_claim_num(window_tag_claim_num),
-      .tag_scrub_alloc     (bank_alloc != '0),
-      .tag_scrub_alloc_num (t1_num_q),
+      .tag_scrub_alloc_num (alloc_num),
       .scrub_tag_init      (scrub_init),
       .scrub_tag_wait      (scrub_wait),
       .scrub_tag_hungry    (scrub_hungry),
-      .tag_scrub_copy_busy (copy_busy),
+      .tag_scrub_copy_busy (lookup_read),
       .tag_scrub_bank_write(bank_alloc),
-      .tag_scrub_rdata     (copy_rdata),
-      .tag_scrub_last_write(last_write_q),
-      .tag_scrub_last_set  (last_set_q),
-      .tag_scrub_last_row  (last_row_q),
+      .tag_scrub_rdata     (ram_row),
       .scrub_tag_read      (scrub_read),
       .scrub_tag_read_set  (scrub_read_set),
       .scrub_tag_write     (scrub_write),
@@ -283,33 +223,28 @@ module vgm_cache_tag
   );
 
   // ---------------------------------------------------------------------------
-  // Request registers
+  // Pair registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t1_valid_q <= 1'b0;
-      t1_probe_q <= 1'b0;
-      t1_flip_q  <= 1'b0;
-      t1_num_q   <= '0;
-    end else if (load) begin
-      t1_valid_q <= 1'b1;
-      t1_probe_q <= !win_accept;
-      t1_flip_q  <= !win_accept && prefetch_tag_probe.pin;
-      t1_num_q   <= load_num;
-    end else if (t1_done) begin
-      t1_valid_q <= 1'b0;
+      pair_valid_q <= 1'b0;
+      pair_num_q   <= '0;
+    end else if (win_accept) begin
+      pair_valid_q <= 1'b1;
+      pair_num_q   <= win.num;
+    end else if (pair_done) begin
+      pair_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (win_accept) begin
-      t1_meta_q <= win.meta;
+      pair_meta_q <= win.meta;
     end
   end
 
-  // Per-slot allocation and drop state is control state of the request
+  // Allocation state of each lookup is control state of the pair
   logic [BANK_NUM-1:0][SLOT_W-1:0] alloc_slot;
-  logic [   SLOTS-1:0]             limit_drop;
   logic [BANK_NUM-1:0][       1:0] bank_channel;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -317,21 +252,18 @@ module vgm_cache_tag
       slot_need_q   <= '0;
       slot_merged_q <= '0;
       slot_alloc_q  <= '0;
-      slot_drop_q   <= '0;
       slot_fill_q   <= '0;
-    end else if (load) begin
+    end else if (win_accept) begin
       slot_merged_q <= load_merged;
       slot_alloc_q  <= '0;
-      slot_drop_q   <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         for (int b = 0; b < BANK_NUM; b++) begin
-          slot_need_q[slot_of(c, b)] <= load_chan[c].need[b];
+          slot_need_q[slot_of(c, b)] <= win.chan[c].need[b];
         end
       end
     end else begin
-      slot_drop_q <= slot_drop_q | limit_drop;
       for (int b = 0; b < BANK_NUM; b++) begin
-        if (bank_alloc[b]) begin
+        if (pair_alloc[b]) begin
           slot_alloc_q[slot_of(int'(bank_channel[b]), b)] <= 1'b1;
           slot_fill_q[slot_of(int'(bank_channel[b]), b)]  <= alloc_slot[b];
         end
@@ -340,12 +272,12 @@ module vgm_cache_tag
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (win_accept) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         for (int b = 0; b < BANK_NUM; b++) begin
-          slot_tile_q[slot_of(c, b)] <= load_chan[c].tile[b];
-          slot_set_q[slot_of(c, b)]  <= set_index(load_chan[c].tile[b]);
-          slot_ltag_q[slot_of(c, b)] <= line_tag(load_chan[c].tile[b]);
+          slot_tile_q[slot_of(c, b)] <= win.chan[c].tile[b];
+          slot_set_q[slot_of(c, b)]  <= set_index(win.chan[c].tile[b]);
+          slot_ltag_q[slot_of(c, b)] <= line_tag(win.chan[c].tile[b]);
         end
       end
     end
@@ -372,63 +304,63 @@ module vgm_cache_tag
   end
 
   // ---------------------------------------------------------------------------
-  // Compare and victims per bank
+  // Pair compare and victims per bank
   // ---------------------------------------------------------------------------
-  tag_row_t [   SLOTS-1:0]            row;
-  logic     [   SLOTS-1:0]            hit;
-  logic     [   SLOTS-1:0][WAY_W-1:0] hit_way;
-  logic     [BANK_NUM-1:0]            bank_want;
-  logic     [BANK_NUM-1:0]            bank_more;
-  logic     [BANK_NUM-1:0][WAY_W-1:0] bank_victim;
+  tag_row_t [   SLOTS-1:0]                                row;
+  logic     [   SLOTS-1:0]                                hit;
+  logic     [   SLOTS-1:0][       WAY_W-1:0]              hit_way;
+  logic     [BANK_NUM-1:0][NUM_CHANNELS-1:0]              pair_need;
+  logic     [BANK_NUM-1:0][NUM_CHANNELS-1:0][  SET_W-1:0] pair_set;
+  logic     [BANK_NUM-1:0][NUM_CHANNELS-1:0][WAY_NUM-1:0] pair_hit_vec;
+  logic     [BANK_NUM-1:0]                                bank_want;
+  logic     [BANK_NUM-1:0]                                bank_more;
+  logic     [BANK_NUM-1:0][       WAY_W-1:0]              bank_victim;
 
   always_comb begin
-    for (int k = 0; k < SLOTS; k++) begin
-      int unsigned b;
-      b      = k % BANK_NUM;
-      row[k] = ram_row[k];
-      if (last_write_q[b] && (last_set_q[b] == slot_set_q[k])) begin
-        row[k] = last_row_q[b];
+    for (int b = 0; b < BANK_NUM; b++) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        row[slot_of(c, b)] = ram_row[b][c];
       end
     end
   end
 
   for (genvar b = 0; b < BANK_NUM; b++) begin : g_lookup
     tag_row_t [NUM_CHANNELS-1:0]             bank_row;
-    logic     [NUM_CHANNELS-1:0]             bank_need;
     logic     [NUM_CHANNELS-1:0]             bank_merged;
-    logic     [NUM_CHANNELS-1:0]             bank_dropped;
     logic     [NUM_CHANNELS-1:0][LTAG_W-1:0] bank_ltag;
-    logic     [NUM_CHANNELS-1:0][ SET_W-1:0] bank_set;
     logic     [NUM_CHANNELS-1:0]             bank_hit;
     logic     [NUM_CHANNELS-1:0][ WAY_W-1:0] bank_hit_way;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A pair is never a flip probe, so nothing is dropped at the pin limit
     logic     [NUM_CHANNELS-1:0]             bank_limit_drop;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     always_comb begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        bank_row[c]               = row[slot_of(c, b)];
-        bank_need[c]              = slot_need_q[slot_of(c, b)];
-        bank_merged[c]            = slot_merged_q[slot_of(c, b)];
-        bank_dropped[c]           = slot_drop_q[slot_of(c, b)];
-        bank_ltag[c]              = slot_ltag_q[slot_of(c, b)];
-        bank_set[c]               = slot_set_q[slot_of(c, b)];
-        hit[slot_of(c, b)]        = bank_hit[c];
-        hit_way[slot_of(c, b)]    = bank_hit_way[c];
-        limit_drop[slot_of(c, b)] = bank_limit_drop[c];
+        bank_row[c]            = row[slot_of(c, b)];
+        pair_need[b][c]        = slot_need_q[slot_of(c, b)];
+        bank_merged[c]         = slot_merged_q[slot_of(c, b)];
+        bank_ltag[c]           = slot_ltag_q[slot_of(c, b)];
+        pair_set[b][c]         = slot_set_q[slot_of(c, b)];
+        hit[slot_of(c, b)]     = bank_hit[c];
+        hit_way[slot_of(c, b)] = bank_hit_way[c];
       end
     end
 
     vgm_cache_tag_bank u_bank (
-        .lookup_valid   (t1_valid_q),
-        .lookup_num     (t1_num_q),
-        .lookup_flip    (t1_flip_q),
+        .lookup_valid   (pair_valid_q),
+        .lookup_num     (pair_num_q),
+        .lookup_flip    (1'b0),
         .lookup_row     (bank_row),
-        .lookup_need    (bank_need),
+        .lookup_need    (pair_need[b]),
         .lookup_merged  (bank_merged),
-        .lookup_dropped (bank_dropped),
+        .lookup_dropped ('0),
         .lookup_ltag    (bank_ltag),
-        .lookup_set     (bank_set),
+        .lookup_set     (pair_set[b]),
+        .lookup_skip    ('0),
         .pin_active     (pin_active_q),
         .pin_num        (pin_num_q),
+        .bank_hit_vec   (pair_hit_vec[b]),
         .bank_hit       (bank_hit),
         .bank_hit_way   (bank_hit_way),
         .bank_limit_drop(bank_limit_drop),
@@ -436,22 +368,69 @@ module vgm_cache_tag
         .bank_more      (bank_more[b]),
         .bank_channel   (bank_channel[b]),
         .bank_victim    (bank_victim[b]),
-        .bank_write_set (alloc_set[b]),
-        .bank_write_row (alloc_row[b])
+        .bank_write_set (pair_write_set[b]),
+        .bank_write_row (pair_write_row[b])
     );
   end
 
   // ---------------------------------------------------------------------------
-  // Allocation, one per bank and cycle
+  // Probe port
   // ---------------------------------------------------------------------------
-  // A request allocates in every bank with a miss while read IDs and fill
-  // slots last, in bank order. A probe leaves the reserve free and allocates
-  // only while the probe write queue has room for a whole row.
+  tile_t [BANK_NUM-1:0]            probe_alloc_tile;
+  logic  [BANK_NUM-1:0][WAY_W-1:0] probe_victim;
+  logic                            probe_slot_wait;
+  logic  [BANK_NUM-1:0]            probe_first_drop;
+
+  vgm_cache_tag_probe u_probe (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .prefetch_tag_probe_valid(prefetch_tag_probe_valid),
+      .tag_prefetch_probe_ready(tag_prefetch_probe_ready),
+      .prefetch_tag_probe      (prefetch_tag_probe),
+      .window_tag_newest_valid (window_tag_newest_valid),
+      .window_tag_newest_num   (window_tag_newest_num),
+      .window_tag_flip_valid   (window_tag_flip_valid),
+      .window_tag_flip_num     (window_tag_flip_num),
+      .window_tag_num_claim    (window_tag_num_claim),
+      .window_tag_claim_num    (window_tag_claim_num),
+      .scrub_probe_init        (scrub_init),
+      .scrub_probe_hungry      (scrub_hungry),
+      .scrub_probe_wait        (scrub_wait),
+      .probe_ram_read          (probe_read),
+      .probe_ram_read_set      (probe_read_set),
+      .ram_probe_row           (probe_row),
+      .pin_active              (pin_active_q),
+      .pin_num                 (pin_num_q),
+      .pair_probe_valid        (pair_valid_q),
+      .pair_probe_need         (pair_need),
+      .pair_probe_set          (pair_set),
+      .pair_probe_hit_vec      (pair_hit_vec),
+      .pair_probe_want         (bank_want),
+      .rid_tag_rid_count       (rid_tag_rid_count),
+      .rid_tag_slot_count      (rid_tag_slot_count),
+      .rid_tag_flip_rid_count  (rid_tag_flip_rid_count),
+      .rid_tag_flip_slot_count (rid_tag_flip_slot_count),
+      .pwq_tag_ready           (pwq_tag_ready),
+      .probe_alloc             (probe_alloc),
+      .probe_alloc_tile        (probe_alloc_tile),
+      .probe_victim            (probe_victim),
+      .probe_write_set         (probe_write_set),
+      .probe_write_row         (probe_write_row),
+      .probe_valid             (probe_valid),
+      .probe_flip              (probe_flip),
+      .probe_num               (probe_num),
+      .probe_slot_wait         (probe_slot_wait),
+      .probe_first_drop        (probe_first_drop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pair allocation
+  // ---------------------------------------------------------------------------
+  // The pair allocates in every bank with a miss while read IDs and fill slots
+  // last, in bank order. Slots are handed out in bank order over both ports.
   logic [BANK_NUM-1:0][1:0] want_rank;
   logic [BANK_NUM-1:0][1:0] alloc_rank;
   logic [BANK_NUM-1:0]      bank_done;
-  logic                     probe_abandon;
-  logic                     demand_waiting;
   logic                     all_done;
 
   always_comb begin
@@ -461,52 +440,42 @@ module vgm_cache_tag
     allocs = '0;
     for (int b = 0; b < BANK_NUM; b++) begin
       want_rank[b] = wants;
-      wants        = wants + 2'(bank_want[b]);
-      if (t1_probe_q) begin
-        bank_alloc[b] = bank_want[b] && pwq_tag_ready &&
-                        (RCOUNT_W'(want_rank[b]) + RCOUNT_W'(RID_RESERVE) < rid_tag_rid_count) &&
-                        (SCOUNT_W'(want_rank[b]) + SCOUNT_W'(SLOT_RESERVE) < rid_tag_slot_count);
-      end else begin
-        bank_alloc[b] = bank_want[b] && (RCOUNT_W'(want_rank[b]) < rid_tag_rid_count) &&
-                        (SCOUNT_W'(want_rank[b]) < rid_tag_slot_count);
-      end
+      wants = wants + 2'(bank_want[b]);
+      pair_alloc[b] = bank_want[b] && (RCOUNT_W'(want_rank[b]) < rid_tag_rid_count) &&
+                      (SCOUNT_W'(want_rank[b]) < rid_tag_slot_count);
       alloc_rank[b] = allocs;
-      allocs        = allocs + 2'(bank_alloc[b]);
+      allocs = allocs + 2'(bank_alloc[b]);
       alloc_slot[b] = rid_tag_free_slot[alloc_rank[b]];
-      bank_done[b]  = !bank_want[b] || (bank_alloc[b] && !bank_more[b]);
+      bank_done[b] = !bank_want[b] || (pair_alloc[b] && !bank_more[b]);
     end
   end
 
-  // A probe that cannot allocate gives way to a waiting demand request and
-  // drops the tiles it has left. The probe turn is left out of this test
-  // because it depends on the stage finishing.
-  assign demand_waiting = win_valid && demand_open;
-  assign probe_abandon  = t1_valid_q && t1_probe_q && (bank_want != '0) && (bank_alloc == '0) &&
-                          demand_waiting;
-  assign all_done = bank_done == '1;
-  assign t1_done = t1_valid_q && ((all_done && (t1_probe_q || queue_tag_ready)) || probe_abandon);
+  assign all_done  = bank_done == '1;
+  assign pair_done = pair_valid_q && all_done && queue_tag_ready;
 
   always_comb begin
     for (int b = 0; b < BANK_NUM; b++) begin
-      tag_rid_alloc[b]            = bank_alloc[b];
-      tag_rid_alloc_info[b].tile  = slot_tile_q[slot_of(int'(bank_channel[b]), b)];
-      tag_rid_alloc_info[b].num   = t1_num_q;
-      tag_rid_alloc_info[b].slot  = alloc_slot[b];
-      tag_rid_alloc_info[b].probe = t1_probe_q;
+      tag_rid_alloc[b] = bank_alloc[b];
+      tag_rid_alloc_info[b].tile = pair_alloc[b] ? slot_tile_q[slot_of(int'(bank_channel[b]), b)] :
+          probe_alloc_tile[b];
+      tag_rid_alloc_info[b].num = pair_alloc[b] ? pair_num_q : probe_num;
+      tag_rid_alloc_info[b].slot = alloc_slot[b];
+      tag_rid_alloc_info[b].probe = !pair_alloc[b];
+      tag_rid_alloc_info[b].flip = !pair_alloc[b] && probe_flip;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Queue entry and probe write queue entry
+  // Queue entry and probe write queue entries
   // ---------------------------------------------------------------------------
   always_comb begin
-    tag_queue_entry.meta = t1_meta_q;
+    tag_queue_entry.meta = pair_meta_q;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int b = 0; b < BANK_NUM; b++) begin
         int unsigned k;
         logic        alloc_now;
         k                          = slot_of(c, b);
-        alloc_now                  = bank_alloc[b] && (bank_channel[b] == 2'(c));
+        alloc_now                  = pair_alloc[b] && (bank_channel[b] == 2'(c));
         tag_queue_entry.line[c][b] = '0;
         if (slot_need_q[k]) begin
           tag_queue_entry.line[c][b].need  = 1'b1;
@@ -519,15 +488,21 @@ module vgm_cache_tag
     end
   end
 
-  assign tag_queue_valid = t1_valid_q && !t1_probe_q && all_done && queue_tag_ready;
+  assign tag_queue_valid = pair_done;
+
+  // A probe line allocated in the cycle a pair is pushed goes behind that
+  // pair, because the pair was looked up against the old row.
+  logic [QSEQ_W-1:0] probe_mark;
+
+  assign probe_mark = queue_tag_tail_seq + QSEQ_W'(tag_queue_valid);
 
   always_comb begin
     for (int b = 0; b < BANK_NUM; b++) begin
-      tag_pwq_valid[b]      = t1_probe_q && bank_alloc[b];
-      tag_pwq_entry[b].mark = queue_tag_tail_seq;
+      tag_pwq_valid[b]      = probe_alloc[b];
+      tag_pwq_entry[b].mark = probe_mark;
       tag_pwq_entry[b].bank = BANK_W'(b);
-      tag_pwq_entry[b].set  = alloc_set[b];
-      tag_pwq_entry[b].way  = bank_victim[b];
+      tag_pwq_entry[b].set  = probe_write_set[b];
+      tag_pwq_entry[b].way  = probe_victim[b];
       tag_pwq_entry[b].slot = alloc_slot[b];
     end
   end
@@ -537,7 +512,8 @@ module vgm_cache_tag
   // ---------------------------------------------------------------------------
   // A number is busy while requests carrying it are between the window stage
   // and the queue, while the queue still holds the last entry that used it,
-  // and while a fill slot allocated under it is held.
+  // while a probe holds it in the probe port and while a fill slot allocated
+  // under it is held.
   logic [BUFNUM_NUM-1:0][       2:0] num_inflight_q;
   logic [BUFNUM_NUM-1:0]             num_seen_q;
   logic [BUFNUM_NUM-1:0][QSEQ_W-1:0] num_last_seq_q;
@@ -555,7 +531,7 @@ module vgm_cache_tag
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
       num_issue[n] = window_tag_issue && (window_tag_issue_num == BUFNUM_W'(n));
-      num_retire[n] = tag_queue_valid && (t1_num_q == BUFNUM_W'(n));
+      num_retire[n] = tag_queue_valid && (pair_num_q == BUFNUM_W'(n));
       num_live[n] = num_seen_q[n] &&
           seq_live(num_last_seq_q[n], queue_tag_head_seq, queue_tag_count);
     end
@@ -586,44 +562,39 @@ module vgm_cache_tag
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
       tag_window_num_busy[n] = (num_inflight_q[n] != '0) || num_live[n] || rid_tag_num_held[n] ||
-                               (t1_valid_q && (t1_num_q == BUFNUM_W'(n)));
+                               (pair_valid_q && (pair_num_q == BUFNUM_W'(n))) ||
+                               (probe_valid && (probe_num == BUFNUM_W'(n)));
     end
   end
 
   // ---------------------------------------------------------------------------
   // Statistics
   // ---------------------------------------------------------------------------
-  logic slot_short;
-  logic rid_short;
+  // A pair cycle counts as a slot wait only if no bank short of a slot is
+  // also short of a read ID
+  logic pair_slot_short;
+  logic pair_rid_short;
 
   always_comb begin
-    slot_short = 1'b0;
-    rid_short  = 1'b0;
-    if (t1_valid_q && t1_probe_q) begin
-      slot_short = (bank_want != '0) && (rid_tag_slot_count <= SCOUNT_W'(SLOT_RESERVE));
-      rid_short  = rid_tag_rid_count <= RCOUNT_W'(RID_RESERVE);
-    end else if (t1_valid_q) begin
-      for (int b = 0; b < BANK_NUM; b++) begin
-        if (bank_want[b] && (SCOUNT_W'(want_rank[b]) >= rid_tag_slot_count)) begin
-          slot_short = 1'b1;
-          if (RCOUNT_W'(want_rank[b]) >= rid_tag_rid_count) begin
-            rid_short = 1'b1;
-          end
+    pair_slot_short = 1'b0;
+    pair_rid_short  = 1'b0;
+    for (int b = 0; b < BANK_NUM; b++) begin
+      if (bank_want[b] && (SCOUNT_W'(want_rank[b]) >= rid_tag_slot_count)) begin
+        pair_slot_short = 1'b1;
+        if (RCOUNT_W'(want_rank[b]) >= rid_tag_rid_count) begin
+          pair_rid_short = 1'b1;
         end
       end
     end
   end
 
-  assign tag_stats_probe_fill = t1_probe_q ? (BANK_W + 1)'($countones(bank_alloc)) : '0;
-  assign tag_stats_slot_wait  = slot_short && !rid_short;
+  assign tag_stats_probe_fill = (BANK_W + 1)'($countones(probe_alloc));
+  assign tag_stats_probe_busy = probe_valid;
+  assign tag_stats_slot_wait  = (pair_slot_short && !pair_rid_short) || probe_slot_wait;
 
-  // ---------------------------------------------------------------------------
-  // Flip prefetch statistics
-  // ---------------------------------------------------------------------------
   // A tile dropped at the pin limit stays dropped while its probe stays, so
   // only the first cycle of each drop is counted.
-  assign tag_stats_flip_fill    = t1_flip_q ? (BANK_W + 1)'($countones(bank_alloc)) : '0;
-  assign tag_stats_flip_drop    = 4'($countones(limit_drop & ~slot_drop_q));
-  assign tag_stats_flip_abandon = probe_abandon && t1_flip_q;
+  assign tag_stats_flip_fill  = probe_flip ? (BANK_W + 1)'($countones(probe_alloc)) : '0;
+  assign tag_stats_flip_drop  = 4'($countones(probe_first_drop));
 
 endmodule

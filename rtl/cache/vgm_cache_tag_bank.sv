@@ -4,43 +4,47 @@
 module vgm_cache_tag_bank
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
-(
-    // request in the tag stage
-    input  logic                                    lookup_valid,
-    input  logic     [    BUFNUM_W-1:0]             lookup_num,
-    input  logic                                    lookup_flip,
-    input  tag_row_t [NUM_CHANNELS-1:0]             lookup_row,
-    input  logic     [NUM_CHANNELS-1:0]             lookup_need,
-    input  logic     [NUM_CHANNELS-1:0]             lookup_merged,
-    input  logic     [NUM_CHANNELS-1:0]             lookup_dropped,
-    input  logic     [NUM_CHANNELS-1:0][LTAG_W-1:0] lookup_ltag,
-    input  logic     [NUM_CHANNELS-1:0][ SET_W-1:0] lookup_set,
+#(
+    parameter int unsigned LOOKUP_NUM = NUM_CHANNELS
+) (
+    // request in the port
+    input  logic                                   lookup_valid,
+    input  logic     [  BUFNUM_W-1:0]              lookup_num,
+    input  logic                                   lookup_flip,
+    input  tag_row_t [LOOKUP_NUM-1:0]              lookup_row,
+    input  logic     [LOOKUP_NUM-1:0]              lookup_need,
+    input  logic     [LOOKUP_NUM-1:0]              lookup_merged,
+    input  logic     [LOOKUP_NUM-1:0]              lookup_dropped,
+    input  logic     [LOOKUP_NUM-1:0][ LTAG_W-1:0] lookup_ltag,
+    input  logic     [LOOKUP_NUM-1:0][  SET_W-1:0] lookup_set,
+    input  logic     [   WAY_NUM-1:0]              lookup_skip,
     // pins
-    input  logic                                    pin_active,
-    input  logic     [    BUFNUM_W-1:0]             pin_num,
+    input  logic                                   pin_active,
+    input  logic     [  BUFNUM_W-1:0]              pin_num,
     // results
-    output logic     [NUM_CHANNELS-1:0]             bank_hit,
-    output logic     [NUM_CHANNELS-1:0][ WAY_W-1:0] bank_hit_way,
-    output logic     [NUM_CHANNELS-1:0]             bank_limit_drop,
-    output logic                                    bank_want,
-    output logic                                    bank_more,
-    output logic     [             1:0]             bank_channel,
-    output logic     [       WAY_W-1:0]             bank_victim,
-    output logic     [       SET_W-1:0]             bank_write_set,
-    output tag_row_t                                bank_write_row
+    output logic     [LOOKUP_NUM-1:0][WAY_NUM-1:0] bank_hit_vec,
+    output logic     [LOOKUP_NUM-1:0]              bank_hit,
+    output logic     [LOOKUP_NUM-1:0][  WAY_W-1:0] bank_hit_way,
+    output logic     [LOOKUP_NUM-1:0]              bank_limit_drop,
+    output logic                                   bank_want,
+    output logic                                   bank_more,
+    output logic     [           1:0]              bank_channel,
+    output logic     [     WAY_W-1:0]              bank_victim,
+    output logic     [     SET_W-1:0]              bank_write_set,
+    output tag_row_t                               bank_write_row
 );
 
   // ---------------------------------------------------------------------------
   // Way compare
   // ---------------------------------------------------------------------------
-  logic [NUM_CHANNELS-1:0][WAY_NUM-1:0] hit_vec;
-  logic [NUM_CHANNELS-1:0][WAY_NUM-1:0] pinned;
-  logic [NUM_CHANNELS-1:0]              at_limit;
-  logic [NUM_CHANNELS-1:0]              missing;
-  logic [NUM_CHANNELS-1:0]              live;
+  logic [LOOKUP_NUM-1:0][WAY_NUM-1:0] hit_vec;
+  logic [LOOKUP_NUM-1:0][WAY_NUM-1:0] pinned;
+  logic [LOOKUP_NUM-1:0]              at_limit;
+  logic [LOOKUP_NUM-1:0]              missing;
+  logic [LOOKUP_NUM-1:0]              live;
 
   always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
+    for (int c = 0; c < LOOKUP_NUM; c++) begin
       logic [WAY_W:0] armed;
       armed           = '0;
       bank_hit_way[c] = '0;
@@ -68,11 +72,12 @@ module vgm_cache_tag_bank
   // ---------------------------------------------------------------------------
   // Victims
   // ---------------------------------------------------------------------------
-  // Ways hit by the request in the same set are kept. Pinned ways are skipped
-  // where another way is left, so a pin never stalls the stage.
-  logic [NUM_CHANNELS-1:0][WAY_NUM-1:0] exclude;
-  logic [NUM_CHANNELS-1:0][WAY_NUM-1:0] candidate;
-  logic [NUM_CHANNELS-1:0][  WAY_W-1:0] victim;
+  // Ways hit by the request in the same set are kept, and so are the skipped
+  // ways. Pinned ways are skipped where another way is left, so a pin never
+  // stalls the stage.
+  logic [LOOKUP_NUM-1:0][WAY_NUM-1:0] exclude;
+  logic [LOOKUP_NUM-1:0][WAY_NUM-1:0] candidate;
+  logic [LOOKUP_NUM-1:0][  WAY_W-1:0] victim;
 
   function automatic logic [WAY_W-1:0] round_robin(input logic [WAY_NUM-1:0] legal,
                                                    input logic [WAY_W-1:0] start);
@@ -87,9 +92,9 @@ module vgm_cache_tag_bank
   endfunction
 
   always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      exclude[c] = '0;
-      for (int o = 0; o < NUM_CHANNELS; o++) begin
+    for (int c = 0; c < LOOKUP_NUM; c++) begin
+      exclude[c] = lookup_skip;
+      for (int o = 0; o < LOOKUP_NUM; o++) begin
         if (lookup_need[o] && (lookup_set[o] == lookup_set[c])) begin
           exclude[c] = exclude[c] | hit_vec[o];
         end
@@ -112,14 +117,15 @@ module vgm_cache_tag_bank
   always_comb begin
     bank_channel = '0;
     live_count   = '0;
-    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+    for (int c = LOOKUP_NUM - 1; c >= 0; c--) begin
       if (live[c]) begin
         bank_channel = 2'(c);
       end
     end
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
+    for (int c = 0; c < LOOKUP_NUM; c++) begin
       live_count = live_count + 2'(live[c]);
     end
+    bank_hit_vec                          = hit_vec;
     bank_want                             = live != '0;
     bank_more                             = live_count > 2'd1;
     bank_victim                           = victim[bank_channel];

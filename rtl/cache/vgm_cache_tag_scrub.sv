@@ -10,21 +10,16 @@ module vgm_cache_tag_scrub
     // buffer numbers
     input  logic                                        window_tag_num_claim,
     input  logic     [  BUFNUM_W-1:0]                   window_tag_claim_num,
-    input  logic                                        tag_scrub_alloc,
-    input  logic     [  BUFNUM_W-1:0]                   tag_scrub_alloc_num,
+    input  logic     [BUFNUM_NUM-1:0]                   tag_scrub_alloc_num,
     output logic                                        scrub_tag_init,
     output logic     [BUFNUM_NUM-1:0]                   scrub_tag_wait,
     output logic                                        scrub_tag_hungry,
-    // read copies left free by the lookup and allocation writes
-    input  logic     [  BANK_NUM-1:0][NUM_CHANNELS-1:0] tag_scrub_copy_busy,
+    // read copies left free by the ports, and allocation writes
+    input  logic     [  BANK_NUM-1:0][TAG_COPY_NUM-1:0] tag_scrub_copy_busy,
     input  logic     [  BANK_NUM-1:0]                   tag_scrub_bank_write,
-    input  tag_row_t [  BANK_NUM-1:0][NUM_CHANNELS-1:0] tag_scrub_rdata,
-    // last write of each bank, not yet visible in the RAM read
-    input  logic     [  BANK_NUM-1:0]                   tag_scrub_last_write,
-    input  logic     [  BANK_NUM-1:0][       SET_W-1:0] tag_scrub_last_set,
-    input  tag_row_t [  BANK_NUM-1:0]                   tag_scrub_last_row,
+    input  tag_row_t [  BANK_NUM-1:0][TAG_COPY_NUM-1:0] tag_scrub_rdata,
     // scrub reads and writes
-    output logic     [  BANK_NUM-1:0][NUM_CHANNELS-1:0] scrub_tag_read,
+    output logic     [  BANK_NUM-1:0][TAG_COPY_NUM-1:0] scrub_tag_read,
     output logic     [  BANK_NUM-1:0][       SET_W-1:0] scrub_tag_read_set,
     output logic     [  BANK_NUM-1:0]                   scrub_tag_write,
     output logic     [  BANK_NUM-1:0][       SET_W-1:0] scrub_tag_write_set,
@@ -74,7 +69,7 @@ module vgm_cache_tag_scrub
       mask_q  <= '0;
     end else begin
       for (int n = 0; n < BUFNUM_NUM; n++) begin
-        if (tag_scrub_alloc && (tag_scrub_alloc_num == BUFNUM_W'(n))) begin
+        if (tag_scrub_alloc_num[n]) begin
           dirty_q[n] <= 1'b1;
         end else if (pass_done && mask_q[n]) begin
           dirty_q[n] <= 1'b0;
@@ -93,30 +88,29 @@ module vgm_cache_tag_scrub
   // ---------------------------------------------------------------------------
   // Set walk per bank
   // ---------------------------------------------------------------------------
-  // A set is read through a copy that the lookup leaves free and written in
-  // the next cycle unless an allocation writes the bank. A blocked write reads
-  // the set again.
-  logic     [BANK_NUM-1:0][SET_W-1:0] set_q;
-  logic     [BANK_NUM-1:0]            read_q;
-  logic     [BANK_NUM-1:0][      1:0] copy_q;
-  logic     [BANK_NUM-1:0]            write_now;
-  logic     [BANK_NUM-1:0]            read_now;
-  logic     [BANK_NUM-1:0][      1:0] copy_now;
-  tag_row_t [BANK_NUM-1:0]            row_now;
+  // A set is read through any of the four copies that the ports leave free
+  // and written in the next cycle unless an allocation writes the bank. A
+  // blocked write reads the set again.
+  localparam int unsigned COPY_W = $clog2(TAG_COPY_NUM);
+
+  logic     [BANK_NUM-1:0][ SET_W-1:0] set_q;
+  logic     [BANK_NUM-1:0]             read_q;
+  logic     [BANK_NUM-1:0][COPY_W-1:0] copy_q;
+  logic     [BANK_NUM-1:0]             write_now;
+  logic     [BANK_NUM-1:0]             read_now;
+  logic     [BANK_NUM-1:0][COPY_W-1:0] copy_now;
+  tag_row_t [BANK_NUM-1:0]             row_now;
 
   always_comb begin
     for (int b = 0; b < BANK_NUM; b++) begin
-      row_now[b] = tag_scrub_rdata[b][copy_q[b]];
-      if (tag_scrub_last_write[b] && (tag_scrub_last_set[b] == set_q[b])) begin
-        row_now[b] = tag_scrub_last_row[b];
-      end
+      row_now[b]   = tag_scrub_rdata[b][copy_q[b]];
 
       write_now[b] = read_q[b] && !tag_scrub_bank_write[b] && !restart && !init_q;
 
       copy_now[b]  = '0;
-      for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      for (int c = TAG_COPY_NUM - 1; c >= 0; c--) begin
         if (!tag_scrub_copy_busy[b][c]) begin
-          copy_now[b] = 2'(c);
+          copy_now[b] = COPY_W'(c);
         end
       end
       read_now[b] = pending_q[b] && !restart && !init_q &&

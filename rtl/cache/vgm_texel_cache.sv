@@ -40,6 +40,7 @@ module vgm_texel_cache
     output logic                         cache_stats_fill_issued,
     output logic                         cache_stats_probe_issued,
     output logic          [    BANK_W:0] cache_stats_probe_fill,
+    output logic                         cache_stats_probe_busy,
     output logic          [RCOUNT_W-1:0] cache_stats_rid_busy,
     output logic          [SCOUNT_W-1:0] cache_stats_slot_busy,
     output logic                         cache_stats_slot_wait,
@@ -163,6 +164,8 @@ module vgm_texel_cache
   // ---------------------------------------------------------------------------
   logic         [  RCOUNT_W-1:0]             rid_tag_rid_count;
   logic         [  SCOUNT_W-1:0]             rid_tag_slot_count;
+  logic         [  RCOUNT_W-1:0]             rid_tag_flip_rid_count;
+  logic         [  SCOUNT_W-1:0]             rid_tag_flip_slot_count;
   logic         [  BANK_NUM-1:0][SLOT_W-1:0] rid_tag_free_slot;
   logic         [BUFNUM_NUM-1:0]             rid_tag_num_held;
   logic         [  BANK_NUM-1:0]             tag_rid_alloc;
@@ -181,10 +184,15 @@ module vgm_texel_cache
   probe_t                                    prefetch_tag_probe;
   logic                                      prefetch_tag_unpin;
   logic         [      BANK_W:0]             tag_stats_probe_fill;
+  logic                                      tag_stats_probe_busy;
   logic                                      tag_stats_slot_wait;
   logic         [      BANK_W:0]             tag_stats_flip_fill;
   logic         [           3:0]             tag_stats_flip_drop;
-  logic                                      tag_stats_flip_abandon;
+
+  // The read-ID file does not count flip probes' read IDs and slots yet, so
+  // the flip quota is not applied in this build.
+  assign rid_tag_flip_rid_count  = '0;
+  assign rid_tag_flip_slot_count = '0;
 
   vgm_cache_tag u_tag (
       .clk                     (clk),
@@ -207,6 +215,8 @@ module vgm_texel_cache
       .prefetch_tag_unpin      (prefetch_tag_unpin),
       .rid_tag_rid_count       (rid_tag_rid_count),
       .rid_tag_slot_count      (rid_tag_slot_count),
+      .rid_tag_flip_rid_count  (rid_tag_flip_rid_count),
+      .rid_tag_flip_slot_count (rid_tag_flip_slot_count),
       .rid_tag_free_slot       (rid_tag_free_slot),
       .rid_tag_num_held        (rid_tag_num_held),
       .tag_rid_alloc           (tag_rid_alloc),
@@ -221,10 +231,10 @@ module vgm_texel_cache
       .pwq_tag_ready           (pwq_tag_ready),
       .tag_pwq_entry           (tag_pwq_entry),
       .tag_stats_probe_fill    (tag_stats_probe_fill),
+      .tag_stats_probe_busy    (tag_stats_probe_busy),
       .tag_stats_slot_wait     (tag_stats_slot_wait),
       .tag_stats_flip_fill     (tag_stats_flip_fill),
-      .tag_stats_flip_drop     (tag_stats_flip_drop),
-      .tag_stats_flip_abandon  (tag_stats_flip_abandon)
+      .tag_stats_flip_drop     (tag_stats_flip_drop)
   );
 
   // ---------------------------------------------------------------------------
@@ -387,6 +397,7 @@ module vgm_texel_cache
   assign cache_stats_fill_issued = cache_axi_fill_valid && axi_cache_fill_ready;
   assign cache_stats_probe_issued = prefetch_tag_probe_valid && tag_prefetch_probe_ready;
   assign cache_stats_probe_fill = tag_stats_probe_fill;
+  assign cache_stats_probe_busy = tag_stats_probe_busy;
   assign cache_stats_rid_busy = RCOUNT_W'(READ_ID_NUM) - rid_tag_rid_count;
   assign cache_stats_slot_busy = SCOUNT_W'(SLOT_NUM) - rid_tag_slot_count;
   assign cache_stats_slot_wait = tag_stats_slot_wait;
@@ -411,6 +422,5 @@ module vgm_texel_cache
                                        prefetch_tag_probe.pin;
   assign cache_stats_flip.probe_fill = tag_stats_flip_fill;
   assign cache_stats_flip.limit_drop = tag_stats_flip_drop;
-  assign cache_stats_flip.abandon    = tag_stats_flip_abandon;
 
 endmodule

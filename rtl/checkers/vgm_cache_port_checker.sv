@@ -31,6 +31,16 @@ module vgm_cache_port_checker
       prefetch_tag_probe
   )));
 
+  // Each tile of a probe lies in the bank of its position
+  for (genvar b = 0; b < BANK_NUM; b++) begin : g_probe_bank
+    a_probe_tile_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (prefetch_tag_probe_valid && prefetch_tag_probe.tiles.need[b]) |->
+        (tile_bank(
+        prefetch_tag_probe.tiles.tile[b]
+    ) == BANK_W'(b)));
+  end
+
   // Nothing is accepted while the cache is in reset
   a_reset_quiet :
   assert property (@(posedge clk)

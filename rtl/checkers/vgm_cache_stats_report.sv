@@ -23,6 +23,7 @@ module vgm_cache_stats_report
     input logic                                      cache_stats_pair_offered,
     input logic                                      cache_stats_pair_accepted,
     input logic                                      cache_stats_probe_issued,
+    input logic                                      cache_stats_probe_busy,
     input logic        [RCOUNT_W-1:0]                cache_stats_rid_busy,
     input logic        [SCOUNT_W-1:0]                cache_stats_slot_busy,
     input logic                                      cache_stats_slot_wait
@@ -85,6 +86,7 @@ module vgm_cache_stats_report
   logic [           31:0] report_demand_q;
   logic [           31:0] report_probe_fills_q;
   logic [           31:0] report_probes_q;
+  logic [           31:0] report_probe_busy_q;
   logic [   RCOUNT_W-1:0] report_peak_q;
   logic [   SCOUNT_W-1:0] report_slot_peak_q;
   logic [           31:0] report_slot_wait_q;
@@ -114,6 +116,7 @@ module vgm_cache_stats_report
       report_demand_q      <= '0;
       report_probe_fills_q <= '0;
       report_probes_q      <= '0;
+      report_probe_busy_q  <= '0;
       report_peak_q        <= '0;
       report_slot_peak_q   <= '0;
       report_slot_wait_q   <= '0;
@@ -121,9 +124,10 @@ module vgm_cache_stats_report
     end else if (report_next) begin
       if (report_open_q) begin
         $display(
-            "cache line %m frame_tag %0d line %0d from %0d to %0d: offered %0d pairs %0d demand_fills %0d probe_fills %0d probes %0d peak_rid %0d peak_slot %0d slot_wait %0d refetch %0d",
+            "cache line %m frame_tag %0d line %0d from %0d to %0d: offered %0d pairs %0d demand_fills %0d probe_fills %0d probes %0d probe_busy %0d peak_rid %0d peak_slot %0d slot_wait %0d refetch %0d",
             report_tag_q, report_line_q, report_start_q / 2, $time / 2, report_offered_q,
-            report_pairs_q, report_demand_q, report_probe_fills_q, report_probes_q, report_peak_q,
+            report_pairs_q, report_demand_q, report_probe_fills_q, report_probes_q,
+            report_probe_busy_q, report_peak_q,
             report_slot_peak_q, report_slot_wait_q, report_refetch_q);
       end
       report_open_q        <= 1'b1;
@@ -135,6 +139,7 @@ module vgm_cache_stats_report
       report_demand_q      <= report_allocs - 32'(tag_stats_probe_fill);
       report_probe_fills_q <= 32'(tag_stats_probe_fill);
       report_probes_q      <= 32'(cache_stats_probe_issued);
+      report_probe_busy_q  <= 32'(cache_stats_probe_busy);
       report_peak_q        <= cache_stats_rid_busy;
       report_slot_peak_q   <= cache_stats_slot_busy;
       report_slot_wait_q   <= 32'(cache_stats_slot_wait);
@@ -145,6 +150,7 @@ module vgm_cache_stats_report
       report_demand_q      <= report_demand_q + report_allocs - 32'(tag_stats_probe_fill);
       report_probe_fills_q <= report_probe_fills_q + 32'(tag_stats_probe_fill);
       report_probes_q      <= report_probes_q + 32'(cache_stats_probe_issued);
+      report_probe_busy_q  <= report_probe_busy_q + 32'(cache_stats_probe_busy);
       report_slot_wait_q   <= report_slot_wait_q + 32'(cache_stats_slot_wait);
       report_refetch_q     <= report_refetch_q + refetches;
       if (cache_stats_rid_busy > report_peak_q) begin
@@ -204,6 +210,7 @@ bind vgm_texel_cache vgm_cache_stats_report u_stats_report (
     .cache_stats_pair_offered (cache_stats_pair_offered),
     .cache_stats_pair_accepted(cache_stats_pair_accepted),
     .cache_stats_probe_issued (cache_stats_probe_issued),
+    .cache_stats_probe_busy   (cache_stats_probe_busy),
     .cache_stats_rid_busy     (cache_stats_rid_busy),
     .cache_stats_slot_busy    (cache_stats_slot_busy),
     .cache_stats_slot_wait    (cache_stats_slot_wait)
