@@ -112,26 +112,38 @@ ltag         10 per way            Line tag of the tile
 pointer      3 per set             Round-robin victim pointer
 ===========  ====================  ========================================================
 
-A row holds 107 bits. Each bank keeps its RAM in three 1R1W read copies, and
-lookup position k = 4 × channel + bank reads copy ``channel`` of its bank. The
-copies are written together, by allocations and by the scrub, so a hit writes
-nothing. A lookup hits a way that is valid and carries both the request's
-buffer number and the tile's line tag.
+A row holds 107 bits. Each bank keeps its RAM in four 1R1W read copies. The
+tag stage has two lookup ports, which are listed in the following table.
 
-The tag stage holds one request, a pair or a probe. Its rows are read in the
-cycle in which it is taken and compared in the next. A request with no miss
-left leaves in that cycle, and the next request is taken in the same cycle,
-so the stage takes one request per cycle. A request that stays reads all its
-rows again in every cycle. A RAM read does not return the row written in the
-previous cycle, so each bank keeps its last write in a register, and a read of
-the same set takes the row from there (bypass). A tile allocated in one cycle
-is thus a hit in the next, for the request that allocated it and for the next
-one, and no tile is allocated twice.
+==========  ============================  ==========================================
+Port        Request                       Read copies
+==========  ============================  ==========================================
+Pair        One pair, three channel       Copies 0 to 2, lookup position
+            windows of up to four tiles   k = 4 × channel + bank reads copy
+                                          ``channel`` of its bank
+Probe       One probe, up to four tiles   Copy 3 (PROBE_COPY) of each bank
+            with at most one per bank
+==========  ============================  ==========================================
 
-A pair is taken into the tag stage when the stage is free, the reset scrub is
+The copies are written together, by allocations and by the scrub, so a hit
+writes nothing. A lookup hits a way that is valid and carries both the
+request's buffer number and the tile's line tag.
+
+Each port holds one request. Its rows are read in the cycle in which it is
+taken and compared in the next. A request with no miss left leaves in that
+cycle, and the next request is taken in the same cycle, so each port takes one
+request per cycle and the two ports run side by side. A request that stays
+reads its rows again in every cycle. A RAM read does not return the row
+written in the previous cycle, so each bank keeps its last write in a
+register, and a read of the same set takes the row from there (bypass). Each
+bank is written at most once per cycle, whichever port or the scrub writes it,
+so a tile allocated in one cycle is a hit in the next for both ports, and no
+tile is allocated twice.
+
+A pair is taken into the pair port when the port is free, the reset scrub is
 done, no scrub is running under its buffer number, no bank's scrub is starved
 (section 2.5) and the request queue has room for its entry, counting the pair
-already in the stage. A pair therefore never waits in the stage for a queue
+already in the port. A pair therefore never waits in the port for a queue
 entry.
 
 2.3 Allocation
@@ -161,12 +173,15 @@ new pointer. A way may be reallocated while its earlier line is still being
 fetched or waits for the data stage, because the data stage writes both lines
 in request order. The tile it held may then be fetched again.
 
-The allocations of one cycle take read IDs and fill slots in bank order
-(section 2.6). A pair allocates in a bank only when the misses of the lower
-banks in that cycle leave a free read ID and a free fill slot, so it may
-allocate in some banks and wait for the rest. It leaves the stage, and pushes
-its queue entry, in the cycle that allocates its last miss in every bank. A
-queue entry holds the fields listed in the following table.
+Each bank makes at most one allocation per cycle. The pair port goes first,
+and the probe port allocates in a bank only in a cycle in which the pair in
+the pair port has no miss to allocate there. The allocations of one cycle take
+read IDs and fill slots in bank order over both ports (section 2.6). A pair
+allocates in a bank only when the misses of the lower banks in that cycle
+leave a free read ID and a free fill slot, so it may allocate in some banks
+and wait for the rest. It leaves the pair port, and pushes its queue entry, in
+the cycle that allocates its last miss in every bank. A queue entry holds the
+fields listed in the following table.
 
 ==========  =================  ===================================================
 Field       Per                Meaning
@@ -184,8 +199,9 @@ meta        Entry              Pair tag, last, channel valid flags, border color
 2.4 Prefetch Probes
 -------------------
 
-A probe has the form of a demand request, three windows of up to four tiles
-each, one tile per bank, with the flags listed in the following table.
+A probe (``probe_t``) is one window of up to four tiles, at most one per bank,
+where ``tiles.tile[b]`` lies in bank b and ``tiles.need[b]`` marks it. Its
+flags are listed in the following table.
 
 ============  ==================================================================
 Flag          Meaning
@@ -197,50 +213,55 @@ pin           Flip probe, to which the pin limit applies
 
 The buffer of the probe's frame is the one the window stage keeps for the
 probe's frame tag (``prefetch_tag_probe_frame``, section 2.5).
-``tag_prefetch_probe_ready`` is high when the tag stage is free, no pair is
-taken in that cycle, the reset scrub is done, no bank's scrub is starved and
-the probe's number is neither being scrubbed nor claimed in that cycle, and
-either no pair is offered or the probe has its turn. Pairs go first, and probes
-take the cycles without an accepted pair. A probe that has waited also takes
-one turn after every four accepted pairs (PROBE_PAIRS), while at least 32 read
-IDs (PROBE_RIDS) and 64 fill slots (PROBE_SLOTS) are free. Without the turns, an
-unrotated line, whose pairs all hit and arrive in every cycle, leaves probes
-only the gap at the end of the line, where the read IDs allow about 135 probe
-fills against the 210 new tiles that a line needs on average. The turns go
-beyond the architecture, which gives probes only cycles without an accepted
-pair, and their three thresholds were set by measurement on the unit cases. A
-probe for a buffer without a number is taken and dropped. That is a probe
-with next_buffer while no flip is armed or the armed buffer has no number
-yet, or a probe of a frame whose buffer has no number yet.
+``tag_prefetch_probe_ready`` is high when the probe port is free or its probe
+leaves in that cycle, the reset scrub is done, no bank's scrub is starved and
+the probe's number is neither being scrubbed nor claimed in that cycle. Pairs
+never hold it low, so probes run at up to one per cycle beside a hit stream at
+one pair per cycle. A probe for a buffer without a number is taken and
+dropped. That is a probe with next_buffer while no flip is armed or the armed
+buffer has no number yet, or a probe of a frame whose buffer has no number
+yet.
 
-In the tag stage a probe is looked up like a pair, and its hits change
-nothing. A missing tile of a flip probe in a set that already holds four
-pinned lines is dropped. Every other miss allocates a line with the victim
-rule of section 2.3, one allocation per bank per cycle as for a pair, and
-each line takes one entry of the probe write queue, which has a lane per bank.
-A probe
-allocation needs more than two free read IDs, more than two free fill slots
-and room in the probe write queue. A probe that cannot allocate waits in the
-stage, unless a pair is waiting to enter, in which case it drops its
-remaining tiles and leaves. A probe with several misses in one bank keeps the
-stage for one cycle per miss in that bank, and a pair waits behind it.
+A probe's hits change nothing. A missing tile of a flip probe in a set that
+already holds four pinned lines is dropped, and counted in ``limit_drop``.
+Every other miss allocates a line with the victim rule of section 2.3, at most
+one per bank per cycle, and each line takes one entry of the probe write
+queue, which has a lane per bank. While a pair is in the pair port, the
+victim rule also excludes every way that the pair hits in the probe's set.
+Those include the ways the pair allocated in earlier cycles. A probe uses one
+way of a set and a pair at most three, so a victim still remains.
 
-The architecture gives probes every tag-stage cycle without an accepted
-demand request, stalled cycles included. In the RTL a pair that waits in the
-stage for read IDs or fill slots keeps the stage, so no probe is looked up
-during that wait. Such a probe could not allocate either, because it needs
-the same resources and a reserve on top. A pair held before the stage, by a
-full queue or a scrub, leaves the cycles to probes.
+A probe allocation in a bank needs the conditions listed in the following
+table, in which n is the number of banks in which the pair port has a miss to
+allocate in that cycle and r the number of the probe's allocations in lower
+banks in that cycle.
+
+=====================  =============================================================
+Resource               Condition
+=====================  =============================================================
+Bank                   The pair port has no miss to allocate in the bank
+Read IDs               Free read IDs > n + r + 2 (RID_RESERVE)
+Fill slots             Free fill slots > n + r + 2 (SLOT_RESERVE)
+Probe write queue      At most 124 entries held, room for a whole row
+Flip quota             For a flip probe only, read IDs held by flip probes + r < 32
+                       (FLIP_RID_MAX) and fill slots held by them + r < 64
+                       (FLIP_SLOT_MAX)
+=====================  =============================================================
+
+A probe that lacks any of them waits in the probe port, reading its open
+tiles again in every cycle, and drops nothing. It leaves in the cycle in
+which each of its tiles has hit, been allocated or been dropped at the pin
+limit.
 
 Each probe line is pushed into the probe write queue with its bank, set, way
-and fill slot and a mark, the queue position that the next pair will take. A
-pair pushed in the same cycle takes that position, so the probe line is
-written before that pair is served. Marks never decrease. The probe write
-queue holds 128 lines in four bank lanes with one shared order, and takes up
-to four lines per cycle. Its entries are visible to the data stage in the
-cycle after the push, as a pair pushed into an empty request queue is.
-Because probes take no queue entry, a full request queue does not stop
-prefetch.
+and fill slot and a mark, the queue position of the next pair to be pushed. A
+probe line allocated in the cycle in which a pair is pushed is marked one
+position later, behind that pair, because that pair was looked up against the
+row before the probe's write. Marks never decrease. The probe write queue
+holds 128 lines in four bank lanes with one shared order, and takes up to four
+lines per cycle. Its entries are visible to the data stage in the cycle after
+the push, as a pair pushed into an empty request queue is. Because probes take
+no queue entry, a full request queue does not stop prefetch.
 
 Lines of the armed buffer number are pinned while the armed buffer has a
 number, and until the prefetch engine's unpin pulse (``prefetch_tag_unpin``)
@@ -298,8 +319,9 @@ other claim. The armed number reaches the tag stage one cycle after the table
 holds it. A number is in use, and cannot be claimed, while any of the
 following holds:
 
-* a request with it is in the pair register or between the window stage and
-  the request queue, the tag stage included;
+* a pair with it is in the pair register or between the window stage and
+  the request queue, the pair port included;
+* a probe with it is in the probe port;
 * the request queue holds the last entry that used it;
 * a fill slot allocated under it is held.
 
@@ -310,9 +332,10 @@ A number is dirty once a line has been allocated under it. Every claim of a
 dirty number, for a pair, a rollover or a flip, starts a scrub pass, which
 clears the valid bit of every way that carries the number in all 256 sets of
 every bank and leaves the pointers. A claim during a pass adds its number and
-restarts the pass at set 0. Each bank reads a set through a read copy that no
-lookup uses in that cycle and writes the row back in the next cycle, unless an
-allocation writes the bank then, in which case it reads the set again. A pass
+restarts the pass at set 0. Each bank reads a set through any of its four read
+copies that neither port uses in that cycle and writes the row back in the
+next cycle, unless an allocation writes the bank then, in which case it reads
+the set again. A pass
 takes at least 256 cycles. Every lookup under a number being scrubbed waits
 (rule P-13), a pair before the tag stage and a probe at its port. When a
 bank's pass has made no write for 15 cycles, no request or probe is taken
@@ -437,11 +460,12 @@ Port                             Width  Meaning
 cache_stats_fill_issued          1      A fill address accepted by the AXI read master
 cache_stats_probe_issued         1      A probe accepted by the tag stage, dropped ones
                                         included
-cache_stats_probe_fill           1      A probe line allocated
+cache_stats_probe_fill           3      Lines allocated by the probe port
+cache_stats_probe_busy           1      The probe port holds a probe
 cache_stats_rid_busy             7      Read IDs allocated and not yet freed by their last
                                         beat
 cache_stats_slot_busy            8      Fill slots held
-cache_stats_slot_wait            1      A miss in the tag stage waits for a fill slot
+cache_stats_slot_wait            1      A miss in either port waits for a fill slot
                                         while read IDs are free
 cache_stats_pair_offered         1      A pair offered and the output not held by the
                                         filter, the clocks-per-pair cycle count
@@ -464,7 +488,6 @@ probe            1      A flip probe accepted by the tag stage
 probe_wait       1      A flip probe offered and not accepted
 probe_fill       3      Lines allocated by a flip probe
 limit_drop       4      Flip tiles dropped at the pin limit
-abandon          1      A flip probe dropped its tiles for a waiting pair
 ===============  =====  =========================================================
 
 3. Protocol Rules
@@ -528,8 +551,8 @@ P-4    A request that waits in the tag stage (for a read ID or a     CE-6
        handled in such a cycle skips those ways as well as pinned
        ones, and is dropped when no way is left. Otherwise the
        probe's line, written at the waiting pair's mark, replaces a
-       line that the pair reads. The RTL takes no probe while a
-       request waits in the tag stage, so the case cannot arise.
+       line that the pair reads. In the RTL a pair uses at most
+       three ways of a set, so a way is always left.
 P-5    A waiting request looks up all its tiles again in every       None
        cycle, on the row as it stands, so a tile allocated
        meanwhile is a hit.
@@ -568,8 +591,7 @@ P-14   A number is claimed only when no request between the window   None
 Rules P-1, P-2, P-6, P-9, P-12 and P-13 restate Vignemale-LSR Architecture,
 section 6, where P-1 adds the write queues, P-2 the deferred lines and P-12
 the lines allocated after the flip. Rules P-3, P-4 and P-8 are missing from
-it. The cache RTL needs P-3 and P-8, and it meets P-4 by taking no probe
-while a request waits in the tag stage.
+it. The cache RTL needs P-3, P-4 and P-8.
 
 Where the models check a rule in another form than the RTL implements, the
 model's form is listed in the following table. The deferred probe lines are
