@@ -28,7 +28,7 @@ test-prefetch: $(PREFETCH_BIN)
 	for case in $(PREFETCH_CASES); do \
 	  log=$(PREFETCH_BUILD)/$$(basename $$case .txt).log; \
 	  $(PREFETCH_BIN) $$case $(SIM_RUN) > $$log 2>&1; rc=$$?; \
-	  grep -E '^(case|PASS|FAIL|probes|unpins|lines|flip first|row entry|line |%Error)' $$log | head -40; \
+	  grep -E '^(case|PASS|FAIL|probes|unpins|turns|lines|flip first|row entry|line |%Error)' $$log | head -40; \
 	  if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$log; then \
 	    echo "test-prefetch: $$case failed"; status=1; \
 	  fi; \

@@ -33,14 +33,13 @@ constexpr int kLine = 133;
 constexpr int kRestart = 145;
 constexpr int kFlip = 146;
 constexpr int kFrameTag = 147;
-// probe_t, 254 bits: pin, next_buffer, then per channel window tile[b] (ty,
-// tx) from bit 20b and need[b] at bit 80 + b
+// probe_t, 86 bits: pin, next_buffer, then one window with tile[b] (ty, tx)
+// from bit 2 + 20b and need[b] at bit 82 + b
 constexpr int kProbePin = 0;
 constexpr int kProbeNext = 1;
-constexpr int kProbeChan = 2;
-constexpr int kWindowW = 84;
+constexpr int kProbeWindow = 2;
 constexpr int kWindowNeed = 80;
-constexpr int kProbeBits = 254;
+constexpr int kProbeBits = 86;
 // pair_tag_t, 31 bits
 constexpr int kTagLast = 0;
 constexpr int kTagX = 7;
@@ -50,8 +49,14 @@ constexpr int kTagLine = 19;
 constexpr int kChannels = 3;
 constexpr int kStoreSegments = 270;
 constexpr int kTileMax = 1023;
-constexpr int kProbeBuffer = 2;  // flip probes that may still leave after a fall or a lookahead
+constexpr int kProbeBuffer = 2;  // flip probes that may still leave after a fall
 constexpr int kBanks = 4;
+// Turns seen at the port. A source counts as waiting once its oldest owing
+// segment has been accepted for kTurnSettle cycles. Empty walker steps and
+// the gaps between segments let the other source go alone for a while, so
+// the bound is loose, and the exact rule is asserted inside the engine.
+constexpr uint64_t kTurnSettle = 8;
+constexpr int kTurnRun = 24;
 
 // -----------------------------------------------------------------------------
 // Test configuration, key = value lines
@@ -105,7 +110,8 @@ struct Config {
         "pairs",          "pair_valid_prob", "miss_prob",    "replace_prob",   "double_issue_prob",
         "bands",          "watchdog",       "report_lines",  "expect_unpins",  "expect_flip_probes",
         "expect_dedup",   "row_entry_line", "max_segments",  "channel_overlap_prob",
-        "neighbor_prob",  "expect_neighbor", "expect_passed"};
+        "neighbor_prob",  "expect_neighbor", "expect_passed", "expect_turns",
+        "interleave"};
     bool bad = false;
     for (const auto& entry : values) {
       bool known = false;
@@ -298,6 +304,7 @@ class TraceSource {
     max_segments_ = int(cfg.num("max_segments", kStoreSegments));
     overlap_prob_ = cfg.num("channel_overlap_prob", 0.5);
     neighbor_prob_ = cfg.num("neighbor_prob", 0.3);
+    interleave_ = int(cfg.num("interleave", 0));
     build_schedule();
   }
 
@@ -307,7 +314,12 @@ class TraceSource {
   bool next(Segment& seg) {
     if (pending_.empty()) {
       if (schedule_index_ >= schedule_.size()) return false;
-      make_line(schedule_[schedule_index_++]);
+      const LinePlan plan = schedule_[schedule_index_++];
+      make_line(plan);
+      if (interleave_ > 0 && plan.flip && schedule_index_ < schedule_.size() &&
+          !schedule_[schedule_index_].flip) {
+        interleave_lines();
+      }
     }
     seg = pending_.front();
     return true;
@@ -349,6 +361,22 @@ class TraceSource {
       }
       const bool restart = i == 0 || (restart_every_ > 0 && i % restart_every_ == 0);
       schedule_.push_back({false, first_line_ + i, restart});
+    }
+  }
+
+  // A flip line and the lookahead line after it, in turns of a few segments
+  void interleave_lines() {
+    std::deque<Segment> flip_line, look_line;
+    flip_line.swap(pending_);
+    make_line(schedule_[schedule_index_++]);
+    look_line.swap(pending_);
+    while (!flip_line.empty() || !look_line.empty()) {
+      for (auto* line : {&flip_line, &look_line}) {
+        for (int i = 0; i < interleave_ && !line->empty(); i++) {
+          pending_.push_back(line->front());
+          line->pop_front();
+        }
+      }
     }
   }
 
@@ -466,7 +494,7 @@ class TraceSource {
   std::string mode_;
   int lines_, width_, segment_, src_width_, src_height_, first_line_;
   double angle_, scale_, chroma_;
-  int flip_runs_, flip_lines_, restart_every_, max_segments_;
+  int flip_runs_, flip_lines_, restart_every_, max_segments_, interleave_;
   double flip_angle_, flip_shift_, restart_first_only_, overlap_prob_, neighbor_prob_;
   std::vector<LinePlan> schedule_;
   size_t schedule_index_ = 0;
@@ -553,7 +581,7 @@ class Bench {
     std::multiset<uint32_t> left;
     bool tolerant = false;
     int64_t cut_at = -1;  // flip probes taken when the flip signals fell
-    uint64_t flip_probes_at_accept = 0;
+    uint64_t accepted_at = 0;
   };
 
   struct LineStat {
@@ -744,8 +772,7 @@ class Bench {
       for (uint32_t key : model_.probes(seg, dedup, repeated)) e.left.insert(key);
       dedup_ += uint64_t(dedup);
       repeated_ += uint64_t(repeated);
-      e.flip_probes_at_accept = flip_probes_;
-      if (!seg.flip && !e.left.empty()) look_accepted_++;
+      e.accepted_at = cycle_;
       expected_probes_ += e.left.size();
       // A flip segment that arrives while no flip is armed is never probed
       if (seg.flip && !flip_valid_) {
@@ -801,9 +828,32 @@ class Bench {
            seg.frame_tag == ((data_frame_ + 3) & 3);
   }
 
+  // A source waits while its oldest owing segment has been accepted for a
+  // while. Cut flip segments no longer count.
+  bool waiting(int kind) const {
+    for (const Expected& e : expected_[kind]) {
+      if (e.left.empty() || e.tolerant) continue;
+      return cycle_ >= e.accepted_at + kTurnSettle;
+    }
+    return false;
+  }
+
+  // With both sources waiting, neither takes a long run of probes
+  void check_turn(bool pin) {
+    const int source = pin ? 1 : 0;
+    const bool both = waiting(0) && waiting(1);
+    if (both) turn_probes_++;
+    if (source != run_source_) run_source_ = source, run_length_ = 0;
+    run_length_ = both ? run_length_ + 1 : 0;
+    longest_run_ = std::max(longest_run_, run_length_);
+    if (run_length_ > kTurnRun)
+      fail(std::string(pin ? "flip" : "lookahead") + " probes took " + std::to_string(run_length_) +
+           " turns in a row while both sources waited");
+  }
+
   // Every tile of a probe belongs to the oldest segment of its trace that
-  // still owes tiles. Lookahead segments may overtake flip segments, never
-  // the other way round beyond the probes already queued.
+  // still owes tiles. Each probe is one aligned 2x2-tile window with at most
+  // one tile per bank.
   template <typename Words>
   void check_probe(const Words& probe, int frame) {
     const bool pin = get_bits(probe, layout::kProbePin, 1);
@@ -812,34 +862,24 @@ class Bench {
     probes_since_reset_++;
     if (pin != next) return fail("probe with pin and next_buffer unequal");
     std::vector<std::pair<int, int>> tiles;
-    for (int c = 0; c < kChannels; c++) {
-      const int base = layout::kProbeChan + c * layout::kWindowW;
-      int block_x = -1, block_y = -1;
-      for (int b = 0; b < kBanks; b++) {
-        const int ty = int(get_bits(probe, base + 20 * b, 10));
-        const int tx = int(get_bits(probe, base + 20 * b + 10, 10));
-        if (!get_bits(probe, base + layout::kWindowNeed + b, 1)) continue;
-        if ((tx & 1) != (b & 1) || (ty & 1) != (b >> 1)) return fail("probe tile in the wrong bank");
-        if (block_x >= 0 && (block_x != tx >> 1 || block_y != ty >> 1))
-          return fail("probe window is not one aligned 2x2-tile block");
-        block_x = tx >> 1, block_y = ty >> 1;
-        tiles.push_back({tx, ty});
-      }
+    int block_x = -1, block_y = -1;
+    for (int b = 0; b < kBanks; b++) {
+      const int ty = int(get_bits(probe, layout::kProbeWindow + 20 * b, 10));
+      const int tx = int(get_bits(probe, layout::kProbeWindow + 20 * b + 10, 10));
+      if (!get_bits(probe, layout::kProbeWindow + layout::kWindowNeed + b, 1)) continue;
+      if ((tx & 1) != (b & 1) || (ty & 1) != (b >> 1)) return fail("probe tile in the wrong bank");
+      if (block_x >= 0 && (block_x != tx >> 1 || block_y != ty >> 1))
+        return fail("probe window is not one aligned 2x2-tile block");
+      block_x = tx >> 1, block_y = ty >> 1;
+      tiles.push_back({tx, ty});
     }
     if (tiles.empty()) return fail("probe names no tile");
     probe_tiles_ += tiles.size();
+    check_turn(pin);
     if (pin) {
       flip_probes_++;
       if (!flip_valid_ && ++flip_low_probes_ > kProbeBuffer)
         return fail("flip probe issued after the flip signals fell");
-      // A flip probe may still leave while a lookahead segment owes tiles only
-      // if it was queued before that segment arrived
-      for (const Expected& e : expected_[0]) {
-        if (e.left.empty()) continue;
-        if (flip_probes_ - e.flip_probes_at_accept > uint64_t(kProbeBuffer))
-          return fail("flip probe while a lookahead segment owes tiles: " + describe(e));
-        break;
-      }
     }
     auto& queue = expected_[pin ? 1 : 0];
     LineStat* stat = nullptr;
@@ -909,6 +949,8 @@ class Bench {
                 (unsigned long long)unpins_, (unsigned long long)unpin_causes_[1],
                 (unsigned long long)unpin_causes_[2], (unsigned long long)unpin_causes_[3],
                 drops_, replaced_);
+    std::printf("turns: %llu probes taken while both sources waited, longest run of one source %d\n",
+                (unsigned long long)turn_probes_, longest_run_);
 
     // Probes and tiles per lookahead line
     int lines = 0, max_probes = 0, max_line = 0;
@@ -993,6 +1035,8 @@ class Bench {
         }
       }
     }
+    if (cfg_.num("expect_turns", 0) > 0 && turn_probes_ == 0)
+      return fail("both sources never waited at once"), 1;
     if (stall_prob_ > 0 && probe_stalls_ == 0) return fail("probe port never stalled"), 1;
     if (flip_drop_prob_ > 0 && drops_ == 0) return fail("no flip was dropped"), 1;
     if (resets_done_ != resets_) return fail("not every reset was applied"), 1;
@@ -1102,7 +1146,8 @@ class Bench {
 
   uint64_t cycle_ = 0, last_progress_ = 0, idle_cycles_ = 0, accepted_ = 0, lines_accepted_ = 0;
   uint64_t probes_ = 0, flip_probes_ = 0, expected_probes_ = 0, tolerated_ = 0, dedup_ = 0;
-  uint64_t repeated_ = 0, probes_since_reset_ = 0, probe_tiles_ = 0, look_accepted_ = 0;
+  uint64_t repeated_ = 0, probes_since_reset_ = 0, probe_tiles_ = 0, turn_probes_ = 0;
+  int run_source_ = -1, run_length_ = 0, longest_run_ = 0;
   uint64_t unpins_ = 0, probe_stalls_ = 0;
   int resets_done_ = 0;
   bool failed_ = false;

@@ -225,16 +225,20 @@ module vgm_cache_prefetch
   // ---------------------------------------------------------------------------
   // Each segment reads its previous ranges and writes its own to the same
   // address in the same cycle. The RAM returns the old word then, so a later
-  // line of the same segment always sees this one. Lookahead segments go
-  // first. A flip segment enters only when no other flip segment is between
-  // here and an idle flip walker, so it never holds stage 2.
-  logic                                        s1_ready;
+  // line of the same segment always sees this one. A segment enters only when
+  // its own trace's stage 2 will be free for it, so stage 1 never stalls and
+  // neither trace waits behind the other's walker. When both traces can
+  // enter, they take turns.
   logic                                        s1_valid_q;
   logic                                        s1_flip_q;
-  logic                                        s2_valid_q;
-  logic                                        s2_flip_q;
+  logic        [WALK_NUM-1:0]                  s2_valid_q;
+  logic        [WALK_NUM-1:0]                  s2_leave;
   logic        [WALK_NUM-1:0]                  walk_active;
+  logic                                        look_admit;
   logic                                        flip_admit;
+  logic                                        look_want;
+  logic                                        flip_want;
+  logic                                        enter_flip_last_q;
   logic                                        head_take;
   logic                                        head_dead;
   port_seg_t                                   head;
@@ -255,14 +259,25 @@ module vgm_cache_prefetch
   logic                                        head_new_line;
   logic        [   SEG_W-1:0]                  head_previous;
 
-  assign flip_admit = !walk_active[WALK_FLIP] && !(s1_valid_q && s1_flip_q) &&
-                      !(s2_valid_q && s2_flip_q);
-  assign look_take = look_head_valid && s1_ready;
-  assign flip_take = !look_head_valid && flip_head_valid && flip_admit && s1_ready;
+  assign look_admit = !(s1_valid_q && !s1_flip_q) &&
+                      (!s2_valid_q[WALK_LOOK] || s2_leave[WALK_LOOK]);
+  assign flip_admit = !(s1_valid_q && s1_flip_q) && (!s2_valid_q[WALK_FLIP] || s2_leave[WALK_FLIP]);
+  assign look_want = look_head_valid && look_admit;
+  assign flip_want = flip_head_valid && flip_admit;
+  assign look_take = look_want && (!flip_want || enter_flip_last_q);
+  assign flip_take = flip_want && (!look_want || !enter_flip_last_q);
   assign head_take = look_take || flip_take;
-  assign head = look_head_valid ? look_head : flip_head;
+  assign head = flip_take ? flip_head : look_head;
   assign head_dead = trace_head.flip && (head.dead || (dead_count_q != '0) || flip_fall);
   assign trace_head = head.seg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enter_flip_last_q <= 1'b0;
+    end else if (head_take) begin
+      enter_flip_last_q <= flip_take;
+    end
+  end
 
   assign head_store = trace_head.flip;
   assign head_stored = trace_head.segment < SEG_W'(TRACE_SEG_NUM);
@@ -349,14 +364,14 @@ module vgm_cache_prefetch
   logic                          s1_restart_q;
   logic        [FRAME_TAG_W-1:0] s1_frame_q;
   store_word_t                   s1_new_q;
-  logic                          s1_advance;
   store_word_t                   s1_old;
   rect_t       [   RECT_NUM-1:0] s1_rect;
+  logic        [   WALK_NUM-1:0] s1_to;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
-    end else if (s1_ready) begin
+    end else begin
       s1_valid_q <= head_take;
     end
   end
@@ -390,10 +405,11 @@ module vgm_cache_prefetch
     end
   end
 
-  assign s1_ready = !s1_valid_q || s1_advance;
+  assign s1_to[WALK_LOOK] = s1_valid_q && !s1_flip_q;
+  assign s1_to[WALK_FLIP] = s1_valid_q && s1_flip_q;
 
   // ---------------------------------------------------------------------------
-  // Stage 2: rectangles already probed
+  // Stage 2: rectangles already probed, one stage per trace
   // ---------------------------------------------------------------------------
   // A segment probes the tiles of its channels' new ranges that none of its
   // channels' previous ranges held, each tile once. Every tile of a stored
@@ -403,16 +419,15 @@ module vgm_cache_prefetch
   // segment was accepted just before it. A rectangle that lies wholly within
   // tiles to skip is dropped here at no cost, and the walkers mask partial
   // overlaps tile by tile.
-  logic                          s2_passed_q;
-  logic                          s2_dead_q;
-  logic                          s2_neighbor_q;
-  logic        [FRAME_TAG_W-1:0] s2_frame_q;
-  store_word_t                   s2_new_q;
-  store_word_t                   s2_old_q;
-  rect_t       [   RECT_NUM-1:0] s2_rect_q;
-  logic        [   RECT_NUM-1:0] s2_mask;
-  logic                          s2_live;
-  logic                          s2_advance;
+  logic                          s2_passed_q    [WALK_NUM];
+  logic                          s2_neighbor_q  [WALK_NUM];
+  logic        [FRAME_TAG_W-1:0] s2_frame_q     [WALK_NUM];
+  store_word_t                   s2_new_q       [WALK_NUM];
+  store_word_t                   s2_old_q       [WALK_NUM];
+  rect_t       [   RECT_NUM-1:0] s2_rect_q      [WALK_NUM];
+  logic        [   RECT_NUM-1:0] s2_mask        [WALK_NUM];
+  logic                          s2_flip_dead_q;
+  logic        [   WALK_NUM-1:0] s2_live;
   logic        [   WALK_NUM-1:0] walk_load;
   logic        [   WALK_NUM-1:0] walk_free;
   store_word_t                   neighbor_new_q;
@@ -420,85 +435,87 @@ module vgm_cache_prefetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-    end else if (s2_advance) begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= '0;
+    end else begin
+      s2_valid_q <= s1_to | (s2_valid_q & ~s2_leave);
     end
   end
 
+  for (genvar k = 0; k < WALK_NUM; k++) begin : g_stage2
+    always_ff @(posedge clk) begin
+      if (s1_to[k]) begin
+        s2_passed_q[k]   <= s1_passed_q;
+        s2_neighbor_q[k] <= s1_neighbor_q && (k == WALK_LOOK);
+        s2_frame_q[k]    <= s1_frame_q;
+        s2_new_q[k]      <= s1_new_q;
+        s2_old_q[k]      <= s1_old;
+        s2_rect_q[k]     <= s1_rect;
+      end
+    end
+
+    always_comb begin
+      for (int r = 0; r < RECT_NUM; r++) begin
+        logic covered;
+        logic neighbor_new;
+        logic neighbor_clear;
+        covered        = 1'b0;
+        neighbor_new   = 1'b0;
+        neighbor_clear = 1'b1;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (c < r / RECT_PER_CHAN) begin
+            covered = covered || rect_in_range(s2_rect_q[k][r].box, s2_new_q[k][c]);
+          end
+          if (c != r / RECT_PER_CHAN) begin
+            covered = covered || rect_in_range(s2_rect_q[k][r].box, s2_old_q[k][c]);
+          end
+          neighbor_new   = neighbor_new || rect_in_range(s2_rect_q[k][r].box, neighbor_new_q[c]);
+          neighbor_clear = neighbor_clear && rect_clear_of(s2_rect_q[k][r].box, neighbor_old_q[c]);
+        end
+        covered       = covered || (s2_neighbor_q[k] && neighbor_new && neighbor_clear);
+        s2_mask[k][r] = s2_rect_q[k][r].any && !covered;
+      end
+    end
+
+    assign walk_load[k] = s2_live[k] && walk_free[k];
+    assign s2_leave[k]  = s2_valid_q[k] && (!s2_live[k] || walk_free[k]);
+  end
+
+  // Flip segments of a fallen flip are dropped here
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_dead_q <= 1'b0;
-    end else if (s1_valid_q && s2_advance) begin
-      s2_dead_q <= s1_dead_q || flip_fall;
+      s2_flip_dead_q <= 1'b0;
+    end else if (s1_to[WALK_FLIP]) begin
+      s2_flip_dead_q <= s1_dead_q || flip_fall;
     end else if (flip_fall) begin
-      s2_dead_q <= 1'b1;
+      s2_flip_dead_q <= 1'b1;
     end
   end
 
+  assign s2_live[WALK_LOOK] = s2_valid_q[WALK_LOOK] && !s2_passed_q[WALK_LOOK] &&
+                              (s2_mask[WALK_LOOK] != '0);
+  assign s2_live[WALK_FLIP] = s2_valid_q[WALK_FLIP] && !s2_passed_q[WALK_FLIP] &&
+                              (s2_mask[WALK_FLIP] != '0) && timing_flip_valid && !s2_flip_dead_q;
+
+  // The neighbour is the last lookahead segment to leave stage 2. The port
+  // flag tells whether it was accepted just before this one.
   always_ff @(posedge clk) begin
-    if (s1_valid_q && s2_advance) begin
-      s2_flip_q     <= s1_flip_q;
-      s2_passed_q   <= s1_passed_q;
-      s2_neighbor_q <= s1_neighbor_q;
-      s2_frame_q    <= s1_frame_q;
-      s2_new_q      <= s1_new_q;
-      s2_old_q      <= s1_old;
-      s2_rect_q     <= s1_rect;
+    if (s2_leave[WALK_LOOK]) begin
+      neighbor_new_q <= s2_new_q[WALK_LOOK];
+      neighbor_old_q <= s2_old_q[WALK_LOOK];
     end
   end
-
-  // Only lookahead segments serve as neighbours, and the neighbour is the
-  // last lookahead segment to pass here. The port flag tells whether it was
-  // accepted just before this one.
-  always_ff @(posedge clk) begin
-    if (s2_valid_q && s2_advance && !s2_flip_q) begin
-      neighbor_new_q <= s2_new_q;
-      neighbor_old_q <= s2_old_q;
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < RECT_NUM; r++) begin
-      logic covered;
-      logic neighbor_new;
-      logic neighbor_clear;
-      covered        = 1'b0;
-      neighbor_new   = 1'b0;
-      neighbor_clear = 1'b1;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (c < r / RECT_PER_CHAN) begin
-          covered = covered || rect_in_range(s2_rect_q[r].box, s2_new_q[c]);
-        end
-        if (c != r / RECT_PER_CHAN) begin
-          covered = covered || rect_in_range(s2_rect_q[r].box, s2_old_q[c]);
-        end
-        neighbor_new   = neighbor_new || rect_in_range(s2_rect_q[r].box, neighbor_new_q[c]);
-        neighbor_clear = neighbor_clear && rect_clear_of(s2_rect_q[r].box, neighbor_old_q[c]);
-      end
-      covered    = covered || (s2_neighbor_q && neighbor_new && neighbor_clear);
-      s2_mask[r] = s2_rect_q[r].any && !covered;
-    end
-  end
-
-  // Dead flip segments are dropped here
-  assign s2_live = s2_valid_q && !s2_passed_q && (s2_mask != '0) &&
-                   (!s2_flip_q || (timing_flip_valid && !s2_dead_q));
-  assign walk_load[WALK_LOOK] = s2_live && !s2_flip_q && walk_free[WALK_LOOK];
-  assign walk_load[WALK_FLIP] = s2_live && s2_flip_q && walk_free[WALK_FLIP];
-  assign s2_advance = !s2_live || (walk_load != '0);
-  assign s1_advance = s2_advance;
 
   // ---------------------------------------------------------------------------
-  // Walkers: one aligned 2x2-tile block per channel per cycle
+  // Walkers: one aligned 2x2-tile window per cycle
   // ---------------------------------------------------------------------------
   // Each channel walks its added rectangles block by block, and a step names
-  // the block's tiles that lie in the rectangle and are not skipped, so a
-  // probe carries up to four tiles of each channel, one per bank.
+  // the block's tiles that lie in the rectangle and are not skipped. The
+  // walker offers the step's windows that name a tile one at a time, so a
+  // probe carries up to four tiles of one channel, one per bank.
   logic        [WALK_NUM-1:0]                   walk_step;
   logic        [WALK_NUM-1:0]                   walk_cancel;
   logic        [WALK_NUM-1:0]                   walk_tiles;
-  chan_tiles_t [WALK_NUM-1:0][NUM_CHANNELS-1:0] walk_probe;
+  chan_tiles_t [WALK_NUM-1:0]                   walk_window;
   logic        [WALK_NUM-1:0][ FRAME_TAG_W-1:0] walk_frame;
   logic        [WALK_NUM-1:0][NUM_CHANNELS-1:0] walk_chan_active;
   tile_t       [WALK_NUM-1:0][NUM_CHANNELS-1:0] walk_cursor;
@@ -511,12 +528,12 @@ module vgm_cache_prefetch
         .clk              (clk),
         .rst_n            (rst_n),
         .walk_load        (walk_load[k]),
-        .load_frame       (s2_frame_q),
-        .load_new         (s2_new_q),
-        .load_old         (s2_old_q),
-        .load_rect        (s2_rect_q),
-        .load_mask        (s2_mask),
-        .load_neighbor    (s2_neighbor_q),
+        .load_frame       (s2_frame_q[k]),
+        .load_new         (s2_new_q[k]),
+        .load_old         (s2_old_q[k]),
+        .load_rect        (s2_rect_q[k]),
+        .load_mask        (s2_mask[k]),
+        .load_neighbor    (s2_neighbor_q[k]),
         .load_neighbor_new(neighbor_new_q),
         .load_neighbor_old(neighbor_old_q),
         .walk_step        (walk_step[k]),
@@ -524,7 +541,7 @@ module vgm_cache_prefetch
         .walk_active      (walk_active[k]),
         .walk_free        (walk_free[k]),
         .walk_tiles       (walk_tiles[k]),
-        .walk_probe       (walk_probe[k]),
+        .walk_window      (walk_window[k]),
         .walk_frame       (walk_frame[k]),
         .walk_chan_active (walk_chan_active[k]),
         .walk_cursor      (walk_cursor[k]),
@@ -533,43 +550,55 @@ module vgm_cache_prefetch
   end
 
   // ---------------------------------------------------------------------------
-  // Probe priority
+  // Probe turns
   // ---------------------------------------------------------------------------
-  // The lookahead walker steps whenever its block can leave. The flip walker
-  // steps only while no lookahead segment is queued, in a stage or being
-  // walked, so a flip never delays the lookahead. Flip probes stop as soon as
-  // the flip band has issued or the flip is gone. A step whose blocks are all
-  // skipped needs no room at the output.
-  logic look_busy;
-  logic probe_push;
-  logic probe_push_ready;
-  probe_t probe_next;
-  logic [FRAME_TAG_W-1:0] probe_frame_next;
-
-  assign look_busy = look_head_valid || (s1_valid_q && !s1_flip_q) ||
-                     (s2_valid_q && !s2_flip_q) || walk_active[WALK_LOOK];
+  // When both walkers offer a window, the one that did not take the last
+  // probe goes. Flip probes stop as soon as the flip band has issued or the
+  // flip is gone. A step whose windows are all empty needs no room at the
+  // output.
+  logic                     look_offer;
+  logic                     flip_offer;
+  logic                     look_grant;
+  logic                     flip_grant;
+  logic                     probe_flip_last_q;
+  logic                     probe_push;
+  logic                     probe_push_ready;
+  probe_t                   probe_next;
+  logic   [FRAME_TAG_W-1:0] probe_frame_next;
 
   assign walk_cancel[WALK_LOOK] = 1'b0;
   assign walk_cancel[WALK_FLIP] = walk_active[WALK_FLIP] && !timing_flip_valid;
-  assign walk_step[WALK_LOOK] = walk_active[WALK_LOOK] &&
-                                (probe_push_ready || !walk_tiles[WALK_LOOK]);
-  assign walk_step[WALK_FLIP] = walk_active[WALK_FLIP] && !walk_cancel[WALK_FLIP] &&
-                                !look_busy && (probe_push_ready || !walk_tiles[WALK_FLIP]);
 
-  assign probe_push = (walk_step[WALK_LOOK] && walk_tiles[WALK_LOOK]) ||
-                      (walk_step[WALK_FLIP] && walk_tiles[WALK_FLIP]);
+  assign look_offer = walk_active[WALK_LOOK] && walk_tiles[WALK_LOOK];
+  assign flip_offer = walk_active[WALK_FLIP] && !walk_cancel[WALK_FLIP] && walk_tiles[WALK_FLIP];
+  assign look_grant = probe_push_ready && look_offer && (!flip_offer || probe_flip_last_q);
+  assign flip_grant = probe_push_ready && flip_offer && (!look_offer || !probe_flip_last_q);
+
+  assign walk_step[WALK_LOOK] = walk_active[WALK_LOOK] && (!walk_tiles[WALK_LOOK] || look_grant);
+  assign walk_step[WALK_FLIP] = walk_active[WALK_FLIP] && !walk_cancel[WALK_FLIP] &&
+                                (!walk_tiles[WALK_FLIP] || flip_grant);
+
+  assign probe_push = look_grant || flip_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_flip_last_q <= 1'b0;
+    end else if (probe_push) begin
+      probe_flip_last_q <= flip_grant;
+    end
+  end
 
   always_comb begin
-    if (walk_active[WALK_LOOK]) begin
-      probe_next.chan        = walk_probe[WALK_LOOK];
-      probe_next.next_buffer = 1'b0;
-      probe_next.pin         = 1'b0;
-      probe_frame_next       = walk_frame[WALK_LOOK];
-    end else begin
-      probe_next.chan        = walk_probe[WALK_FLIP];
+    if (flip_grant) begin
+      probe_next.tiles       = walk_window[WALK_FLIP];
       probe_next.next_buffer = 1'b1;
       probe_next.pin         = 1'b1;
       probe_frame_next       = walk_frame[WALK_FLIP];
+    end else begin
+      probe_next.tiles       = walk_window[WALK_LOOK];
+      probe_next.next_buffer = 1'b0;
+      probe_next.pin         = 1'b0;
+      probe_frame_next       = walk_frame[WALK_LOOK];
     end
   end
 

@@ -20,13 +20,13 @@ module vgm_cache_prefetch_walk
     input  logic                           load_neighbor,
     input  store_word_t                    load_neighbor_new,
     input  store_word_t                    load_neighbor_old,
-    // steps
+    // windows
     input  logic                           walk_step,
     input  logic                           walk_cancel,
     output logic                           walk_active,
     output logic                           walk_free,
     output logic                           walk_tiles,
-    output chan_tiles_t [NUM_CHANNELS-1:0] walk_probe,
+    output chan_tiles_t                    walk_window,
     output logic        [ FRAME_TAG_W-1:0] walk_frame,
     // cursors for the bound checker
     output logic        [NUM_CHANNELS-1:0] walk_chan_active,
@@ -54,7 +54,11 @@ module vgm_cache_prefetch_walk
   logic        [NUM_CHANNELS-1:0][      RECT_IW-1:0] load_index;
   logic        [NUM_CHANNELS-1:0][RECT_PER_CHAN-1:0] load_pending;
   chan_tiles_t [NUM_CHANNELS-1:0]                    tiles;
-  logic                                              tiles_any;
+  logic        [NUM_CHANNELS-1:0]                    sent_q;
+  logic        [NUM_CHANNELS-1:0]                    waiting;
+  logic        [NUM_CHANNELS-1:0]                    pick;
+  logic                                              pick_last;
+  logic                                              advance;
   logic                                              done;
 
   // Current block of each channel and the end of its row and rectangle
@@ -74,7 +78,6 @@ module vgm_cache_prefetch_walk
   // Tiles of each channel's block, less those another rule skips. Every
   // range test splits into two column and two row tests of the block.
   always_comb begin
-    tiles_any = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       logic [1:0]      box_x;
       logic [1:0]      box_y;
@@ -140,15 +143,48 @@ module vgm_cache_prefetch_walk
           tiles[c].tile[2*j+i].ty = {y_q[c], 1'(j)};
         end
       end
-      tiles_any = tiles_any || (tiles[c].need != '0);
     end
   end
 
-  assign done             = walk_step && (&chan_last);
+  // ---------------------------------------------------------------------------
+  // Windows of one step, one per cycle
+  // ---------------------------------------------------------------------------
+  // The blocks of one step hold disjoint tiles, because each channel skips
+  // the new ranges of the channels before it, so only empty windows are left
+  // out. The cursors move with the last window of the step.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      waiting[c] = (tiles[c].need != '0) && !sent_q[c];
+    end
+    pick = waiting & ~(waiting - 1'b1);
+  end
+
+  assign pick_last = (waiting & ~pick) == '0;
+  assign advance   = walk_step && pick_last;
+
+  always_comb begin
+    walk_window = tiles[0];
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (pick[c]) begin
+        walk_window = tiles[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else if (walk_load || walk_cancel || advance) begin
+      sent_q <= '0;
+    end else if (walk_step) begin
+      sent_q <= sent_q | pick;
+    end
+  end
+
+  assign done             = advance && (&chan_last);
   assign walk_active      = active_q != '0;
   assign walk_free        = (active_q == '0) || done;
-  assign walk_tiles       = tiles_any;
-  assign walk_probe       = tiles;
+  assign walk_tiles       = waiting != '0;
   assign walk_frame       = frame_q;
   assign walk_chan_active = active_q;
   assign walk_box         = box;
@@ -204,7 +240,7 @@ module vgm_cache_prefetch_walk
       end
     end else if (walk_cancel) begin
       active_q <= '0;
-    end else if (walk_step) begin
+    end else if (advance) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (active_q[c]) begin
           if (!row_end[c]) begin

@@ -20,10 +20,20 @@ module vgm_cache_prefetch_checker
     input logic                                            prefetch_tag_unpin,
     input logic                                            probe_push,
     input logic                                            probe_push_ready,
-    input logic                                            look_busy,
-    input logic                                            s2_valid_q,
-    input logic                                            s2_flip_q,
-    input logic                                            s2_live,
+    input logic                                            look_offer,
+    input logic                                            flip_offer,
+    input logic                                            look_grant,
+    input logic                                            flip_grant,
+    input logic                                            probe_flip_last_q,
+    input logic                                            look_want,
+    input logic                                            flip_want,
+    input logic                                            look_take,
+    input logic                                            flip_take,
+    input logic                                            enter_flip_last_q,
+    input logic                                            s1_valid_q,
+    input logic                                            s1_flip_q,
+    input logic        [            1:0]                   s2_valid_q,
+    input logic        [            1:0]                   s2_leave,
     input logic        [            1:0]                   walk_active,
     input logic        [            1:0]                   walk_load,
     input logic        [            1:0]                   walk_step,
@@ -95,22 +105,31 @@ module vgm_cache_prefetch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     prefetch_tag_probe_valid |-> prefetch_tag_probe.pin == prefetch_tag_probe.next_buffer);
 
-  // Every probe names a tile, and each window is one aligned 2x2-tile block
+  // Every probe names a tile, at most one per bank, in one aligned 2x2-tile
+  // block
   a_probe_named :
   assert property (@(posedge clk) disable iff (!rst_n)
-    prefetch_tag_probe_valid |-> (prefetch_tag_probe.chan[0].need != '0) ||
-      (prefetch_tag_probe.chan[1].need != '0) || (prefetch_tag_probe.chan[2].need != '0));
+    prefetch_tag_probe_valid |-> prefetch_tag_probe.tiles.need != '0);
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_window
-    for (genvar b = 0; b < BANK_NUM; b++) begin : g_bank
-      a_probe_bank :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        prefetch_tag_probe_valid && prefetch_tag_probe.chan[c].need[b] |->
-          tile_bank(
-          prefetch_tag_probe.chan[c].tile[b]
-      ) == BANK_W'(b) && prefetch_tag_probe.chan[c].tile[b].tx[TILE_W-1:1] ==
-          prefetch_tag_probe.chan[c].tile[0].tx[TILE_W-1:1] && prefetch_tag_probe.chan[c].tile[
-          b].ty[TILE_W-1:1] == prefetch_tag_probe.chan[c].tile[0].ty[TILE_W-1:1]);
+  for (genvar b = 0; b < BANK_NUM; b++) begin : g_bank
+    a_probe_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      prefetch_tag_probe_valid && prefetch_tag_probe.tiles.need[b] |->
+        tile_bank(
+        prefetch_tag_probe.tiles.tile[b]
+    ) == BANK_W'(b));
+
+    for (genvar e = 0; e < BANK_NUM; e++) begin : g_other
+      if (e != b) begin : g_pair
+        a_probe_block :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          prefetch_tag_probe_valid && prefetch_tag_probe.tiles.need[b] &&
+            prefetch_tag_probe.tiles.need[e] |->
+            prefetch_tag_probe.tiles.tile[b].tx[TILE_W-1:1] ==
+              prefetch_tag_probe.tiles.tile[e].tx[TILE_W-1:1] &&
+            prefetch_tag_probe.tiles.tile[b].ty[TILE_W-1:1] ==
+              prefetch_tag_probe.tiles.tile[e].ty[TILE_W-1:1]);
+      end
     end
   end
 
@@ -123,18 +142,40 @@ module vgm_cache_prefetch_checker
   a_push_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) probe_push |-> probe_push_ready);
 
-  // A flip segment is admitted only towards an idle flip walker, so it never
-  // holds stage 2 and the lookahead segments behind it
-  a_flip_never_held :
+  // A segment enters stage 1 only when its own stage 2 can take it next, so
+  // stage 1 never stalls and one trace never waits behind the other
+  a_stage1_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s2_valid_q && s2_flip_q && s2_live |-> walk_load[FLIP]);
+    s1_valid_q |-> !s2_valid_q[s1_flip_q] || s2_leave[s1_flip_q]);
 
-  a_flip_load_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_load[FLIP] |-> !walk_active[FLIP]);
+  // Turns at stage 0 and at the probe output: with both sources waiting, the
+  // one that went last waits
+  a_enter_turns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    look_want && flip_want |-> (flip_take == !enter_flip_last_q) && (look_take == enter_flip_last_q));
 
-  // Lookahead goes first
-  a_flip_after_look :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_step[FLIP] |-> !look_busy);
+  a_enter_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (look_want != flip_want) |-> (look_take == look_want) && (flip_take == flip_want));
+
+  a_probe_turns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    look_offer && flip_offer && probe_push |-> flip_grant == !probe_flip_last_q);
+
+  a_probe_grant_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(look_grant && flip_grant));
+
+  // Checked over two cycles as well, from the offers alone
+  a_probe_no_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    look_offer && flip_offer && probe_push ##1 look_offer && flip_offer && probe_push |->
+      flip_grant != $past(
+      flip_grant
+  ));
+
+  a_probe_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (look_offer || flip_offer) && probe_push_ready |-> probe_push);
 
   a_flip_armed :
   assert property (@(posedge clk) disable iff (!rst_n) walk_step[FLIP] |-> timing_flip_valid);
@@ -172,13 +213,15 @@ module vgm_cache_prefetch_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     prefetch_tag_probe_valid && tag_prefetch_probe_ready && prefetch_tag_probe.pin);
 
-  c_wide_probe :
+  c_full_probe :
   cover property (@(posedge clk) disable iff (!rst_n)
-    prefetch_tag_probe_valid && (&prefetch_tag_probe.chan[0].need) &&
-      (prefetch_tag_probe.chan[1].need != '0) && (prefetch_tag_probe.chan[2].need != '0));
+    prefetch_tag_probe_valid && (&prefetch_tag_probe.tiles.need));
 
-  c_flip_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) walk_active[FLIP] && look_busy);
+  c_probe_turn :
+  cover property (@(posedge clk) disable iff (!rst_n) look_offer && flip_offer && probe_push);
+
+  c_enter_turn :
+  cover property (@(posedge clk) disable iff (!rst_n) look_want && flip_want);
 
   c_flip_cancel :
   cover property (@(posedge clk) disable iff (!rst_n) walk_cancel[FLIP]);
@@ -202,10 +245,20 @@ bind vgm_cache_prefetch vgm_cache_prefetch_checker u_prefetch_checker (
     .prefetch_tag_unpin      (prefetch_tag_unpin),
     .probe_push              (probe_push),
     .probe_push_ready        (probe_push_ready),
-    .look_busy               (look_busy),
+    .look_offer              (look_offer),
+    .flip_offer              (flip_offer),
+    .look_grant              (look_grant),
+    .flip_grant              (flip_grant),
+    .probe_flip_last_q       (probe_flip_last_q),
+    .look_want               (look_want),
+    .flip_want               (flip_want),
+    .look_take               (look_take),
+    .flip_take               (flip_take),
+    .enter_flip_last_q       (enter_flip_last_q),
+    .s1_valid_q              (s1_valid_q),
+    .s1_flip_q               (s1_flip_q),
     .s2_valid_q              (s2_valid_q),
-    .s2_flip_q               (s2_flip_q),
-    .s2_live                 (s2_live),
+    .s2_leave                (s2_leave),
     .walk_active             (walk_active),
     .walk_load               (walk_load),
     .walk_step               (walk_step),
