@@ -3819,6 +3819,7 @@ static int run_deferred_probes(const Config& cfg, Bench& bench, const std::strin
 }
 
 #include "tb_cache_dual.cpp"
+#include "tb_cache_ce.cpp"
 
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
@@ -3896,6 +3897,7 @@ int main(int argc, char** argv) {
   } else if (test == "deferred_probes") {
     rc = run_deferred_probes(cfg, bench, name);
   } else if (run_dual_case(test, cfg, bench, name, rc)) {
+  } else if (run_ce_case(test, cfg, bench, name, rc)) {
   } else {
     std::printf("FAIL: unknown test '%s'\n", test.c_str());
     return 1;
