@@ -103,6 +103,71 @@ static bool fetched_on_read(Bench& bench, const Source& src, std::pair<int, int>
 }
 
 // =============================================================================
+// CE-2: due line passed by pairs of other sets
+// =============================================================================
+// A probe of tile B with a held fill while the queue is empty, so its line is
+// due at once, then hits on tiles of other sets, then a pair that reads B.
+// The hits must leave while B's fill is outstanding, and the pair reading B
+// only after it.
+static int run_ce2_other_sets(const Config& cfg, Bench& bench, const std::string& name) {
+  Source src = make_source(cfg, 0x9800000ULL);
+  const int rounds = static_cast<int>(cfg.num("rounds", 8));
+  const int hold = static_cast<int>(cfg.num("hold_latency", 1000));
+  const int others = static_cast<int>(cfg.num("other_pairs", 16));
+  Verdict v;
+  bench.set_filter_mode(1);
+  int index = 0;
+  std::vector<std::pair<int, int>> hits;
+  for (int ty = 0; ty < 4; ty++) {
+    for (int tx = 0; tx < 16; tx++) hits.push_back({tx, ty});
+  }
+  std::vector<Pair> warm;
+  for (const auto& t : hits) warm.push_back(one_tile_pair(bench, src, t.first, t.second, index++));
+  offer_line(bench, warm, 0);
+  bench.run_until_idle();
+  for (int r = 0; r < rounds; r++) {
+    const std::string label = "round " + std::to_string(r) + ": ";
+    const std::pair<int, int> b{40 + 3 * r, 30 + (r & 3)};
+    const uint64_t line_b = tile_line(src, b.first, b.second);
+    bench.hold_fill(line_b, hold);
+    bench.probe(tile_probe(b.first, b.second, false, false));
+    drain_probes(bench, 2000);
+
+    const int out_line = 1 + 2 * r;
+    std::vector<uint64_t> passing;
+    for (int i = 0; i < others; i++) {
+      std::pair<int, int> h;
+      do {
+        h = hits[static_cast<size_t>(bench.irange(0, static_cast<int>(hits.size()) - 1))];
+      } while (tile_bank(h.first, h.second) == tile_bank(b.first, b.second) &&
+               tile_set(h.first, h.second) == tile_set(b.first, b.second));
+      passing.push_back(bench.offer(at_line(one_tile_pair(bench, src, h.first, h.second, index++), out_line, 2 * i, false)));
+    }
+    // Odd rounds read B with red only
+    const auto& h = hits[static_cast<size_t>(r)];
+    const int px[3] = {b.first, (r & 1) ? h.first : b.first, (r & 1) ? h.first : b.first};
+    const int py[3] = {b.second, (r & 1) ? h.second : b.second, (r & 1) ? h.second : b.second};
+    const uint64_t id = bench.offer(at_line(tile_pair(bench, src, px, py, index++), out_line, 2 * others, true));
+    bench.run_until_idle();
+
+    uint64_t passed = 0;
+    for (uint64_t p : passing) passed = std::max(passed, bench.left_at(p));
+    const uint64_t done = first_done(bench, line_b);
+    const uint64_t fills_b = bench.fills_of(line_b);
+    const bool b_fetched = fetched_on_read(bench, src, b, out_line + 1, index);
+    std::printf("%s: %sB's fill back at %llu, %d hits of other sets left by %llu, the pair reading B at %llu; B "
+                "fetched %llu times, again on a later read: %s\n",
+                name.c_str(), label.c_str(), static_cast<unsigned long long>(done), others,
+                static_cast<unsigned long long>(passed), static_cast<unsigned long long>(bench.left_at(id)),
+                static_cast<unsigned long long>(fills_b), b_fetched ? "yes" : "no");
+    v.expect(passed < done, label + "hits of other sets waited for B's due line");
+    v.expect(bench.left_at(id) > done, label + "the pair reading B left before B's fill returned");
+    v.expect(fills_b == 1 && !b_fetched, label + "tile B was not fetched exactly once");
+  }
+  return finish_case(bench, name, v);
+}
+
+// =============================================================================
 // CE-6: probe beside a pair that stays
 // =============================================================================
 // Pair P hits tile A of bank 0, set 37 (way 2, which the set's pointer
@@ -622,6 +687,7 @@ static int run_ce14_due_table_full(const Config& cfg, Bench& bench, const std::s
 // -----------------------------------------------------------------------------
 static bool run_ce_case(const std::string& test, const Config& cfg, Bench& bench, const std::string& name, int& rc) {
   static const std::map<std::string, int (*)(const Config&, Bench&, const std::string&)> routines = {
+      {"ce2_other_sets", run_ce2_other_sets},
       {"ce6_staying_pair", run_ce6_staying_pair},
       {"ce11_old_row", run_ce11_old_row},
       {"ce12_push_cycle", run_ce12_push_cycle},
