@@ -141,7 +141,8 @@ static int run_ce2_other_sets(const Config& cfg, Bench& bench, const std::string
         h = hits[static_cast<size_t>(bench.irange(0, static_cast<int>(hits.size()) - 1))];
       } while (tile_bank(h.first, h.second) == tile_bank(b.first, b.second) &&
                tile_set(h.first, h.second) == tile_set(b.first, b.second));
-      passing.push_back(bench.offer(at_line(one_tile_pair(bench, src, h.first, h.second, index++), out_line, 2 * i, false)));
+      const Pair hit = one_tile_pair(bench, src, h.first, h.second, index++);
+      passing.push_back(bench.offer(at_line(hit, out_line, 2 * i, false)));
     }
     // Odd rounds read B with red only
     const auto& h = hits[static_cast<size_t>(r)];
@@ -202,11 +203,11 @@ static int run_ce6_staying_pair(const Config& cfg, Bench& bench, const std::stri
     const std::string label = "stay round " + std::to_string(r) + ": ";
     std::pair<int, int> tiles[kWays + 3];
     for (int k = 0; k < kWays + 3; k++) tiles[k] = set_tile(10 + 2 * (r % 8), 4 + 8 * (r / 8), k);
-    if (r == 0 && (tile_bank(tiles[2].first, tiles[2].second) != 0 || tile_set(tiles[2].first, tiles[2].second) != 37)) {
+    const auto a = tiles[2];
+    if (r == 0 && (tile_bank(a.first, a.second) != 0 || tile_set(a.first, a.second) != 37)) {
       bench.fail("test error: round 0 is not in bank 0, set 37");
     }
     fill_set_ten(bench, src, tiles, index);
-    const auto a = tiles[2];
     const auto t = tiles[kWays + 2];
     const std::pair<int, int> m1{301 + 4 * r, 100};
     const std::pair<int, int> m2{303 + 4 * r, 102};
@@ -259,7 +260,8 @@ static int run_ce6_staying_pair(const Config& cfg, Bench& bench, const std::stri
                 "again on a later read: %s\n",
                 name.c_str(), label.c_str(), static_cast<long long>(probe_at - at), pos_m1, pos_t, pos_m2, outcome,
                 a_fetched ? "yes" : "no");
-    v.expect(pos_m1 >= 0 && pos_m2 >= 0 && pos_m1 < pos_m2, label + "the two bank 1 misses were not requested in order");
+    v.expect(pos_m1 >= 0 && pos_m2 >= 0 && pos_m1 < pos_m2,
+             label + "the two bank 1 misses were not requested in order");
     v.expect(t_fills == 1 && !t_fetched, label + "tile T was not fetched exactly once");
     if (kept_expected) {
       v.expect(!a_fetched && bench.fills_of(line_a) == fills_a,
@@ -310,7 +312,8 @@ static int run_ce6_staying_pair(const Config& cfg, Bench& bench, const std::stri
 
     const uint64_t taken = first_at_or_after(events.taken, start);
     const uint64_t request_n = first_request_after(bench, tile_line(src, n.first, n.second), start);
-    const uint64_t push = request_n == UINT64_MAX ? UINT64_MAX : request_n - static_cast<uint64_t>(timing.alloc_to_request);
+    const uint64_t push =
+        request_n == UINT64_MAX ? UINT64_MAX : request_n - static_cast<uint64_t>(timing.alloc_to_request);
     const bool beside = taken != UINT64_MAX && push != UINT64_MAX && taken < push;
     const long pos_m = request_position(bench, tile_line(src, m.first, m.second), start);
     const long pos_n = request_position(bench, tile_line(src, n.first, n.second), start);
@@ -419,7 +422,8 @@ static int run_ce11_old_row(const Config& cfg, Bench& bench, const std::string& 
                 static_cast<unsigned long long>(fills_c), static_cast<unsigned long long>(misses),
                 zero_fetched ? "yes" : "no", one_fetched ? "yes" : "no");
     v.expect(fills_b == 1 && fills_c == 1, label + "tile B or C was not fetched exactly once");
-    v.expect(bench.fills_of(tile_line(src, a.first, a.second)) == fills_a, label + "tile A, hit by the pair, was fetched again");
+    v.expect(bench.fills_of(tile_line(src, a.first, a.second)) == fills_a,
+             label + "tile A, hit by the pair, was fetched again");
     v.expect(misses == 0, label + "the row lost a tag of the pair");
     v.expect(zero_fetched && one_fetched, label + "an old tag of the row came back");
   }
@@ -633,7 +637,8 @@ static int run_ce14_due_table_full(const Config& cfg, Bench& bench, const std::s
     std::vector<uint64_t> passing;
     for (int i = 0; i < before_count; i++) {
       const auto& h = hits[static_cast<size_t>(bench.irange(0, static_cast<int>(hits.size()) - 1))];
-      passing.push_back(bench.offer(at_line(one_tile_pair(bench, src, h.first, h.second, index++), out_line, 2 * i, false)));
+      const Pair hit = one_tile_pair(bench, src, h.first, h.second, index++);
+      passing.push_back(bench.offer(at_line(hit, out_line, 2 * i, false)));
     }
     settle_pairs(bench);
     const uint64_t limit = bench.cycle_ + static_cast<uint64_t>(hold_min);
