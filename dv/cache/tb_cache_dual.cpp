@@ -80,9 +80,9 @@ static void fill_set(Bench& bench, const Source& src, const std::pair<int, int>*
 static Probe window_probe(int tx, int ty, bool others) {
   Probe p = tile_probe(tx, ty, false, false);
   if (others) {
-    p.tiles[0].push_back({tx ^ 1, ty + 64});
-    p.tiles[0].push_back({tx + 64, ty ^ 1});
-    p.tiles[0].push_back({(tx ^ 1) + 128, (ty ^ 1) + 64});
+    p.tiles.push_back({tx ^ 1, ty + 64});
+    p.tiles.push_back({tx + 64, ty ^ 1});
+    p.tiles.push_back({(tx ^ 1) + 128, (ty ^ 1) + 64});
   }
   return p;
 }
@@ -406,7 +406,7 @@ static int run_probe_rid_wait(const Config& cfg, Bench& bench, const std::string
       const int ty = row0 + 20 + 2 * (i / 100);
       Probe p;
       for (int b = 0; b < 4; b++) {
-        p.tiles[0].push_back({tx + (b & 1), ty + (b >> 1)});
+        p.tiles.push_back({tx + (b & 1), ty + (b >> 1)});
         probe_tiles.push_back({tx + (b & 1), ty + (b >> 1)});
       }
       probe_list.push_back(p);
@@ -974,7 +974,7 @@ static int run_probe_rate(const Config& cfg, Bench& bench, const std::string& na
   auto hit_probe = [&](int k) {
     Probe probe;
     for (int b = 0; b < 4; b++) {
-      if (!by_bank[b].empty()) probe.tiles[0].push_back(by_bank[b][static_cast<size_t>(k) % by_bank[b].size()]);
+      if (!by_bank[b].empty()) probe.tiles.push_back(by_bank[b][static_cast<size_t>(k) % by_bank[b].size()]);
     }
     return probe;
   };
@@ -987,7 +987,7 @@ static int run_probe_rate(const Config& cfg, Bench& bench, const std::string& na
         Probe probe;
         const int tx = 2 * (k % 64) + 300;
         const int ty = 2 * (k / 64) + 200;
-        for (int b = 0; b < 4; b++) probe.tiles[0].push_back({tx + (b & 1), ty + (b >> 1)});
+        for (int b = 0; b < 4; b++) probe.tiles.push_back({tx + (b & 1), ty + (b >> 1)});
         bench.probe(probe);
       } else {
         bench.probe(hit_probe(k));
