@@ -157,12 +157,16 @@ perf-model-sizes: $(FILL_SIZE_RUNS)
 # Round-robin against pseudo-LRU under the request-order rule, outside CI
 # -----------------------------------------------------------------------------
 FILL_REPL_DIR    := $(MODEL_BUILD)/replacement
-FILL_REPL_ORGS   := 8192x8 4096x4
+FILL_REPL_ORGS   ?= 8192x8 4096x4
 FILL_REPL_KINDS  := round-robin plru
 FILL_REPL_LIMIT  := 5
+# Organization whose rows the decision is taken on
+FILL_REPL_DECIDE ?= 8192x8
 
-FILL_REPL_ARGS_8192x8 := --sets 256 --ways 8
-FILL_REPL_ARGS_4096x4 := --sets 256 --ways 4
+FILL_REPL_ARGS_8192x8  := --sets 256 --ways 8
+FILL_REPL_ARGS_4096x4  := --sets 256 --ways 4
+FILL_REPL_ARGS_16384x8 := --sets 512 --ways 8
+FILL_REPL_ARGS_8192x8-top := --sets 256 --ways 8 --fold top
 
 FILL_REPL_RUNS   := $(foreach org,$(FILL_REPL_ORGS),$(foreach kind,$(FILL_REPL_KINDS),$(FILL_REPL_DIR)/$(org)_$(kind).txt))
 
@@ -173,7 +177,8 @@ FILL_REPL_RUNS   := $(foreach org,$(FILL_REPL_ORGS),$(foreach kind,$(FILL_REPL_K
 $(FILL_REPL_DIR)/%.txt: $(FILL_MODEL_BIN)
 	@mkdir -p $(dir $@)
 	$(FILL_MODEL_BIN) --case $(FILL_BASE_CASE) --first-lines 0 --victim-rule order --index folded \
-	  $(FILL_REPL_ARGS_$(firstword $(subst _, ,$*))) --replacement $(lastword $(subst _, ,$*)) > $@.part
+	  $(FILL_REPL_ARGS_$(firstword $(subst _, ,$*))) --replacement $(lastword $(subst _, ,$*)) \
+	  --band-csv $(FILL_REPL_DIR)/$*_bands.csv > $@.part
 	mv $@.part $@
 
 # Shared fills per line without (c) and with (d) lookahead for each frame,
@@ -192,7 +197,7 @@ perf-model-replacement: $(FILL_REPL_RUNS)
 	    END { if (!done) print "FAIL " FILENAME ": run did not finish" > "/dev/stderr"; exit failed || !done }' \
 	    $$run || exit 1; \
 	done > $(FILL_REPL_DIR)/table.txt
-	@awk -v limit=$(FILL_REPL_LIMIT) ' \
+	@awk -v limit=$(FILL_REPL_LIMIT) -v decide=$(FILL_REPL_DECIDE) ' \
 	  { key = $$1 " " $$3; a[key] = $$4; c[key, $$2] = $$5; d[key, $$2] = $$6; if (!(key in seen)) { seen[key] = 1; order[++n] = key } } \
 	  END { \
 	    printf "%-8s %-14s %8s %10s %10s %8s %10s %10s %8s\n", "lines", "workload", "(a)", "(c) rr", "(c) plru", "excess", "(d) rr", "(d) plru", "excess"; \
@@ -203,10 +208,10 @@ perf-model-replacement: $(FILL_REPL_RUNS)
 	      ec = 100 * (c[key, "round-robin"] / c[key, "plru"] - 1); ed = 100 * (d[key, "round-robin"] / d[key, "plru"] - 1); \
 	      printf "%-8s %-14s %8.1f %10.1f %10.1f %7.2f%% %10.1f %10.1f %7.2f%%\n", part[1], part[2], a[key], \
 	        c[key, "round-robin"], c[key, "plru"], ec, d[key, "round-robin"], d[key, "plru"], ed; \
-	      if (part[1] == "8192x8") { rows++; if (ec > worst) worst = ec; if (ed > worst) worst = ed } \
+	      if (part[1] == decide) { rows++; if (ec > worst) worst = ec; if (ed > worst) worst = ed } \
 	    } \
-	    if (rows == 0) { print "FAIL perf-model-replacement: no 8,192-line rows"; exit 1 } \
-	    printf "8,192 lines: round-robin costs at most %.2f%% more fills than pseudo-LRU (limit %d%%)\n", worst, limit; \
+	    if (rows == 0) { print "FAIL perf-model-replacement: no rows of " decide; exit 1 } \
+	    printf "%s: round-robin costs at most %.2f%% more fills than pseudo-LRU (limit %d%%)\n", decide, worst, limit; \
 	    if (worst > limit) print "DECISION pseudo-LRU bits per set in flops"; \
 	    else print "DECISION round-robin pointer in the tag row" }' $(FILL_REPL_DIR)/table.txt
 
@@ -255,3 +260,138 @@ perf-model-flip: $(foreach run,$(FILL_FLIP_RUNS),$(FILL_FLIP_DIR)/$(run).txt)
 	      printf "%-16s %5s %-12s %5s %5s %7s %5s %4s %4s %6s %6s %6.1f %6.1f %7.1f %6.1f%%\n", f[1], f[2], f[4], f[5], \
 	        f[8], f[10], f[11], f[12], f[15], f[13], f[16], f[18], f[19], base[key], 100 * (f[18] / base[key] - 1) } }' \
 	  $(foreach run,$(FILL_FLIP_RUNS),$(FILL_FLIP_DIR)/$(run).csv)
+
+# -----------------------------------------------------------------------------
+# Set index folds against a fully associative cache, outside CI
+# -----------------------------------------------------------------------------
+FILL_FOLD_DIR    := $(MODEL_BUILD)/folds
+FILL_FOLDS       ?= first top middle bottom crossed rotated diagonal top-x11y11 top-x33y33 folded-16k
+FILL_FOLD_ARGS   ?=
+FILL_FOLD_LIMIT  := 5
+
+# A name without options of its own is a single fold of the model. Two groups
+# of four ways take the older of the lines their pointers name.
+FILL_FOLD_ORG_top-x11y11 := --fold top --second-fold x11y11 --group-choice older
+FILL_FOLD_ORG_top-x33y33 := --fold top --second-fold x33y33 --group-choice older
+FILL_FOLD_ORG_folded-16k := --index folded --sets 512
+
+# Order of preference: a fold on the same rows, two groups, more lines
+FILL_FOLD_RANK_top-x11y11 := 2
+FILL_FOLD_RANK_top-x33y33 := 2
+FILL_FOLD_RANK_folded-16k := 3
+
+.PHONY: perf-model-folds
+
+# Both workloads of perf-model, every frame and eye, round-robin, with the
+# fully associative 8,192-line reference (e) beside each organization
+$(FILL_FOLD_DIR)/%.txt: $(FILL_MODEL_BIN)
+	@mkdir -p $(dir $@)
+	$(FILL_MODEL_BIN) --case $(FILL_BASE_CASE) --first-lines 0 $(or $(FILL_FOLD_ORG_$*),--fold $*) \
+	  --band-groups $(FILL_BAND_GROUPS) --band-csv $(FILL_FOLD_DIR)/$*_bands.csv $(FILL_FOLD_ARGS) > $@.part
+	mv $@.part $@
+
+# Per fold and workload: fills per line with lookahead (d) and of the
+# reference (e), over the whole frame and the barrel bands, and the band with
+# the largest excess of (d) over (e). A fold passes when it uses every
+# tile-pair bit and no band exceeds the limit.
+perf-model-folds: $(foreach fold,$(FILL_FOLDS),$(FILL_FOLD_DIR)/$(fold).txt)
+	@for fold in $(FILL_FOLDS); do \
+	  run=$(FILL_FOLD_DIR)/$$fold.txt; \
+	  grep -q '^DONE cache_fill_model' $$run || { echo "FAIL perf-model-folds: $$run did not finish"; exit 1; }; \
+	  grep -q "^FOLD .* every-bit" $$run || { echo "FAIL perf-model-folds: $$run names no fold"; exit 1; }; \
+	done
+	@for entry in $(foreach fold,$(FILL_FOLDS),$(fold):$(or $(FILL_FOLD_RANK_$(fold)),1)); do \
+	  fold=$${entry%:*}; rank=$${entry#*:}; \
+	  every=$$(awk '/^FOLD / { print $$4 }' $(FILL_FOLD_DIR)/$$fold.txt); \
+	  awk -F, -v fold=$$fold -v every=$$every -v rank=$$rank -v groups=$(FILL_BAND_GROUPS) -v limit=$(FILL_FOLD_LIMIT) ' \
+	    BEGIN { count = split(groups, list, ","); \
+	      for (i = 1; i <= count; ++i) { n = split(list[i], ends, "-"); for (b = ends[1]; b <= ends[n]; ++b) barrel[b] = 1 } } \
+	    FNR == 1 { if ($$14 != "reference") { print "FAIL perf-model-folds: " FILENAME " lacks the reference column"; exit 1 } next } \
+	    { key = $$1 "," $$2; gsub(/ /, "-", key); if (!(key in lines)) order[++n_keys] = key; \
+	      lines[key] += $$5; all[key] += $$10; reference[key] += $$14; \
+	      if ($$3 in barrel) { barrel_lines[key] += $$5; barrel_all[key] += $$10; barrel_reference[key] += $$14 } \
+	      excess = 100 * ($$10 / $$14 - 1); \
+	      if (!(key in worst) || excess > worst[key]) { worst[key] = excess; worst_band[key] = $$3 } \
+	      if (excess > limit) over[key]++ } \
+	    END { \
+	      if (n_keys == 0) { print "FAIL perf-model-folds: no bands for " fold; exit 1 } \
+	      failed = every != "yes"; \
+	      for (i = 1; i <= n_keys; ++i) { k = order[i]; \
+	        split(k, part, ","); \
+	        bd = barrel_lines[k] ? sprintf("%6.1f", barrel_all[k] / barrel_lines[k]) : "     -"; \
+	        be = barrel_lines[k] ? sprintf("%6.1f", barrel_reference[k] / barrel_lines[k]) : "     -"; \
+	        printf "%-11s %-18s %5d %7.1f %7.1f %7s %7s %7.2f%% %4d %5d\n", fold, part[1] "-f" part[2], \
+	          lines[k], all[k] / lines[k], reference[k] / lines[k], bd, be, worst[k], worst_band[k], over[k]; \
+	        if (over[k] > 0) failed = 1; if (worst[k] > fold_worst || i == 1) fold_worst = worst[k] } \
+	      printf "FOLD %s every-bit %s worst %.2f rank %d %s\n", fold, every, fold_worst, rank, \
+	        failed ? "fails" : "passes" }' \
+	    $(FILL_FOLD_DIR)/$${fold}_bands.csv || exit 1; \
+	done > $(FILL_FOLD_DIR)/table.txt
+	@printf '%-11s %-18s %5s %7s %7s %7s %7s %8s %4s %5s\n' fold workload lines '(d)' '(e)' 'barrel' 'barrel' \
+	  'excess' band over
+	@printf '%-11s %-18s %5s %7s %7s %7s %7s %8s %4s %5s\n' '' '' '' '' '' '(d)' '(e)' 'worst' '' bands
+	@grep -v '^FOLD' $(FILL_FOLD_DIR)/table.txt
+	@grep '^FOLD' $(FILL_FOLD_DIR)/table.txt
+	@awk -v limit=$(FILL_FOLD_LIMIT) ' \
+	  /^FOLD/ && $$9 == "passes" && (best == "" || $$8 < rank || ($$8 == rank && $$6 < low)) { best = $$2; low = $$6; rank = $$8 } \
+	  END { if (best == "") print "DECISION no organization within " limit "% of the fully associative cache in every band"; \
+	        else printf "DECISION %s, worst band %.2f%% above the fully associative cache (limit %d%%)\n", best, low, limit }' \
+	  $(FILL_FOLD_DIR)/table.txt
+
+# -----------------------------------------------------------------------------
+# Pin limit of the flip trace of the first line, outside CI
+# -----------------------------------------------------------------------------
+FILL_PIN_DIR     := $(MODEL_BUILD)/pins/band$(FILL_FLIP_BAND)
+FILL_PIN_LIMITS  ?= 2 3 4 5 6 8
+FILL_PIN_ARGS    ?=
+FILL_PIN_RISE    := 5
+FILL_PIN_RUNS    := none_8 $(foreach limit,$(FILL_PIN_LIMITS),first-trace_$(limit))
+
+.PHONY: perf-model-pins
+
+$(FILL_PIN_DIR)/%.txt: $(FILL_MODEL_BIN)
+	@mkdir -p $(dir $@)
+	$(FILL_MODEL_BIN) --case $(FILL_BASE_CASE) --first-lines 0 --flip-band $(FILL_FLIP_BAND) \
+	  --flip $(firstword $(subst _, ,$*)) --pin-limit $(lastword $(subst _, ,$*)) $(FILL_PIN_ARGS) \
+	  --flip-csv $(FILL_PIN_DIR)/$*.csv > $@.part
+	mv $@.part $@
+
+# Per flip and limit, then per limit over every flip: flip tiles dropped at
+# the limit, those the first line reads, flip probes not reached by the band's
+# issue, and the rise of the old buffer's fills over the warm-up against the
+# run without a flip. The limit chosen is the lowest that drops no tile and
+# raises the old buffer's fills by at most the allowed share.
+perf-model-pins: $(foreach run,$(FILL_PIN_RUNS),$(FILL_PIN_DIR)/$(run).txt)
+	@for run in $^; do \
+	  grep -q '^DONE cache_fill_model' $$run || { echo "FAIL perf-model-pins: $$run did not finish"; exit 1; }; \
+	done
+	@awk -F, -v rise_limit=$(FILL_PIN_RISE) ' \
+	  FNR == 1 { next } \
+	  { key = $$1 "," $$2; rows++; \
+	    if ($$4 == "none") { base[key] = $$18; seen[key] = 1; next } \
+	    line[rows] = $$0 } \
+	  END { \
+	    if (rows == 0) { print "FAIL perf-model-pins: no flips"; exit 1 } \
+	    printf "%-16s %5s %5s %5s %7s %5s %4s %6s %6s %6s %7s %7s\n", "workload", "frame", "limit", "fills", "dropped", \
+	      "tiles", "read", "unrchd", "pinned", "old", "no flip", "rise"; \
+	    for (i = 1; i <= rows; ++i) { \
+	      if (!(i in line)) continue; \
+	      split(line[i], f, ","); key = f[1] "," f[2]; limit = f[5]; \
+	      if (!(key in seen)) { print "FAIL perf-model-pins: " key " lacks the run without a flip"; exit 1 } \
+	      rise = 100 * (f[18] / base[key] - 1); \
+	      printf "%-16s %5s %5s %5s %7s %5s %4s %6s %6s %6.1f %7.1f %6.2f%%\n", f[1], f[2], limit, f[8], f[10], f[11], \
+	        f[12], f[13], f[16], f[18], base[key], rise; \
+	      if (!(limit in flips)) { order[++limits] = limit; tiles[limit] = 0; read[limit] = 0; unreached[limit] = 0; high[limit] = rise } \
+	      flips[limit]++; \
+	      if (f[11] > tiles[limit]) tiles[limit] = f[11]; \
+	      if (f[12] > read[limit]) read[limit] = f[12]; \
+	      if (f[13] > unreached[limit]) unreached[limit] = f[13]; \
+	      if (rise > high[limit]) high[limit] = rise } \
+	    printf "\n%5s %5s %13s %13s %13s %10s\n", "limit", "flips", "tiles dropped", "read dropped", "not reached", "most rise"; \
+	    chosen = ""; \
+	    for (i = 1; i <= limits; ++i) { l = order[i]; \
+	      printf "%5s %5d %13d %13d %13d %9.2f%%\n", l, flips[l], tiles[l], read[l], unreached[l], high[l]; \
+	      if (chosen == "" && tiles[l] == 0 && high[l] <= rise_limit) chosen = l } \
+	    if (chosen == "") print "DECISION no pin limit drops no flip tile with the old buffer within " rise_limit "%"; \
+	    else print "DECISION pin limit " chosen }' \
+	  $(foreach run,$(FILL_PIN_RUNS),$(FILL_PIN_DIR)/$(run).csv)

@@ -4,6 +4,7 @@
 #include "vgm_cache_model.h"
 
 #include <algorithm>
+#include <limits>
 #include <stdexcept>
 
 namespace vgm {
@@ -100,6 +101,11 @@ void LruCache::push_front(uint32_t key) {
   head_ = int32_t(key);
 }
 
+bool LruCache::probe(uint32_t key) {
+  if (present_[key]) return false;
+  return access(key);
+}
+
 bool LruCache::access(uint32_t key) {
   if (present_[key]) {
     unlink(key);
@@ -189,6 +195,17 @@ int cache_set(uint32_t key, const CacheOrganization& organization, int way) {
       return int((pair_y * uint32_t(organization.row_pairs) + pair_x) & mask);
     case SetIndex::kLinearFolded:
       return int(fold(pair_y * uint32_t(organization.row_pairs) + pair_x, bits));
+    case SetIndex::kXorFold: {
+      bool     second = organization.groups == 2 && way >= organization.ways / 2;
+      const auto& high_masks = second ? organization.second_high : organization.fold_high;
+      const auto& low_masks  = second ? organization.second_low : organization.fold_low;
+      uint32_t tag = fold_tag(key), high = 0, low = 0;
+      for (int i = 0; i < 4; ++i) {
+        high |= ((pair_y >> i ^ uint32_t(__builtin_parity(tag & high_masks[size_t(i)]))) & 1u) << i;
+        low |= ((pair_x >> i ^ uint32_t(__builtin_parity(tag & low_masks[size_t(i)]))) & 1u) << i;
+      }
+      return int(high << 4 | low);
+    }
     case SetIndex::kSkewed: {
       // Way w rotates x by w and y by 3w + 1, so two ways differ in their
       // rotation of y against x by an odd amount
@@ -199,10 +216,129 @@ int cache_set(uint32_t key, const CacheOrganization& organization, int way) {
   return 0;
 }
 
+// -----------------------------------------------------------------------------
+// XOR folds
+// -----------------------------------------------------------------------------
+namespace {
+
+constexpr uint16_t tx_bit(int n) { return uint16_t(1u << (n - 5)); }
+constexpr uint16_t ty_bit(int n) { return uint16_t(1u << (n - 5 + 5)); }
+
+// Bit i of the high half takes tx[5 + (i - high_rotation) mod 4] and bit i of
+// the low half ty[5 + (i - low_rotation) mod 4]. tx[9] joins high bit
+// high_top, or low bit low_extra, and ty[9] low bit low_top, or high bit
+// high_extra, each when 0 to 3.
+XorFold make_fold(const char* name, int high_rotation, int low_rotation, int high_top, int low_top,
+                  int high_extra = -1, int low_extra = -1) {
+  XorFold fold{name, {}, {}};
+  for (int i = 0; i < 4; ++i) {
+    fold.high[size_t(i)] = tx_bit(5 + (i + 4 - high_rotation) % 4);
+    fold.low[size_t(i)]  = ty_bit(5 + (i + 4 - low_rotation) % 4);
+  }
+  if (high_top >= 0) fold.high[size_t(high_top)] |= tx_bit(9);
+  if (low_top >= 0) fold.low[size_t(low_top)] |= ty_bit(9);
+  if (high_extra >= 0) fold.high[size_t(high_extra)] |= ty_bit(9);
+  if (low_extra >= 0) fold.low[size_t(low_extra)] |= tx_bit(9);
+  return fold;
+}
+
+std::vector<XorFold> build_folds() {
+  std::vector<XorFold> folds;
+  folds.push_back(make_fold("first", 0, 0, -1, -1));
+  folds.push_back(make_fold("top", 0, 0, 3, 3));
+  folds.push_back(make_fold("middle", 0, 0, 2, 2));
+  folds.push_back(make_fold("bottom", 0, 0, 0, 0));
+  folds.push_back(make_fold("crossed", 0, 0, -1, -1, 3, 3));
+  folds.push_back(make_fold("rotated", 1, 1, 3, 3));
+
+  // Diagonal adds each coordinate's own tag bits to its half as well
+  XorFold diagonal = make_fold("diagonal", 0, 0, 3, 3);
+  for (int i = 0; i < 4; ++i) {
+    diagonal.high[size_t(i)] |= ty_bit(5 + i);
+    diagonal.low[size_t(i)] |= tx_bit(5 + i);
+  }
+  folds.push_back(diagonal);
+  return folds;
+}
+
+// Names of the form xRPySQ, each letter a digit: rotation R and bit P of
+// tx[9] in the high half, rotation S and bit Q of ty[9] in the low half
+bool parse_fold(const std::string& name, XorFold& fold) {
+  if (name.size() != 6 || name[0] != 'x' || name[3] != 'y') return false;
+  for (size_t i : {size_t(1), size_t(2), size_t(4), size_t(5)})
+    if (name[i] < '0' || name[i] > '3') return false;
+  fold = make_fold("", name[1] - '0', name[4] - '0', name[2] - '0', name[5] - '0');
+  return true;
+}
+
+}  // namespace
+
+const std::vector<XorFold>& xor_folds() {
+  static const std::vector<XorFold> folds = build_folds();
+  return folds;
+}
+
+bool select_fold(const std::string& name, CacheOrganization& organization) {
+  XorFold chosen{};
+  bool    found = parse_fold(name, chosen);
+  for (const XorFold& fold : xor_folds())
+    if (name == fold.name) {
+      chosen = fold;
+      found  = true;
+    }
+  if (!found) return false;
+  organization.index     = SetIndex::kXorFold;
+  organization.fold_high = chosen.high;
+  organization.fold_low  = chosen.low;
+  return true;
+}
+
+bool select_second_fold(const std::string& name, CacheOrganization& organization) {
+  CacheOrganization second;
+  if (!select_fold(name, second)) return false;
+  organization.groups      = 2;
+  organization.second_high = second.fold_high;
+  organization.second_low  = second.fold_low;
+  return true;
+}
+
+bool fold_uses_every_bit(const CacheOrganization& organization) {
+  uint32_t used = 0, second = 0;
+  for (int i = 0; i < 4; ++i) {
+    used |= organization.fold_high[size_t(i)] | organization.fold_low[size_t(i)];
+    second |= organization.second_high[size_t(i)] | organization.second_low[size_t(i)];
+  }
+  uint32_t all = (1u << kFoldTagBits) - 1;
+  return used == all && (organization.groups == 1 || second == all);
+}
+
+std::string fold_expression(const CacheOrganization& organization, int group) {
+  const auto& high_masks = group ? organization.second_high : organization.fold_high;
+  const auto& low_masks  = group ? organization.second_low : organization.fold_low;
+  auto bit_list = [](uint16_t mask) {
+    std::string text;
+    for (int b = kFoldTagBits - 1; b >= 0; --b)
+      if (mask >> b & 1)
+        text += std::string(" ^ tile.") + (b >= 5 ? "ty[" : "tx[") + std::to_string(5 + b % 5) + "]";
+    return text;
+  };
+  std::string text = "{";
+  for (int i = 3; i >= 0; --i)
+    text += "tile.ty[" + std::to_string(i + 1) + "]" + bit_list(high_masks[size_t(i)]) + ", ";
+  for (int i = 3; i >= 0; --i)
+    text += "tile.tx[" + std::to_string(i + 1) + "]" + bit_list(low_masks[size_t(i)]) + (i ? ", " : "}");
+  return text;
+}
+
+// -----------------------------------------------------------------------------
+// Set cache
+// -----------------------------------------------------------------------------
 SetCache::SetCache(const CacheOrganization& organization)
     : organization_(organization),
       way_(size_t(4) * organization.sets * organization.ways),
-      replacement_(size_t(4) * organization.sets, 0),
+      replacement_(size_t(4) * organization.sets * size_t(std::max(1, organization.groups)), 0),
+      group_toggle_(4, 0),
+      bank_fills_(4, 0),
       queue_count_(kLineKeys, 0),
       pin_count_(size_t(4) * organization.sets, 0) {
   auto power_of_two = [](int value) { return value > 0 && (value & (value - 1)) == 0; };
@@ -212,6 +348,14 @@ SetCache::SetCache(const CacheOrganization& organization)
   if (organization.sets < 4) throw std::invalid_argument("SetCache: at least 4 sets per bank");
   if (organization.index == SetIndex::kSkewed && organization.replacement != Replacement::kLastUse)
     throw std::invalid_argument("SetCache: a skewed index has no sets for pseudo-LRU or a pointer");
+  if (organization.index == SetIndex::kXorFold && organization.sets != 256)
+    throw std::invalid_argument("SetCache: an XOR fold has 256 sets");
+  if (organization.groups != 1 &&
+      (organization.groups != 2 || organization.index != SetIndex::kXorFold ||
+       organization.replacement != Replacement::kRoundRobin))
+    throw std::invalid_argument("SetCache: two groups need an XOR fold and round-robin");
+  if (organization.group_stamp_bits < 0 || organization.group_stamp_bits > 16 || organization.group_stamp_period < 1)
+    throw std::invalid_argument("SetCache: group stamp of 0 to 16 bits and a period of at least 1");
   if (organization.row_pairs < 1) throw std::invalid_argument("SetCache: row_pairs below 1");
   if (organization.generation < 1) throw std::invalid_argument("SetCache: generation below 1");
   if (organization.stamp_bits < 0 || organization.stamp_bits > 16 || organization.stamp_period < 1)
@@ -221,6 +365,11 @@ SetCache::SetCache(const CacheOrganization& organization)
 int SetCache::position(uint32_t key, int way) const {
   int slot = cache_bank(key, organization_) * organization_.sets + cache_set(key, organization_, way);
   return slot * organization_.ways + way;
+}
+
+int SetCache::row(int position) const {
+  int half = organization_.ways / organization_.groups;
+  return position / organization_.ways * organization_.groups + position % organization_.ways / half;
 }
 
 int SetCache::lookup(uint32_t key) const {
@@ -259,6 +408,33 @@ int SetCache::victim(uint32_t key, const int* exclude, int excluded) const {
   for (int w = 0; w < count; ++w)
     if (way_[size_t(entry[w])].valid && way_[size_t(entry[w])].pinned) unpinned &= ~(1u << w);
   if (unpinned) candidate = unpinned;
+
+  // With two groups the bank's toggle names the group tried first, and in
+  // each group round-robin runs over its own four ways
+  if (organization_.replacement == Replacement::kRoundRobin && organization_.groups == 2) {
+    int half = count / 2, named[2] = {-1, -1};
+    for (int g = 0; g < 2; ++g) {
+      int start = int(replacement_[size_t(row(entry[g * half]))]);
+      for (int step = 0; step < half && named[g] < 0; ++step) {
+        int w = g * half + (start + step) % half;
+        if (candidate >> w & 1) named[g] = entry[w];
+      }
+    }
+    if (named[0] < 0 || named[1] < 0) return std::max(named[0], named[1]);
+    int bank   = cache_bank(key, organization_);
+    int toggle = group_toggle_[size_t(bank)];
+    if (!organization_.group_older) return named[toggle];
+    int     bits = organization_.group_stamp_bits;
+    int64_t now  = bank_fills_[size_t(bank)] / organization_.group_stamp_period;
+    auto    age  = [&](int entry) {
+      const Way& way = way_[size_t(entry)];
+      if (!way.valid) return std::numeric_limits<int64_t>::max();
+      if (bits == 0) return bank_fills_[size_t(bank)] - way.filled;
+      return (now - way.filled / organization_.group_stamp_period) & ((int64_t(1) << bits) - 1);
+    };
+    int64_t age0 = age(named[0]), age1 = age(named[1]);
+    return age0 == age1 ? named[toggle] : age1 > age0 ? named[1] : named[0];
+  }
 
   // Round-robin takes the first candidate from the pointer on, valid or not
   if (organization_.replacement == Replacement::kRoundRobin) {
@@ -328,7 +504,9 @@ void SetCache::touch(int position) {
 // the request is the first candidate of the next allocation
 void SetCache::allocate(int position) {
   if (organization_.replacement != Replacement::kRoundRobin) return;
-  replacement_[size_t(position / organization_.ways)] = uint32_t((position % organization_.ways + 1) % organization_.ways);
+  int half = organization_.ways / organization_.groups;
+  replacement_[size_t(row(position))] = uint32_t((position % half + 1) % half);
+  if (organization_.groups == 2) group_toggle_[size_t(position / organization_.ways / organization_.sets)] ^= 1;
 }
 
 int SetCache::pointer(uint32_t key) const {
@@ -409,6 +587,7 @@ void SetCache::place(int position, uint32_t key, bool flip) {
   way.valid  = true;
   way.key    = key;
   way.pinned = false;
+  way.filled = bank_fills_[size_t(position / organization_.ways / organization_.sets)]++;
   if (pin_buffer_ >= 0 && tile_buffer(key) == pin_buffer_ && (flip || pin_every_)) {
     way.pinned = true;
     uint8_t& count = pin_count_[size_t(position / organization_.ways)];
@@ -554,11 +733,13 @@ void LookaheadStore::segment(int s, const SegmentRanges& ranges, bool restart, s
 // -----------------------------------------------------------------------------
 // Policies side by side
 // -----------------------------------------------------------------------------
-FillModel::FillModel(int width, int height, int h_active, const CacheOrganization& organization, int lru_capacity)
+FillModel::FillModel(int width, int height, int h_active, const CacheOrganization& organization, int lru_capacity,
+                     int reference_capacity)
     : width_(width),
       height_(height),
       h_active_(h_active),
       lru_(lru_capacity),
+      reference_(reference_capacity),
       set_(organization),
       prefetch_(organization),
       store_(h_active / kTraceSegment) {
@@ -580,6 +761,7 @@ void FillModel::probe_segment(int s, const SegmentRanges& ranges, bool restart, 
   for (uint32_t key : probes_) {
     ++figures.probes;
     figures.probe_fills += prefetch_.probe(line_key(key, buffer));
+    figures.reference_probe_fills += reference_.probe(line_key(key, buffer));
   }
 }
 
@@ -638,6 +820,7 @@ LineFigures FillModel::line(const std::vector<Coord>& coords, const std::vector<
             ++figures.lru_fills[k];
             ++figures.lru_fills[kShared];
           }
+          figures.reference_demand += reference_.access(key);
         }
 
       int64_t set_fills[kChannels] = {}, demand_fills[kChannels] = {};

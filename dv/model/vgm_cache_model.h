@@ -6,6 +6,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <string>
 #include <vector>
 
 #include "vgm_warp.h"
@@ -61,6 +62,8 @@ class LruCache {
   explicit LruCache(int capacity);
   bool access(uint32_t key);  // true on a fill
   int  resident() const { return size_; }
+  // A probe of a resident line leaves its age, as a set cache probe does
+  bool probe(uint32_t key);
   int64_t fills() const { return fills_; }
   int64_t evictions() const { return evictions_; }
 
@@ -84,7 +87,9 @@ class LruCache {
 // tx[..:1], hashed spreads them by a multiplicative hash. Linear lays a tile
 // row out at the pitch row_pairs, and linear folded XORs the pitch address's
 // upper chunks into it. Skewed gives each way its own XOR of rotations.
-enum class SetIndex { kFolded, kPlain, kHashed, kLinear, kLinearFolded, kSkewed };
+// XOR fold takes the low tile-pair bits and XORs into each of them the parity
+// of chosen line tag bits (fold_high for ty, fold_low for tx).
+enum class SetIndex { kFolded, kPlain, kHashed, kLinear, kLinearFolded, kSkewed, kXorFold };
 
 // Parity uses {ty[0], tx[0]}. Hashed uses {ty[0], tx[0] ^ ^ty[9:1]}, which
 // still puts any 2x2-tile window on four banks, because only the x bit is
@@ -112,7 +117,44 @@ struct CacheOrganization {
   BankSelect  bank         = BankSelect::kParity;
   Replacement replacement  = Replacement::kTreePlru;
   VictimRule  victim_rule  = VictimRule::kLastReference;
+  // Masks over the line tag {ty[9:5], tx[9:5]}, bit 0 being tx[5]; set bit
+  // 4 + i is ty[i + 1] ^ ^(tag & fold_high[i]), set bit i is
+  // tx[i + 1] ^ ^(tag & fold_low[i])
+  std::array<uint16_t, 4> fold_high{}, fold_low{};
+  // With two groups the upper half of the ways takes the second fold in its
+  // own tag row, with its own round-robin pointer. A toggle per bank picks
+  // the group of the next victim and flips on every allocation in the bank,
+  // or the group whose pointer names the line filled first is picked. A
+  // fill stamp of group_stamp_bits (0 for exact) counts the bank's
+  // allocations in steps of group_stamp_period and wraps, and equal ages
+  // fall back to the toggle.
+  int                     groups = 1;
+  bool                    group_older = false;
+  int                     group_stamp_bits = 0, group_stamp_period = 64;
+  std::array<uint16_t, 4> second_high{}, second_low{};
 };
+
+// -----------------------------------------------------------------------------
+// XOR folds of 256 sets on the line tag {ty[9:5], tx[9:5]}
+// -----------------------------------------------------------------------------
+constexpr int kFoldTagBits = 10;
+
+struct XorFold {
+  const char*             name;
+  std::array<uint16_t, 4> high, low;
+};
+
+// Folds modeled for the set index, the first index of the cache package first
+const std::vector<XorFold>& xor_folds();
+// Sets the organization to the named fold; false for an unknown name
+bool select_fold(const std::string& name, CacheOrganization& organization);
+// Splits the ways into two groups, the upper one taking the named fold
+bool select_second_fold(const std::string& name, CacheOrganization& organization);
+// Line tag of a tile and whether a fold uses every tag bit
+inline uint32_t fold_tag(uint32_t key) { return uint32_t(tile_y(key) >> 5) << 5 | uint32_t(tile_x(key) >> 5); }
+bool fold_uses_every_bit(const CacheOrganization& organization);
+// The fold as a SystemVerilog expression of tile.tx and tile.ty
+std::string fold_expression(const CacheOrganization& organization, int group = 0);
 
 // Organization of Vignemale-LSR Architecture, section 6: 8,192 lines in 4
 // parity banks of 256 sets and 8 ways, folded index, request-order victims
@@ -176,11 +218,14 @@ class SetCache {
     int64_t  last = -1;  // sequence number of the last queue entry naming it
     int64_t  used = 0;   // last use, request or probe
     int64_t  stamp = 0;  // request sequence at the last use
+    int64_t  filled = 0; // allocation order
     bool     pinned = false;
   };
 
   // Entry of the tile's line in one way, bank-major then set then way
   int   position(uint32_t key, int way) const;
+  // Replacement row of an entry: the set, or the set and group
+  int   row(int position) const;
   int   lookup(uint32_t key) const;
   bool  referenced(const Way& way) const;
   int   victim(uint32_t key, const int* exclude, int excluded) const;
@@ -192,7 +237,9 @@ class SetCache {
 
   CacheOrganization     organization_;
   std::vector<Way>      way_;
-  std::vector<uint32_t> replacement_;  // tree bits or pointer, per set
+  std::vector<uint32_t> replacement_;  // tree bits or pointer, per row
+  std::vector<uint8_t>  group_toggle_;  // per bank
+  std::vector<int64_t>  bank_fills_;    // per bank
   int64_t               next_sequence_ = 0, head_ = 0, clock_ = 0;
   std::deque<std::vector<uint32_t>> queue_tiles_;
   std::vector<int32_t>  queue_count_;
@@ -254,12 +301,17 @@ struct LineFigures {
   int64_t set_fills[kChannels + 1] = {};    // specified organization
   int64_t demand_fills[kChannels + 1] = {}; // specified organization with lookahead
   int64_t probes = 0, probe_fills = 0;
+  int64_t reference_demand = 0, reference_probe_fills = 0;  // fully associative with lookahead
   int64_t prefetch_total() const { return demand_fills[kShared] + probe_fills; }
+  int64_t reference_total() const { return reference_demand + reference_probe_fills; }
 };
 
 class FillModel {
  public:
-  FillModel(int width, int height, int h_active, const CacheOrganization& organization, int lru_capacity);
+  // The reference is a fully associative LRU cache of reference_capacity
+  // lines that takes the same demand and lookahead probes as (d)
+  FillModel(int width, int height, int h_active, const CacheOrganization& organization, int lru_capacity,
+            int reference_capacity = 8192);
 
   void new_frame();
   // Probes of a trace line with no demand, as at a warm-up
@@ -282,12 +334,13 @@ class FillModel {
   const SetCache& set_cache() const { return set_; }
   const SetCache& prefetch_cache() const { return prefetch_; }
   const LruCache& lru_cache() const { return lru_; }
+  const LruCache& reference_cache() const { return reference_; }
 
  private:
   void probe_segment(int s, const SegmentRanges& ranges, bool restart, int buffer, LineFigures& figures);
 
   int                   width_, height_, h_active_;
-  LruCache              lru_;
+  LruCache              lru_, reference_;
   SetCache              set_, prefetch_;
   LookaheadStore        store_;
   TileSeen              seen_[kChannels + 1];

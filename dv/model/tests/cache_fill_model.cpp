@@ -192,8 +192,8 @@ class SetPressure {
   }
 
   void print() const {
-    if (organization_.index == SetIndex::kSkewed) {
-      std::printf("  set pressure: not defined for a skewed index\n");
+    if (organization_.index == SetIndex::kSkewed || organization_.groups == 2) {
+      std::printf("  set pressure: not defined for a skewed index or two groups\n");
       return;
     }
     double samples = double(std::max<int64_t>(1, samples_));
@@ -234,6 +234,8 @@ void add(Summary& summary, const LineFigures& line) {
   }
   t.probes += line.probes;
   t.probe_fills += line.probe_fills;
+  t.reference_demand += line.reference_demand;
+  t.reference_probe_fills += line.reference_probe_fills;
   summary.peak_set      = std::max(summary.peak_set, line.set_fills[kShared]);
   summary.peak_prefetch = std::max(summary.peak_prefetch, line.prefetch_total());
   summary.peak_fresh    = std::max(summary.peak_fresh, line.fresh[kShared]);
@@ -260,6 +262,12 @@ void print_summary(const Scenario& scenario, int frame, const Summary& summary) 
   std::printf("  %-34s %9s %9s %9s %9.1f %10.4f\n", "(d) all fills", "", "", "", t.prefetch_total() / lines,
               t.prefetch_total() / pairs);
   std::printf("  %-34s %9s %9s %9s %9.1f\n", "(d) probes", "", "", "", t.probes / lines);
+  std::printf("  %-34s %9s %9s %9s %9.1f %10.4f\n", "(e) demand fills, fully assoc.", "", "", "",
+              t.reference_demand / lines, t.reference_demand / pairs);
+  std::printf("  %-34s %9s %9s %9s %9.1f %10.4f\n", "(e) probe fills", "", "", "", t.reference_probe_fills / lines,
+              t.reference_probe_fills / pairs);
+  std::printf("  %-34s %9s %9s %9s %9.1f %10.4f\n", "(e) all fills", "", "", "", t.reference_total() / lines,
+              t.reference_total() / pairs);
   std::printf("  peak per line: new tiles %lld, (c) %lld, (d) %lld\n", (long long)summary.peak_fresh,
               (long long)summary.peak_set, (long long)summary.peak_prefetch);
 }
@@ -267,10 +275,12 @@ void print_summary(const Scenario& scenario, int frame, const Summary& summary) 
 // -----------------------------------------------------------------------------
 // Flip prefetch
 // -----------------------------------------------------------------------------
-// The architecture's rule traces the first lookahead + 1 lines of the flip
-// band, the first in full and the rest as additions. The first-line rule warms
-// the footprint tiles of the flip band's first line only.
-enum class FlipRule { kNone, kArchitecture, kFirstLine };
+// The architecture rule traces the first lookahead + 1 lines of the flip
+// band, the first in full and the rest as additions, and the first-trace rule
+// traces only the first line in full. Both pin every line allocated under the
+// armed number. The first-line rule warms and pins the footprint tiles of the
+// flip band's first line only.
+enum class FlipRule { kNone, kArchitecture, kFirstLine, kFirstTrace };
 
 struct FlipOptions {
   FlipRule rule       = FlipRule::kNone;
@@ -281,7 +291,10 @@ struct FlipOptions {
 };
 
 const char* flip_rule_name(FlipRule rule) {
-  return rule == FlipRule::kArchitecture ? "architecture" : rule == FlipRule::kFirstLine ? "first-line" : "none";
+  return rule == FlipRule::kArchitecture ? "architecture"
+         : rule == FlipRule::kFirstLine  ? "first-line"
+         : rule == FlipRule::kFirstTrace ? "first-trace"
+                                         : "none";
 }
 
 // Distinct footprint tiles of a line, in the order its pairs first name them
@@ -315,7 +328,8 @@ std::vector<uint32_t> flip_tiles(const Scenario& scenario, const Flip& flip, con
     LookaheadStore             store(scenario.h_active / kTraceSegment);
     std::vector<SegmentRanges> trace;
     std::vector<uint32_t>      probes;
-    for (int l = 0; l <= scenario.lookahead; ++l) {
+    int traced = rule == FlipRule::kArchitecture ? scenario.lookahead : 0;
+    for (int l = 0; l <= traced; ++l) {
       line_trace(scenario, interpolate_line(pose, pose, l), y + l, trace);
       for (size_t s = 0; s < trace.size(); ++s) {
         store.segment(int(s), trace[s], l == 0, probes);
@@ -387,7 +401,7 @@ void write_flip(FILE* file, const Scenario& scenario, const Flip& flip, const Fl
 // Bands
 // -----------------------------------------------------------------------------
 struct BandFigures {
-  int64_t lines = 0, fresh = 0, set_fills = 0, demand = 0, probe = 0, flip = 0, peak = 0;
+  int64_t lines = 0, fresh = 0, set_fills = 0, demand = 0, probe = 0, flip = 0, peak = 0, reference = 0;
   int     peak_line = -1;
 };
 
@@ -402,6 +416,7 @@ void add_band(BandFigures& total, const BandFigures& band) {
   total.demand += band.demand;
   total.probe += band.probe;
   total.flip += band.flip;
+  total.reference += band.reference;
   if (band.peak > total.peak || total.peak_line < 0) {
     total.peak      = band.peak;
     total.peak_line = band.peak_line;
@@ -410,10 +425,11 @@ void add_band(BandFigures& total, const BandFigures& band) {
 
 void print_group(const char* name, const BandFigures& group) {
   double lines = double(std::max<int64_t>(1, group.lines));
-  std::printf("    %-14s %5lld lines, (a) %6.1f, (c) %6.1f, (d) %6.1f demand + %6.1f probe = %6.1f, peak %lld in "
-              "line %d\n",
+  std::printf("    %-14s %5lld lines, (a) %6.1f, (c) %6.1f, (d) %6.1f demand + %6.1f probe = %6.1f, (e) %6.1f, "
+              "peak %lld in line %d\n",
               name, (long long)group.lines, group.fresh / lines, group.set_fills / lines, group.demand / lines,
-              group.probe / lines, (group.demand + group.probe) / lines, (long long)group.peak, group.peak_line);
+              group.probe / lines, (group.demand + group.probe) / lines, group.reference / lines,
+              (long long)group.peak, group.peak_line);
 }
 
 void print_bands(const Scenario& scenario, const std::vector<BandFigures>& bands,
@@ -421,8 +437,8 @@ void print_bands(const Scenario& scenario, const std::vector<BandFigures>& bands
   int per_frame = scenario.bands_per_frame, frames = scenario.frames;
   std::printf("  per band, fills per line and the most (d) fills in one line:\n  %4s", "band");
   for (int frame = 0; frame < frames; ++frame)
-    std::printf(" | f%d %7s %6s %6s %6s %6s %5s%s", frame, "degrees", "(c)", "(d)dem", "(d)prb", "(d)all", "peak",
-                flips ? "  flip" : "");
+    std::printf(" | f%d %7s %6s %6s %6s %6s %6s %5s%s", frame, "degrees", "(c)", "(d)dem", "(d)prb", "(d)all",
+                "(e)all", "peak", flips ? "  flip" : "");
   std::printf("\n");
   for (int b = 0; b < per_frame; ++b) {
     bool any = false;
@@ -432,16 +448,17 @@ void print_bands(const Scenario& scenario, const std::vector<BandFigures>& bands
     for (int frame = 0; frame < frames; ++frame) {
       const BandFigures& band  = bands[size_t(frame * per_frame + b)];
       double             lines = double(std::max<int64_t>(1, band.lines));
-      std::printf(" |    %7.3f %6.1f %6.1f %6.1f %6.1f %5lld", scenario.band_degrees[size_t(frame * per_frame + b)],
-                  band.set_fills / lines, band.demand / lines, band.probe / lines, (band.demand + band.probe) / lines,
+      std::printf(" |    %7.3f %6.1f %6.1f %6.1f %6.1f %6.1f %5lld",
+                  scenario.band_degrees[size_t(frame * per_frame + b)], band.set_fills / lines, band.demand / lines,
+                  band.probe / lines, (band.demand + band.probe) / lines, band.reference / lines,
                   (long long)band.peak);
       if (flips) std::printf(" %5.1f", band.flip / lines);
       if (band_csv && band.lines)
-        std::fprintf(band_csv, "%s,%d,%d,%.4f,%lld,%lld,%lld,%lld,%lld,%lld,%lld,%d,%lld\n", scenario.name.c_str(),
-                     frame, b, scenario.band_degrees[size_t(frame * per_frame + b)], (long long)band.lines,
-                     (long long)band.fresh, (long long)band.set_fills, (long long)band.demand, (long long)band.probe,
-                     (long long)(band.demand + band.probe), (long long)band.peak, band.peak_line % scenario.v_active,
-                     (long long)band.flip);
+        std::fprintf(band_csv, "%s,%d,%d,%.4f,%lld,%lld,%lld,%lld,%lld,%lld,%lld,%d,%lld,%lld\n",
+                     scenario.name.c_str(), frame, b, scenario.band_degrees[size_t(frame * per_frame + b)],
+                     (long long)band.lines, (long long)band.fresh, (long long)band.set_fills, (long long)band.demand,
+                     (long long)band.probe, (long long)(band.demand + band.probe), (long long)band.peak,
+                     band.peak_line % scenario.v_active, (long long)band.flip, (long long)band.reference);
     }
     std::printf("\n");
   }
@@ -515,7 +532,7 @@ int run(const Scenario& scenario, CacheOrganization organization, bool warm, int
     FlipFigures* record = flip ? &recordigures[size_t(flip_index)] : nullptr;
     bool         warming = flip && line < flip->first_line;
     if (flipping && flip && line == flip->start_line) {
-      model.arm_flip(flip->buffer, flip_options.pin_limit, flip_options.rule == FlipRule::kArchitecture);
+      model.arm_flip(flip->buffer, flip_options.pin_limit, flip_options.rule != FlipRule::kFirstLine);
       flip_list = flip_tiles(scenario, *flip, flip->first_pose, flip_options.rule);
       flip_next = 0;
       ++record->traces;
@@ -604,6 +621,7 @@ int run(const Scenario& scenario, CacheOrganization organization, bool warm, int
     b.demand += figures.demand_fills[kShared];
     b.probe += figures.probe_fills;
     b.flip += recordills;
+    b.reference += figures.reference_total();
     if (figures.prefetch_total() > b.peak || b.peak_line < 0) {
       b.peak      = figures.prefetch_total();
       b.peak_line = line;
@@ -785,6 +803,7 @@ int main(int argc, char** argv) {
   std::vector<BandGroup> groups;
   FlipOptions       flip_options;
   CacheOrganization organization = request_order_organization();
+  std::string       fold_name, second_name;
   for (int i = 1; i < argc; ++i) {
     std::string option = argv[i];
     auto        value  = [&]() -> std::string {
@@ -812,6 +831,7 @@ int main(int argc, char** argv) {
       if (name == "none") flip_options.rule = FlipRule::kNone;
       else if (name == "architecture") flip_options.rule = FlipRule::kArchitecture;
       else if (name == "first-line") flip_options.rule = FlipRule::kFirstLine;
+      else if (name == "first-trace") flip_options.rule = FlipRule::kFirstTrace;
       else throw std::runtime_error("unknown flip rule " + name);
     }
     else if (option == "--flip-band") flip_options.band = std::stoi(value());
@@ -833,6 +853,24 @@ int main(int argc, char** argv) {
       else if (name == "skewed") organization.index = SetIndex::kSkewed;
       else throw std::runtime_error("unknown index " + name);
     }
+    else if (option == "--fold") {
+      std::string name = value();
+      if (!select_fold(name, organization)) throw std::runtime_error("unknown fold " + name);
+      fold_name = name;
+    }
+    else if (option == "--second-fold") {
+      std::string name = value();
+      if (!select_second_fold(name, organization)) throw std::runtime_error("unknown fold " + name);
+      second_name = name;
+    }
+    else if (option == "--group-choice") {
+      std::string name = value();
+      if (name == "toggle") organization.group_older = false;
+      else if (name == "older") organization.group_older = true;
+      else throw std::runtime_error("unknown group choice " + name);
+    }
+    else if (option == "--group-bits") organization.group_stamp_bits = std::stoi(value());
+    else if (option == "--group-period") organization.group_stamp_period = std::stoi(value());
     else if (option == "--bank") {
       std::string name = value();
       if (name == "parity") organization.bank = BankSelect::kParity;
@@ -886,6 +924,8 @@ int main(int argc, char** argv) {
   try {
     if (flip_options.rule != FlipRule::kNone && flip_options.band < 0)
       throw std::runtime_error("a flip rule needs --flip-band");
+    if (flip_options.rule != FlipRule::kNone && organization.groups == 2)
+      throw std::runtime_error("pins of two groups are not modeled");
     if (flip_options.pin_limit < 1 || flip_options.pin_limit > organization.ways)
       throw std::runtime_error("pin limit outside 1 to the ways");
     Cases cases(case_path);
@@ -900,14 +940,15 @@ int main(int argc, char** argv) {
     FILE* band_csv = band_csv_path.empty() ? nullptr : std::fopen(band_csv_path.c_str(), "w");
     if (!band_csv_path.empty() && !band_csv) throw std::runtime_error("cannot write " + band_csv_path);
     if (band_csv)
-      std::fprintf(band_csv, "scenario,frame,band,degrees,lines,new,set,demand,probe,all,peak,peak_line,flip\n");
+      std::fprintf(band_csv,
+                   "scenario,frame,band,degrees,lines,new,set,demand,probe,all,peak,peak_line,flip,reference\n");
     FILE* flip_csv = flip_csv_path.empty() ? nullptr : std::fopen(flip_csv_path.c_str(), "w");
     if (!flip_csv_path.empty() && !flip_csv) throw std::runtime_error("cannot write " + flip_csv_path);
     if (flip_csv)
       std::fprintf(flip_csv, "scenario,frame,band,rule,pin_limit,warm_lines,probes,fills,hits,dropped,dropped_tiles,"
                              "dropped_read,unreached,first_tiles,first_cold,pinned_per_set,sets_at_limit,old_fills,old_demand,"
                              "old_peak,first_demand,later_demand\n");
-    const char* index_names[] = {"folded", "plain", "hashed", "linear", "linear-folded", "skewed"};
+    const char* index_names[] = {"folded", "plain", "hashed", "linear", "linear-folded", "skewed", "xor-fold"};
     std::string replacement_name =
         organization.replacement == Replacement::kTreePlru     ? "pseudo-LRU"
         : organization.replacement == Replacement::kRoundRobin ? "round-robin"
@@ -925,6 +966,46 @@ int main(int argc, char** argv) {
                 lookahead >= 0 ? lookahead : cases.number("lookahead", 3),
                 warm ? "warmed" : "cold");
     std::printf("Case %s\n", case_path.c_str());
+
+    // Bank, set and line tag must name one tile, so the tag rows stay as they are
+    if (organization.groups == 2 && fold_name.empty()) throw std::runtime_error("--second-fold needs --fold");
+
+    // Every tile-pair bit tx[9:1] and ty[9:1] must move some tile to another
+    // set, in the first way and the last
+    bool every_bit = true;
+    for (int way : {0, organization.ways - 1})
+      for (int bit = 1; bit < 2 * kTileCoordBits; ++bit) {
+        if (bit == kTileCoordBits) continue;
+        bool moves = false;
+        for (uint32_t key = 0; key < uint32_t(kTileKeys) && !moves; key += 4099)
+          moves = cache_set(key, organization, way) != cache_set(key ^ (1u << bit), organization, way);
+        every_bit &= moves;
+      }
+    std::string name = organization.index == SetIndex::kXorFold
+                           ? fold_name + (organization.groups == 2 ? "+" + second_name : "")
+                           : index_names[int(organization.index)] + std::string("-") +
+                                 std::to_string(4 * organization.sets * organization.ways);
+
+    if (organization.index == SetIndex::kXorFold) {
+      int repeated = 0;
+      for (int group = 0; group < organization.groups; ++group) {
+        int                  way = group * organization.ways / 2;
+        std::vector<uint8_t> named(size_t(4 * 256) << kFoldTagBits, 0);
+        for (uint32_t key = 0; key < uint32_t(kTileKeys); ++key) {
+          size_t slot =
+              (size_t(cache_bank(key, organization) * 256 + cache_set(key, organization, way)) << kFoldTagBits) |
+              fold_tag(key);
+          repeated += named[slot];
+          named[slot] = 1;
+        }
+        std::printf("Fold %s: set = %s\n", group ? second_name.c_str() : fold_name.c_str(),
+                    fold_expression(organization, group).c_str());
+      }
+      if (repeated) throw std::runtime_error("fold " + name + " puts two tiles on one bank, set and tag");
+      if (every_bit != fold_uses_every_bit(organization))
+        throw std::runtime_error("fold " + name + ": masks and sets disagree on the bits used");
+    }
+    std::printf("FOLD %s every-bit %s\n", name.c_str(), every_bit ? "yes" : "no");
     if (flip_options.band >= 0)
       std::printf("Flip at band %d of every frame, %s rule, pin limit %d, %d fills per line time\n", flip_options.band,
                   flip_rule_name(flip_options.rule), flip_options.pin_limit, flip_options.capacity);
