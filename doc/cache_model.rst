@@ -31,8 +31,11 @@ them bit by bit over every tile.
 prints the fill tables of the specified organization for each case and writes
 every line's and every band's figures to ``<case>.csv`` and
 ``<case>_bands.csv`` in ``build/model/perf-model/``.
-Sections 5 and 6 give the results of the first plan's organization of 4,096
-lines, which led to the present one. ``make test-model`` runs the model's self-test (section 3.2).
+Sections 4.4 to 4.9 give the choice of the set index against a fully
+associative cache with lookahead (``make perf-model-folds``), replacement on
+the folds and the flip pin limit (``make perf-model-pins``). Sections 5 and 6
+give the results of the first plan's organization of 4,096 lines, which led
+to the present one. ``make test-model`` runs the model's self-test (section 3.2).
 
 2. Model
 ========
@@ -75,7 +78,7 @@ with the fill.
 2.3 Policies
 ------------
 
-The four policies are listed in the following table. Each runs on the same
+The five policies are listed in the following table. Each runs on the same
 request stream, and the lookahead trace is processed segment by segment just
 ahead of the demand pairs of the same segment.
 
@@ -89,6 +92,8 @@ Policy  Name                  Rule
                               set, victim excludes ways the request hits or chose
 (d)     Specified, lookahead  (c) plus probes of the trace line 3 lines ahead, 16-pixel
                               segments, probe rules of the interface specification, section 6.4
+(e)     Fully associative,    8,192 lines, least recently used, the demand requests and probes
+        lookahead             of (d). A probe of a resident line leaves its age unchanged.
 ======  ====================  ==================================================================
 
 The round-robin pointer names the next victim. A miss takes the first way from
@@ -137,7 +142,7 @@ band's own pose, as the pose source of the performance test sends it in the
 middle of the band before. Flip probes run at the end of each line and take
 only the fills that the line's demand and lookahead leave below 305 per line
 time (``--fill-capacity``). Those not made by the band's issue are counted as
-not reached. The two rules are listed in the following table.
+not reached. The rules are listed in the following table.
 
 ================  ==============================================================
 Rule              Flip tiles and pins
@@ -146,6 +151,9 @@ Rule              Flip tiles and pins
                   band, the first line in full and the rest as additions. Every
                   line allocated under the armed number is pinned and counts
                   toward the limit (Vignemale-LSR Architecture, section 6).
+``first-trace``   The trace ranges of the flip band's first line only, in full.
+                  Every line allocated under the armed number is pinned and
+                  counts toward the limit (section 4.6).
 ``first-line``    The footprint tiles of the flip band's first line, without
                   widening. Only the flip lines are pinned and counted.
 ================  ==============================================================
@@ -194,6 +202,11 @@ Option                    Effect
 ``--queue N``             Queue entries whose lines stay referenced, 512 by default
 ``--index NAME``          Set index: folded (specified), plain {ty[..:1], tx[..:1]}, hashed,
                           linear, linear-folded or skewed (section 6.1)
+``--fold NAME``           XOR fold of 256 sets on the line tag (section 4.4)
+``--second-fold NAME``    Two groups of four ways, the upper group on this fold
+``--group-choice NAME``   Group of a victim with two groups: toggle (the default) or older
+``--group-bits N``        Width of the fill stamp that older compares, 0 (exact) by default
+``--group-period N``      Bank allocations per step of that stamp, 64 by default
 ``--bank NAME``           Bank selection: parity (specified) or hashed (section 6.1)
 ``--replacement NAME``    round-robin (the default), plru (tree pseudo-LRU) or last-use,
                           which a skewed index needs
@@ -208,7 +221,8 @@ Option                    Effect
 ``--start-sign S``        Sign of the head path's first turn, +1 or -1
 ``--start-degrees D``     First turn of each eye's head path, a comma list
 ``--lookahead N``         Trace distance in lines, the scenario's or 3 by default
-``--flip RULE``           none (the default), architecture or first-line (section 2.5)
+``--flip RULE``           none (the default), architecture, first-trace or first-line
+                          (section 2.5)
 ``--flip-band B``         Flip band of every frame
 ``--flip-lead-lines N``   Lines of flip warm-up, from the case by default
 ``--pin-limit N``         Flip lines per set, 4 by default
@@ -357,6 +371,266 @@ one of the last 512 entries still names them, and 1.2 and 2.4 per line on the
 head paths of eyes 0 and 1 (0.9, 0.7 and 0.7 without lookahead). Under the request-order rule
 this is correct. It bounds the case in which a way is reallocated while its
 earlier fill may still be outstanding, which the performance build counts.
+
+4.4 Set Index Folds
+-------------------
+
+The index of the cache package, {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]}, leaves
+tx[9] and ty[9] to the tag. The folds modeled keep the line tag {ty[9:5],
+tx[9:5]}, and with it the tag rows and data arrays, and XOR chosen tag bits
+into the low tile-pair bits. Set bits 7 to 4 are ty[4:1] and set bits 3 to 0
+are tx[4:1], each bit XORed with its own group of tag bits. Bank, set and tag
+therefore name exactly one tile. At the start of a run the program checks this
+over every tile, and it checks that a change of any one of tx[9:1] and ty[9:1]
+moves a tile to another set. The named folds (``--fold``) are listed in the
+following table.
+
+==========  ==================================================  ==================================================
+Fold        Set bits 7 to 4                                     Set bits 3 to 0
+==========  ==================================================  ==================================================
+first       ty[4:1] ^ tx[8:5]                                   tx[4:1] ^ ty[8:5]
+top         ty[4:1] ^ {tx[8] ^ tx[9], tx[7:5]}                  tx[4:1] ^ {ty[8] ^ ty[9], ty[7:5]}
+middle      ty[4:1] ^ {tx[8], tx[7] ^ tx[9], tx[6:5]}           tx[4:1] ^ {ty[8], ty[7] ^ ty[9], ty[6:5]}
+bottom      ty[4:1] ^ {tx[8:6], tx[5] ^ tx[9]}                  tx[4:1] ^ {ty[8:6], ty[5] ^ ty[9]}
+crossed     ty[4:1] ^ {tx[8] ^ ty[9], tx[7:5]}                  tx[4:1] ^ {ty[8] ^ tx[9], ty[7:5]}
+rotated     ty[4:1] ^ {tx[7] ^ tx[9], tx[6:5], tx[8]}           tx[4:1] ^ {ty[7] ^ ty[9], ty[6:5], ty[8]}
+diagonal    ty[4:1] ^ ty[8:5] ^ {tx[8] ^ tx[9], tx[7:5]}        tx[4:1] ^ tx[8:5] ^ {ty[8] ^ ty[9], ty[7:5]}
+x11y11      ty[4:1] ^ {tx[7], tx[6], tx[5] ^ tx[9], tx[8]}      tx[4:1] ^ {ty[7], ty[6], ty[5] ^ ty[9], ty[8]}
+x33y33      ty[4:1] ^ {tx[5] ^ tx[9], tx[8:6]}                  tx[4:1] ^ {ty[5] ^ ty[9], ty[8:6]}
+==========  ==================================================  ==================================================
+
+Besides the named folds, the program takes names of the form ``xRPySQ``, each
+letter a digit from 0 to 3. The high half takes tx[8:5] turned left by R bit
+places, with tx[9] XORed into its bit P, and the low half takes ty[8:5] turned
+left by S, with ty[9] in its bit Q, so top is ``x03y03`` and rotated
+``x13y13``.
+
+The rule of Vignemale-LSR Architecture, section 6, compares the fills per line
+with lookahead (d) of every band with those of policy (e), a fully associative
+cache of 8,192 lines with the same lookahead. An organization passes only if
+it uses every tile-pair bit and no band exceeds (e) by more than 5%. ``make
+-j2 perf-model-folds`` runs each organization of ``FILL_FOLDS`` on every frame
+and eye of both workloads of ``top_perf.txt`` (675 bands), keeps the output
+and band CSV files in ``build/model/folds/``, prints one row per organization
+and workload and prints the decision. It took about 7 minutes with two jobs.
+Its organizations are listed in the following table, each with round-robin
+replacement unless stated.
+
+===================  ======================================================================
+Name                 Organization
+===================  ======================================================================
+first to diagonal    8,192 lines, 256 sets x 8 ways, the fold of the same name
+top-x11y11           8,192 lines, two groups of four ways on top and x11y11 (section 4.5)
+top-x33y33           8,192 lines, two groups of four ways on top and x33y33
+folded-16k           16,384 lines, 512 sets x 8 ways, {ty[4:1] ^ tx[9:6], tx[5:1] ^ ty[9:5]}
+folded-16k-plru      As folded-16k, tree pseudo-LRU
+===================  ======================================================================
+
+The fills per line with lookahead are listed in the following table. The
+0-degree columns are the single frame of that workload, and the head path
+columns cover both frames of both eyes. Barrel is the mean over bands 7 to 14
+and 121 to 127. Worst is the largest excess of one band over (e), and over
+counts the bands more than 5% above (e). Policy (e) fetches 210.5 lines per
+line at 0 degrees (277.2 in the barrel bands) and 192.7 to 197.9 on the head
+path.
+
+===============  =========  ==========  ======  ====  ==============  ======  ====
+Organization     (d) 0 deg  Barrel (d)  Worst   Over  (d) head path   Worst   Over
+===============  =========  ==========  ======  ====  ==============  ======  ====
+first            233.2      369.4       58.39%  59    195.2 to 204.2  25.96%  80
+top              227.3      334.1       33.30%  53    196.7 to 204.3  27.05%  77
+middle           235.3      339.2       49.02%  69    196.1 to 208.2  56.02%  99
+bottom           232.8      372.5       58.00%  63    195.3 to 204.1  25.83%  75
+crossed          235.3      369.2       63.16%  65    196.1 to 204.8  45.81%  78
+rotated          252.8      399.9       90.09%  73    202.8 to 212.6  74.16%  165
+diagonal         227.8      345.2       37.99%  49    196.7 to 207.3  58.02%  107
+top-x11y11       212.0      281.9       7.26%   1     194.5 to 199.9  7.14%   8
+top-x33y33       211.9      282.2       7.96%   4     194.5 to 199.6  8.68%   8
+folded-16k       210.7      277.5       3.14%   0     193.4 to 198.5  7.35%   4
+folded-16k-plru  212.5      282.6       4.85%   0     194.3 to 199.4  3.44%   0
+===============  =========  ==========  ======  ====  ==============  ======  ====
+
+No fold of 8 ways on the present rows meets the rule. In each bank a
+full-width row holds 338 tile pairs, 22 blocks of 16 that share tx[9:5], and
+the four bits of the high half can tell only 16 of them apart. Because the
+high half is an XOR of tag bits, six pairs of blocks share their sets along
+every row whatever the fold, and the fold only chooses which blocks pair up.
+The first index pairs blocks 0 to 5 with blocks 16 to 21, the two ends of the
+row, where the lines of the barrel bands bend across the most tile rows. Top
+pairs blocks 16 to 21 with blocks 8 to 13 near the middle of the row, where
+the lines bend least, and lowers the barrel bands of the 0-degree frame from
+369.4 to 334.1 fills per line. It still exceeds (e) by up to 33% at 0 degrees
+and 27% on the head path. Bottom, middle and rotated pair the right end with
+blocks 0 to 7, and crossed, which moves tx[9] into the low half, keeps the two
+ends paired.
+
+4.5 Two Groups of Four Ways
+---------------------------
+
+With two groups, ways 0 to 3 are placed by one fold and ways 4 to 7 by
+another, each group in its own tag row with its own 2-bit round-robin pointer,
+so a tile has four candidate ways in each of two rows. The second fold is
+turned against the first, so that two blocks that share their sets in one
+group do not in the other. A victim is taken from the group whose pointer
+names the line filled first (``--group-choice older``), which the model knows
+exactly. The hardware would need a fill stamp per line in the tag rows for
+this, and its width was not modeled (``--group-bits`` is in the program but
+was not run). A toggle per bank that alternates between the groups was run on
+the 0-degree frame only (``--eyes 0 --group-choice toggle``, top with x10y10
+to x13y13, outside the make targets) and fetched 251.9 to 255.8 lines per
+line, about as many as rotated, the worst single fold, so the choice needs the
+fill order.
+
+Both pairs of folds in the table of section 4.4 come within 1.1% of (e) over
+each frame, but top-x11y11 exceeds it in 9 bands by up to 7.26% and top-x33y33
+in 12 bands by up to 8.68%. Every band that fails lies at the top (bands 1 to
+3) or the bottom (bands 132 to 134) of a frame. Pins of two groups are not
+modeled, and the program refuses a flip with two groups.
+
+4.6 16,384 Lines
+----------------
+
+The folded index at 512 sets per bank, {ty[4:1] ^ tx[9:6], tx[5:1] ^ ty[9:5]},
+uses every tile-pair bit and leaves the tag {ty[9:5], tx[9:6]}. With
+round-robin it keeps the 0-degree frame within 3.14% of (e) in every band, but
+four bands of the head path fail, band 4 of both frames of eye 0 (7.35% and
+6.96%) and band 5 of both frames of eye 1 (5.50% and 5.02%). With tree
+pseudo-LRU every band of both workloads stays within 4.85% of (e), and this is
+the only organization modeled that meets the rule.
+
+In the four bands that fail with 16,384 lines and round-robin, the probe fills
+of (d) equal all the fills of (e) to within 0.2 per line, so the excess is the
+demand fills of (d), 9.1 to 12.2 per line. The same holds in the failing bands
+1 to 3 of the two groups. Pseudo-LRU on the same sets keeps those bands within
+1.2% of (e), which points to round-robin evicting in fill order lines that are
+still read. A line that stays inside the trace ranges is not probed again and
+returns as a demand fill. Why the top of the frame holds lines longer was not
+analyzed further.
+
+4.7 Replacement on the Folds
+----------------------------
+
+Round-robin was checked against tree pseudo-LRU again with ``make -j2
+perf-model-replacement FILL_REPL_ORGS="8192x8-top 16384x8"
+FILL_REPL_DECIDE=8192x8-top``, on the top fold of 8,192 lines and on the
+folded index of 16,384 lines, both workloads and every frame. It took about
+2.5 minutes with two jobs. The shared fills per line are listed in the
+following table, in the layout of section 4.1.
+
+==============  ======================  =====  ======  ========  ======  ======  ========  ======
+Organization    Workload                (a)    (c) RR  (c) PLRU  Excess  (d) RR  (d) PLRU  Excess
+==============  ======================  =====  ======  ========  ======  ======  ========  ======
+Top, 8,192      0 degrees               210.9  212.2   217.3     −2.35%  227.3   246.3     −7.71%
+Top, 8,192      Head path, eye 0, f. 0  193.6  195.0   196.1     −0.56%  198.0   213.9     −7.43%
+Top, 8,192      Head path, eye 0, f. 1  193.7  195.0   196.2     −0.61%  196.7   212.6     −7.48%
+Top, 8,192      Head path, eye 1, f. 0  197.6  199.4   200.7     −0.65%  204.3   219.4     −6.88%
+Top, 8,192      Head path, eye 1, f. 1  197.2  198.9   200.3     −0.70%  202.1   217.2     −6.95%
+Folded, 16,384  0 degrees               210.9  211.1   211.2     −0.05%  210.7   212.5     −0.85%
+Folded, 16,384  Head path, eye 0, f. 0  193.6  194.3   193.8     0.26%   194.6   195.6     −0.51%
+Folded, 16,384  Head path, eye 0, f. 1  193.7  194.3   193.8     0.26%   193.4   194.3     −0.46%
+Folded, 16,384  Head path, eye 1, f. 0  197.6  198.2   197.7     0.25%   198.5   199.4     −0.45%
+Folded, 16,384  Head path, eye 1, f. 1  197.2  197.8   197.4     0.20%   196.8   197.8     −0.51%
+==============  ======================  =====  ======  ========  ======  ======  ========  ======
+
+On the top fold round-robin fetches fewer lines than pseudo-LRU in every row,
+by 0.56% to 7.71%, so the rule of section 4.2 keeps the round-robin pointer,
+as the target prints. On 16,384 lines round-robin costs at most 0.26% more
+without lookahead and saves 0.45% to 0.85% with it, which the same rule also
+keeps. Per band the ranking differs. On the top fold pseudo-LRU exceeds (e) by
+more than 5% in 96 to 110 bands of each frame, against 10 to 53 for
+round-robin, while on 16,384 lines pseudo-LRU meets the band rule of section
+4.4 and round-robin does not (section 4.6). These band figures come from the
+band CSV files that the target writes beside each run.
+
+4.8 Flip Pin Limit
+------------------
+
+Flip prefetch traces the first line of the flip band in full and nothing more
+(rule ``first-trace`` of section 2.5), and every line allocated under the
+armed number is pinned and counts toward the limit. ``make -j2 perf-model-pins
+FILL_PIN_NAME=top FILL_PIN_ARGS="--fold top"`` runs the 20-degree case with a flip at band 64 of
+every frame of both workloads, without a flip and at each pin limit of
+``FILL_PIN_LIMITS`` (2, 3, 4, 5, 6 and 8), on the top fold. It keeps the
+output in ``build/model/pins/top/band64/`` and prints a row per flip, a row per
+limit and the decision. It took about 5 minutes with two jobs. A limit passes
+when no flip tile is dropped and the old buffer's fills per line over the
+warm-up rise by at most 5% against the run without a flip. The worst flip of
+the five at each limit is listed in the following table.
+
+=====  =====  =============  ============  ===========  =============  =========
+Limit  Flips  Tiles dropped  Read dropped  Not reached  Warm-up lines  Most rise
+=====  =====  =============  ============  ===========  =============  =========
+2      5      1386           469           0            17             2.20%
+3      5      658            206           0            24             7.70%
+4      5      238            57            0            27             13.83%
+5      5      50             13            0            30             22.62%
+6      5      5              3             0            31             25.22%
+8      5      0              0             0            31             25.62%
+=====  =====  =============  ============  ===========  =============  =========
+
+No limit meets both conditions on the top fold. At 0 degrees every limit from
+3 on drops no tile and leaves the old buffer's fills unchanged. On the head
+path the flip trace fills 3,055 to 3,346 lines at a limit of 8, 2.7 to 3.0
+times the 1,115 to 1,137 tiles that the first line reads, because a segment's
+range is a widened box. A limit that drops fewer tiles pins more lines, and
+from a limit of 3 on the largest rise of the old buffer's fills exceeds 5%. A
+limit of 8 drops nothing and raises them by up to 25.62%, and the only limit
+within 5%, a limit of 2, drops up to 1,386 tiles, 469 of them read by the
+first line.
+
+Flip probes take the fills that each line leaves below 305 per line time
+(section 2.5). At a limit of 8 the flip trace made its last probe at most 31
+lines after it started (warm-up lines), within the lead of 47 lines. Started
+31 lines before the flip band (``FILL_PIN_NAME=top-lead31
+FILL_PIN_ARGS="--fold top --flip-lead-lines 31" FILL_PIN_LIMITS="6 8"``), the
+first trace has not finished when it restarts 8 lines before the band, and
+the restarted trace ends 6 to 8 lines later with no flip probe left. A limit of 8 then
+drops no tile and raises the old buffer's fills by up to 13.20%, and a limit
+of 6 drops 5 tiles, 3 of them read, with the same rise. The shorter lead
+halves the rise but does not bring it within 5%.
+
+The same sweep on the folded index of 16,384 lines with pseudo-LRU
+(``FILL_PIN_NAME=folded-16k-plru FILL_PIN_ARGS="--index folded --sets 512
+--replacement plru"``, about 3 minutes) is listed in the following table, with
+the lead of 47 lines. A limit of 6 drops no tile and raises the old buffer's
+fills by at most 4.94%, so the target prints a pin limit of 6 for that
+organization.
+
+=====  =====  =============  ============  ===========  =============  =========
+Limit  Flips  Tiles dropped  Read dropped  Not reached  Warm-up lines  Most rise
+=====  =====  =============  ============  ===========  =============  =========
+2      5      565            215           0            24             2.16%
+3      5      163            47            0            27             3.52%
+4      5      27             7             0            28             4.40%
+5      5      2              0             0            28             4.90%
+6      5      0              0             0            28             4.94%
+8      5      0              0             0            28             4.94%
+=====  =====  =============  ============  ===========  =============  =========
+
+4.9 Decision
+------------
+
+No XOR fold of 256 sets and 8 ways on the present tag rows and data arrays
+meets the rule of Vignemale-LSR Architecture, section 6. The best of them,
+top, exceeds the fully associative cache by up to 33.30% and in 130 of the 675
+bands. Two groups of four ways come within 1.1% of it over each frame but fail 9
+or 12 bands at the top and bottom of a frame by up to 8.68%, and they need a
+fill stamp per line that was not sized. The folded index of 16,384 lines fails
+four bands of the head path with round-robin by up to 7.35%. With tree
+pseudo-LRU it keeps every band within 4.85%, and it is the only organization
+modeled that meets the rule. On it a pin limit of 6 drops no flip tile and
+raises the old buffer's fills by at most 4.94%.
+
+That organization doubles the data arrays to about 960 KiB per eye and takes
+the tag {ty[9:5], tx[9:6]}. Pseudo-LRU changes on every hit, so its 7 bits per
+set (14,336 bits per eye) cannot live in the tag rows, which a hit does not
+write, and must be held in flops. It changes Vignemale-LSR Architecture,
+sections 6, 12 and 13, and needs its own design review. Its margins of 0.15
+and 0.06 percentage points on the band and pin rules were measured without
+fill latency, read IDs or tag-stage cycles, so the full-size run must confirm
+them. If the present rows are kept instead, top is the fold that uses every
+tile-pair bit with the fewest fills in the barrel bands, and with it no pin
+limit meets both conditions.
 
 5. Results of the First Plan
 ============================

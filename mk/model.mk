@@ -163,9 +163,9 @@ FILL_REPL_LIMIT  := 5
 # Organization whose rows the decision is taken on
 FILL_REPL_DECIDE ?= 8192x8
 
-FILL_REPL_ARGS_8192x8  := --sets 256 --ways 8
-FILL_REPL_ARGS_4096x4  := --sets 256 --ways 4
-FILL_REPL_ARGS_16384x8 := --sets 512 --ways 8
+FILL_REPL_ARGS_8192x8     := --sets 256 --ways 8
+FILL_REPL_ARGS_4096x4     := --sets 256 --ways 4
+FILL_REPL_ARGS_16384x8    := --sets 512 --ways 8
 FILL_REPL_ARGS_8192x8-top := --sets 256 --ways 8 --fold top
 
 FILL_REPL_RUNS   := $(foreach org,$(FILL_REPL_ORGS),$(foreach kind,$(FILL_REPL_KINDS),$(FILL_REPL_DIR)/$(org)_$(kind).txt))
@@ -265,25 +265,28 @@ perf-model-flip: $(foreach run,$(FILL_FLIP_RUNS),$(FILL_FLIP_DIR)/$(run).txt)
 # Set index folds against a fully associative cache, outside CI
 # -----------------------------------------------------------------------------
 FILL_FOLD_DIR    := $(MODEL_BUILD)/folds
-FILL_FOLDS       ?= first top middle bottom crossed rotated diagonal top-x11y11 top-x33y33 folded-16k
+FILL_FOLDS       ?= first top middle bottom crossed rotated diagonal top-x11y11 top-x33y33 folded-16k \
+                    folded-16k-plru
 FILL_FOLD_ARGS   ?=
 FILL_FOLD_LIMIT  := 5
 
 # A name without options of its own is a single fold of the model. Two groups
 # of four ways take the older of the lines their pointers name.
-FILL_FOLD_ORG_top-x11y11 := --fold top --second-fold x11y11 --group-choice older
-FILL_FOLD_ORG_top-x33y33 := --fold top --second-fold x33y33 --group-choice older
-FILL_FOLD_ORG_folded-16k := --index folded --sets 512
+FILL_FOLD_ORG_top-x11y11      := --fold top --second-fold x11y11 --group-choice older
+FILL_FOLD_ORG_top-x33y33      := --fold top --second-fold x33y33 --group-choice older
+FILL_FOLD_ORG_folded-16k      := --index folded --sets 512
+FILL_FOLD_ORG_folded-16k-plru := --index folded --sets 512 --replacement plru
 
 # Order of preference: a fold on the same rows, two groups, more lines
-FILL_FOLD_RANK_top-x11y11 := 2
-FILL_FOLD_RANK_top-x33y33 := 2
-FILL_FOLD_RANK_folded-16k := 3
+FILL_FOLD_RANK_top-x11y11      := 2
+FILL_FOLD_RANK_top-x33y33      := 2
+FILL_FOLD_RANK_folded-16k      := 3
+FILL_FOLD_RANK_folded-16k-plru := 3
 
 .PHONY: perf-model-folds
 
-# Both workloads of perf-model, every frame and eye, round-robin, with the
-# fully associative 8,192-line reference (e) beside each organization
+# Both workloads of perf-model, every frame and eye, round-robin unless named
+# otherwise, with the fully associative 8,192-line reference (e) beside them
 $(FILL_FOLD_DIR)/%.txt: $(FILL_MODEL_BIN)
 	@mkdir -p $(dir $@)
 	$(FILL_MODEL_BIN) --case $(FILL_BASE_CASE) --first-lines 0 $(or $(FILL_FOLD_ORG_$*),--fold $*) \
@@ -320,16 +323,16 @@ perf-model-folds: $(foreach fold,$(FILL_FOLDS),$(FILL_FOLD_DIR)/$(fold).txt)
 	        split(k, part, ","); \
 	        bd = barrel_lines[k] ? sprintf("%6.1f", barrel_all[k] / barrel_lines[k]) : "     -"; \
 	        be = barrel_lines[k] ? sprintf("%6.1f", barrel_reference[k] / barrel_lines[k]) : "     -"; \
-	        printf "%-11s %-18s %5d %7.1f %7.1f %7s %7s %7.2f%% %4d %5d\n", fold, part[1] "-f" part[2], \
+	        printf "%-15s %-18s %5d %7.1f %7.1f %7s %7s %7.2f%% %4d %5d\n", fold, part[1] "-f" part[2], \
 	          lines[k], all[k] / lines[k], reference[k] / lines[k], bd, be, worst[k], worst_band[k], over[k]; \
 	        if (over[k] > 0) failed = 1; if (worst[k] > fold_worst || i == 1) fold_worst = worst[k] } \
 	      printf "FOLD %s every-bit %s worst %.2f rank %d %s\n", fold, every, fold_worst, rank, \
 	        failed ? "fails" : "passes" }' \
 	    $(FILL_FOLD_DIR)/$${fold}_bands.csv || exit 1; \
 	done > $(FILL_FOLD_DIR)/table.txt
-	@printf '%-11s %-18s %5s %7s %7s %7s %7s %8s %4s %5s\n' fold workload lines '(d)' '(e)' 'barrel' 'barrel' \
+	@printf '%-15s %-18s %5s %7s %7s %7s %7s %8s %4s %5s\n' fold workload lines '(d)' '(e)' 'barrel' 'barrel' \
 	  'excess' band over
-	@printf '%-11s %-18s %5s %7s %7s %7s %7s %8s %4s %5s\n' '' '' '' '' '' '(d)' '(e)' 'worst' '' bands
+	@printf '%-15s %-18s %5s %7s %7s %7s %7s %8s %4s %5s\n' '' '' '' '' '' '(d)' '(e)' 'worst' '' bands
 	@grep -v '^FOLD' $(FILL_FOLD_DIR)/table.txt
 	@grep '^FOLD' $(FILL_FOLD_DIR)/table.txt
 	@awk -v limit=$(FILL_FOLD_LIMIT) ' \
@@ -341,7 +344,9 @@ perf-model-folds: $(foreach fold,$(FILL_FOLDS),$(FILL_FOLD_DIR)/$(fold).txt)
 # -----------------------------------------------------------------------------
 # Pin limit of the flip trace of the first line, outside CI
 # -----------------------------------------------------------------------------
-FILL_PIN_DIR     := $(MODEL_BUILD)/pins/band$(FILL_FLIP_BAND)
+# FILL_PIN_NAME keeps runs with other FILL_PIN_ARGS apart
+FILL_PIN_NAME    ?= default
+FILL_PIN_DIR     := $(MODEL_BUILD)/pins/$(FILL_PIN_NAME)/band$(FILL_FLIP_BAND)
 FILL_PIN_LIMITS  ?= 2 3 4 5 6 8
 FILL_PIN_ARGS    ?=
 FILL_PIN_RISE    := 5
@@ -358,9 +363,10 @@ $(FILL_PIN_DIR)/%.txt: $(FILL_MODEL_BIN)
 
 # Per flip and limit, then per limit over every flip: flip tiles dropped at
 # the limit, those the first line reads, flip probes not reached by the band's
-# issue, and the rise of the old buffer's fills over the warm-up against the
-# run without a flip. The limit chosen is the lowest that drops no tile and
-# raises the old buffer's fills by at most the allowed share.
+# issue, the lines the flip trace took from its start to its last probe, and
+# the rise of the old buffer's fills over the warm-up against the run without
+# a flip. The limit chosen is the lowest that drops no tile and raises the
+# old buffer's fills by at most the allowed share.
 perf-model-pins: $(foreach run,$(FILL_PIN_RUNS),$(FILL_PIN_DIR)/$(run).txt)
 	@for run in $^; do \
 	  grep -q '^DONE cache_fill_model' $$run || { echo "FAIL perf-model-pins: $$run did not finish"; exit 1; }; \
@@ -372,25 +378,30 @@ perf-model-pins: $(foreach run,$(FILL_PIN_RUNS),$(FILL_PIN_DIR)/$(run).txt)
 	    line[rows] = $$0 } \
 	  END { \
 	    if (rows == 0) { print "FAIL perf-model-pins: no flips"; exit 1 } \
-	    printf "%-16s %5s %5s %5s %7s %5s %4s %6s %6s %6s %7s %7s\n", "workload", "frame", "limit", "fills", "dropped", \
-	      "tiles", "read", "unrchd", "pinned", "old", "no flip", "rise"; \
+	    printf "%-16s %5s %5s %5s %7s %5s %4s %6s %6s %5s %6s %7s %7s\n", "workload", "frame", "limit", "fills", "dropped", \
+	      "tiles", "read", "unrchd", "pinned", "warm", "old", "no flip", "rise"; \
 	    for (i = 1; i <= rows; ++i) { \
 	      if (!(i in line)) continue; \
 	      split(line[i], f, ","); key = f[1] "," f[2]; limit = f[5]; \
 	      if (!(key in seen)) { print "FAIL perf-model-pins: " key " lacks the run without a flip"; exit 1 } \
 	      rise = 100 * (f[18] / base[key] - 1); \
-	      printf "%-16s %5s %5s %5s %7s %5s %4s %6s %6s %6.1f %7.1f %6.2f%%\n", f[1], f[2], limit, f[8], f[10], f[11], \
-	        f[12], f[13], f[16], f[18], base[key], rise; \
-	      if (!(limit in flips)) { order[++limits] = limit; tiles[limit] = 0; read[limit] = 0; unreached[limit] = 0; high[limit] = rise } \
+	      if (f[23] == "") { print "FAIL perf-model-pins: " key " lacks the warm-up lines"; exit 1 } \
+	      printf "%-16s %5s %5s %5s %7s %5s %4s %6s %6s %5s %6.1f %7.1f %6.2f%%\n", f[1], f[2], limit, f[8], f[10], f[11], \
+	        f[12], f[13], f[16], f[23], f[18], base[key], rise; \
+	      if (!(limit in flips)) { order[++limits] = limit; tiles[limit] = 0; read[limit] = 0; unreached[limit] = 0; \
+	        high[limit] = rise; warm[limit] = 0 } \
+	      if (f[23] < 0) unfinished[limit]++; else if (f[23] > warm[limit]) warm[limit] = f[23]; \
 	      flips[limit]++; \
 	      if (f[11] > tiles[limit]) tiles[limit] = f[11]; \
 	      if (f[12] > read[limit]) read[limit] = f[12]; \
 	      if (f[13] > unreached[limit]) unreached[limit] = f[13]; \
 	      if (rise > high[limit]) high[limit] = rise } \
-	    printf "\n%5s %5s %13s %13s %13s %10s\n", "limit", "flips", "tiles dropped", "read dropped", "not reached", "most rise"; \
+	    printf "\n%5s %5s %13s %13s %13s %12s %10s\n", "limit", "flips", "tiles dropped", "read dropped", "not reached", \
+	      "warm-up", "most rise"; \
 	    chosen = ""; \
 	    for (i = 1; i <= limits; ++i) { l = order[i]; \
-	      printf "%5s %5d %13d %13d %13d %9.2f%%\n", l, flips[l], tiles[l], read[l], unreached[l], high[l]; \
+	      printf "%5s %5d %13d %13d %13d %12s %9.2f%%\n", l, flips[l], tiles[l], read[l], unreached[l], \
+	        unfinished[l] ? "not done" : warm[l], high[l]; \
 	      if (chosen == "" && tiles[l] == 0 && high[l] <= rise_limit) chosen = l } \
 	    if (chosen == "") print "DECISION no pin limit drops no flip tile with the old buffer within " rise_limit "%"; \
 	    else print "DECISION pin limit " chosen }' \

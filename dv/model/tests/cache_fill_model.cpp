@@ -356,6 +356,10 @@ struct FlipFigures {
   int64_t               pinned_evictions = 0;
   int                   pinned_lines = 0, sets_at_limit = 0;
   std::vector<int64_t>  band_demand;  // lines of the flip band, demand fills
+  // Lines from a trace's start until its last flip probe was made, -1 when
+  // it was not finished
+  int                   trace_line = -1, first_done = -1, restart_done = -1;
+  bool                  restarted = false;
 };
 
 void print_flip(const Scenario& scenario, const Flip& flip, const FlipOptions& options, const FlipFigures& f,
@@ -374,6 +378,8 @@ void print_flip(const Scenario& scenario, const Flip& flip, const FlipOptions& o
                 (long long)f.first_tiles, (long long)f.dropped_read, (long long)f.first_cold);
     std::printf("    pinned at the flip band: %d lines, %.2f per set, %d sets at the limit, %lld pinned lines evicted\n",
                 f.pinned_lines, f.pinned_lines / double(sets), f.sets_at_limit, (long long)f.pinned_evictions);
+    std::printf("    flip trace done after %d lines, restart trace after %d lines (-1 not done)\n", f.first_done,
+                f.restart_done);
   }
   std::printf("    old buffer over %lld lines of the warm-up: %.1f fills per line, %.1f demand, peak %lld\n",
               (long long)f.window_lines, f.window_fills / lines, f.window_demand / lines, (long long)f.window_peak);
@@ -386,7 +392,8 @@ void write_flip(FILE* file, const Scenario& scenario, const Flip& flip, const Fl
                 const FlipFigures& f, int sets) {
   int64_t later = 0;
   for (size_t i = 1; i < f.band_demand.size(); ++i) later += f.band_demand[i];
-  std::fprintf(file, "%s,%d,%d,%s,%d,%d,%lld,%lld,%lld,%lld,%zu,%lld,%lld,%lld,%lld,%.2f,%d,%.2f,%.2f,%lld,%lld,%lld\n",
+  std::fprintf(file,
+               "%s,%d,%d,%s,%d,%d,%lld,%lld,%lld,%lld,%zu,%lld,%lld,%lld,%lld,%.2f,%d,%.2f,%.2f,%lld,%lld,%lld,%d,%d\n",
                scenario.name.c_str(), flip.first_line / scenario.v_active, flip.band % scenario.bands_per_frame,
                flip_rule_name(options.rule), options.pin_limit, flip.first_line - flip.start_line,
                (long long)f.probes, (long long)f.fills, (long long)f.hits, (long long)f.dropped,
@@ -394,7 +401,8 @@ void write_flip(FILE* file, const Scenario& scenario, const Flip& flip, const Fl
                (long long)f.first_tiles, (long long)f.first_cold, f.pinned_lines / double(sets), f.sets_at_limit,
                f.window_fills / double(std::max<int64_t>(1, f.window_lines)),
                f.window_demand / double(std::max<int64_t>(1, f.window_lines)), (long long)f.window_peak,
-               (long long)(f.band_demand.empty() ? 0 : f.band_demand[0]), (long long)later);
+               (long long)(f.band_demand.empty() ? 0 : f.band_demand[0]), (long long)later, f.first_done,
+               f.restart_done);
 }
 
 // -----------------------------------------------------------------------------
@@ -536,11 +544,14 @@ int run(const Scenario& scenario, CacheOrganization organization, bool warm, int
       flip_list = flip_tiles(scenario, *flip, flip->first_pose, flip_options.rule);
       flip_next = 0;
       ++record->traces;
+      record->trace_line = line;
     }
     if (flipping && flip && line == flip->restart_line && flip->restart_line > flip->start_line) {
       flip_list = flip_tiles(scenario, *flip, flip->restart_pose, flip_options.rule);
       flip_next = 0;
       ++record->traces;
+      record->trace_line = line;
+      record->restarted  = true;
     }
     if (flipping && flip && line == flip->first_line) {
       record->unreached    = int64_t(flip_list.size() - flip_next);
@@ -591,6 +602,10 @@ int run(const Scenario& scenario, CacheOrganization organization, bool warm, int
       }
       record->fills += recordills;
       flip_total += recordills;
+      if (flip_next == flip_list.size() && !flip_list.empty()) {
+        int& done = record->restarted ? record->restart_done : record->first_done;
+        if (done < 0) done = line - record->trace_line + 1;
+      }
     }
     // The old buffer's own fills, on lines whose lookahead precedes the flip band
     if (flip && line + lookahead < flip->first_line) {
@@ -947,7 +962,7 @@ int main(int argc, char** argv) {
     if (flip_csv)
       std::fprintf(flip_csv, "scenario,frame,band,rule,pin_limit,warm_lines,probes,fills,hits,dropped,dropped_tiles,"
                              "dropped_read,unreached,first_tiles,first_cold,pinned_per_set,sets_at_limit,old_fills,old_demand,"
-                             "old_peak,first_demand,later_demand\n");
+                             "old_peak,first_demand,later_demand,first_trace_lines,restart_trace_lines\n");
     const char* index_names[] = {"folded", "plain", "hashed", "linear", "linear-folded", "skewed", "xor-fold"};
     std::string replacement_name =
         organization.replacement == Replacement::kTreePlru     ? "pseudo-LRU"
