@@ -192,8 +192,8 @@ class SetPressure {
   }
 
   void print() const {
-    if (organization_.index == SetIndex::kSkewed) {
-      std::printf("  set pressure: not defined for a skewed index\n");
+    if (organization_.index == SetIndex::kSkewed || organization_.groups == 2) {
+      std::printf("  set pressure: not defined for a skewed index or two groups\n");
       return;
     }
     double samples = double(std::max<int64_t>(1, samples_));
@@ -234,6 +234,8 @@ void add(Summary& summary, const LineFigures& line) {
   }
   t.probes += line.probes;
   t.probe_fills += line.probe_fills;
+  t.reference_demand += line.reference_demand;
+  t.reference_probe_fills += line.reference_probe_fills;
   summary.peak_set      = std::max(summary.peak_set, line.set_fills[kShared]);
   summary.peak_prefetch = std::max(summary.peak_prefetch, line.prefetch_total());
   summary.peak_fresh    = std::max(summary.peak_fresh, line.fresh[kShared]);
@@ -260,6 +262,12 @@ void print_summary(const Scenario& scenario, int frame, const Summary& summary) 
   std::printf("  %-34s %9s %9s %9s %9.1f %10.4f\n", "(d) all fills", "", "", "", t.prefetch_total() / lines,
               t.prefetch_total() / pairs);
   std::printf("  %-34s %9s %9s %9s %9.1f\n", "(d) probes", "", "", "", t.probes / lines);
+  std::printf("  %-34s %9s %9s %9s %9.1f %10.4f\n", "(e) demand fills, fully assoc.", "", "", "",
+              t.reference_demand / lines, t.reference_demand / pairs);
+  std::printf("  %-34s %9s %9s %9s %9.1f %10.4f\n", "(e) probe fills", "", "", "", t.reference_probe_fills / lines,
+              t.reference_probe_fills / pairs);
+  std::printf("  %-34s %9s %9s %9s %9.1f %10.4f\n", "(e) all fills", "", "", "", t.reference_total() / lines,
+              t.reference_total() / pairs);
   std::printf("  peak per line: new tiles %lld, (c) %lld, (d) %lld\n", (long long)summary.peak_fresh,
               (long long)summary.peak_set, (long long)summary.peak_prefetch);
 }
@@ -267,10 +275,12 @@ void print_summary(const Scenario& scenario, int frame, const Summary& summary) 
 // -----------------------------------------------------------------------------
 // Flip prefetch
 // -----------------------------------------------------------------------------
-// The architecture's rule traces the first lookahead + 1 lines of the flip
-// band, the first in full and the rest as additions. The first-line rule warms
-// the footprint tiles of the flip band's first line only.
-enum class FlipRule { kNone, kArchitecture, kFirstLine };
+// The architecture rule traces the first lookahead + 1 lines of the flip
+// band, the first in full and the rest as additions, and the first-trace rule
+// traces only the first line in full. Both pin every line allocated under the
+// armed number. The first-line rule warms and pins the footprint tiles of the
+// flip band's first line only.
+enum class FlipRule { kNone, kArchitecture, kFirstLine, kFirstTrace };
 
 struct FlipOptions {
   FlipRule rule       = FlipRule::kNone;
@@ -281,7 +291,10 @@ struct FlipOptions {
 };
 
 const char* flip_rule_name(FlipRule rule) {
-  return rule == FlipRule::kArchitecture ? "architecture" : rule == FlipRule::kFirstLine ? "first-line" : "none";
+  return rule == FlipRule::kArchitecture ? "architecture"
+         : rule == FlipRule::kFirstLine  ? "first-line"
+         : rule == FlipRule::kFirstTrace ? "first-trace"
+                                         : "none";
 }
 
 // Distinct footprint tiles of a line, in the order its pairs first name them
@@ -315,7 +328,8 @@ std::vector<uint32_t> flip_tiles(const Scenario& scenario, const Flip& flip, con
     LookaheadStore             store(scenario.h_active / kTraceSegment);
     std::vector<SegmentRanges> trace;
     std::vector<uint32_t>      probes;
-    for (int l = 0; l <= scenario.lookahead; ++l) {
+    int traced = rule == FlipRule::kArchitecture ? scenario.lookahead : 0;
+    for (int l = 0; l <= traced; ++l) {
       line_trace(scenario, interpolate_line(pose, pose, l), y + l, trace);
       for (size_t s = 0; s < trace.size(); ++s) {
         store.segment(int(s), trace[s], l == 0, probes);
@@ -342,6 +356,10 @@ struct FlipFigures {
   int64_t               pinned_evictions = 0;
   int                   pinned_lines = 0, sets_at_limit = 0;
   std::vector<int64_t>  band_demand;  // lines of the flip band, demand fills
+  // Lines from a trace's start until its last flip probe was made, -1 when
+  // it was not finished
+  int                   trace_line = -1, first_done = -1, restart_done = -1;
+  bool                  restarted = false;
 };
 
 void print_flip(const Scenario& scenario, const Flip& flip, const FlipOptions& options, const FlipFigures& f,
@@ -360,6 +378,8 @@ void print_flip(const Scenario& scenario, const Flip& flip, const FlipOptions& o
                 (long long)f.first_tiles, (long long)f.dropped_read, (long long)f.first_cold);
     std::printf("    pinned at the flip band: %d lines, %.2f per set, %d sets at the limit, %lld pinned lines evicted\n",
                 f.pinned_lines, f.pinned_lines / double(sets), f.sets_at_limit, (long long)f.pinned_evictions);
+    std::printf("    flip trace done after %d lines, restart trace after %d lines (-1 not done)\n", f.first_done,
+                f.restart_done);
   }
   std::printf("    old buffer over %lld lines of the warm-up: %.1f fills per line, %.1f demand, peak %lld\n",
               (long long)f.window_lines, f.window_fills / lines, f.window_demand / lines, (long long)f.window_peak);
@@ -372,7 +392,8 @@ void write_flip(FILE* file, const Scenario& scenario, const Flip& flip, const Fl
                 const FlipFigures& f, int sets) {
   int64_t later = 0;
   for (size_t i = 1; i < f.band_demand.size(); ++i) later += f.band_demand[i];
-  std::fprintf(file, "%s,%d,%d,%s,%d,%d,%lld,%lld,%lld,%lld,%zu,%lld,%lld,%lld,%lld,%.2f,%d,%.2f,%.2f,%lld,%lld,%lld\n",
+  std::fprintf(file,
+               "%s,%d,%d,%s,%d,%d,%lld,%lld,%lld,%lld,%zu,%lld,%lld,%lld,%lld,%.2f,%d,%.2f,%.2f,%lld,%lld,%lld,%d,%d\n",
                scenario.name.c_str(), flip.first_line / scenario.v_active, flip.band % scenario.bands_per_frame,
                flip_rule_name(options.rule), options.pin_limit, flip.first_line - flip.start_line,
                (long long)f.probes, (long long)f.fills, (long long)f.hits, (long long)f.dropped,
@@ -380,14 +401,15 @@ void write_flip(FILE* file, const Scenario& scenario, const Flip& flip, const Fl
                (long long)f.first_tiles, (long long)f.first_cold, f.pinned_lines / double(sets), f.sets_at_limit,
                f.window_fills / double(std::max<int64_t>(1, f.window_lines)),
                f.window_demand / double(std::max<int64_t>(1, f.window_lines)), (long long)f.window_peak,
-               (long long)(f.band_demand.empty() ? 0 : f.band_demand[0]), (long long)later);
+               (long long)(f.band_demand.empty() ? 0 : f.band_demand[0]), (long long)later, f.first_done,
+               f.restart_done);
 }
 
 // -----------------------------------------------------------------------------
 // Bands
 // -----------------------------------------------------------------------------
 struct BandFigures {
-  int64_t lines = 0, fresh = 0, set_fills = 0, demand = 0, probe = 0, flip = 0, peak = 0;
+  int64_t lines = 0, fresh = 0, set_fills = 0, demand = 0, probe = 0, flip = 0, peak = 0, reference = 0;
   int     peak_line = -1;
 };
 
@@ -402,6 +424,7 @@ void add_band(BandFigures& total, const BandFigures& band) {
   total.demand += band.demand;
   total.probe += band.probe;
   total.flip += band.flip;
+  total.reference += band.reference;
   if (band.peak > total.peak || total.peak_line < 0) {
     total.peak      = band.peak;
     total.peak_line = band.peak_line;
@@ -410,10 +433,11 @@ void add_band(BandFigures& total, const BandFigures& band) {
 
 void print_group(const char* name, const BandFigures& group) {
   double lines = double(std::max<int64_t>(1, group.lines));
-  std::printf("    %-14s %5lld lines, (a) %6.1f, (c) %6.1f, (d) %6.1f demand + %6.1f probe = %6.1f, peak %lld in "
-              "line %d\n",
+  std::printf("    %-14s %5lld lines, (a) %6.1f, (c) %6.1f, (d) %6.1f demand + %6.1f probe = %6.1f, (e) %6.1f, "
+              "peak %lld in line %d\n",
               name, (long long)group.lines, group.fresh / lines, group.set_fills / lines, group.demand / lines,
-              group.probe / lines, (group.demand + group.probe) / lines, (long long)group.peak, group.peak_line);
+              group.probe / lines, (group.demand + group.probe) / lines, group.reference / lines,
+              (long long)group.peak, group.peak_line);
 }
 
 void print_bands(const Scenario& scenario, const std::vector<BandFigures>& bands,
@@ -421,8 +445,8 @@ void print_bands(const Scenario& scenario, const std::vector<BandFigures>& bands
   int per_frame = scenario.bands_per_frame, frames = scenario.frames;
   std::printf("  per band, fills per line and the most (d) fills in one line:\n  %4s", "band");
   for (int frame = 0; frame < frames; ++frame)
-    std::printf(" | f%d %7s %6s %6s %6s %6s %5s%s", frame, "degrees", "(c)", "(d)dem", "(d)prb", "(d)all", "peak",
-                flips ? "  flip" : "");
+    std::printf(" | f%d %7s %6s %6s %6s %6s %6s %5s%s", frame, "degrees", "(c)", "(d)dem", "(d)prb", "(d)all",
+                "(e)all", "peak", flips ? "  flip" : "");
   std::printf("\n");
   for (int b = 0; b < per_frame; ++b) {
     bool any = false;
@@ -432,16 +456,17 @@ void print_bands(const Scenario& scenario, const std::vector<BandFigures>& bands
     for (int frame = 0; frame < frames; ++frame) {
       const BandFigures& band  = bands[size_t(frame * per_frame + b)];
       double             lines = double(std::max<int64_t>(1, band.lines));
-      std::printf(" |    %7.3f %6.1f %6.1f %6.1f %6.1f %5lld", scenario.band_degrees[size_t(frame * per_frame + b)],
-                  band.set_fills / lines, band.demand / lines, band.probe / lines, (band.demand + band.probe) / lines,
+      std::printf(" |    %7.3f %6.1f %6.1f %6.1f %6.1f %6.1f %5lld",
+                  scenario.band_degrees[size_t(frame * per_frame + b)], band.set_fills / lines, band.demand / lines,
+                  band.probe / lines, (band.demand + band.probe) / lines, band.reference / lines,
                   (long long)band.peak);
       if (flips) std::printf(" %5.1f", band.flip / lines);
       if (band_csv && band.lines)
-        std::fprintf(band_csv, "%s,%d,%d,%.4f,%lld,%lld,%lld,%lld,%lld,%lld,%lld,%d,%lld\n", scenario.name.c_str(),
-                     frame, b, scenario.band_degrees[size_t(frame * per_frame + b)], (long long)band.lines,
-                     (long long)band.fresh, (long long)band.set_fills, (long long)band.demand, (long long)band.probe,
-                     (long long)(band.demand + band.probe), (long long)band.peak, band.peak_line % scenario.v_active,
-                     (long long)band.flip);
+        std::fprintf(band_csv, "%s,%d,%d,%.4f,%lld,%lld,%lld,%lld,%lld,%lld,%lld,%d,%lld,%lld\n",
+                     scenario.name.c_str(), frame, b, scenario.band_degrees[size_t(frame * per_frame + b)],
+                     (long long)band.lines, (long long)band.fresh, (long long)band.set_fills, (long long)band.demand,
+                     (long long)band.probe, (long long)(band.demand + band.probe), (long long)band.peak,
+                     band.peak_line % scenario.v_active, (long long)band.flip, (long long)band.reference);
     }
     std::printf("\n");
   }
@@ -515,15 +540,18 @@ int run(const Scenario& scenario, CacheOrganization organization, bool warm, int
     FlipFigures* record = flip ? &recordigures[size_t(flip_index)] : nullptr;
     bool         warming = flip && line < flip->first_line;
     if (flipping && flip && line == flip->start_line) {
-      model.arm_flip(flip->buffer, flip_options.pin_limit, flip_options.rule == FlipRule::kArchitecture);
+      model.arm_flip(flip->buffer, flip_options.pin_limit, flip_options.rule != FlipRule::kFirstLine);
       flip_list = flip_tiles(scenario, *flip, flip->first_pose, flip_options.rule);
       flip_next = 0;
       ++record->traces;
+      record->trace_line = line;
     }
     if (flipping && flip && line == flip->restart_line && flip->restart_line > flip->start_line) {
       flip_list = flip_tiles(scenario, *flip, flip->restart_pose, flip_options.rule);
       flip_next = 0;
       ++record->traces;
+      record->trace_line = line;
+      record->restarted  = true;
     }
     if (flipping && flip && line == flip->first_line) {
       record->unreached    = int64_t(flip_list.size() - flip_next);
@@ -574,6 +602,10 @@ int run(const Scenario& scenario, CacheOrganization organization, bool warm, int
       }
       record->fills += recordills;
       flip_total += recordills;
+      if (flip_next == flip_list.size() && !flip_list.empty()) {
+        int& done = record->restarted ? record->restart_done : record->first_done;
+        if (done < 0) done = line - record->trace_line + 1;
+      }
     }
     // The old buffer's own fills, on lines whose lookahead precedes the flip band
     if (flip && line + lookahead < flip->first_line) {
@@ -604,6 +636,7 @@ int run(const Scenario& scenario, CacheOrganization organization, bool warm, int
     b.demand += figures.demand_fills[kShared];
     b.probe += figures.probe_fills;
     b.flip += recordills;
+    b.reference += figures.reference_total();
     if (figures.prefetch_total() > b.peak || b.peak_line < 0) {
       b.peak      = figures.prefetch_total();
       b.peak_line = line;
@@ -785,6 +818,7 @@ int main(int argc, char** argv) {
   std::vector<BandGroup> groups;
   FlipOptions       flip_options;
   CacheOrganization organization = request_order_organization();
+  std::string       fold_name, second_name;
   for (int i = 1; i < argc; ++i) {
     std::string option = argv[i];
     auto        value  = [&]() -> std::string {
@@ -812,6 +846,7 @@ int main(int argc, char** argv) {
       if (name == "none") flip_options.rule = FlipRule::kNone;
       else if (name == "architecture") flip_options.rule = FlipRule::kArchitecture;
       else if (name == "first-line") flip_options.rule = FlipRule::kFirstLine;
+      else if (name == "first-trace") flip_options.rule = FlipRule::kFirstTrace;
       else throw std::runtime_error("unknown flip rule " + name);
     }
     else if (option == "--flip-band") flip_options.band = std::stoi(value());
@@ -833,6 +868,24 @@ int main(int argc, char** argv) {
       else if (name == "skewed") organization.index = SetIndex::kSkewed;
       else throw std::runtime_error("unknown index " + name);
     }
+    else if (option == "--fold") {
+      std::string name = value();
+      if (!select_fold(name, organization)) throw std::runtime_error("unknown fold " + name);
+      fold_name = name;
+    }
+    else if (option == "--second-fold") {
+      std::string name = value();
+      if (!select_second_fold(name, organization)) throw std::runtime_error("unknown fold " + name);
+      second_name = name;
+    }
+    else if (option == "--group-choice") {
+      std::string name = value();
+      if (name == "toggle") organization.group_older = false;
+      else if (name == "older") organization.group_older = true;
+      else throw std::runtime_error("unknown group choice " + name);
+    }
+    else if (option == "--group-bits") organization.group_stamp_bits = std::stoi(value());
+    else if (option == "--group-period") organization.group_stamp_period = std::stoi(value());
     else if (option == "--bank") {
       std::string name = value();
       if (name == "parity") organization.bank = BankSelect::kParity;
@@ -886,6 +939,8 @@ int main(int argc, char** argv) {
   try {
     if (flip_options.rule != FlipRule::kNone && flip_options.band < 0)
       throw std::runtime_error("a flip rule needs --flip-band");
+    if (flip_options.rule != FlipRule::kNone && organization.groups == 2)
+      throw std::runtime_error("pins of two groups are not modeled");
     if (flip_options.pin_limit < 1 || flip_options.pin_limit > organization.ways)
       throw std::runtime_error("pin limit outside 1 to the ways");
     Cases cases(case_path);
@@ -900,14 +955,15 @@ int main(int argc, char** argv) {
     FILE* band_csv = band_csv_path.empty() ? nullptr : std::fopen(band_csv_path.c_str(), "w");
     if (!band_csv_path.empty() && !band_csv) throw std::runtime_error("cannot write " + band_csv_path);
     if (band_csv)
-      std::fprintf(band_csv, "scenario,frame,band,degrees,lines,new,set,demand,probe,all,peak,peak_line,flip\n");
+      std::fprintf(band_csv,
+                   "scenario,frame,band,degrees,lines,new,set,demand,probe,all,peak,peak_line,flip,reference\n");
     FILE* flip_csv = flip_csv_path.empty() ? nullptr : std::fopen(flip_csv_path.c_str(), "w");
     if (!flip_csv_path.empty() && !flip_csv) throw std::runtime_error("cannot write " + flip_csv_path);
     if (flip_csv)
       std::fprintf(flip_csv, "scenario,frame,band,rule,pin_limit,warm_lines,probes,fills,hits,dropped,dropped_tiles,"
                              "dropped_read,unreached,first_tiles,first_cold,pinned_per_set,sets_at_limit,old_fills,old_demand,"
-                             "old_peak,first_demand,later_demand\n");
-    const char* index_names[] = {"folded", "plain", "hashed", "linear", "linear-folded", "skewed"};
+                             "old_peak,first_demand,later_demand,first_trace_lines,restart_trace_lines\n");
+    const char* index_names[] = {"folded", "plain", "hashed", "linear", "linear-folded", "skewed", "xor-fold"};
     std::string replacement_name =
         organization.replacement == Replacement::kTreePlru     ? "pseudo-LRU"
         : organization.replacement == Replacement::kRoundRobin ? "round-robin"
@@ -925,6 +981,46 @@ int main(int argc, char** argv) {
                 lookahead >= 0 ? lookahead : cases.number("lookahead", 3),
                 warm ? "warmed" : "cold");
     std::printf("Case %s\n", case_path.c_str());
+
+    // Bank, set and line tag must name one tile, so the tag rows stay as they are
+    if (organization.groups == 2 && fold_name.empty()) throw std::runtime_error("--second-fold needs --fold");
+
+    // Every tile-pair bit tx[9:1] and ty[9:1] must move some tile to another
+    // set, in the first way and the last
+    bool every_bit = true;
+    for (int way : {0, organization.ways - 1})
+      for (int bit = 1; bit < 2 * kTileCoordBits; ++bit) {
+        if (bit == kTileCoordBits) continue;
+        bool moves = false;
+        for (uint32_t key = 0; key < uint32_t(kTileKeys) && !moves; key += 4099)
+          moves = cache_set(key, organization, way) != cache_set(key ^ (1u << bit), organization, way);
+        every_bit &= moves;
+      }
+    std::string name = organization.index == SetIndex::kXorFold
+                           ? fold_name + (organization.groups == 2 ? "+" + second_name : "")
+                           : index_names[int(organization.index)] + std::string("-") +
+                                 std::to_string(4 * organization.sets * organization.ways);
+
+    if (organization.index == SetIndex::kXorFold) {
+      int repeated = 0;
+      for (int group = 0; group < organization.groups; ++group) {
+        int                  way = group * organization.ways / 2;
+        std::vector<uint8_t> named(size_t(4 * 256) << kFoldTagBits, 0);
+        for (uint32_t key = 0; key < uint32_t(kTileKeys); ++key) {
+          size_t slot =
+              (size_t(cache_bank(key, organization) * 256 + cache_set(key, organization, way)) << kFoldTagBits) |
+              fold_tag(key);
+          repeated += named[slot];
+          named[slot] = 1;
+        }
+        std::printf("Fold %s: set = %s\n", group ? second_name.c_str() : fold_name.c_str(),
+                    fold_expression(organization, group).c_str());
+      }
+      if (repeated) throw std::runtime_error("fold " + name + " puts two tiles on one bank, set and tag");
+      if (every_bit != fold_uses_every_bit(organization))
+        throw std::runtime_error("fold " + name + ": masks and sets disagree on the bits used");
+    }
+    std::printf("FOLD %s every-bit %s\n", name.c_str(), every_bit ? "yes" : "no");
     if (flip_options.band >= 0)
       std::printf("Flip at band %d of every frame, %s rule, pin limit %d, %d fills per line time\n", flip_options.band,
                   flip_rule_name(flip_options.rule), flip_options.pin_limit, flip_options.capacity);
