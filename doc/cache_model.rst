@@ -632,6 +632,10 @@ them. If the present rows are kept instead, top is the fold that uses every
 tile-pair bit with the fewest fills in the barrel bands, and with it no pin
 limit meets both conditions.
 
+The cache package takes top, on the present rows, and keeps the pin limit of
+four. The miss of the rule stays listed among the known issues until the
+16,384-line organization has been reviewed and, if taken, built.
+
 5. Results of the First Plan
 ============================
 

@@ -95,14 +95,14 @@ and footprint f = 3 × pixel + channel reads window[channel].
 A tile (tx, ty) of the buffer is placed by the functions of the cache package
 listed in the following table.
 
-=============  ==========================================  ======================
-Function       Value                                       Width
-=============  ==========================================  ======================
-tile_bank      {ty[0], tx[0]}                              2
-set_index      {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]}      8
-line_tag       {ty[9:5], tx[9:5]}                          10
-data_addr      {set, way}                                  11
-=============  ==========================================  ======================
+=============  =========================================================================  =====
+Function       Value                                                                      Width
+=============  =========================================================================  =====
+tile_bank      {ty[0], tx[0]}                                                             2
+set_index      {ty[4:1] ^ {tx[8] ^ tx[9], tx[7:5]}, tx[4:1] ^ {ty[8] ^ ty[9], ty[7:5]}}   8
+line_tag       {ty[9:5], tx[9:5]}                                                         10
+data_addr      {set, way}                                                                 11
+=============  =========================================================================  =====
 
 The tiles of a 2x2 window therefore always fall in four banks, and a walk down
 one tile column spreads over all sets. Each bank's tag RAM holds one set per

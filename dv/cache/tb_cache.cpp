@@ -303,7 +303,9 @@ static int tile_bank(int tx, int ty) { return ((ty & 1) << 1) | (tx & 1); }
 
 // Folded set index of the specification
 static int tile_set(int tx, int ty) {
-  return ((((ty >> 1) & 15) ^ ((tx >> 5) & 15)) << 4) | (((tx >> 1) & 15) ^ ((ty >> 5) & 15));
+  const int high = ((ty >> 1) ^ (tx >> 5) ^ (((tx >> 9) & 1) << 3)) & 15;
+  const int low = ((tx >> 1) ^ (ty >> 5) ^ (((ty >> 9) & 1) << 3)) & 15;
+  return (high << 4) | low;
 }
 
 // -----------------------------------------------------------------------------
@@ -1594,7 +1596,7 @@ static Pair one_tile_pair(Bench& bench, const Source& src, int tx, int ty, int i
 }
 
 // Tile k (0 to 255) of the tiles that share the set and bank of tile (tx, ty)
-// under the folded index {ty[4:1] ^ tx[8:5], tx[4:1] ^ ty[8:5]}, each with its
+// under the folded index of the cache package, each with its
 // own line tag. Tile columns reach tx | 480, so the buffer must be 2,048
 // texels wide, and from k = 16 on tile rows reach ty | 480.
 static void same_set_tile(int tx, int ty, int k, int* out_x, int* out_y) {

@@ -142,8 +142,11 @@ package vgm_cache_pkg;
   // ---------------------------------------------------------------------------
   // Folded index: the low bits of each tile-pair coordinate XORed with the next
   // bits of the other, so a walk down one tile column spreads over all sets.
+  // Bit 9 of each coordinate joins bit 8, so a full-width row pairs its right
+  // end with the middle of the row rather than with its left end.
   function automatic logic [SET_W-1:0] set_index(input tile_t tile);
-    return {tile.ty[4:1] ^ tile.tx[8:5], tile.tx[4:1] ^ tile.ty[8:5]};
+    return {tile.ty[4:1] ^ {tile.tx[8] ^ tile.tx[9], tile.tx[7:5]},
+            tile.tx[4:1] ^ {tile.ty[8] ^ tile.ty[9], tile.ty[7:5]}};
   endfunction
 
   function automatic logic [LTAG_W-1:0] line_tag(input tile_t tile);
