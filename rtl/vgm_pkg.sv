@@ -20,15 +20,15 @@ package vgm_pkg;
   localparam int unsigned ADDR_W          = 40;
   localparam int unsigned LINE_ADDR_W     = ADDR_W - 6;  // 64-byte line address
   localparam int unsigned AXI_DATA_W      = 256;
-  localparam int unsigned AXI_ID_W        = 8;
+  localparam int unsigned AXI_ID_W        = 9;
   localparam int unsigned AXIS_DATA_W     = 64;
   localparam int unsigned AXIS_KEEP_W     = AXIS_DATA_W / 8;
   localparam int unsigned AXIS_USER_W     = 24;
   localparam int unsigned COEFF_W         = 32;
   localparam int unsigned NUM_COEFFS      = 9;
   localparam int unsigned SEQ_W           = 16;
-  localparam int unsigned READ_ID_NUM     = 64;   // fills in flight per eye
-  localparam int unsigned READ_ID_W       = 6;
+  localparam int unsigned READ_ID_NUM     = 128;  // fills in flight per eye
+  localparam int unsigned READ_ID_W       = 7;
   localparam int unsigned MESH_COLS_MAX   = 69;
   localparam int unsigned MESH_COL_W      = 7;
   localparam int unsigned MESH_ROW_W      = 7;
@@ -255,6 +255,7 @@ package vgm_pkg;
   // AXI read master, requester side
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic                   flip;      // flip prefetch, issued only when no other read waits
     logic [LINE_ADDR_W-1:0] line_addr;
     logic [READ_ID_W-1:0]   rid;
   } fill_req_t;
@@ -314,8 +315,8 @@ package vgm_pkg;
     logic       fill_issued;
     logic       probe_issued;
     logic [2:0] probe_fill;       // lines allocated by probes
-    logic [6:0] rid_busy;         // read IDs in flight
-    logic [7:0] slot_busy;        // fill slots held
+    logic [7:0] rid_busy;         // read IDs in flight
+    logic [8:0] slot_busy;        // fill slots held
     logic       slot_wait;        // allocation waited for a slot with read IDs free
     logic       data_cycle;       // data stage served an entry or wrote a line
     logic       pair_offered;     // pair valid at the cache input

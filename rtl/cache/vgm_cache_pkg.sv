@@ -25,16 +25,21 @@ package vgm_cache_pkg;
   localparam int unsigned PITCH_W       = 16;   // buffer pitch in tiles
 
   // Read IDs and fill slots
-  localparam int unsigned SLOT_NUM      = 192;
-  localparam int unsigned SLOT_W        = 8;
-  localparam int unsigned SCOUNT_W      = 8;    // 0..192 slots
+  localparam int unsigned SLOT_NUM      = 320;
+  localparam int unsigned SLOT_W        = 9;
+  localparam int unsigned SCOUNT_W      = 9;    // 0..320 slots
   localparam int unsigned SLOT_RING     = (SLOT_NUM + BANK_NUM - 1) / BANK_NUM * BANK_NUM;
-  localparam int unsigned RCOUNT_W      = READ_ID_W + 1;  // 0..64 read IDs
+  localparam int unsigned RCOUNT_W      = READ_ID_W + 1;  // 0..128 read IDs
+  localparam int unsigned FLIP_RID_MAX  = 32;   // read IDs held by flip probes
+  localparam int unsigned FLIP_SLOT_MAX = 64;   // fill slots held by flip probes
   localparam int unsigned RID_RESERVE   = 2;    // read IDs kept free of probes
   localparam int unsigned SLOT_RESERVE  = 2;    // fill slots kept free of probes
   localparam int unsigned PROBE_PAIRS   = 4;    // accepted pairs per cycle given to a probe
-  localparam int unsigned PROBE_RIDS    = 32;   // free read IDs needed to give that cycle
-  localparam int unsigned PROBE_SLOTS   = 64;   // free fill slots needed to give that cycle
+  // A probe's turn needs at most 32 read IDs and 128 fill slots in use, the
+  // limits of the smaller file, because turns taken with more in flight hold
+  // back pairs at 20 degrees.
+  localparam int unsigned PROBE_RIDS    = READ_ID_NUM - 32;   // free read IDs needed to give that cycle
+  localparam int unsigned PROBE_SLOTS   = SLOT_NUM - 128;     // free fill slots needed to give that cycle
 
   // Request queue and probe write queue
   localparam int unsigned QUEUE_DEPTH   = 512;
@@ -127,6 +132,7 @@ package vgm_cache_pkg;
     logic [BUFNUM_W-1:0] num;
     logic [SLOT_W-1:0]   slot;
     logic                probe;
+    logic                flip;       // allocated by a flip probe
   } alloc_t;
 
   // One channel of a line in a data array, with the poison bit of its fill
@@ -150,6 +156,29 @@ package vgm_cache_pkg;
 
   function automatic logic [BANK_W-1:0] tile_bank(input tile_t tile);
     return {tile.ty[0], tile.tx[0]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Ring arithmetic
+  // ---------------------------------------------------------------------------
+  // Index step places after index in a ring of size entries, for step up to
+  // size. Callers cast to their own index width.
+  function automatic int unsigned ring_add(input int unsigned index, input int unsigned step,
+                                           input int unsigned size);
+    int unsigned sum;
+    sum = index + step;
+    return (sum >= size) ? sum - size : sum;
+  endfunction
+
+  // Ring position in column j of the four positions from pointer, in a ring
+  // whose size is a multiple of four. Column j lies in the pointer's row, or
+  // in the next row when j is left of the pointer's own column.
+  function automatic int unsigned ring_column(input int unsigned pointer,
+                                              input int unsigned column,
+                                              input int unsigned size);
+    int unsigned index;
+    index = (pointer & ~(BANK_NUM - 1)) | column;
+    return (column < (pointer & (BANK_NUM - 1))) ? ring_add(index, BANK_NUM, size) : index;
   endfunction
 
   function automatic logic [DATA_AW-1:0] data_addr(input logic [SET_W-1:0] set,
