@@ -7,6 +7,7 @@ CACHE_RTL      := rtl/vgm_pkg.sv rtl/common/vgm_ram_1p.sv rtl/common/vgm_ram_1r1
                   rtl/cache/vgm_cache_window.sv rtl/cache/vgm_cache_tag_bank.sv \
                   rtl/cache/vgm_cache_tag_scrub.sv rtl/cache/vgm_cache_prefetch_if.sv \
                   rtl/cache/vgm_cache_tag.sv rtl/cache/vgm_cache_column_write.sv \
+                  rtl/cache/vgm_cache_free_ring.sv rtl/cache/vgm_cache_issue_queue.sv \
                   rtl/cache/vgm_cache_rid.sv \
                   rtl/cache/vgm_cache_fill_buffer.sv rtl/cache/vgm_cache_queue.sv \
                   rtl/cache/vgm_cache_pwq.sv rtl/cache/vgm_cache_write_queue.sv \

@@ -38,6 +38,8 @@ rtl/cache/vgm_cache_tag_scrub.sv
 rtl/cache/vgm_cache_prefetch_if.sv
 rtl/cache/vgm_cache_tag.sv
 rtl/cache/vgm_cache_column_write.sv
+rtl/cache/vgm_cache_free_ring.sv
+rtl/cache/vgm_cache_issue_queue.sv
 rtl/cache/vgm_cache_rid.sv
 rtl/cache/vgm_cache_fill_buffer.sv
 rtl/cache/vgm_cache_queue.sv

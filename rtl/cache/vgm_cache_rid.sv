@@ -10,6 +10,8 @@ module vgm_cache_rid
     // allocation
     output logic       [  RCOUNT_W-1:0]                  rid_tag_rid_count,
     output logic       [  SCOUNT_W-1:0]                  rid_tag_slot_count,
+    output logic       [  RCOUNT_W-1:0]                  rid_tag_flip_rid_count,
+    output logic       [  SCOUNT_W-1:0]                  rid_tag_flip_slot_count,
     output logic       [  BANK_NUM-1:0][     SLOT_W-1:0] rid_tag_free_slot,
     output logic       [BUFNUM_NUM-1:0]                  rid_tag_num_held,
     input  logic       [  BANK_NUM-1:0]                  tag_rid_alloc,
@@ -36,139 +38,95 @@ module vgm_cache_rid
     input  logic       [    SLOT_W-1:0]                  data_rid_slot_free_id
 );
 
+  localparam int unsigned FCOUNT_W = $clog2(FLIP_RID_MAX + 1);
+
   // ---------------------------------------------------------------------------
   // Allocation order
   // ---------------------------------------------------------------------------
   // The r-th allocation of a cycle, in bank order, takes the r-th free read ID
-  // and fill slot from the heads of the two free rings.
-  logic [BANK_NUM-1:0][1:0] alloc_rank;
-  logic [         2:0]      alloc_count;
+  // and fill slot. Demand and flip allocations also count their own ranks for
+  // their request queues.
+  logic [BANK_NUM-1:0]             demand_alloc;
+  logic [BANK_NUM-1:0]             flip_alloc;
+  logic [BANK_NUM-1:0][BANK_W-1:0] alloc_rank;
+  logic [BANK_NUM-1:0][BANK_W-1:0] demand_rank;
+  logic [BANK_NUM-1:0][BANK_W-1:0] flip_rank;
+  logic [         2:0]             alloc_count;
+  logic [         2:0]             demand_count;
+  logic [         2:0]             flip_count;
 
   always_comb begin
-    alloc_count = '0;
+    alloc_count  = '0;
+    demand_count = '0;
+    flip_count   = '0;
     for (int b = 0; b < BANK_NUM; b++) begin
-      alloc_rank[b] = alloc_count[1:0];
-      alloc_count   = alloc_count + 3'(tag_rid_alloc[b]);
+      flip_alloc[b]   = tag_rid_alloc[b] && tag_rid_alloc_info[b].flip;
+      demand_alloc[b] = tag_rid_alloc[b] && !tag_rid_alloc_info[b].flip;
+      alloc_rank[b]   = alloc_count[BANK_W-1:0];
+      demand_rank[b]  = demand_count[BANK_W-1:0];
+      flip_rank[b]    = flip_count[BANK_W-1:0];
+      alloc_count     = alloc_count + 3'(tag_rid_alloc[b]);
+      demand_count    = demand_count + 3'(demand_alloc[b]);
+      flip_count      = flip_count + 3'(flip_alloc[b]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Free read IDs
+  // Free read IDs and fill slots
   // ---------------------------------------------------------------------------
-  logic [READ_ID_NUM-1:0][READ_ID_W-1:0] rid_ring_q;
-  logic [  READ_ID_W-1:0]                rid_head_q;
-  logic [   RCOUNT_W-1:0]                rid_count_q;
-  logic [   BANK_NUM-1:0][READ_ID_W-1:0] rid_free;
-  logic [   BANK_NUM-1:0][READ_ID_W-1:0] alloc_rid;
-  logic                                  rid_release;
-  logic [  READ_ID_W-1:0]                rid_release_id;
+  logic [BANK_NUM-1:0][READ_ID_W-1:0] rid_free;
+  logic [BANK_NUM-1:0][READ_ID_W-1:0] alloc_rid;
+  logic                               rid_release;
+  logic [  READ_ID_W-1:0]             beat_rid;
 
-  // Ring position p lies in column p mod 4, and the four positions from the
-  // head lie in four columns, so each column is read at one row only.
-  logic [   BANK_NUM-1:0][READ_ID_W-1:0] rid_column;
+  vgm_cache_free_ring #(
+      .ENTRY_NUM(READ_ID_NUM),
+      .FREE_NUM (READ_ID_NUM),
+      .ID_W     (READ_ID_W),
+      .COUNT_W  (RCOUNT_W)
+  ) u_rid_ring (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ring_take   (alloc_count),
+      .ring_push   (rid_release),
+      .ring_push_id(beat_rid),
+      .ring_count  (rid_tag_rid_count),
+      .ring_offer  (rid_free)
+  );
 
-  // Ring position in column j of the four positions from pointer
-  function automatic logic [READ_ID_W-1:0] column_index(input logic [READ_ID_W-1:0] pointer,
-                                                        input logic [BANK_W-1:0] column);
-    logic [READ_ID_W-1:0] index;
-    index = (pointer & ~READ_ID_W'(BANK_NUM - 1)) | READ_ID_W'(column);
-    return index + READ_ID_W'((column < pointer[BANK_W-1:0]) ? BANK_NUM : 0);
-  endfunction
+  // The ring may be longer than the slot count, to a whole number of rows
+  vgm_cache_free_ring #(
+      .ENTRY_NUM(SLOT_RING),
+      .FREE_NUM (SLOT_NUM),
+      .ID_W     (SLOT_W),
+      .COUNT_W  (SCOUNT_W)
+  ) u_slot_ring (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ring_take   (alloc_count),
+      .ring_push   (data_rid_slot_free),
+      .ring_push_id(data_rid_slot_free_id),
+      .ring_count  (rid_tag_slot_count),
+      .ring_offer  (rid_tag_free_slot)
+  );
 
   always_comb begin
-    for (int j = 0; j < BANK_NUM; j++) begin
-      rid_column[j] = rid_ring_q[column_index(rid_head_q, BANK_W'(j))];
-    end
-    for (int r = 0; r < BANK_NUM; r++) begin
-      rid_free[r] = rid_column[rid_head_q[BANK_W-1:0]+BANK_W'(r)];
-    end
     for (int b = 0; b < BANK_NUM; b++) begin
       alloc_rid[b] = rid_free[alloc_rank[b]];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < READ_ID_NUM; i++) begin
-        rid_ring_q[i] <= READ_ID_W'(i);
-      end
-      rid_head_q  <= '0;
-      rid_count_q <= RCOUNT_W'(READ_ID_NUM);
-    end else begin
-      rid_head_q  <= rid_head_q + READ_ID_W'(alloc_count);
-      rid_count_q <= rid_count_q - RCOUNT_W'(alloc_count) + RCOUNT_W'(rid_release);
-      if (rid_release) begin
-        rid_ring_q[rid_head_q+rid_count_q[READ_ID_W-1:0]] <= rid_release_id;
-      end
-    end
-  end
-
-  assign rid_tag_rid_count = rid_count_q;
-
-  // ---------------------------------------------------------------------------
-  // Free fill slots
-  // ---------------------------------------------------------------------------
-  // The ring has a whole number of rows of four, and is read by column as the
-  // read-ID ring is. It may be longer than the slot count.
-  localparam int unsigned SLOT_IW = $clog2(SLOT_RING);
-
-  function automatic logic [SLOT_IW-1:0] ring_add(input logic [SLOT_IW-1:0] index,
-                                                  input logic [SCOUNT_W-1:0] step);
-    logic [SLOT_IW:0] sum;
-    sum = {1'b0, index} + (SLOT_IW + 1)'(step);
-    if (sum >= (SLOT_IW + 1)'(SLOT_RING)) begin
-      sum = sum - (SLOT_IW + 1)'(SLOT_RING);
-    end
-    return sum[SLOT_IW-1:0];
-  endfunction
-
-  logic [SLOT_RING-1:0][SLOT_W-1:0] slot_ring_q;
-  logic [  SLOT_IW-1:0]             slot_head_q;
-  logic [ SCOUNT_W-1:0]             slot_count_q;
-  logic [ BANK_NUM-1:0][SLOT_W-1:0] slot_column;
-
-  always_comb begin
-    for (int j = 0; j < BANK_NUM; j++) begin
-      logic [SLOT_IW-1:0] index;
-      index = (slot_head_q & ~SLOT_IW'(BANK_NUM - 1)) | SLOT_IW'(j);
-      if (BANK_W'(j) < slot_head_q[BANK_W-1:0]) begin
-        index = ring_add(index, SCOUNT_W'(BANK_NUM));
-      end
-      slot_column[j] = slot_ring_q[index];
-    end
-    for (int r = 0; r < BANK_NUM; r++) begin
-      rid_tag_free_slot[r] = slot_column[slot_head_q[BANK_W-1:0]+BANK_W'(r)];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < SLOT_RING; i++) begin
-        slot_ring_q[i] <= SLOT_W'(i);
-      end
-      slot_head_q  <= '0;
-      slot_count_q <= SCOUNT_W'(SLOT_NUM);
-    end else begin
-      slot_head_q  <= ring_add(slot_head_q, SCOUNT_W'(alloc_count));
-      slot_count_q <= slot_count_q - SCOUNT_W'(alloc_count) + SCOUNT_W'(data_rid_slot_free);
-      if (data_rid_slot_free) begin
-        slot_ring_q[ring_add(slot_head_q, slot_count_q)] <= data_rid_slot_free_id;
-      end
-    end
-  end
-
-  assign rid_tag_slot_count = slot_count_q;
-
   // ---------------------------------------------------------------------------
   // Read ID and slot state
   // ---------------------------------------------------------------------------
   logic [READ_ID_NUM-1:0][  SLOT_W-1:0] rid_slot_q;
+  logic [READ_ID_NUM-1:0]               rid_flip_q;
   logic [READ_ID_NUM-1:0]               rid_error_q;
   logic [   SLOT_NUM-1:0][BUFNUM_W-1:0] slot_num_q;
+  logic [   SLOT_NUM-1:0]               slot_flip_q;
   logic [   SLOT_NUM-1:0]               slot_complete_q;
   logic [   SLOT_NUM-1:0]               slot_error_q;
   logic                                 fill_error_q;
-  logic [  READ_ID_W-1:0]               beat_rid;
   logic [     SLOT_W-1:0]               beat_slot;
   logic                                 beat_last;
   logic                                 beat_error;
@@ -176,12 +134,11 @@ module vgm_cache_rid
   // The second beat of a burst carries RLAST and ends the fill. A free read
   // ID has its error flag clear from its last beat, and a free slot its
   // complete and error flags clear from its release, so allocation leaves them.
-  assign beat_rid       = axi_cache_beat.rid;
-  assign beat_slot      = rid_slot_q[beat_rid];
-  assign beat_last      = axi_cache_beat.beat;
-  assign beat_error     = rid_error_q[beat_rid] || axi_cache_beat.error;
-  assign rid_release    = axi_cache_beat_valid && beat_last;
-  assign rid_release_id = beat_rid;
+  assign beat_rid    = axi_cache_beat.rid;
+  assign beat_slot   = rid_slot_q[beat_rid];
+  assign beat_last   = axi_cache_beat.beat;
+  assign beat_error  = rid_error_q[beat_rid] || axi_cache_beat.error;
+  assign rid_release = axi_cache_beat_valid && beat_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,23 +162,47 @@ module vgm_cache_rid
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < BANK_NUM; b++) begin
-      if (tag_rid_alloc[b]) begin
-        rid_slot_q[alloc_rid[b]]               <= tag_rid_alloc_info[b].slot;
-        slot_num_q[tag_rid_alloc_info[b].slot] <= tag_rid_alloc_info[b].num;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rid_flip_q <= '0;
+    end else begin
+      for (int b = 0; b < BANK_NUM; b++) begin
+        if (tag_rid_alloc[b]) begin
+          rid_flip_q[alloc_rid[b]] <= tag_rid_alloc_info[b].flip;
+        end
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANK_NUM; b++) begin
+      if (tag_rid_alloc[b]) begin
+        rid_slot_q[alloc_rid[b]]                <= tag_rid_alloc_info[b].slot;
+        slot_num_q[tag_rid_alloc_info[b].slot]  <= tag_rid_alloc_info[b].num;
+        slot_flip_q[tag_rid_alloc_info[b].slot] <= tag_rid_alloc_info[b].flip;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Held counts
+  // ---------------------------------------------------------------------------
   // A number stays in use while a slot allocated under it is held, because
-  // its fill address and its line write still follow. Held slots are counted
-  // per number.
+  // its fill address and its line write still follow.
   logic [BUFNUM_NUM-1:0][SCOUNT_W-1:0] num_slots_q;
+  logic [  RCOUNT_W-1:0]               flip_rids_q;
+  logic [  SCOUNT_W-1:0]               flip_slots_q;
+  logic                                flip_rid_release;
+  logic                                flip_slot_release;
+
+  assign flip_rid_release  = rid_release && rid_flip_q[beat_rid];
+  assign flip_slot_release = data_rid_slot_free && slot_flip_q[data_rid_slot_free_id];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      num_slots_q <= '0;
+      num_slots_q  <= '0;
+      flip_rids_q  <= '0;
+      flip_slots_q <= '0;
     end else begin
       for (int n = 0; n < BUFNUM_NUM; n++) begin
         logic [SCOUNT_W-1:0] count;
@@ -234,6 +215,8 @@ module vgm_cache_rid
         end
         num_slots_q[n] <= count;
       end
+      flip_rids_q  <= flip_rids_q + RCOUNT_W'(flip_count) - RCOUNT_W'(flip_rid_release);
+      flip_slots_q <= flip_slots_q + SCOUNT_W'(flip_count) - SCOUNT_W'(flip_slot_release);
     end
   end
 
@@ -243,9 +226,11 @@ module vgm_cache_rid
     end
   end
 
-  assign rid_data_slot_complete = slot_complete_q;
-  assign rid_data_slot_error    = slot_error_q;
-  assign cache_regs_fill_error  = fill_error_q;
+  assign rid_tag_flip_rid_count  = flip_rids_q;
+  assign rid_tag_flip_slot_count = flip_slots_q;
+  assign rid_data_slot_complete  = slot_complete_q;
+  assign rid_data_slot_error     = slot_error_q;
+  assign cache_regs_fill_error   = fill_error_q;
 
   // Every beat has its slot, so it is written without any condition
   assign rid_fill_we    = axi_cache_beat_valid;
@@ -254,121 +239,162 @@ module vgm_cache_rid
   assign rid_fill_wdata = axi_cache_beat.data;
 
   // ---------------------------------------------------------------------------
-  // Fill request order
+  // Request queues
   // ---------------------------------------------------------------------------
-  logic  [READ_ID_NUM-1:0][READ_ID_W-1:0] issue_rid_q;
-  tile_t [READ_ID_NUM-1:0]                issue_tile_q;
-  logic  [READ_ID_NUM-1:0][ BUFNUM_W-1:0] issue_num_q;
-  logic  [  READ_ID_W-1:0]                issue_head_q;
-  logic  [   RCOUNT_W-1:0]                issue_count_q;
-  logic  [  READ_ID_W-1:0]                issue_tail;
-  logic                                   issue_pop;
-  logic                                   pipe_advance;
-
-  assign issue_tail = issue_head_q + issue_count_q[READ_ID_W-1:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_head_q  <= '0;
-      issue_count_q <= '0;
-    end else begin
-      issue_head_q  <= issue_head_q + READ_ID_W'(issue_pop);
-      issue_count_q <= issue_count_q + RCOUNT_W'(alloc_count) - RCOUNT_W'(issue_pop);
-    end
-  end
-
-  // The allocations of a cycle take consecutive positions from the tail, so
-  // each column of four is written by one allocation at most.
+  // Demand and flip allocations wait in separate queues, so that a flip read
+  // held back by the read master never holds a demand read of this eye.
   typedef struct packed {
-    logic [READ_ID_W-1:0] rid;
-    tile_t                tile;
-    logic [BUFNUM_W-1:0]  num;
+    tile_t               tile;
+    logic [BUFNUM_W-1:0] num;
   } issue_t;
 
   issue_t [BANK_NUM-1:0]                issue_lane;
-  logic   [BANK_NUM-1:0]                issue_we;
-  logic   [BANK_NUM-1:0][READ_ID_W-1:0] issue_index;
-  issue_t [BANK_NUM-1:0]                issue_wr;
+  issue_t                               demand_head;
+  issue_t                               flip_head;
+  logic   [READ_ID_W-1:0]               demand_head_rid;
+  logic   [READ_ID_W-1:0]               flip_head_rid;
+  logic   [ RCOUNT_W-1:0]               demand_queued;
+  logic   [ FCOUNT_W-1:0]               flip_queued;
+  logic                                 demand_pop;
+  logic                                 flip_pop;
 
   always_comb begin
     for (int b = 0; b < BANK_NUM; b++) begin
-      issue_lane[b].rid  = alloc_rid[b];
       issue_lane[b].tile = tag_rid_alloc_info[b].tile;
       issue_lane[b].num  = tag_rid_alloc_info[b].num;
     end
-    for (int j = 0; j < BANK_NUM; j++) begin
-      issue_index[j] = column_index(issue_tail, BANK_W'(j));
-    end
   end
 
-  vgm_cache_column_write #(
-      .entry_t(issue_t)
-  ) u_issue_write (
-      .lane_valid  (tag_rid_alloc),
-      .lane_rank   (alloc_rank),
-      .lane_entry  (issue_lane),
-      .write_column(issue_tail[BANK_W-1:0]),
-      .column_we   (issue_we),
-      .column_entry(issue_wr)
+  vgm_cache_issue_queue #(
+      .data_t(issue_t),
+      .DEPTH (READ_ID_NUM)
+  ) u_demand_queue (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .queue_push     (demand_alloc),
+      .queue_push_rank(demand_rank),
+      .queue_push_rid (alloc_rid),
+      .queue_push_data(issue_lane),
+      .queue_pop      (demand_pop),
+      .queue_head_rid (demand_head_rid),
+      .queue_head_data(demand_head),
+      .queue_count    (demand_queued)
   );
 
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < BANK_NUM; j++) begin
-      if (issue_we[j]) begin
-        issue_rid_q[issue_index[j]]  <= issue_wr[j].rid;
-        issue_tile_q[issue_index[j]] <= issue_wr[j].tile;
-        issue_num_q[issue_index[j]]  <= issue_wr[j].num;
-      end
-    end
-  end
+  // Flip probes hold at most FLIP_RID_MAX read IDs, so the queue never overflows
+  vgm_cache_issue_queue #(
+      .data_t(issue_t),
+      .DEPTH (FLIP_RID_MAX)
+  ) u_flip_queue (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .queue_push     (flip_alloc),
+      .queue_push_rank(flip_rank),
+      .queue_push_rid (alloc_rid),
+      .queue_push_data(issue_lane),
+      .queue_pop      (flip_pop),
+      .queue_head_rid (flip_head_rid),
+      .queue_head_data(flip_head),
+      .queue_count    (flip_queued)
+  );
 
   // ---------------------------------------------------------------------------
   // Fill address pipeline
   // ---------------------------------------------------------------------------
   // Tile row times pitch is registered before the add to stay inside the
-  // cycle at the slow corner.
+  // cycle at the slow corner. Demand and flip requests leave through their own
+  // output registers, and a waiting demand request is offered ahead of a flip
+  // one. At most one flip request is in the pipeline, so a flip request in the
+  // product stage always finds its output register free.
   logic                           addr_valid_q;
+  logic                           addr_flip_q;
   logic      [     READ_ID_W-1:0] addr_rid_q;
   tile_t                          addr_tile_q;
   logic      [      BUFNUM_W-1:0] addr_num_q;
   logic                           prod_valid_q;
+  logic                           prod_flip_q;
   logic      [     READ_ID_W-1:0] prod_rid_q;
   logic      [TILE_W+PITCH_W-1:0] prod_q;
   logic      [        TILE_W-1:0] prod_tx_q;
   logic      [   LINE_ADDR_W-1:0] prod_base_q;
+  fill_req_t                      prod_fill;
   logic                           fill_valid_q;
   fill_req_t                      fill_q;
+  logic                           flip_valid_q;
+  fill_req_t                      flip_q;
+  logic                           demand_take;
+  logic                           flip_take;
+  logic                           prod_move;
+  logic                           pipe_advance;
+  logic                           flip_busy;
+  issue_t                         pop_entry;
+  logic      [     READ_ID_W-1:0] pop_rid;
 
-  assign pipe_advance = !fill_valid_q || axi_cache_fill_ready;
-  assign issue_pop    = pipe_advance && (issue_count_q != '0);
+  assign demand_take  = fill_valid_q && axi_cache_fill_ready;
+  assign flip_take    = !fill_valid_q && flip_valid_q && axi_cache_fill_ready;
+  assign prod_move    = prod_valid_q && (prod_flip_q || !fill_valid_q || demand_take);
+  assign pipe_advance = !prod_valid_q || prod_move;
+  assign flip_busy    = (addr_valid_q && addr_flip_q) || (prod_valid_q && prod_flip_q) ||
+                        (flip_valid_q && !flip_take);
+  assign demand_pop   = pipe_advance && (demand_queued != '0);
+  assign flip_pop     = pipe_advance && (demand_queued == '0) && (flip_queued != '0) && !flip_busy;
+  assign pop_entry    = flip_pop ? flip_head : demand_head;
+  assign pop_rid      = flip_pop ? flip_head_rid : demand_head_rid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       addr_valid_q <= 1'b0;
+      addr_flip_q  <= 1'b0;
       prod_valid_q <= 1'b0;
+      prod_flip_q  <= 1'b0;
       fill_valid_q <= 1'b0;
-    end else if (pipe_advance) begin
-      addr_valid_q <= issue_pop;
-      prod_valid_q <= addr_valid_q;
-      fill_valid_q <= prod_valid_q;
+      flip_valid_q <= 1'b0;
+    end else begin
+      if (pipe_advance) begin
+        addr_valid_q <= demand_pop || flip_pop;
+        addr_flip_q  <= flip_pop;
+        prod_valid_q <= addr_valid_q;
+        prod_flip_q  <= addr_flip_q;
+      end
+      if (prod_move && !prod_flip_q) begin
+        fill_valid_q <= 1'b1;
+      end else if (demand_take) begin
+        fill_valid_q <= 1'b0;
+      end
+      if (prod_move && prod_flip_q) begin
+        flip_valid_q <= 1'b1;
+      end else if (flip_take) begin
+        flip_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (pipe_advance) begin
-      addr_rid_q       <= issue_rid_q[issue_head_q];
-      addr_tile_q      <= issue_tile_q[issue_head_q];
-      addr_num_q       <= issue_num_q[issue_head_q];
-      prod_rid_q       <= addr_rid_q;
-      prod_q           <= addr_tile_q.ty * window_rid_num_pitch[addr_num_q];
-      prod_tx_q        <= addr_tile_q.tx;
-      prod_base_q      <= window_rid_num_base[addr_num_q];
-      fill_q.rid       <= prod_rid_q;
-      fill_q.line_addr <= prod_base_q + LINE_ADDR_W'(prod_q) + LINE_ADDR_W'(prod_tx_q);
+      addr_rid_q  <= pop_rid;
+      addr_tile_q <= pop_entry.tile;
+      addr_num_q  <= pop_entry.num;
+      prod_rid_q  <= addr_rid_q;
+      prod_q      <= addr_tile_q.ty * window_rid_num_pitch[addr_num_q];
+      prod_tx_q   <= addr_tile_q.tx;
+      prod_base_q <= window_rid_num_base[addr_num_q];
     end
   end
 
-  assign cache_axi_fill_valid = fill_valid_q;
-  assign cache_axi_fill       = fill_q;
+  assign prod_fill.flip      = prod_flip_q;
+  assign prod_fill.line_addr = prod_base_q + LINE_ADDR_W'(prod_q) + LINE_ADDR_W'(prod_tx_q);
+  assign prod_fill.rid       = prod_rid_q;
+
+  always_ff @(posedge clk) begin
+    if (prod_move && !prod_flip_q) begin
+      fill_q <= prod_fill;
+    end
+    if (prod_move && prod_flip_q) begin
+      flip_q <= prod_fill;
+    end
+  end
+
+  assign cache_axi_fill_valid = fill_valid_q || flip_valid_q;
+  assign cache_axi_fill       = fill_valid_q ? fill_q : flip_q;
 
 endmodule

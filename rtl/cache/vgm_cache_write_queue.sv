@@ -53,12 +53,7 @@ module vgm_cache_write_queue
 
   function automatic logic [INDEX_W-1:0] ring(input logic [INDEX_W-1:0] base,
                                               input logic [COUNT_W-1:0] offset);
-    logic [INDEX_W:0] sum;
-    sum = {1'b0, base} + (INDEX_W + 1)'(offset);
-    if (sum >= (INDEX_W + 1)'(DEPTH)) begin
-      sum = sum - (INDEX_W + 1)'(DEPTH);
-    end
-    return sum[INDEX_W-1:0];
+    return INDEX_W'(ring_add(int'(base), int'(offset), DEPTH));
   endfunction
 
   assign tail          = ring(head_q, count_q);

@@ -270,31 +270,50 @@ module vgm_texel_cache
   logic [   SLOT_W-1:0] data_fill_slot;
   logic [LINE_BITS-1:0] fill_data_rdata;
 
+  // The flip counts are for the tag stage's flip limits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [RCOUNT_W-1:0] rid_tag_flip_rid_count;
+  logic   [SCOUNT_W-1:0] rid_tag_flip_slot_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The tag stage leaves the flip mark of an allocation unassigned, so it is
+  // tied low here until the tag stage marks its flip probes.
+  alloc_t [BANK_NUM-1:0] rid_alloc_info;
+
+  always_comb begin
+    rid_alloc_info = tag_rid_alloc_info;
+    for (int b = 0; b < BANK_NUM; b++) begin
+      rid_alloc_info[b].flip = 1'b0;
+    end
+  end
+
   vgm_cache_rid u_rid (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .rid_tag_rid_count     (rid_tag_rid_count),
-      .rid_tag_slot_count    (rid_tag_slot_count),
-      .rid_tag_free_slot     (rid_tag_free_slot),
-      .rid_tag_num_held      (rid_tag_num_held),
-      .tag_rid_alloc         (tag_rid_alloc),
-      .tag_rid_alloc_info    (tag_rid_alloc_info),
-      .window_rid_num_base   (window_rid_num_base),
-      .window_rid_num_pitch  (window_rid_num_pitch),
-      .cache_axi_fill_valid  (cache_axi_fill_valid),
-      .axi_cache_fill_ready  (axi_cache_fill_ready),
-      .cache_axi_fill        (cache_axi_fill),
-      .axi_cache_beat_valid  (axi_cache_beat_valid),
-      .axi_cache_beat        (axi_cache_beat),
-      .cache_regs_fill_error (cache_regs_fill_error),
-      .rid_fill_we           (rid_fill_we),
-      .rid_fill_half         (rid_fill_half),
-      .rid_fill_slot         (rid_fill_slot),
-      .rid_fill_wdata        (rid_fill_wdata),
-      .rid_data_slot_complete(rid_data_slot_complete),
-      .rid_data_slot_error   (rid_data_slot_error),
-      .data_rid_slot_free    (data_rid_slot_free),
-      .data_rid_slot_free_id (data_rid_slot_free_id)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rid_tag_rid_count      (rid_tag_rid_count),
+      .rid_tag_slot_count     (rid_tag_slot_count),
+      .rid_tag_flip_rid_count (rid_tag_flip_rid_count),
+      .rid_tag_flip_slot_count(rid_tag_flip_slot_count),
+      .rid_tag_free_slot      (rid_tag_free_slot),
+      .rid_tag_num_held       (rid_tag_num_held),
+      .tag_rid_alloc          (tag_rid_alloc),
+      .tag_rid_alloc_info     (rid_alloc_info),
+      .window_rid_num_base    (window_rid_num_base),
+      .window_rid_num_pitch   (window_rid_num_pitch),
+      .cache_axi_fill_valid   (cache_axi_fill_valid),
+      .axi_cache_fill_ready   (axi_cache_fill_ready),
+      .cache_axi_fill         (cache_axi_fill),
+      .axi_cache_beat_valid   (axi_cache_beat_valid),
+      .axi_cache_beat         (axi_cache_beat),
+      .cache_regs_fill_error  (cache_regs_fill_error),
+      .rid_fill_we            (rid_fill_we),
+      .rid_fill_half          (rid_fill_half),
+      .rid_fill_slot          (rid_fill_slot),
+      .rid_fill_wdata         (rid_fill_wdata),
+      .rid_data_slot_complete (rid_data_slot_complete),
+      .rid_data_slot_error    (rid_data_slot_error),
+      .data_rid_slot_free     (data_rid_slot_free),
+      .data_rid_slot_free_id  (data_rid_slot_free_id)
   );
 
   vgm_cache_fill_buffer u_fill_buffer (

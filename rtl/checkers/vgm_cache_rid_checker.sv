@@ -4,7 +4,10 @@
 module vgm_cache_rid_checker
   import vgm_pkg::*;
   import vgm_cache_pkg::*;
-(
+#(
+    localparam int unsigned FLIP_IW  = $clog2(FLIP_RID_MAX),
+    localparam int unsigned FCOUNT_W = $clog2(FLIP_RID_MAX + 1)
+) (
     // Whole structures are ported in, and only some fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                                     clk,
@@ -24,19 +27,31 @@ module vgm_cache_rid_checker
     input logic       [SLOT_NUM-1:0]                rid_data_slot_complete,
     input logic                                     data_rid_slot_free,
     input logic       [  SLOT_W-1:0]                data_rid_slot_free_id,
-    // free rings, request order and per-ID state
+    input logic       [RCOUNT_W-1:0]                rid_tag_flip_rid_count,
+    input logic       [SCOUNT_W-1:0]                rid_tag_flip_slot_count,
+    // free rings, request queues and per-ID state
     input logic       [READ_ID_NUM-1:0][READ_ID_W-1:0] rid_ring_q,
     input logic       [READ_ID_W-1:0]                  rid_head_q,
     input logic       [BANK_NUM-1:0][READ_ID_W-1:0]    rid_free,
     input logic       [SLOT_RING-1:0][SLOT_W-1:0]      slot_ring_q,
     input logic       [$clog2(SLOT_RING)-1:0]          slot_head_q,
-    input logic       [READ_ID_NUM-1:0][READ_ID_W-1:0] issue_rid_q,
-    input logic       [READ_ID_W-1:0]                  issue_head_q,
-    input logic       [RCOUNT_W-1:0]                   issue_count_q,
+    input logic       [READ_ID_NUM-1:0][READ_ID_W-1:0] demand_rid_q,
+    input logic       [READ_ID_W-1:0]                  demand_head_q,
+    input logic       [RCOUNT_W-1:0]                   demand_count_q,
+    input logic       [FLIP_RID_MAX-1:0][READ_ID_W-1:0] flip_rid_q,
+    input logic       [FLIP_IW-1:0]                    flip_head_q,
+    input logic       [FCOUNT_W-1:0]                   flip_count_q,
+    input logic                                        flip_pop,
     input logic                                        addr_valid_q,
+    input logic                                        addr_flip_q,
     input logic       [READ_ID_W-1:0]                  addr_rid_q,
     input logic                                        prod_valid_q,
+    input logic                                        prod_flip_q,
     input logic       [READ_ID_W-1:0]                  prod_rid_q,
+    input logic                                        fill_valid_q,
+    input fill_req_t                                   fill_q,
+    input logic                                        flip_valid_q,
+    input fill_req_t                                   flip_q,
     input logic       [READ_ID_NUM-1:0][SLOT_W-1:0]    rid_slot_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -53,6 +68,8 @@ module vgm_cache_rid_checker
   // ---------------------------------------------------------------------------
   rid_state_e [READ_ID_NUM-1:0]             rid_state_q;
   logic       [READ_ID_NUM-1:0][SLOT_W-1:0] rid_owned_slot_q;
+  logic       [READ_ID_NUM-1:0]             rid_flip_q;
+  logic       [   SLOT_NUM-1:0]             slot_flip_q;
   logic       [   SLOT_NUM-1:0]             slot_filled_q;
   logic       [READ_ID_NUM-1:0] rid_in_list_q;
   logic       [   SLOT_NUM-1:0] slot_held_q;
@@ -70,6 +87,8 @@ module vgm_cache_rid_checker
       end
       rid_in_list_q  <= '1;
       rid_owned_slot_q <= '0;
+      rid_flip_q     <= '0;
+      slot_flip_q    <= '0;
       slot_filled_q  <= '0;
       slot_held_q    <= '0;
       slot_in_list_q <= '1;
@@ -96,6 +115,8 @@ module vgm_cache_rid_checker
           rid_state_q[alloc_rid[b]]    <= RID_ALLOCATED;
           rid_in_list_q[alloc_rid[b]]  <= 1'b0;
           rid_owned_slot_q[alloc_rid[b]] <= tag_rid_alloc_info[b].slot;
+          rid_flip_q[alloc_rid[b]]       <= tag_rid_alloc_info[b].flip;
+          slot_flip_q[tag_rid_alloc_info[b].slot] <= tag_rid_alloc_info[b].flip;
           slot_filled_q[tag_rid_alloc_info[b].slot] <= 1'b0;
           slot_held_q[tag_rid_alloc_info[b].slot] <= 1'b1;
           slot_in_list_q[tag_rid_alloc_info[b].slot] <= 1'b0;
@@ -157,24 +178,37 @@ module vgm_cache_rid_checker
   // ---------------------------------------------------------------------------
   // Free ring contents
   // ---------------------------------------------------------------------------
-  // Copies of each ID in the live part of its ring and in the request order,
-  // counted in one pass over each.
+  // Copies of each ID in the live part of its ring and in the request queues
+  // and pipeline, counted in one pass over each.
   logic [READ_ID_NUM-1:0][RCOUNT_W-1:0] rid_listed;
   logic [   SLOT_NUM-1:0][SCOUNT_W-1:0] slot_listed;
   logic [READ_ID_NUM-1:0][RCOUNT_W-1:0] rid_queued;
+  logic [READ_ID_NUM-1:0]               rid_queued_flip;
   logic [   RCOUNT_W-1:0]               queued_count;
   logic [   RCOUNT_W-1:0]               allocated_count;
+  logic [   RCOUNT_W-1:0]               flip_rid_held;
+  logic [   SCOUNT_W-1:0]               flip_slot_held;
+  logic [            2:0]               flip_in_flight;
 
   always_comb begin
-    rid_listed  = '0;
-    slot_listed = '0;
-    rid_queued  = '0;
+    rid_listed      = '0;
+    slot_listed     = '0;
+    rid_queued      = '0;
+    rid_queued_flip = '0;
     for (int i = 0; i < READ_ID_NUM; i++) begin
       if (RCOUNT_W'(i) < rid_tag_rid_count) begin
         rid_listed[rid_ring_q[rid_head_q+READ_ID_W'(i)]] += 1'b1;
       end
-      if (RCOUNT_W'(i) < issue_count_q) begin
-        rid_queued[issue_rid_q[issue_head_q+READ_ID_W'(i)]] += 1'b1;
+      if (RCOUNT_W'(i) < demand_count_q) begin
+        rid_queued[demand_rid_q[demand_head_q+READ_ID_W'(i)]] += 1'b1;
+      end
+    end
+    for (int i = 0; i < FLIP_RID_MAX; i++) begin
+      logic [READ_ID_W-1:0] id;
+      id = flip_rid_q[flip_head_q+FLIP_IW'(i)];
+      if (FCOUNT_W'(i) < flip_count_q) begin
+        rid_queued[id] += 1'b1;
+        rid_queued_flip[id] = 1'b1;
       end
     end
     for (int i = 0; i < SLOT_NUM; i++) begin
@@ -187,14 +221,26 @@ module vgm_cache_rid_checker
       end
     end
     if (addr_valid_q) rid_queued[addr_rid_q] += 1'b1;
+    if (addr_valid_q && addr_flip_q) rid_queued_flip[addr_rid_q] = 1'b1;
     if (prod_valid_q) rid_queued[prod_rid_q] += 1'b1;
-    if (cache_axi_fill_valid) rid_queued[cache_axi_fill.rid] += 1'b1;
+    if (prod_valid_q && prod_flip_q) rid_queued_flip[prod_rid_q] = 1'b1;
+    if (fill_valid_q) rid_queued[fill_q.rid] += 1'b1;
+    if (flip_valid_q) rid_queued[flip_q.rid] += 1'b1;
+    if (flip_valid_q) rid_queued_flip[flip_q.rid] = 1'b1;
 
-    queued_count    = issue_count_q + RCOUNT_W'(addr_valid_q) + RCOUNT_W'(prod_valid_q) +
-                      RCOUNT_W'(cache_axi_fill_valid);
+    queued_count = demand_count_q + RCOUNT_W'(flip_count_q) + RCOUNT_W'(addr_valid_q) +
+                   RCOUNT_W'(prod_valid_q) + RCOUNT_W'(fill_valid_q) + RCOUNT_W'(flip_valid_q);
+    flip_in_flight = 3'(addr_valid_q && addr_flip_q) + 3'(prod_valid_q && prod_flip_q) +
+                     3'(flip_valid_q);
     allocated_count = '0;
+    flip_rid_held   = '0;
+    flip_slot_held  = '0;
     for (int r = 0; r < READ_ID_NUM; r++) begin
       allocated_count += RCOUNT_W'(rid_state_q[r] == RID_ALLOCATED);
+      flip_rid_held += RCOUNT_W'((rid_state_q[r] != RID_FREE) && rid_flip_q[r]);
+    end
+    for (int s = 0; s < SLOT_NUM; s++) begin
+      flip_slot_held += SCOUNT_W'(slot_held_q[s] && slot_flip_q[s]);
     end
   end
 
@@ -211,6 +257,11 @@ module vgm_cache_rid_checker
     a_rid_order_once :
     assert property (@(posedge clk) disable iff (!rst_n)
       rid_queued[r] == RCOUNT_W'(rid_state_q[r] == RID_ALLOCATED));
+
+    // A waiting request sits in the path of its own kind
+    a_rid_order_kind :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rid_state_q[r] == RID_ALLOCATED) |-> (rid_queued_flip[r] == rid_flip_q[r]));
 
     a_rid_slot_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -275,6 +326,41 @@ module vgm_cache_rid_checker
   a_fill_kept :
   assert property (@(posedge clk) disable iff (!rst_n) queued_count == allocated_count);
 
+  a_fill_flip_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cache_axi_fill_valid |-> (cache_axi_fill.flip == rid_flip_q[cache_axi_fill.rid]));
+
+  // ---------------------------------------------------------------------------
+  // Flip reads
+  // ---------------------------------------------------------------------------
+  // The tag stage keeps flip probes within their limits, and the counts it
+  // sees match the read IDs and slots that flip allocations hold.
+  a_flip_rid_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rid_tag_flip_rid_count <= RCOUNT_W'(FLIP_RID_MAX));
+
+  a_flip_slot_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rid_tag_flip_slot_count <= SCOUNT_W'(FLIP_SLOT_MAX));
+
+  a_flip_rid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) rid_tag_flip_rid_count == flip_rid_held);
+
+  a_flip_slot_count :
+  assert property (@(posedge clk) disable iff (!rst_n) rid_tag_flip_slot_count == flip_slot_held);
+
+  // A flip read enters the address pipeline only behind every waiting demand
+  // read, and one at most is in the pipeline, so it never blocks one.
+  a_flip_after_demand :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_pop |-> (demand_count_q == '0));
+
+  a_flip_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_in_flight <= 3'd1);
+
+  a_flip_offered_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cache_axi_fill_valid && cache_axi_fill.flip) |-> !fill_valid_q);
+
   a_beat_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
     (axi_cache_beat_valid && !axi_cache_beat.beat) |-> (rid_state_q[beat_rid] == RID_ISSUED));
@@ -283,11 +369,20 @@ module vgm_cache_rid_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (axi_cache_beat_valid && axi_cache_beat.beat) |-> (rid_state_q[beat_rid] == RID_FIRST_BEAT));
 
+  // A demand request stays until taken. A flip request may give way to a
+  // demand request and is offered again afterwards.
   a_fill_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (cache_axi_fill_valid && !axi_cache_fill_ready) |=>
+    (cache_axi_fill_valid && !cache_axi_fill.flip && !axi_cache_fill_ready) |=>
       (cache_axi_fill_valid && $stable(
       cache_axi_fill
+  )));
+
+  a_flip_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (flip_valid_q && !(cache_axi_fill_valid && cache_axi_fill.flip && axi_cache_fill_ready)) |=>
+      (flip_valid_q && $stable(
+      flip_q
   )));
 
 endmodule
@@ -310,17 +405,29 @@ bind vgm_cache_rid vgm_cache_rid_checker u_rid_checker (
     .rid_data_slot_complete(rid_data_slot_complete),
     .data_rid_slot_free    (data_rid_slot_free),
     .data_rid_slot_free_id (data_rid_slot_free_id),
-    .rid_ring_q            (rid_ring_q),
-    .rid_head_q            (rid_head_q),
+    .rid_tag_flip_rid_count (rid_tag_flip_rid_count),
+    .rid_tag_flip_slot_count(rid_tag_flip_slot_count),
+    .rid_ring_q            (u_rid_ring.ring_q),
+    .rid_head_q            (u_rid_ring.head_q),
     .rid_free              (rid_free),
-    .slot_ring_q           (slot_ring_q),
-    .slot_head_q           (slot_head_q),
-    .issue_rid_q           (issue_rid_q),
-    .issue_head_q          (issue_head_q),
-    .issue_count_q         (issue_count_q),
+    .slot_ring_q           (u_slot_ring.ring_q),
+    .slot_head_q           (u_slot_ring.head_q),
+    .demand_rid_q          (u_demand_queue.rid_q),
+    .demand_head_q         (u_demand_queue.head_q),
+    .demand_count_q        (u_demand_queue.count_q),
+    .flip_rid_q            (u_flip_queue.rid_q),
+    .flip_head_q           (u_flip_queue.head_q),
+    .flip_count_q          (u_flip_queue.count_q),
+    .flip_pop              (flip_pop),
     .addr_valid_q          (addr_valid_q),
+    .addr_flip_q           (addr_flip_q),
     .addr_rid_q            (addr_rid_q),
     .prod_valid_q          (prod_valid_q),
+    .prod_flip_q           (prod_flip_q),
     .prod_rid_q            (prod_rid_q),
+    .fill_valid_q          (fill_valid_q),
+    .fill_q                (fill_q),
+    .flip_valid_q          (flip_valid_q),
+    .flip_q                (flip_q),
     .rid_slot_q            (rid_slot_q)
 );

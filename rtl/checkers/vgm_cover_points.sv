@@ -45,13 +45,13 @@ bind vgm_cache_window vgm_cover_points u_cover_split_pair (
 bind vgm_cache_rid vgm_cover_points u_cover_rid_exhausted (
   .clk  (clk),
   .rst_n(rst_n),
-  .hit  (rid_count_q == '0)
+  .hit  (rid_tag_rid_count == '0)
 );
 
 bind vgm_cache_rid vgm_cover_points u_cover_slot_exhausted (
   .clk  (clk),
   .rst_n(rst_n),
-  .hit  (slot_count_q == '0)
+  .hit  (rid_tag_slot_count == '0)
 );
 
 bind vgm_cache_tag_scrub vgm_cover_points u_cover_scrub_restart (
