@@ -1,5 +1,5 @@
 // =============================================================================
-// vgm_cache_fill_buffer.sv : 192 fill slots of one line each
+// vgm_cache_fill_buffer.sv : 320 fill slots of one line each
 // =============================================================================
 module vgm_cache_fill_buffer
   import vgm_pkg::*;
@@ -17,38 +17,40 @@ module vgm_cache_fill_buffer
     output logic [LINE_BITS-1:0] fill_data_rdata
 );
 
-  localparam int unsigned GROUP_NUM = 3;
-  localparam int unsigned GROUP_SLOTS = SLOT_NUM / GROUP_NUM;  // 64
+  localparam int unsigned GROUP_SLOTS = 64;
+  localparam int unsigned GROUP_NUM = SLOT_NUM / GROUP_SLOTS;  // 5
+  localparam int unsigned GROUP_W = SLOT_W - $clog2(GROUP_SLOTS);
   localparam int unsigned INDEX_W = $clog2(GROUP_SLOTS);
   localparam int unsigned ROW_W = INDEX_W + 1;
 
   // ---------------------------------------------------------------------------
   // Beat placement
   // ---------------------------------------------------------------------------
-  // Three beat-wide RAMs of 128 rows fill twelve 128x64 register files with no
-  // spare row. Slot s of third t = s[7:6] keeps beat h in RAM (t + h) mod 3 at
+  // Five beat-wide RAMs of 128 rows fill twenty 128x64 register files with no
+  // spare row. Slot s of group t = s[8:6] keeps beat h in RAM (t + h) mod 5 at
   // row {h, s[5:0]}, so the two beats of a slot are always in different RAMs
   // and a whole line is read in one cycle.
-  function automatic logic [1:0] group_of(input logic [1:0] third, input logic half);
-    logic [2:0] sum;
-    sum = {1'b0, third} + {2'b0, half};
-    return (sum == 3'd3) ? 2'd0 : sum[1:0];
+  function automatic logic [GROUP_W-1:0] group_of(input logic [GROUP_W-1:0] group,
+                                                  input logic half);
+    logic [GROUP_W:0] sum;
+    sum = {1'b0, group} + (GROUP_W + 1)'(half);
+    return (sum == (GROUP_W + 1)'(GROUP_NUM)) ? '0 : sum[GROUP_W-1:0];
   endfunction
 
-  logic [          1:0]                write_group;
-  logic [          1:0]                read_third;
-  logic [          1:0]                read_third_q;
+  logic [  GROUP_W-1:0]                write_group;
+  logic [  GROUP_W-1:0]                read_group;
+  logic [  GROUP_W-1:0]                read_group_q;
   logic [GROUP_NUM-1:0][BEAT_BITS-1:0] group_rdata;
 
-  assign write_group = group_of(rid_fill_slot[SLOT_W-1-:2], rid_fill_half);
-  assign read_third  = data_fill_slot[SLOT_W-1-:2];
+  assign write_group = group_of(rid_fill_slot[SLOT_W-1-:GROUP_W], rid_fill_half);
+  assign read_group  = data_fill_slot[SLOT_W-1-:GROUP_W];
 
   for (genvar g = 0; g < GROUP_NUM; g++) begin : g_group
     logic             read_half;
     logic [ROW_W-1:0] read_row;
 
-    // The RAM holds beat 1 of the read slot when it follows the slot's third
-    assign read_half = (read_third != 2'(g));
+    // The RAM holds beat 1 of the read slot when it follows the slot's group
+    assign read_half = (read_group != GROUP_W'(g));
     assign read_row  = {read_half, data_fill_slot[INDEX_W-1:0]};
 
     vgm_ram_1r1w #(
@@ -57,7 +59,7 @@ module vgm_cache_fill_buffer
         .HOLD (1'b0)
     ) u_group_ram (
         .clk      (clk),
-        .ram_we   (rid_fill_we && (write_group == 2'(g))),
+        .ram_we   (rid_fill_we && (write_group == GROUP_W'(g))),
         .ram_waddr({rid_fill_half, rid_fill_slot[INDEX_W-1:0]}),
         .ram_wdata(rid_fill_wdata),
         .ram_re   (data_fill_re),
@@ -71,12 +73,12 @@ module vgm_cache_fill_buffer
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (data_fill_re) begin
-      read_third_q <= read_third;
+      read_group_q <= read_group;
     end
   end
 
   assign fill_data_rdata = {
-    group_rdata[group_of(read_third_q, 1'b1)], group_rdata[group_of(read_third_q, 1'b0)]
+    group_rdata[group_of(read_group_q, 1'b1)], group_rdata[group_of(read_group_q, 1'b0)]
   };
 
 endmodule
