@@ -219,12 +219,12 @@ inline const FieldMap& mesh_beat_map() {
 }
 
 inline const FieldMap& fill_req_map() {
-  static const FieldMap map({{"line_addr", 34},   {"mshr", 6}});
+  static const FieldMap map({{"flip", 1},         {"line_addr", 34},  {"rid", 7}});
   return map;
 }
 
 inline const FieldMap& fill_beat_map() {
-  static const FieldMap map({{"mshr", 6},         {"beat", 1},        {"error", 1},
+  static const FieldMap map({{"rid", 7},          {"beat", 1},        {"error", 1},
                              {"data", 256}});
   return map;
 }

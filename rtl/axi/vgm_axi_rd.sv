@@ -39,9 +39,17 @@ module vgm_axi_rd
   localparam logic [3:0] AR_CACHE_MODIFIABLE = 4'b0011;
   localparam logic [7:0] FILL_LEN = 8'd1;
 
+  // ID fields: fills {0, eye, read ID}, mesh reads {1, eye, 0, tag}
+  localparam int unsigned ID_MESH_BIT = AXI_ID_W - 1;
+  localparam int unsigned ID_EYE_BIT = AXI_ID_W - 2;
+  localparam int unsigned MESH_TAG_W = $bits(mesh_axi_req[0].tag);
+  localparam int unsigned MESH_PAD_W = AXI_ID_W - 2 - MESH_TAG_W;
+
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
+  logic [  NUM_EYES-1:0] eye_demand;
+  logic [  NUM_EYES-1:0] eye_flip;
   logic [  NUM_EYES-1:0] eye_request;
   logic                  slack_tie;
   logic                  winner;
@@ -67,8 +75,16 @@ module vgm_axi_rd
   // Slack arbitration
   // ---------------------------------------------------------------------------
   // The eye with less slack wins, ties alternate, and an eye's mesh request
-  // goes ahead of its own fills.
-  assign eye_request = cache_axi_fill_valid | mesh_axi_req_valid;
+  // goes ahead of its own fills. A flip-prefetch fill competes only when no
+  // mesh or demand fill request of either eye waits.
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      eye_demand[e] = mesh_axi_req_valid[e] || (cache_axi_fill_valid[e] && !cache_axi_fill[e].flip);
+      eye_flip[e]   = cache_axi_fill_valid[e] && cache_axi_fill[e].flip;
+    end
+  end
+
+  assign eye_request = (eye_demand != '0) ? eye_demand : eye_flip;
   assign slack_tie   = (&eye_request) && (timing_axi_slack[0] == timing_axi_slack[1]);
 
   always_comb begin
@@ -107,7 +123,7 @@ module vgm_axi_rd
   // ---------------------------------------------------------------------------
   always_comb begin
     if (winner_mesh) begin
-      grant_id   = {1'b1, winner, 2'b00, mesh_axi_req[winner].tag};
+      grant_id   = {1'b1, winner, MESH_PAD_W'(0), mesh_axi_req[winner].tag};
       grant_addr = mesh_axi_req[winner].addr;
       grant_len  = 8'(mesh_axi_req[winner].len);
     end else begin
@@ -168,8 +184,10 @@ module vgm_axi_rd
   end
 
   for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_route
-    assign axi_cache_beat_valid[eye] = r_valid_q && !r_id_q[7] && (r_id_q[6] == 1'(eye));
-    assign axi_mesh_beat_valid[eye] = r_valid_q && r_id_q[7] && (r_id_q[6] == 1'(eye));
+    assign axi_cache_beat_valid[eye] = r_valid_q && !r_id_q[ID_MESH_BIT] &&
+                                       (r_id_q[ID_EYE_BIT] == 1'(eye));
+    assign axi_mesh_beat_valid[eye] = r_valid_q && r_id_q[ID_MESH_BIT] &&
+                                      (r_id_q[ID_EYE_BIT] == 1'(eye));
 
     assign axi_cache_beat[eye] = '{
             rid: r_id_q[READ_ID_W-1:0],
@@ -179,7 +197,7 @@ module vgm_axi_rd
         };
 
     assign axi_mesh_beat[eye] = '{
-            tag: r_id_q[3:0],
+            tag: r_id_q[MESH_TAG_W-1:0],
             last: r_last_q,
             error: r_error_q,
             data: r_data_q

@@ -78,7 +78,7 @@ module vgm_axi_rd_checker
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
       fill_id[e]   = {1'b0, 1'(e), cache_axi_fill[e].rid};
-      mesh_id[e]   = {1'b1, 1'(e), 2'b00, mesh_axi_req[e].tag};
+      mesh_id[e]   = {1'b1, 1'(e), 3'b000, mesh_axi_req[e].tag};
       fill_take[e] = cache_axi_fill_valid[e] && axi_cache_fill_ready[e];
       mesh_take[e] = mesh_axi_req_valid[e] && axi_mesh_req_ready[e];
     end
@@ -98,6 +98,24 @@ module vgm_axi_rd_checker
 
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $countones({fill_take, mesh_take}) <= 1);
+
+  // A flip-prefetch fill is granted only when no other request of either eye
+  // waits
+  logic demand_waiting;
+
+  always_comb begin
+    demand_waiting = 1'b0;
+    for (int e = 0; e < NUM_EYES; e++) begin
+      demand_waiting = demand_waiting || mesh_axi_req_valid[e] ||
+                       (cache_axi_fill_valid[e] && !cache_axi_fill[e].flip);
+    end
+  end
+
+  for (genvar e = 0; e < NUM_EYES; e++) begin : g_flip
+    a_flip_behind_demand :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_take[e] && cache_axi_fill[e].flip) |-> !demand_waiting);
+  end
 
   a_sent_granted :
   assert property (@(posedge clk) disable iff (!rst_n) (outstanding_q & ~granted_q) == '0);
@@ -140,11 +158,11 @@ module vgm_axi_rd_checker
 
   a_ar_fill_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (m_axi_arvalid && !m_axi_arid[7]) |-> (m_axi_arlen == 8'd1) && (m_axi_araddr[5:0] == '0));
+    (m_axi_arvalid && !m_axi_arid[8]) |-> (m_axi_arlen == 8'd1) && (m_axi_araddr[5:0] == '0));
 
   a_ar_mesh_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (m_axi_arvalid && m_axi_arid[7]) |-> (m_axi_arlen <= 8'd15) && (m_axi_arid[5:4] == '0) &&
+    (m_axi_arvalid && m_axi_arid[8]) |-> (m_axi_arlen <= 8'd15) && (m_axi_arid[6:4] == '0) &&
       (m_axi_araddr[4:0] == '0));
 
   // ---------------------------------------------------------------------------
