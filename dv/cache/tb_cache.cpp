@@ -55,7 +55,7 @@ constexpr int kProbeChan = 2;
 constexpr int kProbeChanW = 84;
 constexpr int kProbeTileW = 20;
 constexpr int kProbeNeed = 80;
-// fill_beat_t, 264 bits
+// fill_beat_t, 265 bits
 constexpr int kBeatError = 256;
 constexpr int kBeatHalf = 257;
 constexpr int kBeatRid = 258;
@@ -64,8 +64,8 @@ constexpr int kBeatRid = 258;
 // -----------------------------------------------------------------------------
 // Sizes of the specification
 // -----------------------------------------------------------------------------
-constexpr int kReadIds = 64;
-constexpr int kFillSlots = 192;
+constexpr int kReadIds = 128;
+constexpr int kFillSlots = 320;
 constexpr int kWays = 8;
 constexpr int kSets = 256;
 constexpr int kPinLimit = 4;
@@ -994,8 +994,8 @@ class Bench {
   void check_resources() {
     const uint32_t rids = top_->cache_stats_rid_busy;
     const uint32_t slots = top_->cache_stats_slot_busy;
-    if (rids > static_cast<uint32_t>(kReadIds)) fail("more than 64 read IDs busy");
-    if (slots > static_cast<uint32_t>(kFillSlots)) fail("more than 192 fill slots held");
+    if (rids > static_cast<uint32_t>(kReadIds)) fail("more than " + std::to_string(kReadIds) + " read IDs busy");
+    if (slots > static_cast<uint32_t>(kFillSlots)) fail("more than " + std::to_string(kFillSlots) + " fill slots held");
     if (slots < rids) fail("fewer fill slots held than read IDs busy");
     size_t older = 0;
     for (const auto& f : fills_) {
@@ -1125,8 +1125,8 @@ class Bench {
   // after its way was reallocated, so only the read ID must be free.
   void take_request() {
     const uint64_t req = top_->cache_axi_fill;
-    const int rid = static_cast<int>(req & 63);
-    const uint64_t line_addr = req >> 6;
+    const int rid = static_cast<int>(req & 127);
+    const uint64_t line_addr = (req >> 7) & ((uint64_t(1) << 34) - 1);
     // A second fill of a tile in flight needs an allocation in its set since
     // the first, which reallocated the first one's way
     auto place = tile_place_.find(line_addr);
@@ -1187,7 +1187,7 @@ class Bench {
     for (int k = 0; k < 8; k++) put_bits(w, 32 * k, 32, mem_word(f.line_addr, 8 * f.next_beat + k));
     put_bits(w, layout::kBeatError, 1, error);
     put_bits(w, layout::kBeatHalf, 1, static_cast<uint64_t>(f.next_beat));
-    put_bits(w, layout::kBeatRid, 6, static_cast<uint64_t>(f.rid));
+    put_bits(w, layout::kBeatRid, 7, static_cast<uint64_t>(f.rid));
     top_->axi_cache_beat_valid = 1;
     beat_sent_ = true;
     beats_sent_++;
@@ -3286,7 +3286,7 @@ static int run_ce3_hold_misses(const Config& cfg, Bench& bench, const std::strin
                 static_cast<unsigned long long>(hold_fills), peak, static_cast<unsigned long long>(hold_waits),
                 min_busy == UINT32_MAX ? 0 : min_busy, static_cast<unsigned long long>(refills));
     const std::string round = "round " + std::to_string(r) + ": ";
-    v.expect(hold_fills > static_cast<uint64_t>(kReadIds), round + "no more than 64 fills in the hold");
+    v.expect(hold_fills > static_cast<uint64_t>(kReadIds), round + "no more fills in the hold than read IDs");
     const int want_peak = std::min(misses + static_cast<int>(probed.size()), kFillSlots);
     // Pairs already in the output pipeline when the filter stopped free their slots
     v.expect(static_cast<int>(peak) >= want_peak - (with_probes ? reserve : 0) - 8, round + "fill slots did not fill");

@@ -49,7 +49,7 @@ bool SparseMemory::mapped(uint64_t address, size_t count) const {
 // Request checks
 // -----------------------------------------------------------------------------
 void AxiMemory::check_request(const AxiReadPins& axi, uint64_t cycle) {
-  bool mesh = axi.arid & 0x80;
+  bool mesh = axi.arid & kIdMesh;
 
   if (axi.arsize != 5) TB_ERROR(cycle, "axi: ARSIZE %u, expected 5", axi.arsize);
   if (axi.arburst != 1) TB_ERROR(cycle, "axi: ARBURST %u, expected INCR", axi.arburst);
@@ -64,14 +64,14 @@ void AxiMemory::check_request(const AxiReadPins& axi, uint64_t cycle) {
 
   if (mesh) {
     if (axi.arlen > 15) TB_ERROR(cycle, "axi: mesh ARLEN %u above 15", axi.arlen);
-    if (axi.arid & 0x30) TB_ERROR(cycle, "axi: mesh ARID 0x%02x has bits 5:4 set", axi.arid);
+    if (axi.arid & kIdMeshZero) TB_ERROR(cycle, "axi: mesh ARID 0x%03x has bits 6:4 set", axi.arid);
   } else {
     if (axi.arlen != 1) TB_ERROR(cycle, "axi: fill ARLEN %u, expected 1", axi.arlen);
     if (axi.araddr & 63) TB_ERROR(cycle, "axi: fill ARADDR 0x%llx not 64-byte aligned", (unsigned long long)axi.araddr);
   }
 
   if (!legal_ranges_.empty()) {
-    int  eye   = (axi.arid >> 6) & 1;
+    int  eye   = id_eye(axi.arid);
     bool legal = false;
     for (const LegalRange& range : legal_ranges_)
       if (range.eye == eye && range.mesh == mesh && axi.araddr >= range.low && axi.araddr + bytes <= range.high)
@@ -81,17 +81,17 @@ void AxiMemory::check_request(const AxiReadPins& axi, uint64_t cycle) {
                (unsigned long long)axi.araddr, mesh ? "meshes" : "eye buffers");
   }
 
-  if (bursts_.count(axi.arid)) TB_ERROR(cycle, "axi: second burst on ARID 0x%02x while one is outstanding", axi.arid);
+  if (bursts_.count(axi.arid)) TB_ERROR(cycle, "axi: second burst on ARID 0x%03x while one is outstanding", axi.arid);
 
   // One fill per tile and eye while it is outstanding
   if (!mesh) {
-    int eye = (axi.arid >> 6) & 1;
+    int eye = id_eye(axi.arid);
     for (const auto& [id, burst] : bursts_)
-      if (!(id & 0x80) && ((id >> 6) & 1) == eye && burst.address == axi.araddr) {
+      if (!(id & kIdMesh) && id_eye(id) == eye && burst.address == axi.araddr) {
         ++stats_.repeated_fills[eye];
         if (single_fill_per_tile)
           TB_ERROR_QUIET(cycle, stats_.repeated_fills[eye] > 8,
-                         "axi: eye %d fills tile 0x%llx on ARID 0x%02x while ARID 0x%02x fills it since %llu", eye,
+                         "axi: eye %d fills tile 0x%llx on ARID 0x%03x while ARID 0x%03x fills it since %llu", eye,
                          (unsigned long long)axi.araddr, axi.arid, id, (unsigned long long)burst.accept_cycle);
       }
   }
@@ -119,11 +119,11 @@ void AxiMemory::drive(TopPins& pins, const CycleInfo& info) {
 
   // A beat stays offered, unchanged, until it is taken
   if (current_ < 0) {
-    std::vector<uint8_t> eligible;
+    std::vector<uint16_t> eligible;
     for (auto& [id, burst] : bursts_)
       if (burst.ready_cycle <= info.cycle) eligible.push_back(id);
     if (!eligible.empty() && rng_.chance(config_.rvalid_chance)) {
-      uint8_t id    = eligible[rng_.range(0, int64_t(eligible.size()) - 1)];
+      uint16_t id   = eligible[rng_.range(0, int64_t(eligible.size()) - 1)];
       Burst&  burst = bursts_[id];
       uint64_t address = burst.address + uint64_t(burst.next_beat) * 32;
 
@@ -182,13 +182,13 @@ void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
     burst.id          = axi.arid;
     burst.address     = axi.araddr;
     burst.beats       = axi.arlen + 1;
-    bool eye          = axi.arid & 0x40;
+    bool eye          = id_eye(axi.arid);
     bool own          = config_.eye_latency_min[eye] >= 0;
     burst.ready_cycle = info.cycle + uint64_t(rng_.range(own ? config_.eye_latency_min[eye] : config_.latency_min,
                                                          own ? config_.eye_latency_max[eye] : config_.latency_max));
     burst.order       = accepted_++;
     burst.accept_cycle = info.cycle;
-    if (axi.arid & 0x80) {
+    if (axi.arid & kIdMesh) {
       ++stats_.mesh_bursts[eye];
     } else {
       ++stats_.fills[eye];
@@ -199,10 +199,10 @@ void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
   }
 
   if (axi.rvalid && axi.rready && current_ >= 0) {
-    Burst& burst = bursts_[uint8_t(current_)];
+    Burst& burst = bursts_[uint16_t(current_)];
     ++stats_.beats;
-    if (axi.rid & 0x80) ++stats_.mesh_beats;
-    ++stats_.eye_beats[(axi.rid >> 6) & 1];
+    if (axi.rid & kIdMesh) ++stats_.mesh_beats;
+    ++stats_.eye_beats[id_eye(axi.rid)];
     if (offered_.rresp) {
       ++stats_.error_beats;
       burst.error = true;
@@ -217,8 +217,8 @@ void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
       stats_.burst_cycles += info.cycle - burst.accept_cycle;
       ++stats_.bursts_done;
       if (burst.error) {
-        bool eye = burst.id & 0x40;
-        if (burst.id & 0x80)
+        bool eye = id_eye(burst.id);
+        if (burst.id & kIdMesh)
           ++stats_.error_meshes[eye];
         else
           ++stats_.error_fills[eye];
@@ -228,7 +228,7 @@ void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
           ++stats_.reordered;
           break;
         }
-      if (!(burst.id & 0x80)) --fills_out_[(burst.id >> 6) & 1];
+      if (!(burst.id & kIdMesh)) --fills_out_[id_eye(burst.id)];
       bursts_.erase(burst.id);
     } else if (config_.beat_gap_max > 0) {
       burst.ready_cycle = info.cycle + 1 + uint64_t(rng_.range(0, config_.beat_gap_max));

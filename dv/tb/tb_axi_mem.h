@@ -85,7 +85,7 @@ struct AxiMemStats {
 
 // Burst that a block reset discarded
 struct DiscardedBurst {
-  uint8_t  id;
+  uint16_t id;
   uint64_t address;
   uint64_t accept_cycle;
 };
@@ -116,7 +116,7 @@ class AxiMemory : public Component {
 
  private:
   struct Burst {
-    uint8_t  id;
+    uint16_t id;
     uint64_t address;
     int      beats;
     int      next_beat = 0;
@@ -136,7 +136,7 @@ class AxiMemory : public Component {
   std::vector<LegalRange> legal_ranges_;
   AxiMemStats             stats_;
 
-  std::map<uint8_t, Burst> bursts_;  // by ID, one outstanding each
+  std::map<uint16_t, Burst> bursts_;  // by ID, one outstanding each
   uint64_t                 accepted_ = 0;
   size_t                   fills_out_[2] = {};
   int                      current_  = -1;  // ID of the offered beat, -1 none

@@ -26,13 +26,19 @@ struct AxiLitePins {
   bool     irq     = false;
 };
 
+// ARID and RID: fills {0, eye, read ID[6:0]}, mesh reads {1, eye, 000, tag[3:0]}
+constexpr uint16_t kIdMesh     = 0x100;
+constexpr uint16_t kIdEye      = 0x080;
+constexpr uint16_t kIdMeshZero = 0x070;
+inline int         id_eye(uint16_t id) { return (id & kIdEye) ? 1 : 0; }
+
 struct AxiReadPins {
   bool     arvalid = false, arready = false;
-  uint8_t  arid    = 0;
+  uint16_t arid    = 0;
   uint64_t araddr  = 0;
   uint8_t  arlen = 0, arsize = 0, arburst = 0, arcache = 0, arprot = 0;
   bool     rvalid = false, rready = false;
-  uint8_t  rid    = 0;
+  uint16_t rid    = 0;
   uint32_t rdata[8] = {};
   uint8_t  rresp  = 0;
   bool     rlast  = false;

@@ -216,10 +216,16 @@ class MockDevice : public Device {
       o.arvalid = false;
     }
     if (!o.arvalid && rng_.chance(0.3) && requests_ < 400) {
-      bool mesh = rng_.chance(0.3);
-      uint8_t id = mesh ? uint8_t(0x80 | (rng_.range(0, 1) << 6) | rng_.range(0, 15))
-                        : uint8_t((rng_.range(0, 1) << 6) | rng_.range(0, 63));
-      if (outstanding_.count(id) && !(faults_.duplicate_id && requests_ == 50)) return;
+      bool mesh = rng_.chance(0.3) && !(faults_.fill_arlen && requests_ == 40);
+      uint16_t id = mesh ? uint16_t(kIdMesh | (rng_.range(0, 1) << 7) | rng_.range(0, 15))
+                         : uint16_t((rng_.range(0, 1) << 7) | rng_.range(0, 127));
+      // The duplicate takes an outstanding ID, since a random one of 256 fill IDs seldom is
+      bool duplicate = faults_.duplicate_id && requests_ == 50 && !outstanding_.empty();
+      if (duplicate) {
+        id   = outstanding_.begin()->first;
+        mesh = id & kIdMesh;
+      }
+      if (outstanding_.count(id) && !duplicate) return;
       o.arvalid = true;
       o.arid    = id;
       if (mesh) {
@@ -237,7 +243,7 @@ class MockDevice : public Device {
         o.araddr = 0x10000000ull + 64ull * uint64_t(rng_.range(0, 6000));
         if (faults_.repeated_fill && requests_ >= 70 && !repeated_)
           for (const auto& [other, burst] : outstanding_)
-            if (!(other & 0x80) && (other & 0x40) == (id & 0x40)) {
+            if (!(other & kIdMesh) && (other & kIdEye) == (id & kIdEye)) {
               o.araddr  = burst.first;
               repeated_ = true;
               break;
@@ -349,8 +355,8 @@ class MockDevice : public Device {
   uint64_t cycle_ = 0;
   bool     in_reset_ = true;
   int      reset_edges_ = 0;
-  std::map<uint8_t, std::pair<uint64_t, int>> outstanding_;
-  std::map<uint8_t, int>                      beat_count_;
+  std::map<uint16_t, std::pair<uint64_t, int>> outstanding_;
+  std::map<uint16_t, int>                      beat_count_;
   int      requests_ = 0;
   int      commits_  = 0;
   std::vector<uint64_t> commit_cycles_;

@@ -1221,9 +1221,9 @@ TB_TEST(perf) {
   env.monitors.push_back([&](const TopPins& pins, const CycleInfo& info) {
     if (info.in_reset) return;
     const AxiReadPins& axi = pins.axi;
-    bool ar = axi.arvalid && axi.arready && !(axi.arid & 0x80);
-    bool r  = axi.rvalid && axi.rready && axi.rlast && !(axi.rid & 0x80);
-    int  ar_eye = (axi.arid >> 6) & 1;
+    bool ar = axi.arvalid && axi.arready && !(axi.arid & kIdMesh);
+    bool r  = axi.rvalid && axi.rready && axi.rlast && !(axi.rid & kIdMesh);
+    int  ar_eye = id_eye(axi.arid);
     uint64_t tile = axi.araddr & ~uint64_t(63);
     if (ar) {
       auto open = open_tiles[ar_eye].find(tile);
@@ -1245,7 +1245,7 @@ TB_TEST(perf) {
       }
     }
     if (r) {
-      int  eye  = (axi.rid >> 6) & 1;
+      int  eye  = id_eye(axi.rid);
       auto open = open_tiles[eye].find(fill_tile[eye][axi.rid & 63]);
       if (open != open_tiles[eye].end() && --open->second == 0) open_tiles[eye].erase(open);
     }
@@ -1388,8 +1388,8 @@ TB_TEST(perf) {
            text("%.1f", double(probes[eye]) * per_line), "", true);
     TB_INFO("perf eye %d  peak fills outstanding on AXI %zu, a lower bound of read IDs in use", eye,
             memory.max_fills[eye]);
-    figure(eye, "peak read IDs in use", rid_port, text("%u of 64", rid_peak[eye]), "", true);
-    figure(eye, "peak fill slots in use", slot_port, text("%u of 192", slot_peak[eye]), "", true);
+    figure(eye, "peak read IDs in use", rid_port, text("%u of 128", rid_peak[eye]), "", true);
+    figure(eye, "peak fill slots in use", slot_port, text("%u of 320", slot_peak[eye]), "", true);
     figure(eye, "cycles waiting for a slot with read IDs free", slot_port,
            text("%llu", (unsigned long long)slot_waits[eye]), "", true);
     TB_INFO("perf eye %d  refetches counted by the memory model %llu", eye,

@@ -37,7 +37,7 @@ TB_TEST(pitch_rollover) {
   std::map<uint64_t, std::vector<uint64_t>> fills;
   env.monitors.push_back([&](const TopPins& pins, const CycleInfo& info) {
     const AxiReadPins& axi = pins.axi;
-    if (axi.arvalid && axi.arready && (axi.arid & 0xC0) == 0) fills[axi.araddr >> 6].push_back(info.cycle);
+    if (axi.arvalid && axi.arready && (axi.arid & (kIdMesh | kIdEye)) == 0) fills[axi.araddr >> 6].push_back(info.cycle);
   });
 
   bench.start({0}, 1000);

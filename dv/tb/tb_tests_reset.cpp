@@ -73,7 +73,7 @@ void run_checked(Bench& bench, int frames) {
 
 // Fill IDs and tiles discarded at a reset, and their reuse after it
 struct ReadWatch {
-  std::set<uint8_t>  stale_ids[2];
+  std::set<uint16_t> stale_ids[2];
   std::set<uint64_t> stale_tiles[2];
   uint64_t           fills[2] = {}, reused_ids[2] = {}, refetched[2] = {};
   uint64_t           first_fill[2] = {0, 0};
@@ -266,8 +266,8 @@ TB_TEST(reset_fills) {
   // Fills outstanding when rst_n fell, by eye
   ReadWatch watch;
   for (const DiscardedBurst& burst : env.axi.discarded()) {
-    if (burst.id & 0x80) continue;
-    int eye = (burst.id >> 6) & 1;
+    if (burst.id & kIdMesh) continue;
+    int eye = id_eye(burst.id);
     watch.stale_ids[eye].insert(burst.id);
     watch.stale_tiles[eye].insert(burst.address);
   }
@@ -287,8 +287,8 @@ TB_TEST(reset_fills) {
   // Fill IDs after the reset, against the IDs and tiles discarded
   watch.active = true;
   env.monitors.push_back([&](const TopPins& pins, const CycleInfo& info) {
-    if (!watch.active || info.in_reset || !pins.axi.arvalid || !pins.axi.arready || (pins.axi.arid & 0x80)) return;
-    int eye = (pins.axi.arid >> 6) & 1;
+    if (!watch.active || info.in_reset || !pins.axi.arvalid || !pins.axi.arready || (pins.axi.arid & kIdMesh)) return;
+    int eye = id_eye(pins.axi.arid);
     if (watch.fills[eye]++ == 0) watch.first_fill[eye] = info.cycle;
     watch.reused_ids[eye] += watch.stale_ids[eye].count(pins.axi.arid);
     watch.refetched[eye] += watch.stale_tiles[eye].count(pins.axi.araddr);
