@@ -58,7 +58,7 @@ Port                         Dir    Width  Description
 ``irq``                      out    1      Interrupt, level, active high
 ``m_axi_arvalid``            out    1      AXI4 read address valid
 ``m_axi_arready``            in     1      Read address ready
-``m_axi_arid``               out    8      Read ID (section 6.3)
+``m_axi_arid``               out    9      Read ID (section 6.3)
 ``m_axi_araddr``             out    40     Byte address
 ``m_axi_arlen``              out    8      Beats minus one, 1 or at most 15
 ``m_axi_arsize``             out    3      Always 5 (32 bytes)
@@ -67,7 +67,7 @@ Port                         Dir    Width  Description
 ``m_axi_arprot``             out    3      Always 3'b000
 ``m_axi_rvalid``             in     1      Read data valid
 ``m_axi_rready``             out    1      Read data ready, high whenever out of reset
-``m_axi_rid``                in     8      Read ID
+``m_axi_rid``                in     9      Read ID
 ``m_axi_rdata``              in     256    Read data
 ``m_axi_rresp``              in     2      OKAY, EXOKAY, SLVERR or DECERR
 ``m_axi_rlast``              in     1      Last beat of a burst
@@ -544,18 +544,17 @@ lines (section 8.3).
 6.3 IDs and Responses
 ---------------------
 
-Each eye has 64 read IDs for its texel fills. A fill takes a free read ID when
+Each eye has 128 read IDs for its texel fills. A fill takes a free read ID when
 its address is issued and frees it with the last beat of its burst, so an eye
-has at most 64 fills outstanding. The ID assignment is listed in the following
-table. Each ID has at most one burst
-outstanding, and R beats of different IDs may arrive interleaved and in any
-order.
+has at most 128 fills outstanding. The ID assignment is listed in the following
+table. Each ID has at most one burst outstanding, and R beats of different IDs
+may arrive interleaved and in any order.
 
 ===========================  ========================================
 ARID                         Requester
 ===========================  ========================================
-{0, eye, id[5:0]}            Texel fill under read ID id of the eye
-{1, eye, 2'b00, slot[3:0]}   Mesh burst of the eye's fetch slot
+{0, eye, id[6:0]}            Texel fill under read ID id of the eye
+{1, eye, 3'b000, slot[3:0]}  Mesh burst of the eye's fetch slot
 ===========================  ========================================
 
 A fill response with SLVERR or DECERR on either beat counts one FILL_ERRORS
@@ -574,6 +573,14 @@ Address requests are arbitrated by deadline slack. Each eye reports the cycles
 left until the encode slot of the line that its warp is on, the eye with less
 slack wins, ties alternate, and an eye's mesh request goes ahead of its own
 fills.
+
+Fills made for the flip prefetch (section 6.4) are the exception. Such a fill
+is issued only in a cycle in which no mesh burst and no demand or lookahead
+fill of either eye waits for the address channel, whatever the slacks. Among
+flip fills alone the slack rule applies. A flip fill can therefore wait for as long as the other
+requests keep the address channel busy, and a fill of the same eye allocated
+after it may be issued before it. Flip fills hold at most 32 of an eye's read
+IDs at a time.
 
 6.4 Prefetch
 ------------
