@@ -70,6 +70,8 @@ module vgm_axi_rd
   logic [AXI_DATA_W-1:0] r_data_q;
   logic                  r_error_q;
   logic                  r_last_q;
+  logic                  r_mesh;
+  logic                  r_eye;
 
   // ---------------------------------------------------------------------------
   // Slack arbitration
@@ -183,11 +185,12 @@ module vgm_axi_rd
     end
   end
 
+  assign r_mesh = r_id_q[ID_MESH_BIT];
+  assign r_eye  = r_id_q[ID_EYE_BIT];
+
   for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_route
-    assign axi_cache_beat_valid[eye] = r_valid_q && !r_id_q[ID_MESH_BIT] &&
-                                       (r_id_q[ID_EYE_BIT] == 1'(eye));
-    assign axi_mesh_beat_valid[eye] = r_valid_q && r_id_q[ID_MESH_BIT] &&
-                                      (r_id_q[ID_EYE_BIT] == 1'(eye));
+    assign axi_cache_beat_valid[eye] = r_valid_q && !r_mesh && (r_eye == 1'(eye));
+    assign axi_mesh_beat_valid[eye] = r_valid_q && r_mesh && (r_eye == 1'(eye));
 
     assign axi_cache_beat[eye] = '{
             rid: r_id_q[READ_ID_W-1:0],
