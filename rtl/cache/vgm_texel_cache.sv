@@ -189,11 +189,6 @@ module vgm_texel_cache
   logic         [      BANK_W:0]             tag_stats_flip_fill;
   logic         [           3:0]             tag_stats_flip_drop;
 
-  // The read-ID file does not count flip probes' read IDs and slots yet, so
-  // the flip quota is not applied in this build.
-  assign rid_tag_flip_rid_count  = '0;
-  assign rid_tag_flip_slot_count = '0;
-
   vgm_cache_tag u_tag (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -281,30 +276,32 @@ module vgm_texel_cache
   logic [LINE_BITS-1:0] fill_data_rdata;
 
   vgm_cache_rid u_rid (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .rid_tag_rid_count     (rid_tag_rid_count),
-      .rid_tag_slot_count    (rid_tag_slot_count),
-      .rid_tag_free_slot     (rid_tag_free_slot),
-      .rid_tag_num_held      (rid_tag_num_held),
-      .tag_rid_alloc         (tag_rid_alloc),
-      .tag_rid_alloc_info    (tag_rid_alloc_info),
-      .window_rid_num_base   (window_rid_num_base),
-      .window_rid_num_pitch  (window_rid_num_pitch),
-      .cache_axi_fill_valid  (cache_axi_fill_valid),
-      .axi_cache_fill_ready  (axi_cache_fill_ready),
-      .cache_axi_fill        (cache_axi_fill),
-      .axi_cache_beat_valid  (axi_cache_beat_valid),
-      .axi_cache_beat        (axi_cache_beat),
-      .cache_regs_fill_error (cache_regs_fill_error),
-      .rid_fill_we           (rid_fill_we),
-      .rid_fill_half         (rid_fill_half),
-      .rid_fill_slot         (rid_fill_slot),
-      .rid_fill_wdata        (rid_fill_wdata),
-      .rid_data_slot_complete(rid_data_slot_complete),
-      .rid_data_slot_error   (rid_data_slot_error),
-      .data_rid_slot_free    (data_rid_slot_free),
-      .data_rid_slot_free_id (data_rid_slot_free_id)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rid_tag_rid_count      (rid_tag_rid_count),
+      .rid_tag_slot_count     (rid_tag_slot_count),
+      .rid_tag_flip_rid_count (rid_tag_flip_rid_count),
+      .rid_tag_flip_slot_count(rid_tag_flip_slot_count),
+      .rid_tag_free_slot      (rid_tag_free_slot),
+      .rid_tag_num_held       (rid_tag_num_held),
+      .tag_rid_alloc          (tag_rid_alloc),
+      .tag_rid_alloc_info     (tag_rid_alloc_info),
+      .window_rid_num_base    (window_rid_num_base),
+      .window_rid_num_pitch   (window_rid_num_pitch),
+      .cache_axi_fill_valid   (cache_axi_fill_valid),
+      .axi_cache_fill_ready   (axi_cache_fill_ready),
+      .cache_axi_fill         (cache_axi_fill),
+      .axi_cache_beat_valid   (axi_cache_beat_valid),
+      .axi_cache_beat         (axi_cache_beat),
+      .cache_regs_fill_error  (cache_regs_fill_error),
+      .rid_fill_we            (rid_fill_we),
+      .rid_fill_half          (rid_fill_half),
+      .rid_fill_slot          (rid_fill_slot),
+      .rid_fill_wdata         (rid_fill_wdata),
+      .rid_data_slot_complete (rid_data_slot_complete),
+      .rid_data_slot_error    (rid_data_slot_error),
+      .data_rid_slot_free     (data_rid_slot_free),
+      .data_rid_slot_free_id  (data_rid_slot_free_id)
   );
 
   vgm_cache_fill_buffer u_fill_buffer (
