@@ -467,10 +467,9 @@ clamp mode the limited range is always inside the buffer.
 
 Trace segments leave on ``coord_cache_trace_valid``, ``cache_coord_trace_ready``
 and ``coord_cache_trace`` (trace_seg_t), whose fields are listed in the
-following table. A line's segments are sent in order. A flip line may pause
-between two segments for a lookahead line and resume after it, and a line may
-be given up before its last segment (section 5.7). Lookahead lines are never
-interleaved with other lines.
+following table. A line's segments are sent in order, and the segments of two
+lines are never interleaved. A line may be given up before its last segment
+(section 5.7).
 
 ============  =====  ==================================================================
 Field         Bits   Meaning
@@ -499,10 +498,13 @@ of an issued band is traced with that line's homography (section 5.3). A line
 of a band that has not been issued is traced with the pose unit's newest
 accepted homography (``pose_coord_peek_hom``) when ``pose_coord_peek_valid`` is
 high, and otherwise with the newest line homography received. Such a line uses
-the newest band's output size, W_MIN and buffer. A line of the armed flip band
-is not traced ahead of its band's issue, because the flip trace covers it. The
-first lookahead line traced after reset, the first traced in band 0 of a frame
-and the first traced in the band at which a flip takes effect set restart.
+the newest band's output size, W_MIN and buffer. No line of the armed flip
+band is traced by the lookahead before the band issues, because the band's
+buffer and homography are not known to it until then. From the issue on, the
+lookahead traces the band's lines in the new buffer with their own line
+homographies. The first lookahead line traced after reset, the first traced
+in band 0 of a frame and the first traced in the band at which a flip takes
+effect set restart.
 
 A frame's first lines are traced before its band 0 issues, with the newest pose
 then accepted. When ``pose_coord_peek_hom`` changes after a line of band 0 was
@@ -510,22 +512,29 @@ begun and before band 0 issues, the lookahead gives up the line it is tracing
 and starts over at line 0 of that frame with restart, so a raster start or a
 late pose never leaves band 0 warmed with an older homography.
 
-While ``timing_flip_valid`` is high and ``pose_coord_flip_valid`` is high, the
-flip trace traces lines 16 fb to 16 fb + LOOKAHEAD of the flip band fb
-(``timing_flip_band``) in the buffer ``timing_flip_src`` with
-``pose_coord_flip_hom``, each segment with flip set and the first line with
-restart set. It starts when ``pose_coord_flip_valid`` rises and again from the
-first line at every ``pose_coord_flip_new``, and it stops when either input
-falls. The flip band belongs to the newest band's frame when it lies after that
-band and to the next frame otherwise. A flip line waits until the mesh row
-buffer holds its rows (section 8.3). The buffer can hold rows up to three ahead
-of the pixel path's first row, so the flip band's first lines can be traced
-once they are less than 64 lines ahead of the pixel path. The lookahead trace
-has priority over the flip trace: a flip line pauses at the next 32-pixel
-column boundary when a lookahead line may be traced, and resumes after it at
-the segment where it stopped. A paused flip line is dropped when the flip
-trace starts over or stops. The flip trace keeps at most four of its segments
-queued at the port, so a lookahead line never waits behind more.
+The flip trace warms the first line of the flip band fb (``timing_flip_band``)
+and nothing more. While ``timing_flip_valid`` and ``pose_coord_flip_valid`` are
+both high, it traces line 16 fb in full in the buffer ``timing_flip_src`` with
+``pose_coord_flip_hom``, every segment with flip set and the line with restart
+set. ``pose_coord_flip_valid`` rises with the first pose for the flip band or a
+later band that is accepted after the flip band is fixed (section 9.4), and the
+line is traced once for it. Every ``pose_coord_flip_new`` before the band
+issues traces the line again with the newer pose. A line in progress at such a
+pulse, or when either input falls, is given up at the next 32-pixel column
+boundary, and no flip line starts while either input is low. The homography of
+the old buffer is never used for a flip line. The flip band belongs to the
+newest band's frame when it lies after that band and to the next frame
+otherwise.
+
+A flip line waits until the mesh row buffer holds its rows (section 8.3). The
+buffer can hold rows up to three ahead of the pixel path's first row, so the
+flip band's first line can be traced once it is less than 64 lines ahead of
+the pixel path. Lines are traced whole, one at a time. When a lookahead line
+and the flip line can both start, the kind that did not start last goes, so
+the flip line waits for at most one lookahead line and the lookahead for at
+most one flip line. The flip trace keeps at most four of its segments queued
+at the port, so a lookahead line that follows a flip line waits behind no more
+than four segments.
 
 6. Memory Interface
 ===================
@@ -584,15 +593,14 @@ fills.
 
 Besides demand misses, each eye's texel cache issues fills for tiles that the
 prefetch engine names. The coordinate generator traces every output line
-LOOKAHEAD lines ahead of the pixel path. For each segment of the line (8 or 16
+LOOKAHEAD lines ahead of the pixel path, and the first line of an armed flip
+band in the new buffer (section 5.7). For each segment of the line (8 or 16
 output pixels, at most 270 segments) and each channel, the trace carries the
 inclusive tile range that the channel's footprints cover, or no range when the
 channel lies outside the buffer. The engine keeps the ranges of the previous
 trace line per segment and channel, in two separate stores: one for the
 lookahead trace of the current buffer and one for the flip trace of an armed
-next buffer. A probe that misses allocates a line and issues its fill like a
-demand miss, while a reserve of read IDs and fill slots stays free for demand
-misses.
+next buffer.
 
 A line of a store begins with a segment 0, or with a segment of another line
 or frame than the store's line in progress. The store's previous line is the
@@ -615,15 +623,14 @@ tiles removed are those that segment s − 1 chose before its own neighbour
 rule was applied. Flip segments never use this neighbour rule, because their
 probes can be cancelled.
 
-A probe looks up as many tiles as a demand request: three windows, each an
-aligned 2x2-tile window with a need bit per bank. The engine walks each
-channel's added tiles window by window, one window per channel in each probe,
-and a probe names only tiles of one segment. Probes of one trace follow the
-order in which its segments were accepted. Lookahead probes go first: the
-engine offers no flip probe while a lookahead segment is queued or being
-walked, so once a lookahead segment is accepted, at most the two flip probes
-already queued reach the tag stage before its last probe. Each trace has its
-own input queue, so a lookahead segment never waits behind flip segments.
+A probe is one aligned 2x2-tile window of one channel with a need bit per bank,
+so it names up to four tiles of one segment, at most one per bank. The engine
+walks each channel's added tiles window by window and sends every window that
+names a tile as one probe. Probes of one trace follow the order in which its
+segments were accepted. Each trace has its own input queue and its own walker,
+so a lookahead segment never waits behind flip segments. When a lookahead probe
+and a flip probe are both ready, the kind that did not go last goes, so while
+both traces have tiles to probe their probes reach the tag stage alternately.
 ``prefetch_tag_probe_frame`` gives the frame tag of the probe's segment, so
 that the tag stage can map a lookahead probe of the next frame to that frame's
 buffer.
@@ -647,8 +654,39 @@ The following table gives the probe flags by trace.
 Trace               Next buffer  Pin    Store
 ==================  ===========  =====  =====================================
 Lookahead           0            0      Lookahead store
-Flip                1            1      Flip store, first line with restart
+Flip                1            1      Flip store, every line with restart
 ==================  ===========  =====  =====================================
+
+The tag stage looks probes up in a probe port of its own, through its own copy
+of the tag RAMs, beside the port of the pixel pairs. A probe therefore never
+takes a lookup cycle from the pairs, and hits are served at one pair per clock
+whatever the prefetch does. A probe's hits change nothing. A missing tile
+allocates a line and issues its fill like a demand miss, in a cycle in which
+the pair port makes no allocation in the same bank. The fill holds a read ID
+(section 6.3) and one of the eye's 320 fill slots, which takes its beats and
+is held until the line has been written into the cache. A probe takes no
+entry of the request queue, so a full request queue does not stop prefetch.
+A probe allocation needs the following:
+
+- a free read ID and a free fill slot beyond the two of each that are kept
+  for demand misses;
+- a free entry of the probe write queue (128 lines), in which a probe line
+  waits until the data stage has served every pixel pair that entered the
+  request queue before it;
+- for a flip probe, fewer than 64 fill slots held by the eye's flip fills and
+  a read ID within the flip limit of section 6.3.
+
+A probe that lacks any of them waits in the probe port, looks its tiles up
+again in every cycle and drops nothing. Once allocated, a flip fill waits for
+the address channel as section 6.3 states.
+
+While a flip is armed, and until the release below, every valid line that
+carries the armed buffer's number is pinned, whichever flip probe, lookahead
+probe or pixel pair allocated it. Victim choice skips pinned ways where
+another way is left, so a pin never stalls a lookup. A missing tile of a flip
+probe in a set that already holds four pinned lines is dropped. Apart from
+such tiles, prefetch drops only the flip segments of a flip whose signals have
+fallen (below) and the probes whose buffer has no number (section 6.5).
 
 A flip segment is probed only if the eye's flip was armed when the segment was
 accepted and the flip signals have not fallen since. When they fall, the rest
@@ -668,8 +706,7 @@ of the following events:
 
 A flip replaced while it is armed moves the watch to the new flip band. A flip
 band whose lines never reach the data stage keeps its pins until the next flip
-band issues, and a demand miss that finds no other legal way still evicts a
-pinned line.
+band issues.
 
 6.5 Buffer Numbers
 ------------------
@@ -694,7 +731,10 @@ taken at that frame's rollover for the buffer of its band 0 and then follows
 the frame's pixel pairs. A commit that changes SRC_PITCH therefore takes
 effect for the probes of the next frame's first lines, traced in the blanking,
 while the pixel pairs of the current frame's last band still use the old
-pitch.
+pitch. A flip probe is looked up under the number of the armed buffer. A probe
+whose buffer has no number is taken and dropped. That is a flip probe while no
+flip is armed or before the armed buffer has been given a number, and a
+lookahead probe of a frame whose buffer has none yet.
 
 7. Panel Stream
 ===============
@@ -869,15 +909,22 @@ FLIP_LEAD must be at most the frame time minus 17 cycles, and a flip band that
 falls past a rollover must be one of bands 0 to 6 of that frame. The timing
 checker flags an arming outside this range.
 
-FLIP_LEAD resets to zero, so a flip is taken at the next band boundary. The
-first lines of the flip band then read a cold buffer and can miss their
-deadlines. To take a flip without a missed line, software programs a lead in
-which the flip prefetch (section 6.4) warms those lines from the fill rate that
-the current buffer leaves spare. At full size and rotations of up to 20 degrees
-between poses that lead is three band times, a FLIP_LEAD of 79,920 cycles,
-provided that the pose source sends the flip band's first pose within one line
-time of the flip band being fixed. A later pose shortens the warm-up by its
-delay.
+FLIP_LEAD resets to zero, so a flip is taken at the next band boundary. Such a
+flip starts cold, and the first lines of the flip band can miss their
+deadlines. A lead that covers the warm-up of the flip prefetch (section 6.4)
+lets the flip band's first line find its tiles in the cache. The later lines of
+the band are then fetched by the lookahead and by demand. Flip fills use only
+the read beats that other reads leave spare (section 6.3), within the flip
+limits of section 6.4, so the warm-up depends on the traffic of both eyes. At
+full size with a chromatic barrel mesh and both eyes flipping together, the
+budget gives about 12 to 17 line times under rotations of up to 20 degrees
+between poses, and 19 to 27 line times in the barrel bands of an unrotated warp
+(bands 7 to 14 and 121 to 127), where demand and lookahead leave the fewest
+spare beats. These are estimates, not measured figures. A FLIP_LEAD of three
+band times (79,920 cycles) covers them when the pose source sends the flip
+band's first pose within one line time of the flip band being fixed. A later
+pose shortens the warm-up by its delay, because the flip trace starts with that
+pose.
 
 Software flips an eye in the following order:
 
@@ -1440,6 +1487,11 @@ Counter event and clearing write in one cycle  Counter reads zero after the writ
 Two misses on one tile                         One fill, both requests served from it
 Two channels of one pair on one tile           One fill, both channels served from it
 Prefetch probe and pixel miss on one tile      One fill
+Lookahead and flip probes both ready           Taken in turn
+Pair and probe misses in one bank and cycle    Pair allocates first, probe waits
+Probe without read ID, slot or queue entry     Probe waits, drops no tile
+Flip probe miss in a set of four pinned lines  Tile dropped
+Flip fill and another read both waiting        Other read issued first (section 6.3)
 Fill move and read of one channel array        Data-stage read first, that channel's move waits
 Lookup under a buffer number being scrubbed    Lookup waits until the scrub is done
 Reset with fills outstanding                   No R beat of a read issued before the reset returns
