@@ -484,6 +484,12 @@ Input buffer                     ``vgm_fifo``                 3,757       3,757
 Total                                                         343,499     277,828
 ===============================  ===========================  ==========  ==========
 
+The parts are those of the two commits. Since then the deferred probe lines
+have been replaced by the due-line table ``vgm_cache_due``, and the tag stage
+has two submodules of its own, the probe port ``vgm_cache_tag_probe`` and the
+tag-RAM copies with their bypass ``vgm_cache_tag_ram``. No synthesis of the
+cache with these parts is recorded, so the table has no figures for them.
+
 The rings and queues that take several entries per cycle (the probe write
 queue, the free read-ID and fill-slot rings, the fill issue queue and the
 request queue's read buffer) are split into columns by position, so each
