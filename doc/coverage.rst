@@ -51,8 +51,9 @@ Cover point    One ``cover property`` of ``rtl/checkers/vgm_cover_points.sv``
 =============  ================================================================
 
 Verilator gives other continuous assignments and port connections no point.
-The packages, ``vgm_cache_fill_buffer.sv`` and ``vgm_eye.sv`` hold nothing
-else, so they do not appear in the results.
+The packages and ``vgm_eye.sv`` hold nothing else, so they do not appear in
+the results. ``vgm_cache_fill_buffer.sv`` held nothing else either on the
+commit of section 3, and it has a procedural block now.
 
 2. Running
 ==========
@@ -77,21 +78,22 @@ counts. Section 6 gives the build times before and after.
 The test targets that contribute are listed in the following table with the
 tops they simulate. Every one must leave data.
 
-=================  ============================================================
-Test target        Simulated tops
-=================  ============================================================
-``test-top``       ``vgm_lsr_top``
-``test-cache``     ``vgm_texel_cache``, with the stand-in and with the prefetch
-                   engine
-``test-prefetch``  ``vgm_cache_prefetch``
-``test-enc``       ``vgm_slice_enc``
-``test-coord``     ``vgm_coord_gen``, ``vgm_mesh_fetch``,
-                   ``vgm_coord_mesh_harness``
-``test-filter``    ``vgm_filter``
-``test-frontctl``  ``vgm_timing``, ``vgm_regs``, ``vgm_ctrl_harness``,
-                   ``vgm_pose``, ``vgm_axi_rd``
-``test-backend``   ``vgm_regs``, ``vgm_packer``, ``vgm_line_buffer``
-=================  ============================================================
+=====================  ============================================================
+Test target            Simulated tops
+=====================  ============================================================
+``test-top``           ``vgm_lsr_top``
+``test-cache``         ``vgm_texel_cache``, with the stand-in and with the prefetch
+                       engine
+``test-prefetch``      ``vgm_cache_prefetch``
+``test-prefetch-ref``  ``vgm_cache_prefetch``, against the probe reference model
+``test-enc``           ``vgm_slice_enc``
+``test-coord``         ``vgm_coord_gen``, ``vgm_mesh_fetch``,
+                       ``vgm_coord_mesh_harness``
+``test-filter``        ``vgm_filter``
+``test-frontctl``      ``vgm_timing``, ``vgm_regs``, ``vgm_ctrl_harness``,
+                       ``vgm_pose``, ``vgm_axi_rd``
+``test-backend``       ``vgm_regs``, ``vgm_packer``, ``vgm_line_buffer``
+=====================  ============================================================
 
 ``test-model`` and ``test-codec`` run the C++ reference model alone and hold
 no RTL, so they contribute nothing.
@@ -130,8 +132,9 @@ File                   Content
 ==========
 
 The target is 90% of the lines and 90% of the branches of the RTL. The results
-of ``make coverage`` per RTL folder are given in the following table, after the
-exclusions of section 4. The ``top`` row holds ``vgm_lsr_top.sv``.
+of ``make coverage`` on commit 7eb3068 per RTL folder are given in the
+following table, after the exclusions of section 4. The ``top`` row holds
+``vgm_lsr_top.sv``.
 
 ===========  ===============  ========  ===============  ========
 Unit         Lines hit        Lines     Branches hit     Branches
@@ -152,7 +155,10 @@ top          4 / 4            100.0%    0 / 0            n/a
 **Total**    3992 / 4011      99.5%     3346 / 3382      98.9%
 ===========  ===============  ========  ===============  ========
 
-Both targets are met in every unit.
+Both targets are met in every unit. Most of the RTL has changed since that
+commit, the texel cache and the coordinate trace most of all, so the figures,
+points and hits of this section must be measured again. Its line numbers are
+those of the sources of that commit.
 
 3.1 Points Not Hit
 ------------------
@@ -214,7 +220,8 @@ Source                            Points               Cause
 ``rtl/regs/vgm_regs.sv``          Lines 329 to 334,    The function is called only to form the
                                   function             localparam ``BANK_RESET_EYE``, so it runs
                                   ``eye_words_reset``  at elaboration and never in simulation.
-                                  (5 lines)
+                                  (5 lines, now 325
+                                  to 330)
 ================================  ===================  ==========================================
 
 The fullness bound is computed by ``dv/enc/vgm_rate_peak.py``. It enumerates
@@ -300,6 +307,12 @@ Instance                    Unit                     Event                      
 All eight cover points are hit. A hit is a cycle in which the event holds.
 Every point except ``u_cover_split_pair`` is also hit in ``test-top`` alone.
 That point is hit only by ``test-cache``.
+
+The table is that of commit 7eb3068. The file now holds ten cover points.
+``u_cover_mshr_exhausted`` has been replaced by ``u_cover_rid_exhausted`` and
+``u_cover_slot_exhausted``, bound into ``vgm_cache_rid`` (no read ID free, no
+fill slot free), and ``u_cover_scrub_restart`` has been added in
+``vgm_cache_tag_scrub``. Their hits have not been recorded here.
 
 6. Limitations
 ==============
