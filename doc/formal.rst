@@ -57,8 +57,9 @@ units (section 6).
 
 The harness plays the tag stage, the AXI read master and the data stage. It
 keeps one record per read ID of whether it is in flight, whether its fill
-request was taken, whether its first beat arrived and which slot it fills, and
-one record per slot of whether it is held and whether its fill ended. The
+request was taken, whether its first beat arrived, which slot it fills and
+whether a flip probe allocated it, and one record per slot of whether it is
+held, whether its fill ended and whether a flip probe allocated it. The
 properties and their assertions in ``vgm_cache_rid_checker`` are listed in the
 following table.
 
@@ -71,15 +72,21 @@ Complete filled  a slot is complete only while held and after its fill's last be
 Fill once        ``cache_axi_fill_valid`` names an in-flight ID not yet requested      ``a_fill_once``, ``a_one_request_per_alloc``
 Fill kept        queued and pipelined requests equal the in-flight unrequested IDs     ``a_fill_kept``
 Free list exact  each free ring holds exactly the idle read IDs or slots, each once    ``a_rid_ring_unique``, ``a_rid_free_or_flight``, ``a_slot_ring_unique``, ``a_slot_free_or_held``
-Order exact      the issue queue and pipeline hold each unrequested ID once, no other  ``a_rid_order_once``
+Order exact      the two request queues and the pipeline hold each unrequested ID      ``a_rid_order_once``, ``a_rid_order_kind``
+                 once, no other, each on the path of its kind
 Slot state       each in-flight ID keeps its slot, and complete is held and filled     ``a_rid_slot_kept``, ``a_slot_complete_exact``
+Flip kind        a fill request is marked flip exactly when a flip probe allocated it  ``a_fill_flip_kind``
+Flip counts      the flip counts equal the read IDs and slots that flip probes hold    ``a_flip_rid_count``, ``a_flip_slot_count``
+Flip behind      a flip request leaves its queue only while no demand request waits    ``a_flip_after_demand``, ``a_flip_one_in_flight``
+                 in the other, and at most one flip request is past the queues
 ===============  ====================================================================  ================================================================================================
 
 Complete filled, together with the data stage freeing only a complete slot,
 means that a slot is freed at most once per allocation and only after both
 beats of its fill. Fill once and Fill kept together mean that each allocation
-puts exactly one request in order and that none is dropped. The last three
-rows are the invariants that make the k-induction close. In simulation the
+puts exactly one request in order and that none is dropped. Free list exact,
+Order exact and Slot state are the invariants that make the k-induction close,
+together with the record of the flip mark per read ID and slot. In simulation the
 checker's record counts the copies of every ID in the live part of each ring
 and of the request order, so that Free list exact also states that every read
 ID is either free or in flight, exactly once.
@@ -184,11 +191,14 @@ Property            Assertion                                                   
 One grant           at most one requester handshake is taken per cycle                   ``a_one_grant``
 One burst per ARID  ``m_axi_arvalid`` carries an ARID that was granted and not yet sent  ``a_ar_granted``, ``a_ar_one_per_id``
 Sent granted        every sent ARID is also granted                                      ``a_sent_granted``
+Flip last           a flip-prefetch fill is taken only while no mesh request and no      ``a_flip_behind_demand``
+                    other fill request of either eye waits
 ==================  ===================================================================  =====================================
 
 One burst per ARID means that every request goes out exactly once, under the
 ARID of its own eye and read ID or mesh tag, and never while a burst of that
-ARID is open.
+ARID is open. The flip mark of every fill request is a free input of the
+proof.
 
 3. Environment Assumptions
 ==========================
@@ -202,6 +212,7 @@ Unit          Assumption
 Read-ID file  the tag stage allocates at most both free counts, bank by bank, taking the offered slots in order
 Read-ID file  two beats, low then last, arrive only for an in-flight read ID whose fill was taken
 Read-ID file  the data stage frees only a held slot shown complete
+Read-ID file  flip allocations keep the read IDs and slots that flip probes hold within ``FLIP_RID_MAX`` and ``FLIP_SLOT_MAX``
 Rate buffer   chunks are written one at a time and all have the same size, at most ``CHUNK_WORDS_MAX`` words
 Rate buffer   a chunk starts only on room, and not in the cycle of a chunk done or the cycle after it
 Rate buffer   the packer starts a chunk on avail, reads its words in order and pops it after the last one
@@ -241,24 +252,26 @@ by default), and ``TWIN_ROWS``, a regular expression on the copy name, limits
 
 Every proof below is unbounded, by k-induction at the depth given. The times
 are wall clock on a shared 8-core host, measured beside other jobs at a load
-average of about 20. The results are listed in the following table.
+average of 20 to 30. The results are listed in the following table.
 
 ================================  ================  ===============================  ===============  =====  ======  =====  ===============
 Property                          Unit              Size                             Engine           Depth  Result  Time   Target
 ================================  ================  ===============================  ===============  =====  ======  =====  ===============
-No fill lost or duplicated (2.1)  read-ID file      4 read IDs, 6 slots, 4 banks     smtbmc bitwuzla  k=2    proved  43 s   ``make formal``
-No fill lost or duplicated (2.1)  read-ID file      8 read IDs, 5 slots, 4 banks     smtbmc bitwuzla  k=1    proved  236 s  ``make formal``
-Rate-buffer bounds (2.2)          rate buffer       8 words, 4 chunks of 3 words     smtbmc yices     k=6    proved  35 s   ``make formal``
-Rate-buffer bounds (2.2)          rate buffer       256 words, 4 chunks of 85 words  smtbmc bitwuzla  k=6    proved  156 s  ``make formal``
-EPOCH count and read (2.3)        registers         full size, 2 eyes                smtbmc yices     k=3    proved  7 s    ``make formal``
-Commit atomicity (2.4)            commit sequencer  2 eyes, 3-bit banks              smtbmc yices     k=2    proved  2 s    ``make formal``
-Commit atomicity (2.4)            commit sequencer  2 eyes, 189-bit banks            smtbmc yices     k=2    proved  58 s   ``make formal``
-One burst per ARID (2.5)          AXI master        full size, 8-bit ARID            smtbmc yices     k=3    proved  17 s   ``make formal``
+No fill lost or duplicated (2.1)  read-ID file      4 read IDs (4 flip), 6 slots     smtbmc bitwuzla  k=2    proved  36 s   ``make formal``
+No fill lost or duplicated (2.1)  read-ID file      8 read IDs (4 flip), 5 slots     smtbmc bitwuzla  k=1    proved  164 s  ``make formal``
+Rate-buffer bounds (2.2)          rate buffer       8 words, 4 chunks of 3 words     smtbmc yices     k=6    proved  7 s    ``make formal``
+Rate-buffer bounds (2.2)          rate buffer       256 words, 4 chunks of 85 words  smtbmc bitwuzla  k=6    proved  30 s   ``make formal``
+EPOCH count and read (2.3)        registers         full size, 2 eyes                smtbmc yices     k=3    proved  3 s    ``make formal``
+Commit atomicity (2.4)            commit sequencer  2 eyes, 3-bit banks              smtbmc yices     k=2    proved  1 s    ``make formal``
+Commit atomicity (2.4)            commit sequencer  2 eyes, 189-bit banks            smtbmc yices     k=2    proved  9 s    ``make formal``
+One burst per ARID (2.5)          AXI master        full size, 9-bit ARID            smtbmc yices     k=3    proved  13 s   ``make formal``
 ================================  ================  ===============================  ===============  =====  ======  =====  ===============
 
-The whole target took 9 min 15 s of wall clock and 3 min 29 s of CPU. The
-8-ID read-ID file and the 256-word rate buffer are the closest to the limit
-per proof.
+The whole target took 4 min 24 s of wall clock. The read-ID proofs run with
+4 of their read IDs allowed to flip probes (``FLIP_RID_MAX``), so the flip
+queue is as deep as the demand queue at 4 read IDs and half of it at 8. The
+8-ID read-ID file is the closest to the limit per proof, and it took 324 s in
+an earlier run at a load average of about 30.
 
 6. Broken Copies
 ================
@@ -295,31 +308,35 @@ following table.
 ==============================  ========================================================================  ==================  ==========
 Copy                            Change                                                                    Failed property     Time
 ==============================  ========================================================================  ==================  ==========
-rid_head_stuck                  free read-ID head does not advance on allocation                          Offer idle          3 s
-rid_complete_first_beat         read ID released and slot completed by the first beat                     Offer idle          7 s
-slot_free_wrong_id              freed slot number plus one pushed to the slot ring                        Offer idle          17 s
-rid_issue_twice                 issue queue head does not advance                                         Fill once           7 s
-rid_issue_dropped               address stage drops a request behind a busy stage                         Fill kept           6 s
-rid_fill_repeat                 fill request stays valid after its handshake                              Fill kept           8 s
-rate_room_size                  room ignores the chunk size                                               Occupancy bound     6 s
-rate_room_count                 room ignores a full end-pointer FIFO                                      Chunk bound         359 s
-rate_avail_early                avail also raised by a word write                                         Avail               7 s
-rate_end_short                  chunk end pointer one word short                                          Complete read       7 s
-regs_commit_no_strobe           commit taken without ``wstrb[0]``                                         Epoch count         9 s
-regs_commit_any_global          commit taken on any global register                                       Epoch count         10 s
-regs_epoch_double               EPOCH steps by two                                                        Epoch count         9 s
-regs_epoch_read                 EPOCH reads back one high                                                 Epoch read          8 s
-axi_ar_repeat                   AR valid held after its handshake                                         One burst per ARID  8 s
-axi_id_no_eye                   fill ARID loses its eye bit                                               One burst per ARID  7 s
-regs_bank_take_in_commit_cycle  an enabled eye takes a COMMIT at a rollover in the COMMIT's own cycle     Applied             4 s
+ring_head_stuck                 a free ring's head does not advance on allocation                         Offer idle          2 s
+rid_complete_first_beat         read ID released and slot completed by the first beat                     Offer idle          8 s
+ring_push_wrong_id              returned read ID or slot number plus one pushed to its ring               Offer idle          13 s
+rid_issue_twice                 request queue head does not advance                                       Fill once           3 s
+rid_issue_dropped               address stage drops a request behind a busy stage                         Fill kept           2 s
+rid_fill_repeat                 demand request stays valid after its handshake                            Fill once           5 s
+rid_flip_unreleased             a flip read ID's last beat leaves the flip read-ID count                  Flip counts         19 s
+rid_flip_before_demand          a flip request leaves its queue while demand requests wait                Flip behind         3 s
+rid_flip_kind_lost              fill requests lose their flip mark                                        Flip kind           3 s
+rate_room_size                  room ignores the chunk size                                               Occupancy bound     2 s
+rate_room_count                 room ignores a full end-pointer FIFO                                      Chunk bound         45 s
+rate_avail_early                avail also raised by a word write                                         Avail               2 s
+rate_end_short                  chunk end pointer one word short                                          Complete read       3 s
+regs_commit_no_strobe           commit taken without ``wstrb[0]``                                         Epoch count         4 s
+regs_commit_any_global          commit taken on any global register                                       Epoch count         4 s
+regs_epoch_double               EPOCH steps by two                                                        Epoch count         3 s
+regs_epoch_read                 EPOCH reads back one high                                                 Epoch read          3 s
+axi_ar_repeat                   AR valid held after its handshake                                         One burst per ARID  4 s
+axi_id_no_eye                   fill ARID loses its eye bit                                               One burst per ARID  4 s
+regs_bank_take_in_commit_cycle  an enabled eye takes a COMMIT at a rollover in the COMMIT's own cycle     Applied             2 s
 regs_bank_active_from_shadow    an eye takes the shadow bank at its rollover instead of the pending bank  Active bank         2 s
-regs_bank_epoch_first_eye       the commit counts as applied when the first eye takes it                  Applied             3 s
-regs_bank_accept_while_pending  a COMMIT is accepted while one is pending                                 Epoch tag           3 s
+regs_bank_epoch_first_eye       the commit counts as applied when the first eye takes it                  Applied             1 s
+regs_bank_accept_while_pending  a COMMIT is accepted while one is pending                                 Epoch tag           1 s
+axi_flip_as_demand              flip fills contend like demand fills                                      Flip last           2 s
 ==============================  ========================================================================  ==================  ==========
 
-Every copy failed its proof. The whole target took 8 min 28 s of wall clock
-and 2 min 39 s of CPU, run beside other jobs at a load average of about 20, and
-``rate_room_count`` took 359 s of it. Offer distinct, Complete filled, Free list
+Every copy failed its proof. The whole target took 2 min 31 s of wall clock,
+run beside other jobs at a load average of 20 to 30, and ``rate_room_count``
+took 45 s of it. Offer distinct, Complete filled, Free list
 exact, Order exact, Slot state, Occupancy match, Room, End pointers, Response
 order, Phase lead, One grant, Sent granted, Next bank, Pending and the Epoch
 count of the commit sequencer have not been shown to fail on a broken copy of
@@ -332,8 +349,9 @@ their own in a proof. Their concurrent assertions have (section 6.2).
 ``dv/formal/twins`` with the unit's bound checker. The harness drives the
 unit's inputs from ``$urandom`` and keeps the environment rules of section 3 by
 construction. The read-ID file and the rate buffer run with the reduced
-packages of the small proofs (4 read IDs and 6 slots, 8 words and chunks of at
-most 3 words), so that the rings wrap and the buffer fills early in a run.
+packages of the small proofs (4 read IDs, all of them open to flip probes, and
+6 slots, 8 words and chunks of at most 3 words), so that the rings wrap and
+the buffer fills early in a run.
 Every run lasts 20,000 cycles from seed 1 and goes on past a failure, so that
 every assertion named for a copy can be seen. A copy passes only if each of
 its assertions reports a failure. Each harness first runs on the unchanged
@@ -343,8 +361,9 @@ listed in the following table.
 ============  ================================================================  ========================================
 Unit          Harness                                                           Clean run
 ============  ================================================================  ========================================
-Read-ID file  each bank allocates one cycle in two within both free counts,     7,033 allocations, 7,029 slots freed,
-              requests are taken three cycles in four, beats come for any       12,581 cycles with a free list empty
+Read-ID file  each bank allocates one cycle in two within both free counts,     7,039 allocations (1,789 by flip
+              one allocation in four by a flip probe within the flip limits,    probes), 7,034 slots freed, 12,582
+              requests are taken three cycles in four, beats come for any       cycles with a free list empty
               requested read ID in any order, and complete slots are freed at
               random
 Rate buffer   chunks of 1 to 3 words are written in part or in full, the line   1,049 chunks read, 220 of them padded,
@@ -353,9 +372,10 @@ Rate buffer   chunks of 1 to 3 words are written in part or in full, the line   
 Registers     write phases run apart, mostly to CTRL with and without the       1,376 COMMIT writes, 489 refused, 887
               COMMIT bit and its strobe and to the eyes' enable bits, reads     applied
               are mostly of EPOCH, and rollovers come at random
-AXI master    two read IDs and two mesh tags per eye are reused after their     3,990 fills, 2,840 mesh requests, 6,825
-              last beat, AR is taken three cycles in four, and beats of the     bursts closed
-              open bursts are interleaved
+AXI master    two read IDs and two mesh tags per eye are reused after their     3,407 fills (842 flip fills), 3,318
+              last beat, a quarter of the fills are flip fills, AR is taken     mesh requests, 6,718 bursts closed
+              three cycles in four, and beats of the open bursts are
+              interleaved
 ============  ================================================================  ========================================
 
 The copies that run only in Verilator are listed in the following table.
@@ -363,14 +383,14 @@ The copies that run only in Verilator are listed in the following table.
 ===========================  ===================================================================================
 Copy                         Change
 ===========================  ===================================================================================
-rid_offer_same               the second offered read ID repeats the first
-slot_offer_same              the second offered slot repeats the first
-slot_head_stuck              free-slot head does not advance on allocation
-rid_release_uncounted        a released read ID is written to the ring but not counted
+ring_offer_same              the second ID offered by a free ring repeats the first
+ring_push_uncounted          a returned read ID or slot is written to its ring but not counted
 slot_complete_kept           freeing a slot leaves it complete
 slot_complete_never          the last beat does not set its slot complete
 rid_slot_by_bank             a read ID records the slot offered at its bank number instead of its rank
-slot_push_behind             a freed slot is written one place short of the ring's tail
+ring_push_behind             a returned read ID or slot is written one place short of its ring's tail
+rid_flip_slot_unreleased     freeing a flip slot leaves the flip slot count
+rid_flip_two_in_flight       a second flip request enters the pipeline while one waits at the output
 rate_count_done_pop          a chunk done in the cycle of a pop still counts up
 rate_pad_unused              the write pointer is not moved past the unwritten words of a chunk at done
 rate_read_step               the read pointer steps by two words
@@ -381,6 +401,7 @@ regs_bank_pending_set        a COMMIT leaves pending set even when both eyes tak
 regs_bank_reject_on_apply    a COMMIT in the cycle the pending one is applied is neither refused nor taken
 regs_bank_epoch_tag_pending  the epoch tag leaves out the pending commit
 axi_fill_beside_mesh         an eye's fill request is taken beside its own mesh request
+axi_mesh_id_pad              mesh ARIDs carry a one in the bits between the eye and the tag
 ===========================  ===================================================================================
 
 The assertions each copy must fail, the cycle of their first failure and the
@@ -390,59 +411,63 @@ are counted from the start of the run, whose first two cycles are in reset.
 ==============================  ===================================================================  ==============================
 Copy                            Named assertions, first failure                                      First failure of any assertion
 ==============================  ===================================================================  ==============================
-rid_head_stuck                  ``a_rid_offer_idle`` 3                                               ``a_rid_free_or_flight`` 3
-rid_complete_first_beat         ``a_slot_complete_filled`` 9, ``a_rid_ring_unique`` 13               ``a_rid_count`` 9
-slot_free_wrong_id              ``a_slot_free_or_held`` 12                                           ``a_slot_free_or_held`` 12
+ring_head_stuck                 ``a_rid_offer_idle`` 3, ``a_slot_offer_idle`` 3                      ``a_rid_free_or_flight`` 3
+rid_complete_first_beat         ``a_slot_complete_filled`` 9, ``a_rid_ring_unique`` 12               ``a_rid_count`` 9
+ring_push_wrong_id              ``a_slot_free_or_held`` 12                                           ``a_rid_free_or_flight`` 10
 rid_issue_twice                 ``a_rid_order_once`` 4                                               ``a_rid_order_once`` 4
 rid_issue_dropped               ``a_fill_kept`` 6                                                    ``a_rid_order_once`` 6
-rid_fill_repeat                 ``a_fill_once`` 12, ``a_one_request_per_alloc`` 12                   ``a_rid_order_once`` 11
-rid_offer_same                  ``a_rid_offer_distinct`` 2                                           ``a_rid_offer_distinct`` 2
-slot_offer_same                 ``a_slot_offer_distinct`` 2                                          ``a_slot_offer_distinct`` 2
-slot_head_stuck                 ``a_slot_offer_idle`` 3                                              ``a_slot_free_or_held`` 3
-rid_release_uncounted           ``a_rid_free_or_flight`` 10                                          ``a_rid_count`` 10
-slot_complete_kept              ``a_slot_complete_filled`` 12                                        ``a_slot_complete_filled`` 12
-slot_complete_never             ``a_slot_complete_exact`` 10                                         ``a_slot_complete_exact`` 10
-rid_slot_by_bank                ``a_rid_slot_kept`` 3                                                ``a_rid_slot_kept`` 3
-slot_push_behind                ``a_slot_free_or_held`` 12                                           ``a_slot_free_or_held`` 12
 rate_room_size                  ``a_room_matches`` 113, ``a_no_overflow`` 151, ``a_used_bound`` 152  ``a_room_matches`` 113
 rate_room_count                 ``a_room_matches`` 1065, ``a_count_bound`` 3413                      ``a_room_needs_slot`` 1065
 rate_avail_early                ``a_avail_matches`` 21                                               ``a_avail_matches`` 21
 rate_end_short                  ``a_end_pointers`` 9                                                 ``a_end_pointers`` 9
-rate_count_done_pop             ``a_chunk_count`` 502                                                ``a_chunk_count`` 502
-rate_pad_unused                 ``a_used_match`` 15                                                  ``a_used_match`` 15
-rate_read_step                  ``a_no_underflow`` 12                                                ``a_no_underflow`` 12
 regs_commit_no_strobe           ``a_epoch_accepted`` 29                                              ``a_epoch_accepted`` 29
 regs_commit_any_global          ``a_epoch_accepted`` 36                                              ``a_epoch_accepted`` 36
 regs_epoch_double               ``a_epoch_accepted`` 41, ``a_epoch_applied`` 41                      ``a_epoch_applied`` 41
+rid_fill_repeat                 ``a_fill_once`` 9, ``a_one_request_per_alloc`` 10                    ``a_rid_order_once`` 9
 regs_epoch_read                 ``a_epoch_read`` 7                                                   ``a_epoch_read`` 7
-regs_response_one_phase         ``a_response_order`` 6                                               ``a_response_order`` 6
-regs_aw_ready_held              ``a_phase_lead`` 20                                                  ``a_aw_ready_hold`` 10
+axi_ar_repeat                   ``a_ar_granted`` 16, ``a_ar_one_per_id`` 16                          ``a_ar_one_per_id`` 16
+axi_id_no_eye                   ``a_ar_granted`` 4                                                   ``a_ar_granted`` 4
 regs_bank_take_in_commit_cycle  ``a_applied`` 105                                                    ``a_applied`` 105
 regs_bank_active_from_shadow    ``a_active_bank`` 184                                                ``a_active_bank`` 184
 regs_bank_epoch_first_eye       ``a_applied`` 106                                                    ``a_applied`` 106
 regs_bank_accept_while_pending  ``a_next_bank`` 271, ``a_epoch_tag`` 501                             ``a_next_bank`` 271
+ring_offer_same                 ``a_rid_offer_distinct`` 2, ``a_slot_offer_distinct`` 2              ``a_rid_offer_distinct`` 2
+ring_push_uncounted             ``a_rid_free_or_flight`` 10, ``a_slot_free_or_held`` 12              ``a_rid_count`` 10
+slot_complete_kept              ``a_slot_complete_filled`` 12                                        ``a_slot_complete_filled`` 12
+slot_complete_never             ``a_slot_complete_exact`` 10                                         ``a_slot_complete_exact`` 10
+rid_slot_by_bank                ``a_rid_slot_kept`` 3                                                ``a_rid_slot_kept`` 3
+rate_count_done_pop             ``a_chunk_count`` 502                                                ``a_chunk_count`` 502
+rate_pad_unused                 ``a_used_match`` 15                                                  ``a_used_match`` 15
+rate_read_step                  ``a_no_underflow`` 12                                                ``a_no_underflow`` 12
+regs_response_one_phase         ``a_response_order`` 6                                               ``a_response_order`` 6
+regs_aw_ready_held              ``a_phase_lead`` 20                                                  ``a_aw_ready_hold`` 10
 regs_bank_next_from_shadow      ``a_next_bank`` 179                                                  ``a_next_bank`` 179
 regs_bank_pending_set           ``a_pending_record`` 41                                              ``a_epoch_accepted`` 41
 regs_bank_reject_on_apply       ``a_reject_pending`` 500                                             ``a_reject_pending`` 500
+axi_fill_beside_mesh            ``a_one_grant`` 7                                                    ``a_one_grant`` 7
 regs_bank_epoch_tag_pending     ``a_epoch_tag`` 106                                                  ``a_epoch_tag`` 106
-axi_ar_repeat                   ``a_ar_granted`` 16, ``a_ar_one_per_id`` 16                          ``a_ar_one_per_id`` 16
-axi_id_no_eye                   ``a_ar_granted`` 4, ``a_sent_granted`` 5                             ``a_ar_granted`` 4
-axi_fill_beside_mesh            ``a_one_grant`` 5                                                    ``a_one_grant`` 5
+ring_push_behind                ``a_slot_free_or_held`` 12                                           ``a_rid_free_or_flight`` 12
+rid_flip_unreleased             ``a_flip_rid_count`` 18                                              ``a_flip_rid_count`` 18
+rid_flip_before_demand          ``a_flip_after_demand`` 4                                            ``a_flip_after_demand`` 4
+rid_flip_kind_lost              ``a_fill_flip_kind`` 9                                               ``a_fill_flip_kind`` 9
+axi_flip_as_demand              ``a_flip_behind_demand`` 115                                         ``a_flip_behind_demand`` 115
+rid_flip_slot_unreleased        ``a_flip_slot_count`` 12                                             ``a_flip_slot_count`` 12
+rid_flip_two_in_flight          ``a_flip_one_in_flight`` 312                                         ``a_flip_one_in_flight`` 312
+axi_mesh_id_pad                 ``a_ar_granted`` 7, ``a_sent_granted`` 8, ``a_ar_mesh_shape`` 7      ``a_ar_granted`` 7
 ==============================  ===================================================================  ==============================
 
-Every named assertion failed, and every clean run passed. The read-ID file's
-rings were later read by column (commit b4bc4e9). On that RTL the copies
-``rid_offer_same`` and ``slot_offer_same`` break the column selects instead of
-the ring reads, with the same cycles, and ``slot_push_behind`` no longer makes
-``a_slot_ring_unique`` fail within the run, so its row names
-``a_slot_free_or_held``, which fails in cycle 12. The whole target
-took 11 min 50 s of wall clock and 4 min 19 s of CPU on the shared host, most
-of it in the C++ compiler. Every assertion of section 2 failed on at least one
-copy except ``a_read_available`` and, on the column-read rings,
-``a_slot_ring_unique``. It checks that the packer reads only while
+Every named assertion failed, and every clean run passed. The whole target
+took 3 min 11 s of wall clock on the shared host. The two free rings of the
+read-ID file are one module, so each ring copy breaks both rings. Since the
+flip marks were added to the AXI harness, ``axi_id_no_eye`` no longer makes
+``a_sent_granted`` fail within the run. The mutated eye stops after its two
+read IDs, which leaves two chances for that failure, and neither arose.
+``axi_mesh_id_pad`` names it instead, and every mesh burst makes it fail.
+Every assertion of section 2 failed on at least one copy, named or not, except
+``a_read_available``. It checks that the packer reads only while
 ``enc_pack_chunk_avail`` is high, a rule on the rate buffer's own input, so no
-change to the rate buffer can make it fail under a harness that keeps the rule.
-It would need a broken packer, which was not run.
+change to the rate buffer can make it fail under a harness that keeps the
+rule. It would need a broken packer, which was not run.
 
 ``a_epoch_accepted`` pairs the write phases at the ports as the proof does
 (section 2.3). A count of the unit's own COMMIT decision would pass on
@@ -464,10 +489,16 @@ The following are not proved.
 * That the eyes' timing units use the bank they are offered at a rollover and
   carry its epoch on their jobs and slots. The proofs end at the register
   block's outputs, and the timing unit test covers the rest in simulation.
-* The read-ID file at its real 64 read IDs and 192 slots. No run at full size
-  was made. The logic does not depend on the counts beyond the ring widths
-  and the slot ring's wrap at ``SLOT_NUM``, and the proofs at 4 and 8 read IDs
-  wrap both rings, the slot ring at a count that is not a power of two.
+* The read-ID file at its real 128 read IDs, 320 slots and 32 flip read IDs.
+  No run at full size was made. The logic does not depend on the counts
+  beyond the ring and queue widths and the ring wrap, and the proofs at 4 and
+  8 read IDs wrap both rings and both request queues. Their slot rings are 8
+  long, so a ring wrap at a length that is not a power of two, as at 320, is
+  covered only in simulation (``make test-cache``).
+* The flip limits. The read-ID proof assumes that the tag stage keeps the
+  read IDs and slots of flip allocations within ``FLIP_RID_MAX`` and
+  ``FLIP_SLOT_MAX``, and the flip request queue relies on the first. The tag
+  stage does not mark flip allocations yet, so nothing enforces them.
 * That every fill request is eventually issued. The proof is of safety only,
   because issue waits on ``axi_cache_fill_ready``.
 * The held count per buffer number (``rid_tag_num_held``) and the fill error

@@ -39,9 +39,11 @@ shrink() {
 }
 
 shrink rtl/vgm_pkg.sv               $work/pkg4/vgm_pkg.sv        READ_ID_NUM=4 READ_ID_W=2
-shrink rtl/cache/vgm_cache_pkg.sv   $work/pkg4/vgm_cache_pkg.sv  SLOT_NUM=6 SLOT_W=3 SCOUNT_W=3
+shrink rtl/cache/vgm_cache_pkg.sv   $work/pkg4/vgm_cache_pkg.sv  SLOT_NUM=6 SLOT_W=3 SCOUNT_W=3 \
+       FLIP_RID_MAX=4 FLIP_SLOT_MAX=4
 shrink rtl/vgm_pkg.sv               $work/pkg8/vgm_pkg.sv        READ_ID_NUM=8 READ_ID_W=3
-shrink rtl/cache/vgm_cache_pkg.sv   $work/pkg8/vgm_cache_pkg.sv  SLOT_NUM=5 SLOT_W=3 SCOUNT_W=3
+shrink rtl/cache/vgm_cache_pkg.sv   $work/pkg8/vgm_cache_pkg.sv  SLOT_NUM=5 SLOT_W=3 SCOUNT_W=3 \
+       FLIP_RID_MAX=4 FLIP_SLOT_MAX=4
 shrink rtl/enc/vgm_enc_pkg.sv       $work/pkg8w/vgm_enc_pkg.sv   RATE_DEPTH=8 RATE_AW=3 CHUNK_WORDS_MAX=3
 
 # -----------------------------------------------------------------------------
@@ -164,7 +166,7 @@ if [ "$mode" = twins ]; then
 
   harness_of() {
     case $(basename "$1") in
-      vgm_cache_rid.sv)       echo cache_rid ;;
+      vgm_cache_rid.sv|vgm_cache_free_ring.sv|vgm_cache_issue_queue.sv) echo cache_rid ;;
       vgm_enc_rate_buffer.sv) echo rate_buffer ;;
       vgm_regs.sv|vgm_regs_bank.sv) echo regs ;;
       vgm_axi_rd.sv)          echo axi_rd ;;
@@ -176,6 +178,7 @@ if [ "$mode" = twins ]; then
   sources_of() {
     case $1 in
       cache_rid)   echo "$work/pkg4/vgm_pkg.sv $work/pkg4/vgm_cache_pkg.sv rtl/cache/vgm_cache_column_write.sv" \
+                        "rtl/cache/vgm_cache_free_ring.sv rtl/cache/vgm_cache_issue_queue.sv" \
                         "rtl/cache/vgm_cache_rid.sv" \
                         "rtl/checkers/vgm_cache_rid_checker.sv" ;;
       rate_buffer) echo "rtl/vgm_pkg.sv $work/pkg8w/vgm_enc_pkg.sv rtl/common/vgm_ram_1p.sv" \

@@ -1,5 +1,5 @@
 // =============================================================================
-// vgm_axi_rd_formal.sv : one outstanding burst per ARID proof
+// vgm_axi_rd_formal.sv : one burst per ARID and flip-read order proof
 // =============================================================================
 module vgm_axi_rd_formal
   import vgm_pkg::*;
@@ -87,7 +87,7 @@ module vgm_axi_rd_formal
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
       fill_id[e]   = {1'b0, 1'(e), cache_axi_fill[e].rid};
-      mesh_id[e]   = {1'b1, 1'(e), 2'b00, mesh_axi_req[e].tag};
+      mesh_id[e]   = {1'b1, 1'(e), 3'b000, mesh_axi_req[e].tag};
       fill_take[e] = cache_axi_fill_valid[e] && fill_ready[e];
       mesh_take[e] = mesh_axi_req_valid[e] && mesh_ready[e];
     end
@@ -127,8 +127,23 @@ module vgm_axi_rd_formal
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
+  logic demand_waiting;
+
+  always_comb begin
+    demand_waiting = 1'b0;
+    for (int e = 0; e < NUM_EYES; e++) begin
+      demand_waiting = demand_waiting || mesh_axi_req_valid[e] ||
+                       (cache_axi_fill_valid[e] && !cache_axi_fill[e].flip);
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
+      // a flip-prefetch fill only when no other request of either eye waits
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (fill_take[e] && cache_axi_fill[e].flip) assert (!demand_waiting);
+      end
+
       // one grant per cycle
       assert ($countones({fill_take, mesh_take}) <= 1);
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// vgm_cache_rid_formal.sv : read-ID and fill-slot ownership proof
+// vgm_cache_rid_formal.sv : read-ID, fill-slot and flip-count proof
 // =============================================================================
 module vgm_cache_rid_formal
   import vgm_pkg::*;
@@ -23,6 +23,8 @@ module vgm_cache_rid_formal
   // ---------------------------------------------------------------------------
   logic      [RCOUNT_W-1:0]             rid_count;
   logic      [SCOUNT_W-1:0]             slot_count;
+  logic      [RCOUNT_W-1:0]             flip_rid_count;
+  logic      [SCOUNT_W-1:0]             flip_slot_count;
   logic      [BANK_NUM-1:0][SLOT_W-1:0] free_slot;
   logic                                 fill_valid;
   fill_req_t                            fill;
@@ -33,6 +35,8 @@ module vgm_cache_rid_formal
       .rst_n                 (rst_n),
       .rid_tag_rid_count     (rid_count),
       .rid_tag_slot_count    (slot_count),
+      .rid_tag_flip_rid_count (flip_rid_count),
+      .rid_tag_flip_slot_count(flip_slot_count),
       .rid_tag_free_slot     (free_slot),
       .rid_tag_num_held      (),
       .tag_rid_alloc         (tag_rid_alloc),
@@ -67,14 +71,18 @@ module vgm_cache_rid_formal
   // ---------------------------------------------------------------------------
   // Tag stage, as vgm_cache_tag allocates
   // ---------------------------------------------------------------------------
+  // Flip allocations stay within the flip limits, as the tag stage keeps them
   logic [BANK_NUM-1:0][1:0] alloc_rank;
   logic [2:0]               alloc_num;
+  logic [2:0]               flip_num;
 
   always_comb begin
     alloc_num = '0;
+    flip_num  = '0;
     for (int b = 0; b < BANK_NUM; b++) begin
       alloc_rank[b] = alloc_num[1:0];
       alloc_num     = alloc_num + 3'(tag_rid_alloc[b]);
+      flip_num      = flip_num + 3'(tag_rid_alloc[b] && tag_rid_alloc_info[b].flip);
     end
   end
 
@@ -82,6 +90,8 @@ module vgm_cache_rid_formal
     if (!rst_n) assume (tag_rid_alloc == '0);
     assume (RCOUNT_W'(alloc_num) <= rid_count);
     assume (SCOUNT_W'(alloc_num) <= slot_count);
+    assume ({1'b0, flip_rid_count} + (RCOUNT_W + 1)'(flip_num) <= (RCOUNT_W + 1)'(FLIP_RID_MAX));
+    assume ({1'b0, flip_slot_count} + (SCOUNT_W + 1)'(flip_num) <= (SCOUNT_W + 1)'(FLIP_SLOT_MAX));
     for (int b = 0; b < BANK_NUM; b++) begin
       if (tag_rid_alloc[b]) assume (tag_rid_alloc_info[b].slot == free_slot[alloc_rank[b]]);
     end
@@ -94,7 +104,9 @@ module vgm_cache_rid_formal
   logic [READ_ID_NUM-1:0]             rid_issued_q;
   logic [READ_ID_NUM-1:0]             rid_first_q;
   logic [READ_ID_NUM-1:0][SLOT_W-1:0] rid_slot_q;
+  logic [READ_ID_NUM-1:0]             rid_flip_q;
   logic [   SLOT_NUM-1:0]             slot_live_q;
+  logic [   SLOT_NUM-1:0]             slot_flip_q;
   logic [   SLOT_NUM-1:0]             slot_done_q;
   logic [   BANK_NUM-1:0][READ_ID_W-1:0] alloc_rid;
   logic                               fill_take;
@@ -110,7 +122,9 @@ module vgm_cache_rid_formal
       rid_issued_q <= '0;
       rid_first_q  <= '0;
       rid_slot_q   <= '0;
+      rid_flip_q   <= '0;
       slot_live_q  <= '0;
+      slot_flip_q  <= '0;
       slot_done_q  <= '0;
     end else begin
       if (fill_take) rid_issued_q[fill.rid] <= 1'b1;
@@ -132,7 +146,9 @@ module vgm_cache_rid_formal
           rid_issued_q[alloc_rid[b]] <= 1'b0;
           rid_first_q[alloc_rid[b]]  <= 1'b0;
           rid_slot_q[alloc_rid[b]]   <= tag_rid_alloc_info[b].slot;
+          rid_flip_q[alloc_rid[b]]   <= tag_rid_alloc_info[b].flip;
           slot_live_q[tag_rid_alloc_info[b].slot] <= 1'b1;
+          slot_flip_q[tag_rid_alloc_info[b].slot] <= tag_rid_alloc_info[b].flip;
           slot_done_q[tag_rid_alloc_info[b].slot] <= 1'b0;
         end
       end
@@ -161,14 +177,23 @@ module vgm_cache_rid_formal
   // ---------------------------------------------------------------------------
   logic [RCOUNT_W-1:0] waiting_num;
   logic [RCOUNT_W-1:0] queued_num;
+  logic [RCOUNT_W-1:0] flip_rid_num;
+  logic [SCOUNT_W-1:0] flip_slot_num;
 
   always_comb begin
-    waiting_num = '0;
+    waiting_num  = '0;
+    flip_rid_num = '0;
     for (int r = 0; r < READ_ID_NUM; r++) begin
-      waiting_num = waiting_num + RCOUNT_W'(rid_live_q[r] && !rid_issued_q[r]);
+      waiting_num  = waiting_num + RCOUNT_W'(rid_live_q[r] && !rid_issued_q[r]);
+      flip_rid_num = flip_rid_num + RCOUNT_W'(rid_live_q[r] && rid_flip_q[r]);
     end
-    queued_num = dut.issue_count_q + RCOUNT_W'(dut.addr_valid_q) +
-                 RCOUNT_W'(dut.prod_valid_q) + RCOUNT_W'(dut.fill_valid_q);
+    flip_slot_num = '0;
+    for (int s = 0; s < SLOT_NUM; s++) begin
+      flip_slot_num = flip_slot_num + SCOUNT_W'(slot_live_q[s] && slot_flip_q[s]);
+    end
+    queued_num = dut.demand_queued + RCOUNT_W'(dut.flip_queued) + RCOUNT_W'(dut.addr_valid_q) +
+                 RCOUNT_W'(dut.prod_valid_q) + RCOUNT_W'(dut.fill_valid_q) +
+                 RCOUNT_W'(dut.flip_valid_q);
   end
 
   always_comb begin
@@ -194,58 +219,87 @@ module vgm_cache_rid_formal
         if (slot_complete[s]) assert (slot_live_q[s] && slot_done_q[s]);
       end
 
-      // one fill request per allocation
+      // one fill request per allocation, marked as a flip read exactly when
+      // a flip probe allocated it
       if (fill_valid) assert (rid_live_q[fill.rid] && !rid_issued_q[fill.rid]);
+      if (fill_valid) assert (fill.flip == rid_flip_q[fill.rid]);
 
       // no fill request dropped
       assert (queued_num == waiting_num);
+
+      // flip counts
+      assert (flip_rid_count == flip_rid_num);
+      assert (flip_slot_count == flip_slot_num);
+
+      // a flip read leaves the queue only behind every waiting demand read
+      if (dut.flip_pop) assert (dut.demand_queued == '0);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Invariants of the free lists and the request order
   // ---------------------------------------------------------------------------
-  // The free-slot ring may be longer than the slot count (SLOT_RING)
+  // Ring and queue entries are taken at their own positions, each marked live
+  // when it lies within the count from the head, which keeps index
+  // multiplexers out of the proof. The free-slot ring may be longer than the
+  // slot count (SLOT_RING).
   localparam int unsigned RING_W = $clog2(SLOT_RING);
-
-  function automatic logic [RING_W-1:0] slot_index(input logic [RING_W-1:0] head,
-                                                  input int unsigned step);
-    logic [RING_W:0] sum;
-    sum = {1'b0, head} + (RING_W + 1)'(step);
-    if (sum >= (RING_W + 1)'(SLOT_RING)) sum = sum - (RING_W + 1)'(SLOT_RING);
-    return sum[RING_W-1:0];
-  endfunction
+  localparam int unsigned FLIP_IW = $clog2(FLIP_RID_MAX);
+  localparam int unsigned ORDER_NUM = READ_ID_NUM + FLIP_RID_MAX + 4;
 
   logic [RCOUNT_W-1:0]                   idle_rid_num;
   logic [SCOUNT_W-1:0]                   idle_slot_num;
   logic [READ_ID_NUM-1:0][READ_ID_W-1:0] rid_at;
-  logic [   SLOT_NUM-1:0][   SLOT_W-1:0] slot_at;
-  logic [READ_ID_NUM-1:0][READ_ID_W-1:0] issue_at;
-  logic [READ_ID_NUM+2:0][READ_ID_W-1:0] order_id;
-  logic [READ_ID_NUM+2:0]                order_valid;
+  logic [READ_ID_NUM-1:0]                rid_at_live;
+  logic [  SLOT_RING-1:0][   SLOT_W-1:0] slot_at;
+  logic [  SLOT_RING-1:0]                slot_at_live;
+  logic [  ORDER_NUM-1:0][READ_ID_W-1:0] order_id;
+  logic [  ORDER_NUM-1:0]                order_valid;
+  logic [  ORDER_NUM-1:0]                order_flip;
 
   always_comb begin
     idle_rid_num  = '0;
     idle_slot_num = '0;
     for (int r = 0; r < READ_ID_NUM; r++) begin
-      idle_rid_num = idle_rid_num + RCOUNT_W'(!rid_live_q[r]);
-      rid_at[r]    = dut.rid_ring_q[dut.rid_head_q+READ_ID_W'(r)];
-      issue_at[r]  = dut.issue_rid_q[dut.issue_head_q+READ_ID_W'(r)];
+      idle_rid_num   = idle_rid_num + RCOUNT_W'(!rid_live_q[r]);
+      rid_at[r]      = dut.u_rid_ring.ring_q[r];
+      rid_at_live[r] = {1'b0, READ_ID_W'(READ_ID_W'(r) - dut.u_rid_ring.head_q)} < rid_count;
     end
     for (int s = 0; s < SLOT_NUM; s++) begin
       idle_slot_num = idle_slot_num + SCOUNT_W'(!slot_live_q[s]);
-      slot_at[s]    = dut.slot_ring_q[slot_index(dut.slot_head_q, s)];
     end
-    for (int i = 0; i < READ_ID_NUM; i++) begin
-      order_id[i]    = issue_at[i];
-      order_valid[i] = RCOUNT_W'(i) < dut.issue_count_q;
+    for (int k = 0; k < SLOT_RING; k++) begin
+      logic [RING_W:0] offset;
+      offset = (RING_W'(k) >= dut.u_slot_ring.head_q) ?
+               (RING_W + 1)'(k) - {1'b0, dut.u_slot_ring.head_q} :
+               (RING_W + 1)'(k + SLOT_RING) - {1'b0, dut.u_slot_ring.head_q};
+      slot_at[k]      = dut.u_slot_ring.ring_q[k];
+      slot_at_live[k] = 32'(offset) < 32'(slot_count);
     end
-    order_id[READ_ID_NUM]      = dut.addr_rid_q;
-    order_valid[READ_ID_NUM]   = dut.addr_valid_q;
-    order_id[READ_ID_NUM+1]    = dut.prod_rid_q;
-    order_valid[READ_ID_NUM+1] = dut.prod_valid_q;
-    order_id[READ_ID_NUM+2]    = dut.fill_q.rid;
-    order_valid[READ_ID_NUM+2] = dut.fill_valid_q;
+    for (int k = 0; k < READ_ID_NUM; k++) begin
+      order_id[k]    = dut.u_demand_queue.rid_q[k];
+      order_valid[k] = {1'b0, READ_ID_W'(READ_ID_W'(k) - dut.u_demand_queue.head_q)} <
+                       dut.demand_queued;
+      order_flip[k]  = 1'b0;
+    end
+    for (int k = 0; k < FLIP_RID_MAX; k++) begin
+      order_id[READ_ID_NUM+k]    = dut.u_flip_queue.rid_q[k];
+      order_valid[READ_ID_NUM+k] = {1'b0, FLIP_IW'(FLIP_IW'(k) - dut.u_flip_queue.head_q)} <
+                                   dut.flip_queued;
+      order_flip[READ_ID_NUM+k]  = 1'b1;
+    end
+    order_id[ORDER_NUM-4]    = dut.addr_rid_q;
+    order_valid[ORDER_NUM-4] = dut.addr_valid_q;
+    order_flip[ORDER_NUM-4]  = dut.addr_flip_q;
+    order_id[ORDER_NUM-3]    = dut.prod_rid_q;
+    order_valid[ORDER_NUM-3] = dut.prod_valid_q;
+    order_flip[ORDER_NUM-3]  = dut.prod_flip_q;
+    order_id[ORDER_NUM-2]    = dut.fill_q.rid;
+    order_valid[ORDER_NUM-2] = dut.fill_valid_q;
+    order_flip[ORDER_NUM-2]  = dut.fill_q.flip;
+    order_id[ORDER_NUM-1]    = dut.flip_q.rid;
+    order_valid[ORDER_NUM-1] = dut.flip_valid_q;
+    order_flip[ORDER_NUM-1]  = dut.flip_q.flip;
   end
 
   // Induction invariants, left out of the bounded searches on broken copies
@@ -256,30 +310,38 @@ module vgm_cache_rid_formal
       // free lists hold exactly the idle read IDs and slots
       assert (rid_count == idle_rid_num);
       assert (slot_count == idle_slot_num);
-      assert ({1'b0, dut.slot_head_q} < (RING_W + 1)'(SLOT_RING));
+      assert ({1'b0, dut.u_slot_ring.head_q} < (RING_W + 1)'(SLOT_RING));
       for (int i = 0; i < READ_ID_NUM; i++) begin
-        if (RCOUNT_W'(i) < rid_count) begin
+        if (rid_at_live[i]) begin
           assert (!rid_live_q[rid_at[i]]);
           for (int j = i + 1; j < READ_ID_NUM; j++) begin
-            if (RCOUNT_W'(j) < rid_count) assert (rid_at[i] != rid_at[j]);
+            if (rid_at_live[j]) assert (rid_at[i] != rid_at[j]);
           end
         end
       end
-      for (int i = 0; i < SLOT_NUM; i++) begin
-        if (SCOUNT_W'(i) < slot_count) begin
+      for (int i = 0; i < SLOT_RING; i++) begin
+        if (slot_at_live[i]) begin
           assert ({1'b0, slot_at[i]} < (SLOT_W + 1)'(SLOT_NUM));
           assert (!slot_live_q[slot_at[i]]);
-          for (int j = i + 1; j < SLOT_NUM; j++) begin
-            if (SCOUNT_W'(j) < slot_count) assert (slot_at[i] != slot_at[j]);
+          for (int j = i + 1; j < SLOT_RING; j++) begin
+            if (slot_at_live[j]) assert (slot_at[i] != slot_at[j]);
           end
         end
       end
 
-      // request order holds exactly the live read IDs not yet requested
-      for (int i = 0; i < READ_ID_NUM + 3; i++) begin
+      // request queues and pipeline hold exactly the live read IDs not yet
+      // requested, each on the path of its kind, with one flip read at most
+      // past the queues
+      assert (int'(dut.flip_queued) <= FLIP_RID_MAX);
+      assert (32'(dut.addr_valid_q && dut.addr_flip_q) + 32'(dut.prod_valid_q && dut.prod_flip_q) +
+              32'(dut.flip_valid_q) <= 1);
+      if (dut.flip_valid_q) assert (dut.flip_q.flip);
+      if (dut.fill_valid_q) assert (!dut.fill_q.flip);
+      for (int i = 0; i < ORDER_NUM; i++) begin
         if (order_valid[i]) begin
           assert (rid_live_q[order_id[i]] && !rid_issued_q[order_id[i]]);
-          for (int j = i + 1; j < READ_ID_NUM + 3; j++) begin
+          assert (rid_flip_q[order_id[i]] == order_flip[i]);
+          for (int j = i + 1; j < ORDER_NUM; j++) begin
             if (order_valid[j]) assert (order_id[i] != order_id[j]);
           end
         end
@@ -290,6 +352,7 @@ module vgm_cache_rid_formal
         if (rid_live_q[r]) begin
           assert ({1'b0, rid_slot_q[r]} < (SLOT_W + 1)'(SLOT_NUM));
           assert (dut.rid_slot_q[r] == rid_slot_q[r]);
+          assert (dut.rid_flip_q[r] == rid_flip_q[r]);
           assert (slot_live_q[rid_slot_q[r]] && !slot_done_q[rid_slot_q[r]]);
           if (!rid_issued_q[r]) assert (!rid_first_q[r]);
           for (int o = r + 1; o < READ_ID_NUM; o++) begin
@@ -305,6 +368,12 @@ module vgm_cache_rid_formal
         end
         if (slot_live_q[s] && !slot_done_q[s]) assert (owned);
         if (!slot_live_q[s]) assert (!slot_done_q[s]);
+        if (slot_live_q[s]) assert (dut.slot_flip_q[s] == slot_flip_q[s]);
+        if (slot_live_q[s] && !slot_done_q[s]) begin
+          for (int r = 0; r < READ_ID_NUM; r++) begin
+            if (rid_live_q[r] && (rid_slot_q[r] == SLOT_W'(s))) assert (rid_flip_q[r] == slot_flip_q[s]);
+          end
+        end
         assert (dut.slot_complete_q[s] == (slot_live_q[s] && slot_done_q[s]));
       end
     end

@@ -90,7 +90,7 @@ module vgm_axi_rd_twin
   endfunction
 
   function automatic logic [AXI_ID_W-1:0] mesh_arid(input int eye, input logic [3:0] tag);
-    return {1'b1, 1'(eye), 2'b00, tag};
+    return {1'b1, 1'(eye), 3'b000, tag};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -119,6 +119,7 @@ module vgm_axi_rd_twin
               e, id
           )] && !(fill_taken && (fill_q[e].rid == id));
           fill_q[e].rid <= id;
+          fill_q[e].flip <= ($urandom_range(3, 0) == 0);
           fill_q[e].line_addr <= LINE_ADDR_W'({$urandom, $urandom});
         end
         if (!mesh_valid_q[e] || mesh_taken) begin
@@ -190,16 +191,21 @@ module vgm_axi_rd_twin
   // Activity
   // ---------------------------------------------------------------------------
   int unsigned fill_count;
+  int unsigned flip_count;
   int unsigned mesh_count;
   int unsigned burst_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_count  <= 0;
+      flip_count  <= 0;
       mesh_count  <= 0;
       burst_count <= 0;
     end else begin
       fill_count  <= fill_count + $countones(fill_valid_q & fill_ready);
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (fill_valid_q[e] && fill_ready[e] && fill_q[e].flip) flip_count <= flip_count + 1;
+      end
       mesh_count  <= mesh_count + $countones(mesh_valid_q & mesh_ready);
       burst_count <= burst_count + 32'(r_take && rlast);
     end
@@ -207,7 +213,8 @@ module vgm_axi_rd_twin
 
   final
     $display(
-        "twin: %0d fills, %0d mesh requests, %0d bursts closed", fill_count, mesh_count, burst_count
+        "twin: %0d fills (%0d flip), %0d mesh requests, %0d bursts closed", fill_count, flip_count,
+        mesh_count, burst_count
     );
 
 endmodule

@@ -14,6 +14,8 @@ module vgm_cache_rid_twin
   // ---------------------------------------------------------------------------
   logic       [  RCOUNT_W-1:0]                  rid_count;
   logic       [  SCOUNT_W-1:0]                  slot_count;
+  logic       [  RCOUNT_W-1:0]                  flip_rid_count;
+  logic       [  SCOUNT_W-1:0]                  flip_slot_count;
   logic       [  BANK_NUM-1:0][     SLOT_W-1:0] free_slot;
   logic       [  BANK_NUM-1:0]                  alloc;
   alloc_t     [  BANK_NUM-1:0]                  alloc_info;
@@ -34,6 +36,8 @@ module vgm_cache_rid_twin
     .rst_n                 (rst_n),
     .rid_tag_rid_count     (rid_count),
     .rid_tag_slot_count    (slot_count),
+    .rid_tag_flip_rid_count (flip_rid_count),
+    .rid_tag_flip_slot_count(flip_slot_count),
     .rid_tag_free_slot     (free_slot),
     .rid_tag_num_held      (),
     .tag_rid_alloc         (alloc),
@@ -70,12 +74,19 @@ module vgm_cache_rid_twin
   // ---------------------------------------------------------------------------
   // Each bank asks for a fill slot one cycle in two, and the asks are granted
   // in bank order while both free counts last, each taking the next offered
-  // slot.
+  // slot. About one ask in four is a flip probe's, granted while the flip
+  // limits allow.
   logic [2:0] alloc_num;
+  logic [2:0] flip_num;
 
   always_comb begin
     alloc_num = '0;
+    flip_num  = '0;
     for (int b = 0; b < BANK_NUM; b++) begin
+      logic flip;
+      flip = (dice_q[50+2*b+:2] == 2'b00) &&
+             (int'(flip_rid_count) + int'(flip_num) < FLIP_RID_MAX) &&
+             (int'(flip_slot_count) + int'(flip_num) < FLIP_SLOT_MAX);
       alloc[b] = rst_n && dice_q[b] && (RCOUNT_W'(alloc_num) < rid_count) &&
                  (SCOUNT_W'(alloc_num) < slot_count);
       alloc_info[b] = '0;
@@ -83,7 +94,9 @@ module vgm_cache_rid_twin
       alloc_info[b].num = BUFNUM_W'(dice_q[8+2*b+:2]);
       alloc_info[b].slot = free_slot[alloc_num[1:0]];
       alloc_info[b].probe = dice_q[16+b];
+      alloc_info[b].flip = flip;
       alloc_num = alloc_num + 3'(alloc[b]);
+      flip_num = flip_num + 3'(alloc[b] && flip);
     end
   end
 
@@ -176,6 +189,7 @@ module vgm_cache_rid_twin
   // Activity
   // ---------------------------------------------------------------------------
   int unsigned alloc_count;
+  int unsigned flip_count;
   int unsigned fill_count;
   int unsigned free_count;
   int unsigned empty_count;
@@ -183,11 +197,13 @@ module vgm_cache_rid_twin
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_count <= 0;
+      flip_count  <= 0;
       fill_count  <= 0;
       free_count  <= 0;
       empty_count <= 0;
     end else begin
       alloc_count <= alloc_count + $countones(alloc);
+      flip_count  <= flip_count + 32'(flip_num);
       fill_count  <= fill_count + 32'(beat_valid && beat.beat);
       free_count  <= free_count + 32'(slot_free);
       empty_count <= empty_count + 32'((rid_count == '0) || (slot_count == '0));
@@ -196,8 +212,9 @@ module vgm_cache_rid_twin
 
   final
     $display(
-        "twin: %0d allocations, %0d fills, %0d slots freed, %0d cycles with a list empty",
+        "twin: %0d allocations (%0d flip), %0d fills, %0d slots freed, %0d cycles with a list empty",
         alloc_count,
+        flip_count,
         fill_count,
         free_count,
         empty_count
