@@ -396,6 +396,7 @@ They are listed in the following table.
        per pair.
      - A probe line whose fill is late at its mark is deferred, up to 64, and
        only entries that name its bank, set and way wait for its write.
+       Replaced by the due lines of DR-27.
      - ``make test-cache`` cases ``cache_deferred_probes``,
        ``cache_ce2_slow_probe`` and ``cache_ce7_probe_realloc``.
    * - DR-25
@@ -407,10 +408,13 @@ They are listed in the following table.
      - A probe allocates one line per bank per cycle through a probe write
        queue with a lane per bank, and a waiting probe takes one tag-stage
        cycle after every four accepted pairs while enough read IDs and fill
-       slots are free. This goes beyond the architecture's rule for probe
-       cycles.
+       slots are free. This went beyond the architecture's rule for probe
+       cycles. Replaced by the probe lookup port of section 6, with its own
+       tag-RAM copy, and the probe turns are gone.
      - ``make test-cache`` cases ``cache_pf_raster_start_rot0``,
-       ``cache_pf_frame_start_rot0`` and ``cache_pf_lb_hold_rot0``.
+       ``cache_pf_frame_start_rot0`` and ``cache_pf_lb_hold_rot0``, and the
+       hit streams with a probe offered in every cycle
+       (``cache_dual_probe_rate_rot0`` and ``_rot20``).
 
 5. Review of the Cache Departures
 =================================
@@ -443,9 +447,10 @@ written as well. The findings are listed in the following table.
        them read by the flip band's first line. With two or three ways of
        every set pinned the old buffer needs 232 to 324 fills per line, so the
        spare fills of the warm-up budget are gone.
-     - Open. Proposed: warm only the first line's footprints without
-       widening and pin nothing else, and set the pin limit from the fill
-       model with the pins in place.
+     - Flip prefetch traces only the first line of the flip band. The fill
+       model's flip mode found no pin limit that both drops no tile of that
+       line and keeps the old buffer's fills within 5% on the present tag
+       rows, so the limit stays at four (known issue).
      - ``make perf-model-flip``: at the limit of four the architecture's rule
        drops 299 to 388 flip tiles at band 64, 47 to 61 of them read by the
        first line, and the first line alone drops 0 to 7. Flip figures of the
@@ -457,9 +462,9 @@ written as well. The findings are listed in the following table.
        the head a data-stage cycle in which a pair is offered. Clocks per pair
        then equal data-stage cycles per line over 1,080, and the model reaches
        1,265 cycles (1.17) at 20 degrees with three separated channels.
-     - Open. Proposed: let the head pass due probe lines that it does not
-       name, as deferred lines already may, and write them in cycles without
-       an own fill.
+     - Every probe line becomes a due line at its mark and waits in a table
+       of 64. Only entries that name its bank, set and way wait for it, and
+       it is written in a cycle in which the head takes no own fill.
      - ``make test-cache`` cases ``cache_pf_lb_hold_*`` and the full-size
        runs' data-stage cycles per line (``make perf PERF_STATS=1``).
    * - DR-28
@@ -469,35 +474,117 @@ written as well. The findings are listed in the following table.
        and the trace never names them again, so each becomes a demand fill
        three lines later. The model drops 15 to 16% of probe lines, about 35
        demand fills per line unrotated.
-     - Open. Handing the remaining tiles back to the probe port was built and
-       measured. In the first 256 lines of the unrotated full-size run it cut
+     - A probe that lacks a read ID, fill slot or probe-write-queue entry
+       waits at the probe port and drops nothing, which the tag-stage
+       checker asserts. Before the probe port, handing the remaining tiles
+       back to the probe port was built and measured. In the first 256 lines of the unrotated full-size run it cut
        the dropped probe tiles from 4.1 and 4.8 per line to 0.1 and the missed
        lines from 135 and 125 to 127 and 122, but ``cache_pf_lb_hold_rot0``
        then missed two lines, so it is not in this release. Taking a probe only
        when it fits raised the unrotated raster and frame starts above 1.15.
-     - Not covered in this release. The drop counts above come from a
-       statistic of that trial build (``make perf PERF_STATS=1
+     - ``make test-cache`` cases ``cache_dual_probe_rid_wait`` and
+       ``cache_dual_due_lines_full``. The drop counts of the trial came from
+       a statistic of that build (``make perf PERF_STATS=1
        PERF_CASE=perf_rot0 PERF_LINES=256``).
    * - DR-29
      - low
      - A line missed with the request queue full leaves up to 512 entries that
        each take a data-stage cycle, so the next line has at most 1,153 cycles
        for its 1,080 to 1,250 and can miss with warm tiles.
-     - Open. Proposed: retire a dropped line's entries that own no fill and
-       mark no probe line without a cycle each, or state and count the second
-       miss in the interface specification.
-     - ``make top-run-miss_recovery`` covers recovery at 512 pixels only.
+     - The interface specification, section 9.1, states the bound: at most
+       520 entries of a missed line remain, each takes one data-stage cycle
+       plus one per further fill line, so the next line keeps at least 1,145
+       of its 1,665 cycles.
+     - ``make test-cache`` case ``cache_dr29_recovery`` (520 cycles lost
+       behind 519 entries) and ``make top-run-miss_recovery``.
    * - DR-30
      - low
      - Entries of a dropped line are served in full, so poisoned tiles read by
        them count poisoned pixels that never reach the panel, where the
        architecture counts none.
-     - Open. Proposed: count poisoned pixels at the line buffer's accepted
-       write, or define the counter as pixels served by the cache.
-     - Not covered.
+     - Fixed as DR-35.
+     - ``make top-run-poison_missed``.
 
 The reviewer found no fault in the probe turns beyond DR-28, in keeping probes
 out of the tag stage while a pair waits, in the deferral table when it is full
 or at a reset, or in the scrub and buffer-number rules under flips. Deferred
 probe lines are in neither protocol model, and the protocol document does not
 state that queue positions and marks carry a wrap bit.
+
+6. Review of the Probe Port Change
+==================================
+
+The full-size runs of the request-order cache missed the unrotated barrel
+bands, where the first set index paired the two ends of every tile row and 64
+read IDs ran at their limit, and the flip bands, where the flip trace never
+ran. The architecture was changed to a probe lookup port with its own tag-RAM
+copy, 128 read IDs and 320 fill slots, a set index chosen with the fill model,
+due probe lines that hold only the entries that name them, and flip prefetch
+of the flip band's first line alone. One reviewer who had no part in the
+change worked cases through it. Every fix below is in the architecture and
+built in the RTL. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 26 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-31
+     - high
+     - A pair hits bank 0, set 37, way 2 and stays in the pair port for two
+       more cycles with two misses in bank 1. A probe misses in the same set,
+       whose pointer names way 2, takes that way and is marked with the next
+       pair, the staying one. Its line is written before the pair is served,
+       and the pair filters the probe's tile. A probe that waits with an old
+       row likewise writes old tags over ways that pairs allocated meanwhile.
+     - Each port re-reads its rows in every cycle in which it stays, and
+       both bypass the row writes in flight. While a pair stays in the pair
+       port, the probe port skips the ways that the pair hits or has chosen.
+     - ``make test-cache`` cases ``cache_dr31_pair_misses``,
+       ``cache_dr31_pair_rid_wait``, ``cache_ce6_staying_pair`` and
+       ``cache_ce11_old_row``, the tag-stage checker's
+       ``a_probe_skips_pair``, and the relaxed rules of the pipeline model
+       (``make model-cex``).
+   * - DR-32
+     - high
+     - Flip probes allowed half of the read IDs starve the barrel bands, where
+       demand and lookahead need about 62 read IDs, and both eyes' flips
+       together ask for 1,204 beats per line time on top of the peak demand
+       of 1,172, against 1,665.
+     - Flip probes hold at most 32 read IDs and 64 fill slots of an eye, and
+       the read master issues a flip read only when no other read of either
+       eye waits.
+     - ``make test-axi-rd`` flip phases, the read master proof
+       (``make formal``) and the flip bands of the full-size runs
+       (``make perf PERF_STATS=1``, with and without ``PERF_CASE=perf_rot0``).
+   * - DR-33
+     - medium
+     - The flip's first line pins 2.2 to 3.2 lines per set for up to 48
+       lines, and the rule asks both that no tile of it is dropped and that
+       the old buffer's fills rise by at most 5%. The earlier rule of four
+       pinned lines raised them by up to 39%.
+     - Flip prefetch traces the first line only, and the pin limit comes from
+       the fill model's flip mode. On the present tag rows no limit meets
+       both conditions, so the limit stays at four (known issue).
+     - ``make perf-model-pins`` and the flip figures of the full-size runs.
+   * - DR-34
+     - medium
+     - 256 fill slots came from 128 reads plus 0.18 fills per cycle, the rate
+       of 64 read IDs. A slot is held about 900 cycles with the queue full, so
+       demand and lookahead of the barrel bands hold about 160 and a flip at
+       64 read IDs about 137 more.
+     - 320 fill slots per eye, of which flips hold at most 64.
+     - ``make test-cache`` cases ``cache_dr34_slot_hold`` and
+       ``cache_ce3_hold_misses``, and the peak slots of the full-size runs.
+   * - DR-35
+     - low
+     - Poisoned pixels counted as the line buffer accepts them are still
+       counted for a line that then misses its deadline and goes out as
+       copy-above chunks.
+     - Poisoned pixels are counted per line half and added to the counter at
+       the deadline only if the line is sent.
+     - ``make top-run-poison_missed`` and the line-buffer checker.
