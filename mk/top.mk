@@ -10,6 +10,7 @@ TOP_TESTS    := e2e decode misses backpressure outside reset pose mesh_swap flip
                 stall_queue stall_bound corner_commit reconfig flip_window miss_irq deadline_flip \
                 deadline_start deadline_flip_wide
 TOP_TESTS    += reset_first reset_fills flip_recycle miss_recovery flip_lead_default pitch_rollover
+TOP_TESTS    += flip_warm size_rollover
 
 TOP_TB_SRC    := $(filter-out dv/tb/tb_selftest.cpp,$(wildcard dv/tb/*.cpp))
 TOP_HARNESS   := $(filter-out dv/tb/tb_main.cpp dv/tb/tb_tests%.cpp,$(TOP_TB_SRC))

@@ -78,6 +78,8 @@ static bool read_config(const char* path, Config& config) {
     else if (key == "chan_drop") config.chan_drop = int(number);
     else if (key == "trace_behind") config.trace_behind = int(number);
     else if (key == "on_time") config.on_time = int(number);
+    else if (key == "turn_run") config.turn_run = int(number);
+    else if (key == "turn_latency") config.turn_latency = int(number);
     else if (key == "flip_window") config.flip_window = int(number);
     else if (key == "drain_cycles") config.drain_cycles = int(number);
     else {
@@ -172,6 +174,7 @@ int main(int argc, char** argv) {
   bool draining = false;
   uint64_t drain_end = 0;
   const uint64_t cycle_limit = run_cycles * 3 + 200000;
+  const int probe_word_count = int(sizeof(top->prefetch_tag_probe) / sizeof(uint32_t));
 
   while (true) {
     // reset window
@@ -232,7 +235,9 @@ int main(int argc, char** argv) {
     const bool trace_fire = trace_valid && top->cache_coord_trace_ready;
     const bool probe_valid = top->prefetch_tag_probe_valid;
     std::vector<uint32_t> probe_words;
-    for (int word = 0; word < kProbeWords; ++word) probe_words.push_back(top->prefetch_tag_probe[word]);
+    for (int word = 0; word < probe_word_count; ++word) {
+      probe_words.push_back(top->prefetch_tag_probe[word]);
+    }
     if (held_probe) {
       if (!probe_valid) reference.count_handshake_error(cycle, "valid withdrawn before ready");
       else if (probe_words != held_words)
@@ -240,7 +245,7 @@ int main(int argc, char** argv) {
     }
     held_probe = probe_valid && !probe_ready;
     held_words = probe_words;
-    const Probe probe = decode_probe(probe_words);
+    const Probe probe = decode_probe(probe_words, probe_word_count);
 
     TraceSegment accepted;
     if (trace_fire) accepted = stimulus.trace();
@@ -296,21 +301,26 @@ int main(int argc, char** argv) {
   std::printf("line_repeats lookahead %ld flip %ld previous_line_tiles lookahead %ld flip %ld\n",
               counts.line_repeats[0], counts.line_repeats[1], counts.previous_line[0],
               counts.previous_line[1]);
-  std::printf("flips armed %ld new_pose %ld replaced %ld issued %ld paused_lines %ld\n",
+  std::printf("flips armed %ld new_pose %ld replaced %ld issued %ld line_turns %ld "
+              "flip_lines_dropped %ld\n",
               stimulus.flips_armed, stimulus.flips_reposed, stimulus.flips_replaced,
-              stimulus.flips_issued, stimulus.flip_pauses);
+              stimulus.flips_issued, stimulus.both_waiting, stimulus.flip_lines_dropped);
   std::printf("lines_not_traced %ld\n", stimulus.lines_passed);
+  std::printf("turns both_waiting %ld longest_run lookahead %ld flip %ld packing probes %ld bound "
+              "%ld\n",
+              counts.both_waiting, counts.longest_run[0], counts.longest_run[1],
+              counts.packed_probes, counts.packing_bound);
   std::printf("segments_on_time %ld segments_late %ld late_behind_flip %ld idle_with_work %ld "
               "ready_unused %ld longest_idle %ld\n",
               counts.on_time, counts.late, counts.late_behind_flip, counts.idle_with_work,
               counts.ready_unused, counts.longest_idle);
   std::printf("errors duplicate %ld previous_range %ld neighbour_tile %ld outside %ld order %ld "
               "flags %ld missing %ld flip_after_fall %ld unpin_missing %ld unpin_extra %ld "
-              "handshake %ld reset_port %ld late %ld window %ld priority %ld\n",
+              "handshake %ld reset_port %ld late %ld window %ld turns %ld packing %ld mixed %ld\n",
               errors.duplicate, errors.previous_range, errors.neighbour_tile, errors.outside,
               errors.order, errors.flags, errors.missing, errors.flip_after_fall,
               errors.unpin_missing, errors.unpin_extra, errors.handshake, errors.reset_port,
-              errors.late, errors.window, errors.priority);
+              errors.late, errors.window, errors.turns, errors.packing, errors.mixed);
   if (counts.lines == 0 || counts.probes == 0) {
     std::printf("FAIL %s: nothing was checked\n", config.name.c_str());
     return 1;

@@ -34,8 +34,8 @@ inline const FieldMap& pair_map() {
   return map;
 }
 
-// A probe is three windows of up to four tiles above next_buffer and pin.
-// Element k of the window map is window k, from bit kProbeWindows.
+// A probe is one window of up to four tiles, one per bank, above next_buffer
+// and pin
 inline const FieldMap& probe_flag_map() {
   static const FieldMap map({{"next_buffer", 1}, {"pin", 1}});
   return map;
@@ -47,41 +47,41 @@ inline const FieldMap& window_map() {
   return map;
 }
 
-inline constexpr int kProbeWindows = 2;
-inline constexpr int kWindows      = 3;
-inline constexpr int kBanks        = 4;
-inline constexpr int kProbeWords   = 8;
+inline constexpr int kProbeFlags = 2;
+inline constexpr int kBanks      = 4;
+inline constexpr int kProbeBits  = 86;
 
 struct Probe {
   bool next_buffer = false;
   bool pin         = false;
+  int  extra_bits  = 0;  // set bits above the probe layout
   struct Tile {
     int tx = 0;
     int ty = 0;
-    int window = 0;
     int bank = 0;
   };
   std::vector<Tile> tiles;
 };
 
+// The port is read in whole words, so a wider probe than the layout shows
+// up as set bits above it
 template <typename Words>
-Probe decode_probe(const Words& words) {
+Probe decode_probe(const Words& words, int word_count) {
   Probe probe;
   probe.next_buffer = probe_flag_map().get(words, "next_buffer") != 0;
   probe.pin = probe_flag_map().get(words, "pin") != 0;
   const FieldMap& map = window_map();
-  for (int k = 0; k < kWindows; ++k) {
-    const int base = kProbeWindows + k * map.width();
-    const uint64_t need = get_bits(words, base + map.lsb("need"), 4);
-    for (int b = 0; b < kBanks; ++b) {
-      if (!((need >> b) & 1)) continue;
-      Probe::Tile tile;
-      tile.tx = int(get_bits(words, base + map.lsb("tx" + std::to_string(b)), 10));
-      tile.ty = int(get_bits(words, base + map.lsb("ty" + std::to_string(b)), 10));
-      tile.window = k;
-      tile.bank = b;
-      probe.tiles.push_back(tile);
-    }
+  const uint64_t need = get_bits(words, kProbeFlags + map.lsb("need"), 4);
+  for (int b = 0; b < kBanks; ++b) {
+    if (!((need >> b) & 1)) continue;
+    Probe::Tile tile;
+    tile.tx = int(get_bits(words, kProbeFlags + map.lsb("tx" + std::to_string(b)), 10));
+    tile.ty = int(get_bits(words, kProbeFlags + map.lsb("ty" + std::to_string(b)), 10));
+    tile.bank = b;
+    probe.tiles.push_back(tile);
+  }
+  for (int bit = kProbeBits; bit < 32 * word_count; ++bit) {
+    probe.extra_bits += int(get_bits(words, bit, 1));
   }
   return probe;
 }
@@ -130,6 +130,8 @@ struct Config {
   int chan_drop          = 0;
   int trace_behind       = 0;
   int on_time            = 1;
+  int turn_run           = 4;
+  int turn_latency       = 16;
   int flip_window        = 20;
   int drain_cycles       = 20000;
 };

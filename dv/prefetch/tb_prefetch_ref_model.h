@@ -37,6 +37,10 @@ class ProbeReference {
     long longest_idle       = 0;
     long ready_unused       = 0;
     long late_behind_flip   = 0;
+    long both_waiting       = 0;
+    long longest_run[2]     = {0, 0};  // lookahead, flip
+    long packed_probes      = 0;
+    long packing_bound      = 0;
     long most_after_fall    = 0;
     long line_repeats[2]    = {0, 0};  // lookahead, flip
     long previous_line[2]   = {0, 0};
@@ -57,12 +61,14 @@ class ProbeReference {
     long reset_port         = 0;
     long late               = 0;
     long window             = 0;
-    long priority           = 0;
+    long turns              = 0;
+    long packing            = 0;
+    long mixed              = 0;
 
     long total() const {
       return duplicate + previous_range + neighbour_tile + outside + order + flags + missing +
              flip_after_fall + unpin_missing + unpin_extra + handshake + reset_port + late + window +
-             priority;
+             turns + packing + mixed;
     }
   };
 
@@ -80,6 +86,7 @@ class ProbeReference {
     flip_fallen_ = false;
     flip_after_fall_ = 0;
     idle_run_ = 0;
+    turn_run_[0] = turn_run_[1] = 0;
   }
 
   // One rising edge, with every input and output as sampled at it
@@ -187,7 +194,8 @@ class ProbeReference {
     int      frame_tag = 0;
     int      line = 0;
     int      segment = 0;
-    long     flip_probes_at_accept = 0;
+    long     probes = 0;
+    long     bound = 0;  // windows the channel walks can need at most
     TileSet  fresh;
     TileSet  previous;
     TileSet  neighbour;
@@ -235,7 +243,6 @@ class ProbeReference {
     entry.segment = seg.segment;
     entry.store = seg.flip ? 1 : 0;
     entry.line_serial = store.line_serial;
-    entry.flip_probes_at_accept = counts_.flip_probes;
     for (int k = 0; k < kChannels; ++k) {
       if ((seg.chan_valid >> k) & 1) add_rect(entry.fresh, seg.range[k]);
     }
@@ -247,6 +254,11 @@ class ProbeReference {
       }
     }
     const TileSet chosen = minus(entry.fresh, entry.previous);
+    for (int k = 0; k < kChannels; ++k) {
+      if (!((seg.chan_valid >> k) & 1)) continue;
+      const bool own_previous = !void_previous && stored.valid && ((stored.chan_valid >> k) & 1);
+      entry.bound += added_windows(seg.range[k], own_previous ? &stored.range[k] : nullptr);
+    }
 
     // skip, neighbour rule and store update
     bool skipped = false;
@@ -293,8 +305,8 @@ class ProbeReference {
     pending_.push_back(std::move(entry));
   }
 
-  // One probe looks up three windows of up to four tiles. Each window is one
-  // aligned 2x2-tile window, so its tiles lie in distinct banks.
+  // One probe is one aligned 2x2-tile window of one segment, so its tiles
+  // lie in distinct banks
   void probe(uint64_t cycle, const Probe& taken) {
     const bool next_buffer = taken.next_buffer;
     const bool pin = taken.pin;
@@ -308,19 +320,21 @@ class ProbeReference {
       ++errors_.window;
       note("window", "cycle %llu: probe names no tile\n", (unsigned long long)cycle);
     }
-    for (int k = 0; k < kWindows; ++k) {
-      int block_x = -1, block_y = -1;
-      for (const Probe::Tile& tile : taken.tiles) {
-        if (tile.window != k) continue;
-        const bool bank_ok = tile.bank == ((tile.ty & 1) << 1 | (tile.tx & 1));
-        const bool block_ok = block_x < 0 || (block_x == tile.tx >> 1 && block_y == tile.ty >> 1);
-        block_x = tile.tx >> 1, block_y = tile.ty >> 1;
-        if (!bank_ok || !block_ok) {
-          ++errors_.window;
-          note("window", "cycle %llu: probe window %d tile (%d,%d) in bank %d is not one aligned "
-               "2x2-tile window\n",
-               (unsigned long long)cycle, k, tile.tx, tile.ty, tile.bank);
-        }
+    if (taken.extra_bits) {
+      ++errors_.window;
+      note("window", "cycle %llu: probe has %d set bits above the one-window layout\n",
+           (unsigned long long)cycle, taken.extra_bits);
+    }
+    int block_x = -1, block_y = -1;
+    for (const Probe::Tile& tile : taken.tiles) {
+      const bool bank_ok = tile.bank == ((tile.ty & 1) << 1 | (tile.tx & 1));
+      const bool block_ok = block_x < 0 || (block_x == tile.tx >> 1 && block_y == tile.ty >> 1);
+      block_x = tile.tx >> 1, block_y = tile.ty >> 1;
+      if (!bank_ok || !block_ok) {
+        ++errors_.window;
+        note("window", "cycle %llu: probe tile (%d,%d) in bank %d is not in one aligned "
+             "2x2-tile window\n",
+             (unsigned long long)cycle, tile.tx, tile.ty, tile.bank);
       }
     }
 
@@ -334,23 +348,11 @@ class ProbeReference {
       }
     }
 
-    // Lookahead probes go first: once a lookahead segment is accepted, at most
-    // the two flip probes already queued may leave before its last probe
-    if (pin) {
-      for (const Expected& entry : pending_) {
-        if (entry.flip || entry.cut || entry.remaining.empty()) continue;
-        if (counts_.flip_probes - entry.flip_probes_at_accept > 2) {
-          ++errors_.priority;
-          note("priority", "cycle %llu: flip probe while lookahead line %d segment %d, accepted at "
-               "%llu, still owes %zu tiles\n",
-               (unsigned long long)cycle, entry.line, entry.segment,
-               (unsigned long long)entry.accept, entry.remaining.size());
-        }
-        break;
-      }
-    }
+    check_turns(cycle, pin ? 1 : 0);
 
     TileSet in_probe;
+    Expected* owner = nullptr;
+    bool mixed = false;
     for (const Probe::Tile& tile : taken.tiles) {
       const uint32_t key = tile_key(tile.tx, tile.ty);
       if (!in_probe.insert(key).second) {
@@ -359,14 +361,88 @@ class ProbeReference {
              (unsigned long long)cycle, tile.tx, tile.ty);
         continue;
       }
-      probe_tile(cycle, key, next_buffer, pin);
+      Expected* entry = probe_tile(cycle, key, next_buffer, pin);
+      if (!entry) continue;
+      if (owner && entry != owner) mixed = true;
+      if (!owner) owner = entry;
     }
+    if (mixed) {
+      ++errors_.mixed;
+      note("mixed", "cycle %llu: probe names tiles of more than one segment\n",
+           (unsigned long long)cycle);
+    }
+    if (owner) {
+      ++counts_.packed_probes;
+      if (++owner->probes == owner->bound + 1) {
+        ++errors_.packing;
+        note("packing", "cycle %llu: %s line %d segment %d takes more than %ld probes\n",
+             (unsigned long long)cycle, owner->flip ? "flip" : "lookahead", owner->line,
+             owner->segment, owner->bound);
+      }
+    }
+  }
+
+  // While the other source has owed tiles for turn_latency cycles, a source
+  // may take at most turn_run probes in a row. The slack covers the walk's
+  // start between two segments.
+  void check_turns(uint64_t cycle, int source) {
+    bool other_waits = false;
+    for (const Expected& entry : pending_) {
+      if (int(entry.flip) == source || entry.cut || entry.remaining.empty()) continue;
+      if (cycle - entry.accept >= uint64_t(config_.turn_latency)) {
+        other_waits = true;
+        break;
+      }
+    }
+    turn_run_[1 - source] = 0;
+    if (!other_waits) {
+      turn_run_[source] = 0;
+      return;
+    }
+    ++counts_.both_waiting;
+    ++turn_run_[source];
+    counts_.longest_run[source] = std::max(counts_.longest_run[source], turn_run_[source]);
+    if (turn_run_[source] == config_.turn_run + 1) {
+      ++errors_.turns;
+      note("turns", "cycle %llu: %d %s probes in a row while the %s trace waits\n",
+           (unsigned long long)cycle, config_.turn_run + 1, source ? "flip" : "lookahead",
+           source ? "lookahead" : "flip");
+    }
+  }
+
+  // Aligned windows covering a channel's new range minus its own previous
+  // range, cut into the rows above and below and the columns left and right
+  static long windows_of(int lo_x, int lo_y, int hi_x, int hi_y) {
+    if (lo_x > hi_x || lo_y > hi_y) return 0;
+    return long((hi_x >> 1) - (lo_x >> 1) + 1) * long((hi_y >> 1) - (lo_y >> 1) + 1);
+  }
+
+  static long added_windows(const Rect& now, const Rect* before) {
+    if (!before) return windows_of(now.lo_x, now.lo_y, now.hi_x, now.hi_y);
+    long count = 0;
+    if (now.lo_y < before->lo_y) {
+      count += windows_of(now.lo_x, now.lo_y, now.hi_x, std::min(now.hi_y, before->lo_y - 1));
+    }
+    if (now.hi_y > before->hi_y) {
+      count += windows_of(now.lo_x, std::max(now.lo_y, before->hi_y + 1), now.hi_x, now.hi_y);
+    }
+    const int shared_lo = std::max(now.lo_y, before->lo_y);
+    const int shared_hi = std::min(now.hi_y, before->hi_y);
+    if (shared_lo <= shared_hi) {
+      if (now.lo_x < before->lo_x) {
+        count += windows_of(now.lo_x, shared_lo, std::min(now.hi_x, before->lo_x - 1), shared_hi);
+      }
+      if (now.hi_x > before->hi_x) {
+        count += windows_of(std::max(now.lo_x, before->hi_x + 1), shared_lo, now.hi_x, shared_hi);
+      }
+    }
+    return count;
   }
 
   // The oldest segment of the probe's own trace that still owes the tile
   // takes it. A probe whose flags name the other trace is still matched
   // there, so one wrong flag is one difference.
-  void probe_tile(uint64_t cycle, uint32_t key, bool next_buffer, bool pin) {
+  Expected* probe_tile(uint64_t cycle, uint32_t key, bool next_buffer, bool pin) {
     const int tx = key_tx(key);
     const int ty = key_ty(key);
     const bool flip = pin;
@@ -378,7 +454,7 @@ class ProbeReference {
     }
     if (found == pending_.size()) {
       classify_unexpected(cycle, key, next_buffer, pin);
-      return;
+      return nullptr;
     }
 
     // older segments of the same trace left unfinished; lookahead segments
@@ -416,6 +492,7 @@ class ProbeReference {
       if (store.previous_line_tiles.count(key)) ++counts_.previous_line[entry.store];
     }
     if (entry.remaining.empty()) complete(cycle, entry);
+    return &entry;
   }
 
   // A segment cut by a fall can still be served only by the two flip probes
@@ -441,9 +518,7 @@ class ProbeReference {
 
   void complete(uint64_t cycle, const Expected& entry) {
     if (entry.flip) return;
-    // A flip line is probed in trace order ahead of the lookahead lines behind
-    // it, so the distance to the last flip probe is reported with each late
-    // segment.
+    // The distance to the last flip probe is reported with each late segment
     if (line_reached(last_pair_, entry.frame_tag, entry.line)) {
       ++counts_.late;
       const uint64_t window = uint64_t(config_.flip_window) * config_.line_cycles;
@@ -560,6 +635,7 @@ class ProbeReference {
   bool flip_fallen_ = false;
   int  flip_after_fall_ = 0;
   long idle_run_ = 0;
+  long turn_run_[2] = {0, 0};
   uint64_t last_flip_probe_ = 0;
   std::map<std::string, long> notes_;
   // PREFETCH_REF_NOTES=1 prints every difference instead of eight of each kind

@@ -37,8 +37,7 @@ class Stimulus {
     line_.clear();
     position_ = 0;
     presenting_ = false;
-    paused_.clear();
-    paused_position_ = 0;
+    last_start_flip_ = false;
     flip_ = Flip();
     flip_valid_ = false;
     effect_frame_ = -1;
@@ -94,7 +93,7 @@ class Stimulus {
     uint64_t pose_cycle = 0;
     uint64_t fall_cycle = 0;
     bool     tracing = false;
-    int      next_line = 0;
+    bool     line_started = false;
     bool     restart = false;
     bool     replaced = false;
     uint64_t repose_cycle = 0;
@@ -175,7 +174,7 @@ class Stimulus {
     // a newer pose restarts the flip trace
     if (flip_.tracing && cycle == flip_.repose_cycle) {
       flip_.buffer.angle += signed_unit() * 0.5;
-      flip_.next_line = 0;
+      flip_.line_started = false;
       flip_.restart = true;
       ++flip_run_;
       ++flips_reposed;
@@ -198,7 +197,7 @@ class Stimulus {
     if (!flip_.tracing && cycle >= flip_.pose_cycle) {
       flip_.tracing = true;
       event(cycle, "first pose");
-      flip_.next_line = 0;
+      flip_.line_started = false;
       flip_.restart = true;
       ++flip_run_;
     }
@@ -245,16 +244,15 @@ class Stimulus {
   // ---------------------------------------------------------------------------
   // Trace lines
   // ---------------------------------------------------------------------------
-  // The lookahead line is served first: a flip line is paused between two
-  // segments as soon as a lookahead line may be traced, and resumed after it
+  // Lines are never interleaved. When a lookahead line and the flip line
+  // both wait, they start in turn.
   void advance_trace() {
     if (presenting_) return;
-    if (!line_.empty() && line_[position_].flip && lookahead_ready()) {
-      paused_.assign(line_.begin() + long(position_), line_.end());
-      paused_position_ = 0;
+    if (!line_.empty() && line_[position_].flip &&
+        !(flip_.armed && flip_.tracing && line_run_ == flip_run_)) {
       line_.clear();
       position_ = 0;
-      ++flip_pauses;
+      ++flip_lines_dropped;
     }
     if (line_.empty()) choose_line();
     if (line_.empty()) return;
@@ -280,31 +278,28 @@ class Stimulus {
     return line < total_lines() && line <= pixel + config_.lookahead && !held;
   }
 
+  // The flip run traces the flip band's first line once
+  bool flip_ready() const {
+    return flip_.armed && flip_.tracing && !flip_.line_started &&
+           first_flip_line() - pixel_line() < 64;
+  }
+
   void choose_line() {
-    if (lookahead_ready()) {
-      build_lookahead(next_lookahead_);
-      ++next_lookahead_;
+    const bool lookahead = lookahead_ready();
+    const bool flip = flip_ready();
+    if (lookahead && flip) ++both_waiting;
+    if (flip && (!lookahead || !last_start_flip_)) {
+      build_line(first_flip_line(), true, flip_.restart, flip_.buffer);
+      line_run_ = flip_run_;
+      flip_.restart = false;
+      flip_.line_started = true;
+      last_start_flip_ = true;
       return;
     }
-    // A paused flip line belongs to the run still being traced, or is dropped
-    if (!paused_.empty()) {
-      if (flip_.armed && flip_.tracing && paused_run_ == flip_run_) {
-        line_.swap(paused_);
-        position_ = paused_position_;
-      }
-      paused_.clear();
-      paused_position_ = 0;
-      if (!line_.empty()) return;
-    }
-    const long pixel = pixel_line();
-    if (flip_.armed && flip_.tracing && flip_.next_line <= config_.lookahead) {
-      const long flip_line = first_flip_line() + flip_.next_line;
-      if (flip_line - pixel < 64) {
-        build_line(flip_line, true, flip_.restart, flip_.buffer);
-        paused_run_ = flip_run_;
-        flip_.restart = false;
-        ++flip_.next_line;
-      }
+    if (lookahead) {
+      build_lookahead(next_lookahead_);
+      ++next_lookahead_;
+      last_start_flip_ = false;
     }
   }
 
@@ -493,10 +488,9 @@ class Stimulus {
   std::vector<TraceSegment> line_;
   size_t position_ = 0;
   bool presenting_ = false;
-  std::vector<TraceSegment> paused_;  // rest of a flip line paused for the lookahead
-  size_t paused_position_ = 0;
   long flip_run_ = 0;
-  long paused_run_ = -1;
+  long line_run_ = -1;  // flip run of the flip line in progress
+  bool last_start_flip_ = false;
   std::map<long, double> angles_;
   std::map<int, Rect> random_state_;
 
@@ -516,7 +510,8 @@ class Stimulus {
   long flips_reposed = 0;
   long flips_replaced = 0;
   long flips_issued = 0;
-  long flip_pauses = 0;
+  long both_waiting = 0;  // line starts with both traces waiting
+  long flip_lines_dropped = 0;
   long lines_passed = 0;  // lookahead lines the pixel path reached before they were traced
 };
 
