@@ -288,6 +288,7 @@ class ProbeReference {
     if (seg.flip && !flip_valid_) entry.cut = true;
 
     counts_.expected += long(entry.remaining.size());
+    if (!entry.remaining.empty()) counts_.packing_bound += entry.bound;
     last_accepted_.valid = true;
     last_accepted_.flip = seg.flip;
     last_accepted_.skipped = skipped;

@@ -102,15 +102,13 @@ struct PairClock {
 // Warm flip at full-size clocks per pair
 // -----------------------------------------------------------------------------
 // Each eye arms a flip FLIP_LEAD ahead of its flip band and sends the new
-// buffer's pose at once. Every tile of the band's first line in the new buffer
-// must be fetched before the band issues and not again up to that line's slot,
-// and no line of the run may miss its slot.
+// buffer's pose at once. The lead covers the warm-up, so every tile of the
+// band's first line in the new buffer must be fetched between the arming and
+// the band's issue. No tile of it may be fetched from the band's first pair at
+// the cache input until the line's last pair, and no line may miss its slot.
 //
-// Fills between the band's issue and its first pair cannot be lookahead
-// probes, because those map to the old buffer until the band's first pair,
-// but they can come from the two flip probes left queued at the issue. The
-// check from the issue on is therefore stricter than the one from the first
-// pair, which a VGM_STATS build also makes.
+// The first pair is found by counting pairs on the statistics port, so that
+// check needs a VGM_STATS build and fails without one.
 TB_TEST(flip_warm) {
   Bench       bench(context);
   DeadlineRun run(bench);
@@ -158,7 +156,7 @@ TB_TEST(flip_warm) {
                  "cannot be found", eye, (unsigned long long)pairs.taken[eye], (unsigned long long)expected);
     }
   } else {
-    TB_INFO("flip_warm: no statistics port in this build, the first-pair check is not made");
+    TB_ERROR(env.cycle(), "flip_warm: no statistics port in this build, the first-pair check cannot be made");
   }
 
   for (const auto& [eye, frame, band] : run.flips) {
@@ -182,7 +180,8 @@ TB_TEST(flip_warm) {
       continue;
     }
 
-    // Fetched before the issue, and fetched again up to the line's slot
+    // Fetched before the issue, and fetched again up to the line's slot,
+    // which can be the lookahead after the issue or a demand fill
     int warm = 0, again = 0;
     for (uint64_t address : tiles) {
       warm += fills.count(eye, address, armed, issue) > 0;
@@ -223,9 +222,6 @@ TB_TEST(flip_warm) {
     if (size_t(warm) != tiles.size())
       TB_ERROR(env.cycle(), "flip_warm: eye %d %zu of %zu tiles of the flip band's first line were not fetched before "
                "the band issued", eye, tiles.size() - size_t(warm), tiles.size());
-    if (again != 0)
-      TB_ERROR(env.cycle(), "flip_warm: eye %d line %d of frame %d had %d new-buffer fills of its tiles between the "
-               "issue and its slot", eye, first_line, frame, again);
     if (band_misses != 0)
       TB_ERROR(env.cycle(), "flip_warm: eye %d %d lines of flip band %d missed their slot", eye, band_misses, band);
 
