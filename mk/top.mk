@@ -12,6 +12,12 @@ TOP_TESTS    := e2e decode misses backpressure outside reset pose mesh_swap flip
 TOP_TESTS    += reset_first reset_fills flip_recycle miss_recovery flip_lead_default pitch_rollover
 TOP_TESTS    += poison_missed
 
+# Tests outside make test: size_rollover fails on this release (known issues),
+# and flip_warm counts pairs on the statistics port, so it runs on the
+# performance build.
+TOP_OPEN       := size_rollover
+TOP_STATS_RUNS := flip_warm
+
 TOP_TB_SRC    := $(filter-out dv/tb/tb_selftest.cpp,$(wildcard dv/tb/*.cpp))
 TOP_HARNESS   := $(filter-out dv/tb/tb_main.cpp dv/tb/tb_tests%.cpp,$(TOP_TB_SRC))
 TOP_MODEL_SRC := $(wildcard dv/model/*.cpp)
@@ -88,3 +94,10 @@ perf: $(PERF_BIN)
 	set -o pipefail; $(PERF_BIN) +test=perf +case=$(TOP_CASES)/top_$(PERF_CASE).txt +lines=$(PERF_LINES) \
 	  +work=$(TOP_BUILD)/work/$(PERF_CASE) $(SIM_RUN) \
 	  | tee $(TOP_BUILD)/logs/$(PERF_CASE).log
+
+.PHONY: test-top-open test-top-stats
+test-top-open: $(TOP_BIN)
+	@$(MAKE) --no-print-directory -k $(addprefix top-run-,$(TOP_OPEN))
+
+test-top-stats: $(TOP_BUILD)/stats/Vtop
+	@$(MAKE) --no-print-directory -k TOP_BIN=$(TOP_BUILD)/stats/Vtop $(addprefix top-run-,$(TOP_STATS_RUNS))
