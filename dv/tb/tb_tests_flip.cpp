@@ -18,15 +18,15 @@ namespace {
 // Fill requests and footprint tiles
 // -----------------------------------------------------------------------------
 // Texel fill ARs of one eye by 64-byte line address, each with its cycles.
-// ARID is {0, eye, read ID} for fills (interface specification, section 6.3).
+// ARID is {0, eye, read ID[6:0]} for fills (interface specification, section 6.3).
 struct FillLog {
   std::map<uint64_t, std::vector<uint64_t>> cycles[2];
 
   void attach(Env& env) {
     env.monitors.push_back([this](const TopPins& pins, const CycleInfo& info) {
       const AxiReadPins& axi = pins.axi;
-      if (info.in_reset || !axi.arvalid || !axi.arready || (axi.arid & 0x80)) return;
-      cycles[(axi.arid >> 6) & 1][axi.araddr >> 6].push_back(info.cycle);
+      if (info.in_reset || !axi.arvalid || !axi.arready || (axi.arid & kIdMesh)) return;
+      cycles[id_eye(axi.arid)][axi.araddr >> 6].push_back(info.cycle);
     });
   }
 
