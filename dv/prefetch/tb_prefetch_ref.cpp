@@ -63,6 +63,8 @@ static bool read_config(const char* path, Config& config) {
     else if (key == "line_cycles") config.line_cycles = int(number);
     else if (key == "job_lead") config.job_lead = int(number);
     else if (key == "probe_ready") config.probe_ready = int(number);
+    else if (key == "probe_wait") config.probe_wait = int(number);
+    else if (key == "probe_wait_max") config.probe_wait_max = int(number);
     else if (key == "trace_valid") config.trace_valid = int(number);
     else if (key == "pair_gap") config.pair_gap = int(number);
     else if (key == "flip_percent") config.flip_percent = int(number);
@@ -78,8 +80,9 @@ static bool read_config(const char* path, Config& config) {
     else if (key == "chan_drop") config.chan_drop = int(number);
     else if (key == "trace_behind") config.trace_behind = int(number);
     else if (key == "on_time") config.on_time = int(number);
+    else if (key == "port_limited") config.port_limited = int(number);
+    else if (key == "late_slack") config.late_slack = int(number);
     else if (key == "turn_run") config.turn_run = int(number);
-    else if (key == "turn_latency") config.turn_latency = int(number);
     else if (key == "flip_window") config.flip_window = int(number);
     else if (key == "drain_cycles") config.drain_cycles = int(number);
     else {
@@ -170,6 +173,7 @@ int main(int argc, char** argv) {
   uint64_t reset_end = 0;
   size_t next_reset = 0;
   bool held_probe = false;
+  int port_wait = 0;
   std::vector<uint32_t> held_words;
   bool draining = false;
   uint64_t drain_end = 0;
@@ -203,6 +207,7 @@ int main(int argc, char** argv) {
         stimulus.restart_run(cycle);
         stimulus.offer_after_reset();
         held_probe = false;
+        port_wait = 0;
       }
       continue;
     }
@@ -226,7 +231,11 @@ int main(int argc, char** argv) {
       pair_map().set(pair_word, "last_in_line", pair.last);
     }
     top->data_prefetch_pair_tag = pair_word;
-    const bool probe_ready = draining || rng.chance(config.probe_ready);
+    // A taken probe that lacks a read ID, fill slot or probe-write-queue
+    // entry holds the probe port for a burst of cycles
+    const bool port_free = port_wait == 0;
+    if (port_wait > 0) --port_wait;
+    const bool probe_ready = draining || (port_free && rng.chance(config.probe_ready));
     top->tag_prefetch_probe_ready = probe_ready;
     top->clk = 0;
     top->eval();
@@ -244,6 +253,10 @@ int main(int argc, char** argv) {
         reference.count_handshake_error(cycle, "payload changed before ready");
     }
     held_probe = probe_valid && !probe_ready;
+    if (probe_valid && probe_ready && !draining && config.probe_wait_max > 0 &&
+        rng.chance(config.probe_wait)) {
+      port_wait = 1 + int(rng.below(config.probe_wait_max));
+    }
     held_words = probe_words;
     const Probe probe = decode_probe(probe_words, probe_word_count);
 
@@ -307,13 +320,13 @@ int main(int argc, char** argv) {
               stimulus.flips_issued, stimulus.both_waiting, stimulus.flip_lines_dropped);
   std::printf("lines_not_traced %ld\n", stimulus.lines_passed);
   std::printf("turns both_waiting %ld longest_run lookahead %ld flip %ld packing probes %ld bound "
-              "%ld\n",
+              "%ld lookahead_walks %ld to %ld\n",
               counts.both_waiting, counts.longest_run[0], counts.longest_run[1],
-              counts.packed_probes, counts.packing_bound);
-  std::printf("segments_on_time %ld segments_late %ld late_behind_flip %ld idle_with_work %ld "
-              "ready_unused %ld longest_idle %ld\n",
-              counts.on_time, counts.late, counts.late_behind_flip, counts.idle_with_work,
-              counts.ready_unused, counts.longest_idle);
+              counts.packed_probes, counts.packing_bound, counts.walk_fewest, counts.walk_most);
+  std::printf("segments_on_time %ld segments_late %ld late_by_port %ld late_behind_flip %ld "
+              "idle_with_work %ld ready_unused %ld longest_idle %ld\n",
+              counts.on_time, counts.late, counts.late_by_port, counts.late_behind_flip,
+              counts.idle_with_work, counts.ready_unused, counts.longest_idle);
   std::printf("errors duplicate %ld previous_range %ld neighbour_tile %ld outside %ld order %ld "
               "flags %ld missing %ld flip_after_fall %ld unpin_missing %ld unpin_extra %ld "
               "handshake %ld reset_port %ld late %ld window %ld turns %ld packing %ld mixed %ld\n",

@@ -115,6 +115,8 @@ struct Config {
   int line_cycles        = 1665;
   int job_lead           = 2500;
   int probe_ready        = 50;
+  int probe_wait         = 0;
+  int probe_wait_max     = 0;
   int trace_valid        = 90;
   int pair_gap           = 5;
   int flip_percent       = 0;
@@ -130,8 +132,9 @@ struct Config {
   int chan_drop          = 0;
   int trace_behind       = 0;
   int on_time            = 1;
+  int port_limited       = 0;
+  int late_slack         = 16;
   int turn_run           = 4;
-  int turn_latency       = 16;
   int flip_window        = 20;
   int drain_cycles       = 20000;
 };

@@ -32,6 +32,7 @@ class ProbeReference {
     long cut                = 0;
     long unpins             = 0;
     long late               = 0;
+    long late_by_port       = 0;
     long on_time            = 0;
     long idle_with_work     = 0;
     long longest_idle       = 0;
@@ -41,6 +42,8 @@ class ProbeReference {
     long longest_run[2]     = {0, 0};  // lookahead, flip
     long packed_probes      = 0;
     long packing_bound      = 0;
+    long walk_fewest        = 0;
+    long walk_most          = 0;
     long most_after_fall    = 0;
     long line_repeats[2]    = {0, 0};  // lookahead, flip
     long previous_line[2]   = {0, 0};
@@ -87,6 +90,9 @@ class ProbeReference {
     flip_after_fall_ = 0;
     idle_run_ = 0;
     turn_run_[0] = turn_run_[1] = 0;
+    ideal_.clear();
+    ideal_done_.clear();
+    reach_.clear();
   }
 
   // One rising edge, with every input and output as sampled at it
@@ -124,6 +130,12 @@ class ProbeReference {
     if (rise) flip_fallen_ = false;
     flip_valid_ = flip_valid;
     flip_band_ = flip_band;
+
+    if (pair.valid && (!last_pair_.valid || pair.line != last_pair_.line ||
+                       pair.frame_tag != last_pair_.frame_tag)) {
+      reach_[line_key(pair.frame_tag, pair.line)] = cycle;
+    }
+    serve_ideal(cycle, probe_ready && !(probe_valid && probe_taken.pin));
 
     if (accepted) accept(cycle, *accepted);
 
@@ -203,6 +215,12 @@ class ProbeReference {
     TileSet  probed;
     int      store = 0;
     long     line_serial = 0;
+    long     serial = 0;
+  };
+
+  struct IdealWork {
+    long serial = 0;
+    long windows = 0;
   };
 
   // The first few differences of each kind are printed
@@ -286,6 +304,15 @@ class ProbeReference {
 
     // flip segments are probed only while armed
     if (seg.flip && !flip_valid_) entry.cut = true;
+
+    entry.serial = ++serial_;
+    if (!seg.flip && !entry.remaining.empty()) {
+      long fewest = 0, most = 0;
+      walk_windows(seg, entry.remaining, fewest, most);
+      counts_.walk_fewest += fewest;
+      counts_.walk_most += most;
+      ideal_.push_back({entry.serial, most});
+    }
 
     counts_.expected += long(entry.remaining.size());
     if (!entry.remaining.empty()) counts_.packing_bound += entry.bound;
@@ -383,17 +410,17 @@ class ProbeReference {
     }
   }
 
-  // While the other source has owed tiles for turn_latency cycles, a source
-  // may take at most turn_run probes in a row. The slack covers the walk's
-  // start between two segments.
+  // The port does not show whether the other trace has a probe ready, so
+  // it counts as waiting only between two probes of one segment, when its
+  // walker holds the rest of that segment. The gap between segments is
+  // never counted, and turn_run allows for the walker's step from one window
+  // or channel to the next, so the check errs towards passing.
   void check_turns(uint64_t cycle, int source) {
     bool other_waits = false;
     for (const Expected& entry : pending_) {
       if (int(entry.flip) == source || entry.cut || entry.remaining.empty()) continue;
-      if (cycle - entry.accept >= uint64_t(config_.turn_latency)) {
-        other_waits = true;
-        break;
-      }
+      other_waits = !entry.probed.empty();
+      break;
     }
     turn_run_[1 - source] = 0;
     if (!other_waits) {
@@ -405,10 +432,67 @@ class ProbeReference {
     counts_.longest_run[source] = std::max(counts_.longest_run[source], turn_run_[source]);
     if (turn_run_[source] == config_.turn_run + 1) {
       ++errors_.turns;
-      note("turns", "cycle %llu: %d %s probes in a row while the %s trace waits\n",
+      note("turns", "cycle %llu: %d %s probes in a row while the %s trace is within a segment\n",
            (unsigned long long)cycle, config_.turn_run + 1, source ? "flip" : "lookahead",
            source ? "lookahead" : "flip");
     }
+  }
+
+  static uint32_t line_key(int frame_tag, int line) {
+    return uint32_t(frame_tag) << 12 | uint32_t(line);
+  }
+
+  // Probes a segment takes when each channel walks, window by window, the
+  // tiles of its range that no earlier channel walked, fewest and most over
+  // every order of the channels
+  static void walk_windows(const TraceSegment& seg, const TileSet& tiles, long& fewest,
+                           long& most) {
+    int order[kChannels] = {0, 1, 2};
+    fewest = -1;
+    most = 0;
+    do {
+      TileSet walked;
+      std::set<uint32_t> windows;
+      long count = 0;
+      for (int k : order) {
+        if (!((seg.chan_valid >> k) & 1)) continue;
+        const Rect& range = seg.range[k];
+        windows.clear();
+        for (uint32_t key : tiles) {
+          const int tx = key_tx(key);
+          const int ty = key_ty(key);
+          if (tx < range.lo_x || tx > range.hi_x || ty < range.lo_y || ty > range.hi_y) continue;
+          if (!walked.insert(key).second) continue;
+          windows.insert(tile_key(tx >> 1, ty >> 1));
+        }
+        count += long(windows.size());
+      }
+      if (fewest < 0 || count < fewest) fewest = count;
+      most = std::max(most, count);
+    } while (std::next_permutation(order, order + kChannels));
+  }
+
+  // An ideal engine takes one window of the oldest lookahead segment in every
+  // cycle in which the port is free and takes no flip probe, with the fewest
+  // windows that the channel walks allow
+  void serve_ideal(uint64_t cycle, bool port_free) {
+    if (!port_free || ideal_.empty()) return;
+    if (--ideal_.front().windows > 0) return;
+    ideal_done_[ideal_.front().serial] = cycle;
+    ideal_.pop_front();
+  }
+
+  // A late segment is the port's doing when the ideal engine had not finished
+  // it either late_slack cycles before the data stage reached its line
+  bool late_by_port(uint64_t cycle, const Expected& entry) {
+    const auto done = ideal_done_.find(entry.serial);
+    if (done == ideal_done_.end()) return true;
+    const uint64_t finished = done->second;
+    const auto reached = reach_.find(line_key(entry.frame_tag, entry.line));
+    const uint64_t reach = reached != reach_.end() && reached->second > entry.accept
+                               ? reached->second
+                               : cycle;
+    return finished + uint64_t(config_.late_slack) >= reach;
   }
 
   // Aligned windows covering a channel's new range minus its own previous
@@ -525,7 +609,10 @@ class ProbeReference {
       const uint64_t window = uint64_t(config_.flip_window) * config_.line_cycles;
       const bool behind_flip = counts_.flip_probes > 0 && cycle - last_flip_probe_ <= window;
       if (behind_flip) ++counts_.late_behind_flip;
-      if (config_.on_time) {
+      const bool excused = config_.port_limited && late_by_port(cycle, entry);
+      ideal_done_.erase(ideal_done_.begin(), ideal_done_.upper_bound(entry.serial));
+      if (excused) ++counts_.late_by_port;
+      if (config_.on_time && !excused) {
         ++errors_.late;
         note("late", "cycle %llu: last probe of frame %d line %d segment %d after the data stage "
              "reached the line, accepted at %llu, last flip probe at %llu\n",
@@ -534,6 +621,7 @@ class ProbeReference {
       }
     } else {
       ++counts_.on_time;
+      ideal_done_.erase(ideal_done_.begin(), ideal_done_.upper_bound(entry.serial));
     }
   }
 
@@ -638,6 +726,10 @@ class ProbeReference {
   long idle_run_ = 0;
   long turn_run_[2] = {0, 0};
   uint64_t last_flip_probe_ = 0;
+  long serial_ = 0;
+  std::deque<IdealWork> ideal_;
+  std::map<long, uint64_t> ideal_done_;
+  std::map<uint32_t, uint64_t> reach_;
   std::map<std::string, long> notes_;
   // PREFETCH_REF_NOTES=1 prints every difference instead of eight of each kind
   long note_limit_ = std::getenv("PREFETCH_REF_NOTES") ? 1000000 : 8;
