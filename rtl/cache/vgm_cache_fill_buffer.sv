@@ -6,6 +6,7 @@ module vgm_cache_fill_buffer
   import vgm_cache_pkg::*;
 (
     input  logic                 clk,
+    input  logic                 rst_n,
     // beat write
     input  logic                 rid_fill_we,
     input  logic                 rid_fill_half,
@@ -57,6 +58,7 @@ module vgm_cache_fill_buffer
         .HOLD (1'b0)
     ) u_group_ram (
         .clk      (clk),
+        .rst_n    (rst_n),
         .ram_we   (rid_fill_we && (write_group == 2'(g))),
         .ram_waddr({rid_fill_half, rid_fill_slot[INDEX_W-1:0]}),
         .ram_wdata(rid_fill_wdata),

@@ -332,6 +332,7 @@ module vgm_cache_prefetch
       .WIDTH(STORE_W)
   ) u_range_store (
       .clk      (clk),
+      .rst_n    (rst_n),
       .ram_we   (head_take && head_stored && (!head.passed || head_restart)),
       .ram_waddr(store_addr),
       .ram_wdata(store_wdata),

@@ -232,6 +232,7 @@ module vgm_cache_tag
           .HOLD (1'b0)
       ) u_tag_ram (
           .clk      (clk),
+          .rst_n    (rst_n),
           .ram_we   (bank_we[b]),
           .ram_waddr(bank_waddr[b]),
           .ram_wdata(bank_wdata[b]),

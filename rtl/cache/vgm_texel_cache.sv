@@ -299,6 +299,7 @@ module vgm_texel_cache
 
   vgm_cache_fill_buffer u_fill_buffer (
       .clk            (clk),
+      .rst_n          (rst_n),
       .rid_fill_we    (rid_fill_we),
       .rid_fill_half  (rid_fill_half),
       .rid_fill_slot  (rid_fill_slot),

@@ -13,6 +13,10 @@ module vgm_ram_1r1w
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Not used by arrays in flops
+  input  logic             rst_n,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic             ram_we,
   input  logic [   AW-1:0] ram_waddr,
   input  logic [WIDTH-1:0] ram_wdata,
@@ -130,8 +134,15 @@ module vgm_ram_1r1w
     end
 
     // Read select and hold
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= ram_re;
+      end
+    end
+
     always_ff @(posedge clk) begin
-      read_q <= ram_re;
       if (ram_re) begin
         read_bank_q <= raddr_bank;
       end

@@ -329,6 +329,7 @@ module vgm_mesh_fetch
     .WIDTH(AXI_DATA_W)
   ) u_rows (
     .clk      (clk),
+    .rst_n    (rst_n),
     .ram_we   (axi_mesh_beat_valid),
     .ram_waddr(beat_addr),
     .ram_wdata(axi_mesh_beat.data),

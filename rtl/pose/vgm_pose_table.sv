@@ -141,6 +141,7 @@ module vgm_pose_table
       .WIDTH(NUM_COEFFS * COEFF_W)
   ) u_hom_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .ram_we   (pose_table_write),
       .ram_waddr(free_index),
       .ram_wdata(pose_table_hom),

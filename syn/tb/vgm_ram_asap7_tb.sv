@@ -34,6 +34,7 @@ module vgm_ram_asap7_tb #(
       .WIDTH(WIDTH)
     ) u_ref (
       .clk      (clk),
+      .rst_n    (rst_n),
       .ram_we   (we),
       .ram_waddr(addr),
       .ram_wdata(wdata),
@@ -47,6 +48,7 @@ module vgm_ram_asap7_tb #(
       .WIDTH(WIDTH)
     ) u_dut (
       .clk      (clk),
+      .rst_n    (rst_n),
       .ram_we   (we),
       .ram_waddr(addr),
       .ram_wdata(wdata),
@@ -121,8 +123,11 @@ module vgm_ram_asap7_tb #(
       wdata = pick_data();
     end
 
+    // Reset in mid-traffic, which leaves the read word unknown until the next
+    // read
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
+      rst_n = !((cycle >= CYCLES / 2) && (cycle < CYCLES / 2 + 3));
       en    = ($urandom_range(3) != 0);
       we    = ($urandom_range(2) == 0);
       re    = ($urandom_range(2) != 0);
@@ -152,14 +157,16 @@ module vgm_ram_asap7_tb #(
   // ---------------------------------------------------------------------------
   // Compared every cycle once a read has completed, so idle and write cycles
   // also check that the read word is held.
-  always @(posedge clk) begin
-    if ((TWO_PORT && re) || (!TWO_PORT && en && !we)) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known <= 1'b0;
+    end else if ((TWO_PORT && re) || (!TWO_PORT && en && !we)) begin
       known <= 1'b1;
     end
   end
 
   always @(negedge clk) begin
-    if (known) begin
+    if (known && rst_n) begin
       checks++;
       if (dut_rdata !== ref_rdata) begin
         errors++;
