@@ -21,15 +21,16 @@ SYN_RESULTS = $(SYN_BUILD)/results/asap7/$(1)/base
 # -----------------------------------------------------------------------------
 # File list
 # -----------------------------------------------------------------------------
+SYN_RAM_COMMON := rtl/common/vgm_ram_asap7_pkg.sv rtl/common/vgm_ram_hold_asap7.sv \
+                  rtl/common/vgm_ram_macros_asap7.sv
+SYN_RAM_SWAP   := sed -e 's|^rtl/common/vgm_ram_1p\.sv$$|$(subst .sv ,.sv\n,$(SYN_RAM_COMMON))\nrtl/common/vgm_ram_1p_asap7.sv|' \
+                      -e 's|^rtl/common/vgm_ram_1r1w\.sv$$|rtl/common/vgm_ram_1r1w_asap7.sv|' $(RTL_F)
+
 syn-filelist:
-	sed -e 's#^rtl/common/vgm_ram_1p\.sv$$#rtl/common/vgm_ram_asap7_pkg.sv\nrtl/common/vgm_ram_hold_asap7.sv\nrtl/common/vgm_ram_1p_asap7.sv#' \
-	    -e 's#^rtl/common/vgm_ram_1r1w\.sv$$#rtl/common/vgm_ram_1r1w_asap7.sv#' \
-	    $(RTL_F) > syn/vgm_lsr_syn.f
+	$(SYN_RAM_SWAP) > syn/vgm_lsr_syn.f
 
 syn-filelist-check:
-	@sed -e 's#^rtl/common/vgm_ram_1p\.sv$$#rtl/common/vgm_ram_asap7_pkg.sv\nrtl/common/vgm_ram_hold_asap7.sv\nrtl/common/vgm_ram_1p_asap7.sv#' \
-	     -e 's#^rtl/common/vgm_ram_1r1w\.sv$$#rtl/common/vgm_ram_1r1w_asap7.sv#' \
-	     $(RTL_F) | diff -q - syn/vgm_lsr_syn.f > /dev/null \
+	@$(SYN_RAM_SWAP) | diff -q - syn/vgm_lsr_syn.f > /dev/null \
 	  || { echo "syn/vgm_lsr_syn.f differs from $(RTL_F), run make syn-filelist"; exit 1; }
 
 # -----------------------------------------------------------------------------
@@ -216,8 +217,7 @@ syn-ramcheck:
 	    -Wno-style --top-module vgm_ram_asap7_tb -Mdir $$dir \
 	    -GDEPTH=$${shape%x*} -GWIDTH=$${shape#*x} -GTWO_PORT=$$two \
 	    $(RAMCHECK_DIR)/ref_ram_1p.sv $(RAMCHECK_DIR)/ref_ram_1r1w.sv \
-	    rtl/common/vgm_ram_asap7_pkg.sv rtl/common/vgm_ram_hold_asap7.sv rtl/common/vgm_ram_1p_asap7.sv \
-	    rtl/common/vgm_ram_1r1w_asap7.sv \
+	    $(SYN_RAM_COMMON) rtl/common/vgm_ram_1p_asap7.sv rtl/common/vgm_ram_1r1w_asap7.sv \
 	    $(RAMCHECK_DIR)/models/*.sv syn/tb/vgm_ram_asap7_tb.sv > $$dir.log 2>&1 \
 	    || { echo "FAIL $$case does not build, see $$dir.log"; status=1; continue; }; \
 	  result=$$($$dir/Vvgm_ram_asap7_tb +verilator+rand+reset+2 | grep -E '^(PASS|FAIL)'); \

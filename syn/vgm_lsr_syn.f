@@ -6,6 +6,7 @@ rtl/coord/vgm_coord_pkg.sv
 rtl/common/vgm_reset_sync.sv
 rtl/common/vgm_ram_asap7_pkg.sv
 rtl/common/vgm_ram_hold_asap7.sv
+rtl/common/vgm_ram_macros_asap7.sv
 rtl/common/vgm_ram_1p_asap7.sv
 rtl/common/vgm_ram_1r1w_asap7.sv
 rtl/common/vgm_fifo.sv

@@ -15,6 +15,8 @@
 
 namespace tb {
 
+inline std::vector<int> both_eyes() { return {0, 1}; }
+
 // -----------------------------------------------------------------------------
 // Common setup
 // -----------------------------------------------------------------------------
@@ -190,6 +192,15 @@ struct Bench {
     }
   }
 
+  // Both eyes for the given frames against the model, then the counters and
+  // the integrity of every frame
+  void run_checked(int frames) {
+    run_frames(env, predictor, both_eyes(), frames, frame_cycles(0) * uint64_t(frames + 2));
+    predictor.final_checks(frames);
+    check_counters(both_eyes());
+    check_integrity(both_eyes());
+  }
+
   // Write accepted at an exact cycle with AW and W together; false if it
   // was not. The cycles from presenting a write to its acceptance are
   // measured once on IRQ_STATUS, where writing zero changes nothing.
@@ -272,6 +283,28 @@ struct PoseFeeder {
     }
   }
 };
+
+// Buffers of one eye at 32 MiB spacing, each with its own content and render
+// pose
+struct Buffers {
+  uint64_t base[3]    = {};
+  double   degrees[3] = {};
+  int      count      = 0;
+};
+
+inline Buffers load_buffers(Bench& bench, int eye, const std::vector<std::string>& contents, double spread = 0.0) {
+  Buffers buffers;
+  buffers.count = int(contents.size());
+  for (int k = 0; k < buffers.count; ++k) {
+    EyeSetup buffer    = bench.setup[eye];
+    buffer.buffer_base = bench.setup[eye].buffer_base + 0x2000000ull * uint64_t(k);
+    buffer.content     = contents[size_t(k)];
+    buffers.base[k]    = buffer.buffer_base;
+    buffers.degrees[k] = spread * (k % 2 ? -1.0 : 1.0) * (1 + k / 2);
+    load_content(bench.context, buffer);
+  }
+  return buffers;
+}
 
 // FRAME_COUNT and, where asked, FRAME_CRC of the last complete frame
 inline void check_frame_registers(Bench& bench, bool crc) {

@@ -101,7 +101,7 @@ vgm::Mesh load_mesh(TestContext& context, const EyeSetup& setup, uint64_t base, 
 // -----------------------------------------------------------------------------
 double chromatic_target(const EyeSetup& setup) { return 16.0 * setup.src_width / 2700.0; }
 
-void program_eye(Env& env, Predictor& predictor, int eye, const EyeSetup& setup) {
+void program_eye(Env& env, Predictor& predictor, int eye, const EyeSetup& setup, bool write_flip_lead) {
   auto write = [&](uint32_t offset, uint32_t value) { env.write(reg::eye(eye, offset), value); };
   write(reg::kHTotal, uint32_t(setup.h_total));
   write(reg::kVTotal90, uint32_t(setup.v_total_90));
@@ -115,7 +115,7 @@ void program_eye(Env& env, Predictor& predictor, int eye, const EyeSetup& setup)
   write(reg::kMeshPitch, setup.mesh_pitch);
   write(reg::kLiveCtrl, (setup.bpp10 ? 1u : 0u) | (setup.refresh72 ? 2u : 0u));
   write(reg::kBorderColor, setup.border_rgb30);
-  write(reg::kFlipLead, setup.flip_lead);
+  if (write_flip_lead) write(reg::kFlipLead, setup.flip_lead);
   write(reg::kEyeCtrl, setup.border_mode ? 2u : 0u);
   env.write(reg::kWMin, setup.w_min);
 

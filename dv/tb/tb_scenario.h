@@ -42,7 +42,7 @@ vgm::Mesh     load_mesh(TestContext& context, const EyeSetup& setup, uint64_t ba
 
 // Register programming. Shadowed registers are committed before the first
 // buffer is armed; the eye starts only when ENABLE is committed.
-void program_eye(Env& env, Predictor& predictor, int eye, const EyeSetup& setup);
+void program_eye(Env& env, Predictor& predictor, int eye, const EyeSetup& setup, bool write_flip_lead = true);
 void enable_eye(Env& env, Predictor& predictor, int eye, const EyeSetup& setup);
 
 // Waits until no commit is pending, then writes COMMIT and checks its

@@ -14,29 +14,6 @@ namespace tb {
 
 namespace {
 
-std::vector<int> both() { return {0, 1}; }
-
-// Buffers of one eye with distinct content and render pose
-struct Buffers {
-  uint64_t base[3]    = {};
-  double   degrees[3] = {};
-  int      count      = 0;
-};
-
-Buffers load_buffers(Bench& bench, int eye, const std::vector<std::string>& contents, double spread) {
-  Buffers buffers;
-  buffers.count = int(contents.size());
-  for (int k = 0; k < buffers.count; ++k) {
-    EyeSetup buffer       = bench.setup[eye];
-    buffer.buffer_base    = bench.setup[eye].buffer_base + 0x2000000ull * uint64_t(k);
-    buffer.content        = contents[size_t(k)];
-    buffers.base[k]       = buffer.buffer_base;
-    buffers.degrees[k]    = spread * (k % 2 ? -1.0 : 1.0) * (1 + k / 2);
-    load_content(bench.context, buffer);
-  }
-  return buffers;
-}
-
 // Arms a flip and checks FLIP_STATUS against the predicted flip band. The
 // status read's completion is the cycle in which software has the flip band.
 std::pair<int, int> arm_flip(Bench& bench, int eye, uint64_t address, uint64_t* accepted = nullptr,
@@ -80,8 +57,8 @@ TB_TEST(flip_random) {
     buffers[eye] = load_buffers(bench, eye, {context.cases.text("content_a", "ramp"), context.cases.text("content_b", "zoneplate")},
                                 spread);
   }
-  bench.start(both(), uint64_t(context.cases.number("stagger", 1100)));
-  bench.calibrate(both());
+  bench.start(both_eyes(), uint64_t(context.cases.number("stagger", 1100)));
+  bench.calibrate(both_eyes());
 
   // Each band's pose is rendered for the buffer that band will read
   int current[2] = {0, 0};
@@ -100,7 +77,7 @@ TB_TEST(flip_random) {
     return vgm::rotation_homography(buffers[eye].degrees[buffer_of(eye, frame, band)] + jitter,
                                     bench.setup[eye].src_width / 2.0, bench.setup[eye].src_height / 2.0);
   };
-  feeder.attach(both());
+  feeder.attach(both_eyes());
 
   // One arming per frame and eye, anywhere in the frame
   std::vector<std::tuple<uint64_t, int>> arms;
@@ -132,10 +109,7 @@ TB_TEST(flip_random) {
             target.first);
   }
 
-  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters(both());
-  bench.check_integrity(both());
+  bench.run_checked(frames);
   if (env.aborted()) return;
 
   // Every flip band restarted its interpolation between different homographies
@@ -186,8 +160,8 @@ TB_TEST(flip_window) {
     buffers[eye] = load_buffers(bench, eye, {context.cases.text("content_a", "ramp"), context.cases.text("content_b", "zoneplate")},
                                 spread);
   }
-  bench.start(both(), uint64_t(context.cases.number("stagger", 1100)));
-  bench.calibrate(both());
+  bench.start(both_eyes(), uint64_t(context.cases.number("stagger", 1100)));
+  bench.calibrate(both_eyes());
 
   // Each band's pose is rendered for the buffer that band will read
   std::map<std::pair<int, int>, int> flip_at[2];
@@ -205,7 +179,7 @@ TB_TEST(flip_window) {
     return vgm::rotation_homography(buffers[eye].degrees[buffer_of(eye, frame, band)] + jitter,
                                     bench.setup[eye].src_width / 2.0, bench.setup[eye].src_height / 2.0);
   };
-  feeder.attach(both());
+  feeder.attach(both_eyes());
 
   // Window k follows the rollover that prepares frame k + 1
   struct Arm {
@@ -261,10 +235,7 @@ TB_TEST(flip_window) {
             (unsigned long long)(predictor.issue_cycle(eye, target.first, target.second) - armed));
   }
 
-  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters(both());
-  bench.check_integrity(both());
+  bench.run_checked(frames);
   if (env.aborted()) return;
 
   for (int eye = 0; eye < 2; ++eye) {
@@ -326,14 +297,11 @@ TB_TEST(poison) {
     env.axi.errors().push_back({bench.setup[eye].buffer_base + uint64_t(rows[0]) * row_bytes,
                                 bench.setup[eye].buffer_base + uint64_t(rows[1]) * row_bytes, uint8_t(rows[2])});
   }
-  bench.start(both(), 700);
+  bench.start(both_eyes(), 700);
   bench.queue_poses(frames);
 
-  run_frames(env, bench.predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  bench.predictor.final_checks(frames);
-  bench.check_counters(both());
-  bench.check_integrity(both());
-  bench.check_poisoned(both());
+  bench.run_checked(frames);
+  bench.check_poisoned(both_eyes());
   if (env.aborted()) return;
 
   uint32_t status = env.read(reg::kIrqStatus);
@@ -366,7 +334,7 @@ TB_TEST(column_walk) {
   bench.load(0);
   bench.load(1);
   env.write(reg::kIrqEnable, 0x3);
-  bench.start(both(), 900);
+  bench.start(both_eyes(), 900);
 
   PoseFeeder feeder(bench);
   feeder.fraction   = 1.0;
@@ -375,12 +343,9 @@ TB_TEST(column_walk) {
     double degrees = context.cases.real("degrees", 89.0) + std::uniform_real_distribution<double>(-1.5, 1.5)(bench.random);
     return vgm::rotation_homography(degrees, bench.setup[eye].src_width / 2.0, bench.setup[eye].src_height / 2.0);
   };
-  feeder.attach(both());
+  feeder.attach(both_eyes());
 
-  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters(both());
-  bench.check_integrity(both());
+  bench.run_checked(frames);
   bench.report_memory();
   for (int eye = 0; eye < 2; ++eye)
     TB_INFO("column_walk eye %d: %llu lines missed of %d", eye,
@@ -399,11 +364,11 @@ TB_TEST(live_rate) {
   reset_block(env, predictor);
   bench.load(0);
   bench.load(1);
-  bench.start(both(), 1700);
-  bench.calibrate(both());
+  bench.start(both_eyes(), 1700);
+  bench.calibrate(both_eyes());
   PoseFeeder feeder(bench);
   feeder.last_frame = frames;
-  feeder.attach(both());
+  feeder.attach(both_eyes());
 
   // Writes land one cycle before, in and one cycle after a rollover
   struct Change {
@@ -434,10 +399,7 @@ TB_TEST(live_rate) {
     if (!hit) TB_ERROR(env.cycle(), "live_rate: write meant for cycle %llu missed it", (unsigned long long)when);
   }
 
-  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters(both());
-  bench.check_integrity(both());
+  bench.run_checked(frames);
   if (env.aborted()) return;
 
   // The frame before each change was still being coded when it was written
@@ -496,8 +458,8 @@ TB_TEST(disabled_pose) {
   env.run_until([&] { return predictor.stats(1).frames_done >= 1 && predictor.stats(0).frames_done >= frames; },
                 bench.frame_cycles(0) * uint64_t(frames + 3), "frames of both eyes");
   predictor.final_checks(1);
-  bench.check_counters(both());
-  bench.check_integrity(both());
+  bench.check_counters(both_eyes());
+  bench.check_integrity(both_eyes());
   if (env.aborted()) return;
 
   TB_INFO("disabled_pose: %zu transfers for the disabled eye, %llu taken in the cycle presented, %llu dropped by the model",
@@ -526,8 +488,8 @@ TB_TEST(blanking72) {
   reset_block(env, predictor);
   bench.load(0);
   bench.load(1);
-  bench.start(both(), 2300);
-  bench.calibrate(both());
+  bench.start(both_eyes(), 2300);
+  bench.calibrate(both_eyes());
 
   // From each rollover to just past band 0's issue, a band-0 pose every spacing cycles
   std::vector<PoseXfer> poses;
@@ -541,10 +503,10 @@ TB_TEST(blanking72) {
     }
   queue_sorted(env, poses);
 
-  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 3));
+  run_frames(env, predictor, both_eyes(), frames, bench.frame_cycles(0) * uint64_t(frames + 3));
   predictor.final_checks(frames);
-  bench.check_counters(both());
-  bench.check_integrity(both());
+  bench.check_counters(both_eyes());
+  bench.check_integrity(both_eyes());
   if (env.aborted()) return;
   for (int eye = 0; eye < 2; ++eye) {
     uint64_t slot0 = predictor.slot_cycle(eye, 1, 0), slot1 = predictor.slot_cycle(eye, 2, 0);
@@ -574,11 +536,11 @@ TB_TEST(mesh_tear) {
     meshes[eye][1] = bench.setup[eye].mesh_base + 0x100000000ull + 0x8000;  // other upper word
     load_mesh(context, bench.setup[eye], meshes[eye][1], context.cases.text("swap_mesh", "barrel_strong"));
   }
-  bench.start(both(), 1300);
-  bench.calibrate(both());
+  bench.start(both_eyes(), 1300);
+  bench.calibrate(both_eyes());
   PoseFeeder feeder(bench);
   feeder.last_frame = frames;
-  feeder.attach(both());
+  feeder.attach(both_eyes());
 
   // Eye 0: low word before the rollover of frame 1, upper word after it.
   // Eye 1: low word before the rollover of frame 1, upper word in its cycle. Both then take the new mesh at frame 2. In frame 3 eye 0 writes
@@ -595,10 +557,7 @@ TB_TEST(mesh_tear) {
   for (bool hit : hits)
     if (!hit) TB_ERROR(env.cycle(), "mesh_tear: a write missed its planned cycle");
 
-  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters(both());
-  bench.check_integrity(both());
+  bench.run_checked(frames);
   if (env.aborted()) return;
 
   const int expected[4] = {0, 0, 1, 1};
@@ -624,7 +583,7 @@ TB_TEST(reset_seq) {
   reset_block(env, predictor);
   bench.load(0);
   bench.load(1);
-  bench.start(both(), 800);
+  bench.start(both_eyes(), 800);
   for (int eye = 0; eye < 2; ++eye) bench.seq[eye] = uint16_t(at_reset - 8);
   bench.queue_poses(1);
   uint64_t stop = predictor.slot_cycle(0, 0, int(context.cases.number("reset_line", 120)));
@@ -638,17 +597,14 @@ TB_TEST(reset_seq) {
 
   // The source carries on from where it stood
   for (int eye = 0; eye < 2; ++eye) bench.seq[eye] = uint16_t(at_reset - 1);
-  bench.start(both(), 1500);
+  bench.start(both_eyes(), 1500);
   std::vector<vgm::Homography> homs[2];
   for (int eye = 0; eye < 2; ++eye)
     for (int band = 0; band < 9; ++band) homs[eye].push_back(vgm::rotation_homography(2.0 * band - 7.0, 160.0, 160.0));
-  calibrate(env, predictor, both(), homs, bench.seq);
+  calibrate(env, predictor, both_eyes(), homs, bench.seq);
   bench.queue_poses(frames);
 
-  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters(both());
-  bench.check_integrity(both());
+  bench.run_checked(frames);
   if (env.aborted()) return;
   for (int eye = 0; eye < 2; ++eye) {
     vgm::Homography hom;
@@ -676,11 +632,11 @@ TB_TEST(stall_queue) {
   reset_block(env, predictor);
   bench.load(0);
   bench.load(1);
-  bench.start(both(), 1000);
-  bench.calibrate(both());
+  bench.start(both_eyes(), 1000);
+  bench.calibrate(both_eyes());
   PoseFeeder feeder(bench);
   feeder.last_frame = frames;
-  feeder.attach(both());
+  feeder.attach(both_eyes());
 
   // Rate change taken at the rollover of frame 2, stall from 24 lines before frame 1 ends
   int      active = bench.setup[0].v_active;
@@ -696,11 +652,8 @@ TB_TEST(stall_queue) {
   TB_INFO("stall_queue: TREADY of eye 0 low from %llu to %llu, %d line times", (unsigned long long)begin,
           (unsigned long long)end, lines);
 
-  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters(both());
-  bench.check_integrity(both());
-  bench.check_dropped(both());
+  bench.run_checked(frames);
+  bench.check_dropped(both_eyes());
   if (env.aborted()) return;
 
   // Misses only while the stream was held, and none on the other eye
@@ -734,12 +687,12 @@ TB_TEST(stall_bound) {
   reset_block(env, predictor);
   bench.load(0);
   bench.load(1);
-  bench.start(both(), 1000);
-  bench.calibrate(both());
+  bench.start(both_eyes(), 1000);
+  bench.calibrate(both_eyes());
   int total = 1 + int(std::ceil(length)) + after + 1;
   PoseFeeder feeder(bench);
   feeder.last_frame = total;
-  feeder.attach(both());
+  feeder.attach(both_eyes());
 
   // A commit per frame from frame 1 on gives every frame its own epoch on the stream
   auto commit_each_frame = [&](int frame) {
@@ -768,9 +721,9 @@ TB_TEST(stall_bound) {
   env.run_until([&] { return predictor.stats(0).frames_done >= frames_seen + after; },
                 bench.frame_cycles(0) * uint64_t(after + 6), "frames after the stall");
   predictor.final_checks(1);
-  bench.check_counters(both());
-  bench.check_integrity(both());
-  bench.check_dropped(both());
+  bench.check_counters(both_eyes());
+  bench.check_integrity(both_eyes());
+  bench.check_dropped(both_eyes());
   bench.check_commits();
   if (env.aborted()) return;
 
@@ -801,7 +754,7 @@ TB_TEST(corner_commit) {
   bench.load(0);
   bench.load(1);
   bench.start_together();
-  bench.calibrate(both());
+  bench.calibrate(both_eyes());
   if (predictor.commit_pending()) TB_ERROR(env.cycle(), "corner_commit: the enabling commit is still pending");
 
   // At each rollover of eye 0: a pose for the last band and a COMMIT of a
@@ -818,7 +771,7 @@ TB_TEST(corner_commit) {
   feeder.fraction   = 0.5;
   feeder.point      = 0.3;
   feeder.last_frame = frames;
-  feeder.attach(both());
+  feeder.attach(both_eyes());
   for (const Corner& corner : corners) {
     uint64_t rollover = predictor.rollover_cycle(0, corner.frame);
     wait_commit_clear(env, predictor, bench.frame_cycles(0) * 2);
@@ -843,10 +796,7 @@ TB_TEST(corner_commit) {
     if (!on_time || !pose_on_time) TB_ERROR(env.cycle(), "corner_commit: the corner at frame %d was not hit", corner.frame);
   }
 
-  run_frames(env, predictor, both(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters(both());
-  bench.check_integrity(both());
+  bench.run_checked(frames);
   bench.check_commits();
   if (env.aborted()) return;
 
@@ -887,11 +837,11 @@ TB_TEST(reconfig) {
     load_mesh(context, bench.setup[eye], meshes[eye][0], "barrel");
     load_mesh(context, bench.setup[eye], meshes[eye][1], "barrel_strong");
   }
-  bench.start(both(), uint64_t(context.cases.number("stagger", 2100)));
-  bench.calibrate(both());
+  bench.start(both_eyes(), uint64_t(context.cases.number("stagger", 2100)));
+  bench.calibrate(both_eyes());
   PoseFeeder feeder(bench);
   feeder.fraction = 0.6;
-  feeder.attach(both());
+  feeder.attach(both_eyes());
 
   std::uniform_int_distribution<int> pick(0, 99);
   auto commit_at = [&](uint64_t when) {
@@ -974,10 +924,10 @@ TB_TEST(reconfig) {
     }
   }
   int frames_now[2] = {predictor.stats(0).frames_done, predictor.stats(1).frames_done};
-  run_frames(env, predictor, both(), std::max(frames_now[0], frames_now[1]) + 2, bench.frame_cycles(0) * 6);
+  run_frames(env, predictor, both_eyes(), std::max(frames_now[0], frames_now[1]) + 2, bench.frame_cycles(0) * 6);
   predictor.final_checks(1);
-  bench.check_counters(both());
-  bench.check_integrity(both());
+  bench.check_counters(both_eyes());
+  bench.check_integrity(both_eyes());
   bench.check_commits();
   if (env.aborted()) return;
   for (int eye = 0; eye < 2; ++eye) {
@@ -1059,7 +1009,7 @@ TB_TEST(perf) {
                                              context.cases.text("content_b" + suffix, "ramp")}, 2.0);
     buffer_bytes[eye] = uint64_t(setup.src_pitch) * uint64_t((setup.src_height + 3) / 4) * 64;
   }
-  bench.start(both(), uint64_t(context.cases.number("stagger", 1000)));
+  bench.start(both_eyes(), uint64_t(context.cases.number("stagger", 1000)));
 
   // Poses on every band, every late_every-th band at the last cycle it can take.
   // Without max_degrees_per_band every pose is drawn afresh.
@@ -1080,12 +1030,12 @@ TB_TEST(perf) {
   std::vector<vgm::Homography> first_poses[2];
   for (int eye = 0; eye < 2; ++eye)
     for (int band = 0; band < 9; ++band) first_poses[eye].push_back(band_pose(eye, 0, band, false));
-  calibrate(env, predictor, both(), first_poses, bench.seq);
+  calibrate(env, predictor, both_eyes(), first_poses, bench.seq);
   PoseFeeder feeder(bench);
   feeder.fraction   = 1.0;
   feeder.last_frame = frames;
   feeder.make       = [&](int eye, int frame, int band) { return band_pose(eye, frame, band, false); };
-  feeder.attach(both());
+  feeder.attach(both_eyes());
 
   // Flips still standing, with the pose sent for the flip band after the
   // FLIP_STATUS read, the first pose stored for the flip band or later, the
@@ -1316,7 +1266,7 @@ TB_TEST(perf) {
   }
   env.run_until([&] { return predictor.stats(0).chunks >= chunks && predictor.stats(1).chunks >= chunks; },
                 bench.frame_cycles(0) * uint64_t(frames + 2), "lines of the full-size run");
-  bench.check_integrity(both());
+  bench.check_integrity(both_eyes());
   if (env.aborted()) return;
   uint32_t missed_register[2], lookahead[2], rejects[2];
   for (int eye = 0; eye < 2; ++eye) {

@@ -12,44 +12,6 @@ namespace tb {
 
 namespace {
 
-std::vector<int> both_eyes() { return {0, 1}; }
-
-// Registers of program_eye without FLIP_LEAD, so that its reset value stays
-void program_without_lead(Env& env, Predictor& predictor, int eye, const EyeSetup& setup) {
-  auto write = [&](uint32_t offset, uint32_t value) { env.write(reg::eye(eye, offset), value); };
-  write(reg::kHTotal, uint32_t(setup.h_total));
-  write(reg::kVTotal90, uint32_t(setup.v_total_90));
-  write(reg::kVTotal72, uint32_t(setup.v_total_72));
-  write(reg::kActive, uint32_t(setup.h_active) | (uint32_t(setup.v_active) << 16));
-  write(reg::kJobLead, uint32_t(setup.job_lead));
-  write(reg::kSrcSize, uint32_t(setup.src_width) | (uint32_t(setup.src_height) << 16));
-  write(reg::kSrcPitch, uint32_t(setup.src_pitch));
-  write(reg::kMeshBaseLo, uint32_t(setup.mesh_base));
-  write(reg::kMeshBaseHi, uint32_t(setup.mesh_base >> 32));
-  write(reg::kMeshPitch, setup.mesh_pitch);
-  write(reg::kLiveCtrl, (setup.bpp10 ? 1u : 0u) | (setup.refresh72 ? 2u : 0u));
-  write(reg::kBorderColor, setup.border_rgb30);
-  write(reg::kEyeCtrl, setup.border_mode ? 2u : 0u);
-  env.write(reg::kWMin, setup.w_min);
-  commit(env, predictor);
-  wait_commit_clear(env, predictor, 4000000);
-  write(reg::kBufBaseLo, uint32_t(setup.buffer_base));
-  write(reg::kBufBaseHi, uint32_t(setup.buffer_base >> 32));
-}
-
-// Buffers of one eye at 32 MiB spacing, each with its own content
-std::vector<uint64_t> load_eye_buffers(Bench& bench, int eye, const std::vector<std::string>& contents) {
-  std::vector<uint64_t> bases;
-  for (size_t k = 0; k < contents.size(); ++k) {
-    EyeSetup buffer    = bench.setup[eye];
-    buffer.buffer_base = bench.setup[eye].buffer_base + 0x2000000ull * uint64_t(k);
-    buffer.content     = contents[k];
-    bases.push_back(buffer.buffer_base);
-    load_content(bench.context, buffer);
-  }
-  return bases;
-}
-
 // Writes BUF_BASE_LO, then BUF_BASE_HI taken at exactly the given cycle
 uint64_t arm_at(Bench& bench, int eye, uint64_t address, uint64_t cycle) {
   Env& env = bench.env;
@@ -60,15 +22,6 @@ uint64_t arm_at(Bench& bench, int eye, uint64_t address, uint64_t cycle) {
     TB_ERROR(env.cycle(), "arm: eye %d BUF_BASE_HI taken at %llu, planned %llu", eye,
              (unsigned long long)op->accept_cycle, (unsigned long long)cycle);
   return op->accept_cycle;
-}
-
-// Runs both eyes for the given frames against the model, then checks the
-// counters and the integrity of every frame
-void run_checked(Bench& bench, int frames) {
-  run_frames(bench.env, bench.predictor, both_eyes(), frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  bench.predictor.final_checks(frames);
-  bench.check_counters(both_eyes());
-  bench.check_integrity(both_eyes());
 }
 
 // Fill IDs and tiles discarded at a reset, and their reuse after it
@@ -224,7 +177,7 @@ TB_TEST(reset_first) {
   }
   bench.start(both_eyes(), uint64_t(context.cases.number("stagger", 700)));
   bench.queue_poses(frames);
-  run_checked(bench, frames);
+  bench.run_checked(frames);
   bench.check_commits();
   if (env.aborted()) return;
   vgm::Homography hom;
@@ -296,7 +249,7 @@ TB_TEST(reset_fills) {
 
   bench.start(both_eyes(), uint64_t(context.cases.number("stagger", 600)));
   bench.queue_poses(frames);
-  run_checked(bench, frames);
+  bench.run_checked(frames);
   bench.report_memory();
   if (env.aborted()) return;
 
@@ -327,11 +280,11 @@ TB_TEST(flip_recycle) {
   reset_block(env, predictor);
   std::vector<std::string> contents = {context.cases.text("content_a", "ramp"), context.cases.text("content_b", "zoneplate"),
                                        context.cases.text("content_c", "testsrc2")};
-  std::vector<uint64_t> buffers[2];
+  Buffers buffers[2];
   for (int eye = 0; eye < 2; ++eye) {
     bench.setup[eye].flip_lead = 0;
     load_mesh(context, bench.setup[eye], bench.setup[eye].mesh_base, bench.setup[eye].mesh);
-    buffers[eye] = load_eye_buffers(bench, eye, contents);
+    buffers[eye] = load_buffers(bench, eye, contents);
   }
   bench.start(both_eyes(), uint64_t(context.cases.number("stagger", 1100)));
 
@@ -363,8 +316,8 @@ TB_TEST(flip_recycle) {
   for (const Arm& arm : arms) {
     if (!env.run_until([&] { return env.cycle() + 80 >= arm.cycle; }, bench.frame_cycles(0) * 3, "flip time")) return;
     int      eye   = arm.eye;
-    int      next  = (current[eye] + 1) % int(buffers[eye].size());
-    uint64_t taken = arm_at(bench, eye, buffers[eye][size_t(next)], arm.cycle);
+    int      next  = (current[eye] + 1) % buffers[eye].count;
+    uint64_t taken = arm_at(bench, eye, buffers[eye].base[next], arm.cycle);
     if (env.aborted()) return;
     auto     target = predictor.flip_band(eye, taken);
     uint32_t status = env.read(reg::eye(eye, reg::kFlipStatus));
@@ -382,7 +335,7 @@ TB_TEST(flip_recycle) {
     flips.push_back({eye, target.first, target.second, next});
   }
 
-  run_checked(bench, frames);
+  bench.run_checked(frames);
   bench.report_memory();
   if (env.aborted()) return;
 
@@ -390,7 +343,7 @@ TB_TEST(flip_recycle) {
   int per_eye[2] = {0, 0};
   for (const auto& [eye, frame, band, buffer] : flips) {
     uint64_t base = 0;
-    if (!predictor.band_buffer(eye, frame, band, &base) || base != buffers[eye][size_t(buffer)] ||
+    if (!predictor.band_buffer(eye, frame, band, &base) || base != buffers[eye].base[buffer] ||
         !predictor.restarts(eye, frame, band))
       TB_ERROR(env.cycle(), "flip_recycle: eye %d band %d of frame %d did not take buffer %d with a restart", eye, band,
                frame, buffer);
@@ -465,7 +418,7 @@ TB_TEST(miss_recovery) {
   env.run_until([&] { return env.cycle() >= last_settle; }, bench.frame_cycles(0) * 2, "settling point");
   for (int eye = 0; eye < 2; ++eye) at_settle[eye] = env.read(reg::eye(eye, reg::kMissedLines));
 
-  run_checked(bench, frames);
+  bench.run_checked(frames);
   bench.report_memory();
   if (env.aborted()) return;
 
@@ -520,13 +473,13 @@ TB_TEST(flip_lead_default) {
     if (lead != 0) TB_ERROR(env.cycle(), "flip_lead_default: eye %d FLIP_LEAD reads 0x%08x after reset, expected 0", eye, lead);
   }
   load_mesh(context, bench.setup[0], bench.setup[0].mesh_base, bench.setup[0].mesh);
-  std::vector<uint64_t> buffers =
-      load_eye_buffers(bench, 0, {context.cases.text("content_a", "ramp"), context.cases.text("content_b", "zoneplate")});
-  program_without_lead(env, predictor, 0, bench.setup[0]);
+  Buffers buffers =
+      load_buffers(bench, 0, {context.cases.text("content_a", "ramp"), context.cases.text("content_b", "zoneplate")});
+  program_eye(env, predictor, 0, bench.setup[0], false);
   enable_eye(env, predictor, 0, bench.setup[0]);
   bench.queue_poses(1);
 
-  uint64_t taken  = arm_at(bench, 0, buffers[1], predictor.issue_cycle(0, 0, band) - ahead);
+  uint64_t taken  = arm_at(bench, 0, buffers.base[1], predictor.issue_cycle(0, 0, band) - ahead);
   auto     target = predictor.flip_band(0, taken);
   uint32_t status = env.read(reg::eye(0, reg::kFlipStatus));
   TB_INFO("flip_lead_default: armed at %llu, %llu cycles before band %d issues; flip band %d of frame %d predicted, "
@@ -546,7 +499,7 @@ TB_TEST(flip_lead_default) {
   bench.check_integrity({0});
   if (env.aborted()) return;
   uint64_t base = 0;
-  if (!predictor.band_buffer(0, 0, band, &base) || base != buffers[1])
+  if (!predictor.band_buffer(0, 0, band, &base) || base != buffers.base[1])
     TB_ERROR(env.cycle(), "flip_lead_default: band %d did not read the new buffer", band);
   if (predictor.stats(0).copy_above_lines != 0)
     TB_ERROR(env.cycle(), "flip_lead_default: %llu lines missed", (unsigned long long)predictor.stats(0).copy_above_lines);

@@ -194,23 +194,23 @@ module vgm_cache_window
     return num_valid_q[num] && (num_base_q[num] == base) && (num_pitch_q[num] == pitch);
   endfunction
 
+  // Found flag and index of the lowest set bit
+  function automatic logic [BUFNUM_W:0] first_number(input logic [BUFNUM_NUM-1:0] numbers);
+    logic [BUFNUM_W:0] first;
+    first = '0;
+    for (int n = BUFNUM_NUM - 1; n >= 0; n--) begin
+      if (numbers[n]) begin
+        first = {1'b1, BUFNUM_W'(n)};
+      end
+    end
+    return first;
+  endfunction
+
   // Free numbers per claimant. A number that a frame or the newest pair still
   // names is kept from the claims of a rollover and a flip, because probes of
   // that frame would otherwise read the new buffer under it.
   always_comb begin
-    num_hit         = 1'b0;
-    flip_hit        = 1'b0;
-    roll_hit        = 1'b0;
-    pair_any_free   = 1'b0;
-    roll_any_free   = 1'b0;
-    flip_any_free   = 1'b0;
-    num_hit_index   = '0;
-    flip_hit_index  = '0;
-    roll_hit_index  = '0;
-    pair_free_index = '0;
-    roll_free_index = '0;
-    flip_free_index = '0;
-    for (int n = BUFNUM_NUM - 1; n >= 0; n--) begin
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
       logic newest_held;
       logic frame_named;
       logic other_named;
@@ -232,35 +232,19 @@ module vgm_cache_window
       // A raster start replaces every earlier value, so it keeps none
       roll_free[n] = num_free[n] && (roll_start_q || !(newest_held || other_named));
       flip_free[n] = num_free[n] && !newest_held && !frame_named;
-
-      if (num_match[n]) begin
-        num_hit       = 1'b1;
-        num_hit_index = BUFNUM_W'(n);
-      end
-      if (flip_match[n]) begin
-        flip_hit       = 1'b1;
-        flip_hit_index = BUFNUM_W'(n);
-      end
-      if (roll_match[n]) begin
-        roll_hit       = 1'b1;
-        roll_hit_index = BUFNUM_W'(n);
-      end
-      if (pair_free[n]) begin
-        pair_any_free   = 1'b1;
-        pair_free_index = BUFNUM_W'(n);
-      end
-      if (roll_free[n]) begin
-        roll_any_free   = 1'b1;
-        roll_free_index = BUFNUM_W'(n);
-      end
-      if (flip_free[n]) begin
-        flip_any_free   = 1'b1;
-        flip_free_index = BUFNUM_W'(n);
-      end
     end
-    num_pick  = num_hit ? num_hit_index : pair_free_index;
-    roll_pick = roll_hit ? roll_hit_index : roll_free_index;
   end
+
+  // First match per search
+  assign {num_hit, num_hit_index}         = first_number(num_match);
+  assign {flip_hit, flip_hit_index}       = first_number(flip_match);
+  assign {roll_hit, roll_hit_index}       = first_number(roll_match);
+  assign {pair_any_free, pair_free_index} = first_number(pair_free);
+  assign {roll_any_free, roll_free_index} = first_number(roll_free);
+  assign {flip_any_free, flip_free_index} = first_number(flip_free);
+
+  assign num_pick  = num_hit ? num_hit_index : pair_free_index;
+  assign roll_pick = roll_hit ? roll_hit_index : roll_free_index;
 
   assign window_rid_num_base  = num_base_q;
   assign window_rid_num_pitch = num_pitch_q;
