@@ -10,3 +10,8 @@ mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
 	  echo "mutants: no unit enabled"; exit 1; fi
 	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)
+
+# Rows whose line moved or is gone, without building
+.PHONY: mutants-check
+mutants-check:
+	dv/mutants/run.sh --check $(MUTANT_UNITS)

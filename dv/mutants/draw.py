@@ -6,6 +6,8 @@
 
 The table lists deliberate test bugs. Each row is applied to a copy of the
 repository by run.sh, never to the product. Later draws only add rows.
+--refresh moves rows whose line moved and replaces rows whose line is gone.
+--drop ID... also replaces the named rows, which do not build.
 """
 import pathlib
 import re
@@ -103,43 +105,55 @@ def mutate(line):
     return name, (new + ("//" + comment if comment else "")).rstrip()
 
 
-def refresh():
-    """Moves each row to the line that now holds its old text, drops a row
-    whose text is gone, and draws as many new rows for its unit."""
+def refresh(dropped=()):
+    """Moves each row to the line that now holds its old text, and takes out
+    a row whose text is gone or that is named in dropped (it does not build).
+    Each row taken out is replaced by a new row of its unit and class."""
     lines = TABLE.read_text().splitlines()
     header, rows = lines[0], [line.split("\t") for line in lines[1:]]
-    kept, lost = [], {}
+    unknown = set(dropped) - {row[0] for row in rows}
+    if unknown:
+        sys.exit(f"no such rows: {' '.join(sorted(unknown))}")
+    kept, lost = [], []
     for row in rows:
         file, number, old = row[2], int(row[3]), row[6]
         path = ROOT / file
         text = path.read_text().splitlines() if path.exists() else []
         places = [n for n, line in enumerate(text, start=1) if line.strip() == old]
-        if number <= len(text) and text[number - 1].strip() == old:
+        if row[0] in dropped:
+            lost.append((row[1], row[4]))
+            print(f"{row[0]} leaves the table: it does not build")
+        elif number <= len(text) and text[number - 1].strip() == old:
             kept.append(row)
         elif len(places) == 1:
+            print(f"{row[0]} moves from line {number} to {places[0]} of {file}")
             row[3] = str(places[0])
             kept.append(row)
         else:
-            lost[row[1]] = lost.get(row[1], 0) + 1
+            lost.append((row[1], row[4]))
             print(f"{row[0]} leaves the table: its line is gone from {file}")
-    used = {(row[2], row[3]) for row in kept}
+
+    # Replacements, drawn with shuf from the lines of the same unit and class
+    used = {(row[2], row[3]) for row in kept + rows}
     mutant = max(int(row[0][1:]) for row in rows)
     for unit, folder, test in UNITS:
-        count = lost.get(unit, 0)
-        if not count:
-            continue
-        picks = [pick for pick in shuf([f"{f}:{n}" for f, n, k in candidates(folder)
-                                         if (f, str(n)) not in used],
-                                        count, unit + f"-redraw{mutant}")]
-        for pick in picks:
-            file, number = pick.rsplit(":", 1)
-            old = (ROOT / file).read_text().splitlines()[int(number) - 1]
-            operator, new = mutate(old)
-            kind = "control" if CONTROL.search(old.split("//")[0]) else "data"
-            mutant += 1
-            kept.append([f"M{mutant:02d}", unit, file, number, kind, operator,
-                         old.strip(), new.strip(), test])
-            print(f"M{mutant:02d} drawn for {unit}: {file}:{number}")
+        for kind in ("control", "data"):
+            count = lost.count((unit, kind))
+            if not count:
+                continue
+            pool = [(f, n, k) for f, n, k in candidates(folder) if (f, str(n)) not in used]
+            same = [f"{f}:{n}" for f, n, k in pool if k == kind]
+            picks = shuf(same or [f"{f}:{n}" for f, n, k in pool], count,
+                         f"{unit}-{kind}-redraw{mutant}")
+            for pick in picks:
+                file, number = pick.rsplit(":", 1)
+                old = (ROOT / file).read_text().splitlines()[int(number) - 1]
+                operator, new = mutate(old)
+                drawn = "control" if CONTROL.search(old.split("//")[0]) else "data"
+                mutant += 1
+                kept.append([f"M{mutant:02d}", unit, file, number, drawn, operator,
+                             old.strip(), new.strip(), test])
+                print(f"M{mutant:02d} drawn for {unit} ({drawn}): {file}:{number}")
     TABLE.write_text("\n".join([header] + ["\t".join(row) for row in kept]) + "\n")
 
 
@@ -148,7 +162,11 @@ def main():
         if sys.argv[1:] == ["--refresh"]:
             refresh()
             return
-        sys.exit("table exists: later draws only add rows (draw.py --refresh)")
+        if len(sys.argv) > 2 and sys.argv[1] == "--drop":
+            refresh(set(sys.argv[2:]))
+            return
+        sys.exit("table exists: later draws only add rows "
+                 "(draw.py --refresh, or draw.py --drop ID... for rows that do not build)")
     per_unit = [TOTAL // len(UNITS)] * len(UNITS)
     for index in range(TOTAL - sum(per_unit)):
         per_unit[index] += 1

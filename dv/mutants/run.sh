@@ -2,7 +2,9 @@
 # =============================================================================
 # run.sh : apply each mutant to a copy and run its test
 # =============================================================================
-# Usage: run.sh UNIT...   runs the rows of dv/mutants/table.tsv for those units
+# Usage: run.sh [--check] UNIT|ID...   runs the rows of dv/mutants/table.tsv
+# for those units or row ids. --check only tests that every row's line still
+# holds its old text, without building.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -22,9 +24,48 @@ export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
 [ -f "$table" ] || { echo "mutants: no table"; exit 1; }
 
+check_only=0
+if [ "${1:-}" = "--check" ]; then
+  check_only=1
+  shift
+fi
+
 units=" $* "
-rows=$(tail -n +2 "$table" | awk -F'\t' -v units="$units" 'index(units, " " $2 " ")')
-[ -n "$rows" ] || { echo "mutants: no rows for units:$units"; exit 1; }
+rows=$(tail -n +2 "$table" | awk -F'\t' -v units="$units" 'index(units, " " $1 " ") || index(units, " " $2 " ")')
+[ -n "$rows" ] || { echo "mutants: no rows for:$units"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Row state
+# -----------------------------------------------------------------------------
+# OK when the line still holds the old text, MOVED with the one line that now
+# holds it, GONE otherwise
+row_state() {
+  local file=$1 line=$2 old=$3
+  [ -f "$file" ] || { echo GONE; return; }
+  OLD_TEXT=$old awk -v line="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
+    text == ENVIRON["OLD_TEXT"] { if (NR == line) here = 1; places++; last = NR }
+    END {
+      if (here) print "OK"
+      else if (places == 1) print "MOVED " last
+      else print "GONE"
+    }' "$file"
+}
+export -f row_state
+
+if [ $check_only -eq 1 ]; then
+  stale=0
+  while IFS=$'\t' read -r id unit file line class op old new test; do
+    state=$(cd "$root" && row_state "$file" "$line" "$old")
+    if [ "$state" != "OK" ]; then
+      echo "$id $state: $file:$line"
+      stale=$((stale + 1))
+    fi
+  done <<< "$rows"
+  echo "mutants: $stale of $(echo "$rows" | wc -l) rows out of date"
+  [ $stale -eq 0 ]
+  exit
+fi
 
 # Rows of the texel cache build two models of the largest unit, so they start
 # first and the last rows to finish are short ones
@@ -43,10 +84,10 @@ run_row() {
   rm -rf "$copy/dv/mutants"
 
   # Line must still hold the old text
-  local current
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then
-    echo "$id GONE"
+  local state
+  state=$(cd "$copy" && row_state "$file" "$line" "$old")
+  if [ "$state" != "OK" ]; then
+    echo "$id ${state// /_}"
     return
   fi
   local indent
@@ -94,6 +135,11 @@ for id in $(echo "$results" | awk '$2 == "SURVIVED" {print $1}'); do
   fi
 done
 timeouts=$(echo "$results" | grep -c ' TIMEOUT ' || true)
-other=$(echo "$results" | grep -cE ' (NOBUILD|GONE)( |$)' || true)
-echo "mutants: $killed killed, $(echo $survived | wc -w) survived unwaived, $timeouts timed out, $other not built or gone"
-[ -z "$survived" ] && [ "$timeouts" -eq 0 ]
+
+# A row that does not build or whose line moved or is gone fails the run until
+# the table is brought up to date (draw.py --refresh, draw.py --drop ID)
+stale=$(echo "$results" | awk '$2 == "NOBUILD" || $2 == "GONE" || $2 ~ /^MOVED/ {print $1}' | xargs)
+echo "mutants: $killed killed, $(echo $survived | wc -w) survived unwaived, $timeouts timed out," \
+     "$(echo $stale | wc -w) not built, moved or gone"
+[ -z "$stale" ] || echo "mutants: table out of date in rows $stale"
+[ -z "$survived" ] && [ "$timeouts" -eq 0 ] && [ -z "$stale" ]
