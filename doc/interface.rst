@@ -807,6 +807,8 @@ disabled eye takes a bank with ENABLE set, its raster starts in the next cycle
 at the first line of vertical blanking, with a frame rollover in its first
 cycle. An enabled eye that takes a bank with ENABLE clear at a rollover issues
 no further band jobs, finishes the frame and stops at its first blanking line.
+If it takes a bank with ENABLE set before that line, it stops there all the
+same and starts again in the next cycle.
 
 8.2 Bands and Jobs
 ------------------
@@ -889,13 +891,16 @@ Software flips an eye in the following order:
    for the flip band or a later band, accepted before the flip band issues,
    restarts the flip trace with that pose.
 
-A flip armed in the cycles after an eye's start follows the same rule, with the
-first frame's bands timed from the start cycle (section 8.1). No flip can be
-armed in the start cycle itself, because the COMMIT that starts the eye takes
-the write of the cycle before it, and the timing checker flags such an arming.
+A flip armed in an eye's start cycle or in the cycles after it follows the
+same rule, with the first frame's bands timed from the start cycle (section
+8.1). An eye started by a COMMIT is never armed in its start cycle, because the
+COMMIT took the write of the cycle before it. An eye enabled again while it
+stops starts in the cycle after its stop instead, and a BUF_BASE_HI write in
+the cycle before that arms a flip in the start cycle.
 
 The eye-buffer base in use when an eye starts is the last whole address
-written. FLIP_PENDING clears when the eye starts.
+written. FLIP_PENDING clears when the eye starts, unless a flip is armed in the
+start cycle.
 
 8.5 Commit and Epochs
 ---------------------

@@ -45,6 +45,7 @@ struct Scenario {
   std::vector<DirectedArm> arms;
   std::vector<Window> windows;
   bool start_sweep = false;
+  bool restarts = false;
 };
 
 // Scenario file: "scenario <name> <seed> <cycles> <stop %> <mid reset>" then
@@ -101,6 +102,10 @@ std::vector<Scenario> read_scenarios(const char* path) {
       scenario.start_sweep = true;
       return true;
     }
+    if (key == "restarts") {
+      scenario.restarts = true;
+      return true;
+    }
     return false;
   });
   return list;
@@ -152,7 +157,7 @@ struct Counts {
   long resets = 0, stops = 0, frames_72 = 0, frames_90 = 0, rollover_changes = 0;
   long old_rate_slots = 0, start_skips = 0, swept = 0, directed = 0, directed_taken = 0;
   long swept_frames = 0;
-  long starts = 0, start_arms = 0;
+  long starts = 0, start_arms = 0, start_cycle_arms = 0, start_cycle_later_bands = 0;
   uint32_t start_offsets = 0;
 };
 
@@ -302,6 +307,11 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
   bool taken_bpp10 = false;
   uint64_t watchdog = scenario.cycles + 100000;
 
+  // Timing fields of the previous cycle's bank, for arms in a start cycle
+  uint32_t last_cfg_words[10] = {0};
+  bool last_in_reset = true;
+  bool start_cycle_armed = false;
+
   // Planned arms by cycle, rollovers since the last reset, and the flip band
   // that the latest directed arm must show and take
   std::map<uint64_t, PlannedArm> planned;
@@ -354,9 +364,19 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
     }
     if (!in.cfg.enable && cycle >= enable_at) in.cfg.enable = true;
 
-    // Planned arms first, then random ones in issue cycles and in replacing
-    // bursts. The register block cannot arm in an eye's start cycle, because
-    // the COMMIT that starts the eye takes that cycle's write.
+    // Planned arms first, then random ones in issue cycles, in replacing
+    // bursts and in start cycles. An arm follows a BUF_BASE_HI write, so the
+    // bank cannot change in its cycle, and a start cycle takes an arm only
+    // where the bank is that of the cycle before (an eye enabled again while
+    // it stopped, restarting at its stop).
+    EyeConfig timing_fields = in.cfg;
+    timing_fields.buf_base = 0;
+    uint32_t cfg_words_now[10] = {0};
+    pack_cfg(timing_fields, cfg_words_now);
+    bool steady = !last_in_reset && std::equal(cfg_words_now, cfg_words_now + 10, last_cfg_words);
+    std::copy(cfg_words_now, cfg_words_now + 10, last_cfg_words);
+    last_in_reset = in_reset;
+
     in.flip_arm = false;
     bool start_cycle = !model.running() && in.cfg.enable;
     PlannedArm arm_now;
@@ -364,13 +384,15 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
     if (!in_reset && found != planned.end()) {
       arm_now = found->second;
       planned.erase(found);
-      in.flip_arm = !start_cycle;
-      counts.start_skips += start_cycle;
+      in.flip_arm = !start_cycle || steady;
+      counts.start_skips += !in.flip_arm;
       counts.swept += in.flip_arm && !arm_now.directed;
     } else if (!in_reset && !scenario.quiet) {
       int64_t issue_time = model.next_issue_time();
       bool at_issue = issue_time >= 0 && uint64_t(issue_time) == model.now();
-      if (at_issue && rng.chance(25)) {
+      if (start_cycle && steady) {
+        in.flip_arm = true;
+      } else if (at_issue && rng.chance(25)) {
         in.flip_arm = true;
         ++counts.issue_arms;
       } else if (replace_burst > 0 && rng.chance(2)) {
@@ -381,10 +403,11 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
         replace_burst = int(rng.below(3));
       }
     }
-    if (in.flip_arm && start_cycle && !arm_now.directed) {
+    if (in.flip_arm && start_cycle && !steady && !arm_now.directed) {
       in.flip_arm = false;
       ++counts.start_skips;
     }
+    counts.start_cycle_arms += in.flip_arm && start_cycle;
     if (in.flip_arm) in.cfg.buf_base = rng.next() & field_mask(34);
 
     // Warp line, usually just ahead of the raster
@@ -414,6 +437,8 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
     } else {
       TimingOutputs want = model.outputs(in);
       compare(*dut, want, check, cycle);
+      counts.start_cycle_later_bands += start_cycle_armed && want.flip_pending && want.flip_band != 0;
+      start_cycle_armed = in.flip_arm && start_cycle;
 
       // Directed arms against the band worked out by hand
       if (check_directed) {
@@ -435,6 +460,8 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
         last_directed = arm_now;
         counts.directed += arm_now.directed;
       }
+      // An eye that is stopping is enabled again before its first blanking line
+      if (scenario.restarts && want.rollover && !in.cfg.enable) enable_at = cycle + 1 + rng.below(in.cfg.job_lead);
       counts.jobs += want.job_valid;
       counts.rollovers += want.rollover;
       counts.slots += want.slot_valid;
@@ -497,11 +524,12 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
       "tb_timing: %-10s %8llu cycles, %5ld slots, %4ld jobs, %3ld rollovers, %3ld flips taken, "
       "%3ld replaced, %3ld arms in issue cycles, %ld stops, %ld resets\n"
       "tb_timing: %-10s frames taken at 90 Hz %ld, at 72 Hz %ld, changes at or right after a "
-      "rollover %ld, old-frame slots after a bit-rate change %ld\n",
+      "rollover %ld, old-frame slots after a bit-rate change %ld, arms in a start cycle %ld (%ld past "
+      "band 0)\n",
       scenario.name.c_str(), (unsigned long long)cycle, counts.slots, counts.jobs,
       counts.rollovers, counts.flips, counts.replaced, counts.issue_arms, counts.stops,
       counts.resets, scenario.name.c_str(), counts.frames_90, counts.frames_72,
-      counts.rollover_changes, counts.old_rate_slots);
+      counts.rollover_changes, counts.old_rate_slots, counts.start_cycle_arms, counts.start_cycle_later_bands);
 
   if (scenario.start_sweep) {
     std::printf("tb_timing: %-10s %ld starts, %ld arms 1 to %u cycles after a start\n",
@@ -520,6 +548,10 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
     exercised = exercised && counts.frames_90 > 0 && counts.frames_72 > 0 &&
                 counts.rollover_changes > 0 && counts.old_rate_slots > 0;
   }
+  // Restarts at a stop must have taken arms in their start cycle, some of them
+  // past band 0
+  exercised = exercised && (!scenario.restarts || (counts.start_cycle_arms >= 5 &&
+                                                   counts.start_cycle_later_bands > 0));
   // Every offset of every window must have been armed
   long widest = 0;
   for (const Window& window : scenario.windows) widest = std::max(widest, long(window.hi - window.lo + 1));

@@ -21,6 +21,11 @@ module vgm_timing_checker
     input logic                   timing_slot_first_line,
     input logic                   timing_vblank_start,
     input logic                   timing_start,
+    input logic [     LINE_W-1:0] timing_start_h_total,
+    input logic [     LINE_W-1:0] timing_start_v_total,
+    input logic [     LINE_W-1:0] timing_start_v_active,
+    input logic [           15:0] timing_start_job_lead,
+    input logic [           23:0] timing_start_flip_lead,
     input logic                   timing_flip_search_miss,
     input logic                   timing_flip_valid,
     input logic [     BAND_W-1:0] timing_flip_band,
@@ -123,9 +128,12 @@ module vgm_timing_checker
       timing_frame_tag
   ));
 
-  // The start cycle has no schedule to place an arm in
-  a_no_arm_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) !(regs_timing_flip_arm && timing_start));
+  // An arm in the start cycle takes its band from sums of the cycle before
+  a_arm_at_start_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_timing_flip_arm && timing_start |-> $past(rst_n) && $stable(timing_start_h_total) &&
+      $stable(timing_start_v_total) && $stable(timing_start_v_active) &&
+      $stable(timing_start_job_lead) && $stable(timing_start_flip_lead));
 
   // The flip band search covers a limited number of bands past a rollover
   a_flip_band_found :
@@ -159,6 +167,11 @@ bind vgm_timing vgm_timing_checker u_timing_checker (
     .timing_slot_first_line   (timing_slot.first_line),
     .timing_vblank_start      (timing_vblank_start),
     .timing_start             (start_now),
+    .timing_start_h_total     (regs_timing_cfg.h_total),
+    .timing_start_v_total     (cfg_v_total),
+    .timing_start_v_active    (regs_timing_cfg.v_active),
+    .timing_start_job_lead    (regs_timing_cfg.job_lead),
+    .timing_start_flip_lead   (regs_timing_cfg.flip_lead),
     .timing_flip_search_miss  (flip_search_miss),
     .timing_flip_valid        (timing_flip_valid),
     .timing_flip_band         (timing_flip_band),

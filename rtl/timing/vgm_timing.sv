@@ -264,11 +264,15 @@ module vgm_timing
     if (!rst_n) begin
       blank_product_q <= '0;
       blank_valid_q   <= 1'b0;
-    end else if (rollover_now) begin
-      blank_product_q <= BLANK_W'(regs_timing_cfg.h_total) * BLANK_W'(blank_lines);
-      blank_valid_q   <= 1'b1;
-    end else if (sched_clear) begin
-      blank_valid_q <= 1'b0;
+    end else begin
+      if (rollover_now || !run_q || stop_q) begin
+        blank_product_q <= BLANK_W'(regs_timing_cfg.h_total) * BLANK_W'(blank_lines);
+      end
+      if (rollover_now) begin
+        blank_valid_q <= 1'b1;
+      end else if (sched_clear) begin
+        blank_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -295,13 +299,14 @@ module vgm_timing
 
   // A start has no old frame, so its band 0 issues (v_total - v_active) lines
   // less JOB_LEAD after the start cycle. Everything but the product is summed
-  // per candidate in the start cycle, so the schedule loads in the next cycle
-  // with one subtraction on the path to the flip band.
+  // per candidate in every cycle of a stopped or stopping eye, so the schedule
+  // loads in the cycle after a start with one subtraction on the path to the
+  // flip band.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_job_less_q  <= '0;
       start_flip_less_q <= '0;
-    end else if (start_now) begin
+    end else if (!run_q || stop_q) begin
       start_job_less_q <= COUNT_W'({regs_timing_cfg.h_total, 4'b0000}) +
           COUNT_W'(regs_timing_cfg.job_lead) + COUNT_W'(2);
       for (int b = 0; b < CANDIDATES; b++) begin
@@ -341,12 +346,17 @@ module vgm_timing
   // candidate is at least -1. The shadow starts at the first band still ahead
   // after this cycle, or catches up from the last candidate when FLIP_LEAD
   // reaches further.
+  // An arm in the start cycle reads the start candidates a cycle early, from
+  // the product and sums of the cycle before, and takes a band whose candidate
+  // is at least -2. They equal the start cycle's own, because an arm follows a
+  // BUF_BASE_HI write and the bank changes only after another write.
   always_comb begin
     for (int b = 0; b < CANDIDATES; b++) begin
-      load_count[b] = load_start_q ? COUNT_W'(blank_product_q) - start_flip_less_q[b] :
+      load_count[b] = (load_start_q || start_now) ? COUNT_W'(blank_product_q) - start_flip_less_q[b] :
           load_offset_q + band_offset(load_step, 3'(b));
       load_after[b] = !load_count[b][COUNT_W-1] && (BAND_W'(b) < num_bands);
-      load_ready[b] = (!load_count[b][COUNT_W-1] || (&load_count[b])) && (BAND_W'(b) < num_bands);
+      load_ready[b] = (!load_count[b][COUNT_W-1] || (&load_count[b]) ||
+                       (start_now && (&load_count[b][COUNT_W-1:1]))) && (BAND_W'(b) < num_bands);
     end
   end
 
@@ -475,13 +485,13 @@ module vgm_timing
   // ---------------------------------------------------------------------------
   // Flip band of an arm in this cycle. An eye that is stopped or stopping
   // issues nothing before its next start, which drops the flip. The start
-  // cycle has no schedule yet and gives band 0, but the register block cannot
-  // arm there because the COMMIT that starts the eye takes that cycle.
+  // cycle has no schedule yet and searches the start candidates.
   always_comb begin
     flip_search_miss = 1'b0;
     if (start_now) begin
-      arm_band = '0;
-      arm_tag  = frame_sampled.frame_tag;
+      arm_band         = load_band;
+      arm_tag          = frame_sampled.frame_tag;
+      flip_search_miss = load_miss;
     end else if (!run_q || stop_q || (rollover_now && !regs_timing_cfg.enable)) begin
       arm_band = '0;
       arm_tag  = (rollover_now ? frame_sampled.frame_tag : frame_q.frame_tag) + 1'b1;
