@@ -6,6 +6,7 @@ module vgm_cache_fill_buffer_checker
   import vgm_cache_pkg::*;
 (
     input logic                 clk,
+    input logic                 rst_n,
     input logic                 rid_fill_we,
     input logic                 rid_fill_half,
     input logic [   SLOT_W-1:0] rid_fill_slot,
@@ -15,8 +16,9 @@ module vgm_cache_fill_buffer_checker
     input logic [LINE_BITS-1:0] fill_data_rdata
 );
 
-  // The buffer has no reset, so the shadow starts empty at time zero and a
-  // read is checked only when both beats of its slot have been written.
+  // The slots have no reset, so the shadow starts empty at time zero and a
+  // read is checked only when both beats of its slot have been written. A
+  // reset drops a read in flight, whose word is then not checked.
   logic [LINE_BITS-1:0] shadow_q      [SLOT_NUM];
   logic [          1:0] shadow_valid_q[SLOT_NUM];
   logic [LINE_BITS-1:0] expect_q;
@@ -26,7 +28,6 @@ module vgm_cache_fill_buffer_checker
     for (int s = 0; s < SLOT_NUM; s++) begin
       shadow_valid_q[s] = '0;
     end
-    check_q = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -34,9 +35,16 @@ module vgm_cache_fill_buffer_checker
       shadow_q[rid_fill_slot][rid_fill_half*BEAT_BITS+:BEAT_BITS] <= rid_fill_wdata;
       shadow_valid_q[rid_fill_slot][rid_fill_half]                <= 1'b1;
     end
-    check_q <= data_fill_re && (shadow_valid_q[data_fill_slot] == '1);
     if (data_fill_re) begin
       expect_q <= shadow_q[data_fill_slot];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q <= data_fill_re && (shadow_valid_q[data_fill_slot] == '1);
     end
   end
 
@@ -48,12 +56,13 @@ module vgm_cache_fill_buffer_checker
 
   // A line reads back as its two beats were written
   a_read_data :
-  assert property (@(posedge clk) check_q |-> (fill_data_rdata == expect_q));
+  assert property (@(posedge clk) disable iff (!rst_n) check_q |-> (fill_data_rdata == expect_q));
 
 endmodule
 
 bind vgm_cache_fill_buffer vgm_cache_fill_buffer_checker u_fill_buffer_checker (
     .clk            (clk),
+    .rst_n          (rst_n),
     .rid_fill_we    (rid_fill_we),
     .rid_fill_half  (rid_fill_half),
     .rid_fill_slot  (rid_fill_slot),
