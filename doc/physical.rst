@@ -75,8 +75,9 @@ Target                      Action
 
 ``syn/vgm_lsr_syn.f`` is ``rtl/vgm_lsr.f`` with ``vgm_ram_1p.sv`` and
 ``vgm_ram_1r1w.sv`` replaced by ``vgm_ram_1p_asap7.sv`` and
-``vgm_ram_1r1w_asap7.sv``, and with the package and the read hold
-(``vgm_ram_asap7_pkg.sv``, ``vgm_ram_hold_asap7.sv``) that both use. The
+``vgm_ram_1r1w_asap7.sv``, and with the package, the macro tiling and the read
+hold (``vgm_ram_asap7_pkg.sv``, ``vgm_ram_macros_asap7.sv``,
+``vgm_ram_hold_asap7.sv``) that both use. The
 synthesis targets stop when the two lists differ in any other line.
 
 The variables in the following table control the runs.
@@ -297,12 +298,13 @@ The macros drive their outputs in every enabled cycle, including writes, and
 leave them undefined while idle. The behavioral wrappers hold the last read
 word until the next read instead, so each synthesis wrapper keeps the last read
 word in a register of ``WIDTH`` flops and selects it in every cycle that
-follows no read. Both synthesis wrappers take this register from
+follows no read. Both synthesis wrappers tile their macros in
+``vgm_ram_macros_asap7``, which takes this register from
 ``vgm_ram_hold_asap7``. A wrapper with the parameter ``HOLD`` clear has no such
 register, and its read word is valid only in the cycle after the read. Its
 behavioral model then gives all ones in every other cycle, so a user that
 relies on a held word fails in simulation. The flag of the cycle after a
-read is reset in the one-port wrappers, which take ``rst_n`` for it. The
+read is reset in every wrapper, which takes ``rst_n`` for it. The
 texel cache's channel arrays, request queue halves, fill buffer and tag copies
 clear ``HOLD``. A read and a write of the same word in one cycle of a 1R1W
 wrapper return the old word, as in the behavioral model. The fakeregfile
