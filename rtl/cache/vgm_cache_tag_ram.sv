@@ -30,6 +30,7 @@ module vgm_cache_tag_ram
           .HOLD (1'b0)
       ) u_tag_ram (
           .clk      (clk),
+          .rst_n    (rst_n),
           .ram_we   (ram_write[b]),
           .ram_waddr(ram_write_set[b]),
           .ram_wdata(ram_write_row[b]),
