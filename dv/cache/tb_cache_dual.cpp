@@ -790,7 +790,8 @@ static int run_dr31_staying_pair(const Config& cfg, Bench& bench, const std::str
 // way) with red and misses tile 9 of S with green and blue, and waits for a
 // read ID too. Whichever allocates first, neither may write back an old row:
 // tiles 0, 8 and 9 all stay resident, each fetched once, and P reads tiles 0
-// and 9.
+// and 9. The port takes a probe at once and holds it until it allocates, so
+// the probe counts as waiting until its allocation pulse.
 static int run_dr31_waiting_probe(const Config& cfg, Bench& bench, const std::string& name) {
   Source src = make_source(cfg, 0x7a00000ULL);
   const int rounds = static_cast<int>(cfg.num("rounds", 6));
@@ -819,19 +820,32 @@ static int run_dr31_waiting_probe(const Config& cfg, Bench& bench, const std::st
     drain_pairs(bench);
     for (int i = 0; i < gap; i++) bench.step();
     const uint32_t busy = bench.rid_busy();
-    bench.probe(tile_probe(tiles[kWays].first, tiles[kWays].second, false, false));
+    const uint64_t probe_fills0 = bench.probe_fills_;
     uint64_t taken = UINT64_MAX;
-    for (int i = 0; i < gap; i++) {
-      if (step_probe(bench)) taken = bench.cycle_ - 1;
-    }
-    const bool probe_waiting = bench.probes_pending() != 0;
+    uint64_t allocated = UINT64_MAX;
+    uint64_t id = 0;
+    uint32_t busy_at_accept = 0;
+    auto watch = [&]() {
+      const uint64_t cycle = bench.cycle_;
+      if (step_probe(bench)) taken = cycle;
+      if (allocated == UINT64_MAX && bench.probe_fills_ > probe_fills0) allocated = cycle;
+      if (id != 0 && bench.accepted_at(id) == cycle) busy_at_accept = bench.rid_busy();
+    };
+    bench.probe(tile_probe(tiles[kWays].first, tiles[kWays].second, false, false));
+    for (int i = 0; i < gap; i++) watch();
+    const bool probe_waiting = allocated == UINT64_MAX;
     const int px[3] = {tiles[0].first, tiles[kWays + 1].first, tiles[kWays + 1].first};
     const int py[3] = {tiles[0].second, tiles[kWays + 1].second, tiles[kWays + 1].second};
-    const uint64_t id = bench.offer(at_line(tile_pair(bench, src, px, py, index++), 1 + 2 * r, 0, true));
-    if (probe_waiting) taken = drain_probes(bench, 20000);
+    id = bench.offer(at_line(tile_pair(bench, src, px, py, index++), 1 + 2 * r, 0, true));
+    const uint64_t limit = bench.cycle_ + 20000;
+    while (allocated == UINT64_MAX) {
+      if (bench.cycle_ >= limit) bench.fail("probe not allocated within 20000 cycles");
+      watch();
+    }
     bench.run_until_idle();
     const uint64_t accepted = bench.accepted_at(id);
-    const bool waited_together = probe_waiting && taken > accepted;
+    const bool waited_together = probe_waiting && taken != UINT64_MAX && accepted != UINT64_MAX &&
+                                 allocated > accepted && busy_at_accept >= static_cast<uint32_t>(kSpecReadIds);
     if (waited_together) arose++;
     const uint64_t fills8 = bench.fills_of(line(kWays));
     const uint64_t fills9 = bench.fills_of(line(kWays + 1));
@@ -845,10 +859,11 @@ static int run_dr31_waiting_probe(const Config& cfg, Bench& bench, const std::st
     bench.run_until_idle();
     const uint64_t misses = bench.fills_requested_ - before;
     std::printf("%s: %s%u read IDs busy when the probe was offered, probe %s when the pair came, pair taken at %llu, "
-                "probe taken at %llu; tile 0 fetched %llu more times, tile 8 %llu, tile 9 %llu, %llu misses reading "
-                "them again\n",
-                name.c_str(), label.c_str(), busy, probe_waiting ? "waiting" : "gone",
-                static_cast<unsigned long long>(accepted), static_cast<unsigned long long>(taken),
+                "%u read IDs busy then, probe taken at %llu and allocated at %llu; tile 0 fetched %llu more times, tile 8 %llu, tile 9 %llu, "
+                "%llu misses reading them again\n",
+                name.c_str(), label.c_str(), busy, probe_waiting ? "waiting" : "allocated",
+                static_cast<unsigned long long>(accepted), busy_at_accept, static_cast<unsigned long long>(taken),
+                static_cast<unsigned long long>(allocated),
                 static_cast<unsigned long long>(fills_zero), static_cast<unsigned long long>(fills8),
                 static_cast<unsigned long long>(fills9), static_cast<unsigned long long>(misses));
     v.expect(busy >= static_cast<uint32_t>(kSpecReadIds),
