@@ -565,7 +565,8 @@ class Bench {
     return false;
   }
 
-  // Request queue occupancy, read for coverage of the occupancy sweep only
+  // Request queue occupancy, read for coverage of the occupancy sweep and to
+  // see the cycles of pushes
   int queue_occupancy() const { return top_->rootp->vgm_texel_cache__DOT__u_queue__DOT__count_q; }
   size_t pending() const { return pending_.size(); }
   size_t outstanding_pairs() const { return expected_.size(); }

@@ -437,12 +437,20 @@ static int run_ce11_old_row(const Config& cfg, Bench& bench, const std::string& 
 // CE-12: probe allocated in the cycle of a pair's push
 // =============================================================================
 // Tiles 0 to 7 fill set S of bank 0, so its pointer names the way of A (tile
-// 0). Pair P reads A in red and blue and misses tile M of bank 1 in green, so
-// it is pushed in the cycle of its lookup and waits at the head for M's fill.
+// 0). Pair P reads A and is held at the head by a slow fill of tile M in
+// bank 1. The sweeps rotate over three forms of P:
+//   pushed   P reads A in red and blue and misses M in green, so it is pushed
+//            in the cycle of its lookup
+//   staying  blue misses a second tile of bank 1, so P stays one cycle and is
+//            pushed with its second allocation
+//   hitting  P only hits A and follows pair Q, which misses M, by one cycle,
+//            so P allocates nothing in its push cycle
 // A probe of tile T (tile 8) with a fast fill is offered at a sweep of
 // offsets. A probe line allocated in P's push cycle takes A's way and must be
 // written after P is served, so P reads A although T's fill is back first.
 static int run_ce12_push_cycle(const Config& cfg, Bench& bench, const std::string& name) {
+  enum class Form { kPushed, kStaying, kHitting };
+  static const char* const kFormName[3] = {"pushed", "staying", "hitting"};
   Source src = make_source(cfg, 0x8c00000ULL);
   const int rounds = static_cast<int>(cfg.num("rounds", 24));
   const int max_delay = static_cast<int>(cfg.num("max_delay", 11));
@@ -456,29 +464,50 @@ static int run_ce12_push_cycle(const Config& cfg, Bench& bench, const std::strin
   print_timing(name, timing);
   int same = 0;
   for (int r = 0; r < rounds; r++) {
-    const std::string label = "round " + std::to_string(r) + ": ";
+    const Form form = static_cast<Form>((r / (max_delay + 1)) % 3);
+    const std::string label = "round " + std::to_string(r) + " (" + kFormName[static_cast<int>(form)] + "): ";
     std::pair<int, int> tiles[kWays + 1];
     for (int k = 0; k <= kWays; k++) tiles[k] = set_tile(2 + 2 * (r % 8), 8 + 8 * (r / 8), k);
     fill_set(bench, src, tiles, index);
     const auto a = tiles[0];
     const auto t = tiles[kWays];
-    const std::pair<int, int> m{301 + 4 * r, 120};
+
+    // Slow misses of bank 1
+    const std::pair<int, int> m{301 + 4 * (r % 48), 120 + 4 * (r / 48)};
+    const std::pair<int, int> m2 = form == Form::kStaying ? std::pair<int, int>{303 + 4 * (r % 48), 122 + 4 * (r / 48)} : a;
     const uint64_t line_a = tile_line(src, a.first, a.second);
     const uint64_t line_t = tile_line(src, t.first, t.second);
     const uint64_t line_m = tile_line(src, m.first, m.second);
+    const uint64_t line_m2 = tile_line(src, m2.first, m2.second);
     const uint64_t fills_a = bench.fills_of(line_a);
     bench.hold_fill(line_t, fast);
     bench.hold_fill(line_m, slow);
+    if (form == Form::kStaying) bench.hold_fill(line_m2, slow);
 
-    const int px[3] = {a.first, m.first, a.first};
-    const int py[3] = {a.second, m.second, a.second};
     const uint64_t start = bench.cycle_;
     const uint64_t at = start + 4;
-    Pair p = at_line(tile_pair(bench, src, px, py, index++), 1 + 2 * r, 0, true);
+    uint64_t blocker = 0;
+    if (form == Form::kHitting) {
+      Pair q = at_line(one_tile_pair(bench, src, m.first, m.second, index++), 1 + 2 * r, 0, false);
+      q.offer_cycle = at;
+      blocker = bench.offer(q);
+    }
+    const int px[3] = {a.first, form == Form::kHitting ? a.first : m.first, m2.first};
+    const int py[3] = {a.second, form == Form::kHitting ? a.second : m.second, m2.second};
+    Pair p = at_line(tile_pair(bench, src, px, py, index++), 1 + 2 * r, form == Form::kHitting ? 2 : 0, true);
     p.offer_cycle = at;
     const uint64_t id = bench.offer(p);
     const uint64_t probe_at = at + static_cast<uint64_t>(r % (max_delay + 1));
+    // Pushes are seen as a rise of the request queue's count. Nothing leaves
+    // the queue in this window, because its first entry waits for M.
     ProbeEvents events;
+    std::vector<uint64_t> pushes;
+    auto step = [&]() {
+      const int occupancy = bench.queue_occupancy();
+      const uint64_t cycle = bench.cycle_;
+      watched_step(bench, events);
+      if (bench.queue_occupancy() > occupancy) pushes.push_back(cycle);
+    };
     bool sent = false;
     while (!sent || bench.probes_pending() != 0 || bench.pending() != 0) {
       if (!sent && bench.cycle_ == probe_at) {
@@ -486,29 +515,39 @@ static int run_ce12_push_cycle(const Config& cfg, Bench& bench, const std::strin
         sent = true;
       }
       if (bench.cycle_ > at + 4000) bench.fail("test error: pair or probe not taken");
-      watched_step(bench, events);
+      step();
     }
-    for (int i = 0; i < 40; i++) watched_step(bench, events);
+    for (int i = 0; i < 40; i++) step();
     bench.run_until_idle();
 
+    // P is the last pair pushed. Its last allocation, seen from its fill
+    // request, is printed beside it.
     const uint64_t alloc_t = first_at_or_after(events.allocated, start);
-    const uint64_t request_m = first_request_after(bench, line_m, start);
-    const uint64_t alloc_m = request_m - static_cast<uint64_t>(timing.alloc_to_request);
+    const uint64_t push = pushes.empty() ? UINT64_MAX : pushes.back();
+    uint64_t request_m = first_request_after(bench, form == Form::kStaying ? line_m2 : line_m, start);
+    if (form == Form::kStaying) request_m = std::max(request_m, first_request_after(bench, line_m, start));
+    const long long last_alloc = form == Form::kHitting || request_m == UINT64_MAX || push == UINT64_MAX
+                                     ? 0LL
+                                     : static_cast<long long>(request_m) - timing.alloc_to_request -
+                                           static_cast<long long>(push);
     const uint64_t own_a = requests_between(bench, line_a, bench.accepted_at(id), bench.left_at(id));
-    const bool in_push = alloc_t != UINT64_MAX && request_m != UINT64_MAX && alloc_t == alloc_m && own_a == 0;
+    const bool in_push = alloc_t != UINT64_MAX && push != UINT64_MAX && alloc_t == push && own_a == 0;
     const bool t_first = first_done(bench, line_t) < bench.left_at(id);
     const uint64_t fills_t = bench.fills_of(line_t);
     const bool t_fetched = fetched_on_read(bench, src, t, 2 + 2 * r, index);
     const uint64_t a_before = bench.fills_of(line_a);
     const bool a_fetched = fetched_on_read(bench, src, a, 2 + 2 * r, index);
     if (in_push && t_first) same++;
-    std::printf("%s: %sprobe offered %+lld cycles after the pair, allocated %lld cycles from the pair's push, T's "
-                "fill back %s the pair left, the pair fetched A %llu times; T fetched %llu times, A fetched again on "
-                "a later read: %s\n",
-                name.c_str(), label.c_str(), static_cast<long long>(probe_at - at),
-                alloc_t == UINT64_MAX ? 0LL : static_cast<long long>(alloc_t) - static_cast<long long>(alloc_m),
+    std::printf("%s: %s%zu pushes, probe offered %+lld cycles after the pair, allocated %lld cycles from the pair's "
+                "push (its last allocation at %+lld), T's fill back %s the pair left, the pair fetched A %llu times; T "
+                "fetched %llu times, A fetched again on a later read: %s\n",
+                name.c_str(), label.c_str(), pushes.size(), static_cast<long long>(probe_at - at),
+                alloc_t == UINT64_MAX || push == UINT64_MAX ? 0LL
+                                                            : static_cast<long long>(alloc_t) - static_cast<long long>(push),
+                last_alloc,
                 t_first ? "before" : "after", static_cast<unsigned long long>(own_a),
                 static_cast<unsigned long long>(fills_t), a_fetched ? "yes" : "no");
+    v.expect(pushes.size() == (form == Form::kHitting ? 2u : 1u), label + "test error: pushes not seen");
     v.expect(fills_t == 1 && !t_fetched, label + "tile T was not fetched exactly once");
     if (in_push) {
       v.expect(a_fetched && a_before == fills_a, label + "the probe allocated in the push cycle did not take A's way");
