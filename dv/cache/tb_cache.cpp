@@ -3508,15 +3508,21 @@ static int run_ce6_waiting_pair(const Config& cfg, Bench& bench, const std::stri
       bench.offer(one_tile_pair(bench, src, tx[k], ty[k], index++));
       bench.run_until_idle();
     }
-    // Slow fills hold most read IDs
+    // Slow fills hold most read IDs. Each round takes rows of its own, so
+    // that none of these tiles is still resident from an earlier round.
     const int busy = kReadIds - 2 - (r % 4);
+    const int rows = (kReadIds + 31) / 32;
     for (int i = 0; i < busy; i++) {
       const int cx = 600 + 2 * (i % 32) + 1;
-      const int cy = 300 + 4 * r + 2 * (i / 32);
+      const int cy = 300 + 2 * rows * r + 2 * (i / 32);
       bench.hold_fill(tile_line(src, cx, cy), hold + i);
       bench.offer(one_tile_pair(bench, src, cx, cy, index++));
     }
-    while (bench.pending() != 0 || bench.rid_busy() < static_cast<uint32_t>(busy)) bench.step();
+    const uint64_t limit = bench.cycle_ + static_cast<uint64_t>(hold);
+    while (bench.pending() != 0 || bench.rid_busy() < static_cast<uint32_t>(busy)) {
+      if (bench.cycle_ >= limit) bench.fail("test error: " + std::to_string(busy) + " read IDs never busy");
+      bench.step();
+    }
     const uint64_t a = tile_line(src, tx[0], ty[0]);
     const uint64_t a_fills = bench.fills_of(a);
     const int px[3] = {tx[0], tx[8], tx[0]};
@@ -3527,18 +3533,26 @@ static int run_ce6_waiting_pair(const Config& cfg, Bench& bench, const std::stri
     const uint64_t wait_from = bench.cycle_;
     for (int k = 9; k < 13; k++) bench.probe(tile_probe(tx[k], ty[k], false, false));
     bench.run_until_idle();
+    // The pair allocates what read IDs allow and stays in the tag stage
+    // until its last miss has one, so it waits up to its last fill request
     const uint64_t own = first_request_after(bench, tile_line(src, tx[8], ty[8]), bench.accepted_at(id));
-    bool during = false;
-    for (int k = 9; k < 13; k++) {
-      const uint64_t c = first_request_after(bench, tile_line(src, tx[k], ty[k]), wait_from);
-      during = during || (c != UINT64_MAX && c < own);
+    uint64_t own_last = own;
+    for (int q = 1; q < 4; q++) {
+      own_last = std::max(own_last, first_request_after(bench, tile_line(src, tx[8] + (q & 1), ty[8] + (q >> 1)),
+                                                        bench.accepted_at(id)));
     }
+    uint64_t probe_first = UINT64_MAX;
+    for (int k = 9; k < 13; k++) {
+      probe_first = std::min(probe_first, first_request_after(bench, tile_line(src, tx[k], ty[k]), wait_from));
+    }
+    const bool during = probe_first != UINT64_MAX && own_last != UINT64_MAX && probe_first < own_last;
     if (during) shown++;
-    std::printf("%s: round %d: %d read IDs held, pair accepted at %llu, its fill of B at %llu, probe fill while it "
-                "waited: %s\n",
+    std::printf("%s: round %d: %d read IDs held, pair accepted at %llu, its fill of B at %llu and its last fill at "
+                "%llu, first probe fill of the set at %llu, probe fill while it waited: %s\n",
                 name.c_str(), r, busy, static_cast<unsigned long long>(bench.accepted_at(id)),
-                static_cast<unsigned long long>(own), during ? "yes" : "no");
-    v.expect(own != UINT64_MAX && own >= wait_from || !during, round + "test error: the pair did not wait");
+                static_cast<unsigned long long>(own), static_cast<unsigned long long>(own_last),
+                static_cast<unsigned long long>(probe_first), during ? "yes" : "no");
+    v.expect(own_last != UINT64_MAX && own_last >= wait_from || !during, round + "test error: the pair did not wait");
     v.expect(bench.fills_of(a) == a_fills, round + "tile A was fetched again for the waiting pair");
   }
   std::printf("%s: %d of %d rounds made a probe fill of the set while the pair waited\n", name.c_str(), shown, rounds);
