@@ -37,7 +37,7 @@ CACHE_CASES    := $(filter-out $(CACHE_PF_CASES),$(CACHE_CASES))
 
 # Cases that fail on this release and are listed in the README's known issues.
 # They run in test-cache-open, outside make test.
-CACHE_OPEN     := cache_ce6_waiting_pair
+CACHE_OPEN     := cache_ce6_waiting_pair cache_ce12_push_cycle
 CACHE_CASES    := $(filter-out $(addprefix dv/tests/cases/,$(addsuffix .txt,$(CACHE_OPEN))),$(CACHE_CASES))
 
 TEST_TARGETS += test-cache
