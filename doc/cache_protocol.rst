@@ -582,7 +582,11 @@ the models fix them as stated:
 
 * The probe port skips a pair's ways only in cycles in which the pair stays.
   In the cycle in which the pair is pushed, the mark of P-15 keeps a probe
-  line in one of its ways behind it, so the skip is not needed there.
+  line in one of its ways behind it, so the skip is not needed there. The
+  RTL skips them in the push cycle as well, because the pair is still in the
+  port in that cycle and its push is decided late in the cycle. That is safe,
+  but a probe then never takes a way of the pair being pushed, so P-15 is
+  never exercised in the RTL (``cache_ce12_push_cycle``, a known issue).
 * A hit that a staying request found in an earlier cycle is kept. Only its
   open tiles are looked up again, and only the probe port's skip keeps the
   kept hits valid.
