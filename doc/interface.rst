@@ -498,11 +498,15 @@ of an issued band is traced with that line's homography (section 5.3). A line
 of a band that has not been issued is traced with the pose unit's newest
 accepted homography (``pose_coord_peek_hom``) when ``pose_coord_peek_valid`` is
 high, and otherwise with the newest line homography received. Such a line uses
-the newest band's output size, W_MIN and buffer. No line of the armed flip
-band is traced by the lookahead before the band issues, because the band's
-buffer and homography are not known to it until then. From the issue on, the
-lookahead traces the band's lines in the new buffer with their own line
-homographies. The first lookahead line traced after reset, the first traced
+the newest band's output size and W_MIN, and the source size, border mode,
+pitch and buffer of its own frame. Before any band of a frame has reached the
+coordinate generator, these are the values taken at the frame's rollover, so
+the next frame's first lines, traced in the blanking, use the next frame's
+size, pitch and buffer even when a commit at that rollover changed them. No
+line of the armed flip band is traced by the lookahead before the band issues,
+because the band's buffer and homography are not known to it until then.
+From the issue on, the lookahead traces the band's lines in the new buffer
+with their own line homographies. The first lookahead line traced after reset, the first traced
 in band 0 of a frame and the first traced in the band at which a flip takes
 effect set restart.
 
@@ -1002,9 +1006,9 @@ address.
 Each eye numbers its frames with a 2-bit frame tag that starts at 0 and
 advances at every rollover, whether or not a commit is taken there. Every
 per-frame value travels with the data of its frame, except the texel cache's
-buffer number, which probes of the next frame need before its first pixel
-pair. The rollover copies the active bank and the live registers into
-the eye's timing unit, which hands them on as follows:
+buffer number and the trace's source size, which the next frame's first lines
+need before its first band arrives. The rollover copies the active bank and
+the live registers into the eye's timing unit, which hands them on as follows:
 
 * every band job carries the frame tag, the epoch, the output size, W_MIN and
   the source descriptor with pitch, size, border mode and border color;
@@ -1014,6 +1018,9 @@ the eye's timing unit, which hands them on as follows:
   with the frame tag at the rollover and keeps a buffer number for each of
   the two frames in flight, which the lookahead probes of a frame select by
   their frame tag (section 6.5);
+* the prefetch trace takes the source size and border mode with the frame tag
+  at the rollover for the next frame's lines traced before its bands arrive
+  (section 5.7);
 * every encode slot carries the line's frame tag, epoch and bit rate from the
   raster copy, which is replaced only at the first active line of the next
   frame.

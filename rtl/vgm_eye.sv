@@ -230,6 +230,7 @@ module vgm_eye
     .timing_flip_band       (timing_flip_band),
     .timing_flip_src        (timing_flip_src),
     .timing_frame_start     (timing_frame_start),
+    .timing_rollover        (timing_rollover),
     .timing_frame_cfg       (timing_frame_cfg),
     .timing_frame_src       (timing_frame_src),
     .coord_mesh_line_valid  (coord_mesh_line_valid),

@@ -1216,6 +1216,7 @@ int main(int argc, char** argv) {
   top->pose_coord_flip_new = 0;
   top->timing_flip_valid = 0;
   top->timing_frame_start = 0;
+  top->timing_rollover = 0;
   for (int i = 0; i < 4; i++) top->timing_frame_cfg[i] = 0;
   for (int i = 0; i < 4; i++) top->timing_frame_src[i] = 0;
   top->pose_coord_peek_valid = 0;

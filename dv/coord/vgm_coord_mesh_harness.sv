@@ -85,6 +85,7 @@ module vgm_coord_mesh_harness
     .timing_flip_band           ('0),
     .timing_flip_src            ('0),
     .timing_frame_start         (1'b0),
+    .timing_rollover            (1'b0),
     .timing_frame_cfg           ('0),
     .timing_frame_src           ('0),
     .pose_coord_line_valid      (pose_coord_line_valid),

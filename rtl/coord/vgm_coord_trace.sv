@@ -31,9 +31,10 @@ module vgm_coord_trace
   input homography_t pose_coord_flip_hom,
   input logic        pose_coord_flip_new,
 
-  // Raster start and the first frame's configuration. Only the sizes, W_MIN
-  // and border mode of the first band are needed.
+  // Raster start, rollover and the configuration they take. Only the sizes,
+  // W_MIN and border mode are needed.
   input logic       timing_frame_start,
+  input logic       timing_rollover,
   /* verilator lint_off UNUSEDSIGNAL */
   input frame_cfg_t timing_frame_cfg,
   input src_desc_t  timing_frame_src,
@@ -82,6 +83,13 @@ module vgm_coord_trace
     TRACE_COLUMNS,
     TRACE_DRAIN
   } trace_state_e;
+
+  // Source fields of a frame taken at its rollover
+  typedef struct packed {
+    logic [LINE_W-1:0] width;
+    logic [LINE_W-1:0] height;
+    logic              border;
+  } trace_src_t;
 
   // Job fields kept for lines whose band has not been issued
   typedef struct packed {
@@ -157,6 +165,31 @@ module vgm_coord_trace
   end
 
   // ---------------------------------------------------------------------------
+  // Source of the newest frame
+  // ---------------------------------------------------------------------------
+  // The next frame's first lines are traced before any of its bands reaches
+  // the trace, while the newest band still carries the old frame's source. A
+  // commit at the rollover may change the size, so the rollover's copy is kept
+  // with its frame tag.
+  logic                   roll_valid_q;
+  logic [FRAME_TAG_W-1:0] roll_tag_q;
+  trace_src_t             roll_src_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      roll_valid_q <= 1'b0;
+      roll_tag_q   <= '0;
+      roll_src_q   <= '0;
+    end else if (timing_rollover) begin
+      roll_valid_q      <= 1'b1;
+      roll_tag_q        <= timing_frame_cfg.frame_tag;
+      roll_src_q.width  <= timing_frame_src.width;
+      roll_src_q.height <= timing_frame_src.height;
+      roll_src_q.border <= timing_frame_src.border_mode;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Lookahead line
   // ---------------------------------------------------------------------------
   trace_state_e                      state_q;
@@ -180,6 +213,7 @@ module vgm_coord_trace
   band_entry_t                       look_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                              look_issued;
+  logic                              look_rolled;
   logic                              look_have;
   logic         [        LINE_W-1:0] look_v_active;
   logic         [        LINE_W-1:0] look_ahead;
@@ -244,6 +278,7 @@ module vgm_coord_trace
   end
 
   assign look_issued = (look_match != '0);
+  assign look_rolled = roll_valid_q && (look_tag_q == roll_tag_q);
   assign look_have = look_issued && (look_entry.received > 5'(look_index));
   assign look_v_active = look_issued ? look_entry.job.v_active : newest_job_q.v_active;
 
@@ -409,6 +444,10 @@ module vgm_coord_trace
       src_width  = look_entry.job.src.width;
       src_height = look_entry.job.src.height;
       src_border = look_entry.job.src.border_mode;
+    end else if (look_rolled) begin
+      src_width  = roll_src_q.width;
+      src_height = roll_src_q.height;
+      src_border = roll_src_q.border;
     end else begin
       src_width  = newest_job_q.src_width;
       src_height = newest_job_q.src_height;
