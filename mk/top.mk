@@ -10,12 +10,12 @@ TOP_TESTS    := e2e decode misses backpressure outside reset pose mesh_swap flip
                 stall_queue stall_bound corner_commit reconfig flip_window miss_irq deadline_flip \
                 deadline_start deadline_flip_wide
 TOP_TESTS    += reset_first reset_fills flip_recycle miss_recovery flip_lead_default pitch_rollover
-TOP_TESTS    += poison_missed
+TOP_TESTS    += poison_missed size_rollover
 
-# Tests outside make test: size_rollover fails on this release (known issues),
-# and flip_warm counts pairs on the statistics port, so it runs on the
-# performance build.
-TOP_OPEN       := size_rollover
+# Tests outside make test. TOP_OPEN holds tests that fail on this release
+# (known issues), and flip_warm counts pairs on the statistics port, so it
+# runs on the performance build.
+TOP_OPEN       :=
 TOP_STATS_RUNS := flip_warm
 
 TOP_TB_SRC    := $(filter-out dv/tb/tb_selftest.cpp,$(wildcard dv/tb/*.cpp))
@@ -96,8 +96,12 @@ perf: $(PERF_BIN)
 	  | tee $(TOP_BUILD)/logs/$(PERF_CASE).log
 
 .PHONY: test-top-open test-top-stats
-test-top-open: $(TOP_BIN)
+test-top-open: $(if $(strip $(TOP_OPEN)),$(TOP_BIN))
+ifeq ($(strip $(TOP_OPEN)),)
+	@echo "test-top-open: no open tests"
+else
 	@$(MAKE) --no-print-directory -k $(addprefix top-run-,$(TOP_OPEN))
+endif
 
 test-top-stats: $(TOP_BUILD)/stats/Vtop
 	@$(MAKE) --no-print-directory -k TOP_BIN=$(TOP_BUILD)/stats/Vtop $(addprefix top-run-,$(TOP_STATS_RUNS))
