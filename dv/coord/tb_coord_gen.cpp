@@ -613,6 +613,7 @@ struct Bench {
   uint64_t   line_first_cycle = 0, prev_line_first_cycle = 0;
   bool       look_any = false, last_flip = false;
   uint64_t   flip_resumes = 0, peek_switches = 0, peek_restarts = 0, next_last_lines = 0;
+  uint64_t   resized_lines = 0;
   int        peek_switch_tag = -1;
   int        look_tag = -1, look_line = -1, look_band = -1;
   uint64_t   look_lines = 0, flip_lines = 0, unchecked = 0, strict_lines = 0;
@@ -743,6 +744,7 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
   bool     block_done = false;
   int      flip_runs = 0, flip_next_line = 0;
   bool     flip_pose = false, flip_pulsed = false, flip_armed = s.flip_band >= 0;
+  bool     rolled = false;
   int      flip_done_lines[2] = {0, 0};
   int      flip_first_segments = 0;
   const int segments = s.h / kSegPixels;
@@ -817,6 +819,20 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
     top->pose_coord_flip_valid = flip_armed && flip_pose;
     const vgm::Homography& flip_now = s.flip_hom[flip_pulsed ? 1 : 0];
     for (int i = 0; i < 9; i++) top->pose_coord_flip_hom[i] = uint32_t(flip_now.h[i]);
+    // Rollover at the issue of the last band, ahead of its lines, with the
+    // next frame's tag and source
+    top->timing_rollover = 0;
+    if (!rolled && sent == 16 * (bands - 1)) {
+      rolled = true;
+      top->timing_rollover = 1;
+      TraceBuffer nb = next ? next->buffer() : s.buffer();
+      for (int i = 0; i < 4; i++) top->timing_frame_src[i] = 0;
+      const FieldMap& map = src_desc_map();
+      map.set(top->timing_frame_src, "border_mode", nb.border);
+      map.set(top->timing_frame_src, "height", uint32_t(nb.height));
+      map.set(top->timing_frame_src, "width", uint32_t(nb.width));
+      frame_cfg_map().set(top->timing_frame_cfg, "frame_tag", uint64_t(next_tag));
+    }
     // Line stream, held until taken
     if (!offering && sent < 16 * bands && rand_int(0, 99) >= s.line_gap_pct) {
       tb.set_line(s, sent / 16, sent % 16, tag, epoch);
@@ -942,10 +958,14 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
               // frame's sizes and is left unchecked
             } else if (seg.tag == next_tag && next && next->h == s.h && y < 16) {
               // The next frame's first lines, traced with the newest pose, its
-              // H_0, or a stale one given before the line began
-              tl.refs.push_back(make_ref(*next, next->hom_of_line(y), s.buffer()));
+              // H_0, or a stale one given before the line began, in the source
+              // taken at the rollover
+              tl.refs.push_back(make_ref(*next, next->hom_of_line(y), next->buffer()));
+              const TraceBuffer nb = next->buffer(), ob = s.buffer();
+              if (nb.width != ob.width || nb.height != ob.height || nb.border != ob.border)
+                tb.resized_lines++;
               if (s.peek_stale && !peek_switched)
-                tl.refs.push_back(make_ref(*next, line_hom(stale, stale, 15), s.buffer()));
+                tl.refs.push_back(make_ref(*next, line_hom(stale, stale, 15), next->buffer()));
               else
                 tb.strict_lines++;
               if (s.peek_stale && !peek_switched && y >= 1) {
@@ -1256,13 +1276,15 @@ int main(int argc, char** argv) {
   if (tt.segments == 0 || tb.look_lines == 0) tb.error("no trace checked");
   std::printf("trace: flip lines interleaved with a lookahead line %llu, late first poses %llu, "
               "lookahead started over %llu, next frame's last lookahead line from a frame's last "
-              "line %llu\n",
+              "line %llu, next frame's lines under a source changed at the rollover %llu\n",
               (unsigned long long)tb.flip_resumes, (unsigned long long)tb.peek_switches,
-              (unsigned long long)tb.peek_restarts, (unsigned long long)tb.next_last_lines);
+              (unsigned long long)tb.peek_restarts, (unsigned long long)tb.next_last_lines,
+              (unsigned long long)tb.resized_lines);
   if (tb.flip_resumes != 0) tb.error("a flip line was interleaved with a lookahead line");
   if (tb.peek_switches == 0) tb.error("no late first pose");
   if (tb.peek_restarts < tb.peek_switches) tb.error("lookahead did not start over after a newer pose");
   if (tb.next_last_lines == 0) tb.error("the next frame's last lookahead line waited for its band 0");
+  if (tb.resized_lines == 0) tb.error("no next frame's line traced under a source changed at the rollover");
   std::printf("coordinates checked %llu, invalid %llu, exact ties %llu, saturated %llu\n",
               (unsigned long long)total.checked, (unsigned long long)total.invalid,
               (unsigned long long)total.ties, (unsigned long long)total.saturated);
