@@ -567,11 +567,16 @@ module vgm_cache_prefetch
   probe_t                   probe_next;
   logic   [FRAME_TAG_W-1:0] probe_frame_next;
 
+  // The flip walker is cancelled a cycle after the flip falls, from the
+  // registered flip, because the walker's step feeds the range store's write
+  // enable and the flip port arrives late. Its offer is held off in the cycle
+  // of the fall, so no flip probe leaves after it.
   assign walk_cancel[WALK_LOOK] = 1'b0;
-  assign walk_cancel[WALK_FLIP] = walk_active[WALK_FLIP] && !timing_flip_valid;
+  assign walk_cancel[WALK_FLIP] = walk_active[WALK_FLIP] && !flip_valid_q;
 
   assign look_offer = walk_active[WALK_LOOK] && walk_tiles[WALK_LOOK];
-  assign flip_offer = walk_active[WALK_FLIP] && !walk_cancel[WALK_FLIP] && walk_tiles[WALK_FLIP];
+  assign flip_offer = walk_active[WALK_FLIP] && !walk_cancel[WALK_FLIP] && timing_flip_valid &&
+                      walk_tiles[WALK_FLIP];
   assign look_grant = probe_push_ready && look_offer && (!flip_offer || probe_flip_last_q);
   assign flip_grant = probe_push_ready && flip_offer && (!look_offer || !probe_flip_last_q);
 
@@ -627,11 +632,19 @@ module vgm_cache_prefetch
 
   assign probe_taken = prefetch_tag_probe_valid && tag_prefetch_probe_ready;
 
+  // The total counts a probe one cycle after it is taken, because the tag
+  // stage's ready arrives late in the cycle and the add would follow it.
+  logic probe_taken_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      probe_taken_q <= 1'b0;
       probe_total_q <= '0;
-    end else if (probe_taken) begin
-      probe_total_q <= probe_total_q + 1'b1;
+    end else begin
+      probe_taken_q <= probe_taken;
+      if (probe_taken_q) begin
+        probe_total_q <= probe_total_q + 1'b1;
+      end
     end
   end
 
