@@ -29,6 +29,7 @@ struct AxiLitePins {
 // ARID and RID: fills {0, eye, read ID[6:0]}, mesh reads {1, eye, 000, tag[3:0]}
 constexpr uint16_t kIdMesh     = 0x100;
 constexpr uint16_t kIdEye      = 0x080;
+constexpr uint16_t kIdRead     = 0x07f;
 constexpr uint16_t kIdMeshZero = 0x070;
 inline int         id_eye(uint16_t id) { return (id & kIdEye) ? 1 : 0; }
 

@@ -1166,7 +1166,7 @@ TB_TEST(perf) {
   // in the cycle of that last beat counts, because the cache issued it while
   // the earlier fill was still outstanding.
   std::map<uint64_t, int> open_tiles[2];
-  uint64_t fill_tile[2][64] = {};
+  uint64_t fill_tile[2][kIdRead + 1] = {};
   uint64_t refetches[2]     = {};
   env.monitors.push_back([&](const TopPins& pins, const CycleInfo& info) {
     if (info.in_reset) return;
@@ -1196,12 +1196,12 @@ TB_TEST(perf) {
     }
     if (r) {
       int  eye  = id_eye(axi.rid);
-      auto open = open_tiles[eye].find(fill_tile[eye][axi.rid & 63]);
+      auto open = open_tiles[eye].find(fill_tile[eye][axi.rid & kIdRead]);
       if (open != open_tiles[eye].end() && --open->second == 0) open_tiles[eye].erase(open);
     }
     if (ar) {
       ++open_tiles[ar_eye][tile];
-      fill_tile[ar_eye][axi.arid & 63] = tile;
+      fill_tile[ar_eye][axi.arid & kIdRead] = tile;
     }
   });
 
