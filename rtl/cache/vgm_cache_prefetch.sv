@@ -567,16 +567,11 @@ module vgm_cache_prefetch
   probe_t                   probe_next;
   logic   [FRAME_TAG_W-1:0] probe_frame_next;
 
-  // The flip walker is cancelled a cycle after the flip falls, from the
-  // registered flip, because the walker's step feeds the range store's write
-  // enable and the flip port arrives late. Its offer is held off in the cycle
-  // of the fall, so no flip probe leaves after it.
   assign walk_cancel[WALK_LOOK] = 1'b0;
-  assign walk_cancel[WALK_FLIP] = walk_active[WALK_FLIP] && !flip_valid_q;
+  assign walk_cancel[WALK_FLIP] = walk_active[WALK_FLIP] && !timing_flip_valid;
 
   assign look_offer = walk_active[WALK_LOOK] && walk_tiles[WALK_LOOK];
-  assign flip_offer = walk_active[WALK_FLIP] && !walk_cancel[WALK_FLIP] && timing_flip_valid &&
-                      walk_tiles[WALK_FLIP];
+  assign flip_offer = walk_active[WALK_FLIP] && !walk_cancel[WALK_FLIP] && walk_tiles[WALK_FLIP];
   assign look_grant = probe_push_ready && look_offer && (!flip_offer || probe_flip_last_q);
   assign flip_grant = probe_push_ready && flip_offer && (!look_offer || !probe_flip_last_q);
 

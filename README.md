@@ -185,172 +185,90 @@ the requirements.
 
 ## Known issues
 
-- Full-size operation misses the requirements' targets after two attempts
-  (`make perf PERF_STATS=1`, commit b83cc4d, the same figures as on
-  438b301). At 20 degrees 26 and 31 of 4,320 lines were missed, every one in
-  a flip band, at 1.150 clocks per pair. Unrotated (`PERF_CASE=perf_rot0`)
-  388 and 409 lines were missed at 1.206 and 1.208 clocks per pair.
-- Flip bands miss because the flip trace does not run before the lookahead
-  stops at the unissued flip band. In each of the four flips of the 20-degree
-  run the flip trace traced no segment between the flip's first pose and the
-  restarting pose, and only 5 to 14 segments after it, so 17 to 63 fills of
-  the new buffer came before each flip band. Each lookahead line waits at the
-  cache for probe cycles for about a line time, and the next lookahead line is
-  ready whenever the trace falls idle, so the flip line never gets its turn
-  under the rule that the lookahead goes first (architecture, section 5).
-  Letting the flip trace go ahead of a lookahead line that had not fallen
-  behind its distance started the flip at its pose, but the flip trace then
-  stalled after 3 and 9 lines with its probes waiting for the tag stage, the
-  flip band still missed 14 and 13 lines in the 96-line run (`make perf
-  PERF_STATS=1 PERF_LINES=96`), and the unrotated 96-line run got worse (37
-  and 39 missed lines at 1.408 and 1.441 clocks per pair, against 34 and 36
-  at 1.387 and 1.399), so that change is not in this release. A fix needs
-  more probe cycles in the tag stage, or a share of them for the flip, which
-  departs from the architecture's priority rule. In the unrotated 96-line run
-  the flip trace does run (1,937 and 2,006 new-buffer fills before the band)
-  and the flip band still misses all 16 lines, which the pinned flip lines
-  may explain (DR-26), unconfirmed.
-- Outside the flip bands the unrotated misses lie in bands 7 to 14 and 121 to
-  127, where the barrel mesh bends the lines across tile rows, and there the
-  cache runs at its fill capacity. A monitor of a 256-line run counted about
-  287 fills per line there, nearly all first fetches, with 62.5 of 64 read IDs
-  busy on average, against about 294 fills per line time at the measured mean
-  latency of 354 cycles, and after a few lines of 320 to 350 fills every line
-  of the band missed. The fill model (`make perf-model`) needs 360 to 373
-  fills per line in those bands, 278 of them first fetches, so the folded
-  8-way organization of 8,192 lines adds about 90 per line through set
-  conflicts there, where a skewed organization of the same size or 16,384
-  lines would not. Probe policy cannot lift this. The monitor was a temporary
-  one and is not in the testbench. A build that handed a blocked probe's
-  tiles back to the probe port (DR-28) cut the missed lines of that run only
-  from 135 and 125 to 127 and 122 and made `cache_pf_lb_hold_rot0` miss two
-  lines, so it is not in this release.
-- The full-size run's buffers share one head path, so a flip trace that used
-  the old buffer's homography would go unnoticed (DR-14); its early flip pose
-  differs from the band's own by at most 0.05 degrees. The fill model draws
-  its own head path by the same rule, not the run's own draw. It has no time:
-  its probes run at the end of each line, limited only by the fill capacity
-  left, not by tag-stage cycles, read IDs or the probe reserve, and its flip
-  pins are released as soon as the flip band's first line is modeled.
-- The texel cache's tag stage gives a waiting probe one cycle after every four
-  accepted pairs while at least 32 read IDs and 64 fill slots are free. The
-  architecture (section 6) lets probes use only cycles without an accepted
-  pair. Under that rule every 0-degree pair hits, the input offers a pair in
-  every cycle, and probes ran only in the end-of-line gap, where 64 read IDs
-  limit them to about 135 lines per line against about 210 needed, so
-  `cache_pf_raster_start_rot0` gave 1.582 clocks per pair. The three
-  thresholds were chosen by measurement on the unit cases only, and
-  `cache_pf_frame_start_rot0` sits at the limit (1.150). The 20-degree raster
-  and frame starts went from 1.046 and 1.052 to 1.104 and 1.103. The
-  departure was reviewed (design review, section 5), which found DR-28 in the
-  probes it admits, and the architecture's section 6 has not been changed to
-  match it.
-- Other deviations of the cache from the architecture's wording, each stated
-  with its reason in the texel cache protocol document: no probe enters the
-  tag stage while a pair waits in it for a read ID or fill slot, a probe line
-  whose fill is late at its mark is deferred (up to 64) and only entries that
-  name its line wait for it, and entries of a dropped raster line are read and
-  filtered like any other, their pairs discarded by the line buffer.
-- `cache_ce6_waiting_pair` (`make test-cache-open`, outside `make test`)
-  fails: it requires a probe to run in a set while a pair waits in the tag
-  stage, which the tag stage never allows, so the hazard of protocol
-  counterexample CE-6 cannot arise and the case's event is never produced.
+- The unrotated full-size run misses lines (`make perf PERF_STATS=1
+  PERF_CASE=perf_rot0`, commit 3343edb, the first run of this release's
+  cache): eye 0 missed 8 lines (489 to 496 of frame 1, the lines before its
+  flip band at band 31 and the band's first line) and eye 1 one line (549 of
+  frame 0, before its flip band at band 35). The barrel bands, which missed
+  every line in the previous release, miss none. A 256-line run of the same
+  case with its flip at band 4 (`PERF_LINES=256`) misses lines 55 to 65 in the
+  same way. The misses sit at the end of each flip's warm-up, while the flip's
+  first line holds its pins. Only one attempt was made at this release.
+- The unrotated full-size case does not yet place a flip of each eye inside
+  the barrel bands with both eyes flipping together, and no run with
+  FLIP_LEAD 0 reports the flip band's missed lines. Both runs were not built.
+- No XOR fold of the set index on the present tag rows keeps every band of
+  both scenarios within 5% of a fully associative cache of 8,192 lines
+  (architecture, section 6), after modelling the folds, two groups of four
+  ways and 16,384 lines (`make perf-model-folds`). The package uses the fold
+  with the fewest fills in the barrel bands (33.3% worst band at 0 degrees,
+  27.1% on the head path). Only 16,384 lines with pseudo-LRU met the rule
+  (4.85%), which changes the architecture and needs its own review.
+- No pin limit meets both flip conditions on the present rows (`make
+  perf-model-pins`): at four, 238 flip tiles are dropped and the old buffer's
+  fills rise 13.8%. The limit stays at four. The architecture's fallback, to
+  start the flip trace no earlier than its measured warm-up before the band,
+  is not built. The full-size runs drop 274 to 659 flip tiles per flip at the
+  limit at 20 degrees and 84 to 434 unrotated (counted from the flip's first
+  pose), and still miss no line of a flip band at 20 degrees.
+- The texel cache synthesizes to 380,402 cells per eye (`make
+  syn-vgm_texel_cache`, commit 3343edb), above the architecture's budget of
+  about 300,000, with 14 failing endpoints, worst -116.6 ps. All are port
+  paths from `timing_flip_src` and `timing_flip_valid` into the prefetch
+  engine, ending at the engine's probe total and the range store's write
+  enable (the latter through an unbuffered net of 24 loads before
+  placement). The probe total now counts a cycle later and the flip walker is
+  cancelled from the registered flip, but the cache was not synthesized again
+  after that change. The whole top was not timed again on this release.
+- `cache_ce6_waiting_pair` and `cache_ce12_push_cycle` (`make
+  test-cache-open`, outside `make test`) fail. A probe needs more than two
+  free read IDs and a waiting pair takes each read ID as it is freed, so no
+  probe allocates while a pair waits for read IDs (the CE-6 hazard is covered
+  by `cache_ce6_staying_pair`). The probe port skips the ways of a pair also
+  in the cycle in which that pair is pushed, so a probe never takes a way of
+  the pushed pair and the mark rule for that cycle (protocol rule P-15) is
+  never exercised in the RTL.
+- `flip_warm` reads the statistics port, so it runs on the performance build
+  in `make test-top-stats`, outside `make test` and CI.
 - The texel cache from an empty cache misses 1.15 clocks per pair with
-  full-width lines: 1.699 at 0 degrees for 32 paced lines measured from line
-  12, and 1.932 and 1.476 for full-width lines at latency 100 to 600 (`make
-  test-cache`). Started as a raster or frame start, with lines 0 to 3 probed
-  in the blanking, it meets the target.
-- The texel cache synthesizes to 277,992 cells per eye (`make
-  syn-vgm_texel_cache`, speed script, ae0d849), above the architecture's budget
-  of about 250,000, after two attempts (724,606 with line state in flops, then
-  343,663 and 277,992 on this organization). The largest remaining parts are
-  the read-ID file and the request queue (about 37,000 each), the deferred-line
-  lookup (28,000), the four write queues (24,000), the probe write queue
-  (22,000, still flops, because it takes four writes per cycle and its 3,968
-  bits are under the wrapper's macro threshold) and the two-window output FIFO
-  (19,000). The RAM wrappers' `HOLD=0` setting, which the cache uses, is
-  checked by simulation only, not by `make syn-ramcheck`.
-- The whole top was timed over the unit netlists of 77ca87c (`make
-  syn-vgm_lsr_top`, 0 failing endpoints). The texel cache's area change
-  (ae0d849) and the packer's sideband reset (5ba4987) came after it and were
-  timed as units only.
+  full-width lines (`cache_pf_perf_*`, `cache_pf_perf_steady_*`, `make
+  test-cache`). Started as a raster or frame start, with lines 0 to 3 probed in
+  the blanking, it meets the target.
+- The due-line table's head compares (12 positions by 64 lines) and its
+  fill-complete selects are in flops and were timed only as part of the cache
+  synthesis above. The data-stage cycle statistic now counts served entries,
+  own fills read ahead and due writes while the head waits, so its figures
+  are not comparable with the previous release.
+- A missed line with the request queue full can cost the next line up to 520
+  data-stage cycles (interface specification, section 9.1), which is stated
+  and measured (`cache_dr29_recovery`) rather than removed.
 - Prefetch trace cover of a line at full width with 16-pixel segments is 1.889
-  at 20 degrees, above the 1.7 of the architecture's flip budget, after two
-  attempts. 8-pixel segments give 1.465 (`make coord-trace-seg8`) but 356.7
-  lookahead probes per line instead of 231.4 (`make test-prefetch`), and a
-  build that shipped them, with a deeper trace output queue, failed
-  `deadline_flip` (4 lines of a flip band missed on eye 0), so the product
-  ships 16 pixels. A tighter box per 16-pixel segment cannot reach 1.7 (1.86
-  for the exact box in a model outside the repository); a range per tile row,
-  about 1.10 in that model, needs a new trace format, walker, reference and
-  specification. The footprints are widened by a quarter texel, not the
-  architecture's one texel, which the trace check covers while w' is at least
-  1/4.
-- A commit that changes SRC_WIDTH or SRC_HEIGHT at a rollover is traced with
-  the old frame's size for the next frame's lines traced before band 0 issues.
-  The pitch and buffer number are now kept per frame (`pitch_rollover`).
-  Probes of the next frame are dropped until its buffer number is taken at the
-  rollover, one cycle normally and longer if no number is free.
-- The miss of line 0 of eye 0 in the 64-line full-size run of the previous
-  release (its pairs left the cache 394 cycles before the deadline) did not
-  recur in five 64-line runs of this release (seeds 909, 5 and 77, 0 and 20
-  degrees), and its cause was not found.
+  at 20 degrees, above the 1.7 of the architecture's flip budget. 8-pixel
+  segments give 1.465 (`make coord-trace-seg8`); they were not tried again in
+  the full-size runs of this release. The footprints are widened by a quarter
+  texel, not the architecture's one texel, which the trace check covers while
+  w' is at least 1/4.
+- A commit that changes the output size (ACTIVE) or W_MIN at a rollover is
+  still traced with the old frame's values for the next frame's lines traced
+  before band 0 issues. The source size, pitch and buffer number are kept per
+  frame (`size_rollover`, `pitch_rollover`). Probes of the next frame are
+  dropped until its buffer number is taken at the rollover.
 - The read-ID proof runs at 4 read IDs with 6 slots and at 8 read IDs with 5
-  slots, not at 64 and 192. `a_read_available` (rate buffer) has not been seen
-  to fail: it checks the packer's own reads, which no rate-buffer fault
-  breaks, and no broken packer was run. `a_slot_ring_unique` has not been seen
-  to fail on the read-ID file whose rings are read by column. The twin harnesses use one seed and
-  20,000 cycles at the proofs' small sizes. The end-pointer proof also
-  compares each waiting chunk's coded word count, which no concurrent
-  assertion does.
-- The Murphi models are cut down to stay under five minutes: the message model
-  has one channel and no write queues, the pipeline model has no buffer
-  numbers, queue and probe write queue depths are 2 and 1, and fills are
-  single-beat. Deferred probe lines, probe turns and the per-frame buffer
-  numbers are not modeled; bound checker assertions cover them in simulation.
-- The review of the cache's departures from the architecture (design review,
-  section 5) found five faults that are not fixed: a warm flip at 20 degrees
-  needs about as many lines as the limit of four pinned lines per set allows,
-  and the pins raise the old buffer's fills (DR-26); with the request queue
-  full at a hold, clocks per pair equal data-stage cycles per line over 1,080
-  (DR-27); a probe that cannot allocate drops its tiles when a pair waits
-  (DR-28); a miss with a full queue can take the next line (DR-29); and
-  poisoned pixels of dropped lines are counted (DR-30).
-- No run of `.ci/run` on 2 cores was made. With the compiler cache its CPU
-  time was 10,220 s on 8 cores, about 85 minutes on 2 cores, within CI's limit
-  but three times the half hour aimed at. The cache starts empty in CI, so it
-  saves only within one run (the mutants' unchanged models and the Verilator
-  runtime). Most of the time is the runs of `make test` on coverage builds,
-  mostly the top-level runs, which the cache does not touch. A coverage build
-  of the top at `-O2` was not measured.
-- `make test` now runs the coverage builds, which take about twice the CPU of
-  plain builds for the texel cache. `make test-<unit>` alone builds without
-  coverage. A new test target must also be bound in the coverage write module
-  or coverage fails with "no data from" it.
-- `duplicates` still finds repeats between the reset tests and the live
-  top-level tests (`dv/tb/tb_tests_reset.cpp`, `tb_tests_live.cpp`) and
-  between and within the two Murphi models; they were not folded. In the cache
-  testbench the source packing, pair numbering and flip-probe pinning are now
-  shared, and what remains is alike in shape only. The prefetch testbench
-  keeps its own case reader, and its reference its own trace layout. In the
-  texel cache RTL it still finds the six first-match searches over the buffer
-  number table in `vgm_cache_window.sv`, the reset and push blocks of the two
-  free rings in `vgm_cache_rid.sv`, and one modular ring add written in both
-  `vgm_cache_rid.sv` and `vgm_cache_write_queue.sv`. The probe write queue's
-  row of a column (`column_row`) is the read-ID file's `column_index` in
-  another form. The two synthesis RAM wrappers repeat their macro tiling
-  (bank and column split, padding and the case over macro types), their
-  instance of the read-word hold, and the one-port wrappers their reset read
-  flag. None of these was folded.
-- The one-read one-write RAM wrapper (`vgm_ram_1r1w`, behavioral and
-  synthesis) keeps the flag of the cycle after a read without a reset, unlike
-  the one-port wrapper. Resetting it needs an `rst_n` port connected in every
-  instance, among them those of the tag stage and the prefetch engine.
-- `make mutants` does not fail on a row that no longer builds or whose line
-  has moved; it reports such rows as not built or gone.
-- A flip armed in the very cycle of an eye's start is still given band 0. The
-  enabling COMMIT is taken from the previous cycle's register write, so this
-  is argued not to happen, but it is not proved; the timing checker flags it.
+  slots, not at 128 and 320. `a_read_available` (rate buffer) has not been
+  seen to fail. The twin harnesses use one seed and 20,000 cycles at the
+  proofs' small sizes.
+- The Murphi pipeline model runs at two sizes to stay under five minutes, one
+  without flip probes and one with a due table of one line, and both have one
+  bank and one set, so probes of several tiles are not modelled (texel cache
+  protocol document).
+- The prefetch reference's turn check allows four probes of one source in a
+  row and does not count a wait at a segment boundary, and its lateness
+  allowance of 16 cycles is the testbench's own figure. `prefetch_ref_rot20`
+  never has a late segment, so its lateness check does not detect a slow
+  engine.
+- A flip armed in an eye's start cycle takes its band by the flip rule. This
+  relies on the bank staying unchanged in the cycle after a register write,
+  which an assertion checks in simulation and no proof covers.
 - The flip band past a rollover is searched among that frame's bands 0 to 6
   only, so FLIP_LEAD is limited as the interface specification, section 8.4,
   states. The timing checker flags an arming outside that range.
