@@ -192,8 +192,19 @@ the requirements.
   frame 0, before its flip band at band 35). The barrel bands, which missed
   every line in the previous release, miss none. A 256-line run of the same
   case with its flip at band 4 (`PERF_LINES=256`) misses lines 55 to 65 in the
-  same way. The misses sit at the end of each flip's warm-up, while the flip's
-  first line holds its pins. Only one attempt was made at this release.
+  same way. In that run the lines before the flip band take 350 to 480 fills
+  each, 100 to 320 of them demand fills, with all 128 read IDs busy. A build
+  without the pin skip in victim choice (a diagnosis copy, not kept) served
+  those lines with 0 to 32 demand fills and moved the misses into the flip
+  band, whose pinned first line was then evicted. The pins of the flip's
+  first line therefore take the ways that the old buffer needs in the lines
+  just before the band, where the set index places the new buffer's tiles in
+  the sets of the old buffer's tiles at the same coordinates (inferred, one
+  seed). Starting the flip trace 24 lines before the band, the fallback the
+  architecture allows, missed 6 and 8 lines instead. A fix needs a change of
+  the architecture's section 6 (the buffer number in the set index, a lower
+  pin limit or an earlier release of the pins). Only one attempt at this
+  target was made on this release.
 - The unrotated full-size case does not yet place a flip of each eye inside
   the barrel bands with both eyes flipping together, and no run with
   FLIP_LEAD 0 reports the flip band's missed lines. Both runs were not built.
@@ -217,9 +228,12 @@ the requirements.
   paths from `timing_flip_src` and `timing_flip_valid` into the prefetch
   engine, ending at the engine's probe total and the range store's write
   enable (the latter through an unbuffered net of 24 loads before
-  placement). The probe total now counts a cycle later and the flip walker is
-  cancelled from the registered flip, but the cache was not synthesized again
-  after that change. The whole top was not timed again on this release.
+  placement). The probe total now counts a cycle after the probe is taken,
+  which removes the first path, but the cache was not synthesized again after
+  that change. The second path, from `timing_flip_valid` through the flip
+  walker's cancel, is not fixed: cancelling from the registered flip let the
+  walker step in the cycle of the fall, which the prefetch checker rejects.
+  The whole top was not timed again on this release.
 - `cache_ce6_waiting_pair` and `cache_ce12_push_cycle` (`make
   test-cache-open`, outside `make test`) fail. A probe needs more than two
   free read IDs and a waiting pair takes each read ID as it is freed, so no
