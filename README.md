@@ -46,13 +46,13 @@ known-issues list says where a target is missed or a run was not made.
 | Per-line homography interpolation, restarting at band 0 and at the flip band | built |
 | Mesh rows fetched ahead into a four-row buffer, shared by the pixel path and the prefetch trace | built |
 | Exact coordinates, correctly rounded 16.8, two pixels per clock | built |
-| Prefetch trace of 16-pixel segments per channel, lookahead lines ahead and for an armed flip | built |
-| Texel cache, 8,192 lines in 8 ways with all line state in the tag rows, three channel arrays (480 KiB), three channel windows per pair, data written in request order | built |
-| 64 read IDs and 192 fill slots per eye, probe write queue of 128 lines with deferred probe lines, write queues with forwarding | built |
-| Lookahead and flip prefetch with probes of three windows, lookahead ahead of flip probes, pins as lines of the armed buffer, scrub of recycled buffer numbers, tile poisoning | built |
+| Prefetch trace of 16-pixel segments per channel, lookahead lines ahead and the first line of an armed flip band, the two lines in turn, the next frame's first lines with that frame's source size | built |
+| Texel cache, 8,192 lines in 8 ways with all line state in the tag rows, three channel arrays (480 KiB), three channel windows per pair, data written in request order, a pair lookup port and a probe lookup port with four tag-RAM copies per bank, a set index that folds bit 9 of each tile coordinate | built |
+| 128 read IDs and 320 fill slots per eye, flip probes held to 32 read IDs and 64 fill slots, flip fills issued only when no other read of either eye waits, probe write queue of 128 lines, up to 64 due probe lines that hold only the entries naming them, write queues with forwarding | built |
+| Lookahead and flip prefetch with probes of one window of up to four tiles, lookahead and flip probes in turn, probes that wait for resources and drop nothing, pins as lines of the armed buffer (four per set), scrub of recycled buffer numbers, tile poisoning | built |
 | Warm-up of band 0 at a raster start: the cache takes the first band's buffer, the trace runs lines 0 to the lookahead in the blanking | built |
 | Bilinear filter per channel window with clamp and border modes | built |
-| Line buffer with deadline check, copy-above on a miss, stale-pair discard | built |
+| Line buffer with deadline check, copy-above on a miss, stale-pair discard, poisoned pixels counted per line half and added at the deadline only for a sent line | built |
 | Slice encoder: YCoCg-R, MED, adaptive quantizer, predicted, midpoint and flat modes, VLC, rate control | built |
 | Chunk packer with TUSER markers, copy-above chunks, runs of missed lines, whole-frame drop past its bound | built |
 | Frame CRC-32 per eye in FRAME_CRC | built |
@@ -87,6 +87,9 @@ first. The longest test targets and top-level runs start first.
 | `make perf-model` | Fill model of the texel cache on both full-size scenarios, with figures per band (`perf-model-flip` for a warm flip with pinned lines, `perf-model-organizations` and `perf-model-sizes` for other organizations; not in CI) |
 | `make perf-model-replacement` | Fill model: round-robin against pseudo-LRU on both workloads (not in CI) |
 | `make test-cache-open` | Cache cases that fail on this release, outside `make test` (known issues) |
+| `make test-top-open`, `make test-top-stats` | Top-level tests that fail on this release (none now), and the tests that read the statistics port, on the performance build (not in CI) |
+| `make perf-model-folds`, `make perf-model-pins` | Fill model: set index folds, two groups of ways and 16,384 lines against a fully associative cache, and the flip pin limit (not in CI) |
+| `make mutants-check` | Finds mutant rows whose line has moved or is gone, without building (`dv/mutants/draw.py --refresh` moves them or draws replacements) |
 | `make synth` | ASAP7 synthesis and timing per unit and of the top (not in CI) |
 | `make syn-through` | Lists every unit output that a unit input reaches without a flop (not in CI) |
 | `make pnr` | Place and route of the units listed in the physical design document, with `make pnr-report` (not in CI) |
