@@ -618,6 +618,15 @@ which had 1. The router of ``vgm_packer`` left 1,639 violations after its
 first iteration and 133 after its second, and both it and ``vgm_regs`` ended
 with none.
 
+``vgm_slice_enc`` was laid out on 047b1b2 (``make pnr-vgm_slice_enc``, then
+``make pnr-report``). Its 25,173 cells after placement and 4 macros were routed
+with no DRC violation and 23,826 of 23,826 nets routed. Setup slack is 508.5
+ps (WC) and 1,400.4 ps (BC), and hold slack 38.4 ps (WC) and -7.4 ps (BC), so
+the report fails it. The failing hold path is internal, since the hold slack
+of the input and output paths at BC is 11.8 and 26.6 ps. Detailed routing
+took 6,015 seconds and peaked at 8.5 GB. It was run once, and the hold miss
+was not attempted again.
+
 ======================  =========  ==========================================  ==========
 Design                  Cells      State                                       Time (min)
 ======================  =========  ==========================================  ==========
@@ -628,7 +637,8 @@ Design                  Cells      State                                       T
 ``vgm_line_buffer``     7,017      Routed, every check passes                  187
 ``vgm_regs``            15,706     Routed, every check passes
 ``vgm_timing``          12,658     Routed, every check passes                  150
-``vgm_slice_enc``       24,485     Started after the line buffer
+``vgm_slice_enc``       24,485     Routed on 047b1b2, every net routed, 0      140
+                                   DRC, hold slack -7.4 ps at BC (fails)
 ``vgm_pose``            69,220     Not laid out, above 40,000 cells
 ``vgm_filter``          58,253     Not laid out, above 40,000 cells
 ``vgm_texel_cache``     274,405    64 sets per bank, stopped by hand in        70
