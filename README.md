@@ -140,30 +140,33 @@ the requirements.
 | Texel cache, DR-19 to DR-23 and the protocol counterexamples CE-1 to CE-10, texel by texel | every texel from the memory model | all pass but `cache_ce6_waiting_pair` (known issues) | `make test-cache`, `make test-cache-open` |
 | Top level at full-size clocks per pair (1,665 cycles per 1,080 pairs, scaled), latency 100 to 600, 10% backpressure, 15 to 20 degrees: cold raster start at 768 pixels, rollover and flips at 512 and 768 pixels | no missed line | 0 missed lines in each (`deadline_start`, `deadline_flip`, `deadline_flip_wide`) | `make test-top` |
 | Missed lines forced at 256x256: MISSED_LINES, status bits and interrupt timing, prompt copy-above chunks | interface specification, sections 3.4, 3.5, 7.2 and 9.1 | all as specified | `make test-top` (`miss_irq`) |
-| Prefetch engine against a reference from the specification, 8 cases | every probe and unpin as specified, in time | 8 of 8 pass, 0 late segments | `make test-prefetch-ref` |
-| Lookahead probes per 2160-wide line (three windows of up to four tiles each), unrotated, 20 degrees with 16 texels of chromatic offset | a few hundred (architecture budget) | 124.6 probes for 207.7 tiles (405 for 675 on a new tile row), 231.4 for 390.0 | `make test-prefetch` |
-| A flip's first line traced in full, 0 and 20 degrees | | 539 probes for 2,646 tiles, 979 for 4,698 | `make test-prefetch` |
+| Prefetch engine against a reference from the specification, one-window probes, turns between lookahead and flip, 10 cases | every probe and unpin as specified, in time | 10 of 10 pass, 0 late segments beyond what the port rate explains | `make test-prefetch-ref` |
+| Lookahead probes per 2160-wide line (one window of up to four tiles each), unrotated, 20 degrees with 16 texels of chromatic offset | a few hundred (architecture budget) | 124.6 probes for 207.7 tiles (405 for 675 on a new tile row), 264.5 for 390.0 | `make test-prefetch` |
+| A flip's first line traced in full, 0 and 20 degrees | about 3,000 probe-port lookups (architecture, section 13) | 1,525 probes for 2,646 tiles, 2,127 for 4,698 | `make test-prefetch` |
+| Probe turns with lookahead and flip probes both waiting (`prefetch_turns`) | no source twice in a row (asserted) | 31,247 probes, longest run of one source 4 | `make test-prefetch` |
 | Fill model, 8,192 lines in 8 ways, full-size scenario, fills per line with lookahead, 0 degrees and head path, round-robin against pseudo-LRU | architecture budget 211 to 254, round-robin within 5% of pseudo-LRU | round-robin 233.2 and 195.2 to 204.2, pseudo-LRU 254.3 and 210.8 to 219.7; round-robin kept | `make perf-model-replacement` |
 | Fill model of both full-size scenarios as the full-size run plays them, fills per line with lookahead, per band | fill capacity of 305 per line time (architecture, section 13) | unrotated: 372.6 to 373.2 in bands 7 to 14 and 360.3 to 364.4 in bands 121 to 127, of which 277.6 to 278.1 are first fetches, and 215.7 to 216.7 in the other bands; 20 degrees: 186.5 to 219.3 in every band | `make perf-model` |
 | The same bands unrotated under other organizations (one eye and frame, run by hand with the model's options) | | 8,192 lines skewed 512 by 4 with exact last use: 278.9 and 275.8; 16,384 lines folded 8-way: 279.0 and 275.9; the 8,192-line folded 8-way organization with pseudo-LRU: 410.3 and 402.5 | `make perf-model` options |
 | Fill model, warm flip at band 64 with a lead of 47 lines at 20 degrees, flip lines pinned at four per set (DR-26) | no tile of the flip band's first line dropped | architecture's rule (first four lines traced): 299 to 388 flip tiles dropped, 47 to 61 of them read by the first line, old buffer's fills up 8.9 to 13.8%; first line only: 0 to 7 dropped, 0 to 6 read, up 1.5 to 2.8%; flip at band 8: both rules drop tiles the first line reads (25 to 124 and 26 to 68) | `make perf-model-flip` |
-| Murphi models of the request-order cache, messages and pipeline | no violation, drains, every cover reached | 2,513,279 and 1,313,848 states, pass; 10 of 10 relaxed rules give their counterexample | `make model`, `make model-cex` |
+| Set index folds on the present tag rows, two groups of four ways and 16,384 lines, worst band against a fully associative cache of 8,192 lines with lookahead, both scenarios | within 5% (architecture, section 6) | first fold 58.4%, top (the package's fold) 33.3% at 0 degrees and 27.1% on the head path, two groups 7.3% and 8.7%, 16,384 lines round-robin 7.4%, 16,384 lines pseudo-LRU 4.9% (the only one within 5%) | `make perf-model-folds` |
+| Flip pin limit with the flip band's first line traced alone, the package's fold | no tile of the first line dropped and the old buffer's fills up by at most 5% | no limit meets both: 238 dropped and 13.8% at four, 5 and 25.2% at six, 0 and 25.6% at eight; on 16,384 lines with pseudo-LRU six meets both (0 and 4.9%) | `make perf-model-pins` |
+| Murphi models of the cache with two lookup ports and due lines, messages and pipeline (two pipeline sizes) | no violation, drains, every cover reached | 3,323,917 states; 519,386 and 300,106 states, two covers skipped by size in each pipeline run; pass; 15 of 15 relaxed rules give their counterexample | `make model`, `make model-cex` |
 | Slice encoder against the model encoder, every mode and coded qp, W 64 and 540, both rates | bit for bit | 0 differences in 39,996 groups | `make test-enc` |
 | Slice encoder loop and chunk completion | 1 pixel per 2 cycles per slice | held, chunk complete at most 22 cycles after the last pixel | `make test-enc` |
 | Chunk size on adversarial content (noise, extremes, noise beside flat) | never over bpp x W | never over | `make test-enc`, `make test-model` |
-| Codec PSNR, mean over the 17-image set, design's streams through the model decoder, W 64 | 40 dB at 8 bpp, 46 dB at 10 bpp | 44.24 dB and 49.11 dB (previous release) | `make psnr` |
-| Codec PSNR, the same set at full slice width (W 540) | 40 dB at 8 bpp, 46 dB at 10 bpp | 54.45 dB and 58.29 dB (previous release) | `make psnr` |
-| Encode slot to the last chunk of a line | none at 256x256 | 196 cycles (previous release; not read again on this one) | `make test-top` (`e2e`) |
+| Codec PSNR, mean over the 17-image set, design's streams through the model decoder, W 64 | 40 dB at 8 bpp, 46 dB at 10 bpp | 43.57 dB and 49.11 dB (commit 047b1b2; the encoder is unchanged since) | `make psnr` |
+| Codec PSNR, the same set at full slice width (W 540) | 40 dB at 8 bpp, 46 dB at 10 bpp | 54.44 dB and 58.28 dB (commit 047b1b2) | `make psnr` |
+| Encode slot to the last chunk of a line | none at 256x256 | 205 cycles (eye 0) and 206 (eye 1), commit 047b1b2, the same after the RAM wrapper change | `make test-top` (`e2e`) |
 | Packer stall with no dropped chunk | at least two frames | 3.0 frames held, 8 and 10 frames drop whole frames | `make test-packer` |
-| Full size, two frames, both eyes, head path 16 to 17.3 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, a flip per frame per eye with FLIP_LEAD of three band times and the flip band's pose 1,600 cycles after the FLIP_STATUS read, commit b83cc4d | no missed line | eye 0 missed 26 of 4,320 lines, eye 1 31 (missed), every one in a flip band; 0 torn frames, 0 decoder desyncs (7,400,260 cycles) | `make perf PERF_STATS=1` |
-| The same run, clocks per pair in the cache | at most 1.15 | 1.150 and 1.150 | `make perf PERF_STATS=1` |
-| The same run, per eye: fills and prefetch probes per line, peak read IDs and fill slots, slot waits with read IDs free, refetches of a tile with its fill outstanding, data-stage cycles per line (mean, peak in a line time) | reported | 200.1 and 199.6 fills, 118.0 and 118.8 probes, 64 of 64 read IDs, 179 and 188 of 192 slots, 0 slot waits, 0 refetches, 1,152.8 and 1,152.7 cycles (peak 1,455 and 1,415) | `make perf PERF_STATS=1` |
-| The same run, flips: fills of the new buffer before the flip band, flip trace segments from the first and from the restarting pose, flip warm-up, missed lines of the flip bands | the flip band's lines in time | 17 to 63 new-buffer fills per flip before its band; 0 segments from the first pose and 5 to 14 from the restarting one in each of 4 flips, so no warm-up to measure; 26 and 31 lines missed over 2 flips per eye (missed) | `make perf PERF_STATS=1` |
-| The same run cut to 96 lines, each eye's first flip armed at line 8 (flip band 4): new-buffer fills before the flip band (first run, after the restarting pose), flip segments of the first run, missed lines of the flip band, clocks per pair, commit 124976d (flip segments from the statistics port of 5d32845, same fills and misses) | the flip band's lines in time, at most 1.15 | 0 and 561, 0 and 563; 0 segments; 14 and 13 lines missed (missed); 1.212 and 1.207 (missed) | `make perf PERF_STATS=1 PERF_LINES=96` |
-| The same 96-line run unrotated, commit 124976d | as above | 1,937 and 2,006 new-buffer fills before the band; 16 and 16 flip-band lines missed, 34 and 36 in all (missed); 1.387 and 1.399 (missed) | `make perf PERF_STATS=1 PERF_LINES=96 PERF_CASE=perf_rot0` |
-| The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,924 and 4,004 cycles worst, over 31 late-pose bands per eye | `make perf PERF_STATS=1` |
-| The same scenario unrotated, commit b83cc4d | no missed line, at most 1.15 clocks per pair | 388 and 409 lines missed (missed), 25 and 30 of them in flip bands, the rest in bands 7 to 14 and 121 to 127 of each frame; 1.206 and 1.208 clocks per pair (missed) | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
-| The unrotated run, per eye | reported | 214.4 fills and 74.6 and 73.8 probes per line, 64 of 64 read IDs, 189 and 192 of 192 slots, 0 and 78 slot waits, 0 refetches, 1,134.6 and 1,133.4 data-stage cycles per line; 3,912 and 3,995 cycles from a late pose to the last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
+| Full size, two frames, both eyes, head path 16.0 to 17.3 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, two flips per eye with FLIP_LEAD of three band times and the flip band's pose 1,600 cycles after the FLIP_STATUS read, commit 3343edb | no missed line | 0 and 0 of 4,320 lines missed, none in the 4 flip bands; 0 torn frames, 0 decoder desyncs (7,400,277 cycles, 2,601 s) | `make perf PERF_STATS=1` |
+| The same run, clocks per pair in the cache | at most 1.15 | 0.996 and 0.998 | `make perf PERF_STATS=1` |
+| The same run, per eye: fills and prefetch probes per line, peak read IDs and fill slots, slot waits with read IDs free, refetches, data-stage cycles per line (mean, peak in a line time) | reported | 205.7 and 206.7 fills, 239.5 and 239.1 probes, 128 of 128 read IDs, 279 and 320 of 320 slots, 0 and 84 slot waits, 0 refetches counted by the memory model, 1,080.2 and 1,080.7 cycles (peak 1,420 and 1,399); the run's read-channel refetch monitor still indexed 64 read IDs at this commit and its figure is void | `make perf PERF_STATS=1` |
+| The same run, flips: fills of the new buffer before the flip's pose, flip warm-up, flip tiles dropped at the pin limit, missed lines of the flip bands | the flip band's lines in time | 0 fills before each pose; 2,780 to 3,413 new-buffer fills from the first pose, the last 23.3 to 29.1 lines after it, with 49 to 64 lines from the pose to the band; 274 to 659 tiles dropped per flip; 0 lines missed | `make perf PERF_STATS=1` |
+| The same run cut to 96 lines, each eye's first flip armed at line 8 (flip band 4), commit 3343edb | the flip band's lines in time, at most 1.15 | 0 and 0 lines missed, none in the flip band; 1.068 and 1.072 clocks per pair; 22.3 and 22.5 lines of warm-up; the run fails its commit-to-last-chunk figure as not measured within 96 lines | `make perf PERF_STATS=1 PERF_LINES=96` |
+| The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,923 and 3,993 cycles worst, over 32 late-pose lines per eye | `make perf PERF_STATS=1` |
+| The same scenario unrotated, commit 3343edb | no missed line, at most 1.15 clocks per pair | 8 and 1 lines missed (missed), every one in the lines before a flip band or its first line, none in the barrel bands; 1.010 and 1.009 clocks per pair; 3,919 and 3,991 cycles commit to last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
+| The unrotated run, per eye | reported | 222.7 and 223.8 fills and 247.4 and 247.2 probes per line, 128 of 128 read IDs, 299 and 320 of 320 slots, 0 and 332 slot waits, 0 refetches counted by the memory model, 1,081.1 and 1,081.5 data-stage cycles per line; flip warm-up 15.7 to 22.9 lines, 84 to 434 flip tiles dropped per flip | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
+| The same unrotated case cut to 256 lines, flip at band 4, commit 3343edb | no missed line | lines 55, 56 and 58 to 65 (eye 0) and 55 and 58 to 64 (eye 1) missed, before and at the flip band; the barrel bands 7 to 14 miss none; 1.083 clocks per pair | `make perf PERF_STATS=1 PERF_CASE=perf_rot0 PERF_LINES=256` |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores with layout runs going beside it: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit 4116c8a | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,600 s wall and 10,220 s of CPU (`make test` 1,245 s wall and 7,746 s CPU, `make mutants` 343 s and 1,780 s; compiler cache 433 hits, 641 misses); about 85 minutes on 2 cores by CPU time, not run on 2 cores | `.ci/run` |
 | Coverage builds of the 17 unit models of `make test`, in its order, 2 jobs, without and with the compiler cache | within the CI run's time above | 1,263 s and 804 s of CPU, every binary byte for byte the same; the top's build (614 s without the cache) runs first and takes nothing from it | model targets of `make test` (`COVERAGE=1 JOBS=2`) |
 | `make mutants` pinned to 2 cores with other jobs on them, compiler cache | within the CI run's time above | 29 killed, 1 waived in 2,929 s wall and 1,879 s of CPU (3,539 s in the last 8-core CI run without the cache); 307 of 455 compiles from the cache | `make mutants` |
