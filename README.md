@@ -178,7 +178,7 @@ the requirements.
 | EPOCH counts applied commits, one AXI burst per ARID | proved | proved, full size (depth 3) | `make formal` |
 | Every proof against its broken copies, 20 copies | each copy fails | all 20 fail | `make formal-broken` |
 | SVA twin of every proved property on broken copies in Verilator, 38 copies (18 of them for Verilator only), random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 47 named failures seen, 4 unchanged units pass; every twin but `a_read_available` and `a_slot_ring_unique` failed at least once | `make formal-twins` |
-| Texel cache per eye, speed script, slow corner before placement, commit ae0d849 | at least 0 at 3.0 ns; architecture budget about 250,000 cells | 277,992 cells (over budget; 343,663 on 7e8a3b5), 34,547 flops, 164 macros; 0 failing endpoints, worst 39.3 ps on the port path from `timing_flip_src` to `cache_stats_probe_issued`, 425.8 ps inside | `make syn-vgm_texel_cache` |
+| Texel cache per eye, speed script, slow corner before placement, commit 3343edb (two lookup ports, 128 read IDs, 320 fill slots, due lines) | at least 0 at 3.0 ns; architecture budget about 300,000 cells | 380,402 cells (over budget), 42,146 flops, 188 macros; 14 failing endpoints, worst -116.6 ps on the port path from `timing_flip_src` to the prefetch engine's probe total, -29.2 ps from `timing_flip_valid` to the range store's write enable; 172.1 ps inside (missed) | `make syn-vgm_texel_cache` |
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
 | Layout of `vgm_axi_rd`, `vgm_mesh_fetch`, `vgm_regs` and `vgm_packer` (before its sideband reset), each whole, 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all four pass: 3,406, 7,127, 19,308 and 9,078 cells; least setup slack 540.5 ps (WC), least hold slack 3.0 ps (`vgm_mesh_fetch`, BC); 0 DRC; every net routed | `make pnr-report` |
