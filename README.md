@@ -183,7 +183,8 @@ the requirements.
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
 | Layout of `vgm_axi_rd`, `vgm_mesh_fetch`, `vgm_regs` and `vgm_packer` (before its sideband reset), each whole, 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all four pass: 3,406, 7,127, 19,308 and 9,078 cells; least setup slack 540.5 ps (WC), least hold slack 3.0 ps (`vgm_mesh_fetch`, BC); 0 DRC; every net routed | `make pnr-report` |
 | Layout of `vgm_timing` and `vgm_line_buffer` whole, commit 124976d, as above | every net routed, no router DRC violation, no negative setup or hold slack | both pass: 13,976 and 9,757 cells (24 macros in the line buffer), setup slack 223.2 and 621.6 ps (WC) and 708.1 and 875.0 ps (BC), hold slack 22.5 and 38.8 ps (WC) and 16.0 and 4.6 ps (BC), 0 DRC, every net routed (13,546 and 9,516), 150 and 187 minutes | `make pnr-vgm_timing`, `make pnr-vgm_line_buffer`, `make pnr-report` |
-| Layout of `vgm_slice_enc`, the packer after its sideband reset, the texel cache at 64 sets, and the coordinate generator's divider and setup stage | as above | not finished: `vgm_slice_enc` and the packer started only when the line buffer finished and were in synthesis when this release was cut, the cache (274,405 cells at 64 sets) stopped in macro placement, the divider stopped in detailed routing and the setup stage in global routing (see known issues) | `make pnr` |
+| Layout of `vgm_slice_enc` whole, commit 047b1b2 | every net routed, no router DRC violation, no negative setup or hold slack | 25,173 cells and 4 macros, 23,826 of 23,826 nets routed, 0 DRC, setup slack 508.5 ps (WC) and 1,400.4 ps (BC), hold slack 38.4 ps (WC) and -7.4 ps (BC, missed) | `make pnr-vgm_slice_enc`, `make pnr-report` |
+| Layout of the packer after its sideband reset, the texel cache at 64 sets, and the coordinate generator's divider and setup stage | as above | not run again on this release: the cache (274,405 cells at 64 sets, before this release) stopped in macro placement, the divider in detailed routing and the setup stage in global routing (see known issues) | `make pnr` |
 | Synthesized unit netlists from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 11 of 11 pass on each unit's latest netlist: nine of 77ca87c, `vgm_packer` of 5ba4987, `vgm_mesh_fetch` of cc479b4 (read flops reset); on 77ca87c the packer and the mesh fetcher fail | `make gate-xreset GATE_DESIGN=<unit>` |
 | Synthesized top from unknown state in Icarus, inputs idle: nine unit netlists and the glue netlist, coordinate generator and texel cache elaborated from the RTL | every valid, ready, interrupt and AXI control output known after reset, at the levels of the interface specification, section 2.3 | with the packer of 5ba4987 and the mesh fetcher of cc479b4 and the rest of 77ca87c: pass, 15 control outputs known and 12 at their reset levels from cycle -12 to 199; with every netlist of 77ca87c: fail, `tlast` and `tuser` of both streams unknown (the packer before its sideband reset) | `make gate-xreset GATE_SYN=<netlist folder> GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
 | `e2e` on 9 unit netlists with the coordinate generator, the texel cache and the glue as RTL, commit 77ca87c netlists | bit for bit | 3,072 of 3,072 chunks per eye; `reset_first` and `reset_fills` also pass | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
@@ -295,9 +296,11 @@ the requirements.
 - `make pnr` does not pass on this machine, after two attempts. Of the seven
   units it routes whole (those below about 40,000 cells), `vgm_axi_rd`,
   `vgm_mesh_fetch`, `vgm_regs`, `vgm_packer` (before its sideband reset),
-  `vgm_timing` and `vgm_line_buffer` pass. `vgm_slice_enc` and the packer
-  after its reset started only when the line buffer finished, after 187
-  minutes, and had not finished when this release was cut. The texel cache at
+  `vgm_timing` and `vgm_line_buffer` pass. `vgm_slice_enc` was routed on
+  047b1b2 with every net routed and no DRC violation, but fails hold at the
+  fast corner by 7.4 ps on an internal path (`make pnr-vgm_slice_enc`, one
+  attempt, about 140 minutes). The packer after its reset was not laid out
+  again, and no unit was laid out on this release's RTL. The texel cache at
   64 sets per bank (the layout reads a copy of the cache package with fewer
   sets) synthesizes to 274,405 cells, only 1.3% fewer than at 256 sets, and
   was stopped by hand in macro placement after 70 minutes. The router used
