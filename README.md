@@ -115,7 +115,7 @@ the requirements.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Both panel streams against the model, 34 top-level tests, 1 to 12 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
+| Both panel streams against the model, 36 top-level tests, 1 to 12 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
 | Model decoder on the design's streams, every top-level test | encoder reconstruction | 0 decoder desyncs | `make test-top` |
 | Random reconfigurations in operation, commits, flips, mesh swaps, rate, border and refresh changes | 0 torn frames, 0 desyncs | 100 changes: 0 and 0; 500 changes: 0 and 0 (6,314,087 cycles, 27 minutes) | `make top-run-reconfig`, `RECONFIGS=500` |
 | Reset in traffic, then an AXI4-Lite write and read and a pose transfer in the first cycle out of reset | taken in that cycle (interface specification, section 2.3) | both taken in the first cycle, reset values, 2 frames bit for bit | `make test-top` (`reset_first`) |
@@ -123,6 +123,8 @@ the requirements.
 | Eight flips per eye over three buffers with FLIP_LEAD 0, a buffer number recycled during its scrub (DR-21) | every frame as the model | 2 frames bit for bit | `make test-top` (`flip_recycle`) |
 | Missed lines forced by a latency burst at full-size clocks per pair, 512 pixels | every line after the burst met | 12 and 11 lines missed in the burst, none after | `make test-top` (`miss_recovery`) |
 | A commit changing SRC_PITCH from 80 to 320 at a rollover, the next frame's first lines warmed in the blanking | every tile of lines 0 to 2 fetched at the new pitch, both frames bit for bit | 97 of 97 tiles, 2,048 of 2,048 chunks | `make test-top` (`pitch_rollover`) |
+| A commit changing SRC_SIZE from 320x320 to 480x480 at a rollover, the next frame's first lines warmed in the blanking | every tile of lines 0 to 2 outside the old size fetched between the rollover and band 0, both frames bit for bit | 40 of 40 tiles, 2,048 of 2,048 chunks | `make test-top` (`size_rollover`) |
+| Poisoned tiles read by lines that then miss their deadline, and by lines that are sent (DR-35) | POISONED counts the pixels of sent lines only, at their deadlines | as the predictor, at every read of the counter | `make test-top` (`poison_missed`) |
 | Flip band with FLIP_LEAD + JOB_LEAD above and below the blanking, armed across the window after a rollover | interface specification, section 8.4 | every FLIP_STATUS and flip band as predicted | `make test-top` (`flip_window`), `make test-timing` |
 | Raster start after the enabling COMMIT | the next cycle (section 8.1) | exact, band 0 at +0 cycles from the predicted raster | `make test-top`, `make test-ctrl` |
 | Fixed-point warp model against the double-precision model, 7 images of 2.56 M components | 99.9% within 1 LSB, never over 2 | 100% at 0 LSB | `make test-model` |
@@ -132,15 +134,19 @@ the requirements.
 | Prefetch trace cover of a whole line at full width, tiles named over tiles touched, 0 and 20 degrees | 1.2 to 1.7 (architecture, section 13) | 16 pixels: 1.310 and 1.889 (missed at 20 degrees); 8 pixels: 1.152 and 1.465 | `make test-coord`, `make coord-trace-seg8` |
 | Texel cache hits at every request-queue occupancy (DR-9) | 1 pair per clock | 1.000 clocks per pair | `make test-cache` (`cache_dr9`) |
 | Texel cache hits, red-to-blue separation 0, 4, 16 and 32 texels, 0 and 20 degrees | 1 request per pair | 1.000 clocks per pair each | `make test-cache` |
-| Texel cache, a raster start: lines 0 to 3 probed in the blanking, 0 and 20 degrees | at most 1.15 clocks per pair from line 0 | 1.123 and 1.104 | `make test-cache` (`cache_pf_raster_start_*`) |
-| Texel cache, a frame start: lines 0 to 3 probed in a 62-line blanking, then 32 lines paced at 1,665 cycles, 0 and 20 degrees | at most 1.15 clocks per pair from line 0 | 1.150 and 1.103 | `make test-cache` (`cache_pf_frame_start_*`) |
-| Texel cache, the line buffer holding the output for the rest of every line while lookahead probes (DR-19), 0 and 20 degrees | at most 1.15, no missed line | 1.116 and 1.095, none missed | `make test-cache` (`cache_pf_lb_hold_*`) |
-| Texel cache, 32 lines paced at 1,665 cycles from an empty cache, measured from line 12, 0 and 20 degrees | at most 1.15 clocks per pair | 1.699 (missed) and 1.090 | `make test-cache` (`cache_pf_perf_steady_*`) |
-| Texel cache, 2160-wide lines from an empty cache, latency 100 to 600, 0 and 20 degrees, with prefetch | at most 1.15 clocks per pair | 1.932 and 1.476 (missed) | `make test-cache` (`cache_pf_perf_rot*`) |
-| Texel cache, DR-19 to DR-23 and the protocol counterexamples CE-1 to CE-10, texel by texel | every texel from the memory model | all pass but `cache_ce6_waiting_pair` (known issues) | `make test-cache`, `make test-cache-open` |
+| Texel cache hit streams with a probe offered in every cycle, hitting and cold probes, 0 and 20 degrees | 1.000 clocks per pair (architecture, section 6) | 1.000 in each of the four streams | `make test-cache` (`cache_dual_probe_rate_*`) |
+| Texel cache, a raster start: lines 0 to 3 probed in the blanking, 0 and 20 degrees | at most 1.15 clocks per pair from line 0 | 1.000 and 1.000 | `make test-cache` (`cache_pf_raster_start_*`) |
+| Texel cache, a frame start: lines 0 to 3 probed in a 62-line blanking, then 32 lines paced at 1,665 cycles, 0 and 20 degrees | at most 1.15 clocks per pair from line 0 | 1.000 and 1.000 | `make test-cache` (`cache_pf_frame_start_*`) |
+| Texel cache, the line buffer holding the output for the rest of every line while lookahead probes (DR-19), 0 and 20 degrees | at most 1.15, no missed line | 1.001 and 0.985, none missed | `make test-cache` (`cache_pf_lb_hold_*`) |
+| Texel cache, 32 lines paced at 1,665 cycles from an empty cache, measured from line 12, 0 and 20 degrees | at most 1.15 clocks per pair | 1.084 and 1.077 | `make test-cache` (`cache_pf_perf_steady_*`) |
+| Texel cache, 2160-wide lines from an empty cache, latency 100 to 600, 0 and 20 degrees, with prefetch | at most 1.15 clocks per pair | 1.209 and 1.183 (missed) | `make test-cache` (`cache_pf_perf_rot*`) |
+| Texel cache, DR-19 to DR-23, DR-29, DR-31, DR-34, the two lookup ports, due lines and the protocol counterexamples CE-1 to CE-14, texel by texel | every texel from the memory model | all pass but `cache_ce6_waiting_pair` and `cache_ce12_push_cycle` (known issues) | `make test-cache`, `make test-cache-open` |
+| Texel cache, 250, 300 and 420 misses behind a held filter (DR-34) | up to 320 fill slots, no slot wait while read IDs last | 247, 297 and 320 slots, slot waits only in the 420-miss round | `make test-cache` (`cache_dr34_slot_hold`) |
+| A line missed with the request queue full, cycles taken from the next line (DR-29) | at most the bound of the interface specification, section 9.1 | 520 cycles behind 519 entries (bound 532) | `make test-cache` (`cache_dr29_recovery`) |
 | Top level at full-size clocks per pair (1,665 cycles per 1,080 pairs, scaled), latency 100 to 600, 10% backpressure, 15 to 20 degrees: cold raster start at 768 pixels, rollover and flips at 512 and 768 pixels | no missed line | 0 missed lines in each (`deadline_start`, `deadline_flip`, `deadline_flip_wide`) | `make test-top` |
 | Missed lines forced at 256x256: MISSED_LINES, status bits and interrupt timing, prompt copy-above chunks | interface specification, sections 3.4, 3.5, 7.2 and 9.1 | all as specified | `make test-top` (`miss_irq`) |
 | Prefetch engine against a reference from the specification, one-window probes, turns between lookahead and flip, 10 cases | every probe and unpin as specified, in time | 10 of 10 pass, 0 late segments beyond what the port rate explains | `make test-prefetch-ref` |
+| AXI read master, flip-prefetch fills behind waiting demand and mesh reads of both eyes (DR-32) | a flip read only when no other read waits | 8 phases, 25,510 checks, 0 mismatches | `make test-frontctl` (`test-axi-rd`) |
 | Lookahead probes per 2160-wide line (one window of up to four tiles each), unrotated, 20 degrees with 16 texels of chromatic offset | a few hundred (architecture budget) | 124.6 probes for 207.7 tiles (405 for 675 on a new tile row), 264.5 for 390.0 | `make test-prefetch` |
 | A flip's first line traced in full, 0 and 20 degrees | about 3,000 probe-port lookups (architecture, section 13) | 1,525 probes for 2,646 tiles, 2,127 for 4,698 | `make test-prefetch` |
 | Probe turns with lookahead and flip probes both waiting (`prefetch_turns`) | no source twice in a row (asserted) | 31,247 probes, longest run of one source 4 | `make test-prefetch` |
