@@ -178,12 +178,12 @@ the requirements.
 | `make mutants` pinned to 2 cores with other jobs on them, compiler cache | within the CI run's time above | 29 killed, 1 waived in 2,929 s wall and 1,879 s of CPU (3,539 s in the last 8-core CI run without the cache); 307 of 455 compiles from the cache | `make mutants` |
 | Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36); M35 moved with the one-port RAM wrapper's reset and was killed at its new line | `make mutants` |
 | RTL line and branch coverage of the data of `make test`, with exclusions | 90% | 99.5% of lines (4,589 of 4,613), 99.3% of branches (3,792 of 3,817), all 10 cover points hit | `make coverage` |
-| Read-ID file: no fill lost or duplicated, at 4 read IDs and 6 slots, and at 8 read IDs and 5 slots | proved | proved by k-induction (depth 2 and 1) | `make formal` |
+| Read-ID file: no fill lost or duplicated, flip marks, counts and order, at 4 read IDs (4 flip) and 6 slots, and at 8 read IDs (4 flip) and 5 slots | proved | proved by k-induction (depth 2 and 1) | `make formal` |
 | Rate buffer bounds of the one-port writer, at 8 words and at the real 256 words | proved | proved by k-induction (depth 6) | `make formal` |
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
-| EPOCH counts applied commits, one AXI burst per ARID | proved | proved, full size (depth 3) | `make formal` |
-| Every proof against its broken copies, 20 copies | each copy fails | all 20 fail | `make formal-broken` |
-| SVA twin of every proved property on broken copies in Verilator, 38 copies (18 of them for Verilator only), random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 47 named failures seen, 4 unchanged units pass; every twin but `a_read_available` and `a_slot_ring_unique` failed at least once | `make formal-twins` |
+| EPOCH counts applied commits, one AXI burst per ARID, a flip fill only when no other read waits | proved | proved, full size with 9-bit ARID (depth 3) | `make formal` |
+| Every proof against its broken copies, 24 copies | each copy fails | all 24 fail | `make formal-broken` |
+| SVA twin of every proved property on broken copies in Verilator, 43 copies, random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 56 named failures seen, 4 unchanged units pass; every twin but `a_read_available` failed at least once | `make formal-twins` |
 | Texel cache per eye, speed script, slow corner before placement, commit 3343edb (two lookup ports, 128 read IDs, 320 fill slots, due lines) | at least 0 at 3.0 ns; architecture budget about 300,000 cells | 380,402 cells (over budget), 42,146 flops, 188 macros; 14 failing endpoints, worst -116.6 ps on the port path from `timing_flip_src` to the prefetch engine's probe total, -29.2 ps from `timing_flip_valid` to the range store's write enable; 172.1 ps inside (missed) | `make syn-vgm_texel_cache` |
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
