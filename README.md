@@ -183,7 +183,7 @@ the requirements.
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
 | EPOCH counts applied commits, one AXI burst per ARID, a flip fill only when no other read waits | proved | proved, full size with 9-bit ARID (depth 3) | `make formal` |
 | Every proof against its broken copies, 24 copies | each copy fails | all 24 fail | `make formal-broken` |
-| SVA twin of every proved property on broken copies in Verilator, 43 copies, random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 56 named failures seen, 4 unchanged units pass; every twin but `a_read_available` failed at least once | `make formal-twins` |
+| SVA twin of every proved property on broken copies in Verilator, 43 copies, random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 56 named failures seen, 4 unchanged units pass; `a_read_available` and `a_slot_ring_unique` were not seen to fail | `make formal-twins` |
 | Texel cache per eye, speed script, slow corner before placement, commit 3343edb (two lookup ports, 128 read IDs, 320 fill slots, due lines) | at least 0 at 3.0 ns; architecture budget about 300,000 cells | 380,402 cells (over budget), 42,146 flops, 188 macros; 14 failing endpoints, worst -116.6 ps on the port path from `timing_flip_src` to the prefetch engine's probe total, -29.2 ps from `timing_flip_valid` to the range store's write enable; 172.1 ps inside (missed) | `make syn-vgm_texel_cache` |
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
