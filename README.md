@@ -281,9 +281,10 @@ the requirements.
   frame (`size_rollover`, `pitch_rollover`). Probes of the next frame are
   dropped until its buffer number is taken at the rollover.
 - The read-ID proof runs at 4 read IDs with 6 slots and at 8 read IDs with 5
-  slots, not at 128 and 320. `a_read_available` (rate buffer) has not been
-  seen to fail. The twin harnesses use one seed and 20,000 cycles at the
-  proofs' small sizes.
+  slots, not at 128 and 320. `a_read_available` (rate buffer) and
+  `a_slot_ring_unique` (read-ID file) have not been seen to fail on a broken
+  copy. The twin harnesses use one seed and 20,000 cycles at the proofs'
+  small sizes.
 - The Murphi pipeline model runs at two sizes to stay under five minutes, one
   without flip probes and one with a due table of one line, and both have one
   bank and one set, so probes of several tiles are not modelled (texel cache
