@@ -297,6 +297,12 @@ the requirements.
 - A flip armed in an eye's start cycle takes its band by the flip rule. This
   relies on the bank staying unchanged in the cycle after a register write,
   which an assertion checks in simulation and no proof covers.
+- `duplicates` finds repeated case scaffolding between the new cache case
+  files (`dv/cache/tb_cache_dual.cpp`, `dv/cache/tb_cache_ce.cpp`) and
+  `dv/cache/tb_cache.cpp`, repeats between and within the two Murphi models,
+  the per-macro instance blocks of the RAM macro module (a module name cannot
+  be a parameter) and the per-test prologue of the reset and live top-level
+  tests. They were not folded in this release.
 - The flip band past a rollover is searched among that frame's bands 0 to 6
   only, so FLIP_LEAD is limited as the interface specification, section 8.4,
   states. The timing checker flags an arming outside that range.
