@@ -173,11 +173,12 @@ the requirements.
 | The same scenario unrotated, commit 3343edb | no missed line, at most 1.15 clocks per pair | 8 and 1 lines missed (missed), every one in the lines before a flip band or its first line, none in the barrel bands; 1.010 and 1.009 clocks per pair; 3,919 and 3,991 cycles commit to last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The unrotated run, per eye | reported | 222.7 and 223.8 fills and 247.4 and 247.2 probes per line, 128 of 128 read IDs, 299 and 320 of 320 slots, 0 and 332 slot waits, 0 refetches counted by the memory model, 1,081.1 and 1,081.5 data-stage cycles per line; flip warm-up 15.7 to 22.9 lines, 84 to 434 flip tiles dropped per flip | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The same unrotated case cut to 256 lines, flip at band 4, commit 3343edb | no missed line | lines 55, 56 and 58 to 65 (eye 0) and 55 and 58 to 64 (eye 1) missed, before and at the flip band; the barrel bands 7 to 14 miss none; 1.083 clocks per pair | `make perf PERF_STATS=1 PERF_CASE=perf_rot0 PERF_LINES=256` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores with layout runs going beside it: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit 4116c8a | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,600 s wall and 10,220 s of CPU (`make test` 1,245 s wall and 7,746 s CPU, `make mutants` 343 s and 1,780 s; compiler cache 433 hits, 641 misses); about 85 minutes on 2 cores by CPU time, not run on 2 cores | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores with a synthesis and a reconfiguration run beside it: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit 07490be (later commits change documents only) | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,418 s wall and 8,064 s of CPU (`make test` 1,131 s wall and 5,915 s CPU, `make mutants` 279 s and 1,519 s; compiler cache 426 hits, 640 misses); about 67 minutes on 2 cores by CPU time | `.ci/run` |
+| `.ci/run` pinned to 2 cores (`taskset -c 0,1`) on a clean clone with an empty HOME, other jobs on the other six cores, commit 047b1b2 (the previous release) | at most 90 minutes | passed in 3,957 s wall (66 minutes) and 6,466 s of CPU; `make test` 3,440 s wall | `.ci/run` |
 | Coverage builds of the 17 unit models of `make test`, in its order, 2 jobs, without and with the compiler cache | within the CI run's time above | 1,263 s and 804 s of CPU, every binary byte for byte the same; the top's build (614 s without the cache) runs first and takes nothing from it | model targets of `make test` (`COVERAGE=1 JOBS=2`) |
 | `make mutants` pinned to 2 cores with other jobs on them, compiler cache | within the CI run's time above | 29 killed, 1 waived in 2,929 s wall and 1,879 s of CPU (3,539 s in the last 8-core CI run without the cache); 307 of 455 compiles from the cache | `make mutants` |
-| Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36); M35 moved with the one-port RAM wrapper's reset and was killed at its new line | `make mutants` |
-| RTL line and branch coverage of the data of `make test`, with exclusions | 90% | 99.5% of lines (4,589 of 4,613), 99.3% of branches (3,792 of 3,817), all 10 cover points hit | `make coverage` |
+| Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36); nine rows moved with their lines, M41's line is gone and M42 was drawn in its place and killed | `make mutants`, `make mutants-check` |
+| RTL line and branch coverage of the data of `make test`, with exclusions, commit 07490be | 90% | 99.5% of lines (4,671 of 4,695), 99.4% of branches (3,825 of 3,850), all 10 cover points hit | `make coverage` |
 | Read-ID file: no fill lost or duplicated, flip marks, counts and order, at 4 read IDs (4 flip) and 6 slots, and at 8 read IDs (4 flip) and 5 slots | proved | proved by k-induction (depth 2 and 1) | `make formal` |
 | Rate buffer bounds of the one-port writer, at 8 words and at the real 256 words | proved | proved by k-induction (depth 6) | `make formal` |
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
