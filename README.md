@@ -175,8 +175,6 @@ the requirements.
 | The same unrotated case cut to 256 lines, flip at band 4, commit 3343edb | no missed line | lines 55, 56 and 58 to 65 (eye 0) and 55 and 58 to 64 (eye 1) missed, before and at the flip band; the barrel bands 7 to 14 miss none; 1.083 clocks per pair | `make perf PERF_STATS=1 PERF_CASE=perf_rot0 PERF_LINES=256` |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores with a synthesis and a reconfiguration run beside it: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit 07490be (later commits change documents only) | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,418 s wall and 8,064 s of CPU (`make test` 1,131 s wall and 5,915 s CPU, `make mutants` 279 s and 1,519 s; compiler cache 426 hits, 640 misses); about 67 minutes on 2 cores by CPU time | `.ci/run` |
 | `.ci/run` pinned to 2 cores (`taskset -c 0,1`) on a clean clone with an empty HOME, other jobs on the other six cores, commit 047b1b2 (the previous release) | at most 90 minutes | passed in 3,957 s wall (66 minutes) and 6,466 s of CPU; `make test` 3,440 s wall | `.ci/run` |
-| Coverage builds of the 17 unit models of `make test`, in its order, 2 jobs, without and with the compiler cache | within the CI run's time above | 1,263 s and 804 s of CPU, every binary byte for byte the same; the top's build (614 s without the cache) runs first and takes nothing from it | model targets of `make test` (`COVERAGE=1 JOBS=2`) |
-| `make mutants` pinned to 2 cores with other jobs on them, compiler cache | within the CI run's time above | 29 killed, 1 waived in 2,929 s wall and 1,879 s of CPU (3,539 s in the last 8-core CI run without the cache); 307 of 455 compiles from the cache | `make mutants` |
 | Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36); nine rows moved with their lines, M41's line is gone and M42 was drawn in its place and killed | `make mutants`, `make mutants-check` |
 | RTL line and branch coverage of the data of `make test`, with exclusions, commit 07490be | 90% | 99.5% of lines (4,671 of 4,695), 99.4% of branches (3,825 of 3,850), all 10 cover points hit | `make coverage` |
 | Read-ID file: no fill lost or duplicated, flip marks, counts and order, at 4 read IDs (4 flip) and 6 slots, and at 8 read IDs (4 flip) and 5 slots | proved | proved by k-induction (depth 2 and 1) | `make formal` |
