@@ -150,8 +150,9 @@ the requirements.
 | Lookahead probes per 2160-wide line (one window of up to four tiles each), unrotated, 20 degrees with 16 texels of chromatic offset | a few hundred (architecture budget) | 124.6 probes for 207.7 tiles (405 for 675 on a new tile row), 264.5 for 390.0 | `make test-prefetch` |
 | A flip's first line traced in full, 0 and 20 degrees | about 3,000 probe-port lookups (architecture, section 13) | 1,525 probes for 2,646 tiles, 2,127 for 4,698 | `make test-prefetch` |
 | Probe turns with lookahead and flip probes both waiting (`prefetch_turns`) | no source twice in a row (asserted) | 31,247 probes, longest run of one source 4 | `make test-prefetch` |
-| Fill model, 8,192 lines in 8 ways, full-size scenario, fills per line with lookahead, 0 degrees and head path, round-robin against pseudo-LRU | architecture budget 211 to 254, round-robin within 5% of pseudo-LRU | round-robin 233.2 and 195.2 to 204.2, pseudo-LRU 254.3 and 210.8 to 219.7; round-robin kept | `make perf-model-replacement` |
-| Fill model of both full-size scenarios as the full-size run plays them, fills per line with lookahead, per band | fill capacity of 305 per line time (architecture, section 13) | unrotated: 372.6 to 373.2 in bands 7 to 14 and 360.3 to 364.4 in bands 121 to 127, of which 277.6 to 278.1 are first fetches, and 215.7 to 216.7 in the other bands; 20 degrees: 186.5 to 219.3 in every band | `make perf-model` |
+| Fill model, 8,192 lines in 8 ways with the first set index, full-size scenario, fills per line with lookahead, 0 degrees and head path, round-robin against pseudo-LRU | architecture budget 211 to 254, round-robin within 5% of pseudo-LRU | round-robin 233.2 and 195.2 to 204.2, pseudo-LRU 254.3 and 210.8 to 219.7; round-robin kept | `make perf-model-replacement` |
+| Fill model, round-robin against pseudo-LRU on the package's fold (top), both workloads, frame means | round-robin within 5% of pseudo-LRU | round-robin fetches 0.6 to 2.4% fewer without lookahead and 6.9 to 7.7% fewer with it; round-robin kept | `make perf-model-replacement` |
+| Fill model of both full-size scenarios as the full-size run plays them, fills per line with lookahead, per band, first set index | fill capacity of 305 per line time (architecture, section 13) | unrotated: 372.6 to 373.2 in bands 7 to 14 and 360.3 to 364.4 in bands 121 to 127, of which 277.6 to 278.1 are first fetches, and 215.7 to 216.7 in the other bands; 20 degrees: 186.5 to 219.3 in every band | `make perf-model` |
 | The same bands unrotated under other organizations (one eye and frame, run by hand with the model's options) | | 8,192 lines skewed 512 by 4 with exact last use: 278.9 and 275.8; 16,384 lines folded 8-way: 279.0 and 275.9; the 8,192-line folded 8-way organization with pseudo-LRU: 410.3 and 402.5 | `make perf-model` options |
 | Fill model, warm flip at band 64 with a lead of 47 lines at 20 degrees, flip lines pinned at four per set (DR-26) | no tile of the flip band's first line dropped | architecture's rule (first four lines traced): 299 to 388 flip tiles dropped, 47 to 61 of them read by the first line, old buffer's fills up 8.9 to 13.8%; first line only: 0 to 7 dropped, 0 to 6 read, up 1.5 to 2.8%; flip at band 8: both rules drop tiles the first line reads (25 to 124 and 26 to 68) | `make perf-model-flip` |
 | Set index folds on the present tag rows, two groups of four ways and 16,384 lines, worst band against a fully associative cache of 8,192 lines with lookahead, both scenarios | within 5% (architecture, section 6) | first fold 58.4%, top (the package's fold) 33.3% at 0 degrees and 27.1% on the head path, two groups 7.3% and 8.7%, 16,384 lines round-robin 7.4%, 16,384 lines pseudo-LRU 4.9% (the only one within 5%) | `make perf-model-folds` |
