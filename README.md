@@ -117,7 +117,7 @@ the requirements.
 |---|---|---|---|
 | Both panel streams against the model, 36 top-level tests, 1 to 12 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
 | Model decoder on the design's streams, every top-level test | encoder reconstruction | 0 decoder desyncs | `make test-top` |
-| Random reconfigurations in operation, commits, flips, mesh swaps, rate, border and refresh changes | 0 torn frames, 0 desyncs | 100 changes: 0 and 0; 500 changes: 0 and 0 (6,314,087 cycles, 27 minutes) | `make top-run-reconfig`, `RECONFIGS=500` |
+| Random reconfigurations in operation, commits, flips, mesh swaps, rate, border and refresh changes | 0 torn frames, 0 desyncs | 100 changes: 0 and 0; 500 changes on commit f25d53a: 0 and 0 (6,314,091 cycles, 30 minutes) | `make top-run-reconfig`, `RECONFIGS=500` |
 | Reset in traffic, then an AXI4-Lite write and read and a pose transfer in the first cycle out of reset | taken in that cycle (interface specification, section 2.3) | both taken in the first cycle, reset values, 2 frames bit for bit | `make test-top` (`reset_first`) |
 | Reset with 30 and 39 fills outstanding, the interconnect's read path reset with the block (DR-22) | no stale beat, new texels after the reset | 1 frame bit for bit, discarded read IDs reused | `make test-top` (`reset_fills`) |
 | Eight flips per eye over three buffers with FLIP_LEAD 0, a buffer number recycled during its scrub (DR-21) | every frame as the model | 2 frames bit for bit | `make test-top` (`flip_recycle`) |
