@@ -258,9 +258,10 @@ the requirements.
 - `flip_warm` reads the statistics port, so it runs on the performance build
   in `make test-top-stats`, outside `make test` and CI.
 - The texel cache from an empty cache misses 1.15 clocks per pair with
-  full-width lines (`cache_pf_perf_*`, `cache_pf_perf_steady_*`, `make
-  test-cache`). Started as a raster or frame start, with lines 0 to 3 probed in
-  the blanking, it meets the target.
+  full-width lines at latency 100 to 600 (1.209 and 1.183, `cache_pf_perf_*`,
+  `make test-cache`). Paced at 1,665 cycles per line and measured from line
+  12, or started as a raster or frame start with lines 0 to 3 probed in the
+  blanking, it meets the target.
 - The due-line table's head compares (12 positions by 64 lines) and its
   fill-complete selects are in flops and were timed only as part of the cache
   synthesis above. The data-stage cycle statistic now counts served entries,
@@ -333,6 +334,8 @@ the requirements.
 - Port delays in the layout runs count from the clock pin of one flop of the
   unit, as the neighbouring units' flops sit on the same clock tree, so skew
   between that flop and the others is not seen.
+- Neither netlist check (`make gate-xreset`, `make gate-e2e`) was run on this
+  release, so the figures below are of earlier netlists.
 - The synthesized top was not simulated as a whole. Icarus would need more
   than 20 GB to compile it, and the Verilator build with the texel cache
   netlist was stopped at 9.3 GB. The reset check of the top ran with the
