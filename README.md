@@ -123,7 +123,7 @@ the requirements.
 | Eight flips per eye over three buffers with FLIP_LEAD 0, a buffer number recycled during its scrub (DR-21) | every frame as the model | 2 frames bit for bit | `make test-top` (`flip_recycle`) |
 | Missed lines forced by a latency burst at full-size clocks per pair, 512 pixels | every line after the burst met | 12 and 11 lines missed in the burst, none after | `make test-top` (`miss_recovery`) |
 | A commit changing SRC_PITCH from 80 to 320 at a rollover, the next frame's first lines warmed in the blanking | every tile of lines 0 to 2 fetched at the new pitch, both frames bit for bit | 97 of 97 tiles, 2,048 of 2,048 chunks | `make test-top` (`pitch_rollover`) |
-| Warm flip at full-size clocks per pair, flip band's pose taken right after arming, FLIP_LEAD of 17.2 full-size lines, commit 74236c6 | the flip band's first line makes no demand fill of the new buffer, every line of the band in time | 271 of 271 and 251 of 251 first-line tiles fetched before the band issues, 0 fetched during its pairs, 0 lines missed | `make test-top-stats` (`flip_warm`) |
+| Warm flip at full-size clocks per pair, the flip band's pose taken 5 and 6 cycles after arming and the band issued 17.2 full-size line times after it, commit 74236c6 | the flip band's first line makes no demand fill of the new buffer, every line of the band in time | 271 of 271 and 251 of 251 first-line tiles fetched before the band issues, 0 fetched during its pairs, 0 lines missed | `make test-top-stats` (`flip_warm`) |
 | A commit changing SRC_SIZE from 320x320 to 480x480 at a rollover, the next frame's first lines warmed in the blanking | every tile of lines 0 to 2 outside the old size fetched between the rollover and band 0, both frames bit for bit | 40 of 40 tiles, 2,048 of 2,048 chunks | `make test-top` (`size_rollover`) |
 | Poisoned tiles read by lines that then miss their deadline, and by lines that are sent (DR-35) | POISONED counts the pixels of sent lines only, at their deadlines | as the predictor, at every read of the counter | `make test-top` (`poison_missed`) |
 | Flip band with FLIP_LEAD + JOB_LEAD above and below the blanking, armed across the window after a rollover | interface specification, section 8.4 | every FLIP_STATUS and flip band as predicted | `make test-top` (`flip_window`), `make test-timing` |
