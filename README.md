@@ -186,6 +186,7 @@ the requirements.
 | Every proof against its broken copies, 24 copies | each copy fails | all 24 fail | `make formal-broken` |
 | SVA twin of every proved property on broken copies in Verilator, 43 copies, random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 56 named failures seen, 4 unchanged units pass; `a_read_available` and `a_slot_ring_unique` were not seen to fail | `make formal-twins` |
 | Texel cache per eye, speed script, slow corner before placement, commit 3343edb (two lookup ports, 128 read IDs, 320 fill slots, due lines) | at least 0 at 3.0 ns; architecture budget about 300,000 cells | 380,402 cells (over budget), 42,146 flops, 188 macros; 14 failing endpoints, worst -116.6 ps on the port path from `timing_flip_src` to the prefetch engine's probe total, -29.2 ps from `timing_flip_valid` to the range store's write enable; 172.1 ps inside (missed) | `make syn-vgm_texel_cache` |
+| The same, commit 74236c6 (probe total counted a cycle after the probe is taken, RAM macro module shared) | at least 0 at 3.0 ns | 381,351 cells, 42,147 flops, 188 macros; 3 failing endpoints, worst -29.6 ps, all statistics outputs (`cache_stats_flip[8]`, `[7]` and `cache_stats_probe_issued`) reached without a flop from `timing_flip_src` through the probe port's ready; the range store's write enable now has 325.8 ps; 224.7 ps inside (missed) | `make syn-vgm_texel_cache` |
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
 | Layout of `vgm_axi_rd`, `vgm_mesh_fetch`, `vgm_regs` and `vgm_packer` (before its sideband reset), each whole, 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all four pass: 3,406, 7,127, 19,308 and 9,078 cells; least setup slack 540.5 ps (WC), least hold slack 3.0 ps (`vgm_mesh_fetch`, BC); 0 DRC; every net routed | `make pnr-report` |
@@ -242,12 +243,14 @@ the requirements.
   paths from `timing_flip_src` and `timing_flip_valid` into the prefetch
   engine, ending at the engine's probe total and the range store's write
   enable (the latter through an unbuffered net of 24 loads before
-  placement). The probe total now counts a cycle after the probe is taken,
-  which removes the first path, but the cache was not synthesized again after
-  that change. The second path, from `timing_flip_valid` through the flip
-  walker's cancel, is not fixed: cancelling from the registered flip let the
-  walker step in the cycle of the fall, which the prefetch checker rejects.
-  The whole top was not timed again on this release.
+  placement). The probe total now counts a cycle after the probe is taken.
+  Synthesized again on 74236c6 (381,351 cells), the cache has 3 failing
+  endpoints, worst -29.6 ps, all statistics outputs (`cache_stats_flip` bits
+  8 and 7 and `cache_stats_probe_issued`) that follow the probe port's ready
+  from `timing_flip_src` without a flop, and the range store's write enable
+  passes with 325.8 ps. Registering those outputs needs the cache testbench's
+  same-cycle statistic checks changed, which was not done in time. The whole
+  top was not timed again on this release.
 - `cache_ce6_waiting_pair` and `cache_ce12_push_cycle` (`make
   test-cache-open`, outside `make test`) fail. A probe needs more than two
   free read IDs and a waiting pair takes each read ID as it is freed, so no
