@@ -323,5 +323,23 @@ inline void check_frame_registers(Bench& bench, bool crc) {
   }
 }
 
+// Eye 0 over a number of frames with one register written and committed after
+// the start, so that it takes effect at the first rollover, checked against
+// the model
+inline void run_eye0_with_commit(Bench& bench, int frames, uint32_t address, uint32_t value) {
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  bench.start({0}, 1000);
+  bench.queue_poses(frames);
+  env.write(address, value);
+  commit(env, predictor);
+
+  run_frames(env, predictor, {0}, frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  predictor.final_checks(frames);
+  bench.check_counters({0});
+  bench.check_integrity({0});
+  check_frame_registers(bench, true);
+}
+
 
 }  // namespace tb

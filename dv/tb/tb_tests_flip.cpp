@@ -270,16 +270,7 @@ TB_TEST(size_rollover) {
   vgm::Mesh mesh = load_mesh(context, large, bench.setup[0].mesh_base, bench.setup[0].mesh);
   fills.attach(env);
 
-  bench.start({0}, 1000);
-  bench.queue_poses(frames);
-  env.write(reg::eye(0, reg::kSrcSize), uint32_t(new_width) | uint32_t(new_height) << 16);
-  commit(env, predictor);
-
-  run_frames(env, predictor, {0}, frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters({0});
-  bench.check_integrity({0});
-  check_frame_registers(bench, true);
+  run_eye0_with_commit(bench, frames, reg::eye(0, reg::kSrcSize), uint32_t(new_width) | uint32_t(new_height) << 16);
   if (env.aborted()) return;
 
   const FrameConfig& first  = predictor.frame_config(0, 0);

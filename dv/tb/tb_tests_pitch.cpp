@@ -40,16 +40,7 @@ TB_TEST(pitch_rollover) {
     if (axi.arvalid && axi.arready && (axi.arid & (kIdMesh | kIdEye)) == 0) fills[axi.araddr >> 6].push_back(info.cycle);
   });
 
-  bench.start({0}, 1000);
-  bench.queue_poses(frames);
-  env.write(reg::eye(0, reg::kSrcPitch), uint32_t(new_pitch));
-  commit(env, predictor);
-
-  run_frames(env, predictor, {0}, frames, bench.frame_cycles(0) * uint64_t(frames + 2));
-  predictor.final_checks(frames);
-  bench.check_counters({0});
-  bench.check_integrity({0});
-  check_frame_registers(bench, true);
+  run_eye0_with_commit(bench, frames, reg::eye(0, reg::kSrcPitch), uint32_t(new_pitch));
   if (env.aborted()) return;
 
   const FrameConfig& first  = predictor.frame_config(0, 0);
