@@ -34,6 +34,22 @@ struct Window {
   int band = -1;
 };
 
+// Epoch, bit rate and W_MIN of the bank, set at an offset from the start
+// cycle, and the values that every slot and job of a frame must carry
+struct BankValues {
+  uint64_t offset = 0;
+  uint32_t epoch = 0;
+  uint32_t bpp10 = 0;
+  uint32_t w_min = 0;
+};
+
+struct FrameExpect {
+  uint32_t frame = 0;
+  BankValues values;
+  long slots = 0;
+  long jobs = 0;
+};
+
 struct Scenario {
   std::string name;
   uint64_t seed = 1;
@@ -46,13 +62,18 @@ struct Scenario {
   std::vector<Window> windows;
   bool start_sweep = false;
   bool restarts = false;
+  bool has_bank = false;
+  BankValues bank;
+  std::vector<BankValues> changes;
+  std::vector<FrameExpect> expects;
 };
 
 // Scenario file: "scenario <name> <seed> <cycles> <stop %> <mid reset>" then
 // "cfg h_active v_active h_total v_total_90 v_total_72 job_lead flip_lead"
 // lines, optional "quiet", "arm <rollover> <offset> <band> <frame>",
-// "sweep <lo> <hi>", "boundary <band> <lo> <hi>" and "startsweep" lines, and
-// "end".
+// "sweep <lo> <hi>", "boundary <band> <lo> <hi>" and "startsweep" lines,
+// "bank <epoch> <bpp10> <w_min>", "change <offset> <epoch> <bpp10> <w_min>"
+// and "expect <frame> <epoch> <bpp10> <w_min>" lines, and "end".
 std::vector<Scenario> read_scenarios(const char* path) {
   std::vector<Scenario> list;
   read_case_lines("tb_timing", path, [&list](const std::string& key, std::istringstream& words) {
@@ -105,6 +126,27 @@ std::vector<Scenario> read_scenarios(const char* path) {
     if (key == "restarts") {
       scenario.restarts = true;
       return true;
+    }
+    if (key == "bank") {
+      scenario.has_bank = true;
+      return bool(words >> scenario.bank.epoch >> scenario.bank.bpp10 >> std::hex >>
+                  scenario.bank.w_min);
+    }
+    if (key == "change") {
+      BankValues change;
+      const bool ok = bool(words >> change.offset >> change.epoch >> change.bpp10 >> std::hex >>
+                           change.w_min) && change.offset > 0 && scenario.quiet;
+      scenario.changes.push_back(change);
+      return ok;
+    }
+    if (key == "expect") {
+      // Frames are counted from the start, so the raster must stay put
+      FrameExpect expect;
+      const bool ok = bool(words >> expect.frame >> expect.values.epoch >> expect.values.bpp10 >>
+                           std::hex >> expect.values.w_min) && scenario.quiet &&
+                      !scenario.mid_reset && scenario.stop_percent == 0 && scenario.has_bank;
+      scenario.expects.push_back(expect);
+      return ok;
     }
     return false;
   });
@@ -295,6 +337,16 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
   scramble_live(in.cfg, rng);
   in.cfg.enable = true;
   in.cfg.buf_base = rng.next() & field_mask(34);
+  if (scenario.has_bank) {
+    in.cfg.epoch = scenario.bank.epoch;
+    in.cfg.bpp10 = scenario.bank.bpp10 != 0;
+    in.cfg.w_min = scenario.bank.w_min;
+  }
+  std::vector<FrameExpect> expects = scenario.expects;
+  uint64_t start_at = 0;
+  bool started_once = false;
+  long frame_slots = 0;
+  long frame_jobs = 0;
 
   // Reset with enable already high, so the first cycle after reset starts
   int reset_cycles = 4;
@@ -363,6 +415,15 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
       ++counts.stops;
     }
     if (!in.cfg.enable && cycle >= enable_at) in.cfg.enable = true;
+
+    // Directed bank changes after the start
+    for (const BankValues& change : scenario.changes) {
+      if (!in_reset && started_once && cycle == start_at + change.offset) {
+        in.cfg.epoch = change.epoch;
+        in.cfg.bpp10 = change.bpp10 != 0;
+        in.cfg.w_min = change.w_min;
+      }
+    }
 
     // Planned arms first, then random ones in issue cycles, in replacing
     // bursts and in start cycles. An arm follows a BUF_BASE_HI write, so the
@@ -438,6 +499,39 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
       TimingOutputs want = model.outputs(in);
       compare(*dut, want, check, cycle);
       counts.start_cycle_later_bands += start_cycle_armed && want.flip_pending && want.flip_band != 0;
+
+      // Every slot and job of an expected frame against the case file, with
+      // frames counted by their slots and jobs from the start
+      if (!started_once && want.rollover && start_cycle) {
+        started_once = true;
+        start_at = cycle;
+      }
+      if (!expects.empty()) {
+        const uint32_t lines = scenario.configs[0].v_active;
+        const uint32_t bands = lines / 16;
+        if (dut->timing_slot_valid) {
+          const FieldMap& map = encode_slot_map();
+          uint32_t words[2] = {uint32_t(dut->timing_slot), uint32_t(uint64_t(dut->timing_slot) >> 32)};
+          for (FrameExpect& expect : expects) {
+            if (uint64_t(expect.frame) != uint64_t(frame_slots / lines)) continue;
+            check.expect(map.get(words, "epoch"), expect.values.epoch, "expected slot.epoch", cycle);
+            check.expect(map.get(words, "bpp10"), expect.values.bpp10, "expected slot.bpp10", cycle);
+            ++expect.slots;
+          }
+          ++frame_slots;
+        }
+        if (dut->timing_job_valid) {
+          const FieldMap& map = band_job_map();
+          const uint32_t* words = dut->timing_job.data();
+          for (FrameExpect& expect : expects) {
+            if (uint64_t(expect.frame) != uint64_t(frame_jobs / bands)) continue;
+            check.expect(map.get(words, "epoch"), expect.values.epoch, "expected job.epoch", cycle);
+            check.expect(map.get(words, "w_min"), expect.values.w_min, "expected job.w_min", cycle);
+            ++expect.jobs;
+          }
+          ++frame_jobs;
+        }
+      }
       start_cycle_armed = in.flip_arm && start_cycle;
 
       // Directed arms against the band worked out by hand
@@ -558,6 +652,15 @@ bool run_scenario(const Scenario& scenario, int argc, char** argv, Checker& chec
   exercised = exercised && counts.swept_frames >= widest;
   // A start sweep must have armed at every offset of the window
   exercised = exercised && (!scenario.start_sweep || counts.start_arms >= long(kStartWindow));
+  // Every expected frame must have been seen whole
+  for (const FrameExpect& expect : expects) {
+    const uint32_t lines = scenario.configs[0].v_active;
+    if (expect.slots != long(lines) || expect.jobs != long(lines / 16)) {
+      std::fprintf(stderr, "tb_timing: scenario %s: frame %u checked on %ld slots and %ld jobs\n",
+                   scenario.name.c_str(), expect.frame, expect.slots, expect.jobs);
+      exercised = false;
+    }
+  }
   exercised = exercised && counts.directed == long(scenario.arms.size()) &&
               counts.directed_taken == long(scenario.arms.size()) &&
               (scenario.windows.empty() || counts.swept > 0);

@@ -217,7 +217,7 @@ class TimingModel {
         sample.cycles = (line - v_) * int64_t(raster_.h_total) - h_;
       } else {
         sample.cycles = int64_t(raster_.v_total - v_) * raster_.h_total - h_ +
-                        line * int64_t(started ? in.cfg.h_total : frame_.cfg.h_total);
+                        line * int64_t(started ? in.cfg.h_total : next_h_total());
       }
     }
     push_slack(sample);
@@ -245,17 +245,27 @@ class TimingModel {
       ++issue_index_;
     }
 
-    // Rollover, with the new frame's band jobs timed from the blanking that
-    // the current raster still has to run
+    // Rollover, with the new frame's band jobs timed from the blanking of the
+    // frame that it ends. A rollover in the blanking ends a frame whose lines
+    // have not begun yet.
     if (out.rollover) {
-      uint64_t vblank = started ? now_ : now_ + uint64_t(raster_.v_active - v_) * raster_.h_total - h_;
+      if (started) upcoming_.clear();
+      Raster before = started ? raster_ : raster_of(frame_.cfg, frame_.tag);
+      uint64_t vblank = now_;
+      if (!started && v_ < raster_.v_active) {
+        vblank = now_ + uint64_t(raster_.v_active - v_) * raster_.h_total - h_;
+      } else if (!started) {
+        vblank = now_ + uint64_t(raster_.v_total - v_) * raster_.h_total - h_ +
+                 uint64_t(before.v_active) * before.h_total;
+      }
       frame_.cfg = in.cfg;
       frame_.tag = (frame_.tag + 1) % 4;
       frame_.v_active = in.cfg.v_active;
+      upcoming_.push_back(raster_of(frame_.cfg, frame_.tag));
       stopping_ = !in.cfg.enable;
       issues_.clear();
       issue_index_ = 0;
-      if (!stopping_) plan_frame(vblank);
+      if (!stopping_) plan_frame(vblank, before);
     }
 
     // An issue in the arming cycle has already left the list here.
@@ -267,11 +277,14 @@ class TimingModel {
     // Raster
     if (out.vblank_start && stopping_ && !out.rollover) {
       running_ = false;
+      upcoming_.clear();
     } else if (h_ + 1 == raster_.h_total) {
       h_ = 0;
       if (v_ + 1 == raster_.v_total) {
+        if (upcoming_.empty()) throw std::runtime_error("first line of a frame with no rollover");
         v_ = 0;
-        load_raster(frame_.cfg, frame_.tag);
+        raster_ = upcoming_.front();
+        upcoming_.pop_front();
       } else {
         ++v_;
       }
@@ -308,27 +321,35 @@ class TimingModel {
     slack_history_.push_back(sample);
   }
 
-  void load_raster(const EyeConfig& cfg, uint32_t tag) {
-    raster_.h_total = cfg.h_total;
-    raster_.v_total = cfg.v_total();
-    raster_.h_active = cfg.h_active;
-    raster_.v_active = cfg.v_active;
-    raster_.bpp10 = cfg.bpp10;
-    raster_.tag = tag;
-    raster_.epoch = cfg.epoch;
+  static Raster raster_of(const EyeConfig& cfg, uint32_t tag) {
+    Raster raster;
+    raster.h_total = cfg.h_total;
+    raster.v_total = cfg.v_total();
+    raster.h_active = cfg.h_active;
+    raster.v_active = cfg.v_active;
+    raster.bpp10 = cfg.bpp10;
+    raster.tag = tag;
+    raster.epoch = cfg.epoch;
+    return raster;
+  }
+
+  void load_raster(const EyeConfig& cfg, uint32_t tag) { raster_ = raster_of(cfg, tag); }
+
+  // Line time of the frame whose lines follow the raster in use. Before the
+  // rollover of that frame the frame copy stands for it.
+  uint32_t next_h_total() const {
+    return upcoming_.empty() ? frame_.cfg.h_total : upcoming_.front().h_total;
   }
 
   // Slot of line L of the new frame: vblank start + blanking + L x h_total.
-  // The blanking runs on the raster in use, the bands on the new frame copy.
-  void plan_frame(uint64_t vblank) {
-    uint64_t blank = uint64_t(raster_.v_total - raster_.v_active) * raster_.h_total;
+  // The blanking runs on the raster before the new frame, the bands on the
+  // new frame copy.
+  void plan_frame(uint64_t vblank, const Raster& before) {
+    uint64_t blank = uint64_t(before.v_total - before.v_active) * before.h_total;
     uint64_t lead = frame_.cfg.job_lead;
     uint32_t bands = frame_.v_active / 16;
-    if (lead + 16ull * raster_.h_total > blank) {
+    if (lead + 16ull * before.h_total > blank) {
       throw std::runtime_error("JOB_LEAD above the blanking time minus 16 lines");
-    }
-    if (bands >= 1 && lead > 16ull * (bands - 1) * frame_.cfg.h_total) {
-      throw std::runtime_error("JOB_LEAD reaches past the frame's first line at its rollover");
     }
     frame_start_ = vblank + blank;
     for (uint32_t band = 0; band < bands; ++band) {
@@ -383,6 +404,8 @@ class TimingModel {
   bool stopping_ = false;
   uint32_t h_ = 0, v_ = 0;
   Raster raster_;
+  // Rasters of frames prepared by a rollover whose first line has not come
+  std::deque<Raster> upcoming_;
   Frame frame_;
   std::vector<Issue> issues_;
   size_t issue_index_ = 0;

@@ -75,6 +75,11 @@ module vgm_timing
   logic         [     LINE_W-1:0]              h_q;
   logic         [     LINE_W-1:0]              v_q;
   raster_copy_t                                raster_q;
+  raster_copy_t                                raster_frame;
+  logic                                        raster_hold;
+  raster_copy_t                                raster_held_q;
+  logic                                        raster_held_valid_q;
+  raster_copy_t                                raster_next;
   frame_copy_t                                 frame_q;
   frame_copy_t                                 frame_sampled;
   logic         [     LINE_W-1:0]              cfg_v_total;
@@ -233,15 +238,9 @@ module vgm_timing
       if (vblank_now && stop_q) begin
         run_q <= 1'b0;
       end else if (frame_end) begin
-        h_q                <= '0;
-        v_q                <= '0;
-        raster_q.frame_tag <= frame_q.frame_tag;
-        raster_q.epoch     <= frame_q.epoch;
-        raster_q.bpp10     <= frame_q.bpp10;
-        raster_q.h_total   <= frame_q.h_total;
-        raster_q.v_total   <= frame_q.v_total;
-        raster_q.h_active  <= frame_q.h_active;
-        raster_q.v_active  <= frame_q.v_active;
+        h_q      <= '0;
+        v_q      <= '0;
+        raster_q <= raster_next;
       end else if (line_end) begin
         h_q <= '0;
         v_q <= v_q + 1'b1;
@@ -250,6 +249,40 @@ module vgm_timing
       end
     end
   end
+
+  // Raster copy of the next frame
+  // A frame whose last band issues in the blanking before its first line has
+  // frame_q overwritten by that rollover, so its raster copy is held there
+  // until the first line.
+  always_comb begin
+    raster_frame.frame_tag = frame_q.frame_tag;
+    raster_frame.epoch     = frame_q.epoch;
+    raster_frame.bpp10     = frame_q.bpp10;
+    raster_frame.h_total   = frame_q.h_total;
+    raster_frame.v_total   = frame_q.v_total;
+    raster_frame.h_active  = frame_q.h_active;
+    raster_frame.v_active  = frame_q.v_active;
+  end
+
+  assign raster_hold = run_q && rollover_now && (v_q >= raster_q.v_active);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raster_held_q       <= '0;
+      raster_held_valid_q <= 1'b0;
+    end else begin
+      if (!run_q || frame_end) begin
+        raster_held_valid_q <= 1'b0;
+      end else if (raster_hold) begin
+        raster_held_valid_q <= 1'b1;
+      end
+      if (raster_hold) begin
+        raster_held_q <= raster_frame;
+      end
+    end
+  end
+
+  assign raster_next = raster_held_valid_q ? raster_held_q : raster_frame;
 
   // ---------------------------------------------------------------------------
   // Frame gap
@@ -668,7 +701,7 @@ module vgm_timing
   assign slack_v = start_now ? regs_timing_cfg.v_active : v_q;
   assign slack_h_total = start_now ? regs_timing_cfg.h_total : raster_q.h_total;
   assign slack_v_total = start_now ? cfg_v_total : raster_q.v_total;
-  assign slack_next_h_total = start_now ? regs_timing_cfg.h_total : frame_q.h_total;
+  assign slack_next_h_total = start_now ? regs_timing_cfg.h_total : raster_next.h_total;
 
   vgm_timing_slack u_slack (
       .clk                      (clk),
