@@ -19,6 +19,7 @@ module vgm_timing_checker
     input logic                   timing_slot_valid,
     input logic [     LINE_W-1:0] timing_slot_line,
     input logic                   timing_slot_first_line,
+    input logic [FRAME_TAG_W-1:0] timing_slot_frame_tag,
     input logic                   timing_vblank_start,
     input logic                   timing_start,
     input logic [     LINE_W-1:0] timing_start_h_total,
@@ -79,6 +80,31 @@ module vgm_timing_checker
   a_slot_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     timing_slot_valid |-> timing_slot_first_line == (timing_slot_line == '0));
+
+  // Band 0 issues at or before its frame's first slot and after the one of
+  // the frame before, so a first line carries the newest band 0's tag.
+  logic                   band0_seen_q;
+  logic [FRAME_TAG_W-1:0] band0_tag_q;
+  logic                   band0_now;
+  logic [FRAME_TAG_W-1:0] band0_tag;
+
+  assign band0_now = timing_job_valid && (timing_job_band == '0);
+  assign band0_tag = band0_now ? timing_job_frame_tag : band0_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band0_seen_q <= 1'b0;
+      band0_tag_q  <= '0;
+    end else if (band0_now) begin
+      band0_seen_q <= 1'b1;
+      band0_tag_q  <= timing_job_frame_tag;
+    end
+  end
+
+  a_slot_frame_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timing_slot_valid && timing_slot_first_line |-> (band0_seen_q || band0_now) &&
+                                                    (timing_slot_frame_tag == band0_tag));
 
   // Flips
   a_flip_needs_pending :
@@ -165,6 +191,7 @@ bind vgm_timing vgm_timing_checker u_timing_checker (
     .timing_slot_valid        (timing_slot_valid),
     .timing_slot_line         (timing_slot.line),
     .timing_slot_first_line   (timing_slot.first_line),
+    .timing_slot_frame_tag    (timing_slot.frame_tag),
     .timing_vblank_start      (timing_vblank_start),
     .timing_start             (start_now),
     .timing_start_h_total     (regs_timing_cfg.h_total),
