@@ -44,6 +44,24 @@ test-model: $(MODEL_TEST_BINS)
 model-selftest: test-model
 
 # -----------------------------------------------------------------------------
+# Warp accuracy against the double-precision model at full size, outside CI
+# -----------------------------------------------------------------------------
+WARP_ACCURACY_BIN   := $(MODEL_BUILD)/warp_accuracy
+WARP_ACCURACY_CASES := dv/tests/cases/warp_content.txt
+WARP_ACCURACY_ARGS  ?=
+
+.PHONY: test-model-warp
+
+$(WARP_ACCURACY_BIN): $(MODEL_DIR)/tests/warp_accuracy.cpp $(MODEL_LIB)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -pthread $< $(MODEL_LIB) -o $@
+
+# Prints the figures per content item and exits non-zero on a miss, one
+# content item per job
+test-model-warp: $(WARP_ACCURACY_BIN)
+	$(WARP_ACCURACY_BIN) --cases $(WARP_ACCURACY_CASES) --work $(MODEL_BUILD)/warp-content --jobs $(JOBS) \
+	  $(WARP_ACCURACY_ARGS)
+
+# -----------------------------------------------------------------------------
 # Texel cache fill model on the full-size scenario, outside CI
 # -----------------------------------------------------------------------------
 FILL_MODEL_BIN    := $(MODEL_BUILD)/cache_fill_model

@@ -131,7 +131,7 @@ int main() {
                               ", " + std::to_string(y) + ") channel " + std::to_string(channel) +
                               " model " + describe(model) + " reference " + describe(reference);
           }
-          double_differs += !same(model, warp_coord_double(mesh, hom, x, y, channel, w_min));
+          double_differs += !same(model, round_to_code(warp_coord_double(mesh, hom, x, y, channel, w_min)));
         }
       }
       log.check(mismatches == 0 && valid > compared / 4,

@@ -1,5 +1,5 @@
 // =============================================================================
-// model_warp_test.cpp : warp model checks and accuracy against double
+// model_warp_test.cpp : warp model and double-precision model checks
 // =============================================================================
 #include <cstdio>
 #include <cmath>
@@ -10,7 +10,6 @@
 #include <vector>
 
 #include "model_check.h"
-#include "vgm_content.h"
 #include "vgm_gen.h"
 #include "vgm_warp.h"
 #include "vgm_warp_double.h"
@@ -253,83 +252,108 @@ void check_lines(CheckLog& log, std::mt19937_64& random) {
             std::to_string(full) + " texels at full size, " + std::to_string(ci) + " at 256x256");
 }
 
+// -----------------------------------------------------------------------------
+// Double-precision model
+// -----------------------------------------------------------------------------
+void check_double(CheckLog& log, std::mt19937_64& random) {
+  // Filter by hand: red 0 and 1023 in alternate columns, green and blue 0,
+  // border green and blue 255
+  SrcImage small;
+  small.width = small.height = 2;
+  small.texel = {0, 1023, 0, 1023};
+  uint32_t border = 0x0ff3fc00;
+  bool     inside = false;
+  double   quarter = sample_channel_double(small, kRed, RealCoord{true, 0.25, 0.5}, false, border, &inside);
+  double   clamped = sample_channel_double(small, kRed, RealCoord{true, 5.75, -3.0}, false, border);
+  double   bordered = sample_channel_double(small, kGreen, RealCoord{true, -0.5, 0.0}, true, border);
+  double   invalid = sample_channel_double(small, kBlue, RealCoord{false, 0.5, 0.5}, false, border);
+  log.check(quarter == 255.75 && inside && clamped == 1023.0 && bordered == 127.5 && invalid == 255.0,
+            "double filter by hand, clamp, border and invalid");
+
+  // On a 1/256 grid the 16.8 code and the 8-bit weights are exact, so the
+  // fixed model must equal the double model there bit for bit
+  Mesh grid = identity_mesh(kOutput, kOutput, 1.25);
+  for (MeshVertex& vertex : grid.v) {
+    vertex.du_r = -64;
+    vertex.dv_r = 32;
+    vertex.du_b = 96;
+    vertex.dv_b = -160;
+  }
+  SrcImage   source = random_image(random, kSource, kSource);
+  double     center = kSource / 2.0;
+  Homography behind = Homography::identity();
+  behind.h[8] = -0x10000000;
+  std::vector<Homography> homs = {Homography::identity(),
+                                  shifted_homography(90.0, center, center, 0.0, 0.0, -6.5, 3.25),
+                                  shifted_homography(180.0, center, center, 0.0, 0.0, 14.75, -9.5),
+                                  shifted_homography(270.0, center, center, 0.0, 0.0, 0.0, 7.125), behind};
+  long differing = 0, inside_pixels = 0, pixels = 0;
+  for (const Homography& hom : homs)
+    for (bool border_mode : {false, true}) {
+      WarpConfig config;
+      config.border_mode = border_mode;
+      config.border_rgb30 = border;
+      std::vector<Homography> bands(kBands, hom);
+      std::vector<uint8_t>    restart, flags;
+      std::vector<uint32_t>   fixed = warp_frame_lines(source, grid, bands, restart, config);
+      std::vector<uint32_t>   reference =
+          warp_frame_lines_double(source, grid, bands, restart, config, &flags);
+      for (size_t i = 0; i < fixed.size(); ++i) {
+        differing += fixed[i] != reference[i];
+        inside_pixels += flags[i];
+        ++pixels;
+      }
+    }
+  log.check(differing == 0 && inside_pixels > pixels / 2 && inside_pixels < pixels,
+            "fixed equals double on a 1/256 grid, rotations by quarter turns, both modes, negative W",
+            std::to_string(differing) + " of " + std::to_string(pixels) + " pixels differ, " +
+                std::to_string(inside_pixels) + " inside");
+
+  // The unrounded position rounds to the model's exact code, on interpolated
+  // lines of a chromatic barrel mesh, away from midpoints
+  Mesh mesh = chromatic_mesh(kOutput, kOutput, kSource, kSource, 16.0 * kSource / 2700.0);
+  long compared = 0, near_midpoint = 0, mismatches = 0;
+  for (int trial = 0; trial < 8; ++trial) {
+    Homography     previous = random_homography(random, 20.0, 8.0, 1e-4, center, center);
+    Homography     band = random_homography(random, 20.0, 8.0, 1e-4, center, center);
+    LineHomography line = interpolate_line(previous, band, trial % kBandLines);
+    double         h[9];
+    real_homography(line, h);
+    for (int y = trial; y < kOutput; y += 7)
+      for (int x = 0; x < kOutput; x += 3)
+        for (int channel = 0; channel < 3; ++channel) {
+          Coord     model = warp_coord(mesh, line, x, y, channel, 0x1000);
+          RealCoord real = warp_coord_double(mesh, h, x, y, channel, 0x1000);
+          double    tie = std::min(std::fabs(256.0 * real.u - std::floor(256.0 * real.u) - 0.5),
+                                   std::fabs(256.0 * real.v - std::floor(256.0 * real.v) - 0.5));
+          if (real.valid && tie < 1e-6) {
+            ++near_midpoint;
+            continue;
+          }
+          Coord code = round_to_code(real);
+          ++compared;
+          mismatches += model.valid != code.valid ||
+                        (model.valid && (model.cu != code.cu || model.cv != code.cv));
+        }
+  }
+  log.check(mismatches == 0 && compared > 50000, "double position rounds to the model's code",
+            std::to_string(compared) + " coordinates, " + std::to_string(near_midpoint) +
+                " near a midpoint left out");
+}
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
 // Main
 // -----------------------------------------------------------------------------
-int main(int argc, char** argv) {
-  std::string cases = "dv/tests/cases/model_content.txt";
-  std::string work = "build/model/content";
-  for (int i = 1; i + 1 < argc; i += 2) {
-    if (!std::strcmp(argv[i], "--cases")) cases = argv[i + 1];
-    if (!std::strcmp(argv[i], "--work")) work = argv[i + 1];
-  }
-
+int main() {
   CheckLog        log("model_warp");
   std::mt19937_64 random(0x3a7b5eed);
 
   try {
     check_formats(log, random);
     check_lines(log, random);
-
-    // -------------------------------------------------------------------------
-    // Accuracy against the double-precision model
-    // -------------------------------------------------------------------------
-    double center = kSource / 2.0;
-    struct Motion {
-      std::string             name;
-      std::vector<Homography> bands;
-    };
-    std::vector<Motion> motions(4);
-    motions[0].name = "rotation -20 to 20 deg";
-    motions[1].name = "near 90 deg";
-    motions[2].name = "random 20 deg, perspective 1e-4";
-    motions[3].name = "identity";
-    for (int band = 0; band < kBands; ++band) {
-      motions[0].bands.push_back(rotation_homography(-20.0 + 40.0 * band / (kBands - 1), center, center));
-      motions[1].bands.push_back(rotation_homography(band % 2 ? 90.0 : 88.7, center, center));
-      motions[2].bands.push_back(random_homography(random, 20.0, 8.0, 1e-4, center, center));
-      motions[3].bands.push_back(Homography::identity());
-    }
-
-    std::vector<std::pair<std::string, Mesh>> meshes = {
-        {"barrel", barrel_mesh(kOutput, kOutput, kSource, kSource)},
-        {"scaled", identity_mesh(kOutput, kOutput, 1.25)}};
-
-    AccuracyHistogram        total;
-    std::vector<ContentItem> items = load_content_list(cases);
-    for (const ContentItem& item : items) {
-      SrcImage source;
-      source.width = source.height = kSource;
-      source.texel = render_content(item, kSource, kSource, work);
-      AccuracyHistogram content;
-      for (const auto& mesh : meshes)
-        for (const Motion& motion : motions)
-          for (bool border : {false, true}) {
-            if (mesh.first == "scaled" && motion.name != "identity" && border) continue;
-            WarpConfig config;
-            config.h_active = config.v_active = kOutput;
-            config.border_mode = border;
-            config.border_rgb30 = 0x0ff3fc00;
-            content.merge(measure_accuracy(source, mesh.second, motion.bands, config));
-          }
-      std::printf("INFO model_warp: %-10s %llu components, %.5f%% within 1 LSB, max %d LSB\n",
-                  item.name.c_str(), (unsigned long long)content.components,
-                  100.0 * double(content.within(1)) / double(content.components),
-                  content.max_difference);
-      total.merge(content);
-    }
-
-    std::printf("INFO model_warp: |fixed - double| histogram over all content\n%s\n",
-                total.format().c_str());
-    double share = double(total.within(1)) / double(total.components);
-    char   detail[96];
-    std::snprintf(detail, sizeof(detail), "%.5f%% of %llu components", 100.0 * share,
-                  (unsigned long long)total.components);
-    log.check(total.components > 0 && share >= 0.999, "within 1 LSB of double for 99.9%", detail);
-    log.check(total.components > 0 && total.max_difference <= 2, "never more than 2 LSB from double",
-              "max " + std::to_string(total.max_difference));
+    check_double(log, random);
   } catch (const std::exception& error) {
     log.check(false, "exception", error.what());
   }
