@@ -80,6 +80,7 @@ first. The longest test targets and top-level runs start first.
 | `make mutants` | Deliberate one-line RTL faults, each applied to a copy and run against its unit test |
 | `make coverage` | Line and branch coverage of the data of `make test`, with exclusions and cover points; fails below 90% |
 | `make formal` | SymbiYosys proofs at small sizes (`make formal-broken` runs each on broken copies, `make formal-twins` runs their SVA twins on broken copies in Verilator) |
+| `make test-model-warp` | Fixed-point warp against the double-precision warp at full size, figures per content item; fails while the accuracy target is missed (not in CI) |
 | `make psnr` | RTL slice encoder on the codec test set, decoded by the model decoder |
 | `make top-run-reconfig RECONFIGS=500` | The full 500 random reconfigurations (CI runs 100) |
 | `make model` | Murphi models of the texel cache (not in CI) |
@@ -128,7 +129,7 @@ the requirements.
 | Poisoned tiles read by lines that then miss their deadline, and by lines that are sent (DR-35) | POISONED counts the pixels of sent lines only, at their deadlines | as the predictor, at every read of the counter | `make test-top` (`poison_missed`) |
 | Flip band with FLIP_LEAD + JOB_LEAD above and below the blanking, armed across the window after a rollover | interface specification, section 8.4 | every FLIP_STATUS and flip band as predicted | `make test-top` (`flip_window`), `make test-timing` |
 | Raster start after the enabling COMMIT | the next cycle (section 8.1) | exact, band 0 at +0 cycles from the predicted raster | `make test-top`, `make test-ctrl` |
-| Fixed-point warp model against the double-precision model, 7 images of 2.56 M components | 99.9% within 1 LSB, never over 2 | 100% at 0 LSB | `make test-model` |
+| Fixed-point warp against a double-precision warp (unrounded coordinates, filter in double, one rounding), 2160x2160 from 2700x2700, chromatic barrel mesh, rotation sweeps from -20 to 20 degrees in clamp mode and back with perspective in border mode, 13 lavfi items of 8.2 M pixels sampled inside the source, each pixel judged by its worst channel | 99.9% of pixels within 1 LSB, never over 2 | missed: gradients, dither, grain and the low zone plate 100% (worst 1); full-scale noise 94.48% (4,296 pixels over 2, worst 4); text 99.75%, 99.88% and 99.995% (57, 41 and 0 over 2, worst 3); zone plates 99.46% and 86.62% (36 and 31,927 over 2, worst 4); all content 98.48%, 36,357 of 106.6 M pixels over 2 | `make test-model-warp` |
 | Coordinate generator against exact rational arithmetic, 883,548 coordinates, interpolated homographies, every field at the end of its format, midpoint ties at the widest W, tiny W | correctly rounded | all exact, unchanged by the shared carry-save module | `make test-coord` |
 | Coordinate generator throughput without backpressure, up to 2160 wide | 1 pair per clock | 1.0000 pairs per clock | `make test-coord` |
 | Prefetch trace, 16-pixel segments | every footprint inside its range | all inside | `make test-coord` |
@@ -200,6 +201,18 @@ the requirements.
 
 ## Known issues
 
+- The warp misses its accuracy target against a double-precision warp
+  (`make test-model-warp`, outside `make test`). The target of 99.9% of
+  pixels within 1 LSB and none over 2 is met on gradients, dither, grain, the
+  low zone plate and text on a gradient. It is missed on full-scale noise
+  (94.48%, 4,296 pixels over 2), dark and light text (99.75% and 99.88%, 57
+  and 41 over 2) and the middle and high zone plates (99.46% and 86.62%, 36
+  and 31,927 over 2), worst 4 LSB. The cause is the 16.8 coordinate code and
+  the 8-bit filter weights that the requirements fix: a position off by up to
+  1/512 texel moves the output by up to 2 LSB per axis across a full-scale
+  step between neighbouring texels. Meeting the target needs more fraction
+  bits in the coordinate and the weights, a change of the requirements. The
+  text items are rendered with the fonts of the machine that runs the target.
 - The unrotated full-size run misses lines (`make perf PERF_STATS=1
   PERF_CASE=perf_rot0`, commit 3343edb, the first run of this release's
   cache): eye 0 missed 8 lines (489 to 496 of frame 1, the lines before its
