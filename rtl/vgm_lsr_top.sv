@@ -183,6 +183,7 @@ module vgm_lsr_top
     .irq                  (irq),
     .regs_eye_cfg         (regs_eye_cfg),
     .regs_eye_flip_arm    (regs_eye_flip_arm),
+    .regs_pose_enable     (regs_pose_enable),
     .eye_regs_rollover    (eye_regs_rollover),
     .eye_regs_flip_band   (eye_regs_flip_band),
     .eye_regs_flip_pending(eye_regs_flip_pending),
@@ -193,6 +194,9 @@ module vgm_lsr_top
   // ---------------------------------------------------------------------------
   // Pose unit
   // ---------------------------------------------------------------------------
+  // The pose unit follows ENABLE of the bank each eye runs now, not the pending
+  // one, so an eye that takes a cleared ENABLE at a rollover keeps its poses
+  // for the frame it finishes.
   vgm_pose u_pose (
     .clk               (clk),
     .rst_n             (rst_sync_n),
@@ -219,12 +223,6 @@ module vgm_lsr_top
     .pose_coord_flip_new   (pose_eye_flip_new),
     .pose_regs_reject      (pose_regs_reject)
   );
-
-  // The pose unit follows the enable of the bank each eye runs next, so a
-  // disabled eye's transfers are dropped from the commit that disables it.
-  for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_pose_enable
-    assign regs_pose_enable[eye] = regs_eye_cfg[eye].enable;
-  end
 
   // ---------------------------------------------------------------------------
   // AXI read master

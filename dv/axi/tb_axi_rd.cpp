@@ -238,12 +238,18 @@ class Bench {
     dut_->clk = 0;
     dut_->eval();
 
+    // RREADY rises one cycle after the reset release
     if (reset) {
       check_.expect(dut_->m_axi_arvalid, 0, "arvalid in reset", cycle_);
       check_.expect(dut_->m_axi_rready, 0, "rready in reset", cycle_);
+    } else if (in_reset_) {
+      check_.expect(dut_->m_axi_rready, 0, "rready in the first cycle after reset", cycle_);
+      check_cycle();
     } else {
+      check_.expect(dut_->m_axi_rready, 1, "rready", cycle_);
       check_cycle();
     }
+    in_reset_ = reset;
 
     dut_->clk = 1;
     dut_->eval();
@@ -251,8 +257,6 @@ class Bench {
   }
 
   void check_cycle() {
-    check_.expect(dut_->m_axi_rready, 1, "rready", cycle_);
-
     // Address channel against the expected order of grants
     bool ar_fire = dut_->m_axi_arvalid && arready_;
     check_.expect(dut_->m_axi_arvalid, ar_full_, "arvalid", cycle_);
@@ -397,6 +401,7 @@ class Bench {
   std::deque<Burst> expected_ar_;
   ExpectedBeat beat_, expected_beat_;
   bool arready_ = false;
+  bool in_reset_ = true;
   bool ar_full_ = false;
   int tie_favor_ = 0;
   int last_beat_id_ = -1;

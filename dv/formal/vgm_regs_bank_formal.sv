@@ -31,17 +31,18 @@ module vgm_regs_bank_formal
     .ENABLE_BIT(ENABLE_BIT),
     .BANK_RESET(BANK_RESET)
   ) dut (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .regs_bank_shadow (regs_bank_shadow),
-    .regs_bank_commit (regs_bank_commit),
-    .eye_bank_rollover(eye_bank_rollover),
-    .bank_regs_reject (reject),
-    .bank_regs_pending(pending),
-    .bank_regs_done   (done),
-    .bank_regs_epoch  (epoch),
-    .bank_eye_next    (next),
-    .bank_eye_epoch   (epoch_tag)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .regs_bank_shadow       (regs_bank_shadow),
+    .regs_bank_commit       (regs_bank_commit),
+    .eye_bank_rollover      (eye_bank_rollover),
+    .bank_regs_reject       (reject),
+    .bank_regs_pending      (pending),
+    .bank_regs_done         (done),
+    .bank_regs_epoch        (epoch),
+    .bank_regs_active_enable(),
+    .bank_eye_next          (next),
+    .bank_eye_epoch         (epoch_tag)
   );
 
   // ---------------------------------------------------------------------------

@@ -61,6 +61,7 @@ module vgm_regs_formal
     .irq                  (),
     .regs_eye_cfg         (),
     .regs_eye_flip_arm    (),
+    .regs_pose_enable     (),
     .eye_regs_rollover    (eye_regs_rollover),
     .eye_regs_flip_band   (eye_regs_flip_band),
     .eye_regs_flip_pending(eye_regs_flip_pending),
@@ -178,17 +179,31 @@ module vgm_regs_formal
     end
   end
 
-  // EPOCH reads back the count
+  // EPOCH reads back the count of the cycle in which the read was accepted,
+  // also when it waits behind an R beat
+  logic        ar_epoch;
+  logic        held_read_q;
+  logic [31:0] held_seen_q;
   logic        epoch_read_q;
   logic [31:0] epoch_seen_q;
 
+  assign ar_epoch = (s_axil_araddr[11:2] == EPOCH_ADDR[11:2]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      held_read_q  <= 1'b0;
+      held_seen_q  <= '0;
       epoch_read_q <= 1'b0;
       epoch_seen_q <= '0;
-    end else if (dut.rd_fire) begin
-      epoch_read_q <= (dut.rd_addr == EPOCH_ADDR[11:2]);
-      epoch_seen_q <= dut.epoch;
+    end else begin
+      if (dut.ar_take && !dut.rd_fire) begin
+        held_read_q <= ar_epoch;
+        held_seen_q <= dut.epoch;
+      end
+      if (dut.rd_fire) begin
+        epoch_read_q <= dut.ar_hold_q ? held_read_q : ar_epoch;
+        epoch_seen_q <= dut.ar_hold_q ? held_seen_q : dut.epoch;
+      end
     end
   end
 
@@ -232,6 +247,7 @@ module vgm_regs_formal
         assert (commit_okay == (fire_commit_q && !fire_reject_q));
       end
       if (epoch_read_q) assert (dut.rdata_q == epoch_seen_q);
+      if (dut.ar_hold_q && held_read_q) assert (dut.ar_data_q == held_seen_q);
     end
   end
 `endif

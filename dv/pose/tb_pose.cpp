@@ -88,6 +88,8 @@ class Harness {
     dut_->eval();
 
     last_result = PoseModel::Result();
+    bool first = !reset && in_reset_;
+    in_reset_ = reset;
     if (reset) {
       model_ = PoseModel();
       reject_pending_[0] = reject_pending_[1] = false;
@@ -97,7 +99,8 @@ class Harness {
       check.expect(dut_->pose_coord_flip_new, 0, "flip_new in reset", cycle);
       check.expect(dut_->pose_regs_reject, 0, "reject in reset", cycle);
     } else {
-      bool ready = model_.ready(xfer, timing);
+      // Ready rises one cycle after the reset release
+      bool ready = !first && model_.ready(xfer, timing);
       last_ready = dut_->pose_ready;
       check.expect(dut_->pose_ready, ready, "pose_ready", cycle);
       if (xfer.valid && !ready) ++stats.blocked;
@@ -110,8 +113,10 @@ class Harness {
         check_lines(eye, line_ready[eye]);
       }
       PoseModel::Result result;
+      PoseXfer offered = xfer;
+      offered.valid = xfer.valid && !first;
       try {
-        result = model_.step(xfer, timing);
+        result = model_.step(offered, timing);
       } catch (const std::exception& error) {
         std::fprintf(stderr, "tb_pose: %s at cycle %llu\n", error.what(),
                      (unsigned long long)cycle);
@@ -215,6 +220,7 @@ class Harness {
   PoseModel model_;
   bool reject_pending_[2] = {false, false};
   uint64_t since_reset_ = 0;
+  bool in_reset_ = true;
 };
 
 // Band job source standing in for one eye's timing unit
@@ -666,8 +672,10 @@ bool test_pose_seq_reset(int argc, char** argv) {
   test.reset(2);
   Hom first = random_hom(rng);
   test.cycle_with(JobIn(), test.pose(0, 3, 0x9003, first));
+  test.expect(!test.harness.last_ready, "pose_ready high in the first cycle after reset");
+  test.cycle_with(JobIn(), test.pose(0, 3, 0x9003, first));
   test.expect(test.harness.last_result.accepted && test.harness.last_result.stored,
-              "first transfer after reset not accepted");
+              "first transfer after reset not accepted in the second cycle");
   test.idle_cycles(2);
   test.expect(test.rejects == 0, "first transfer after reset rejected");
   test.send(test.pose(0, 4, 0x9002, random_hom(rng)));
@@ -690,6 +698,7 @@ bool test_pose_disabled(int argc, char** argv) {
   test.timing[0].num_bands = 16;
   test.timing[1].num_bands = 16;
   test.timing[1].enable = false;
+  test.idle_cycles(1);
   uint32_t seq0 = 100;
   Hom newest{};
   long blocked = 0;

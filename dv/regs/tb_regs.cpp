@@ -423,6 +423,13 @@ struct ReadReq {
   int delay;
 };
 
+// An accepted read and the value and response of its address in the cycle it
+// was accepted
+struct ReadOpen {
+  uint32_t addr, expect;
+  bool slverr;
+};
+
 class RegsBench {
  public:
   RegsBench(VerilatedContext *context) : dut(new Vvgm_regs(context)) {}
@@ -439,12 +446,14 @@ class RegsBench {
   std::deque<WriteReq> aw_queue, w_queue;
   std::deque<ReadReq> ar_queue;
   std::deque<WriteReq> writes_open;
-  std::deque<uint32_t> reads_open;
+  std::deque<ReadOpen> reads_open;
   int aw_wait = -1, w_wait = -1, ar_wait = -1;
   int bready_percent = 100, rready_percent = 100;
   int event_permille = 0;
   int rollover_permille = 0;
   bool force_rollover[NUM_EYES] = {false, false};
+  // The next cycle is the first after a reset release
+  bool first_after_reset = false;
   // Response of the last completed write, for directed checks
   int last_bresp = -1;
   long last_write_cycle = -1;
@@ -507,6 +516,7 @@ class RegsBench {
     dut->rst_n = 1;
     model.reset();
     clear_master();
+    first_after_reset = true;
   }
 
   void clear_master() {
@@ -544,6 +554,7 @@ class RegsBench {
     dut->rst_n = 1;
     model.reset();
     clear_master();
+    first_after_reset = true;
   }
 
   void random_inputs() {
@@ -650,6 +661,12 @@ class RegsBench {
     drive_master();
     dut->eval();
 
+    // No handshake in the first cycle after a reset release
+    if (first_after_reset && (dut->s_axil_awready || dut->s_axil_wready || dut->s_axil_arready)) {
+      errors.fail("cycle %ld: ready high in the first cycle after the reset release", cycle);
+    }
+    first_after_reset = false;
+
     bool aw_fire = dut->s_axil_awvalid && dut->s_axil_awready;
     bool w_fire = dut->s_axil_wvalid && dut->s_axil_wready;
     bool ar_fire = dut->s_axil_arvalid && dut->s_axil_arready;
@@ -680,7 +697,9 @@ class RegsBench {
       --w_wait;
     }
     if (ar_fire) {
-      reads_open.push_back(ar_queue.front().addr);
+      ReadOpen open{ar_queue.front().addr, 0, false};
+      open.expect = before.read(open.addr, in_now, open.slverr);
+      reads_open.push_back(open);
       ar_queue.pop_front();
       ar_wait = -1;
       last_progress = cycle;
@@ -715,10 +734,10 @@ class RegsBench {
       if (reads_open.empty()) {
         errors.fail("cycle %ld: read response without a request", cycle);
       } else {
-        uint32_t addr = reads_open.front();
+        uint32_t addr = reads_open.front().addr;
+        uint32_t expect = reads_open.front().expect;
+        bool slverr = reads_open.front().slverr;
         reads_open.pop_front();
-        bool slverr;
-        uint32_t expect = before.read(addr, in_now, slverr);
         read_log.push_back(dut->s_axil_rdata);
         if (dut->s_axil_rdata != expect || dut->s_axil_rresp != (slverr ? 2 : 0)) {
           errors.fail("cycle %ld: read 0x%03x = 0x%08x resp %d, expected 0x%08x resp %d", cycle, addr,
@@ -729,6 +748,13 @@ class RegsBench {
     }
     model.step(new_b, write.addr, write.data, write.strb, in_now);
     check_outputs(before, new_b ? &write : nullptr);
+    for (unsigned e = 0; e < NUM_EYES; ++e) {
+      bool enable = (dut->regs_pose_enable >> e) & 1u;
+      if (enable != model.active[e].enable()) {
+        errors.fail("cycle %ld: eye %u pose enable = %d, active bank ENABLE %d", cycle, e, enable,
+                    model.active[e].enable());
+      }
+    }
 
     dut->clk = 0;
     dut->eval();
@@ -1146,6 +1172,119 @@ static void case_reset_first(RegsBench &tb, long rounds) {
   }
 }
 
+// A read accepted behind a waiting R beat, in the cycle of a write to its
+// register, returns the value before the write. The first round is the SRC_PITCH
+// case with the reset value.
+static void case_read_behind(RegsBench &tb, long rounds) {
+  tb.event_permille = 0;
+  tb.bready_percent = 100;
+  for (long n = 0; n < rounds; ++n) {
+    uint32_t addr = VGM_EYE_BASE(n % 2) + (n == 0 ? VGM_SRC_PITCH : EYE_RW_OFFSET[tb.rng() % EYE_RW_NUM]);
+    uint32_t data = n == 0 ? 0x4000u : tb.rand32();
+    Inputs none;
+    bool slverr;
+    uint32_t old_value = tb.model.read(addr, none, slverr);
+    if (n == 0 && old_value != VGM_SRC_PITCH_RESET) {
+      tb.errors.fail("read behind: SRC_PITCH model value 0x%08x is not its reset value", old_value);
+    }
+
+    // A read of ID whose R beat waits
+    tb.rready_percent = 0;
+    tb.read(VGM_ID);
+    long start = tb.cycle;
+    while (!tb.dut->s_axil_rvalid && tb.cycle - start < 20) tb.step();
+    if (!tb.dut->s_axil_rvalid) {
+      tb.errors.fail("read behind: no R beat for the read of ID");
+      return;
+    }
+
+    // Read and write of one register accepted together
+    size_t mark = tb.read_log.size();
+    tb.write(addr, data);
+    tb.read(addr);
+    tb.step();
+    if (!tb.aw_queue.empty() || !tb.w_queue.empty() || !tb.ar_queue.empty()) {
+      tb.errors.fail("read behind: read and write of 0x%03x not accepted in one cycle", addr);
+    }
+    for (int i = int(tb.rng() % 6); i > 0; --i) tb.step();
+    tb.rready_percent = 100;
+    tb.drain();
+    if (tb.read_log.size() != mark + 1 || tb.read_log[mark] != old_value) {
+      tb.errors.fail("read behind: read of 0x%03x returned 0x%08x, the value before the write is 0x%08x", addr,
+                     tb.read_log.size() > mark ? tb.read_log[mark] : 0xBADBADBAu, old_value);
+    }
+  }
+}
+
+// After a reset release the ready outputs are low in the first cycle and high
+// in the second, with a write and a read of one register waiting from the first
+static void case_reset_ready(RegsBench &tb, long rounds) {
+  tb.event_permille = 0;
+  tb.bready_percent = 100;
+  tb.rready_percent = 100;
+  for (long n = 0; n < rounds; ++n) {
+    for (int i = 0; i < 2; ++i) {
+      tb.write(tb.random_addr(5), tb.rand32(), 0xF, int(tb.rng() % 3), int(tb.rng() % 3));
+      tb.read(tb.random_addr(5), int(tb.rng() % 3));
+    }
+    for (int i = int(tb.rng() % 6); i > 0; --i) tb.step();
+    tb.reset_now(1 + int(tb.rng() % 3));
+
+    unsigned index = unsigned(tb.rng() % EYE_RW_NUM);
+    uint32_t addr = VGM_EYE_BASE(n % 2) + EYE_RW_OFFSET[index];
+    size_t mark = tb.read_log.size();
+    tb.write(addr, tb.rand32());
+    tb.read(addr);
+    tb.step();
+    if (tb.aw_queue.empty() || tb.w_queue.empty() || tb.ar_queue.empty()) {
+      tb.errors.fail("reset ready: access accepted in the first cycle after the release");
+    }
+    tb.step();
+    if (!tb.aw_queue.empty() || !tb.w_queue.empty() || !tb.ar_queue.empty()) {
+      tb.errors.fail("reset ready: access not accepted in the second cycle after the release");
+    }
+    tb.drain();
+    if (tb.read_log.size() != mark + 1 || tb.read_log[mark] != EYE_RW_RESET[index]) {
+      tb.errors.fail("reset ready: first read of 0x%03x is not its reset value 0x%08x", addr, EYE_RW_RESET[index]);
+    }
+  }
+}
+
+// The pose enable follows ENABLE of the bank each eye runs now. A COMMIT that
+// sets it on a stopped eye applies at once, one that clears it on a running
+// eye at that eye's next rollover.
+static void case_pose_enable(RegsBench &tb, long rounds) {
+  tb.event_permille = 0;
+  tb.rollover_permille = 0;
+  tb.bready_percent = 100;
+  tb.rready_percent = 100;
+  for (long n = 0; n < rounds; ++n) {
+    unsigned e = unsigned(n % 2);
+    uint32_t ctrl = VGM_EYE_BASE(e) + VGM_EYE_CTRL;
+
+    // Enabling COMMIT on a stopped eye: high from the cycle after it
+    tb.write_now(ctrl, VGM_EYE_CTRL_ENABLE_MASK);
+    tb.write(VGM_CTRL, VGM_CTRL_COMMIT_MASK);
+    long start = tb.cycle;
+    while ((!tb.aw_queue.empty() || !tb.writes_open.empty()) && tb.cycle - start < 20) tb.step();
+    expect_value(tb, "pose enable in the cycle after an enabling COMMIT", (tb.dut->regs_pose_enable >> e) & 1u, 1);
+    tb.drain();
+
+    // Disabling COMMIT: still high until the eye's rollover, low after it
+    tb.write_now(ctrl, 0);
+    tb.write_now(VGM_CTRL, VGM_CTRL_COMMIT_MASK);
+    for (int i = int(tb.rng() % 40); i >= 0; --i) {
+      tb.step();
+      expect_value(tb, "next-frame ENABLE after a disabling COMMIT", tb.cfg_field(e, "enable"), 0);
+      expect_value(tb, "pose enable before the rollover", (tb.dut->regs_pose_enable >> e) & 1u, 1);
+    }
+    tb.force_rollover[e] = true;
+    tb.step();
+    expect_value(tb, "pose enable after the rollover", (tb.dut->regs_pose_enable >> e) & 1u, 0);
+    tb.drain();
+  }
+}
+
 int main(int argc, char **argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
@@ -1167,6 +1306,12 @@ int main(int argc, char **argv) {
       case_saturate(tb, case_arg(tc, 1));
     } else if (tc.name == "reset_first") {
       case_reset_first(tb, case_arg(tc, 1));
+    } else if (tc.name == "reset_ready") {
+      case_reset_ready(tb, case_arg(tc, 1));
+    } else if (tc.name == "read_behind") {
+      case_read_behind(tb, case_arg(tc, 1));
+    } else if (tc.name == "pose_enable") {
+      case_pose_enable(tb, case_arg(tc, 1));
     } else if (tc.name == "clear_race") {
       case_clear_race(tb, case_arg(tc, 1));
     } else if (tc.name == "commit") {

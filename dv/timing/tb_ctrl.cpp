@@ -273,7 +273,11 @@ class Bench {
     const FieldMap& job_map = band_job_map();
     const FieldMap& frame_map = frame_cfg_map();
     const FieldMap& slot_map = encode_slot_map();
+    static const char* const enable_name[kEyes] = {"eye 0 pose enable", "eye 1 pose enable"};
     for (int eye = 0; eye < kEyes; ++eye) {
+      // The pose enable follows ENABLE of the bank the eye runs now
+      check.expect((dut->regs_pose_enable >> eye) & 1u, record.commits[record.active[eye]].enable[eye],
+                   enable_name[eye], cycle);
       if ((dut->timing_job_valid >> eye) & 1u) {
         const uint32_t* words = dut->timing_job.data();
         uint32_t k = frame_commit[eye];

@@ -32,7 +32,8 @@ module vgm_ctrl_harness
   output logic         [NUM_EYES-1:0]             timing_slot_valid,
   output encode_slot_t [NUM_EYES-1:0]             timing_slot,
   output logic         [NUM_EYES-1:0]             timing_flip_valid,
-  output logic         [NUM_EYES-1:0][BAND_W-1:0] timing_flip_band
+  output logic         [NUM_EYES-1:0][BAND_W-1:0] timing_flip_band,
+  output logic         [NUM_EYES-1:0]             regs_pose_enable
 );
 
   eye_cfg_t   [NUM_EYES-1:0]              regs_eye_cfg;
@@ -74,6 +75,7 @@ module vgm_ctrl_harness
     .irq                  (irq),
     .regs_eye_cfg         (regs_eye_cfg),
     .regs_eye_flip_arm    (regs_eye_flip_arm),
+    .regs_pose_enable     (regs_pose_enable),
     .eye_regs_rollover    (timing_rollover),
     .eye_regs_flip_band   (eye_regs_flip_band),
     .eye_regs_flip_pending(eye_regs_flip_pending),

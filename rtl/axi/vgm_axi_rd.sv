@@ -65,6 +65,7 @@ module vgm_axi_rd
   logic [    ADDR_W-1:0] grant_addr;
   logic [           7:0] grant_len;
 
+  logic                  reset_done_q;
   logic                  r_valid_q;
   logic [  AXI_ID_W-1:0] r_id_q;
   logic [AXI_DATA_W-1:0] r_data_q;
@@ -163,10 +164,18 @@ module vgm_axi_rd
   // ---------------------------------------------------------------------------
   // Read data register and routing
   // ---------------------------------------------------------------------------
-  // RREADY follows the synchronized reset, which is itself a flop, so it is
-  // high from the first cycle out of reset. Every requester has room for its
-  // beats before its address is issued.
-  assign m_axi_rready = rst_n;
+  // RREADY rises one cycle after the reset release, so a release that reaches
+  // some flops a cycle late cannot split a first-cycle beat. Every requester
+  // has room for its beats before its address is issued.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
+  assign m_axi_rready = reset_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -171,8 +171,13 @@ module vgm_axi_rd_checker
   a_rready_reset :
   assert property (@(posedge clk) !rst_n |-> !m_axi_rready);
 
+  // No beat in the first cycle after the release, which some flops may see a
+  // cycle late
+  a_ready_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !m_axi_rready);
+
   a_rready_high :
-  assert property (@(posedge clk) rst_n |-> m_axi_rready);
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> m_axi_rready);
 
   a_r_issued :
   assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> outstanding_q[m_axi_rid]);

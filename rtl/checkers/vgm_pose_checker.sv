@@ -28,9 +28,14 @@ module vgm_pose_checker
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !pose_ready);
 
+  // No transfer in the first cycle after the release, which some flops may see
+  // a cycle late
+  a_ready_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !pose_ready);
+
   a_ready_low_only_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !pose_ready |-> table_full[pose_eye] && regs_pose_enable[pose_eye]);
+    !pose_ready && $past(rst_n) |-> table_full[pose_eye] && regs_pose_enable[pose_eye]);
 
   a_store_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(store));

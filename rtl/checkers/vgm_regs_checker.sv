@@ -34,6 +34,7 @@ module vgm_regs_checker
   input logic                            w_hold,
   input logic                            ar_hold,
   input logic [NUM_EYES-1:0]             regs_eye_flip_arm,
+  input logic [NUM_EYES-1:0]             regs_pose_enable,
   input logic                            commit_fire,
   input logic                            commit_reject,
   input logic                            commit_pending,
@@ -44,9 +45,7 @@ module vgm_regs_checker
   input logic [NUM_EYES-1:0]             bank_taken,
   input logic [        31:0]             epoch,
   input logic [ EPOCH_TAG_W-1:0]         bank_epoch,
-  input logic                            commit_applied,
-  input logic                            rd_fire,
-  input logic [        11:2]             rd_addr
+  input logic                            commit_applied
 );
 
   // ---------------------------------------------------------------------------
@@ -56,6 +55,12 @@ module vgm_regs_checker
   assert property (@(posedge clk) disable iff (rst_n)
     !s_axil_awready && !s_axil_wready && !s_axil_bvalid &&
     !s_axil_arready && !s_axil_rvalid && !irq && (regs_eye_flip_arm == '0));
+
+  // No handshake in the first cycle after the release, which some flops may
+  // see a cycle late
+  a_ready_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$past(rst_n) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 
   // ---------------------------------------------------------------------------
   // Requests held by the master until taken
@@ -201,22 +206,56 @@ module vgm_regs_checker
   // ---------------------------------------------------------------------------
   // EPOCH read
   // ---------------------------------------------------------------------------
-  logic        epoch_read_q;
-  logic [31:0] epoch_seen_q;
+  // A read returns EPOCH as it was in the cycle its address was accepted. The
+  // accepted reads wait in order, one flag and value each, until their R beat
+  // is taken.
+  logic [2:0]       read_open_q;
+  logic [3:0]       read_epoch_q;
+  logic [3:0][31:0] read_seen_q;
+  logic [2:0]       read_open_next;
+  logic [3:0]       read_epoch_next;
+  logic [3:0][31:0] read_seen_next;
+  logic             ar_take;
+  logic             r_take;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      epoch_read_q <= 1'b0;
-      epoch_seen_q <= '0;
-    end else if (rd_fire) begin
-      epoch_read_q <= (rd_addr == 10'(12'h018 >> 2));
-      epoch_seen_q <= epoch;
+  assign ar_take = s_axil_arvalid && s_axil_arready;
+  assign r_take  = s_axil_rvalid && s_axil_rready;
+
+  always_comb begin
+    read_open_next  = read_open_q;
+    read_epoch_next = read_epoch_q;
+    read_seen_next  = read_seen_q;
+    if (r_take) begin
+      read_open_next  = read_open_next - 1'b1;
+      read_epoch_next = read_epoch_next >> 1;
+      read_seen_next  = read_seen_next >> 32;
+    end
+    if (ar_take) begin
+      read_epoch_next[read_open_next[1:0]] = (s_axil_araddr[11:2] == 10'(12'h018 >> 2));
+      read_seen_next[read_open_next[1:0]]  = epoch;
+      read_open_next                       = read_open_next + 1'b1;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open_q  <= '0;
+      read_epoch_q <= '0;
+      read_seen_q  <= '0;
+    end else begin
+      read_open_q  <= read_open_next;
+      read_epoch_q <= read_epoch_next;
+      read_seen_q  <= read_seen_next;
+    end
+  end
+
+  a_read_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_open_q <= 3'd2) && (!s_axil_rvalid || (read_open_q != '0)));
+
   a_epoch_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid && epoch_read_q |-> (s_axil_rdata == epoch_seen_q));
+    s_axil_rvalid && read_epoch_q[0] |-> (s_axil_rdata == read_seen_q[0]));
 
   // ---------------------------------------------------------------------------
   // Interrupt
@@ -288,6 +327,10 @@ module vgm_regs_checker
       bank_next[e] == ((record_pending_q && !record_taken_q[e]) ? record_bank_q[e] :
                                                                    record_active_q[e]));
 
+    a_pose_enable_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      regs_pose_enable[e] == record_active_q[e][ENABLE_BIT]);
+
     a_waiting_eye_enabled :
     assert property (@(posedge clk) disable iff (!rst_n)
       commit_pending && !bank_taken[e] |-> bank_active[e][ENABLE_BIT]);
@@ -351,6 +394,7 @@ bind vgm_regs vgm_regs_checker #(
   .w_hold           (w_hold_q),
   .ar_hold          (ar_hold_q),
   .regs_eye_flip_arm(regs_eye_flip_arm),
+  .regs_pose_enable (regs_pose_enable),
   .commit_fire      (commit_fire),
   .commit_reject    (commit_reject),
   .commit_pending   (commit_pending),
@@ -361,7 +405,5 @@ bind vgm_regs vgm_regs_checker #(
   .bank_taken       (u_bank.taken_q),
   .epoch            (epoch),
   .bank_epoch       (bank_epoch),
-  .commit_applied   (commit_applied),
-  .rd_fire          (rd_fire),
-  .rd_addr          (rd_addr)
+  .commit_applied   (commit_applied)
 );

@@ -4,8 +4,8 @@
 module vgm_pose
   import vgm_pkg::*;
 (
-    // The bound checker samples rst_n in disable iff and ready is gated by it,
-    // which Verilator counts as a synchronous use of an asynchronous reset.
+    // The bound checker samples rst_n in disable iff, which Verilator counts as
+    // a synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                             clk,
     input  logic                                             rst_n,
@@ -55,6 +55,7 @@ module vgm_pose
   logic        [NUM_EYES-1:0][        BAND_W-1:0] table_newest_band;
   logic        [NUM_EYES-1:0]                     enable_q;
   logic        [NUM_EYES-1:0]                     enable_rise;
+  logic                                           reset_done_q;
   logic                                           eye_enabled;
   logic                                           eye_fresh;
   logic                                           removes_entry;
@@ -123,9 +124,11 @@ module vgm_pose
   // last sequence number, because the source may restart anywhere.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_q <= '0;
+      enable_q     <= '0;
+      reset_done_q <= 1'b0;
     end else begin
-      enable_q <= regs_pose_enable;
+      enable_q     <= regs_pose_enable;
+      reset_done_q <= 1'b1;
     end
   end
 
@@ -135,13 +138,14 @@ module vgm_pose
   // Intake
   // ---------------------------------------------------------------------------
   // The newest entry holds the table's highest band, so one compare tells
-  // whether the transfer would remove an entry. The synchronized reset gates
-  // ready so that it is low in reset and high in the first cycle out of it.
+  // whether the transfer would remove an entry. Ready rises one cycle after the
+  // reset release, so a release that reaches some flops a cycle late cannot
+  // split a first-cycle transfer.
   assign eye_enabled = regs_pose_enable[pose_eye];
   assign eye_fresh = !last_seq_valid_q[pose_eye] || enable_rise[pose_eye];
   assign removes_entry = table_nonempty[pose_eye] && (pose_band <= table_newest_band[pose_eye]);
-  assign pose_ready    = rst_n && (!eye_enabled || enable_rise[pose_eye] ||
-                                   !table_full[pose_eye] || removes_entry);
+  assign pose_ready    = reset_done_q && (!eye_enabled || enable_rise[pose_eye] ||
+                                          !table_full[pose_eye] || removes_entry);
   assign accept = pose_valid && pose_ready;
 
   // Serial-number order over 16 bits

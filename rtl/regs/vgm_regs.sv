@@ -42,6 +42,7 @@ module vgm_regs
   output logic                                  irq,
   output eye_cfg_t   [NUM_EYES-1:0]             regs_eye_cfg,
   output logic       [NUM_EYES-1:0]             regs_eye_flip_arm,
+  output logic       [NUM_EYES-1:0]             regs_pose_enable,
   input  logic       [NUM_EYES-1:0]             eye_regs_rollover,
   input  logic       [NUM_EYES-1:0][BAND_W-1:0] eye_regs_flip_band,
   input  logic       [NUM_EYES-1:0]             eye_regs_flip_pending,
@@ -180,6 +181,21 @@ module vgm_regs
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Reset release
+  // ---------------------------------------------------------------------------
+  // The ready outputs rise one cycle after the release, so a release that
+  // reaches some flops a cycle late cannot split a first-cycle handshake.
+  logic reset_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Write channel
   // ---------------------------------------------------------------------------
   logic                        aw_hold_q;
@@ -252,10 +268,8 @@ module vgm_regs
     end
   end
 
-  // Ready in the first cycle out of reset, so it is taken from the released
-  // reset rather than from a flop that reset holds low
-  assign s_axil_awready = rst_n && !aw_hold_q;
-  assign s_axil_wready  = rst_n && !w_hold_q;
+  assign s_axil_awready = reset_done_q && !aw_hold_q;
+  assign s_axil_wready  = reset_done_q && !w_hold_q;
   assign s_axil_bvalid  = bvalid_q;
   assign s_axil_bresp   = bresp_q;
 
@@ -531,17 +545,18 @@ module vgm_regs
     .ENABLE_BIT(BANK_ENABLE_BIT),
     .BANK_RESET({NUM_EYES{BANK_RESET_EYE}})
   ) u_bank (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .regs_bank_shadow (bank_shadow),
-    .regs_bank_commit (commit_fire),
-    .eye_bank_rollover(eye_regs_rollover),
-    .bank_regs_reject (commit_reject),
-    .bank_regs_pending(commit_pending),
-    .bank_regs_done   (commit_applied),
-    .bank_regs_epoch  (epoch),
-    .bank_eye_next    (bank_next),
-    .bank_eye_epoch   (bank_epoch)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .regs_bank_shadow       (bank_shadow),
+    .regs_bank_commit       (commit_fire),
+    .eye_bank_rollover      (eye_regs_rollover),
+    .bank_regs_reject       (commit_reject),
+    .bank_regs_pending      (commit_pending),
+    .bank_regs_done         (commit_applied),
+    .bank_regs_epoch        (epoch),
+    .bank_regs_active_enable(regs_pose_enable),
+    .bank_eye_next          (bank_next),
+    .bank_eye_epoch         (bank_epoch)
   );
 
   // Configuration to the eyes: the bank for the next frame and the live values
@@ -576,8 +591,12 @@ module vgm_regs
   // ---------------------------------------------------------------------------
   // Read channel
   // ---------------------------------------------------------------------------
+  // A read takes its data and response in the cycle its address is accepted.
+  // One accepted behind a waiting R beat keeps them until the beat is taken,
+  // so it never returns a write of its own cycle or later.
   logic                        ar_hold_q;
-  logic      [ADDR_W_AXIL-1:2] ar_addr_q;
+  logic      [           31:0] ar_data_q;
+  logic      [            1:0] ar_resp_q;
   logic                        rvalid_q;
   logic      [           31:0] rdata_q;
   logic      [            1:0] rresp_q;
@@ -589,12 +608,14 @@ module vgm_regs
   logic      [ADDR_W_AXIL-1:2] rd_addr;
   reg_addr_t                   rd_dec;
   logic      [           31:0] rd_value;
+  logic      [           31:0] rd_data;
+  logic      [            1:0] rd_resp;
 
   assign ar_take   = s_axil_arvalid && s_axil_arready;
   assign ar_have   = ar_hold_q || ar_take;
   assign rd_fire   = ar_have && (!rvalid_q || s_axil_rready);
   assign ar_hold_d = ar_have && !rd_fire;
-  assign rd_addr   = ar_hold_q ? ar_addr_q : s_axil_araddr[ADDR_W_AXIL-1:2];
+  assign rd_addr   = s_axil_araddr[ADDR_W_AXIL-1:2];
   assign rd_dec    = decode(rd_addr);
 
   // Read mux
@@ -633,6 +654,9 @@ module vgm_regs
     end
   end
 
+  assign rd_data = rd_dec.mapped ? rd_value : '0;
+  assign rd_resp = rd_dec.mapped ? RESP_OKAY : RESP_SLVERR;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_hold_q <= 1'b0;
@@ -643,8 +667,8 @@ module vgm_regs
       ar_hold_q <= ar_hold_d;
       if (rd_fire) begin
         rvalid_q <= 1'b1;
-        rdata_q  <= rd_dec.mapped ? rd_value : '0;
-        rresp_q  <= rd_dec.mapped ? RESP_OKAY : RESP_SLVERR;
+        rdata_q  <= ar_hold_q ? ar_data_q : rd_data;
+        rresp_q  <= ar_hold_q ? ar_resp_q : rd_resp;
       end else if (s_axil_rready) begin
         rvalid_q <= 1'b0;
       end
@@ -653,11 +677,12 @@ module vgm_regs
 
   always_ff @(posedge clk) begin
     if (ar_take) begin
-      ar_addr_q <= s_axil_araddr[ADDR_W_AXIL-1:2];
+      ar_data_q <= rd_data;
+      ar_resp_q <= rd_resp;
     end
   end
 
-  assign s_axil_arready = rst_n && !ar_hold_q;
+  assign s_axil_arready = reset_done_q && !ar_hold_q;
   assign s_axil_rvalid  = rvalid_q;
   assign s_axil_rdata   = rdata_q;
   assign s_axil_rresp   = rresp_q;

@@ -17,6 +17,7 @@ module vgm_regs_bank
   output logic                               bank_regs_pending,
   output logic                               bank_regs_done,
   output logic [           31:0]             bank_regs_epoch,
+  output logic [   NUM_EYES-1:0]             bank_regs_active_enable,
   output logic [   NUM_EYES-1:0][BANK_W-1:0] bank_eye_next,
   output logic [EPOCH_TAG_W-1:0]             bank_eye_epoch
 );
@@ -104,5 +105,7 @@ module vgm_regs_bank
   assign bank_regs_pending = pending_q;
   assign bank_regs_done    = applied;
   assign bank_regs_epoch   = epoch_q;
+
+  assign bank_regs_active_enable = eye_enabled;
 
 endmodule

@@ -53,6 +53,7 @@ module vgm_regs_twin
     .irq                  (),
     .regs_eye_cfg         (),
     .regs_eye_flip_arm    (),
+    .regs_pose_enable     (),
     .eye_regs_rollover    (rollover),
     .eye_regs_flip_band   ('0),
     .eye_regs_flip_pending('0),
