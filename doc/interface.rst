@@ -110,8 +110,13 @@ Panel streams   ``tvalid`` never depends on ``tready``
 
 ``rst_n`` is asserted asynchronously and released synchronously inside the
 block through a two-flop synchronizer, so the logic leaves reset on the second
-rising edge of ``clk`` after ``rst_n`` rises. The block has a single clock
-domain, so this reset covers every unit.
+rising edge of ``clk`` after ``rst_n`` rises. The ready outputs
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``m_axi_rready``
+and ``pose_ready`` are held low for one more cycle and rise after the third
+rising edge, where the reset ends. No transfer is taken in the cycle in which
+the release reaches the logic, so a release that reaches some flops a cycle
+late cannot split a handshake. The block has a single clock domain, so this
+reset covers every unit.
 
 While the logic is in reset, every valid and ready output is low:
 ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``,
@@ -134,9 +139,9 @@ sequence number is marked as absent, so the first transfer to each eye is in
 sequence. The current homography of each eye resets to the identity (section
 5.2).
 
-The first cycle after the reset ends accepts an access like any other. Its
-writes reach the shadow registers, and a COMMIT then finds both eyes disabled
-and is applied at once.
+The first cycle after the reset ends, the first in which the ready outputs are
+high, accepts an access like any other. Its writes reach the shadow registers,
+and a COMMIT then finds both eyes disabled and is applied at once.
 
 3. Register Map
 ===============

@@ -259,19 +259,25 @@ The SDC holds one exception, a false path from ``rst_n`` that applies only
 where the design contains ``vgm_reset_sync``. At the top level the port is
 asynchronous and reaches nothing but that synchronizer. In a unit run
 ``rst_n`` is the synchronizer's output, a normal launch at the top level, so
-the SDC leaves it timed against the port budgets. The layout run therefore
-checks recovery and removal at every asynchronous reset pin of the unit.
+the SDC leaves it timed against the port budgets. The layout run of a unit
+therefore checks recovery and removal from its ``rst_n`` port to every
+asynchronous reset pin of the unit.
 
 Timing after synthesis checks data pins only. The reset net has no buffer
-tree before placement, so ``syn/scripts/sta_synth.tcl`` disables recovery and
-removal checks. The synchronized reset also gates ``pose_ready`` and
-``m_axi_rready``, but before placement it drives thousands of pins from one
-cell, with more than 7 ns of delay and a slew that spreads into every gate it
-reaches. The same script therefore cuts ``rst_n`` in a unit run and disables
-the timing arcs of ``vgm_reset_sync`` at the top level. After synthesis,
-reset is the start of no timed path. In a unit run its slew still reaches the
-gates that it shares with data paths, so those paths come out slightly
-pessimistic.
+tree before placement, and it drives thousands of pins from one cell, with
+more than 7 ns of delay. ``syn/scripts/sta_synth.tcl`` therefore disables
+recovery and removal checks, cuts ``rst_n`` in a unit run and disables the
+timing arcs of ``vgm_reset_sync`` at the top level. After synthesis, reset is
+the start of no timed path.
+
+The net from the synchronizer to the units is timed by no run, because the
+top level is never laid out and its timing after synthesis leaves out reset.
+The units therefore do not rely on the release reaching all their flops in
+the same cycle. In the RTL the synchronized reset drives only asynchronous
+resets, and every ready output is gated by a flop of its unit that reset
+holds low and that is set in the first cycle after the release (interface
+specification, section 2.3). A release that reaches some flops up to one cycle
+late then cannot split a first-cycle handshake.
 
 4. RAM Mapping
 ==============

@@ -45,8 +45,10 @@ set_load 4 [all_outputs]
 # -----------------------------------------------------------------------------
 # At the top level rst_n is asynchronous and reaches only the reset
 # synchronizer, so the port is cut there. A unit's rst_n is the output of that
-# synchronizer and stays timed, which gives the layout run its recovery and
-# removal checks.
+# synchronizer and stays timed, so the layout run of a unit checks recovery and
+# removal from the port against the port budgets. The net from the
+# synchronizer to the units is timed by no run, because the top level is never
+# laid out.
 if {[llength [get_cells -quiet u_reset_sync.*]] > 0} {
   set_false_path -from [get_ports rst_n]
 }

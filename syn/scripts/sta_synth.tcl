@@ -23,15 +23,16 @@ if {$unlinked > 0} {
 }
 
 # Data pins only. The reset net has no buffer tree before placement, so
-# recovery and removal checks on the asynchronous pins are left to layout.
+# recovery and removal checks are left to the layout run of each unit, which
+# times them from the unit's rst_n port against the port budgets.
 set sta_recovery_removal_checks_enabled 0
 
-# The synchronized reset also gates ready outputs, but before placement it
-# drives thousands of pins from one cell, and its delay and slew mean nothing.
-# At the top the synchronizer's arcs are disabled rather than its paths cut,
-# because a false path would still spread the reset's slew into every gate it
-# meets. In a unit run the reset is the rst_n port, which is cut instead. The
-# layout run times the buffered net.
+# Before placement the reset drives thousands of pins from one cell, and its
+# delay and slew mean nothing. At the top the synchronizer's arcs are disabled
+# rather than its paths cut, because a false path would still spread the
+# reset's slew into the gates it meets. In a unit run the reset is the rst_n
+# port, which is cut instead. The net from the synchronizer to the units is
+# timed by no run, because the top level is never laid out.
 set reset_sync [get_cells -quiet u_reset_sync.*]
 if {[llength $reset_sync] > 0} {
   set_disable_timing $reset_sync
