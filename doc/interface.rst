@@ -95,15 +95,15 @@ ready is low. The block never waits for ready before raising valid. Ready
 outputs of the block may depend on the same-cycle valid and payload only where
 the following table says so.
 
-==============  ===========================================================
+==============  ========================================================================
 Interface       Ready behavior
-==============  ===========================================================
+==============  ========================================================================
 AXI4-Lite AW    ``awready`` and ``wready`` are registered and independent
 AXI4-Lite AR    ``arready`` is registered
 AXI4 R          ``rready`` is high in every cycle out of reset
-Pose            ``pose_ready`` depends combinationally on ``pose_eye``
+Pose            ``pose_ready`` depends combinationally on ``pose_eye`` and ``pose_band``
 Panel streams   ``tvalid`` never depends on ``tready``
-==============  ===========================================================
+==============  ========================================================================
 
 2.3 Reset
 ---------
@@ -144,16 +144,21 @@ and is applied at once.
 3.1 Access
 ----------
 
-The registers are 32 bits wide at word addresses. Reads and writes may be
-issued back to back, and AW and W may arrive in the same cycle or in either
-order. A write with a byte strobe low leaves that byte unchanged. An access to
-an address not listed below completes with SLVERR, and a read of such an
-address returns zero. A write to a read-only register is ignored with OKAY. A
-COMMIT written while another is pending completes with SLVERR (section 8.5). A
-read issued in the same cycle as a write to the same register returns the value
-before the write. Access types are RW (read and write), RO (read only), W1C
-(write one to clear), WC (any write clears) and W1 (a one triggers an action,
-reads as zero).
+The registers are 32 bits wide at word addresses. Bits outside a register's
+listed fields read as zero and ignore writes. Reads and writes may be issued
+back to back, and AW and W may arrive in the same cycle or in either order. A
+write takes effect in the cycle in which the later of its address and data is
+accepted or, while the previous write response waits, in the cycle in which
+that response is taken. A read returns the register's value in the cycle in
+which its address is accepted. A read accepted in the cycle in which a write to
+the same register takes effect therefore returns the value before the write.
+Outside the WC registers, a write with a byte strobe low leaves that byte
+unchanged. An access to an address not listed below completes with SLVERR, and
+a read of such an address returns zero. A write to a read-only register is
+ignored with OKAY. A COMMIT written while another is pending completes with
+SLVERR (section 8.5). Access types are RW (read and write), RO (read only), W1C
+(write one to clear), WC (any write clears, whatever its byte strobes) and W1
+(a one triggers an action, reads as zero).
 
 3.2 Register Classes
 --------------------
@@ -884,7 +889,8 @@ REFRESH72) taken at a rollover applies from the first active line of the next
 frame, and the blanking before it runs with the old one. A change of REFRESH72
 therefore changes the length of the next frame's blanking, not the current one,
 and the band jobs of the next frame are timed from the old blanking and the new
-JOB_LEAD and H_TOTAL.
+JOB_LEAD and H_TOTAL. At a raster start the first blanking runs with the bank
+that starts the eye.
 
 8.3 Mesh
 --------
@@ -1077,15 +1083,15 @@ cycle.
 ---------------------------------
 
 A transfer with ``pose_valid`` and ``pose_ready`` high is taken. A transfer for
-an eye whose ENABLE is low is taken and dropped, without a count or interrupt,
-so the port never waits on a disabled eye. A transfer for an enabled eye is
-rejected, counted in POSE_REJECTS and sets the eye's pose-rejected interrupt bit
-when any of these holds:
+an eye whose active bank (section 8.5) has ENABLE low is taken and dropped,
+without a count or interrupt, so the port never waits on a disabled eye. A
+transfer for an enabled eye is rejected, counted in POSE_REJECTS and sets the
+eye's pose-rejected interrupt bit when any of these holds:
 
 * its sequence number is not newer than the eye's last accepted one, with
   newer meaning (seq − last) mod 2^16 in [1, 32767];
-* its band is below the eye's next band to issue, or equals it in that band's
-  issue cycle;
+* its band is below the eye's next band to issue, or is the band whose job
+  issues in that cycle (a frame's last band at its rollover included);
 * its band is not below v_active / 16, taken from the frame being prepared or,
   while the eye's raster is stopped, from the ACTIVE register.
 
@@ -1103,7 +1109,10 @@ table is emptied and its last sequence number is marked absent. The first
 transfer to the eye after either event is therefore in sequence whatever its
 number, because the pose source may be anywhere in its sequence. A transfer in
 that cycle is stored after the table is emptied, and a band issued in that
-cycle selects no entry.
+cycle selects no entry. An eye's ENABLE is first seen high in the cycle after
+the COMMIT that enables it, the start cycle of its raster (section 8.1), except
+for an eye enabled again while it stops, which starts in the cycle after its
+stop.
 
 ``pose_ready`` is low only while the eye named by ``pose_eye`` is enabled, is
 not in its first enabled cycle, holds eight entries, and ``pose_band`` is above
