@@ -144,7 +144,7 @@ the requirements.
 | Texel cache, DR-19 to DR-23, DR-29, DR-31, DR-34, the two lookup ports, due lines and the protocol counterexamples CE-1 to CE-14, texel by texel | every texel from the memory model | all pass but `cache_ce6_waiting_pair` and `cache_ce12_push_cycle` (known issues) | `make test-cache`, `make test-cache-open` |
 | Texel cache, 250, 300 and 420 misses behind a held filter (DR-34) | up to 320 fill slots, no slot wait while read IDs last | 247, 297 and 320 slots, slot waits only in the 420-miss round | `make test-cache` (`cache_dr34_slot_hold`) |
 | A line missed with the request queue full, cycles taken from the next line (DR-29) | at most the bound of the interface specification, section 9.1 | 520 cycles behind 519 entries (bound 532) | `make test-cache` (`cache_dr29_recovery`) |
-| Top level at full-size clocks per pair (1,665 cycles per 1,080 pairs, scaled), latency 100 to 600, 10% backpressure, 15 to 20 degrees: cold raster start at 768 pixels, rollover and flips at 512 and 768 pixels | no missed line | 0 missed lines in each (`deadline_start`, `deadline_flip`, `deadline_flip_wide`) | `make test-top` |
+| Top level at full-size clocks per pair (1,665 cycles per 1,080 pairs, scaled), JOB_LEAD 2,500 cycles (the full-size value, kept because the latency is not scaled), LOOKAHEAD 6 at 512 pixels and 5 at 768, latency 100 to 600, 10% backpressure, 15 to 20 degrees: cold raster start at 768 pixels, rollover and flips at 512 and 768 pixels with FLIP_LEAD 22,120 and 28,416 cycles | no missed line | 0 missed lines in each (`deadline_start`, `deadline_flip`, `deadline_flip_wide`) | `make test-top` |
 | Missed lines forced at 256x256: MISSED_LINES, status bits and interrupt timing, prompt copy-above chunks | interface specification, sections 3.4, 3.5, 7.2 and 9.1 | all as specified | `make test-top` (`miss_irq`) |
 | Prefetch engine against a reference from the specification, one-window probes, turns between lookahead and flip, 10 cases | every probe and unpin as specified, in time | 10 of 10 pass, 0 late segments beyond what the port rate explains | `make test-prefetch-ref` |
 | AXI read master, flip-prefetch fills behind waiting demand and mesh reads of both eyes (DR-32) | a flip read only when no other read waits | 8 phases, 25,510 checks, 0 mismatches | `make test-frontctl` (`test-axi-rd`) |
