@@ -161,7 +161,8 @@ void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
     return;
   }
 
-  if (!axi.rready) TB_ERROR(info.cycle, "axi: RREADY low out of reset");
+  // RREADY is registered and may rise one cycle after the logic leaves reset
+  if (!axi.rready && !info.ready_hold) TB_ERROR(info.cycle, "axi: RREADY low out of reset");
   stats_.outstanding_sum += bursts_.size();
   ++stats_.cycles;
 

@@ -51,7 +51,7 @@ void Env::release_reset() { rst_n_ = true; }
 // One clock cycle
 // -----------------------------------------------------------------------------
 void Env::step() {
-  CycleInfo info{cycle_, in_reset()};
+  CycleInfo info{cycle_, in_reset(), ready_hold()};
   pins_.rst_n = rst_n_;
 
   for (Component* component : components_) component->drive(pins_, info);
@@ -64,7 +64,7 @@ void Env::step() {
 
   device_.clock_edge();
   device_.capture(pins_);
-  if (rst_n_ && rise_edges_ < 2) {
+  if (rst_n_ && rise_edges_ < 3) {
     ++rise_edges_;
     if (rise_edges_ == 2) reset_end_cycle_ = cycle_ + 1;
   }

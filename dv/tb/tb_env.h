@@ -33,6 +33,8 @@ class Env {
   void assert_reset();
   void release_reset();
   bool in_reset() const { return rst_n_ == false || rise_edges_ < 2; }
+  // First cycle out of reset, before the registered ready outputs rise
+  bool ready_hold() const { return rst_n_ && rise_edges_ == 2; }
   // First cycle in which the logic is out of reset after the last release
   uint64_t reset_end_cycle() const { return reset_end_cycle_; }
 

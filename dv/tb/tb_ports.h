@@ -102,7 +102,8 @@ struct TopPins {
 // settled pins just before the next edge and records the transfers made there.
 struct CycleInfo {
   uint64_t cycle;
-  bool     in_reset;  // logic of the block held in reset during this cycle
+  bool     in_reset;             // logic of the block held in reset during this cycle
+  bool     ready_hold = false;   // first cycle out of reset, ready outputs still low
 };
 
 class Component {

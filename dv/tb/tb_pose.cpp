@@ -38,7 +38,7 @@ void PoseDriver::sample(const TopPins& pins, const CycleInfo& info) {
   const PosePins& pose = pins.pose;
   if (info.in_reset) return;
 
-  if (pose.valid && expect_ready) {
+  if (pose.valid && expect_ready && !info.ready_hold) {
     bool expected = expect_ready(pose.eye, pose.band, info.cycle);
     if (expected != pose.ready)
       TB_ERROR(info.cycle, "pose: pose_ready %d for eye %d, expected %d", pose.ready, pose.eye, expected);

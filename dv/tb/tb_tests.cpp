@@ -312,11 +312,13 @@ TB_TEST(reset) {
   if (env.reset_end_cycle() != first)
     TB_ERROR(env.cycle(), "reset: logic left reset at %llu, expected %llu", (unsigned long long)env.reset_end_cycle(),
              (unsigned long long)first);
+  // pose_ready rises one cycle after the logic leaves reset
+  uint64_t pose_taken = std::max(pose_at, first + 1);
   env.run_until([&] { return pose->done; }, 200, "pose transfer after reset");
-  if (!pose->done || pose->accept_cycle != pose_at)
-    TB_ERROR(env.cycle(), "reset: pose presented at %llu, %llu cycles out of reset, taken at %llu",
+  if (!pose->done || pose->accept_cycle != pose_taken)
+    TB_ERROR(env.cycle(), "reset: pose presented at %llu, %llu cycles out of reset, taken at %llu, expected %llu",
              (unsigned long long)pose_at, (unsigned long long)(pose_at - first),
-             (unsigned long long)pose->accept_cycle);
+             (unsigned long long)pose->accept_cycle, (unsigned long long)pose_taken);
   env.run_until([&] { return write->done && read->done; }, 200, "first AXI4-Lite accesses");
   if (read->read_data != 0x56474D4C) TB_ERROR(env.cycle(), "reset: ID read 0x%08x", read->read_data);
   env.sink0.ready_chance = env.sink1.ready_chance = before;

@@ -107,11 +107,32 @@ TB_TEST(reset_first) {
       TB_ERROR(info.cycle, "reset_first: TVALID with both eyes disabled after the reset");
   });
 
-  // First cycle out of reset: LOOKAHEAD written and read, a pose for eye 0
+  // First cycle out of reset: LOOKAHEAD written and read, a pose for eye 0.
+  // The ready outputs are registered after the reset synchronizer, so they are
+  // still low in this cycle and rise in the next, which takes the accesses.
+  uint64_t     taken     = first + 1;
   uint32_t     lookahead = uint32_t(context.cases.number("lookahead_write", 5));
   AxiLiteOpPtr write     = env.axil.queue_write(reg::eye(0, reg::kLookahead), lookahead, 0xF, 0, first);
   AxiLiteOpPtr read      = env.axil.queue_read(reg::eye(0, reg::kLookahead), 0, first);
   PoseXferPtr  pose      = env.pose.queue(make_pose(0, 0, 0x1234, vgm::rotation_homography(9.0, 160.0, 160.0), first));
+
+  // Ready outputs in the first cycle
+  struct ReadyOutput {
+    const char* name;
+    bool        high = false;
+  };
+  ReadyOutput readies[] = {{"s_axil_awready"}, {"s_axil_wready"}, {"s_axil_arready"}, {"m_axi_rready"}, {"pose_ready"}};
+  bool        rready_after = false;
+  env.monitors.push_back([&](const TopPins& pins, const CycleInfo& info) {
+    if (info.cycle == first) {
+      readies[0].high = pins.axil.awready;
+      readies[1].high = pins.axil.wready;
+      readies[2].high = pins.axil.arready;
+      readies[3].high = pins.axi.rready;
+      readies[4].high = pins.pose.ready;
+    }
+    if (info.cycle == taken) rready_after = pins.axi.rready;
+  });
   env.run_until([&] { return write->done && read->done && pose->done; }, 200, "accesses of the first cycle");
   if (env.aborted()) return;
 
@@ -121,17 +142,27 @@ TB_TEST(reset_first) {
   TB_INFO("reset_first: first cycle %llu, write taken at +%llu, read at +%llu, pose at +%llu", (unsigned long long)first,
           (unsigned long long)(write->accept_cycle - first), (unsigned long long)(read->accept_cycle - first),
           (unsigned long long)(pose->accept_cycle - first));
-  if (write->accept_cycle != first + write_delay)
-    TB_ERROR(env.cycle(), "reset_first: write presented in the first cycle %llu taken at %llu, an idle write is taken "
-             "after %llu cycles", (unsigned long long)first, (unsigned long long)write->accept_cycle,
+  for (const ReadyOutput& output : readies)
+    if (output.high)
+      TB_ERROR(env.cycle(), "reset_first: %s high in the first cycle out of reset %llu, expected low until the next "
+               "cycle", output.name, (unsigned long long)first);
+  if (!rready_after)
+    TB_ERROR(env.cycle(), "reset_first: m_axi_rready low in cycle %llu, the second cycle out of reset",
+             (unsigned long long)taken);
+  if (write->accept_cycle != taken + write_delay)
+    TB_ERROR(env.cycle(), "reset_first: write presented in the first cycle %llu taken at %llu, expected %llu (the "
+             "next cycle, where an idle write is taken after %llu cycles)", (unsigned long long)first,
+             (unsigned long long)write->accept_cycle, (unsigned long long)(taken + write_delay),
              (unsigned long long)write_delay);
-  if (read->accept_cycle != first + read_delay)
-    TB_ERROR(env.cycle(), "reset_first: read presented in the first cycle %llu taken at %llu, an idle read is taken "
-             "after %llu cycles", (unsigned long long)first, (unsigned long long)read->accept_cycle,
+  if (read->accept_cycle != taken + read_delay)
+    TB_ERROR(env.cycle(), "reset_first: read presented in the first cycle %llu taken at %llu, expected %llu (the "
+             "next cycle, where an idle read is taken after %llu cycles)", (unsigned long long)first,
+             (unsigned long long)read->accept_cycle, (unsigned long long)(taken + read_delay),
              (unsigned long long)read_delay);
-  if (pose->accept_cycle != first)
-    TB_ERROR(env.cycle(), "reset_first: pose presented in the first cycle %llu taken at %llu, pose_ready must be high "
-             "for a disabled eye", (unsigned long long)first, (unsigned long long)pose->accept_cycle);
+  if (pose->accept_cycle != taken)
+    TB_ERROR(env.cycle(), "reset_first: pose presented in the first cycle %llu taken at %llu, expected %llu, where "
+             "pose_ready is high for a disabled eye", (unsigned long long)first, (unsigned long long)pose->accept_cycle,
+             (unsigned long long)taken);
 
   // A read taken with the write returns the value before it
   uint32_t before = read->accept_cycle <= write->accept_cycle ? 3u : lookahead;
