@@ -34,6 +34,7 @@ bool AxiLiteMaster::idle() const { return !write_ && !read_ && writes_.empty() &
 // -----------------------------------------------------------------------------
 void AxiLiteMaster::drive(TopPins& pins, const CycleInfo& info) {
   AxiLitePins& axil = pins.axil;
+  if (passive) return;
 
   // Next write: AW and W each start after its own random delay
   if (!write_ && !writes_.empty() && writes_.front()->not_before <= info.cycle) {
@@ -63,7 +64,8 @@ void AxiLiteMaster::drive(TopPins& pins, const CycleInfo& info) {
 
 void AxiLiteMaster::sample(const TopPins& pins, const CycleInfo& info) {
   const AxiLitePins& axil = pins.axil;
-  if (info.in_reset) return;
+  if (passive) b_stalled_ = r_stalled_ = false;
+  if (info.in_reset || passive) return;
 
   // Responses held while stalled
   if (b_stalled_ && (!axil.bvalid || axil.bresp != last_bresp_))

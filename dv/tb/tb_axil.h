@@ -50,6 +50,8 @@ class AxiLiteMaster : public Component {
   // Random spacing between AW and W, and gaps on BREADY and RREADY
   int    channel_skew_max = 3;
   double ready_chance     = 0.8;
+  // Port left to another driver, which then makes the checks
+  bool   passive          = false;
 
  private:
   Rng&                     rng_;

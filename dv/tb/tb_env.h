@@ -42,6 +42,9 @@ class Env {
   bool     aborted() const { return aborted_; }
   void     set_watchdog(uint64_t cycle) { watchdog_ = cycle; }
 
+  // Component driven after the standard ones, so that it can take over a port
+  void attach(Component* component) { components_.push_back(component); }
+
   // Called after sample() in every cycle
   std::vector<std::function<void(const TopPins&, const CycleInfo&)>> monitors;
 

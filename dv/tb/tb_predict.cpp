@@ -192,10 +192,16 @@ void Predictor::roll(int eye, int frame, uint64_t cycle) {
                config.v_active != raster.v_active || config.job_lead != raster.job_lead ||
                v_total(state.bank, reg::kVTotal90) != state.raster_v90 ||
                v_total(state.bank, reg::kVTotal72) != state.raster_v72;
-  if (moved)
+  if (moved && config.enable)
     TB_ERROR(cycle, "predictor: raster change of a running eye %d at frame %d is not modeled", eye, frame);
-  if (!config.enable)
-    TB_ERROR(cycle, "predictor: clearing ENABLE of eye %d is not modeled", eye);
+
+  // ENABLE taken clear: the frame in flight finishes and no band of this one issues
+  if (!config.enable) {
+    state.stop_frame = frame;
+    TB_INFO("predictor: eye %d takes ENABLE clear at cycle %llu and stops after frame %d", eye,
+            (unsigned long long)cycle, frame - 1);
+    return;
+  }
   state.configs[frame] = config;
 }
 
@@ -221,6 +227,10 @@ void Predictor::on_write(uint32_t address, uint32_t data, uint64_t cycle) {
       if (!eyes_[eye].started) {
         take_commit(eye, cycle);
         starting[eye] = eyes_[eye].bank[reg::eye(eye, reg::kEyeCtrl)] & 1;
+      } else if (stopping(eye)) {
+        take_commit(eye, cycle);
+        if (eyes_[eye].bank[reg::eye(eye, reg::kEyeCtrl)] & 1)
+          TB_ERROR(cycle, "predictor: enabling eye %d again after it took ENABLE clear is not modeled", eye);
       }
     for (int eye = 0; eye < 2; ++eye)
       if (starting[eye]) start_eye(eye, cycle);
@@ -375,7 +385,7 @@ void Predictor::issue(int eye) {
 void Predictor::advance(int eye, uint64_t cycle) {
   EyeState& state = eyes_[eye];
   if (!state.started) return;
-  while (issue_cycle(eye, state.next_frame, state.next_band) < cycle) issue(eye);
+  while (!stopping(eye) && issue_cycle(eye, state.next_frame, state.next_band) < cycle) issue(eye);
 }
 
 bool Predictor::selected(int eye, int frame, int band, vgm::Homography* hom) const {
@@ -402,7 +412,7 @@ bool Predictor::line_homography(int eye, int frame, int line, vgm::LineHomograph
 bool Predictor::pose_ready(int eye, int band, uint64_t cycle) {
   EyeState& state = eyes_[eye];
   advance(eye, cycle);
-  if (!state.started || state.table.size() < 8) return true;
+  if (!state.started || stopping(eye) || state.table.size() < 8) return true;
   bool removes = std::any_of(state.table.begin(), state.table.end(),
                              [band](const PoseEntry& entry) { return entry.band >= band; });
   if (rules.pose_ready_ignores_checks) return removes;
@@ -414,8 +424,9 @@ void Predictor::on_pose(int eye, int band, uint16_t seq, const vgm::Homography& 
   EyeState& state = eyes_[eye];
   advance(eye, cycle);
 
-  // A disabled eye's transfers are taken and dropped
-  if (!state.started) {
+  // Transfers for an eye whose active bank has ENABLE clear are taken and
+  // dropped. An eye that has not taken a disabling commit yet still takes them.
+  if (!state.started || stopping(eye)) {
     ++state.dropped_poses;
     if (!rules.dropped_pose_keeps_sequence) {
       state.has_last = true;
@@ -429,6 +440,10 @@ void Predictor::on_pose(int eye, int band, uint16_t seq, const vgm::Homography& 
   int  issuing_band = state.next_band;
   bool full         = state.table.size() >= 8;
   if (issuing) issue(eye);
+  if (stopping(eye)) {
+    TB_ERROR(cycle, "predictor: pose for eye %d in the cycle of its disabling rollover is not modeled", eye);
+    return;
+  }
 
   bool late  = (issuing && band == issuing_band) || band < state.next_band;
   bool stale = state.has_last && !serial_newer(seq, state.last_seq);
@@ -454,6 +469,14 @@ void Predictor::on_pose(int eye, int band, uint16_t seq, const vgm::Homography& 
 // -----------------------------------------------------------------------------
 // Expected pixels
 // -----------------------------------------------------------------------------
+void Predictor::forget_buffer(uint64_t base) {
+  for (auto found = images_.begin(); found != images_.end();)
+    found = std::get<0>(found->first) == base ? images_.erase(found) : std::next(found);
+  for (auto found = poisons_.begin(); found != poisons_.end();)
+    found = std::get<0>(found->first) == base ? poisons_.erase(found) : std::next(found);
+  for (EyeState& state : eyes_) state.cached_line = {-1, -1};
+}
+
 const vgm::SrcImage& Predictor::image(uint64_t base, const FrameConfig& config) {
   auto key   = std::make_tuple(base, config.src_width, config.src_height, config.src_pitch);
   auto found = images_.find(key);

@@ -142,6 +142,8 @@ class Predictor {
   // Schedule, valid once the eye is enabled
   // -------------------------------------------------------------------------
   bool     enabled(int eye) const { return eyes_[eye].started; }
+  // An eye that took a bank with ENABLE clear issues no band after that rollover
+  bool     stopping(int eye) const { return eyes_[eye].next_frame >= eyes_[eye].stop_frame; }
   int      bands(int eye) const;
   uint64_t slot_cycle(int eye, int frame, int line);
   uint64_t issue_cycle(int eye, int frame, int band);
@@ -180,6 +182,9 @@ class Predictor {
 
   const PredictorStats& stats(int eye) const { return eyes_[eye].stats; }
   const FrameConfig&    frame_config(int eye, int frame);
+  // Drops the image and poison map read for a buffer, after its content or
+  // the error ranges over it change
+  void     forget_buffer(uint64_t base);
   // Warped pixels of one line, valid once its band has issued
   const std::vector<uint32_t>& expected_line(int eye, int frame, int line);
   // Pixels of one line with a poisoned footprint, whether or not it was sent
@@ -206,6 +211,7 @@ class Predictor {
     // Raster
     bool        started = false;
     uint64_t    start_cycle = 0;
+    int         stop_frame = 1 << 30;  // first frame not run after ENABLE was taken clear
     FrameConfig raster;
     uint32_t    raster_v90 = 0, raster_v72 = 0;
     Bank        bank;            // active shadowed values
