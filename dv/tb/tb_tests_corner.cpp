@@ -307,7 +307,7 @@ TB_TEST(rollover_epoch) {
   // BPP10 and W_MIN for the next frame, committed before either eye's rollover
   for (int eye = 0; eye < 2; ++eye) env.write(reg::eye(eye, reg::kLiveCtrl), bpp10 ? 1u : 0u);
   env.write(reg::kWMin, w_min);
-  AxiLiteOpPtr next = context.cases.number("commit_next", 1) ? commit(env, predictor) : enable;
+  AxiLiteOpPtr next = commit(env, predictor);
   if (env.aborted()) return;
   for (int eye = 0; eye < 2; ++eye) {
     int      last     = predictor.bands(eye) - 1;
