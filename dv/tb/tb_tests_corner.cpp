@@ -365,6 +365,19 @@ TB_TEST(disable_pose) {
   if (predictor.bands(0) != 2) TB_ERROR(env.cycle(), "disable_pose: the case needs two bands per frame");
   double cx = bench.setup[0].src_width / 2.0, cy = bench.setup[0].src_height / 2.0;
 
+  // Chunks of band 1 of frame 1 against the model
+  FrameCounter counter;
+  uint64_t     last_band = 0, last_differ = 0;
+  auto         forward   = env.sink0.on_chunk;
+  env.sink0.on_chunk = [&, forward](const Chunk& chunk) {
+    int      frame  = counter.on(chunk);
+    uint64_t before = predictor.stats(0).mismatched;
+    forward(chunk);
+    if (frame != 1 || chunk.user.line < vgm::kBandLines) return;
+    ++last_band;
+    if (predictor.stats(0).mismatched != before) ++last_differ;
+  };
+
   // Poses for frame 0 and band 0 of frame 1, each in its band's window
   const double degrees[3] = {2.0, -3.0, 1.0};
   for (int k = 0; k < 3; ++k) {
@@ -400,6 +413,12 @@ TB_TEST(disable_pose) {
   vgm::Homography used;
   if (!predictor.selected(0, 1, 1, &used) || !(used == last))
     TB_ERROR(env.cycle(), "disable_pose: the model did not select the pose for band 1 of frame 1");
+  TB_INFO("disable_pose: %llu of %llu chunks of band 1 of frame 1 differ from the model", (unsigned long long)last_differ,
+          (unsigned long long)last_band);
+  if (last_band == 0 || last_differ != 0)
+    TB_ERROR(env.cycle(), "disable_pose: %llu of %llu chunks of band 1 of frame 1 differ from the model, which "
+             "interpolates towards the pose for band 1 (%.0f degrees)", (unsigned long long)last_differ,
+             (unsigned long long)last_band, turn);
 
   // No reject and no interrupt, then the eye stops after frame 1
   uint64_t chunks  = env.sink0.chunks();
