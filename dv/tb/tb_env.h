@@ -33,12 +33,17 @@ class Env {
   void assert_reset();
   void release_reset();
   bool in_reset() const { return rst_n_ == false || rise_edges_ < 2; }
+  // First cycle out of reset, before the registered ready outputs rise
+  bool ready_hold() const { return rst_n_ && rise_edges_ == 2; }
   // First cycle in which the logic is out of reset after the last release
   uint64_t reset_end_cycle() const { return reset_end_cycle_; }
 
   uint64_t cycle() const { return cycle_; }
   bool     aborted() const { return aborted_; }
   void     set_watchdog(uint64_t cycle) { watchdog_ = cycle; }
+
+  // Component driven after the standard ones, so that it can take over a port
+  void attach(Component* component) { components_.push_back(component); }
 
   // Called after sample() in every cycle
   std::vector<std::function<void(const TopPins&, const CycleInfo&)>> monitors;
