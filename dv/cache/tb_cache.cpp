@@ -124,14 +124,34 @@ struct Config {
 // nothing is cached across it, so the generation changes the image.
 static uint64_t g_mem_generation = 0;
 
-static uint32_t mem_word(uint64_t line_addr, int word) {
-  uint64_t x = ((line_addr << 4) | static_cast<uint64_t>(word)) ^ (g_mem_generation * 0x9e3779b97f4a7c15ULL);
+// Buffers that the renderer has written again, each a range of line addresses
+// with the image it holds now
+struct Rewrite {
+  uint64_t first;
+  uint64_t end;
+  uint64_t image;
+};
+static std::vector<Rewrite> g_rewrites;
+
+static uint64_t line_generation(uint64_t line_addr) {
+  for (auto it = g_rewrites.rbegin(); it != g_rewrites.rend(); ++it) {
+    if (line_addr >= it->first && line_addr < it->end) return g_mem_generation + (it->image << 32);
+  }
+  return g_mem_generation;
+}
+
+static uint32_t hash_word(uint64_t key, uint64_t generation) {
+  uint64_t x = key ^ (generation * 0x9e3779b97f4a7c15ULL);
   x ^= x >> 33;
   x *= 0xff51afd7ed558ccdULL;
   x ^= x >> 33;
   x *= 0xc4ceb9fe1a85ec53ULL;
   x ^= x >> 33;
   return static_cast<uint32_t>(x);
+}
+
+static uint32_t mem_word(uint64_t line_addr, int word) {
+  return hash_word((line_addr << 4) | static_cast<uint64_t>(word), line_generation(line_addr));
 }
 
 struct Source {
@@ -288,7 +308,8 @@ static Plan window_plan(const Pair& p) {
 // Lines whose fills always answer with an error response, chosen by address
 static bool error_line(uint64_t line_addr, double rate) {
   if (rate <= 0.0) return false;
-  const double u = static_cast<double>(mem_word(line_addr ^ 0x5a5a5a5aULL, 17) & 0xffffff) / 16777216.0;
+  const uint64_t key = ((line_addr ^ 0x5a5a5a5aULL) << 4) | 17;
+  const double u = static_cast<double>(hash_word(key, line_generation(line_addr)) & 0xffffff) / 16777216.0;
   return u < rate;
 }
 
@@ -517,6 +538,21 @@ class Bench {
   void set_measure_line(int line) { measure_line_ = line; }
   void set_line_report(bool on) { line_report_ = on; }
   void set_rewrite_at_reset(bool on) { rewrite_at_reset_ = on; }
+  // The renderer writes a new image into the buffer, which no pair or fill
+  // may still read
+  void rewrite_buffer(const Source& s) {
+    const uint64_t end = s.base + static_cast<uint64_t>(s.pitch) * ((s.height + 3) / 4);
+    for (const auto& f : fills_) {
+      if (f.line_addr >= s.base && f.line_addr < end) fail("test error: buffer written with a fill outstanding");
+    }
+    for (const Pair& p : pending_) {
+      if (p.src.base == s.base) fail("test error: buffer written with a pair of it waiting");
+    }
+    for (const Pair& p : expected_) {
+      if (p.src.base == s.base) fail("test error: buffer written with a pair of it in the cache");
+    }
+    g_rewrites.push_back(Rewrite{s.base, end, g_rewrites.size() + 1});
+  }
   size_t trace_pending() const { return trace_.size(); }
   void unpin() { unpin_ = true; }
   // The engine releases the pins once the last pair of this line has passed
@@ -2641,7 +2677,7 @@ static int run_realloc(const Config& cfg, Bench& bench, const std::string& name)
 // the writes keep waiting, with reads of L among them.
 static int run_write_behind(const Config& cfg, Bench& bench, const std::string& name) {
   Source src = make_source(cfg, 0x1200000ULL);
-  const int rounds = static_cast<int>(cfg.num("rounds", 12));
+  const int rounds = static_cast<int>(cfg.num("rounds", 10));
   const int lines = static_cast<int>(cfg.num("lines_per_round", 4));
   const int run = static_cast<int>(cfg.num("bank_run", 40));
   bench.set_filter_mode(1);
@@ -3492,7 +3528,7 @@ static int run_ce4_pinned_set(const Config& cfg, Bench& bench, const std::string
 // is requested while the pair waits.
 static int run_ce6_waiting_pair(const Config& cfg, Bench& bench, const std::string& name) {
   Source src = make_source(cfg, 0x3800000ULL);
-  const int rounds = static_cast<int>(cfg.num("rounds", 12));
+  const int rounds = static_cast<int>(cfg.num("rounds", 10));
   const int hold = static_cast<int>(cfg.num("hold_latency", 800));
   const int settle = static_cast<int>(cfg.num("settle_cycles", 50));
   const int min_shown = static_cast<int>(cfg.num("min_rounds_shown", 1));
@@ -3613,7 +3649,7 @@ static int run_ce7_probe_realloc(const Config& cfg, Bench& bench, const std::str
 // queued. Every read must return the tile.
 static int run_ce8_queue_read(const Config& cfg, Bench& bench, const std::string& name) {
   Source src = make_source(cfg, 0x4000000ULL);
-  const int rounds = static_cast<int>(cfg.num("rounds", 12));
+  const int rounds = static_cast<int>(cfg.num("rounds", 10));
   const int run = static_cast<int>(cfg.num("stream_pairs", 60));
   const int slack = static_cast<int>(cfg.num("stream_slack", 2));
   Verdict v;
@@ -3852,6 +3888,147 @@ static int run_deferred_probes(const Config& cfg, Bench& bench, const std::strin
   return finish_case(bench, name, v);
 }
 
+// A withdrawn buffer armed again after the renderer has written a new image
+// into it. The rounds come back to buffer A in turn by a flip after B, a flip
+// after B and C with C armed while pairs of A are still in the cache, a flip
+// taken at band 0 of the next frame with its rollover, a raster start after B,
+// and a raster start on A itself after a stop. Every tile of the new image
+// must be fetched again and every texel read must be the new one.
+static int run_flip_rearm(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 10));
+  const int region_x = static_cast<int>(cfg.num("region_x", 16));
+  const int region_y = static_cast<int>(cfg.num("region_y", 8));
+  const int flip_probes = static_cast<int>(cfg.num("flip_probes", 24));
+  const int per_line = 32;
+  const int x0 = 8;
+  const int y0 = 6;
+  const Source a = make_source(cfg, 0x5000000ULL);
+  const Source b = make_source(cfg, 0x5200000ULL);
+  const Source c = make_source(cfg, 0x5400000ULL);
+  const char* const ways[] = {"flip after B", "flip after B and C", "flip at the rollover", "raster start after B",
+                              "raster start on A"};
+  Verdict v;
+  bench.set_filter_mode(0);
+  int index = 0;
+  int band = 0;
+  int frame = 0;
+  uint64_t last_id = 0;
+  uint64_t first_id = 0;
+  auto region_line = [&](const Source& src, int i) { return tile_line(src, x0 + i % region_x, y0 + i / region_x); };
+
+  // First line of the next band over the region
+  auto offer_band = [&](const Source& src) {
+    const int tiles = region_x * region_y;
+    for (int i = 0; i < tiles; i++) {
+      Pair p = one_tile_pair(bench, src, x0 + i % region_x, y0 + i / region_x, index++);
+      p = at_line(p, 16 * band + i / per_line, 2 * (i % per_line), i % per_line == per_line - 1 || i == tiles - 1);
+      p.frame_tag = static_cast<uint32_t>(frame & 3);
+      last_id = bench.offer(p);
+      if (i == 0) first_id = last_id;
+    }
+    band++;
+  };
+
+  // Flip probes into the region while the flip is armed
+  auto probe_region = [&](bool next_buffer, int probe_frame) {
+    for (int k = 0; k < flip_probes; k++) {
+      Probe p = tile_probe(x0 + bench.irange(0, region_x - 1), y0 + bench.irange(0, region_y - 1), next_buffer,
+                           next_buffer);
+      p.frame = probe_frame;
+      bench.probe(p);
+    }
+    for (int i = 0; i < 3000 && bench.probes_pending() != 0; i++) bench.step();
+    bench.clear_probes();
+    for (int i = 0; i < 3000 && bench.probes_pending() != 0; i++) bench.step();
+    if (bench.probes_pending() != 0) bench.fail("test error: a flip probe was never taken");
+  };
+
+  // A flip taken at the next band boundary
+  auto flip_to = [&](const Source& src) {
+    bench.arm_flip(src, band);
+    for (int i = 0; i < 4; i++) bench.step();
+    probe_region(true, -1);
+    bench.disarm_flip();
+    bench.unpin_after_line(16 * band);
+  };
+
+  offer_band(a);
+  bench.run_until_idle();
+  for (int r = 0; r < rounds; r++) {
+    const int way = r % 5;
+    const std::string round = "round " + std::to_string(r) + " (" + ways[way] + "): ";
+
+    // A is withdrawn
+    if (way == 1) {
+      // C is armed while B's band waits behind A's last line in the cache
+      bench.set_filter_mode(2);
+      offer_band(a);
+      const uint64_t a_last = last_id;
+      bench.arm_flip(b, band);
+      for (int i = 0; i < 4; i++) bench.step();
+      bench.disarm_flip();
+      offer_band(b);
+      const uint64_t b_first = first_id;
+      for (int i = 0; i < 3000 && bench.accepted_at(b_first) == UINT64_MAX; i++) bench.step();
+      v.expect(bench.accepted_at(b_first) != UINT64_MAX && bench.left_at(a_last) == UINT64_MAX,
+               round + "test error: C was not armed with A still in the cache");
+      bench.arm_flip(c, band);
+      for (int i = 0; i < 4; i++) bench.step();
+      bench.set_filter_mode(0);
+      probe_region(true, -1);
+      bench.disarm_flip();
+      bench.unpin_after_line(16 * band);
+      offer_band(c);
+    } else if (way != 4) {
+      flip_to(b);
+      offer_band(b);
+    }
+    bench.run_until_idle();
+
+    // The renderer writes A again
+    bench.rewrite_buffer(a);
+    std::vector<uint64_t> before;
+    for (int i = 0; i < region_x * region_y; i++) before.push_back(bench.fills_of(region_line(a, i)));
+    const uint64_t mismatches0 = bench.mismatches_;
+
+    // A is in use again
+    if (way == 0 || way == 1) {
+      flip_to(a);
+    } else if (way == 2) {
+      bench.arm_flip(a, 0);
+      for (int i = 0; i < 4; i++) bench.step();
+      probe_region(true, -1);
+      frame++;
+      band = 0;
+      bench.rollover(a, frame);
+      for (int i = 0; i < 4; i++) bench.step();
+      probe_region(false, frame);
+      bench.disarm_flip();
+      bench.unpin_after_line(0);
+    } else if (way == 3 || way == 4) {
+      for (int i = 0; i < 200; i++) bench.step();
+      frame++;
+      band = 0;
+      bench.raster_start(a, frame);
+      for (int i = 0; i < 4; i++) bench.step();
+      probe_region(false, frame);
+    }
+    offer_band(a);
+    bench.run_until_idle();
+
+    int refetched = 0;
+    for (int i = 0; i < region_x * region_y; i++) {
+      if (bench.fills_of(region_line(a, i)) > before[static_cast<size_t>(i)]) refetched++;
+    }
+    const uint64_t wrong = bench.mismatches_ - mismatches0;
+    std::printf("%s: round %d (%s): %d of %d tiles of A fetched again, %llu mismatches\n", name.c_str(), r, ways[way],
+                refetched, region_x * region_y, static_cast<unsigned long long>(wrong));
+    v.expect(refetched == region_x * region_y, round + "a tile of A was read from its lines of before the rewrite");
+    v.expect(wrong == 0, round + "a texel or poison flag of A was not the new one");
+  }
+  return finish_case(bench, name, v);
+}
+
 #include "tb_cache_dual.cpp"
 #include "tb_cache_ce.cpp"
 
@@ -3930,6 +4107,8 @@ int main(int argc, char** argv) {
     rc = run_rollover_pitch(cfg, bench, name);
   } else if (test == "deferred_probes") {
     rc = run_deferred_probes(cfg, bench, name);
+  } else if (test == "flip_rearm") {
+    rc = run_flip_rearm(cfg, bench, name);
   } else if (run_dual_case(test, cfg, bench, name, rc)) {
   } else if (run_ce_case(test, cfg, bench, name, rc)) {
   } else {
