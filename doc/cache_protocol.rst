@@ -271,8 +271,9 @@ looked up under the next frame's buffer. A frame's number is set as follows.
 * At a rollover (``timing_rollover``, which a raster start also raises) the
   stage takes the buffer of the next frame's band 0 (``timing_frame_src``,
   base and pitch) with its frame tag (``timing_frame_tag``). The frame has no
-  number until the stage takes the number of that buffer, if one is held, or
-  claims a free one, in the first cycle in which no pair is loaded.
+  number until the stage takes the number of that buffer, if the buffer has a
+  live entry, or claims a free one, in the first cycle in which no pair is
+  loaded.
 * A pair sets its own frame's number to the number it takes, which also
   settles a rollover whose buffer has no number yet. It clears the number
   kept for the frame before its own.
@@ -288,13 +289,23 @@ A rollover claim never takes the number of the current frame or of the last
 pair loaded, and a pair never takes the number kept for the frame after its
 own. A raster start keeps none of the earlier numbers.
 
-While ``timing_flip_valid`` is high the stage claims a number for
-``timing_flip_src`` in the first cycle in which neither a pair nor a rollover
-claims one. The flip never takes the number of the last pair loaded or a
-number kept for a frame, and the armed buffer's number is kept from every
-other claim. The armed number reaches the tag stage one cycle after the table
-holds it. A number is in use, and cannot be claimed, while any of the
-following holds:
+A table entry is live while its number is held by a pair in the pair register
+or in the cache, by the last pair loaded, by a frame in flight, by the armed
+flip, or by an issued flip until its band's first pair is loaded. A flip or
+rollover whose buffer has an entry that is no longer live drops the entry and
+claims a new number, so a withdrawn buffer that is armed again is scrubbed and
+fetched anew. A pair takes the entry of its buffer whether it is live or not.
+A raster start drops every entry whose number no pair in the cache holds,
+because the buffer may have been written while the eye was stopped.
+
+While ``timing_flip_valid`` is high and ``timing_flip_src`` has no live
+entry, the stage claims a number for it in the first cycle in which neither a
+pair nor a rollover claims one. The flip never takes the number of the last
+pair loaded or a number kept for a frame. The armed buffer's number, the
+number of an issued flip and the number that the waiting pair hits are kept
+from every other claim. The armed number reaches the tag stage one cycle
+after the table holds it. A number is in use, and cannot be claimed, while
+any of the following holds:
 
 * a request with it is in the pair register or between the window stage and
   the request queue, the tag stage included;

@@ -120,6 +120,7 @@ module vgm_cache_window
   localparam int unsigned FRAME_COPIES = 2;
 
   logic [  BUFNUM_NUM-1:0]                  num_valid_q;
+  logic [  BUFNUM_NUM-1:0]                  num_live_q;
   logic [  BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] num_base_q;
   logic [  BUFNUM_NUM-1:0][    PITCH_W-1:0] num_pitch_q;
   logic [  BUFNUM_NUM-1:0]                  num_match;
@@ -149,6 +150,14 @@ module vgm_cache_window
   logic                                     roll_take;
   logic                                     newest_valid_q;
   logic [    BUFNUM_W-1:0]                  newest_num_q;
+  logic [  BUFNUM_NUM-1:0]                  num_held;
+  logic [  BUFNUM_NUM-1:0]                  num_drop;
+
+  // Number of a flip that has issued, until its band's first pair is loaded
+  logic                                     issued_valid_q;
+  logic [    BUFNUM_W-1:0]                  issued_num_q;
+  logic                                     flip_valid_q;
+  logic [    BUFNUM_W-1:0]                  flip_num_q;
 
   // Next frame's buffer, held until it has a number
   logic                                     roll_start_q;
@@ -208,12 +217,17 @@ module vgm_cache_window
 
   // Free numbers per claimant. A number that a frame or the newest pair still
   // names is kept from the claims of a rollover and a flip, because probes of
-  // that frame would otherwise read the new buffer under it.
+  // that frame would otherwise read the new buffer under it. The number that
+  // the waiting pair hits and the number of an issued flip are kept from
+  // every claim, because a pair loaded with that number in the cycle of the
+  // claim would read the new buffer's lines.
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
       logic newest_held;
       logic frame_named;
       logic other_named;
+      logic pair_hits;
+      logic flip_kept;
 
       newest_held = newest_valid_q && (newest_num_q == BUFNUM_W'(n));
       frame_named = 1'b0;
@@ -223,11 +237,14 @@ module vgm_cache_window
       other_named = frame_held[!roll_copy] && (frame_num_q[!roll_copy] == BUFNUM_W'(n));
 
       num_match[n] = names_buffer(n, pair.src.base, pair.src.pitch);
-      flip_match[n] = timing_flip_valid &&
+      flip_match[n] = timing_flip_valid && num_live_q[n] &&
           names_buffer(n, timing_flip_src.base, timing_flip_src.pitch);
-      roll_match[n] = names_buffer(n, roll_base_q, roll_pitch_q);
+      roll_match[n] = num_live_q[n] && names_buffer(n, roll_base_q, roll_pitch_q);
+      pair_hits = pair_valid && num_match[n];
+      flip_kept = (flip_valid_q && (flip_num_q == BUFNUM_W'(n))) ||
+                  (issued_valid_q && (issued_num_q == BUFNUM_W'(n)));
       num_free[n] = !tag_window_num_busy[n] && !(s_valid_q && (s_num_q == BUFNUM_W'(n))) &&
-                    !flip_match[n];
+                    !flip_match[n] && !flip_kept && !pair_hits;
       pair_free[n] = num_free[n] && !(pair_next_held && (frame_num_q[!pair_copy] == BUFNUM_W'(n)));
       // A raster start replaces every earlier value, so it keeps none
       roll_free[n] = num_free[n] && (roll_start_q || !(newest_held || other_named));
@@ -249,6 +266,38 @@ module vgm_cache_window
   assign window_rid_num_base  = num_base_q;
   assign window_rid_num_pitch = num_pitch_q;
 
+  // Withdrawn buffers. An entry stops being live once nothing holds its
+  // number, and a flip or rollover to its buffer then drops it, so the buffer
+  // claims a new number and its old lines are scrubbed. A pair keeps the
+  // number it hits. A raster start drops every entry but those of pairs still
+  // in the cache, because the buffer may have been written while the eye was
+  // stopped.
+  always_comb begin
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
+      logic pair_held;
+      logic raster_held;
+      logic flip_held;
+      logic stale;
+
+      pair_held = tag_window_num_busy[n] || (s_valid_q && (s_num_q == BUFNUM_W'(n))) ||
+                  (s_load && (num_pick == BUFNUM_W'(n)));
+      raster_held = newest_valid_q && (newest_num_q == BUFNUM_W'(n));
+      for (int c = 0; c < FRAME_COPIES; c++) begin
+        raster_held = raster_held || (frame_held[c] && (frame_num_q[c] == BUFNUM_W'(n)));
+      end
+      flip_held = (flip_hit && (flip_hit_index == BUFNUM_W'(n))) ||
+                  (flip_valid_q && (flip_num_q == BUFNUM_W'(n))) ||
+                  (issued_valid_q && (issued_num_q == BUFNUM_W'(n)));
+
+      stale = !num_live_q[n] && !(s_load && (num_pick == BUFNUM_W'(n))) &&
+          ((timing_flip_valid && names_buffer(n, timing_flip_src.base, timing_flip_src.pitch)) ||
+          ((roll_start_q || roll_frame_q) && names_buffer(n, roll_base_q, roll_pitch_q)));
+
+      num_held[n] = pair_held || raster_held || flip_held;
+      num_drop[n] = stale || (timing_frame_start && !pair_held);
+    end
+  end
+
   // Number of the probe's frame. A frame whose rollover or pairs were never
   // seen takes the newest pair's number.
   always_comb begin
@@ -262,17 +311,32 @@ module vgm_cache_window
   end
 
   // The armed number goes to the tag stage a cycle late, which keeps the
-  // compare of the flip buffer against the table off the probe handshake.
-  logic                flip_valid_q;
-  logic [BUFNUM_W-1:0] flip_num_q;
-
+  // compare of the flip buffer against the table off the probe handshake. A
+  // raster start withdraws the armed number with the flip.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flip_valid_q <= 1'b0;
       flip_num_q   <= '0;
     end else begin
-      flip_valid_q <= flip_hit;
+      flip_valid_q <= flip_hit && !timing_frame_start;
       flip_num_q   <= flip_hit_index;
+    end
+  end
+
+  // An issued flip keeps its number until its band's pairs arrive, so that
+  // the lines warmed by its probes are still found. A fall of the flip signals
+  // without a raster start is the issue of the flip band.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_valid_q <= 1'b0;
+      issued_num_q   <= '0;
+    end else if (timing_frame_start) begin
+      issued_valid_q <= 1'b0;
+    end else if (flip_valid_q && !timing_flip_valid) begin
+      issued_valid_q <= 1'b1;
+      issued_num_q   <= flip_num_q;
+    end else if (s_load && (num_pick == issued_num_q)) begin
+      issued_valid_q <= 1'b0;
     end
   end
 
@@ -376,6 +440,7 @@ module vgm_cache_window
       s_num_q        <= '0;
       s_second_q     <= 1'b0;
       num_valid_q    <= '0;
+      num_live_q     <= '0;
       num_base_q     <= '0;
       num_pitch_q    <= '0;
       newest_valid_q <= 1'b0;
@@ -398,16 +463,24 @@ module vgm_cache_window
         newest_num_q   <= roll_pick;
       end
 
+      num_valid_q <= num_valid_q & ~num_drop;
+      num_live_q  <= num_live_q & num_held & ~num_drop;
+      if (s_load) begin
+        num_live_q[num_pick] <= 1'b1;
+      end
+
       if (pair_claim) begin
         num_valid_q[pair_free_index] <= 1'b1;
         num_base_q[pair_free_index]  <= pair.src.base;
         num_pitch_q[pair_free_index] <= pair.src.pitch;
       end else if (roll_claim) begin
         num_valid_q[roll_free_index] <= 1'b1;
+        num_live_q[roll_free_index]  <= 1'b1;
         num_base_q[roll_free_index]  <= roll_base_q;
         num_pitch_q[roll_free_index] <= roll_pitch_q;
       end else if (flip_claim) begin
         num_valid_q[flip_free_index] <= 1'b1;
+        num_live_q[flip_free_index]  <= 1'b1;
         num_base_q[flip_free_index]  <= timing_flip_src.base;
         num_pitch_q[flip_free_index] <= timing_flip_src.pitch;
       end
