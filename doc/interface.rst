@@ -66,7 +66,7 @@ Port                         Dir    Width  Description
 ``m_axi_arcache``            out    4      Always 4'b0011
 ``m_axi_arprot``             out    3      Always 3'b000
 ``m_axi_rvalid``             in     1      Read data valid
-``m_axi_rready``             out    1      Read data ready, high whenever out of reset
+``m_axi_rready``             out    1      Read data ready, high whenever the reset has ended
 ``m_axi_rid``                in     9      Read ID
 ``m_axi_rdata``              in     256    Read data
 ``m_axi_rresp``              in     2      OKAY, EXOKAY, SLVERR or DECERR
@@ -100,7 +100,7 @@ Interface       Ready behavior
 ==============  ========================================================================
 AXI4-Lite AW    ``awready`` and ``wready`` are registered and independent
 AXI4-Lite AR    ``arready`` is registered
-AXI4 R          ``rready`` is high in every cycle out of reset
+AXI4 R          ``rready`` is high in every cycle after the reset ends
 Pose            ``pose_ready`` depends combinationally on ``pose_eye`` and ``pose_band``
 Panel streams   ``tvalid`` never depends on ``tready``
 ==============  ========================================================================
@@ -1119,10 +1119,11 @@ the COMMIT that enables it, the start cycle of its raster (section 8.1), except
 for an eye enabled again while it stops, which starts in the cycle after its
 stop.
 
-``pose_ready`` is low only while the eye named by ``pose_eye`` is enabled, is
-not in its first enabled cycle, holds eight entries, and ``pose_band`` is above
-the band of every entry, so the transfer would remove none. It depends on
-``pose_eye`` and ``pose_band`` in the same cycle. A band-0 pose sent in every
+After the reset ends, ``pose_ready`` is low only while the eye named by
+``pose_eye`` is enabled, is not in its first enabled cycle, holds eight
+entries, and ``pose_band`` is above the band of every entry, so the transfer
+would remove none. It depends on ``pose_eye`` and ``pose_band`` in the same
+cycle. A band-0 pose sent in every
 blanking cycle therefore never waits, and each one replaces the last.
 
 At the job issue of band b, among the entries accepted before that cycle, the
