@@ -4029,6 +4029,97 @@ static int run_flip_rearm(const Config& cfg, Bench& bench, const std::string& na
   return finish_case(bench, name, v);
 }
 
+// The rollover that prepares the next frame comes before the first pair of
+// the frame that a raster start began, as when that frame's only band issues
+// in the blanking. The start's buffer A is written with a new image before
+// every start. In half the rounds a flip to A is armed in the start cycle
+// and withdrawn in the next, as a stopped eye's pending flip is, so the start
+// finds A's number already claimed by the flip. The warm-up probes of the
+// first frame must fetch A anew, and the first frame's pairs, offered after
+// the rollover, must hit every warmed line. The rollover names A again or
+// another buffer B, and the next frame's pairs follow.
+static int run_rollover_first_pair(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 8));
+  const int region_x = static_cast<int>(cfg.num("region_x", 16));
+  const int region_y = static_cast<int>(cfg.num("region_y", 4));
+  const int rollover_gap = static_cast<int>(cfg.num("rollover_gap", 40));
+  const int per_line = 32;
+  const int x0 = 4;
+  const int y0 = 2;
+  const Source a = make_source(cfg, 0x6000000ULL);
+  const Source b = make_source(cfg, 0x6200000ULL);
+  Verdict v;
+  bench.set_filter_mode(0);
+  int index = 0;
+  int frame = 0;
+  auto region_line = [&](const Source& src, int i) { return tile_line(src, x0 + i % region_x, y0 + i / region_x); };
+
+  // Band 0 of a frame over the region
+  auto offer_frame = [&](const Source& src, int tag) {
+    const int tiles = region_x * region_y;
+    for (int i = 0; i < tiles; i++) {
+      Pair p = one_tile_pair(bench, src, x0 + i % region_x, y0 + i / region_x, index++);
+      p = at_line(p, i / per_line, 2 * (i % per_line), i % per_line == per_line - 1 || i == tiles - 1);
+      p.frame_tag = static_cast<uint32_t>(tag & 3);
+      bench.offer(p);
+    }
+  };
+
+  for (int r = 0; r < rounds; r++) {
+    const bool same = (r & 1) == 0;
+    const bool flip = (r & 2) != 0;
+    const std::string round = "round " + std::to_string(r) + " (rollover to " + (same ? "A" : "B") +
+                              (flip ? ", flip withdrawn by the start" : "") + "): ";
+
+    // The renderer writes A while the eye is stopped
+    if (r > 0) bench.rewrite_buffer(a);
+    std::vector<uint64_t> before;
+    for (int i = 0; i < region_x * region_y; i++) before.push_back(bench.fills_of(region_line(a, i)));
+    const uint64_t mismatches0 = bench.mismatches_;
+
+    // Raster start on A and the warm-up of its first lines
+    if (flip) bench.arm_flip(a, 0);
+    bench.raster_start(a, frame);
+    bench.step();
+    bench.disarm_flip();
+    for (int i = 0; i < 4; i++) bench.step();
+    for (int i = 0; i < region_x * region_y; i++) {
+      Probe p = tile_probe(x0 + i % region_x, y0 + i / region_x, false, false);
+      p.frame = frame;
+      bench.probe(p);
+    }
+    bench.run_until_idle();
+    int warmed = 0;
+    for (int i = 0; i < region_x * region_y; i++) {
+      if (bench.fills_of(region_line(a, i)) == before[static_cast<size_t>(i)] + 1) warmed++;
+    }
+    v.expect(warmed == region_x * region_y, round + std::to_string(warmed) + " of " +
+                                                std::to_string(region_x * region_y) +
+                                                " tiles of A fetched once by the warm-up");
+
+    // The rollover to the next frame, then the first frame's pairs
+    bench.rollover(same ? a : b, frame + 1);
+    for (int i = 0; i < rollover_gap; i++) bench.step();
+    const uint64_t fills0 = bench.fills_requested_;
+    offer_frame(a, frame);
+    bench.run_until_idle();
+    v.expect(bench.fills_requested_ == fills0, round + "the first frame's pairs made " +
+                                                   std::to_string(bench.fills_requested_ - fills0) +
+                                                   " demand fills after the warm-up");
+    offer_frame(same ? a : b, frame + 1);
+    bench.run_until_idle();
+    const uint64_t wrong = bench.mismatches_ - mismatches0;
+    std::printf("%s: round %d: %d tiles warmed, %llu mismatches\n", name.c_str(), r, warmed,
+                static_cast<unsigned long long>(wrong));
+    v.expect(wrong == 0, round + "a texel or poison flag was not that of the buffer's current image");
+
+    // The eye stops
+    for (int i = 0; i < 200; i++) bench.step();
+    frame += 2;
+  }
+  return finish_case(bench, name, v);
+}
+
 #include "tb_cache_dual.cpp"
 #include "tb_cache_ce.cpp"
 
@@ -4109,6 +4200,8 @@ int main(int argc, char** argv) {
     rc = run_deferred_probes(cfg, bench, name);
   } else if (test == "flip_rearm") {
     rc = run_flip_rearm(cfg, bench, name);
+  } else if (test == "rollover_first_pair") {
+    rc = run_rollover_first_pair(cfg, bench, name);
   } else if (run_dual_case(test, cfg, bench, name, rc)) {
   } else if (run_ce_case(test, cfg, bench, name, rc)) {
   } else {
