@@ -291,12 +291,15 @@ own. A raster start keeps none of the earlier numbers.
 
 A table entry is live while its number is held by a pair in the pair register
 or in the cache, by the last pair loaded, by a frame in flight, by the armed
-flip, or by an issued flip until its band's first pair is loaded. A flip or
-rollover whose buffer has an entry that is no longer live drops the entry and
-claims a new number, so a withdrawn buffer that is armed again is scrubbed and
-fetched anew. A pair takes the entry of its buffer whether it is live or not.
-A raster start drops every entry whose number no pair in the cache holds,
-because the buffer may have been written while the eye was stopped.
+flip, or by an issued flip until its band's first pair is loaded. A frame
+holds its number from the cycle in which its raster start or rollover takes
+it, so the lines warmed for a frame keep their entry when the next rollover
+comes before the frame's first pair. A flip or rollover whose buffer has an
+entry that is no longer live drops the entry and claims a new number, so a
+withdrawn buffer that is armed again is scrubbed and fetched anew. A pair
+takes the entry of its buffer whether it is live or not. A raster start drops
+every entry whose number no pair in the cache holds, because the buffer may
+have been written while the eye was stopped.
 
 While ``timing_flip_valid`` is high and ``timing_flip_src`` has no live
 entry, the stage claims a number for it in the first cycle in which neither a

@@ -272,6 +272,11 @@ module vgm_cache_window
   // number it hits. A raster start drops every entry but those of pairs still
   // in the cache, because the buffer may have been written while the eye was
   // stopped.
+  //
+  // A raster start or rollover holds the number it takes in the cycle of the
+  // take, a cycle before the frame copy and the newest number show it. The
+  // take can be the only holder then, for example of the entry that a flip
+  // withdrawn by the raster start claimed.
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
       logic pair_held;
@@ -281,7 +286,8 @@ module vgm_cache_window
 
       pair_held = tag_window_num_busy[n] || (s_valid_q && (s_num_q == BUFNUM_W'(n))) ||
                   (s_load && (num_pick == BUFNUM_W'(n)));
-      raster_held = newest_valid_q && (newest_num_q == BUFNUM_W'(n));
+      raster_held = (newest_valid_q && (newest_num_q == BUFNUM_W'(n))) ||
+                    (roll_take && (roll_pick == BUFNUM_W'(n)));
       for (int c = 0; c < FRAME_COPIES; c++) begin
         raster_held = raster_held || (frame_held[c] && (frame_num_q[c] == BUFNUM_W'(n)));
       end

@@ -11,6 +11,10 @@ module vgm_cache_window_checker
     input logic [BUFNUM_NUM-1:0]                  num_live_q,
     input logic [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] num_base_q,
     input logic [BUFNUM_NUM-1:0][    PITCH_W-1:0] num_pitch_q,
+    input logic [           1:0]                  frame_held,
+    input logic [           1:0][   BUFNUM_W-1:0] frame_num_q,
+    input logic                                   newest_valid_q,
+    input logic [  BUFNUM_W-1:0]                  newest_num_q,
     input logic [BUFNUM_NUM-1:0]                  tag_window_num_busy,
     input logic                                   window_tag_num_claim,
     input logic [  BUFNUM_W-1:0]                  window_tag_claim_num,
@@ -41,6 +45,22 @@ module vgm_cache_window_checker
   a_live_entry_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (num_live_q & ~num_valid_q) == '0);
 
+  // A valid entry that a frame in flight or the newest pair names is live, so
+  // that a rollover to its buffer takes it with the lines warmed under it
+  logic named_not_live;
+
+  always_comb begin
+    named_not_live = newest_valid_q && num_valid_q[newest_num_q] && !num_live_q[newest_num_q];
+    for (int c = 0; c < 2; c++) begin
+      if (frame_held[c] && num_valid_q[frame_num_q[c]] && !num_live_q[frame_num_q[c]]) begin
+        named_not_live = 1'b1;
+      end
+    end
+  end
+
+  a_named_entry_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !named_not_live);
+
   // ---------------------------------------------------------------------------
   // Claims and the armed number
   // ---------------------------------------------------------------------------
@@ -62,6 +82,10 @@ bind vgm_cache_window vgm_cache_window_checker u_window_checker (
     .num_live_q           (num_live_q),
     .num_base_q           (num_base_q),
     .num_pitch_q          (num_pitch_q),
+    .frame_held           (frame_held),
+    .frame_num_q          (frame_num_q),
+    .newest_valid_q       (newest_valid_q),
+    .newest_num_q         (newest_num_q),
     .tag_window_num_busy  (tag_window_num_busy),
     .window_tag_num_claim (window_tag_num_claim),
     .window_tag_claim_num (window_tag_claim_num),
