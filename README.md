@@ -116,10 +116,14 @@ the requirements.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Both panel streams against the model, 36 top-level tests, 1 to 12 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
+| Both panel streams against the model, 40 top-level tests, 1 to 12 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
 | Model decoder on the design's streams, every top-level test | encoder reconstruction | 0 decoder desyncs | `make test-top` |
 | Random reconfigurations in operation, commits, flips, mesh swaps, rate, border and refresh changes | 0 torn frames, 0 desyncs | 100 changes: 0 and 0; 500 changes on commit f25d53a: 0 and 0 (6,314,091 cycles, 30 minutes) | `make top-run-reconfig`, `RECONFIGS=500` |
-| Reset in traffic, then an AXI4-Lite write and read and a pose transfer in the first cycle out of reset | taken in that cycle (interface specification, section 2.3) | both taken in the first cycle, reset values, 2 frames bit for bit | `make test-top` (`reset_first`) |
+| Reset in traffic, then an AXI4-Lite write and read and a pose transfer offered from the cycle in which the logic leaves reset | every ready low in that cycle, each transfer taken in the next, the first after the reset ends (interface specification, section 2.3) | all five readies low in that cycle, write, read and pose taken in the next, reset values, 2 frames bit for bit | `make test-top` (`reset_first`, `reset`), `make test-regs`, `make test-pose`, `make test-axi-rd` |
+| A read accepted behind a waiting R beat in the cycle in which a write to the same register takes effect | the value before the write (section 3.1) | 0x000002A3 before a write of 0x4000, at the top and in the register block | `make test-top` (`axil_read_order`), `make test-regs` (`read_behind`) |
+| A frame whose last band issues in the blanking before its first line (64x16 with JOB_LEAD 168, 64x32 with JOB_LEAD of 16 lines plus 40 cycles), a new epoch, bit rate and W_MIN committed before that issue | the frame's own epoch and bit rate (sections 8.5 and 8.6) | frame 0 with epoch 1 and 16-byte chunks, frame 1 with epoch 2 and 20-byte chunks, every line coded | `make test-top` (`rollover_epoch`), `make test-timing` (`lastband1`, `lastband2`, `lastbandmix1`, `lastbandmix2`) |
+| A pose for a frame's last band after a COMMIT that clears ENABLE, taken by the eye at that band's issue | stored and used by the band (section 9.2) | taken with no reject, band 1 bit for bit with that pose | `make test-top` (`disable_pose`), `make test-regs-commit` (`pose_enable`), `make test-ctrl` |
+| An eye buffer withdrawn by a flip, rewritten and armed again, with and without SLVERR fills, and a buffer rewritten before a raster start or rollover | a new buffer number, new fills and the new image (section 6.5) | every tile fetched again, 0 differing chunks, POISONED_PIXELS of the old image's band only; at the cache, 128 of 128 tiles fetched again in each of five re-arm rounds | `make test-top` (`flip_rearm`, `rollover_epoch`), `make test-cache` (`cache_flip_rearm`, `cache_rollover_first_pair`) |
 | Reset with 30 and 39 fills outstanding, the interconnect's read path reset with the block (DR-22) | no stale beat, new texels after the reset | 1 frame bit for bit, discarded read IDs reused | `make test-top` (`reset_fills`) |
 | Eight flips per eye over three buffers with FLIP_LEAD 0, a buffer number recycled during its scrub (DR-21) | every frame as the model | 2 frames bit for bit | `make test-top` (`flip_recycle`) |
 | Missed lines forced by a latency burst at full-size clocks per pair, 512 pixels | every line after the burst met | 12 and 11 lines missed in the burst, none after | `make test-top` (`miss_recovery`) |
@@ -201,6 +205,28 @@ the requirements.
 
 ## Known issues
 
+- The net from the reset synchronizer to the units is timed for recovery and
+  removal by no run. The top is never laid out, and timing after synthesis
+  turns recovery and removal checks off and disables the synchronizer's arcs.
+  Inside each laid-out unit, its `rst_n` port is timed against the port
+  budgets. The ready outputs rise a cycle after the release (interface
+  specification, section 2.3), so a release that reaches some flops up to a
+  cycle late cannot split a handshake. A later release, or one that reaches
+  the flops of another state machine a cycle apart, is not covered.
+- A flip armed in the issue cycle of the pending flip band keeps the flip
+  signals high, so the cache's window stage takes the issued flip as replaced,
+  and its band claims a new buffer number and loses the lines that its probes
+  warmed. This costs fills, not correctness. A flip withdrawn by a raster
+  start still claims a number in the start cycle and may start a scrub.
+- A raster start drops every buffer number that no pair in the cache holds, so
+  a restart on the same buffer fetches it again. A pair stream that returns to
+  a withdrawn buffer without a flip, rollover or raster start still hits the
+  buffer's old number at the cache's port, which no sequence at the block's
+  ports produces.
+- The interface specification does not say whether a pose taken in the cycle
+  in which its eye takes a bank with ENABLE clear is stored or dropped. The
+  top-level predictor reports that case as not modelled, and no test covers
+  it.
 - The warp misses its accuracy target against a double-precision warp
   (`make test-model-warp`, outside `make test`). The target of 99.9% of
   pixels within 1 LSB and none over 2 is met on gradients, dither, grain, the
