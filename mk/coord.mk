@@ -16,13 +16,13 @@ COORD_MESH_BIN := $(COORD_BUILD)/pair/Vvgm_coord_mesh_harness
 
 TEST_TARGETS   += test-coord
 
-.PHONY: test-coord test-coord-gen test-mesh-fetch test-coord-mesh coord-table
+.PHONY: test-coord test-coord-gen test-coord-power-up test-mesh-fetch test-coord-mesh coord-table
 
-$(COORD_GEN_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/common/tb_common.h dv/coord/tb_coord_ref.h dv/coord/tb_trace_check.h \
+$(COORD_GEN_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/coord/tb_coord_gen.vlt dv/common/tb_common.h dv/coord/tb_coord_ref.h dv/coord/tb_trace_check.h \
                   dv/model/vgm_warp.cpp dv/model/vgm_warp.h
 	@mkdir -p $(COORD_BUILD)/gen
 	$(VERILATOR) $(COORD_VFLAGS) --top-module vgm_coord_gen -Mdir $(COORD_BUILD)/gen \
-	  $(COORD_RTL) $(COORD_CHECKERS) $(abspath dv/coord/tb_coord_gen.cpp dv/model/vgm_warp.cpp) \
+	  dv/coord/tb_coord_gen.vlt $(COORD_RTL) $(COORD_CHECKERS) $(abspath dv/coord/tb_coord_gen.cpp dv/model/vgm_warp.cpp) \
 	  > $(COORD_BUILD)/gen.log 2>&1 || { tail -n 40 $(COORD_BUILD)/gen.log; exit 1; }
 
 $(MESH_FETCH_BIN): $(MESH_RTL) $(MESH_CHECKERS) dv/mesh/tb_mesh_fetch.cpp dv/common/tb_common.h
@@ -44,13 +44,17 @@ $(COORD_MESH_BIN): $(COORD_RTL) $(COORD_CHECKERS) rtl/common/vgm_ram_1r1w.sv rtl
 test-coord-gen: $(COORD_GEN_BIN)
 	$(COORD_GEN_BIN) $(SIM_RUN)
 
+# The cell build's flops at a power-up state, set before the first clock edge
+test-coord-power-up: $(COORD_GEN_BIN)
+	$(COORD_GEN_BIN) $(SIM_RUN) +power_up
+
 test-mesh-fetch: $(MESH_FETCH_BIN)
 	$(MESH_FETCH_BIN) $(SIM_RUN)
 
 test-coord-mesh: $(COORD_MESH_BIN)
 	$(COORD_MESH_BIN) $(SIM_RUN)
 
-test-coord: test-coord-gen test-mesh-fetch test-coord-mesh
+test-coord: test-coord-gen test-coord-power-up test-mesh-fetch test-coord-mesh
 	@echo "test-coord: passed"
 
 # Seed table of the reciprocal, committed with its generator
@@ -75,12 +79,12 @@ lint-coord:
 COORD_SEG8_BIN := $(COORD_BUILD)/seg8/Vvgm_coord_gen
 
 .PHONY: coord-trace-seg8
-$(COORD_SEG8_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/common/tb_common.h \
-                   dv/coord/tb_coord_ref.h dv/coord/tb_trace_check.h dv/model/vgm_warp.cpp \
-                   dv/model/vgm_warp.h
+$(COORD_SEG8_BIN): $(COORD_RTL) $(COORD_CHECKERS) dv/coord/tb_coord_gen.cpp dv/coord/tb_coord_gen.vlt \
+                   dv/common/tb_common.h dv/coord/tb_coord_ref.h dv/coord/tb_trace_check.h \
+                   dv/model/vgm_warp.cpp dv/model/vgm_warp.h
 	@mkdir -p $(COORD_BUILD)/seg8
 	$(VERILATOR) $(COORD_VFLAGS) -GSEG_PIXELS=8 -CFLAGS -DSEG_PIXELS=8 --top-module vgm_coord_gen \
-	  -Mdir $(COORD_BUILD)/seg8 $(COORD_RTL) $(COORD_CHECKERS) \
+	  -Mdir $(COORD_BUILD)/seg8 dv/coord/tb_coord_gen.vlt $(COORD_RTL) $(COORD_CHECKERS) \
 	  $(abspath dv/coord/tb_coord_gen.cpp dv/model/vgm_warp.cpp) \
 	  > $(COORD_BUILD)/seg8.log 2>&1 || { tail -n 40 $(COORD_BUILD)/seg8.log; exit 1; }
 

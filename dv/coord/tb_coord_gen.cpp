@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vvgm_coord_gen.h"
+#include "Vvgm_coord_gen___024root.h"
 #include "tb_common.h"
 #include "tb_coord_ref.h"
 #include "tb_trace_check.h"
@@ -57,6 +58,7 @@ struct Scenario {
   int                          lookahead = 3;
   int                          src_w = 0, src_h = 0;  // zero: output size plus 40
   bool                         border = false;
+  uint32_t                     border_color = 0x2aaaaaaa;  // band number added by XOR
   int                          trace_ready_pct = 70;
   int                          flip_band = -1;       // armed flip with two poses
   vgm::Homography              flip_hom[2];
@@ -581,6 +583,21 @@ std::vector<Scenario> build_scenarios() {
   return list;
 }
 
+// One band with a black border in border mode, for the power-up run. No random
+// draws.
+std::vector<Scenario> build_power_up_scenarios() {
+  Scenario s;
+  s.name = "border_black";
+  s.h = 64;
+  s.v = 16;
+  s.border = true;
+  s.border_color = 0;
+  s.mesh = make_mesh(s.h, s.v);
+  fill_grid(s.mesh, 0.0);
+  s.hom.assign(s.v / 16, vgm::Homography::identity());
+  return {s};
+}
+
 // -----------------------------------------------------------------------------
 // Testbench
 // -----------------------------------------------------------------------------
@@ -682,7 +699,7 @@ struct Bench {
   template <typename Words>
   static void set_src(const Scenario& s, int band, const FieldMap& map, Words& words) {
     TraceBuffer buf = s.buffer();
-    map.set(words, "border_color", 0x2aaaaaaau ^ uint32_t(band));
+    map.set(words, "border_color", s.border_color ^ uint32_t(band));
     map.set(words, "border_mode", buf.border);
     map.set(words, "height", uint32_t(buf.height));
     map.set(words, "width", uint32_t(buf.width));
@@ -1080,7 +1097,14 @@ bool run_scenario(Bench& tb, const Scenario& s, const Scenario* next, int index,
       uint32_t src[4] = {0, 0, 0, 0};
       Bench::set_src(s, cur_band, src_desc_map(), src);
       for (const char* name : kSrcFields) {
-        if (pair.get(pw, name) != src_desc_map().get(src, name)) tb.error("src descriptor");
+        const uint64_t got = pair.get(pw, name), expect = src_desc_map().get(src, name);
+        if (got != expect) {
+          char text[200];
+          std::snprintf(text, sizeof text, "%s: (%d, %d) source %s 0x%llx, expected 0x%llx",
+                        s.name.c_str(), x, line, name, (unsigned long long)got,
+                        (unsigned long long)expect);
+          tb.error(text);
+        }
       }
 
       const LineHom   hom = s.hom_of_line(line);
@@ -1222,6 +1246,9 @@ int main(int argc, char** argv) {
   // +seed=N replaces the fixed seed for exploration runs
   const char* seed_arg = Verilated::commandArgsPlusMatch("seed=");
   if (seed_arg && *seed_arg) rng.seed(std::strtoull(seed_arg + 6, nullptr, 0));
+  // +power_up sets the cell build's flops to a power-up state before the first
+  // clock edge and runs the power-up scenario alone
+  const bool power_up = *Verilated::commandArgsPlusMatch("power_up") != '\0';
   Bench tb;
   tb.top = new Vvgm_coord_gen;
   Vvgm_coord_gen* top = tb.top;
@@ -1244,6 +1271,18 @@ int main(int argc, char** argv) {
   top->lb_coord_abort = 0;
   top->mesh_coord_ready = 0;
   top->eval();
+  if (power_up) {
+    // The cell build's valid, a reset flop, powers up set and is seen at the
+    // first edge together with an entry number past the last (NUM_QTY = 9)
+    // and an all-ones step, as happens when rst_n is low from power-up
+    auto* root = top->rootp;
+    root->vgm_coord_gen__DOT__u_setup__DOT__delta_valid_q = 1;
+    root->vgm_coord_gen__DOT__u_setup__DOT__delta_qty_q = 9;
+    for (int i = 0; i < 3; i++) {
+      root->vgm_coord_gen__DOT__u_setup__DOT__left_q[i] = i < 2 ? ~0u : 0x7ffu;   // 75 bits
+      root->vgm_coord_gen__DOT__u_setup__DOT__delta_q[i] = i < 2 ? ~0u : 0xfffu;  // 76 bits
+    }
+  }
   for (int i = 0; i < 5; i++) tb.clock();
   top->rst_n = 1;
   top->eval();
@@ -1252,7 +1291,7 @@ int main(int argc, char** argv) {
     tb.clock();
   }
 
-  std::vector<Scenario> scenarios = build_scenarios();
+  std::vector<Scenario> scenarios = power_up ? build_power_up_scenarios() : build_scenarios();
   Tally total;
   for (size_t i = 0; i < scenarios.size(); i++) {
     const Scenario* next = i + 1 < scenarios.size() ? &scenarios[i + 1] : nullptr;
@@ -1274,17 +1313,20 @@ int main(int argc, char** argv) {
               tt.ranges ? tt.reported_tiles / double(tt.ranges) : 0.0,
               tt.ranges ? tt.exact_tiles / double(tt.ranges) : 0.0);
   if (tt.segments == 0 || tb.look_lines == 0) tb.error("no trace checked");
-  std::printf("trace: flip lines interleaved with a lookahead line %llu, late first poses %llu, "
-              "lookahead started over %llu, next frame's last lookahead line from a frame's last "
-              "line %llu, next frame's lines under a source changed at the rollover %llu\n",
-              (unsigned long long)tb.flip_resumes, (unsigned long long)tb.peek_switches,
-              (unsigned long long)tb.peek_restarts, (unsigned long long)tb.next_last_lines,
-              (unsigned long long)tb.resized_lines);
-  if (tb.flip_resumes != 0) tb.error("a flip line was interleaved with a lookahead line");
-  if (tb.peek_switches == 0) tb.error("no late first pose");
-  if (tb.peek_restarts < tb.peek_switches) tb.error("lookahead did not start over after a newer pose");
-  if (tb.next_last_lines == 0) tb.error("the next frame's last lookahead line waited for its band 0");
-  if (tb.resized_lines == 0) tb.error("no next frame's line traced under a source changed at the rollover");
+  // Properties of the full scenario list
+  if (!power_up) {
+    std::printf("trace: flip lines interleaved with a lookahead line %llu, late first poses %llu, "
+                "lookahead started over %llu, next frame's last lookahead line from a frame's last "
+                "line %llu, next frame's lines under a source changed at the rollover %llu\n",
+                (unsigned long long)tb.flip_resumes, (unsigned long long)tb.peek_switches,
+                (unsigned long long)tb.peek_restarts, (unsigned long long)tb.next_last_lines,
+                (unsigned long long)tb.resized_lines);
+    if (tb.flip_resumes != 0) tb.error("a flip line was interleaved with a lookahead line");
+    if (tb.peek_switches == 0) tb.error("no late first pose");
+    if (tb.peek_restarts < tb.peek_switches) tb.error("lookahead did not start over after a newer pose");
+    if (tb.next_last_lines == 0) tb.error("the next frame's last lookahead line waited for its band 0");
+    if (tb.resized_lines == 0) tb.error("no next frame's line traced under a source changed at the rollover");
+  }
   std::printf("coordinates checked %llu, invalid %llu, exact ties %llu, saturated %llu\n",
               (unsigned long long)total.checked, (unsigned long long)total.invalid,
               (unsigned long long)total.ties, (unsigned long long)total.saturated);

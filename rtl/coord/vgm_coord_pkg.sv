@@ -189,4 +189,17 @@ package vgm_coord_pkg;
     endcase
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Array indices held inside the array
+  // ---------------------------------------------------------------------------
+  // An index flop can power up past its array, and Verilator writes such an
+  // index into the bits beyond a packed array. It is mapped to the last entry.
+  function automatic logic [1:0] chan_index(input logic [1:0] chan);
+    return (chan < 2'(NUM_CHAN)) ? chan : 2'(NUM_CHAN - 1);
+  endfunction
+
+  function automatic logic [QTY_W-1:0] qty_index(input logic [QTY_W-1:0] qty);
+    return (qty < QTY_W'(NUM_QTY)) ? qty : QTY_W'(NUM_QTY - 1);
+  endfunction
+
 endpackage

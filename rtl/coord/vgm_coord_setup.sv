@@ -301,7 +301,7 @@ module vgm_coord_setup
 
   assign weight        = $signed({2'b0, pos_tok_q.line[4:0]});
   assign interp_active = pos_valid_q || interp_busy_q;
-  assign interp_chan   = pos_valid_q ? 2'd0 : interp_chan_q;
+  assign interp_chan   = pos_valid_q ? 2'd0 : chan_index(interp_chan_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,8 +334,8 @@ module vgm_coord_setup
       if (wprod_chan_q == '0) begin
         qpos_tok_q <= wprod_tok_q;
       end
-      qpos_q[wprod_chan_q].x <= QPOS_W'((WPROD_W'(upper_q[0]) <<< 5) + wprod_q[0]);
-      qpos_q[wprod_chan_q].y <= QPOS_W'((WPROD_W'(upper_q[1]) <<< 5) + wprod_q[1]);
+      qpos_q[chan_index(wprod_chan_q)].x <= QPOS_W'((WPROD_W'(upper_q[0]) <<< 5) + wprod_q[0]);
+      qpos_q[chan_index(wprod_chan_q)].y <= QPOS_W'((WPROD_W'(upper_q[1]) <<< 5) + wprod_q[1]);
     end
   end
 
@@ -482,8 +482,10 @@ module vgm_coord_setup
   cell_step_t  [NUM_QTY-1:0] cell_step_q;
   cell_head_t                cell_head_q;
   line_info_t                delta_ctx;
+  logic signed [  VTX_W-1:0] prev_vtx;
 
   assign delta_ctx  = info_q[delta_tok_q.line[0]];
+  assign prev_vtx   = prev_vtx_q[qty_index(vtx_qty_q)];
   assign col_retire = delta_valid_q && (delta_qty_q == QTY_W'(NUM_QTY - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -499,15 +501,15 @@ module vgm_coord_setup
 
   always_ff @(posedge clk) begin
     if (vtx_valid_q) begin
-      delta_qty_q           <= vtx_qty_q;
-      delta_tok_q           <= vtx_tok_q;
-      delta_q               <= DELTA_W'(vtx_q) - DELTA_W'(prev_vtx_q[vtx_qty_q]);
-      left_q                <= prev_vtx_q[vtx_qty_q];
-      prev_vtx_q[vtx_qty_q] <= vtx_q;
+      delta_qty_q                      <= vtx_qty_q;
+      delta_tok_q                      <= vtx_tok_q;
+      delta_q                          <= DELTA_W'(vtx_q) - DELTA_W'(prev_vtx);
+      left_q                           <= prev_vtx;
+      prev_vtx_q[qty_index(vtx_qty_q)] <= vtx_q;
     end
     if (delta_valid_q) begin
-      cell_step_q[delta_qty_q].vertex <= left_q;
-      cell_step_q[delta_qty_q].delta  <= delta_q;
+      cell_step_q[qty_index(delta_qty_q)].vertex <= left_q;
+      cell_step_q[qty_index(delta_qty_q)].delta  <= delta_q;
       if (delta_qty_q == QTY_W'(NUM_QTY - 1)) begin
         prev_col_err_q <= delta_tok_q.error;
         cell_head_q.line <= delta_tok_q.line;

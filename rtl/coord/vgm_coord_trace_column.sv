@@ -102,7 +102,7 @@ module vgm_coord_trace_column
   // One channel per cycle shares the multipliers. Channel c is ready c cycles
   // after the column, before the transform reads it at step 3c.
   assign interp_active = pos_valid_q || interp_busy_q;
-  assign interp_chan = pos_valid_q ? 2'd0 : interp_chan_q;
+  assign interp_chan = pos_valid_q ? 2'd0 : chan_index(interp_chan_q);
   assign interp_weight = pos_valid_q ? weight : weight_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -295,7 +295,8 @@ module vgm_coord_trace_column
 
   always_ff @(posedge clk) begin
     if (mul_valid_q[MUL_LAT-1]) begin
-      col_value_q[mul_qty] <= TSUM_W'(prod_x) + TSUM_W'(prod_y) + (TSUM_W'(mul_const) <<< 20);
+      col_value_q[qty_index(mul_qty)] <= TSUM_W'(prod_x) + TSUM_W'(prod_y) +
+          (TSUM_W'(mul_const) <<< 20);
     end
     if (mul_valid_q[MUL_LAT-1] && (mul_qty == QTY_W'(NUM_QTY - 1))) begin
       col_done_col_q   <= mul_col;
@@ -317,10 +318,9 @@ module vgm_coord_trace_column
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
-      walk_delta[k] = ((TSUM_W + 4)'(cur_q[3*walk_chan_q+k]) -
-                       (TSUM_W + 4)'(prev_q[3*walk_chan_q+k])) *
-                      $signed((TSUM_W + 4)'(walk_point_q));
-      walk_value[k] = prev_q[3*walk_chan_q+k] + TSUM_W'(walk_delta[k] >>> STEP_W);
+      walk_delta[k] = ((TSUM_W + 4)'(cur_q[3*chan_index(walk_chan_q)+k]) - (TSUM_W + 4)'(
+                       prev_q[3*chan_index(walk_chan_q)+k])) * $signed((TSUM_W + 4)'(walk_point_q));
+      walk_value[k] = prev_q[3*chan_index(walk_chan_q)+k] + TSUM_W'(walk_delta[k] >>> STEP_W);
     end
   end
 

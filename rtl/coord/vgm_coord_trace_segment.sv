@@ -60,32 +60,35 @@ module vgm_coord_trace_segment
   logic        [       SEG_W-1:0] push_segment_q;
   logic                           push_last_q;
   trace_seg_t                     push_seg;
+  logic        [             1:0] tile_chan;
+
+  assign tile_chan = chan_index(tile_tag.chan);
 
   always_comb begin
-    merged.x_lo = (last_span_q[tile_tag.chan].x_lo < tile_span.x_lo) ?
-                  last_span_q[tile_tag.chan].x_lo : tile_span.x_lo;
-    merged.y_lo = (last_span_q[tile_tag.chan].y_lo < tile_span.y_lo) ?
-                  last_span_q[tile_tag.chan].y_lo : tile_span.y_lo;
-    merged.x_hi = (last_span_q[tile_tag.chan].x_hi > tile_span.x_hi) ?
-                  last_span_q[tile_tag.chan].x_hi : tile_span.x_hi;
-    merged.y_hi = (last_span_q[tile_tag.chan].y_hi > tile_span.y_hi) ?
-                  last_span_q[tile_tag.chan].y_hi : tile_span.y_hi;
+    merged.x_lo = (last_span_q[tile_chan].x_lo < tile_span.x_lo) ?
+                  last_span_q[tile_chan].x_lo : tile_span.x_lo;
+    merged.y_lo = (last_span_q[tile_chan].y_lo < tile_span.y_lo) ?
+                  last_span_q[tile_chan].y_lo : tile_span.y_lo;
+    merged.x_hi = (last_span_q[tile_chan].x_hi > tile_span.x_hi) ?
+                  last_span_q[tile_chan].x_hi : tile_span.x_hi;
+    merged.y_hi = (last_span_q[tile_chan].y_hi > tile_span.y_hi) ?
+                  last_span_q[tile_chan].y_hi : tile_span.y_hi;
     merged_outside = (merged.x_hi < 0) || (merged.y_hi < 0) ||
         (merged.x_lo > $signed(line_tiles_x_max)) || (merged.y_lo > $signed(line_tiles_y_max));
-    merged_valid = last_inside_q[tile_tag.chan] && tile_inside && !(line_border && merged_outside);
+    merged_valid = last_inside_q[tile_chan] && tile_inside && !(line_border && merged_outside);
   end
 
   always_ff @(posedge clk) begin
     if (tile_valid) begin
-      last_span_q[tile_tag.chan]       <= tile_span;
-      last_inside_q[tile_tag.chan]     <= tile_inside;
-      seg_valid_q[tile_tag.chan]       <= merged_valid;
-      seg_range_q[tile_tag.chan].lo.tx <= TILE_W'(clip(merged.x_lo, line_tiles_x_max));
-      seg_range_q[tile_tag.chan].lo.ty <= TILE_W'(clip(merged.y_lo, line_tiles_y_max));
-      seg_range_q[tile_tag.chan].hi.tx <= TILE_W'(clip(merged.x_hi, line_tiles_x_max));
-      seg_range_q[tile_tag.chan].hi.ty <= TILE_W'(clip(merged.y_hi, line_tiles_y_max));
-      push_segment_q                   <= SEG_W'(tile_tag.index - 1'b1);
-      push_last_q                      <= tile_tag.last;
+      last_span_q[tile_chan]       <= tile_span;
+      last_inside_q[tile_chan]     <= tile_inside;
+      seg_valid_q[tile_chan]       <= merged_valid;
+      seg_range_q[tile_chan].lo.tx <= TILE_W'(clip(merged.x_lo, line_tiles_x_max));
+      seg_range_q[tile_chan].lo.ty <= TILE_W'(clip(merged.y_lo, line_tiles_y_max));
+      seg_range_q[tile_chan].hi.tx <= TILE_W'(clip(merged.x_hi, line_tiles_x_max));
+      seg_range_q[tile_chan].hi.ty <= TILE_W'(clip(merged.y_hi, line_tiles_y_max));
+      push_segment_q               <= SEG_W'(tile_tag.index - 1'b1);
+      push_last_q                  <= tile_tag.last;
     end
   end
 
