@@ -154,8 +154,8 @@ module vgm_cache_data
     // An own fill at a due line's place waits for that line
     alloc_left = head_alloc & ~taken_q;
     for (int p = 0; p < POS_NUM; p++) begin
-      alloc_ready[p] = alloc_left[p] && !head_blocked[p] && rid_data_slot_complete[head_slot[p]] &&
-                       wq_room[head_bank[p]];
+      alloc_ready[p] = alloc_left[p] && !head_blocked[p] && (head_slot[p] < SLOT_W'(SLOT_NUM)) &&
+                       rid_data_slot_complete[head_slot[p]] && wq_room[head_bank[p]];
     end
     left_single = (alloc_left & (alloc_left - POS_NUM'(1))) == '0;
     first_ready = alloc_ready & (~alloc_ready + POS_NUM'(1));
@@ -275,7 +275,7 @@ module vgm_cache_data
       rd_bank_q   <= fill_bank;
       rd_addr_q   <= fill_addr;
       rd_slot_q   <= fill_slot;
-      rd_poison_q <= rid_data_slot_error[fill_slot];
+      rd_poison_q <= (fill_slot < SLOT_W'(SLOT_NUM)) && rid_data_slot_error[fill_slot];
     end
   end
 

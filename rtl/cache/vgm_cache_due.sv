@@ -141,6 +141,10 @@ module vgm_cache_due
   logic               push_wait;
   logic [INDEX_W-1:0] push_pred;
   logic [DUE_NUM-1:0] released;
+  logic               push_complete;
+
+  assign push_complete = (data_due_push_slot < SLOT_W'(SLOT_NUM)) &&
+                         rid_data_slot_complete[data_due_push_slot];
 
   always_comb begin
     push_wait = 1'b0;
@@ -175,7 +179,7 @@ module vgm_cache_due
     end else begin
       for (int k = 0; k < DUE_NUM; k++) begin
         due_q[k]      <= due[k];
-        complete_q[k] <= rid_data_slot_complete[slot_q[k]];
+        complete_q[k] <= (slot_q[k] < SLOT_W'(SLOT_NUM)) && rid_data_slot_complete[slot_q[k]];
         if (released[k]) begin
           wait_q[k] <= 1'b0;
         end
@@ -189,7 +193,7 @@ module vgm_cache_due
       if (data_due_push) begin
         valid_q[free_entry]    <= 1'b1;
         due_q[free_entry]      <= (data_due_push_mark == data_due_seq);
-        complete_q[free_entry] <= rid_data_slot_complete[data_due_push_slot];
+        complete_q[free_entry] <= push_complete;
         wait_q[free_entry]     <= push_wait;
         tail_q[free_entry]     <= 1'b1;
       end

@@ -35,7 +35,7 @@ module vgm_cache_fill_buffer
                                                   input logic half);
     logic [GROUP_W:0] sum;
     sum = {1'b0, group} + (GROUP_W + 1)'(half);
-    return (sum == (GROUP_W + 1)'(GROUP_NUM)) ? '0 : sum[GROUP_W-1:0];
+    return (sum >= (GROUP_W + 1)'(GROUP_NUM)) ? '0 : sum[GROUP_W-1:0];
   endfunction
 
   logic [  GROUP_W-1:0]                write_group;

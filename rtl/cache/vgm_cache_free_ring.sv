@@ -32,7 +32,8 @@ module vgm_cache_free_ring
   // at one row only.
   always_comb begin
     for (int j = 0; j < BANK_NUM; j++) begin
-      column[j] = ring_q[INDEX_W'(ring_column(int'(head_q), j, ENTRY_NUM))];
+      column[j] = (int'(head_q) < ENTRY_NUM) ?
+          ring_q[INDEX_W'(ring_column(int'(head_q), j, ENTRY_NUM))] : '0;
     end
     for (int r = 0; r < BANK_NUM; r++) begin
       ring_offer[r] = column[head_q[BANK_W-1:0]+BANK_W'(r)];
@@ -52,7 +53,7 @@ module vgm_cache_free_ring
     end else begin
       head_q  <= INDEX_W'(ring_add(int'(head_q), int'(ring_take), ENTRY_NUM));
       count_q <= count_q - COUNT_W'(ring_take) + COUNT_W'(ring_push);
-      if (ring_push) begin
+      if (ring_push && (ring_add(int'(head_q), int'(count_q), ENTRY_NUM) < ENTRY_NUM)) begin
         ring_q[INDEX_W'(ring_add(int'(head_q), int'(count_q), ENTRY_NUM))] <= ring_push_id;
       end
     end

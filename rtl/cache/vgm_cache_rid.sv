@@ -151,11 +151,11 @@ module vgm_cache_rid
       if (axi_cache_beat_valid) begin
         rid_error_q[beat_rid] <= !beat_last && beat_error;
       end
-      if (rid_release) begin
+      if (rid_release && (beat_slot < SLOT_W'(SLOT_NUM))) begin
         slot_complete_q[beat_slot] <= 1'b1;
         slot_error_q[beat_slot]    <= beat_error;
       end
-      if (data_rid_slot_free) begin
+      if (data_rid_slot_free && (data_rid_slot_free_id < SLOT_W'(SLOT_NUM))) begin
         slot_complete_q[data_rid_slot_free_id] <= 1'b0;
         slot_error_q[data_rid_slot_free_id]    <= 1'b0;
       end
@@ -177,7 +177,9 @@ module vgm_cache_rid
   always_ff @(posedge clk) begin
     for (int b = 0; b < BANK_NUM; b++) begin
       if (tag_rid_alloc[b]) begin
-        rid_slot_q[alloc_rid[b]]                <= tag_rid_alloc_info[b].slot;
+        rid_slot_q[alloc_rid[b]] <= tag_rid_alloc_info[b].slot;
+      end
+      if (tag_rid_alloc[b] && (tag_rid_alloc_info[b].slot < SLOT_W'(SLOT_NUM))) begin
         slot_num_q[tag_rid_alloc_info[b].slot]  <= tag_rid_alloc_info[b].num;
         slot_flip_q[tag_rid_alloc_info[b].slot] <= tag_rid_alloc_info[b].flip;
       end
@@ -196,7 +198,8 @@ module vgm_cache_rid
   logic                                flip_slot_release;
 
   assign flip_rid_release  = rid_release && rid_flip_q[beat_rid];
-  assign flip_slot_release = data_rid_slot_free && slot_flip_q[data_rid_slot_free_id];
+  assign flip_slot_release = data_rid_slot_free && (data_rid_slot_free_id < SLOT_W'(SLOT_NUM)) &&
+                             slot_flip_q[data_rid_slot_free_id];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,7 +213,8 @@ module vgm_cache_rid
         for (int b = 0; b < BANK_NUM; b++) begin
           count = count + SCOUNT_W'(tag_rid_alloc[b] && (tag_rid_alloc_info[b].num == BUFNUM_W'(n)));
         end
-        if (data_rid_slot_free && (slot_num_q[data_rid_slot_free_id] == BUFNUM_W'(n))) begin
+        if (data_rid_slot_free && (data_rid_slot_free_id < SLOT_W'(SLOT_NUM)) &&
+            (slot_num_q[data_rid_slot_free_id] == BUFNUM_W'(n))) begin
           count = count - 1'b1;
         end
         num_slots_q[n] <= count;

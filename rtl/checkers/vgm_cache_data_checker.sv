@@ -249,16 +249,16 @@ module vgm_cache_data_checker
       slot_read_q    <= '0;
       slot_written_q <= '0;
     end else begin
-      if (data_rid_slot_free) begin
+      if (data_rid_slot_free && (32'(data_rid_slot_free_id) < SLOT_NUM)) begin
         slot_read_q[data_rid_slot_free_id]    <= 1'b0;
         slot_written_q[data_rid_slot_free_id] <= '0;
       end
-      if (data_fill_re) begin
+      if (data_fill_re && (32'(data_fill_slot) < SLOT_NUM)) begin
         slot_read_q[data_fill_slot] <= 1'b1;
       end
       for (int b = 0; b < BANK_NUM; b++) begin
         for (int c = 0; c < NUM_CHANNELS; c++) begin
-          if (array_we[b][c]) begin
+          if (array_we[b][c] && (32'(array_slot[b][c]) < SLOT_NUM)) begin
             slot_written_q[array_slot[b][c]][c] <= 1'b1;
           end
         end

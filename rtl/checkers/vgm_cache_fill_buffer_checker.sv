@@ -31,11 +31,11 @@ module vgm_cache_fill_buffer_checker
   end
 
   always @(posedge clk) begin
-    if (rid_fill_we) begin
+    if (rid_fill_we && (32'(rid_fill_slot) < SLOT_NUM)) begin
       shadow_q[rid_fill_slot][rid_fill_half*BEAT_BITS+:BEAT_BITS] <= rid_fill_wdata;
       shadow_valid_q[rid_fill_slot][rid_fill_half]                <= 1'b1;
     end
-    if (data_fill_re) begin
+    if (data_fill_re && (32'(data_fill_slot) < SLOT_NUM)) begin
       expect_q <= shadow_q[data_fill_slot];
     end
   end
@@ -44,7 +44,8 @@ module vgm_cache_fill_buffer_checker
     if (!rst_n) begin
       check_q <= 1'b0;
     end else begin
-      check_q <= data_fill_re && (shadow_valid_q[data_fill_slot] == '1);
+      check_q <= data_fill_re && (32'(data_fill_slot) < SLOT_NUM) &&
+                 (shadow_valid_q[data_fill_slot] == '1);
     end
   end
 

@@ -100,12 +100,14 @@ module vgm_cache_rid_checker
         if (axi_cache_beat.beat) begin
           rid_state_q[beat_rid]   <= RID_FREE;
           rid_in_list_q[beat_rid] <= 1'b1;
-          slot_filled_q[rid_owned_slot_q[beat_rid]] <= 1'b1;
+          if (32'(rid_owned_slot_q[beat_rid]) < SLOT_NUM) begin
+            slot_filled_q[rid_owned_slot_q[beat_rid]] <= 1'b1;
+          end
         end else begin
           rid_state_q[beat_rid] <= RID_FIRST_BEAT;
         end
       end
-      if (data_rid_slot_free) begin
+      if (data_rid_slot_free && (32'(data_rid_slot_free_id) < SLOT_NUM)) begin
         slot_held_q[data_rid_slot_free_id]    <= 1'b0;
         slot_in_list_q[data_rid_slot_free_id] <= 1'b1;
         slot_filled_q[data_rid_slot_free_id]  <= 1'b0;
@@ -116,6 +118,8 @@ module vgm_cache_rid_checker
           rid_in_list_q[alloc_rid[b]]  <= 1'b0;
           rid_owned_slot_q[alloc_rid[b]] <= tag_rid_alloc_info[b].slot;
           rid_flip_q[alloc_rid[b]]       <= tag_rid_alloc_info[b].flip;
+        end
+        if (tag_rid_alloc[b] && (32'(tag_rid_alloc_info[b].slot) < SLOT_NUM)) begin
           slot_flip_q[tag_rid_alloc_info[b].slot] <= tag_rid_alloc_info[b].flip;
           slot_filled_q[tag_rid_alloc_info[b].slot] <= 1'b0;
           slot_held_q[tag_rid_alloc_info[b].slot] <= 1'b1;

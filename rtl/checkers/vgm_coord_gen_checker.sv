@@ -191,7 +191,7 @@ module vgm_coord_gen_checker
     slot = int'(cell_write);
     for (int k = 0; k < CELL_SLOTS; k++) begin
       slot = (slot == 0) ? CELL_SLOTS - 1 : slot - 1;
-      if (k < used) begin
+      if ((k < used) && (slot < CELL_SLOTS)) begin
         cell_run[slot] = 1'b1;
       end
     end
@@ -374,7 +374,8 @@ bind vgm_coord_gen vgm_coord_gen_checker u_coord_gen_checker (
   .line_receive_open(u_lines.receive_open_q),
   .line_receive_entry(u_lines.entry[u_lines.receive_q]),
   .uv_cell_load(uv_cell_load),
-  .uv_cell_live(u_cells.full_q[u_cells.uv_sel] && !u_cells.dropped_q[u_cells.uv_sel]),
+  .uv_cell_live((32'(u_cells.uv_sel) < CELL_SLOTS) && u_cells.full_q[u_cells.uv_sel] &&
+                !u_cells.dropped_q[u_cells.uv_sel]),
   .w_cell_pop(cell_pop),
   .w_cell_valid(cell_avail),
   .setup_cell_push(setup_cell_push),

@@ -27,7 +27,7 @@ module vgm_fifo #(
 
   assign push_ready = (count_q != CW'(DEPTH));
   assign pop_valid  = (count_q != '0);
-  assign pop_data   = mem_q[rd_ptr_q];
+  assign pop_data   = (32'(rd_ptr_q) < DEPTH) ? mem_q[rd_ptr_q] : '0;
   assign fifo_count = count_q;
   assign push_fire  = push_valid && push_ready;
   assign pop_fire   = pop_valid && pop_ready;
@@ -60,7 +60,7 @@ module vgm_fifo #(
 
   // Storage
   always_ff @(posedge clk) begin
-    if (push_fire) begin
+    if (push_fire && (32'(wr_ptr_q) < DEPTH)) begin
       mem_q[wr_ptr_q] <= push_data;
     end
   end

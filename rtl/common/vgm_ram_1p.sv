@@ -24,7 +24,7 @@ module vgm_ram_1p #(
   logic [WIDTH-1:0] mem_q[DEPTH];
 
   always_ff @(posedge clk) begin
-    if (ram_en && ram_we) begin
+    if (ram_en && ram_we && (32'(ram_addr) < DEPTH)) begin
       mem_q[ram_addr] <= ram_wdata;
     end
   end
@@ -35,7 +35,7 @@ module vgm_ram_1p #(
   if (HOLD) begin : g_hold
     always_ff @(posedge clk) begin
       if (ram_en && !ram_we) begin
-        ram_rdata <= mem_q[ram_addr];
+        ram_rdata <= (32'(ram_addr) < DEPTH) ? mem_q[ram_addr] : '1;
       end
     end
   end else begin : g_no_hold
@@ -52,7 +52,7 @@ module vgm_ram_1p #(
 
     always_ff @(posedge clk) begin
       if (ram_en && !ram_we) begin
-        read_word_q <= mem_q[ram_addr];
+        read_word_q <= (32'(ram_addr) < DEPTH) ? mem_q[ram_addr] : '1;
       end
     end
 

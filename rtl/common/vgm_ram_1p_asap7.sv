@@ -32,10 +32,10 @@ module vgm_ram_1p
 
     always_ff @(posedge clk) begin
       if (ram_en) begin
-        if (ram_we) begin
+        if (ram_we && (32'(ram_addr) < DEPTH)) begin
           mem_q[ram_addr] <= ram_wdata;
         end else begin
-          ram_rdata <= mem_q[ram_addr];
+          ram_rdata <= (32'(ram_addr) < DEPTH) ? mem_q[ram_addr] : '0;
         end
       end
     end

@@ -25,7 +25,7 @@ module vgm_ram_1r1w #(
   logic [WIDTH-1:0] mem_q [DEPTH];
 
   always_ff @(posedge clk) begin
-    if (ram_we) begin
+    if (ram_we && (32'(ram_waddr) < DEPTH)) begin
       mem_q[ram_waddr] <= ram_wdata;
     end
   end
@@ -36,7 +36,7 @@ module vgm_ram_1r1w #(
   if (HOLD) begin : g_hold
     always_ff @(posedge clk) begin
       if (ram_re) begin
-        ram_rdata <= mem_q[ram_raddr];
+        ram_rdata <= (32'(ram_raddr) < DEPTH) ? mem_q[ram_raddr] : '1;
       end
     end
   end else begin : g_no_hold
@@ -53,7 +53,7 @@ module vgm_ram_1r1w #(
 
     always_ff @(posedge clk) begin
       if (ram_re) begin
-        read_word_q <= mem_q[ram_raddr];
+        read_word_q <= (32'(ram_raddr) < DEPTH) ? mem_q[ram_raddr] : '1;
       end
     end
 

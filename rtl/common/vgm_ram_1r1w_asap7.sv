@@ -32,14 +32,14 @@ module vgm_ram_1r1w
     logic [WIDTH-1:0] mem_q[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (ram_we) begin
+      if (ram_we && (32'(ram_waddr) < DEPTH)) begin
         mem_q[ram_waddr] <= ram_wdata;
       end
     end
 
     always_ff @(posedge clk) begin
       if (ram_re) begin
-        ram_rdata <= mem_q[ram_raddr];
+        ram_rdata <= (32'(ram_raddr) < DEPTH) ? mem_q[ram_raddr] : '0;
       end
     end
 

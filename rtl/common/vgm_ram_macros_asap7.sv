@@ -297,7 +297,7 @@ module vgm_ram_macros_asap7
     end
   end
 
-  assign read_word = rdata_bank[read_bank_q][WIDTH-1:0];
+  assign read_word = (32'(read_bank_q) < BANKS) ? rdata_bank[read_bank_q][WIDTH-1:0] : '0;
 
   vgm_ram_hold_asap7 #(
     .WIDTH(WIDTH),

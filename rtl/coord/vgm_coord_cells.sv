@@ -49,10 +49,11 @@ module vgm_coord_cells
     return (slot == PTR_W'(CELL_SLOTS - 1)) ? '0 : slot + 1'b1;
   endfunction
 
-  // A pointer past the last slot, possible only at power-up, reads and writes
-  // the last slot, because Verilator writes such an index past a packed array
-  function automatic logic [PTR_W-1:0] slot_index(input logic [PTR_W-1:0] slot);
-    return (slot < PTR_W'(CELL_SLOTS)) ? slot : PTR_W'(CELL_SLOTS - 1);
+  // A pointer past the last slot, possible only at power-up, reads as an
+  // empty slot and writes nothing, because Verilator writes such an index
+  // past a packed array
+  function automatic logic slot_exists(input logic [PTR_W-1:0] slot);
+    return 32'(slot) < CELL_SLOTS;
   endfunction
 
   always_comb begin
@@ -71,21 +72,21 @@ module vgm_coord_cells
     uv_passed = '0;
     found     = 1'b0;
     for (int i = 0; i < CELL_SLOTS; i++) begin
-      if (!found && full_q[slot_index(probe)] && !dropped_q[slot_index(probe)]) begin
+      if (!found && slot_exists(probe) && full_q[probe] && !dropped_q[probe]) begin
         uv_sel = probe;
         found  = 1'b1;
-      end else if (!found) begin
-        uv_passed[slot_index(probe)] = 1'b1;
+      end else if (!found && slot_exists(probe)) begin
+        uv_passed[probe] = 1'b1;
       end
       probe = next_slot(probe);
     end
   end
 
-  assign skip = full_q[slot_index(uv_ptr_q)] && dropped_q[slot_index(uv_ptr_q)] && !uv_cell_load;
-  assign cell_push_ready = !full_q[slot_index(write_q)];
+  assign skip = slot_exists(uv_ptr_q) && full_q[uv_ptr_q] && dropped_q[uv_ptr_q] && !uv_cell_load;
+  assign cell_push_ready = !(slot_exists(write_q) && full_q[write_q]);
   assign cell_w_valid = (w_count_q != '0);
-  assign cell_w_head = slot_q[slot_index(w_ptr_q)];
-  assign cell_uv_step = slot_q[slot_index(uv_sel)].step;
+  assign cell_w_head = slot_q[w_ptr_q];
+  assign cell_uv_step = slot_q[uv_sel].step;
   assign cell_setup_count = ((CELL_CNT_W + 1)'(used) > (CELL_CNT_W + 1)'(w_count_q) +
                              (CELL_CNT_W + 1)'(2)) ? CELL_CNT_W'(used - (PTR_W + 1)'(2)) : w_count_q;
 
@@ -102,14 +103,16 @@ module vgm_coord_cells
     end else begin
       w_count_q <= w_count_q + CELL_CNT_W'(setup_cell_push) - CELL_CNT_W'(w_cell_pop);
       if (setup_cell_push) begin
-        full_q[slot_index(write_q)]    <= 1'b1;
-        dropped_q[slot_index(write_q)] <= 1'b0;
-        write_q                        <= next_slot(write_q);
+        write_q <= next_slot(write_q);
+      end
+      if (setup_cell_push && slot_exists(write_q)) begin
+        full_q[write_q]    <= 1'b1;
+        dropped_q[write_q] <= 1'b0;
       end
       if (w_cell_pop) begin
         w_ptr_q <= next_slot(w_ptr_q);
-        if (w_cell_unused) begin
-          dropped_q[slot_index(w_ptr_q)] <= 1'b1;
+        if (w_cell_unused && slot_exists(w_ptr_q)) begin
+          dropped_q[w_ptr_q] <= 1'b1;
         end
       end
 
@@ -129,19 +132,21 @@ module vgm_coord_cells
         // passed both. Keeping it would leave a hole behind it that the
         // write pointer cannot reach, and the queue would hold fewer cells
         // than the setup counts on.
-        if (uv_holds_q) begin
-          full_q[slot_index(uv_cur_q)] <= 1'b0;
+        if (uv_holds_q && slot_exists(uv_cur_q)) begin
+          full_q[uv_cur_q] <= 1'b0;
         end
-        full_q[slot_index(uv_ptr_q)] <= 1'b0;
-        uv_holds_q                   <= 1'b0;
-        uv_ptr_q                     <= next_slot(uv_ptr_q);
+        if (slot_exists(uv_ptr_q)) begin
+          full_q[uv_ptr_q] <= 1'b0;
+        end
+        uv_holds_q <= 1'b0;
+        uv_ptr_q   <= next_slot(uv_ptr_q);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (setup_cell_push) begin
-      slot_q[slot_index(write_q)] <= setup_cell;
+    if (setup_cell_push && slot_exists(write_q)) begin
+      slot_q[write_q] <= setup_cell;
     end
   end
 

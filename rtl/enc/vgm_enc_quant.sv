@@ -137,8 +137,10 @@ module vgm_enc_quant
   logic        [  COST_W-1:0]             cost;
   ycc_t        [ GROUP_N-1:0]             final_recon;
   group_code_t                            code;
+  logic        [ COUNT_W-1:0]             last_pixel;
 
-  assign prev_size = group_data_q.first ? '0 : prev_size_q;
+  assign prev_size  = group_data_q.first ? '0 : prev_size_q;
+  assign last_pixel = group_data_q.count - 1'b1;
 
   always_comb begin
     pred_cost = COST_W'(1);
@@ -239,7 +241,7 @@ module vgm_enc_quant
 
   always_ff @(posedge clk) begin
     if (decide) begin
-      quant_pred_left_q    <= final_recon[group_data_q.count-1'b1];
+      quant_pred_left_q    <= (last_pixel < COUNT_W'(GROUP_N)) ? final_recon[last_pixel] : '0;
       quant_entropy_code_q <= code;
       quant_out_x_q        <= group_data_q.x;
       quant_out_count_q    <= group_data_q.count;
