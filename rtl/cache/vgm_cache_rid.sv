@@ -177,11 +177,11 @@ module vgm_cache_rid
   always_ff @(posedge clk) begin
     for (int b = 0; b < BANK_NUM; b++) begin
       if (tag_rid_alloc[b]) begin
-        rid_slot_q[alloc_rid[b]] <= tag_rid_alloc_info[b].slot;
-      end
-      if (tag_rid_alloc[b] && (tag_rid_alloc_info[b].slot < SLOT_W'(SLOT_NUM))) begin
-        slot_num_q[tag_rid_alloc_info[b].slot]  <= tag_rid_alloc_info[b].num;
-        slot_flip_q[tag_rid_alloc_info[b].slot] <= tag_rid_alloc_info[b].flip;
+        rid_slot_q[alloc_rid[b]]                <= tag_rid_alloc_info[b].slot;
+        if (tag_rid_alloc_info[b].slot < SLOT_W'(SLOT_NUM)) begin
+          slot_num_q[tag_rid_alloc_info[b].slot]  <= tag_rid_alloc_info[b].num;
+          slot_flip_q[tag_rid_alloc_info[b].slot] <= tag_rid_alloc_info[b].flip;
+        end
       end
     end
   end
@@ -198,8 +198,7 @@ module vgm_cache_rid
   logic                                flip_slot_release;
 
   assign flip_rid_release  = rid_release && rid_flip_q[beat_rid];
-  assign flip_slot_release = data_rid_slot_free && (data_rid_slot_free_id < SLOT_W'(SLOT_NUM)) &&
-                             slot_flip_q[data_rid_slot_free_id];
+  assign flip_slot_release = data_rid_slot_free && slot_flip_q[data_rid_slot_free_id];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
