@@ -49,6 +49,13 @@ module vgm_coord_cells
     return (slot == PTR_W'(CELL_SLOTS - 1)) ? '0 : slot + 1'b1;
   endfunction
 
+  // A pointer past the last slot, possible only at power-up, reads as an
+  // empty slot and writes nothing, because Verilator writes such an index
+  // past a packed array
+  function automatic logic slot_exists(input logic [PTR_W-1:0] slot);
+    return 32'(slot) < CELL_SLOTS;
+  endfunction
+
   always_comb begin
     used = '0;
     for (int e = 0; e < CELL_SLOTS; e++) begin
@@ -65,18 +72,18 @@ module vgm_coord_cells
     uv_passed = '0;
     found     = 1'b0;
     for (int i = 0; i < CELL_SLOTS; i++) begin
-      if (!found && full_q[probe] && !dropped_q[probe]) begin
+      if (!found && slot_exists(probe) && full_q[probe] && !dropped_q[probe]) begin
         uv_sel = probe;
         found  = 1'b1;
-      end else if (!found) begin
+      end else if (!found && slot_exists(probe)) begin
         uv_passed[probe] = 1'b1;
       end
       probe = next_slot(probe);
     end
   end
 
-  assign skip = full_q[uv_ptr_q] && dropped_q[uv_ptr_q] && !uv_cell_load;
-  assign cell_push_ready = !full_q[write_q];
+  assign skip = slot_exists(uv_ptr_q) && full_q[uv_ptr_q] && dropped_q[uv_ptr_q] && !uv_cell_load;
+  assign cell_push_ready = !(slot_exists(write_q) && full_q[write_q]);
   assign cell_w_valid = (w_count_q != '0);
   assign cell_w_head = slot_q[w_ptr_q];
   assign cell_uv_step = slot_q[uv_sel].step;
@@ -96,13 +103,15 @@ module vgm_coord_cells
     end else begin
       w_count_q <= w_count_q + CELL_CNT_W'(setup_cell_push) - CELL_CNT_W'(w_cell_pop);
       if (setup_cell_push) begin
+        write_q <= next_slot(write_q);
+      end
+      if (setup_cell_push && slot_exists(write_q)) begin
         full_q[write_q]    <= 1'b1;
         dropped_q[write_q] <= 1'b0;
-        write_q            <= next_slot(write_q);
       end
       if (w_cell_pop) begin
         w_ptr_q <= next_slot(w_ptr_q);
-        if (w_cell_unused) begin
+        if (w_cell_unused && slot_exists(w_ptr_q)) begin
           dropped_q[w_ptr_q] <= 1'b1;
         end
       end
@@ -123,18 +132,20 @@ module vgm_coord_cells
         // passed both. Keeping it would leave a hole behind it that the
         // write pointer cannot reach, and the queue would hold fewer cells
         // than the setup counts on.
-        if (uv_holds_q) begin
+        if (uv_holds_q && slot_exists(uv_cur_q)) begin
           full_q[uv_cur_q] <= 1'b0;
         end
-        full_q[uv_ptr_q] <= 1'b0;
-        uv_holds_q       <= 1'b0;
-        uv_ptr_q         <= next_slot(uv_ptr_q);
+        if (slot_exists(uv_ptr_q)) begin
+          full_q[uv_ptr_q] <= 1'b0;
+        end
+        uv_holds_q <= 1'b0;
+        uv_ptr_q   <= next_slot(uv_ptr_q);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (setup_cell_push) begin
+    if (setup_cell_push && slot_exists(write_q)) begin
       slot_q[write_q] <= setup_cell;
     end
   end
