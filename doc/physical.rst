@@ -593,11 +593,11 @@ of each corner and counts the routed nets, and ``make pnr-report`` checks
 every figure and the delays of every port.
 
 The units that finished are listed in the following table, with the figures
-that ``make pnr-report`` printed for them. The runs used the configuration,
-constraints and RTL of commit 5eed41f. The SDC of the runs of ``vgm_axi_rd``
-and ``vgm_mesh_fetch`` differed from it only in the wording of one comment.
-The packer's sideband reset (5ba4987) came after these runs, so its layout is
-of the packer before that change. ``vgm_timing`` and ``vgm_line_buffer`` ran on 124976d. Cells count every
+that ``make pnr-report`` printed for them. ``vgm_timing`` was laid out on
+commit d5396fa and ``vgm_regs`` and ``vgm_axi_rd`` on 7953eef, whose RTL,
+configuration and constraints of these units are those of the release.
+``vgm_mesh_fetch`` ran on 5eed41f and ``vgm_line_buffer`` on 124976d. The
+packer row is of 5eed41f, before the packer's sideband reset (5ba4987). Cells count every
 instance but the fill and tap cells, so they include the port buffers and tie
 cells that the flow adds, and the area is theirs with the macros.
 Slack is the worst over all paths at the corner, recovery and removal at the
@@ -607,22 +607,22 @@ asynchronous reset pins included.
 Unit                  Cells   Macros  Area (um2)  Die (um2)   WC setup  WC hold  BC setup  BC hold  DRC  Routed nets
                                                               (ps)      (ps)     (ps)      (ps)
 ====================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
-``vgm_axi_rd``        3,406   0       350.2       2,664.9     540.5     20.8     834.5     19.5     0    3,432/3,432
+``vgm_axi_rd``        3,344   0       350.2       2,659.9     538.2     25.8     850.6     15.0     0    3,375/3,375
 ``vgm_mesh_fetch``    7,127   8       3,030.2     7,965.4     1,098.3   33.0     1,560.3   3.0      0    7,153/7,153
-``vgm_regs``          19,308  0       2,471.0     6,210.7     810.3     30.7     951.0     12.5     0    18,511/18,511
+``vgm_regs``          19,406  0       2,509.2     6,321.8     751.5     31.4     1,379.7   12.5     0    18,474/18,474
 ``vgm_packer``        9,078   0       1,138.4     3,149.7     561.9     33.7     953.5     18.7     0    8,743/8,743
-``vgm_timing``        13,976  0       1,632.0     4,411.2     223.2     22.5     708.1     16.0     0    13,546/13,546
+``vgm_timing``        14,933  0       1,743.1     4,694.4     141.0     22.5     693.1     16.0     0    14,476/14,476
 ``vgm_line_buffer``   9,757   24      9,826.3     25,376.5    621.6     38.8     875.0     4.6      0    9,516/9,516
 ====================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
 
 The state of every design at the end of the time for this release is given
 in the following table, with its cells after synthesis. The time is that of
 the whole run, on a shared eight-core machine with other runs going.
-``vgm_axi_rd``, ``vgm_mesh_fetch`` and ``vgm_regs`` ran on 5eed41f, the
-other runs on 124976d, all with ``SYN_THREADS=2`` but the packer's first run,
-which had 1. The router of ``vgm_packer`` left 1,639 violations after its
-first iteration and 133 after its second, and both it and ``vgm_regs`` ended
-with none.
+``vgm_timing``, ``vgm_regs`` and ``vgm_axi_rd`` ran on the commits named
+above with ``SYN_THREADS=4``, and their cells are those of ``make
+syn-<unit>`` on ad23348, whose RTL of the three units is the same.
+``vgm_mesh_fetch`` ran on 5eed41f and ``vgm_line_buffer`` on 124976d with
+``SYN_THREADS=2``. The router of ``vgm_regs`` peaked at 7.0 GB.
 
 ``vgm_slice_enc`` was laid out on 047b1b2 (``make pnr-vgm_slice_enc``, then
 ``make pnr-report``). Its 25,173 cells after placement and 4 macros were routed
@@ -636,13 +636,13 @@ was not attempted again.
 ======================  =========  ==========================================  ==========
 Design                  Cells      State                                       Time (min)
 ======================  =========  ==========================================  ==========
-``vgm_axi_rd``          2,208      Routed, every check passes                  52
+``vgm_axi_rd``          2,144      Routed, every check passes                  4
 ``vgm_mesh_fetch``      4,913      Routed, every check passes                  106
 ``vgm_packer``          8,388      Routed on 5eed41f, before its sideband
                                    reset, every check passes
 ``vgm_line_buffer``     7,017      Routed, every check passes                  187
-``vgm_regs``            15,706     Routed, every check passes
-``vgm_timing``          12,658     Routed, every check passes                  150
+``vgm_regs``            15,747     Routed, every check passes                  26
+``vgm_timing``          13,551     Routed, every check passes                  16
 ``vgm_slice_enc``       24,485     Routed on 047b1b2, every net routed, 0      140
                                    DRC, hold slack -7.4 ps at BC (fails)
 ``vgm_pose``            69,220     Not laid out, above 40,000 cells
@@ -676,7 +676,7 @@ for three reasons:
   set pin through a tie cell of its own. These 2,656 tie cells make up 14% of
   the unit's instances and add their pins to the crowded rows.
 
-The router of ``vgm_regs`` held 5.7 GB, that of ``vgm_mesh_fetch`` 3.7 GB.
+The router of ``vgm_mesh_fetch`` held 3.7 GB.
 ``vgm_pose`` (69,220 cells) and ``vgm_filter`` (58,253 cells) are above
 40,000 cells and were not laid out.
 

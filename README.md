@@ -193,12 +193,15 @@ the requirements.
 | Texel cache per eye, speed script, slow corner before placement, commit 3343edb (two lookup ports, 128 read IDs, 320 fill slots, due lines) | at least 0 at 3.0 ns; architecture budget about 300,000 cells | 380,402 cells (over budget), 42,146 flops, 188 macros; 14 failing endpoints, worst -116.6 ps on the port path from `timing_flip_src` to the prefetch engine's probe total, -29.2 ps from `timing_flip_valid` to the range store's write enable; 172.1 ps inside (missed) | `make syn-vgm_texel_cache` |
 | The same, commit 74236c6 (probe total counted a cycle after the probe is taken, RAM macro module shared) | at least 0 at 3.0 ns | 381,351 cells, 42,147 flops, 188 macros; 3 failing endpoints, worst -29.6 ps, all statistics outputs (`cache_stats_flip[8]`, `[7]` and `cache_stats_probe_issued`) reached without a flop from `timing_flip_src` through the probe port's ready; the range store's write enable now has 325.8 ps; 224.7 ps inside (missed) | `make syn-vgm_texel_cache` |
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
+| Slow-corner setup slack before placement, the nine units other than the coordinate generator and the texel cache, commit ad23348 | at least 0 at 3.0 ns | 0 failing endpoints; worst 240.7 ps (`vgm_timing`, 13,551 cells), then 580.3 ps (`vgm_pose`, 69,388 cells) and 631.2 ps (`vgm_axi_rd`); `vgm_regs` 1,242.8 ps | `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
-| Layout of `vgm_axi_rd`, `vgm_mesh_fetch`, `vgm_regs` and `vgm_packer` (before its sideband reset), each whole, 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all four pass: 3,406, 7,127, 19,308 and 9,078 cells; least setup slack 540.5 ps (WC), least hold slack 3.0 ps (`vgm_mesh_fetch`, BC); 0 DRC; every net routed | `make pnr-report` |
-| Layout of `vgm_timing` and `vgm_line_buffer` whole, commit 124976d, as above | every net routed, no router DRC violation, no negative setup or hold slack | both pass: 13,976 and 9,757 cells (24 macros in the line buffer), setup slack 223.2 and 621.6 ps (WC) and 708.1 and 875.0 ps (BC), hold slack 22.5 and 38.8 ps (WC) and 16.0 and 4.6 ps (BC), 0 DRC, every net routed (13,546 and 9,516), 150 and 187 minutes | `make pnr-vgm_timing`, `make pnr-vgm_line_buffer`, `make pnr-report` |
+| Layout of `vgm_timing`, `vgm_regs` and `vgm_axi_rd`, each whole, on this release's RTL (commits d5396fa, 7953eef and 7953eef), 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all three pass: 14,933, 19,406 and 3,344 cells; setup slack 141.0, 751.5 and 538.2 ps (WC) and 693.1, 1,379.7 and 850.6 ps (BC); hold slack 22.5, 31.4 and 25.8 ps (WC) and 16.0, 12.5 and 15.0 ps (BC); 0 DRC; every net routed; 16, 26 and 4 minutes | `make pnr-vgm_timing`, `make pnr-vgm_regs`, `make pnr-vgm_axi_rd`, `make pnr-report` |
+| Layout of `vgm_mesh_fetch` (commit 5eed41f) and `vgm_line_buffer` (124976d), each whole, as above | every net routed, no router DRC violation, no negative setup or hold slack | both pass: 7,127 and 9,757 cells (8 and 24 macros), setup slack 1,098.3 and 621.6 ps (WC) and 1,560.3 and 875.0 ps (BC), hold slack 33.0 and 38.8 ps (WC) and 3.0 and 4.6 ps (BC), 0 DRC, every net routed | `make pnr-report` |
 | Layout of `vgm_slice_enc` whole, commit 047b1b2 | every net routed, no router DRC violation, no negative setup or hold slack | 25,173 cells and 4 macros, 23,826 of 23,826 nets routed, 0 DRC, setup slack 508.5 ps (WC) and 1,400.4 ps (BC), hold slack 38.4 ps (WC) and -7.4 ps (BC, missed) | `make pnr-vgm_slice_enc`, `make pnr-report` |
 | Layout of the packer after its sideband reset, the texel cache at 64 sets, and the coordinate generator's divider and setup stage | as above | not run again on this release: the cache (274,405 cells at 64 sets, before this release) stopped in macro placement, the divider in detailed routing and the setup stage in global routing (see known issues) | `make pnr` |
-| Synthesized unit netlists from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 11 of 11 pass on each unit's latest netlist: nine of 77ca87c, `vgm_packer` of 5ba4987, `vgm_mesh_fetch` of cc479b4 (read flops reset); on 77ca87c the packer and the mesh fetcher fail | `make gate-xreset GATE_DESIGN=<unit>` |
+| Synthesized netlists of `vgm_timing`, `vgm_regs` and `vgm_axi_rd` from their layout runs (this release's RTL) from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 3 of 3 pass; the netlist of `vgm_axi_rd` also passes its unit test (25,510 checks) | `make gate-xreset GATE_DESIGN=<unit> GATE_SYN=build/pnr/<unit>`, `make gate-axi-rd` |
+| `e2e` and `reset_first` on the nine unit netlists of commit ad23348 (this release's RTL of those units), with the coordinate generator, the texel cache and the glue as RTL | bit for bit | `e2e` 3,072 of 3,072 chunks per eye, `reset_first` 1,024 of 1,024 chunks per eye with the readies of the interface specification, section 2.3 | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"`, `make gate-run-reset_first` with the same variables |
+| Synthesized unit netlists of earlier commits from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 11 of 11 pass on each unit's latest netlist: nine of 77ca87c, `vgm_packer` of 5ba4987, `vgm_mesh_fetch` of cc479b4 (read flops reset); on 77ca87c the packer and the mesh fetcher fail | `make gate-xreset GATE_DESIGN=<unit>` |
 | Synthesized top from unknown state in Icarus, inputs idle: nine unit netlists and the glue netlist, coordinate generator and texel cache elaborated from the RTL | every valid, ready, interrupt and AXI control output known after reset, at the levels of the interface specification, section 2.3 | with the packer of 5ba4987 and the mesh fetcher of cc479b4 and the rest of 77ca87c: pass, 15 control outputs known and 12 at their reset levels from cycle -12 to 199; with every netlist of 77ca87c: fail, `tlast` and `tuser` of both streams unknown (the packer before its sideband reset) | `make gate-xreset GATE_SYN=<netlist folder> GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
 | `e2e` on 9 unit netlists with the coordinate generator, the texel cache and the glue as RTL, commit 77ca87c netlists | bit for bit | 3,072 of 3,072 chunks per eye; `reset_first` and `reset_fills` also pass | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
 | `e2e` build with the texel cache netlist (343,663 cells, 77ca87c), the coordinate generator and the glue as RTL | builds within 8 GB and 60 minutes | stopped at 9.3 GB, 317 s into Verilator's front end; the coordinate generator's netlist was not tried | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS=vgm_coord_gen` |
