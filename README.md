@@ -135,6 +135,7 @@ the requirements.
 | Raster start after the enabling COMMIT | the next cycle (section 8.1) | exact, band 0 at +0 cycles from the predicted raster | `make test-top`, `make test-ctrl` |
 | Fixed-point warp against a double-precision warp (unrounded coordinates, filter in double, one rounding), 2160x2160 from 2700x2700, chromatic barrel mesh, rotation sweeps from -20 to 20 degrees in clamp mode and back with perspective in border mode, 13 lavfi items of 8.2 M pixels sampled inside the source, each pixel judged by its worst channel | 99.9% of pixels within 1 LSB, never over 2 | missed: gradients, dither, grain and the low zone plate 100% (worst 1); full-scale noise 94.48% (4,296 pixels over 2, worst 4); text 99.75%, 99.88% and 99.995% (57, 41 and 0 over 2, worst 3); zone plates 99.46% and 86.62% (36 and 31,927 over 2, worst 4); all content 98.48%, 36,357 of 106.6 M pixels over 2 | `make test-model-warp` |
 | Coordinate generator against exact rational arithmetic, 883,548 coordinates, interpolated homographies, every field at the end of its format, midpoint ties at the widest W, tiny W | correctly rounded | all exact, unchanged by the shared carry-save module | `make test-coord` |
+| Coordinate generator started with the cell build's valid flop set, its entry number at 9 and its step at all ones before the first clock edge, then a band in border mode with border colour 0 | the programmed border colour in every cell (interface specification, section 5.4) | 512 of 512 pairs carry border colour 0 | `make test-coord` (`test-coord-power-up`) |
 | Coordinate generator throughput without backpressure, up to 2160 wide | 1 pair per clock | 1.0000 pairs per clock | `make test-coord` |
 | Prefetch trace, 16-pixel segments | every footprint inside its range | all inside | `make test-coord` |
 | Prefetch trace cover of a whole line at full width, tiles named over tiles touched, 0 and 20 degrees | 1.2 to 1.7 (architecture, section 13) | 16 pixels: 1.310 and 1.889 (missed at 20 degrees); 8 pixels: 1.152 and 1.465 | `make test-coord`, `make coord-trace-seg8` |
@@ -208,6 +209,14 @@ the requirements.
 
 ## Known issues
 
+- Array indices that can power up past their array are kept inside it where
+  they write a packed array (the coordinate generator and the cache's
+  fill-slot tables). Reads past a packed array are left in the coordinate
+  generator's cell queue (slots 6 and 7 of its 1,359-bit words, where every
+  bound costs logic on the read) and in the cache's flip-slot count, and
+  writes past an unpacked array are left to the simulator and the hardware,
+  which both drop them. Only the cell build's write has a test that starts
+  from such a state (`test-coord-power-up`).
 - The net from the reset synchronizer to the units is timed for recovery and
   removal by no run. The top is never laid out, and timing after synthesis
   turns recovery and removal checks off and disables the synchronizer's arcs.
