@@ -196,11 +196,11 @@ the requirements.
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
 | Slow-corner setup slack before placement, the nine units other than the coordinate generator and the texel cache, commit ad23348 | at least 0 at 3.0 ns | 0 failing endpoints; worst 240.7 ps (`vgm_timing`, 13,551 cells), then 580.3 ps (`vgm_pose`, 69,388 cells) and 631.2 ps (`vgm_axi_rd`); `vgm_regs` 1,242.8 ps | `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
-| Layout of `vgm_timing`, `vgm_regs` and `vgm_axi_rd`, each whole, on this release's RTL (commits d5396fa, 7953eef and 7953eef), 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all three pass: 14,933, 19,406 and 3,344 cells; setup slack 141.0, 751.5 and 538.2 ps (WC) and 693.1, 1,379.7 and 850.6 ps (BC); hold slack 22.5, 31.4 and 25.8 ps (WC) and 16.0, 12.5 and 15.0 ps (BC); 0 DRC; every net routed; 16, 26 and 4 minutes | `make pnr-vgm_timing`, `make pnr-vgm_regs`, `make pnr-vgm_axi_rd`, `make pnr-report` |
+| Layout of `vgm_timing`, `vgm_regs`, `vgm_axi_rd` and `vgm_packer`, each whole, on this release's RTL (commits d5396fa, 7953eef, 7953eef and ad23348), 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all four pass: 14,933, 19,406, 3,344 and 9,270 cells; setup slack 141.0, 751.5, 538.2 and 474.8 ps (WC) and 693.1, 1,379.7, 850.6 and 929.9 ps (BC); hold slack 22.5, 31.4, 25.8 and 24.4 ps (WC) and 16.0, 12.5, 15.0 and 18.6 ps (BC); 0 DRC; every net routed; 16, 26, 4 and 12 minutes | `make pnr-<unit>`, `make pnr-report` |
 | Layout of `vgm_mesh_fetch` (commit 5eed41f) and `vgm_line_buffer` (124976d), each whole, as above | every net routed, no router DRC violation, no negative setup or hold slack | both pass: 7,127 and 9,757 cells (8 and 24 macros), setup slack 1,098.3 and 621.6 ps (WC) and 1,560.3 and 875.0 ps (BC), hold slack 33.0 and 38.8 ps (WC) and 3.0 and 4.6 ps (BC), 0 DRC, every net routed | `make pnr-report` |
 | Layout of `vgm_slice_enc` whole, commit 047b1b2 | every net routed, no router DRC violation, no negative setup or hold slack | 25,173 cells and 4 macros, 23,826 of 23,826 nets routed, 0 DRC, setup slack 508.5 ps (WC) and 1,400.4 ps (BC), hold slack 38.4 ps (WC) and -7.4 ps (BC, missed) | `make pnr-vgm_slice_enc`, `make pnr-report` |
-| Layout of the packer after its sideband reset, the texel cache at 64 sets, and the coordinate generator's divider and setup stage | as above | not run again on this release: the cache (274,405 cells at 64 sets, before this release) stopped in macro placement, the divider in detailed routing and the setup stage in global routing (see known issues) | `make pnr` |
-| Synthesized netlists of `vgm_timing`, `vgm_regs` and `vgm_axi_rd` from their layout runs (this release's RTL) from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 3 of 3 pass; the netlist of `vgm_axi_rd` also passes its unit test (25,510 checks) | `make gate-xreset GATE_DESIGN=<unit> GATE_SYN=build/pnr/<unit>`, `make gate-axi-rd` |
+| Layout of the texel cache at 64 sets, and the coordinate generator's divider and setup stage | as above | not run again on this release: the cache (274,405 cells at 64 sets, before this release) stopped in macro placement, the divider in detailed routing and the setup stage in global routing (see known issues) | `make pnr` |
+| Synthesized netlists of `vgm_timing`, `vgm_regs`, `vgm_axi_rd` and `vgm_packer` from their layout runs (this release's RTL) from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 4 of 4 pass; the netlist of `vgm_axi_rd` also passes its unit test (25,510 checks) | `make gate-xreset GATE_DESIGN=<unit> GATE_SYN=build/pnr/<unit>`, `make gate-axi-rd` |
 | `e2e` and `reset_first` on the nine unit netlists of commit ad23348 (this release's RTL of those units), with the coordinate generator, the texel cache and the glue as RTL | bit for bit | `e2e` 3,072 of 3,072 chunks per eye, `reset_first` 1,024 of 1,024 chunks per eye with the readies of the interface specification, section 2.3 | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"`, `make gate-run-reset_first` with the same variables |
 | Synthesized unit netlists of earlier commits from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 11 of 11 pass on each unit's latest netlist: nine of 77ca87c, `vgm_packer` of 5ba4987, `vgm_mesh_fetch` of cc479b4 (read flops reset); on 77ca87c the packer and the mesh fetcher fail | `make gate-xreset GATE_DESIGN=<unit>` |
 | Synthesized top from unknown state in Icarus, inputs idle: nine unit netlists and the glue netlist, coordinate generator and texel cache elaborated from the RTL | every valid, ready, interrupt and AXI control output known after reset, at the levels of the interface specification, section 2.3 | with the packer of 5ba4987 and the mesh fetcher of cc479b4 and the rest of 77ca87c: pass, 15 control outputs known and 12 at their reset levels from cycle -12 to 199; with every netlist of 77ca87c: fail, `tlast` and `tuser` of both streams unknown (the packer before its sideband reset) | `make gate-xreset GATE_SYN=<netlist folder> GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
@@ -364,12 +364,15 @@ the requirements.
   states. The timing checker flags an arming outside that range.
 - `make pnr` does not pass on this machine, after two attempts. Of the seven
   units it routes whole (those below about 40,000 cells), `vgm_axi_rd`,
-  `vgm_mesh_fetch`, `vgm_regs`, `vgm_packer` (before its sideband reset),
-  `vgm_timing` and `vgm_line_buffer` pass. `vgm_slice_enc` was routed on
+  `vgm_mesh_fetch`, `vgm_regs`, `vgm_packer`, `vgm_timing` and
+  `vgm_line_buffer` pass. `vgm_timing`, `vgm_regs`, `vgm_axi_rd` and
+  `vgm_packer` were laid out on this release's RTL. `vgm_mesh_fetch` and
+  `vgm_line_buffer` were laid out on earlier commits (5eed41f and 124976d),
+  and their RTL and the synthesis RAM wrappers have changed since, so their
+  layouts are not of this release. `vgm_slice_enc` was routed on
   047b1b2 with every net routed and no DRC violation, but fails hold at the
   fast corner by 7.4 ps on an internal path (`make pnr-vgm_slice_enc`, one
-  attempt, about 140 minutes). The packer after its reset was not laid out
-  again, and no unit was laid out on this release's RTL. The texel cache at
+  attempt, about 140 minutes). The texel cache at
   64 sets per bank (the layout reads a copy of the cache package with fewer
   sets) synthesizes to 274,405 cells, only 1.3% fewer than at 256 sets, and
   was stopped by hand in macro placement after 70 minutes. The router used
