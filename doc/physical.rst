@@ -596,8 +596,8 @@ The units that finished are listed in the following table, with the figures
 that ``make pnr-report`` printed for them. ``vgm_timing`` was laid out on
 commit d5396fa and ``vgm_regs`` and ``vgm_axi_rd`` on 7953eef, whose RTL,
 configuration and constraints of these units are those of the release.
-The packer was laid out on ad23348, with its sideband reset.
-``vgm_mesh_fetch`` ran on 5eed41f and ``vgm_line_buffer`` on 124976d. Cells count every
+The packer, ``vgm_mesh_fetch`` and ``vgm_line_buffer`` were laid out on
+ad23348, whose RTL of these units is also the release's. Cells count every
 instance but the fill and tap cells, so they include the port buffers and tie
 cells that the flow adds, and the area is theirs with the macros.
 Slack is the worst over all paths at the corner, recovery and removal at the
@@ -608,21 +608,19 @@ Unit                  Cells   Macros  Area (um2)  Die (um2)   WC setup  WC hold 
                                                               (ps)      (ps)     (ps)      (ps)
 ====================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
 ``vgm_axi_rd``        3,344   0       350.2       2,659.9     538.2     25.8     850.6     15.0     0    3,375/3,375
-``vgm_mesh_fetch``    7,127   8       3,030.2     7,965.4     1,098.3   33.0     1,560.3   3.0      0    7,153/7,153
+``vgm_mesh_fetch``    7,284   8       3,044.2     7,968.4     1,166.9   27.2     1,590.6   8.8      0    7,310/7,310
 ``vgm_regs``          19,406  0       2,509.2     6,321.8     751.5     31.4     1,379.7   12.5     0    18,474/18,474
 ``vgm_packer``        9,270   0       1,163.7     3,215.6     474.8     24.4     929.9     18.6     0    8,930/8,930
 ``vgm_timing``        14,933  0       1,743.1     4,694.4     141.0     22.5     693.1     16.0     0    14,476/14,476
-``vgm_line_buffer``   9,757   24      9,826.3     25,376.5    621.6     38.8     875.0     4.6      0    9,516/9,516
+``vgm_line_buffer``   10,849  24      9,890.4     25,446.0    593.1     47.3     862.8     3.0      0    9,991/9,991
 ====================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
 
 The state of every design at the end of the time for this release is given
 in the following table, with its cells after synthesis. The time is that of
 the whole run, on a shared eight-core machine with other runs going.
-``vgm_timing``, ``vgm_regs``, ``vgm_axi_rd`` and ``vgm_packer`` ran on the
-commits named above with ``SYN_THREADS=4``, and their cells are those of
-``make syn-<unit>`` on ad23348, whose RTL of these units is the same.
-``vgm_mesh_fetch`` ran on 5eed41f and ``vgm_line_buffer`` on 124976d with
-``SYN_THREADS=2``. The router of ``vgm_regs`` peaked at 7.0 GB.
+The six units above ran on the commits named above with ``SYN_THREADS=4``,
+and their cells are those of ``make syn-<unit>`` on ad23348, whose RTL of
+these units is the same. The router of ``vgm_regs`` peaked at 7.0 GB.
 
 ``vgm_slice_enc`` was laid out on 047b1b2 (``make pnr-vgm_slice_enc``, then
 ``make pnr-report``). Its 25,173 cells after placement and 4 macros were routed
@@ -637,9 +635,9 @@ was not attempted again.
 Design                  Cells      State                                       Time (min)
 ======================  =========  ==========================================  ==========
 ``vgm_axi_rd``          2,144      Routed, every check passes                  4
-``vgm_mesh_fetch``      4,913      Routed, every check passes                  106
+``vgm_mesh_fetch``      4,907      Routed, every check passes                  12
 ``vgm_packer``          8,552      Routed, every check passes                  12
-``vgm_line_buffer``     7,017      Routed, every check passes                  187
+``vgm_line_buffer``     7,295      Routed, every check passes                  41
 ``vgm_regs``            15,747     Routed, every check passes                  26
 ``vgm_timing``          13,551     Routed, every check passes                  16
 ``vgm_slice_enc``       24,485     Routed on 047b1b2, every net routed, 0      140
@@ -675,7 +673,6 @@ for three reasons:
   set pin through a tie cell of its own. These 2,656 tie cells make up 14% of
   the unit's instances and add their pins to the crowded rows.
 
-The router of ``vgm_mesh_fetch`` held 3.7 GB.
 ``vgm_pose`` (69,220 cells) and ``vgm_filter`` (58,253 cells) are above
 40,000 cells and were not laid out.
 

@@ -118,7 +118,7 @@ the requirements.
 |---|---|---|---|
 | Both panel streams against the model, 40 top-level tests, 1 to 12 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
 | Model decoder on the design's streams, every top-level test | encoder reconstruction | 0 decoder desyncs | `make test-top` |
-| Random reconfigurations in operation, commits, flips, mesh swaps, rate, border and refresh changes | 0 torn frames, 0 desyncs | 100 changes: 0 and 0; 500 changes on commit f25d53a: 0 and 0 (6,314,091 cycles, 30 minutes) | `make top-run-reconfig`, `RECONFIGS=500` |
+| Random reconfigurations in operation, commits, flips, mesh swaps, rate, border and refresh changes | 0 torn frames, 0 desyncs | 100 changes: 0 and 0; 500 changes on commit 741d80a, whose RTL and testbench are the release's: 0 and 0 (6,314,090 cycles, 64 minutes beside other runs) | `make top-run-reconfig`, `RECONFIGS=500` |
 | Reset in traffic, then an AXI4-Lite write and read and a pose transfer offered from the cycle in which the logic leaves reset | every ready low in that cycle, each transfer taken in the next, the first after the reset ends (interface specification, section 2.3) | all five readies low in that cycle, write, read and pose taken in the next, reset values, 2 frames bit for bit | `make test-top` (`reset_first`, `reset`), `make test-regs`, `make test-pose`, `make test-axi-rd` |
 | A read accepted behind a waiting R beat in the cycle in which a write to the same register takes effect | the value before the write (section 3.1) | 0x000002A3 before a write of 0x4000, at the top and in the register block | `make test-top` (`axil_read_order`), `make test-regs` (`read_behind`) |
 | A frame whose last band issues in the blanking before its first line (64x16 with JOB_LEAD 168, 64x32 with JOB_LEAD of 16 lines plus 40 cycles), a new epoch, bit rate and W_MIN committed before that issue | the frame's own epoch and bit rate (sections 8.5 and 8.6) | frame 0 with epoch 1 and 16-byte chunks, frame 1 with epoch 2 and 20-byte chunks, every line coded | `make test-top` (`rollover_epoch`), `make test-timing` (`lastband1`, `lastband2`, `lastbandmix1`, `lastbandmix2`) |
@@ -181,10 +181,10 @@ the requirements.
 | The same scenario unrotated, commit 3343edb | no missed line, at most 1.15 clocks per pair | 8 and 1 lines missed (missed), every one in the lines before a flip band or its first line, none in the barrel bands; 1.010 and 1.009 clocks per pair; 3,919 and 3,991 cycles commit to last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The unrotated run, per eye | reported | 222.7 and 223.8 fills and 247.4 and 247.2 probes per line, 128 of 128 read IDs, 299 and 320 of 320 slots, 0 and 332 slot waits, 0 refetches counted by the memory model, 1,081.1 and 1,081.5 data-stage cycles per line; flip warm-up 15.7 to 22.9 lines, 84 to 434 flip tiles dropped per flip | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The same unrotated case cut to 256 lines, flip at band 4, commit 3343edb | no missed line | lines 55, 56 and 58 to 65 (eye 0) and 55 and 58 to 64 (eye 1) missed, before and at the flip band; the barrel bands 7 to 14 miss none; 1.083 clocks per pair | `make perf PERF_STATS=1 PERF_CASE=perf_rot0 PERF_LINES=256` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores with a synthesis and a reconfiguration run beside it: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit 07490be (later commits change documents only) | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,418 s wall and 8,064 s of CPU (`make test` 1,131 s wall and 5,915 s CPU, `make mutants` 279 s and 1,519 s; compiler cache 426 hits, 640 misses); about 67 minutes on 2 cores by CPU time | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores with layout and reconfiguration runs beside it: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit 38bc42f (later commits change documents only) | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,163 s wall and 6,428 s of CPU (`make test` 939 s wall and 4,822 s CPU, `make mutants` 218 s and 1,100 s; compiler cache 423 hits, 656 misses); about 54 minutes on 2 cores by CPU time | `.ci/run` |
 | `.ci/run` pinned to 2 cores (`taskset -c 0,1`) on a clean clone with an empty HOME, other jobs on the other six cores, commit 047b1b2 (the previous release) | at most 90 minutes | passed in 3,957 s wall (66 minutes) and 6,466 s of CPU; `make test` 3,440 s wall | `.ci/run` |
-| Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36); nine rows moved with their lines, M41's line is gone and M42 was drawn in its place and killed | `make mutants`, `make mutants-check` |
-| RTL line and branch coverage of the data of `make test`, with exclusions, commit 07490be | 90% | 99.5% of lines (4,671 of 4,695), 99.4% of branches (3,825 of 3,850), all 10 cover points hit | `make coverage` |
+| Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36); ten rows moved with their lines | `make mutants`, `make mutants-check` |
+| RTL line and branch coverage of the data of `make test`, with exclusions, commit 38bc42f | 90% | 99.5% of lines (4,745 of 4,769), 99.3% of branches (3,876 of 3,904), all 10 cover points hit | `make coverage` |
 | Read-ID file: no fill lost or duplicated, flip marks, counts and order, at 4 read IDs (4 flip) and 6 slots, and at 8 read IDs (4 flip) and 5 slots | proved | proved by k-induction (depth 2 and 1) | `make formal` |
 | Rate buffer bounds of the one-port writer, at 8 words and at the real 256 words | proved | proved by k-induction (depth 6) | `make formal` |
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
@@ -196,11 +196,10 @@ the requirements.
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
 | Slow-corner setup slack before placement, the nine units other than the coordinate generator and the texel cache, commit ad23348 | at least 0 at 3.0 ns | 0 failing endpoints; worst 240.7 ps (`vgm_timing`, 13,551 cells), then 580.3 ps (`vgm_pose`, 69,388 cells) and 631.2 ps (`vgm_axi_rd`); `vgm_regs` 1,242.8 ps | `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
-| Layout of `vgm_timing`, `vgm_regs`, `vgm_axi_rd` and `vgm_packer`, each whole, on this release's RTL (commits d5396fa, 7953eef, 7953eef and ad23348), 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all four pass: 14,933, 19,406, 3,344 and 9,270 cells; setup slack 141.0, 751.5, 538.2 and 474.8 ps (WC) and 693.1, 1,379.7, 850.6 and 929.9 ps (BC); hold slack 22.5, 31.4, 25.8 and 24.4 ps (WC) and 16.0, 12.5, 15.0 and 18.6 ps (BC); 0 DRC; every net routed; 16, 26, 4 and 12 minutes | `make pnr-<unit>`, `make pnr-report` |
-| Layout of `vgm_mesh_fetch` (commit 5eed41f) and `vgm_line_buffer` (124976d), each whole, as above | every net routed, no router DRC violation, no negative setup or hold slack | both pass: 7,127 and 9,757 cells (8 and 24 macros), setup slack 1,098.3 and 621.6 ps (WC) and 1,560.3 and 875.0 ps (BC), hold slack 33.0 and 38.8 ps (WC) and 3.0 and 4.6 ps (BC), 0 DRC, every net routed | `make pnr-report` |
+| Layout of `vgm_timing`, `vgm_regs`, `vgm_axi_rd`, `vgm_packer`, `vgm_mesh_fetch` and `vgm_line_buffer`, each whole, on this release's RTL (commits d5396fa, 7953eef, 7953eef, ad23348, ad23348 and ad23348), 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all six pass: 14,933, 19,406, 3,344, 9,270, 7,284 and 10,849 cells (8 macros in the mesh fetcher, 24 in the line buffer); setup slack 141.0, 751.5, 538.2, 474.8, 1,166.9 and 593.1 ps (WC) and 693.1, 1,379.7, 850.6, 929.9, 1,590.6 and 862.8 ps (BC); hold slack 22.5, 31.4, 25.8, 24.4, 27.2 and 47.3 ps (WC) and 16.0, 12.5, 15.0, 18.6, 8.8 and 3.0 ps (BC); 0 DRC; every net routed; 16, 26, 4, 12, 12 and 41 minutes | `make pnr-<unit>`, `make pnr-report` |
 | Layout of `vgm_slice_enc` whole, commit 047b1b2 | every net routed, no router DRC violation, no negative setup or hold slack | 25,173 cells and 4 macros, 23,826 of 23,826 nets routed, 0 DRC, setup slack 508.5 ps (WC) and 1,400.4 ps (BC), hold slack 38.4 ps (WC) and -7.4 ps (BC, missed) | `make pnr-vgm_slice_enc`, `make pnr-report` |
 | Layout of the texel cache at 64 sets, and the coordinate generator's divider and setup stage | as above | not run again on this release: the cache (274,405 cells at 64 sets, before this release) stopped in macro placement, the divider in detailed routing and the setup stage in global routing (see known issues) | `make pnr` |
-| Synthesized netlists of `vgm_timing`, `vgm_regs`, `vgm_axi_rd` and `vgm_packer` from their layout runs (this release's RTL) from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 4 of 4 pass; the netlist of `vgm_axi_rd` also passes its unit test (25,510 checks) | `make gate-xreset GATE_DESIGN=<unit> GATE_SYN=build/pnr/<unit>`, `make gate-axi-rd` |
+| Synthesized netlists of `vgm_timing`, `vgm_regs`, `vgm_axi_rd`, `vgm_packer`, `vgm_mesh_fetch` and `vgm_line_buffer` from their layout runs (this release's RTL) from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 6 of 6 pass; the netlist of `vgm_axi_rd` also passes its unit test (25,510 checks) | `make gate-xreset GATE_DESIGN=<unit> GATE_SYN=build/pnr/<unit>`, `make gate-axi-rd` |
 | `e2e` and `reset_first` on the nine unit netlists of commit ad23348 (this release's RTL of those units), with the coordinate generator, the texel cache and the glue as RTL | bit for bit | `e2e` 3,072 of 3,072 chunks per eye, `reset_first` 1,024 of 1,024 chunks per eye with the readies of the interface specification, section 2.3 | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"`, `make gate-run-reset_first` with the same variables |
 | Synthesized unit netlists of earlier commits from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 11 of 11 pass on each unit's latest netlist: nine of 77ca87c, `vgm_packer` of 5ba4987, `vgm_mesh_fetch` of cc479b4 (read flops reset); on 77ca87c the packer and the mesh fetcher fail | `make gate-xreset GATE_DESIGN=<unit>` |
 | Synthesized top from unknown state in Icarus, inputs idle: nine unit netlists and the glue netlist, coordinate generator and texel cache elaborated from the RTL | every valid, ready, interrupt and AXI control output known after reset, at the levels of the interface specification, section 2.3 | with the packer of 5ba4987 and the mesh fetcher of cc479b4 and the rest of 77ca87c: pass, 15 control outputs known and 12 at their reset levels from cycle -12 to 199; with every netlist of 77ca87c: fail, `tlast` and `tuser` of both streams unknown (the packer before its sideband reset) | `make gate-xreset GATE_SYN=<netlist folder> GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
@@ -366,13 +365,13 @@ the requirements.
   units it routes whole (those below about 40,000 cells), `vgm_axi_rd`,
   `vgm_mesh_fetch`, `vgm_regs`, `vgm_packer`, `vgm_timing` and
   `vgm_line_buffer` pass. `vgm_timing`, `vgm_regs`, `vgm_axi_rd` and
-  `vgm_packer` were laid out on this release's RTL. `vgm_mesh_fetch` and
-  `vgm_line_buffer` were laid out on earlier commits (5eed41f and 124976d),
-  and their RTL and the synthesis RAM wrappers have changed since, so their
-  layouts are not of this release. `vgm_slice_enc` was routed on
+  `vgm_packer`, `vgm_mesh_fetch` and `vgm_line_buffer` were laid out on this
+  release's RTL. `vgm_slice_enc` was routed on
   047b1b2 with every net routed and no DRC violation, but fails hold at the
   fast corner by 7.4 ps on an internal path (`make pnr-vgm_slice_enc`, one
-  attempt, about 140 minutes). The texel cache at
+  attempt, about 140 minutes). A second run on ad23348, this release's RTL of the
+  unit, was started near the end of the time for this release and had not
+  finished routing at its end, so it gives no figure. The texel cache at
   64 sets per bank (the layout reads a copy of the cache package with fewer
   sets) synthesizes to 274,405 cells, only 1.3% fewer than at 256 sets, and
   was stopped by hand in macro placement after 70 minutes. The router used
@@ -386,8 +385,8 @@ the requirements.
   routing, where their runs were stopped before they finished, and both are
   timed against the unit port budgets, which their ports do not have inside
   the unit. `vgm_pose` and `vgm_filter` (above 40,000 cells) are not routed.
-  Hold margin is thin in places (3.0 ps at BC in `vgm_mesh_fetch`, 4.6 ps at
-  BC in `vgm_line_buffer`). The ASAP7 macro Liberty files have one timing
+  Hold margin is thin in places (3.0 ps at BC in `vgm_line_buffer`, 8.8 ps at
+  BC in `vgm_mesh_fetch`). The ASAP7 macro Liberty files have one timing
   corner, used at both.
 - Port delays in the layout runs count from the clock pin of one flop of the
   unit, as the neighbouring units' flops sit on the same clock tree, so skew
