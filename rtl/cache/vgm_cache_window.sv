@@ -152,6 +152,9 @@ module vgm_cache_window
   logic [    BUFNUM_W-1:0]                  newest_num_q;
   logic [  BUFNUM_NUM-1:0]                  num_held;
   logic [  BUFNUM_NUM-1:0]                  num_drop;
+  logic [  BUFNUM_NUM-1:0]                  num_busy;
+  logic [  BUFNUM_NUM-1:0]                  num_named;
+  logic [  BUFNUM_NUM-1:0]                  num_flip_kept;
 
   // Number of a flip that has issued, until its band's first pair is loaded
   logic                                     issued_valid_q;
@@ -227,7 +230,6 @@ module vgm_cache_window
       logic frame_named;
       logic other_named;
       logic pair_hits;
-      logic flip_kept;
 
       newest_held = newest_valid_q && (newest_num_q == BUFNUM_W'(n));
       frame_named = 1'b0;
@@ -241,10 +243,11 @@ module vgm_cache_window
           names_buffer(n, timing_flip_src.base, timing_flip_src.pitch);
       roll_match[n] = num_live_q[n] && names_buffer(n, roll_base_q, roll_pitch_q);
       pair_hits = pair_valid && num_match[n];
-      flip_kept = (flip_valid_q && (flip_num_q == BUFNUM_W'(n))) ||
-                  (issued_valid_q && (issued_num_q == BUFNUM_W'(n)));
-      num_free[n] = !tag_window_num_busy[n] && !(s_valid_q && (s_num_q == BUFNUM_W'(n))) &&
-                    !flip_match[n] && !flip_kept && !pair_hits;
+      num_flip_kept[n] = (flip_valid_q && (flip_num_q == BUFNUM_W'(n))) ||
+                         (issued_valid_q && (issued_num_q == BUFNUM_W'(n)));
+      num_busy[n] = tag_window_num_busy[n] || (s_valid_q && (s_num_q == BUFNUM_W'(n)));
+      num_named[n] = newest_held || frame_named;
+      num_free[n] = !num_busy[n] && !flip_match[n] && !num_flip_kept[n] && !pair_hits;
       pair_free[n] = num_free[n] && !(pair_next_held && (frame_num_q[!pair_copy] == BUFNUM_W'(n)));
       // A raster start replaces every earlier value, so it keeps none
       roll_free[n] = num_free[n] && (roll_start_q || !(newest_held || other_named));
@@ -284,16 +287,9 @@ module vgm_cache_window
       logic flip_held;
       logic stale;
 
-      pair_held = tag_window_num_busy[n] || (s_valid_q && (s_num_q == BUFNUM_W'(n))) ||
-                  (s_load && (num_pick == BUFNUM_W'(n)));
-      raster_held = (newest_valid_q && (newest_num_q == BUFNUM_W'(n))) ||
-                    (roll_take && (roll_pick == BUFNUM_W'(n)));
-      for (int c = 0; c < FRAME_COPIES; c++) begin
-        raster_held = raster_held || (frame_held[c] && (frame_num_q[c] == BUFNUM_W'(n)));
-      end
-      flip_held = (flip_hit && (flip_hit_index == BUFNUM_W'(n))) ||
-                  (flip_valid_q && (flip_num_q == BUFNUM_W'(n))) ||
-                  (issued_valid_q && (issued_num_q == BUFNUM_W'(n)));
+      pair_held = num_busy[n] || (s_load && (num_pick == BUFNUM_W'(n)));
+      raster_held = num_named[n] || (roll_take && (roll_pick == BUFNUM_W'(n)));
+      flip_held = (flip_hit && (flip_hit_index == BUFNUM_W'(n))) || num_flip_kept[n];
 
       stale = !num_live_q[n] && !(s_load && (num_pick == BUFNUM_W'(n))) &&
           ((timing_flip_valid && names_buffer(n, timing_flip_src.base, timing_flip_src.pitch)) ||
