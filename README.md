@@ -234,10 +234,8 @@ the requirements.
   a withdrawn buffer without a flip, rollover or raster start still hits the
   buffer's old number at the cache's port, which no sequence at the block's
   ports produces.
-- The interface specification does not say whether a pose taken in the cycle
-  in which its eye takes a bank with ENABLE clear is stored or dropped. The
-  top-level predictor reports that case as not modelled, and no test covers
-  it.
+- The top-level predictor stops with an error on a pose taken in the cycle in
+  which its eye takes a bank with ENABLE clear, and no test covers that case.
 - The warp misses its accuracy target against a double-precision warp
   (`make test-model-warp`, outside `make test`). The target of 99.9% of
   pixels within 1 LSB and none over 2 is met on gradients, dither, grain, the
@@ -391,8 +389,11 @@ the requirements.
 - Port delays in the layout runs count from the clock pin of one flop of the
   unit, as the neighbouring units' flops sit on the same clock tree, so skew
   between that flop and the others is not seen.
-- Neither netlist check (`make gate-xreset`, `make gate-e2e`) was run on this
-  release, so the figures below are of earlier netlists.
+- The netlist checks of this release's RTL are `make gate-xreset` on the six
+  laid-out unit netlists, and `make gate-e2e` and `reset_first` on nine unit
+  netlists with the coordinate generator, the texel cache and the glue as RTL.
+  The reset check of the synthesized top and the build with the texel cache
+  netlist, below, are of earlier netlists.
 - The synthesized top was not simulated as a whole. Icarus would need more
   than 20 GB to compile it, and the Verilator build with the texel cache
   netlist was stopped at 9.3 GB. The reset check of the top ran with the
