@@ -4122,6 +4122,7 @@ static int run_rollover_first_pair(const Config& cfg, Bench& bench, const std::s
 
 #include "tb_cache_dual.cpp"
 #include "tb_cache_ce.cpp"
+#include "tb_cache_withdraw.cpp"
 
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
@@ -4204,6 +4205,7 @@ int main(int argc, char** argv) {
     rc = run_rollover_first_pair(cfg, bench, name);
   } else if (run_dual_case(test, cfg, bench, name, rc)) {
   } else if (run_ce_case(test, cfg, bench, name, rc)) {
+  } else if (run_withdraw_case(test, cfg, bench, name, rc)) {
   } else {
     std::printf("FAIL: unknown test '%s'\n", test.c_str());
     return 1;
