@@ -4,6 +4,8 @@
 #include <algorithm>
 #include <deque>
 #include <map>
+#include <set>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -598,5 +600,296 @@ TB_TEST(flip_rearm) {
   }
   bench.check_integrity(both_eyes());
 }
+
+// -----------------------------------------------------------------------------
+// Withdrawn buffer armed again before the flip band's first pair
+// -----------------------------------------------------------------------------
+namespace {
+
+std::vector<std::string> words(const std::string& line) {
+  std::istringstream       fields(line);
+  std::vector<std::string> list;
+  for (std::string word; fields >> word;) list.push_back(word);
+  return list;
+}
+
+// One round per frame f from 1: B is armed after the rollover that took A for
+// frame f, so band 0 of frame f reads B. A is rewritten in the issue cycle of
+// that band and armed again a set number of cycles later, before the band's
+// first pair reaches the cache, so band 1 of frame f reads A's new image.
+void run_rearm_window(TestContext& context, const char* name) {
+  Bench           bench(context);
+  Env&            env       = bench.env;
+  Predictor&      predictor = bench.predictor;
+  const CaseFile& cases     = context.cases;
+  EyeSetup&       setup     = bench.setup[0];
+
+  std::vector<double>      offsets = cases.list("arm_offsets");
+  std::vector<std::string> images  = words(cases.text("content_a_next", "rings"));
+  std::vector<double>      uses    = cases.list("error_uses");
+  std::set<int>            poisoned_uses(uses.begin(), uses.end());
+  uint64_t                 b_after = uint64_t(cases.number("b_after", 1900));
+  int                      rounds  = int(offsets.size());
+  int                      frames  = rounds + 1;
+  int                      last    = setup.v_active - 1;
+  if (rounds == 0 || int(images.size()) < rounds || setup.v_active != 2 * vgm::kBandLines) {
+    TB_ERROR(env.cycle(), "%s: the case needs two bands and an image of A for each of its %d arming offsets", name,
+             rounds);
+    return;
+  }
+
+  // A stale tile of any earlier image of A must show, so every image is new
+  std::string first = cases.text("content_a", "ramp");
+  std::set<std::string> seen{first, cases.text("content_b", "zoneplate")};
+  for (int k = 0; k < rounds; ++k)
+    if (!seen.insert(images[size_t(k)]).second) {
+      TB_ERROR(env.cycle(), "%s: image %s of round %d is used before it", name, images[size_t(k)].c_str(), k);
+      return;
+    }
+
+  reset_block(env, predictor);
+  load_mesh(context, setup, setup.mesh_base, setup.mesh);
+  Buffers  buffers = load_buffers(bench, 0, {first, cases.text("content_b", "zoneplate")});
+  uint64_t a = buffers.base[0], b = buffers.base[1];
+  uint64_t a_bytes = 64ull * uint64_t(setup.src_pitch) * uint64_t((setup.src_height + 3) / 4);
+
+  // Flips start cold with FLIP_LEAD zero, so a line of a flip band may miss its
+  // slot. Every band from frame 1 on is a flip band, and copy-above lines of
+  // frame 0 are an error below.
+  predictor.allow_copy_above = true;
+
+  // Use u of A is frame 0 for u zero and band 1 of frame u otherwise
+  auto set_errors = [&](int use) {
+    auto& errors = env.axi.errors();
+    errors.erase(std::remove_if(errors.begin(), errors.end(), [&](const ErrorRange& range) { return range.low == a; }),
+                 errors.end());
+    if (poisoned_uses.count(use)) errors.push_back({a, a + a_bytes, 2});
+  };
+  set_errors(0);
+
+  struct Round {
+    int      frame = 0;
+    uint64_t issue = 0, rewrite = 0, arm = 0, first_pair = 0;
+    uint64_t old_lines_done = 0;
+    bool     rewritten = false, old_lines_sent = false, b_taken = false;
+    uint64_t lines = 0, coded = 0, differ = 0, fills = 0, early_fills = 0;
+  };
+  std::vector<Round> record(static_cast<size_t>(rounds));
+  for (int k = 0; k < rounds; ++k) record[size_t(k)].frame = k + 1;
+  int rewrite_round = -1, watch_round = -1;
+
+  // A's new image, written in the issue cycle of the flip band to B
+  env.monitors.push_back([&](const TopPins&, const CycleInfo& info) {
+    if (rewrite_round < 0 || info.cycle != record[size_t(rewrite_round)].issue) return;
+    Round& now = record[size_t(rewrite_round)];
+    auto   old = predictor.stats(0).line_done.find({now.frame - 1, last});
+    now.old_lines_sent = old != predictor.stats(0).line_done.end();
+    now.old_lines_done = now.old_lines_sent ? old->second : 0;
+    uint64_t used      = 0;
+    predictor.advance(0, info.cycle + 1);
+    now.b_taken = !predictor.flip_pending(0) && predictor.band_buffer(0, now.frame, 0, &used) && used == b;
+
+    EyeSetup image    = setup;
+    image.buffer_base = a;
+    image.content     = images[size_t(rewrite_round)];
+    load_content(context, image);
+    set_errors(rewrite_round + 1);
+    predictor.forget_buffer(a);
+    now.rewrite   = info.cycle;
+    now.rewritten = true;
+    rewrite_round = -1;
+  });
+
+  // Fills of A, and the first pair at the cache after the flip band's issue
+  std::vector<uint64_t> a_fills;
+  bool                  pair_port = false;
+  env.monitors.push_back([&](const TopPins& pins, const CycleInfo& info) {
+    if (info.in_reset) return;
+    const AxiReadPins& axi = pins.axi;
+    if (axi.arvalid && axi.arready && !(axi.arid & kIdMesh) && id_eye(axi.arid) == 0 && axi.araddr >= a &&
+        axi.araddr < a + a_bytes)
+      a_fills.push_back(info.cycle);
+    pair_port = pins.stats.available;
+    if (watch_round < 0) return;
+    Round& now = record[size_t(watch_round)];
+    if (info.cycle >= now.issue && !now.first_pair && (pins.stats.pair_offered[0] || pins.stats.pair_taken[0]))
+      now.first_pair = info.cycle;
+  });
+
+  // Chunks of A's flip bands against the model
+  FrameCounter counter;
+  auto         forward = env.sink0.on_chunk;
+  env.sink0.on_chunk   = [&, forward](const Chunk& chunk) {
+    int      frame  = counter.on(chunk);
+    uint64_t before = predictor.stats(0).mismatched;
+    forward(chunk);
+    if (frame < 1 || frame > rounds || chunk.user.line < vgm::kBandLines) return;
+    Round& now = record[size_t(frame - 1)];
+    if (chunk.user.slice == 0) {
+      ++now.lines;
+      if (!chunk.user.copy_above) ++now.coded;
+    }
+    if (predictor.stats(0).mismatched != before) ++now.differ;
+  };
+
+  bench.start({0}, 0);
+  bench.queue_poses(frames);
+  if (env.aborted()) return;
+
+  // Write delay measured here, outside every window
+  bench.write_at(reg::kIrqStatus, 0, env.cycle() + 8);
+
+  auto arm = [&](uint64_t base) {
+    env.write(reg::eye(0, reg::kBufBaseLo), uint32_t(base));
+    AxiLiteOpPtr op;
+    env.write(reg::eye(0, reg::kBufBaseHi), uint32_t(base >> 32), 0, &op);
+    return op ? op->accept_cycle : 0;
+  };
+
+  for (int k = 0; k < rounds && !env.aborted(); ++k) {
+    Round& now    = record[size_t(k)];
+    int    frame  = now.frame;
+    int    offset = int(offsets[size_t(k)]);
+
+    // Flip to B after the rollover that took A for this frame
+    uint64_t rollover = predictor.rollover_cycle(0, frame);
+    env.run_until([&] { return env.cycle() >= rollover + b_after; }, bench.frame_cycles(0) * 2, "the rollover");
+    uint64_t taken = arm(b);
+    auto     to_b  = predictor.flip_band(0, taken);
+    if (env.aborted()) return;
+    if (to_b != std::make_pair(frame, 0)) {
+      TB_ERROR(env.cycle(), "%s: B armed at %llu has flip band %d of frame %d, the case needs band 0 of frame %d",
+               name, (unsigned long long)(taken + 1), to_b.second, to_b.first, frame);
+      return;
+    }
+
+    // BUF_BASE_LO is held until BUF_BASE_HI, so it is written ahead and the
+    // BUF_BASE_HI write alone sets the arming cycle
+    env.write(reg::eye(0, reg::kBufBaseLo), uint32_t(a));
+    now.issue     = predictor.issue_cycle(0, frame, 0);
+    rewrite_round = k;
+    watch_round   = k;
+    bool         on_time = false;
+    AxiLiteOpPtr op      = bench.write_at(reg::eye(0, reg::kBufBaseHi), uint32_t(a >> 32),
+                                          now.issue + uint64_t(offset) - 1, &on_time);
+    if (env.aborted()) return;
+    now.arm         = op->accept_cycle + 1;
+    auto     target = predictor.flip_band(0, op->accept_cycle);
+    uint32_t status = env.read(reg::eye(0, reg::kFlipStatus));
+
+    TB_INFO("%s: round %d: B armed at %llu for band 0 of frame %d, which issued at %llu; A rewritten with %s in that "
+            "cycle and armed again at %llu, %+lld cycles after the issue, flip band %d of frame %d, FLIP_STATUS 0x%03x",
+            name, k, (unsigned long long)(taken + 1), frame, (unsigned long long)now.issue,
+            images[size_t(k)].c_str(), (unsigned long long)now.arm, (long long)(now.arm - now.issue), target.second,
+            target.first, status);
+
+    // The case as built
+    if (!on_time || now.arm != now.issue + uint64_t(offset))
+      TB_ERROR(env.cycle(), "%s: round %d: A armed at %llu, the case needs %llu", name, k,
+               (unsigned long long)now.arm, (unsigned long long)(now.issue + uint64_t(offset)));
+    if (!now.rewritten || !now.old_lines_sent)
+      TB_ERROR(env.cycle(), "%s: round %d: A rewritten %d, line %d of frame %d sent %d by the issue at %llu", name, k,
+               now.rewritten, last, frame - 1, now.old_lines_sent, (unsigned long long)now.issue);
+    if (!now.b_taken)
+      TB_ERROR(env.cycle(), "%s: round %d: in the model the flip to B is not taken by band 0 of frame %d", name, k,
+               frame);
+    if (target != std::make_pair(frame, 1))
+      TB_ERROR(env.cycle(), "%s: round %d: A's flip band is band %d of frame %d, the case needs band 1 of frame %d",
+               name, k, target.second, target.first, frame);
+    if (status != 0x101)
+      TB_ERROR(env.cycle(), "%s: round %d: FLIP_STATUS 0x%03x after A was armed again, expected 0x101", name, k,
+               status);
+  }
+
+  run_frames(env, predictor, {0}, frames, bench.frame_cycles(0) * uint64_t(frames + 2));
+  predictor.final_checks(frames);
+  bench.check_counters({0});
+  bench.check_poisoned({0});
+  uint32_t poisoned = env.read(reg::eye(0, reg::kPoisonedPixels));
+  bench.report_memory();
+  if (env.aborted()) return;
+  const PredictorStats& stats = predictor.stats(0);
+
+  // The arming against the first pair of band 0, where the build shows it
+  if (!pair_port)
+    TB_INFO("%s: this build has no statistics port, so the first pair of each flip band to B is not seen and the "
+            "arming is not checked against it", name);
+  for (int k = 0; k < rounds; ++k) {
+    Round&   now   = record[size_t(k)];
+    int      frame = now.frame;
+    uint64_t done  = stats.line_done.count({frame, last}) ? stats.line_done.at({frame, last}) : ~0ull;
+    now.fills      = uint64_t(std::count_if(a_fills.begin(), a_fills.end(),
+                                            [&](uint64_t cycle) { return cycle >= now.arm && cycle <= done; }));
+    now.early_fills = uint64_t(std::count_if(a_fills.begin(), a_fills.end(),
+                                             [&](uint64_t cycle) { return cycle > now.rewrite && cycle < now.arm; }));
+    TB_INFO("%s: round %d: armed %+lld cycles after the issue at %llu, first pair at the cache %s; band 1 of frame %d: "
+            "%llu lines, %llu coded, %llu chunks differ from A's new image (%s); fills of A: %llu between the "
+            "rewrite and the arming, %llu after the arming",
+            name, k, (long long)(now.arm - now.issue), (unsigned long long)now.issue,
+            !pair_port ? "not seen"
+                       : now.first_pair ? ("at " + std::to_string(now.first_pair) + ", " +
+                                           std::to_string(now.first_pair - now.issue) + " cycles after the issue")
+                                              .c_str()
+                                        : "never",
+            frame, (unsigned long long)now.lines, (unsigned long long)now.coded, (unsigned long long)now.differ,
+            images[size_t(k)].c_str(), (unsigned long long)now.early_fills, (unsigned long long)now.fills);
+
+    if (pair_port && (!now.first_pair || now.arm >= now.first_pair))
+      TB_ERROR(env.cycle(), "%s: round %d: A armed at %llu, not before the first pair of band 0 at %llu", name, k,
+               (unsigned long long)now.arm, (unsigned long long)now.first_pair);
+    uint64_t base = 0;
+    if (!predictor.band_buffer(0, frame, 1, &base) || base != a)
+      TB_ERROR(env.cycle(), "%s: round %d: band 1 of frame %d did not take A", name, k, frame);
+    if (now.lines != uint64_t(vgm::kBandLines) || now.coded == 0)
+      TB_ERROR(env.cycle(), "%s: round %d: %llu lines of band 1 of frame %d on the stream, %llu coded", name, k,
+               (unsigned long long)now.lines, frame, (unsigned long long)now.coded);
+    if (now.differ != 0)
+      TB_ERROR(env.cycle(), "%s: round %d: %llu chunks of band 1 of frame %d differ from A's new image", name, k,
+               (unsigned long long)now.differ, frame);
+    if (now.fills == 0)
+      TB_ERROR(env.cycle(), "%s: round %d: no fill of A after A was armed again, whose lines the scrub clears",
+               name, k);
+  }
+
+  // Copy-above lines in flip bands only
+  uint64_t frame0_copies = 0;
+  for (const auto& line : stats.copy_above)
+    if (line.first == 0) ++frame0_copies;
+  TB_INFO("%s: %llu copy-above lines, %llu of them in frame 0", name, (unsigned long long)stats.copy_above_lines,
+          (unsigned long long)frame0_copies);
+  if (frame0_copies)
+    TB_ERROR(env.cycle(), "%s: %llu copy-above lines in frame 0, which has no flip", name,
+             (unsigned long long)frame0_copies);
+
+  // Predicted poison in the poisoned uses of A only, and in each of them
+  std::map<int, uint64_t> use_pixels;
+  uint64_t                stray = 0;
+  for (const auto& entry : stats.line_poison) {
+    int frame = entry.first.first, band = entry.first.second / vgm::kBandLines;
+    int use   = frame == 0 ? 0 : band == 1 && frame <= rounds ? frame : frame == rounds + 1 && band == 0 ? rounds : -1;
+    if (use >= 0 && poisoned_uses.count(use))
+      use_pixels[use] += uint64_t(entry.second.pixels);
+    else
+      stray += uint64_t(entry.second.pixels);
+  }
+  std::string listed;
+  for (int use : poisoned_uses) listed += " " + std::to_string(use) + ":" + std::to_string(use_pixels[use]);
+  TB_INFO("%s: POISONED_PIXELS %u, predicted %llu (uses of A answered SLVERR, with their pixels:%s), %llu elsewhere",
+          name, poisoned, (unsigned long long)stats.poisoned_pixels, listed.empty() ? " none" : listed.c_str(),
+          (unsigned long long)stray);
+  if (stray)
+    TB_ERROR(env.cycle(), "%s: the model predicts %llu poisoned pixels outside the uses of A answered SLVERR", name,
+             (unsigned long long)stray);
+  for (int use : poisoned_uses)
+    if (use_pixels[use] == 0)
+      TB_ERROR(env.cycle(), "%s: the model predicts no poisoned pixel in use %d of A, answered SLVERR", name, use);
+
+  bench.check_integrity({0});
+}
+
+}  // namespace
+
+TB_TEST(flip_rearm_window) { run_rearm_window(context, "flip_rearm_window"); }
+TB_TEST(flip_rearm_window_error) { run_rearm_window(context, "flip_rearm_window_error"); }
 
 }  // namespace tb
