@@ -16,6 +16,10 @@ module vgm_cache_window
     /* verilator lint_off UNUSEDSIGNAL */
     // A buffer is named by its base and pitch, the other fields are not needed
     input  src_desc_t                                      timing_flip_src,
+    // job issue of the flip band
+    input  logic                                           timing_flip_taken,
+    input  logic        [FRAME_TAG_W-1:0]                  timing_flip_taken_tag,
+    input  logic        [     BAND_W-1:0]                  timing_flip_taken_band,
     // raster start or rollover, and the buffer of the next frame's band 0
     input  logic                                           timing_frame_start,
     input  logic                                           timing_rollover,
@@ -121,25 +125,34 @@ module vgm_cache_window
 
   logic [  BUFNUM_NUM-1:0]                  num_valid_q;
   logic [  BUFNUM_NUM-1:0]                  num_live_q;
+  logic [  BUFNUM_NUM-1:0]                  num_withdrawn_q;
   logic [  BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] num_base_q;
   logic [  BUFNUM_NUM-1:0][    PITCH_W-1:0] num_pitch_q;
   logic [  BUFNUM_NUM-1:0]                  num_match;
+  logic [  BUFNUM_NUM-1:0]                  old_match;
   logic [  BUFNUM_NUM-1:0]                  flip_match;
   logic [  BUFNUM_NUM-1:0]                  roll_match;
   logic [  BUFNUM_NUM-1:0]                  num_free;
+  logic [  BUFNUM_NUM-1:0]                  pair_open;
   logic [  BUFNUM_NUM-1:0]                  pair_free;
   logic [  BUFNUM_NUM-1:0]                  roll_free;
   logic [  BUFNUM_NUM-1:0]                  flip_free;
   logic                                     num_hit;
+  logic                                     old_hit;
   logic                                     flip_hit;
   logic                                     roll_hit;
   logic                                     pair_any_free;
+  logic                                     pair_any_current;
   logic                                     roll_any_free;
   logic                                     flip_any_free;
+  logic [    BUFNUM_W-1:0]                  match_index;
+  logic [    BUFNUM_W-1:0]                  old_hit_index;
   logic [    BUFNUM_W-1:0]                  num_hit_index;
   logic [    BUFNUM_W-1:0]                  flip_hit_index;
   logic [    BUFNUM_W-1:0]                  roll_hit_index;
   logic [    BUFNUM_W-1:0]                  pair_free_index;
+  logic [    BUFNUM_W-1:0]                  pair_open_index;
+  logic [    BUFNUM_W-1:0]                  pair_current_index;
   logic [    BUFNUM_W-1:0]                  roll_free_index;
   logic [    BUFNUM_W-1:0]                  flip_free_index;
   logic [    BUFNUM_W-1:0]                  num_pick;
@@ -155,10 +168,24 @@ module vgm_cache_window
   logic [  BUFNUM_NUM-1:0]                  num_busy;
   logic [  BUFNUM_NUM-1:0]                  num_named;
   logic [  BUFNUM_NUM-1:0]                  num_flip_kept;
+  logic [  BUFNUM_NUM-1:0]                  num_claimed;
+  logic [  BUFNUM_NUM-1:0]                  num_loaded;
+  logic [  BUFNUM_NUM-1:0]                  num_valid_next;
+  logic [  BUFNUM_NUM-1:0]                  num_withdrawn_next;
+  logic [  BUFNUM_NUM-1:0]                  num_mark;
+
+  // Boundary of a withdrawn entry, the flip band that withdrew it
+  logic [  BUFNUM_NUM-1:0][FRAME_TAG_W-1:0] bound_tag_q;
+  logic [  BUFNUM_NUM-1:0][     BAND_W-1:0] bound_band_q;
+  logic [      BAND_W-1:0]                  pair_band;
+  logic [  BUFNUM_NUM-1:0]                  pair_older;
+  logic [  BUFNUM_NUM-1:0]                  pair_passed;
 
   // Number of a flip that has issued, until its band's first pair is loaded
   logic                                     issued_valid_q;
   logic [    BUFNUM_W-1:0]                  issued_num_q;
+  logic                                     issue_num_valid;
+  logic [    BUFNUM_W-1:0]                  issue_num;
   logic                                     flip_valid_q;
   logic [    BUFNUM_W-1:0]                  flip_num_q;
 
@@ -189,6 +216,7 @@ module vgm_cache_window
   assign pair_copy  = pair.tag.frame_tag[0];
   assign roll_copy  = roll_tag_q[0];
   assign probe_copy = prefetch_window_probe_frame[0];
+  assign pair_band  = pair.tag.line[LINE_W-1:LINE_IN_BAND_W];
 
   always_comb begin
     for (int c = 0; c < FRAME_COPIES; c++) begin
@@ -218,17 +246,33 @@ module vgm_cache_window
     return first;
   endfunction
 
+  // Pair against each boundary. A pair of the frame before the boundary's, or
+  // of an earlier band of the same frame, is older. A frame two behind counts
+  // as not older.
+  always_comb begin
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
+      pair_older[n] = (pair.tag.frame_tag + 1'b1 == bound_tag_q[n]) ||
+                      ((pair.tag.frame_tag == bound_tag_q[n]) && (pair_band < bound_band_q[n]));
+      pair_passed[n] = pair_valid && num_withdrawn_q[n] && !pair_older[n];
+    end
+  end
+
   // Free numbers per claimant. A number that a frame or the newest pair still
   // names is kept from the claims of a rollover and a flip, because probes of
   // that frame would otherwise read the new buffer under it. The number that
   // the waiting pair hits and the number of an issued flip are kept from
   // every claim, because a pair loaded with that number in the cycle of the
-  // claim would read the new buffer's lines.
+  // claim would read the new buffer's lines. A withdrawn entry is kept for
+  // the older pairs of its buffer, and a pair claims it only when no other
+  // number is free. Pairs behind that pair may be the ones that would drop
+  // it, so waiting for it could hold the input for ever. Older pairs of its
+  // buffer then claim a number of their own and fetch their tiles again.
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
       logic newest_held;
       logic frame_named;
       logic other_named;
+      logic pair_names;
       logic pair_hits;
 
       newest_held = newest_valid_q && (newest_num_q == BUFNUM_W'(n));
@@ -238,7 +282,9 @@ module vgm_cache_window
       end
       other_named = frame_held[!roll_copy] && (frame_num_q[!roll_copy] == BUFNUM_W'(n));
 
-      num_match[n] = names_buffer(n, pair.src.base, pair.src.pitch);
+      pair_names = names_buffer(n, pair.src.base, pair.src.pitch);
+      num_match[n] = pair_names && (!num_withdrawn_q[n] || pair_older[n]);
+      old_match[n] = pair_names && num_withdrawn_q[n] && pair_older[n];
       flip_match[n] = timing_flip_valid && num_live_q[n] &&
           names_buffer(n, timing_flip_src.base, timing_flip_src.pitch);
       roll_match[n] = num_live_q[n] && names_buffer(n, roll_base_q, roll_pitch_q);
@@ -247,57 +293,95 @@ module vgm_cache_window
                          (issued_valid_q && (issued_num_q == BUFNUM_W'(n)));
       num_busy[n] = tag_window_num_busy[n] || (s_valid_q && (s_num_q == BUFNUM_W'(n)));
       num_named[n] = newest_held || frame_named;
-      num_free[n] = !num_busy[n] && !flip_match[n] && !num_flip_kept[n] && !pair_hits;
-      pair_free[n] = num_free[n] && !(pair_next_held && (frame_num_q[!pair_copy] == BUFNUM_W'(n)));
+      num_free[n] = !num_withdrawn_q[n] && !num_busy[n] && !flip_match[n] && !num_flip_kept[n] &&
+                    !pair_hits;
+      pair_open[n] = !num_busy[n] && !flip_match[n] && !num_flip_kept[n] && !pair_hits &&
+                     !(pair_next_held && (frame_num_q[!pair_copy] == BUFNUM_W'(n)));
+      pair_free[n] = pair_open[n] && !num_withdrawn_q[n];
       // A raster start replaces every earlier value, so it keeps none
       roll_free[n] = num_free[n] && (roll_start_q || !(newest_held || other_named));
       flip_free[n] = num_free[n] && !newest_held && !frame_named;
     end
   end
 
-  // First match per search
-  assign {num_hit, num_hit_index}         = first_number(num_match);
-  assign {flip_hit, flip_hit_index}       = first_number(flip_match);
-  assign {roll_hit, roll_hit_index}       = first_number(roll_match);
-  assign {pair_any_free, pair_free_index} = first_number(pair_free);
-  assign {roll_any_free, roll_free_index} = first_number(roll_free);
-  assign {flip_any_free, flip_free_index} = first_number(flip_free);
+  // First match per search. A pair older than a boundary takes the withdrawn
+  // entry of its buffer ahead of a newer one.
+  assign {num_hit, match_index}                 = first_number(num_match);
+  assign {old_hit, old_hit_index}               = first_number(old_match);
+  assign {flip_hit, flip_hit_index}             = first_number(flip_match);
+  assign {roll_hit, roll_hit_index}             = first_number(roll_match);
+  assign {pair_any_free, pair_open_index}       = first_number(pair_open);
+  assign {pair_any_current, pair_current_index} = first_number(pair_free);
+  assign {roll_any_free, roll_free_index}       = first_number(roll_free);
+  assign {flip_any_free, flip_free_index}       = first_number(flip_free);
 
-  assign num_pick  = num_hit ? num_hit_index : pair_free_index;
-  assign roll_pick = roll_hit ? roll_hit_index : roll_free_index;
+  assign num_hit_index   = old_hit ? old_hit_index : match_index;
+  assign pair_free_index = pair_any_current ? pair_current_index : pair_open_index;
+  assign num_pick        = num_hit ? num_hit_index : pair_free_index;
+  assign roll_pick       = roll_hit ? roll_hit_index : roll_free_index;
 
   assign window_rid_num_base  = num_base_q;
   assign window_rid_num_pitch = num_pitch_q;
 
-  // Withdrawn buffers. An entry stops being live once nothing holds its
-  // number, and a flip or rollover to its buffer then drops it, so the buffer
-  // claims a new number and its old lines are scrubbed. A pair keeps the
-  // number it hits. A raster start drops every entry but those of pairs still
-  // in the cache, because the buffer may have been written while the eye was
-  // stopped.
+  // Withdrawn buffers. At the job issue of a flip band every valid entry but
+  // the flip's own is withdrawn, with that band as its boundary. A withdrawn
+  // entry is never live, so a flip or rollover to its buffer claims a new
+  // number, and only a pair older than the boundary takes it. The first pair
+  // at or after the boundary drops it as soon as it waits at the input,
+  // because pairs arrive in band order. A rollover drops it two frames after
+  // its boundary, so a frame tag that has wrapped is never taken as older.
   //
-  // A raster start or rollover holds the number it takes in the cycle of the
-  // take, a cycle before the frame copy and the newest number show it. The
-  // take can be the only holder then, for example of the entry that a flip
-  // withdrawn by the raster start claimed.
+  // Any other entry stays live while the armed or issued flip, a frame copy
+  // or the newest pair names it. A raster start or rollover holds the number
+  // it takes in the cycle of the take, a cycle before the frame copy and the
+  // newest number show it, and a pair loaded with an entry makes it live. A
+  // flip or rollover to the buffer of an entry that is neither live nor
+  // withdrawn drops the entry, so a replaced flip that is armed again claims
+  // a new number. A raster start drops every entry, because the buffer may
+  // have been written while the eye was stopped. Numbers still busy stay
+  // unclaimable, so fills of the pairs from before the start keep their base
+  // and pitch.
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
-      logic pair_held;
-      logic raster_held;
-      logic flip_held;
       logic stale;
+      logic expired;
 
-      pair_held = num_busy[n] || (s_load && (num_pick == BUFNUM_W'(n)));
-      raster_held = num_named[n] || (roll_take && (roll_pick == BUFNUM_W'(n)));
-      flip_held = (flip_hit && (flip_hit_index == BUFNUM_W'(n))) || num_flip_kept[n];
+      num_loaded[n] = s_load && (num_pick == BUFNUM_W'(n));
+      num_held[n] = num_loaded[n] || num_named[n] || (roll_take && (roll_pick == BUFNUM_W'(n))) ||
+                    (flip_hit && (flip_hit_index == BUFNUM_W'(n))) || num_flip_kept[n];
 
-      stale = !num_live_q[n] && !(s_load && (num_pick == BUFNUM_W'(n))) &&
+      stale = !num_live_q[n] && !num_withdrawn_q[n] && !num_loaded[n] &&
           ((timing_flip_valid && names_buffer(n, timing_flip_src.base, timing_flip_src.pitch)) ||
           ((roll_start_q || roll_frame_q) && names_buffer(n, roll_base_q, roll_pitch_q)));
+      expired = num_withdrawn_q[n] && timing_rollover &&
+                (bound_tag_q[n] == timing_frame_tag + FRAME_TAG_W'(2));
 
-      num_held[n] = pair_held || raster_held || flip_held;
-      num_drop[n] = stale || (timing_frame_start && !pair_held);
+      num_drop[n] = timing_frame_start || stale || pair_passed[n] || expired;
     end
+  end
+
+  // The issued flip keeps the number it hits or claims in the issue cycle. A
+  // flip that issues without one withdraws every entry.
+  assign issue_num_valid = flip_hit || flip_claim;
+  assign issue_num       = flip_hit ? flip_hit_index : flip_free_index;
+
+  // A claim in the cycle of a raster start outlives the start, because every
+  // line under it is fetched after the start
+  always_comb begin
+    num_claimed = '0;
+    if (window_tag_num_claim) begin
+      num_claimed[window_tag_claim_num] = 1'b1;
+    end
+    num_valid_next = (num_valid_q & ~num_drop) | num_claimed;
+
+    num_mark = '0;
+    if (timing_flip_taken && !timing_frame_start) begin
+      num_mark = num_valid_next;
+      if (issue_num_valid) begin
+        num_mark[issue_num] = 1'b0;
+      end
+    end
+    num_withdrawn_next = (num_withdrawn_q & ~num_drop & ~num_claimed) | num_mark;
   end
 
   // Number of the probe's frame. A frame whose rollover or pairs were never
@@ -326,17 +410,16 @@ module vgm_cache_window
   end
 
   // An issued flip keeps its number until its band's pairs arrive, so that
-  // the lines warmed by its probes are still found. A fall of the flip signals
-  // without a raster start is the issue of the flip band.
+  // the lines warmed by its probes are still found
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_valid_q <= 1'b0;
       issued_num_q   <= '0;
     end else if (timing_frame_start) begin
       issued_valid_q <= 1'b0;
-    end else if (flip_valid_q && !timing_flip_valid) begin
-      issued_valid_q <= 1'b1;
-      issued_num_q   <= flip_num_q;
+    end else if (timing_flip_taken) begin
+      issued_valid_q <= issue_num_valid;
+      issued_num_q   <= issue_num;
     end else if (s_load && (num_pick == issued_num_q)) begin
       issued_valid_q <= 1'b0;
     end
@@ -438,15 +521,16 @@ module vgm_cache_window
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_valid_q      <= 1'b0;
-      s_num_q        <= '0;
-      s_second_q     <= 1'b0;
-      num_valid_q    <= '0;
-      num_live_q     <= '0;
-      num_base_q     <= '0;
-      num_pitch_q    <= '0;
-      newest_valid_q <= 1'b0;
-      newest_num_q   <= '0;
+      s_valid_q       <= 1'b0;
+      s_num_q         <= '0;
+      s_second_q      <= 1'b0;
+      num_valid_q     <= '0;
+      num_live_q      <= '0;
+      num_withdrawn_q <= '0;
+      num_base_q      <= '0;
+      num_pitch_q     <= '0;
+      newest_valid_q  <= 1'b0;
+      newest_num_q    <= '0;
     end else begin
       if (s_load) begin
         s_valid_q      <= 1'b1;
@@ -465,26 +549,35 @@ module vgm_cache_window
         newest_num_q   <= roll_pick;
       end
 
-      num_valid_q <= num_valid_q & ~num_drop;
-      num_live_q  <= num_live_q & num_held & ~num_drop;
-      if (s_load) begin
-        num_live_q[num_pick] <= 1'b1;
-      end
+      num_valid_q     <= num_valid_next;
+      num_withdrawn_q <= num_withdrawn_next;
+      num_live_q      <= ((num_live_q & num_held) | num_loaded | num_claimed) &
+                         num_valid_next & ~num_withdrawn_next;
 
       if (pair_claim) begin
-        num_valid_q[pair_free_index] <= 1'b1;
         num_base_q[pair_free_index]  <= pair.src.base;
         num_pitch_q[pair_free_index] <= pair.src.pitch;
       end else if (roll_claim) begin
-        num_valid_q[roll_free_index] <= 1'b1;
-        num_live_q[roll_free_index]  <= 1'b1;
         num_base_q[roll_free_index]  <= roll_base_q;
         num_pitch_q[roll_free_index] <= roll_pitch_q;
       end else if (flip_claim) begin
-        num_valid_q[flip_free_index] <= 1'b1;
-        num_live_q[flip_free_index]  <= 1'b1;
         num_base_q[flip_free_index]  <= timing_flip_src.base;
         num_pitch_q[flip_free_index] <= timing_flip_src.pitch;
+      end
+    end
+  end
+
+  // An entry withdrawn again keeps its first boundary
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_tag_q  <= '0;
+      bound_band_q <= '0;
+    end else begin
+      for (int n = 0; n < BUFNUM_NUM; n++) begin
+        if (num_mark[n] && !(num_withdrawn_q[n] && !num_drop[n] && !num_claimed[n])) begin
+          bound_tag_q[n]  <= timing_flip_taken_tag;
+          bound_band_q[n] <= timing_flip_taken_band;
+        end
       end
     end
   end

@@ -19,6 +19,10 @@ module vgm_texel_cache
     input  logic                         timing_flip_valid,
     input  logic          [  BAND_W-1:0] timing_flip_band,
     input  src_desc_t                    timing_flip_src,
+    // job issue of the flip band
+    input  logic                         timing_flip_taken,
+    input  logic          [FRAME_TAG_W-1:0] timing_flip_taken_tag,
+    input  logic          [  BAND_W-1:0] timing_flip_taken_band,
     // raster start or rollover, and the next frame's buffer
     input  logic                         timing_frame_start,
     input  logic                         timing_rollover,
@@ -116,6 +120,9 @@ module vgm_texel_cache
       .pair                   (in_pair),
       .timing_flip_valid      (timing_flip_valid),
       .timing_flip_src        (timing_flip_src),
+      .timing_flip_taken      (timing_flip_taken),
+      .timing_flip_taken_tag  (timing_flip_taken_tag),
+      .timing_flip_taken_band (timing_flip_taken_band),
       .timing_frame_start     (timing_frame_start),
       .timing_rollover        (timing_rollover),
       .timing_frame_tag       (timing_frame_tag),
