@@ -473,6 +473,7 @@ class Bench {
     needed_tiles_.clear();
     hold_.clear();
     flip_valid_ = false;
+    taken_pending_ = false;
     have_current_ = false;
     for (bool& known : frame_src_known_) known = false;
     auto_unpin_line_ = -1;
@@ -559,11 +560,25 @@ class Bench {
   // the data stage, the flip band's first line
   void unpin_after_line(int line) { auto_unpin_line_ = line; }
   void arm_flip(const Source& s, int band) {
+    note_naming(s);
     flip_valid_ = true;
     flip_src_ = s;
     flip_band_ = band;
   }
-  void disarm_flip() { flip_valid_ = false; }
+  // The flip band's job issues in the next cycle, with the flip signals still
+  // up, and they fall after it. A flip armed before the next cycle is armed in
+  // the issue cycle and shows from the cycle after it.
+  void disarm_flip() {
+    if (!flip_valid_) return;
+    taken_pending_ = true;
+    taken_src_ = flip_src_;
+    taken_band_ = flip_band_;
+    flip_valid_ = false;
+  }
+  // The flip signals fall without a job issue, so no buffer is withdrawn. The
+  // timing unit never does this, and only cases that read the old buffer
+  // after the flip band's first pair use it.
+  void drop_flip() { flip_valid_ = false; }
   // A raster start in the next cycle, whose first band reads buffer s. It is
   // also the rollover to the first frame, as in the timing unit.
   void raster_start(const Source& s, int tag = 0) {
@@ -573,6 +588,7 @@ class Bench {
   // A rollover in the next cycle to the frame with the given tag, whose band 0
   // reads buffer s
   void rollover(const Source& s, int tag) {
+    note_naming(s);
     rollover_pending_ = true;
     rollover_tag_ = tag & 3;
     start_src_ = s;
@@ -1032,6 +1048,7 @@ class Bench {
     top_->axi_cache_beat_valid = 0;
     top_->coord_cache_trace_valid = 0;
     top_->timing_flip_valid = 0;
+    top_->timing_flip_taken = 0;
     top_->timing_frame_start = 0;
     top_->timing_rollover = 0;
     top_->timing_frame_tag = 0;
@@ -1129,14 +1146,22 @@ class Bench {
     put_bits(w, 71, 34, src.base);
   }
 
+  // The band and frame tag of the issue are those of the flip band's job, the
+  // frame of the last rollover
   void drive_flip() {
-    top_->timing_flip_valid = flip_valid_;
-    top_->timing_flip_band = static_cast<uint8_t>(flip_band_);
-    put_source(top_->timing_flip_src, flip_src_);
+    top_->timing_flip_valid = flip_valid_ || taken_pending_;
+    top_->timing_flip_band = static_cast<uint8_t>(taken_pending_ ? taken_band_ : flip_band_);
+    put_source(top_->timing_flip_src, taken_pending_ ? taken_src_ : flip_src_);
+    top_->timing_flip_taken = taken_pending_;
+    top_->timing_flip_taken_tag = static_cast<uint8_t>(job_tag_);
+    top_->timing_flip_taken_band = static_cast<uint8_t>(taken_band_);
+    taken_pending_ = false;
   }
 
   int probe_frame(const Probe& p) const { return p.frame < 0 ? current_frame_ : (p.frame & 3); }
 
+  // A flip still pending at a raster start is dropped by it, as in the timing
+  // unit
   void drive_start() {
     top_->timing_frame_start = start_pending_;
     top_->timing_rollover = rollover_pending_;
@@ -1146,10 +1171,12 @@ class Bench {
       current_src_ = start_src_;
       have_current_ = true;
       current_frame_ = rollover_tag_;
+      flip_valid_ = false;
     }
     if (rollover_pending_) {
       frame_src_[rollover_tag_] = start_src_;
       frame_src_known_[rollover_tag_] = true;
+      job_tag_ = rollover_tag_;
     }
     start_pending_ = false;
     rollover_pending_ = false;
@@ -1171,6 +1198,17 @@ class Bench {
     put_bits(w, layout::kPairTag, layout::kTagW, p.tag());
   }
 
+  // Buffers armed or taken by a rollover, with the cycle
+  void note_naming(const Source& s) {
+    namings_.push_back(Naming{s.base, s.base + static_cast<uint64_t>(s.pitch) * ((s.height + 3) / 4), cycle_});
+  }
+  bool named_since(uint64_t line_addr, uint64_t cycle) const {
+    for (const Naming& n : namings_) {
+      if (n.cycle >= cycle && line_addr >= n.base && line_addr < n.end) return true;
+    }
+    return false;
+  }
+
   // Memory side: requests queue up with a random latency, and each cycle one
   // beat of a random due fill is returned, so fills reorder and interleave.
   // A tile may be fetched again while an earlier fill of it is outstanding,
@@ -1180,7 +1218,8 @@ class Bench {
     const int rid = static_cast<int>(req & 127);
     const uint64_t line_addr = (req >> 7) & ((uint64_t(1) << 34) - 1);
     // A second fill of a tile in flight needs an allocation in its set since
-    // the first, which reallocated the first one's way
+    // the first, which reallocated the first one's way, unless its buffer has
+    // been armed or taken by a rollover since, which can give it a new number
     auto place = tile_place_.find(line_addr);
     const int set_key = place == tile_place_.end()
                             ? -1
@@ -1192,7 +1231,7 @@ class Bench {
       if (f.line_addr == line_addr) {
         refetch_in_flight_++;
         refetched_lines_.insert(line_addr);
-        if (set_key >= 0 && set_allocs == f.set_allocs) {
+        if (set_key >= 0 && set_allocs == f.set_allocs && !named_since(line_addr, f.issued)) {
           fail("tile fetched twice with no allocation in its set in between");
         }
       }
@@ -1453,8 +1492,18 @@ class Bench {
   std::vector<FillRequest> request_log_;
   bool unpin_ = false;
   int auto_unpin_line_ = -1;
+  struct Naming {
+    uint64_t base;
+    uint64_t end;
+    uint64_t cycle;
+  };
+  std::vector<Naming> namings_;
   bool flip_valid_ = false;
   int flip_band_ = 0;
+  bool taken_pending_ = false;
+  int taken_band_ = 0;
+  Source taken_src_;
+  int job_tag_ = 0;
   bool start_pending_ = false;
   bool rollover_pending_ = false;
   int rollover_tag_ = 0;
@@ -2187,14 +2236,16 @@ static void probe_flip_set(Bench& bench, const Source& flip, int band, const int
 
 // Offers the warm pairs and tiles 8 to 15 of the set from the old buffer on
 // the line before the flip band, then pins tiles 0 to 3 of the set from the
-// flip buffer until the band's first line has passed
+// flip buffer until the band's first line has passed. The cases that use it
+// read the old buffer after the flip band's first pair, so the flip signals
+// fall without a band issue, which would withdraw the old buffer's number.
 static void pin_flip_set(Bench& bench, std::vector<Pair> warm, const Source& old_src, const Source& flip, int band,
                          const int* sx, const int* sy, int& index) {
   for (int k = 8; k < 16; k++) warm.push_back(one_tile_pair(bench, old_src, sx[k], sy[k], index++));
   offer_line(bench, warm, 16 * band - 1);
   bench.run_until_idle();
   probe_flip_set(bench, flip, band, sx, sy, kPinLimit);
-  bench.disarm_flip();
+  bench.drop_flip();
   bench.unpin_after_line(16 * band);
 }
 
