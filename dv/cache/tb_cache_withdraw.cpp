@@ -530,6 +530,120 @@ static int run_withdraw_long_lead(const Config& cfg, Bench& bench, const std::st
   return finish_case(bench, name, v);
 }
 
+// =============================================================================
+// Armed again in the issue cycle of the flip band
+// =============================================================================
+// A flip to B warms B's rows. The renderer writes A once A's last band has
+// left, and A is armed in the issue cycle of B's flip band, so the flip
+// signals stay up and only change buffer. A's band issues after B's first
+// pair has left, or before B's band sends any pair.
+static int run_withdraw_issue_arm(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 4));
+  const char* const ways[] = {"A's band after B's first pair", "A's band before B's first pair"};
+  Rearm rearm(cfg, bench);
+  Verdict v;
+  bench.set_filter_mode(0);
+  int band = 0;
+
+  for (int r = 0; r < rounds; r++) {
+    const int way = r % 2;
+    const uint64_t mismatches0 = bench.mismatches_;
+    const uint64_t texels0 = bench.texels_checked_;
+    const Source a = round_source(cfg, 0x18000000ULL, r);
+    const Source b = round_source(cfg, 0x19000000ULL, r);
+
+    // A's band over the rows to be written
+    rearm.offer_band(a, {kKeptRows, kWrittenRows}, 16 * band++, 0);
+    bench.run_until_idle();
+
+    // Flip to B, warmed by its probes
+    const int b_band = band++;
+    rearm.arm(b, b_band);
+    rearm.steps(4);
+    rearm.probe_tiles({kKeptRows, kWrittenRows}, true, -1);
+    rearm.wait_probes(3000);
+
+    // The renderer writes A, and A is armed in the issue cycle of B's band
+    rearm.write_rows(a, kWrittenRows);
+    const uint64_t armed = bench.cycle_;
+    rearm.issue(b_band);
+    rearm.arm(a, band);
+    rearm.steps(4);
+    rearm.probe_tiles({kKeptRows, kWrittenRows}, true, -1);
+    rearm.wait_probes(3000);
+    if (way == 0) {
+      const BandIds b_pairs = rearm.offer_band(b, {kKeptRows, kWrittenRows}, 16 * b_band, 0);
+      rearm.wait_until([&] { return bench.left_at(b_pairs.first()) != UINT64_MAX; }, 3000, "B's pair did not leave");
+      rearm.issue(band);
+    } else {
+      rearm.issue(band);
+      rearm.offer_band(b, {kKeptRows, kWrittenRows}, 16 * b_band, 0);
+    }
+    rearm.offer_band(a, {kKeptRows, kWrittenRows}, 16 * band++, 0);
+    bench.run_until_idle();
+    check_round(bench, rearm, v, name, r, ways[way], a, armed, mismatches0, texels0);
+  }
+  return finish_case(bench, name, v);
+}
+
+// =============================================================================
+// Armed again after a withdrawing band without pairs
+// =============================================================================
+// The flip band to B issues and sends no pair, as when all its lines are
+// aborted. The renderer writes A, and A is armed again for the next band of
+// the frame, or for band 0 of the next frame after a rollover at B's band.
+// No pair of the withdrawing band passes the cache, so A's new band must
+// still read A's new image.
+static int run_withdraw_aborted(const Config& cfg, Bench& bench, const std::string& name) {
+  const int rounds = static_cast<int>(cfg.num("rounds", 4));
+  const char* const ways[] = {"next band", "band 0 of the next frame"};
+  Rearm rearm(cfg, bench);
+  Verdict v;
+  bench.set_filter_mode(0);
+  int frame = 0;
+  int band = 0;
+
+  for (int r = 0; r < rounds; r++) {
+    const int way = r % 2;
+    const uint64_t mismatches0 = bench.mismatches_;
+    const uint64_t texels0 = bench.texels_checked_;
+    const Source a = round_source(cfg, 0x1a000000ULL, r);
+    const Source b = round_source(cfg, 0x1b000000ULL, r);
+
+    // A's band over the rows to be written
+    rearm.offer_band(a, {kKeptRows, kWrittenRows}, 16 * band++, frame);
+    bench.run_until_idle();
+
+    // B's flip band issues and sends nothing. In the second way it is the
+    // frame's last band, whose issue is the rollover.
+    const int b_band = band++;
+    rearm.arm(b, b_band);
+    rearm.steps(4);
+    rearm.probe_tiles({kKeptRows, kWrittenRows}, true, -1);
+    rearm.wait_probes(3000);
+    rearm.issue(b_band);
+    if (way == 1) {
+      frame++;
+      band = 0;
+      bench.rollover(b, frame);
+    }
+    rearm.steps(40);
+
+    // The renderer writes A, and A is armed again
+    rearm.write_rows(a, kWrittenRows);
+    const uint64_t armed = bench.cycle_;
+    rearm.arm(a, band);
+    rearm.steps(4);
+    rearm.probe_tiles({kKeptRows, kWrittenRows}, true, -1);
+    rearm.wait_probes(3000);
+    rearm.issue(band);
+    rearm.offer_band(a, {kKeptRows, kWrittenRows}, 16 * band++, frame);
+    bench.run_until_idle();
+    check_round(bench, rearm, v, name, r, ways[way], a, armed, mismatches0, texels0);
+  }
+  return finish_case(bench, name, v);
+}
+
 // -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
@@ -540,6 +654,8 @@ static bool run_withdraw_case(const std::string& test, const Config& cfg, Bench&
       {"withdraw_raster", run_withdraw_raster},
       {"withdraw_replaced", run_withdraw_replaced},
       {"withdraw_long_lead", run_withdraw_long_lead},
+      {"withdraw_issue_arm", run_withdraw_issue_arm},
+      {"withdraw_aborted", run_withdraw_aborted},
   };
   auto it = routines.find(test);
   if (it == routines.end()) return false;
