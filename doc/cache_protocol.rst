@@ -289,17 +289,35 @@ A rollover claim never takes the number of the current frame or of the last
 pair loaded, and a pair never takes the number kept for the frame after its
 own. A raster start keeps none of the earlier numbers.
 
-A table entry is live while its number is held by a pair in the pair register
-or in the cache, by the last pair loaded, by a frame in flight, by the armed
-flip, or by an issued flip until its band's first pair is loaded. A frame
-holds its number from the cycle in which its raster start or rollover takes
-it, so the lines warmed for a frame keep their entry when the next rollover
-comes before the frame's first pair. A flip or rollover whose buffer has an
-entry that is no longer live drops the entry and claims a new number, so a
-withdrawn buffer that is armed again is scrubbed and fetched anew. A pair
-takes the entry of its buffer whether it is live or not. A raster start drops
-every entry whose number no pair in the cache holds, because the buffer may
-have been written while the eye was stopped.
+The job issue of a flip band (``timing_flip_taken``, with the band's frame tag
+and band number) withdraws every valid entry except the one that the flip hits
+or claims in that cycle. The band becomes the boundary of each entry it
+withdraws, and an entry withdrawn again keeps its first boundary. A pair is
+older than a boundary if its frame tag is one behind the boundary's, or the
+same with a lower band (line / 16). A withdrawn entry is never live. It is
+taken only by an older pair, which prefers it to any other entry of its
+buffer, and it is dropped as soon as a pair at or after the boundary waits at
+the stage's input, or at the rollover to the second frame after the
+boundary's. It is kept from every claim, except that a pair with no other free
+number claims it, because the pairs that would drop it may be waiting behind
+that pair.
+
+Any other entry is live while its number is held by the last pair loaded, by a
+frame in flight, by the armed flip, or by an issued flip until its band's
+first pair is loaded, and a pair loaded with it makes it live. A number that
+is only in use (below) does not hold its entry live. A frame holds its number
+from the cycle in which its raster start or rollover takes it, so the lines
+warmed for a frame keep their entry when the next rollover comes before the
+frame's first pair. A flip or rollover whose buffer has no live entry claims a
+new number, and drops the buffer's entry if it is neither live nor withdrawn.
+A withdrawn or replaced buffer that is armed again is therefore scrubbed and
+fetched anew, and its withdrawn entry stays beside the new one for the older
+pairs. Any other pair takes the entry of its buffer that is not withdrawn,
+whether it is live or not. A raster start drops every entry, because the
+buffer may have been written while the eye was stopped, and numbers still in
+use stay unclaimable until the pairs and fills from before the start are done
+with them. A claim in the start cycle outlives the start, since every line
+under it is fetched after it.
 
 While ``timing_flip_valid`` is high and ``timing_flip_src`` has no live
 entry, the stage claims a number for it in the first cycle in which neither a

@@ -735,15 +735,25 @@ band issues.
 Each eye's cache tells the buffers in use apart by a 2-bit buffer number in
 every tag, and a lookup hits only a line with its own buffer's number. The
 buffers in use are the one still read by queued pixel pairs of an older band,
-the current one and an armed next one. A number is given to a newly armed
-buffer only after the last pixel pair that used it has left the cache, and the
-cache then clears every line that carries it (the scrub), one set of each bank
-per cycle in which that bank's tags are not written. Every lookup under a
-number being scrubbed waits until the scrub is done, whether it comes from a
-pixel pair, a lookahead probe or a flip probe. A pixel therefore never reads a
-tile of a withdrawn buffer, and the scrub is visible only as latency at the
-cache input. A reset starts the same scrub over every line, and the first
-lookups after the reset wait for it.
+the current one and an armed next one. The job issue of a flip band withdraws
+every buffer but the flip's, and a raster start withdraws every buffer. Only
+the pixel pairs of bands issued before the withdrawal keep the old number of a
+withdrawn buffer, while they are still to come, queued or in the cache. A
+withdrawn buffer that a flip or a raster start names again is newly armed, even
+while such pairs hold its old number. A number is given to a newly armed buffer
+only after the last pixel pair that used it has left the cache, and the cache
+then clears every line that carries it (the scrub), one set of each bank per
+cycle in which that bank's tags are not written. Every lookup under a number
+being scrubbed waits until the scrub is done, whether it comes from a pixel
+pair, a lookahead probe or a flip probe. A pixel therefore never reads a tile
+of a withdrawn buffer, and the scrub is visible only as latency at the cache
+input. A reset starts the same scrub over every line, and the first lookups
+after the reset wait for it.
+
+Arming the pending or the current buffer again at the same address changes
+nothing at the cache, so that buffer is not newly armed. The renderer must
+therefore not write a buffer that is armed or read by a band in flight or
+still to come.
 
 A buffer is named by its base and pitch. The cache keeps the number of each
 frame in flight and selects it by frame tag, as for other per-frame values.
