@@ -177,6 +177,29 @@ void Predictor::start_eye(int eye, uint64_t cycle) {
   roll(eye, 0, state.start_cycle);
 }
 
+// A stopped eye enabled again starts its raster in the cycle after the COMMIT,
+// with the frame after the last one it ran
+void Predictor::restart_eye(int eye, uint64_t cycle) {
+  EyeState& state = eyes_[eye];
+  int       frame = state.stop_frame;
+  state.stop_frame      = 1 << 30;
+  state.restarts[frame] = cycle + 1;
+  state.active_start.erase(state.active_start.lower_bound(frame), state.active_start.end());
+  state.has_last = false;
+  state.table.clear();
+  if (state.flip.pending) {
+    state.buffer       = state.flip.address;
+    state.flip.pending = false;
+  }
+  TB_INFO("predictor: eye %d starts again at cycle %llu with frame %d", eye, (unsigned long long)(cycle + 1), frame);
+  roll(eye, frame, cycle + 1);
+}
+
+uint64_t Predictor::stop_cycle(int eye) {
+  EyeState& state = eyes_[eye];
+  return slot_cycle(eye, state.stop_frame - 1, frame_config(eye, state.stop_frame - 1).v_active);
+}
+
 void Predictor::roll(int eye, int frame, uint64_t cycle) {
   EyeState& state = eyes_[eye];
   if (commit_.pending && !commit_.taken[eye] && commit_.cycle < cycle) take_commit(eye, cycle);
@@ -222,18 +245,26 @@ void Predictor::on_write(uint32_t address, uint32_t data, uint64_t cycle) {
     commit_.bank     = shadow_bank(cycle + 1);
     commit_.taken[0] = commit_.taken[1] = false;
     commit_.responses[cycle] = 0;
-    bool starting[2] = {false, false};
+    bool starting[2] = {false, false}, restarting[2] = {false, false};
     for (int eye = 0; eye < 2; ++eye)
       if (!eyes_[eye].started) {
         take_commit(eye, cycle);
         starting[eye] = eyes_[eye].bank[reg::eye(eye, reg::kEyeCtrl)] & 1;
       } else if (stopping(eye)) {
         take_commit(eye, cycle);
-        if (eyes_[eye].bank[reg::eye(eye, reg::kEyeCtrl)] & 1)
-          TB_ERROR(cycle, "predictor: enabling eye %d again after it took ENABLE clear is not modeled", eye);
+        if (!(eyes_[eye].bank[reg::eye(eye, reg::kEyeCtrl)] & 1)) continue;
+        // Only an eye that has stopped is modeled. One enabled while it stops
+        // would start in the cycle after its stop.
+        if (cycle <= stop_cycle(eye))
+          TB_ERROR(cycle, "predictor: enabling eye %d again before it stopped at %llu is not modeled", eye,
+                   (unsigned long long)stop_cycle(eye));
+        else
+          restarting[eye] = true;
       }
-    for (int eye = 0; eye < 2; ++eye)
+    for (int eye = 0; eye < 2; ++eye) {
       if (starting[eye]) start_eye(eye, cycle);
+      if (restarting[eye]) restart_eye(eye, cycle);
+    }
     return;
   }
   if (address < 0x100 || address >= 0x300) return;
@@ -247,15 +278,19 @@ void Predictor::on_write(uint32_t address, uint32_t data, uint64_t cycle) {
     mesh_pairs_[eye].push_back(
         {cycle + 1, (uint64_t(data & 0xFF) << 32) | (register_at(reg::eye(eye, reg::kMeshBaseLo), cycle + 1) & 0xFFFFFFE0u)});
 
-  // Arming a flip
+  // Arming a flip. FLIP_LEAD is the one before a rollover in the arming
+  // cycle. An issue in that cycle goes first, so that a pending flip whose
+  // band issues there is taken and not counted as replaced.
   if (offset == reg::kBufBaseHi) {
     advance(eye, cycle);
+    auto     lead      = state.bank.find(reg::eye(eye, reg::kFlipLead));
+    uint64_t flip_lead = (lead == state.bank.end() ? reset_value(reg::eye(eye, reg::kFlipLead)) : lead->second) &
+                         0xFFFFFF;
+    advance(eye, cycle + 1);
     if (state.flip.pending) ++state.flips_replaced;
-    auto lead = state.bank.find(reg::eye(eye, reg::kFlipLead));
     state.flip.pending   = true;
     state.flip.arm_cycle = cycle;
-    state.flip.lead      = (lead == state.bank.end() ? reset_value(reg::eye(eye, reg::kFlipLead)) : lead->second) &
-                      0xFFFFFF;
+    state.flip.lead      = flip_lead;
     state.flip.address = (uint64_t(data & 0xFF) << 32) |
                          (register_at(reg::eye(eye, reg::kBufBaseLo), cycle + 1) & 0xFFFFFFC0u);
   }
@@ -280,14 +315,24 @@ uint64_t Predictor::slot_cycle(int eye, int frame, int line) {
   const FrameConfig& raster = state.raster;
   uint64_t           ht     = uint64_t(raster.h_total);
 
+  // Timed from the latest raster start at or before the frame
+  int      first = 0;
+  uint64_t begin = state.start_cycle;
+  auto     restart = state.restarts.upper_bound(frame);
+  if (restart != state.restarts.begin()) {
+    --restart;
+    first = restart->first;
+    begin = restart->second;
+  }
+
   // Each frame's trailing blanking runs with that frame's refresh select
   auto cached = state.active_start.find(frame);
   uint64_t start;
   if (cached != state.active_start.end()) {
     start = cached->second;
   } else {
-    start = state.start_cycle + uint64_t(frame_config(eye, 0).v_total - raster.v_active) * ht;
-    for (int f = 1; f <= frame; ++f) {
+    start = begin + uint64_t(frame_config(eye, first).v_total - raster.v_active) * ht;
+    for (int f = first + 1; f <= frame; ++f) {
       auto known = state.active_start.find(f);
       if (known != state.active_start.end()) {
         start = known->second;
@@ -297,7 +342,7 @@ uint64_t Predictor::slot_cycle(int eye, int frame, int line) {
       start += uint64_t(frame_config(eye, f - 1).v_total) * ht;
       if (rolled) state.active_start[f] = start;
     }
-    if (frame == 0 && state.configs.count(0)) state.active_start[0] = start;
+    if (frame == first && state.configs.count(first)) state.active_start[first] = start;
   }
   return start + uint64_t(line) * ht;
 }
@@ -308,6 +353,8 @@ uint64_t Predictor::issue_cycle(int eye, int frame, int band) {
 
 uint64_t Predictor::rollover_cycle(int eye, int frame) {
   if (frame == 0) return eyes_[eye].start_cycle;
+  auto restart = eyes_[eye].restarts.find(frame);
+  if (restart != eyes_[eye].restarts.end()) return restart->second;
   return issue_cycle(eye, frame - 1, bands(eye) - 1);
 }
 

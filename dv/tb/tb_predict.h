@@ -144,6 +144,8 @@ class Predictor {
   bool     enabled(int eye) const { return eyes_[eye].started; }
   // An eye that took a bank with ENABLE clear issues no band after that rollover
   bool     stopping(int eye) const { return eyes_[eye].next_frame >= eyes_[eye].stop_frame; }
+  // First cycle of the first blanking line of the last frame run, valid while stopping
+  uint64_t stop_cycle(int eye);
   int      bands(int eye) const;
   uint64_t slot_cycle(int eye, int frame, int line);
   uint64_t issue_cycle(int eye, int frame, int band);
@@ -212,6 +214,7 @@ class Predictor {
     bool        started = false;
     uint64_t    start_cycle = 0;
     int         stop_frame = 1 << 30;  // first frame not run after ENABLE was taken clear
+    std::map<int, uint64_t> restarts;  // first frame of a raster started again, and its start cycle
     FrameConfig raster;
     uint32_t    raster_v90 = 0, raster_v72 = 0;
     Bank        bank;            // active shadowed values
@@ -262,6 +265,7 @@ class Predictor {
   void        take_commit(int eye, uint64_t cycle);
   void        roll(int eye, int frame, uint64_t cycle);
   void        start_eye(int eye, uint64_t cycle);
+  void        restart_eye(int eye, uint64_t cycle);
 
   void on_write(uint32_t address, uint32_t data, uint64_t cycle);
   void on_pose(int eye, int band, uint16_t seq, const vgm::Homography& hom, uint64_t cycle);
