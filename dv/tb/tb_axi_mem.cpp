@@ -103,6 +103,21 @@ uint8_t AxiMemory::beat_resp(uint64_t address) const {
   return 0;
 }
 
+void AxiMemory::read_beat(uint64_t address, uint32_t* words) const {
+  for (int word = 0; word < 8; ++word) {
+    uint32_t value = 0;
+    for (int byte = 0; byte < 4; ++byte) value |= uint32_t(memory_.read8(address + 4 * word + byte)) << (8 * byte);
+    words[word] = value;
+  }
+}
+
+size_t AxiMemory::fills_outstanding_in(uint64_t low, uint64_t high) const {
+  size_t count = 0;
+  for (const auto& [id, burst] : bursts_)
+    count += !(id & kIdMesh) && burst.address >= low && burst.address < high;
+  return count;
+}
+
 // -----------------------------------------------------------------------------
 // Cycle phases
 // -----------------------------------------------------------------------------
@@ -130,14 +145,14 @@ void AxiMemory::drive(TopPins& pins, const CycleInfo& info) {
       offered_       = AxiReadPins();
       offered_.rid   = id;
       offered_.rlast = burst.next_beat == burst.beats - 1;
-      offered_.rresp = beat_resp(address);
       bool mapped    = memory_.mapped(address, 32);
       if (!mapped) ++stats_.unmapped_beats;
-      for (int word = 0; word < 8; ++word) {
-        uint32_t value = 0;
-        for (int byte = 0; byte < 4; ++byte)
-          value |= uint32_t(memory_.read8(address + 4 * word + byte)) << (8 * byte);
-        offered_.rdata[word] = value;
+      if (burst.words.empty()) {
+        offered_.rresp = beat_resp(address);
+        read_beat(address, offered_.rdata);
+      } else {
+        offered_.rresp = burst.resps[size_t(burst.next_beat)];
+        std::memcpy(offered_.rdata, &burst.words[size_t(burst.next_beat) * 8], 8 * sizeof(uint32_t));
       }
       current_ = id;
     }
@@ -189,6 +204,14 @@ void AxiMemory::sample(const TopPins& pins, const CycleInfo& info) {
                                                          own ? config_.eye_latency_max[eye] : config_.latency_max));
     burst.order       = accepted_++;
     burst.accept_cycle = info.cycle;
+    if (config_.data_at_request) {
+      burst.words.resize(size_t(burst.beats) * 8);
+      for (int beat = 0; beat < burst.beats; ++beat) {
+        uint64_t address = burst.address + uint64_t(beat) * 32;
+        burst.resps.push_back(beat_resp(address));
+        read_beat(address, &burst.words[size_t(beat) * 8]);
+      }
+    }
     if (axi.arid & kIdMesh) {
       ++stats_.mesh_bursts[eye];
     } else {

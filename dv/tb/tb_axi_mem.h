@@ -46,6 +46,10 @@ struct AxiMemConfig {
   // Latency of one eye's bursts, in place of the above while min is not negative
   int    eye_latency_min[2] = {-1, -1};
   int    eye_latency_max[2] = {-1, -1};
+  // Data and responses taken when the burst is accepted rather than when each
+  // beat is offered, so that a read issued before memory is rewritten returns
+  // the old bytes, as a write behind the read in the memory system would
+  bool   data_at_request = false;
 };
 
 struct ErrorRange {
@@ -110,6 +114,8 @@ class AxiMemory : public Component {
   void                     clear_stats() { stats_ = AxiMemStats(); }
   size_t                   outstanding() const { return bursts_.size(); }
   size_t                   fills_outstanding(int eye) const { return fills_out_[eye]; }
+  // Fill bursts outstanding whose address lies in [low, high)
+  size_t                   fills_outstanding_in(uint64_t low, uint64_t high) const;
 
   // Bursts outstanding at the last block reset
   const std::vector<DiscardedBurst>& discarded() const { return discarded_; }
@@ -124,10 +130,13 @@ class AxiMemory : public Component {
     uint64_t order;  // acceptance order, for the reorder count
     uint64_t accept_cycle;
     bool     error = false;
+    std::vector<uint32_t> words;  // beats taken at acceptance, 8 words each
+    std::vector<uint8_t>  resps;
   };
 
   void    check_request(const AxiReadPins& axi, uint64_t cycle);
   uint8_t beat_resp(uint64_t address) const;
+  void    read_beat(uint64_t address, uint32_t* words) const;
 
   SparseMemory&           memory_;
   Rng&                    rng_;
