@@ -12,7 +12,7 @@ TOP_TESTS    := e2e decode misses backpressure outside reset pose mesh_swap flip
 TOP_TESTS    += reset_first reset_fills flip_recycle miss_recovery flip_lead_default pitch_rollover
 TOP_TESTS    += poison_missed size_rollover
 TOP_TESTS    += axil_read_order rollover_epoch disable_pose flip_rearm
-TOP_TESTS    += flip_rearm_random flip_rearm_random_one flip_rearm_random_long
+TOP_TESTS    += flip_arm_edge flip_rearm_random flip_rearm_random_one flip_rearm_random_long
 
 # Tests outside make test. TOP_OPEN holds tests that fail on this release
 # (known issues), and flip_warm counts pairs on the statistics port, so it

@@ -169,6 +169,7 @@ void Predictor::start_eye(int eye, uint64_t cycle) {
   state.table.clear();
 
   // The eye starts on the last whole address written, whatever FLIP_LEAD says
+  if (state.arming.pending) take_arming(eye);
   if (state.flip.pending) {
     state.buffer       = state.flip.address;
     state.flip.pending = false;
@@ -187,6 +188,7 @@ void Predictor::restart_eye(int eye, uint64_t cycle) {
   state.active_start.erase(state.active_start.lower_bound(frame), state.active_start.end());
   state.has_last = false;
   state.table.clear();
+  if (state.arming.pending) take_arming(eye);
   if (state.flip.pending) {
     state.buffer       = state.flip.address;
     state.flip.pending = false;
@@ -278,22 +280,29 @@ void Predictor::on_write(uint32_t address, uint32_t data, uint64_t cycle) {
     mesh_pairs_[eye].push_back(
         {cycle + 1, (uint64_t(data & 0xFF) << 32) | (register_at(reg::eye(eye, reg::kMeshBaseLo), cycle + 1) & 0xFFFFFFE0u)});
 
-  // Arming a flip. FLIP_LEAD is the one before a rollover in the arming
-  // cycle. An issue in that cycle goes first, so that a pending flip whose
-  // band issues there is taken and not counted as replaced.
+  // Arming a flip, in the cycle after the write, with the FLIP_LEAD before a
+  // rollover in that cycle
   if (offset == reg::kBufBaseHi) {
-    advance(eye, cycle);
-    auto     lead      = state.bank.find(reg::eye(eye, reg::kFlipLead));
-    uint64_t flip_lead = (lead == state.bank.end() ? reset_value(reg::eye(eye, reg::kFlipLead)) : lead->second) &
-                         0xFFFFFF;
     advance(eye, cycle + 1);
-    if (state.flip.pending) ++state.flips_replaced;
-    state.flip.pending   = true;
-    state.flip.arm_cycle = cycle;
-    state.flip.lead      = flip_lead;
-    state.flip.address = (uint64_t(data & 0xFF) << 32) |
-                         (register_at(reg::eye(eye, reg::kBufBaseLo), cycle + 1) & 0xFFFFFFC0u);
+    if (state.arming.pending) take_arming(eye);
+    auto lead = state.bank.find(reg::eye(eye, reg::kFlipLead));
+    state.arming.pending   = true;
+    state.arming.arm_cycle = cycle;
+    state.arming.lead = (lead == state.bank.end() ? reset_value(reg::eye(eye, reg::kFlipLead)) : lead->second) &
+                        0xFFFFFF;
+    state.arming.address = (uint64_t(data & 0xFF) << 32) |
+                           (register_at(reg::eye(eye, reg::kBufBaseLo), cycle + 1) & 0xFFFFFFC0u);
   }
+}
+
+// The flip of a write becomes pending after any issue in its arming cycle, so
+// that a pending flip whose band issues there is taken and not counted as
+// replaced
+void Predictor::take_arming(int eye) {
+  EyeState& state = eyes_[eye];
+  if (state.flip.pending) ++state.flips_replaced;
+  state.flip           = state.arming;
+  state.arming.pending = false;
 }
 
 // -----------------------------------------------------------------------------
@@ -361,12 +370,14 @@ uint64_t Predictor::rollover_cycle(int eye, int frame) {
 std::pair<int, int> Predictor::flip_band(int eye, uint64_t cycle) {
   EyeState& state = eyes_[eye];
   advance(eye, cycle);
-  uint64_t lead  = state.flip.pending && state.flip.arm_cycle == cycle ? state.flip.lead
-                                                                       : state.configs.rbegin()->second.flip_lead;
+  uint64_t lead  = state.arming.pending && state.arming.arm_cycle == cycle ? state.arming.lead
+                   : state.flip.pending && state.flip.arm_cycle == cycle   ? state.flip.lead
+                                                                           : state.configs.rbegin()->second.flip_lead;
   int      frame = state.next_frame, band = state.next_band;
-  // A lead of zero is taken as one, so an issue in the arming cycle never counts
+  // The flip is armed in the cycle after the write is taken, and a lead of
+  // zero is taken as one, so an issue in the arming cycle never counts
   lead = std::max<uint64_t>(lead, 1);
-  while (issue_cycle(eye, frame, band) < cycle + lead) {
+  while (issue_cycle(eye, frame, band) < cycle + 1 + lead) {
     if (++band == bands(eye)) {
       band = 0;
       ++frame;
@@ -406,7 +417,7 @@ void Predictor::issue(int eye) {
   int       frame = state.next_frame, band = state.next_band;
   uint64_t  cycle = issue_cycle(eye, frame, band);
 
-  if (state.flip.pending && cycle >= state.flip.arm_cycle + std::max<uint64_t>(state.flip.lead, 1)) {
+  if (state.flip.pending && cycle >= state.flip.arm_cycle + 1 + std::max<uint64_t>(state.flip.lead, 1)) {
     state.buffer       = state.flip.address;
     state.flip.pending = false;
     state.restart.insert({frame, band});
@@ -432,7 +443,17 @@ void Predictor::issue(int eye) {
 void Predictor::advance(int eye, uint64_t cycle) {
   EyeState& state = eyes_[eye];
   if (!state.started) return;
-  while (!stopping(eye) && issue_cycle(eye, state.next_frame, state.next_band) < cycle) issue(eye);
+  for (;;) {
+    bool     issuing = !stopping(eye) && issue_cycle(eye, state.next_frame, state.next_band) < cycle;
+    uint64_t arming  = state.arming.arm_cycle + 1;
+    if (state.arming.pending && arming < cycle &&
+        (!issuing || issue_cycle(eye, state.next_frame, state.next_band) > arming)) {
+      take_arming(eye);
+      continue;
+    }
+    if (!issuing) return;
+    issue(eye);
+  }
 }
 
 bool Predictor::selected(int eye, int frame, int band, vgm::Homography* hom) const {

@@ -169,7 +169,7 @@ class Predictor {
   // Flip band of a flip armed by a write taken at cycle, as frame and band index
   std::pair<int, int> flip_band(int eye, uint64_t cycle);
   uint64_t            flips_replaced(int eye) const { return eyes_[eye].flips_replaced; }
-  bool                flip_pending(int eye) const { return eyes_[eye].flip.pending; }
+  bool                flip_pending(int eye) const { return eyes_[eye].flip.pending || eyes_[eye].arming.pending; }
   // Buffer base a band read, once it has issued
   bool                band_buffer(int eye, int frame, int band, uint64_t* base) const;
 
@@ -231,8 +231,9 @@ class Predictor {
     uint64_t        rejects = 0, dropped_poses = 0;
     uint64_t        reject_kinds[3] = {};  // late, stale, out of range
     std::map<std::pair<int, int>, vgm::Homography> selected;
-    // Buffer flips
-    Flip                                    flip;
+    // Buffer flips. A write is held in arming until its arming cycle, the
+    // cycle after it, has been processed.
+    Flip                                    flip, arming;
     uint64_t                                flips_replaced = 0;
     uint64_t                                buffer = 0;
     std::map<std::pair<int, int>, uint64_t> band_buffer;
@@ -266,6 +267,7 @@ class Predictor {
   void        roll(int eye, int frame, uint64_t cycle);
   void        start_eye(int eye, uint64_t cycle);
   void        restart_eye(int eye, uint64_t cycle);
+  void        take_arming(int eye);
 
   void on_write(uint32_t address, uint32_t data, uint64_t cycle);
   void on_pose(int eye, int band, uint16_t seq, const vgm::Homography& hom, uint64_t cycle);

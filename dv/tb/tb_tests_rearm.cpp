@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_tests_rearm.cpp : random flips among rewritten eye buffers
+// tb_tests_rearm.cpp : rewritten eye buffers and flip arming edges
 // =============================================================================
 #include <algorithm>
 #include <deque>
@@ -125,7 +125,9 @@ class RearmRun {
   // ---------------------------------------------------------------------------
   // Bands and buffers
   // ---------------------------------------------------------------------------
-  uint64_t lead(int eye) const { return std::max<uint64_t>(bench.setup[eye].flip_lead, 1); }
+  // Cycles from a BUF_BASE_HI write to the first issue its flip can take. The
+  // flip is armed in the next cycle and needs FLIP_LEAD, at least one, after it.
+  uint64_t lead(int eye) const { return 1 + std::max<uint64_t>(bench.setup[eye].flip_lead, 1); }
   int      bands(int eye) { return predictor.bands(eye); }
   Band     after(int eye, Band band) {
     return band.second + 1 == bands(eye) ? Band{band.first + 1, 0} : Band{band.first, band.second + 1};
@@ -202,8 +204,8 @@ class RearmRun {
     return open || last.first < 0 ? Band{-1, -1} : after(eye, last);
   }
 
-  // First band whose issue is at least FLIP_LEAD after an arming at cycle,
-  // found from the next band to issue in both directions
+  // First band a BUF_BASE_HI write taken at cycle can flip, found from the
+  // next band to issue in both directions
   Band band_for(int eye, uint64_t cycle) {
     predictor.advance(eye, env.cycle());
     Band band = predictor.next_band(eye);
@@ -488,8 +490,13 @@ class RearmRun {
     steps[eye].push_back({[this, state] { return env.cycle() + kMargin >= state->arm_second; },
                           [this, eye, state, late] {
                             prepare(eye, state->replacing);
+                            predictor.advance(eye, env.cycle());
                             uint64_t replaced = predictor.flips_replaced(eye);
                             state->reference  = arm(eye, state->replacing, state->arm_second);
+
+                            // The model takes the new flip once its arming cycle has passed
+                            env.run_until([&] { return env.cycle() >= state->reference + 2; }, 16, "the arming cycle");
+                            predictor.advance(eye, env.cycle());
                             state->taken_over = predictor.flips_replaced(eye) == replaced + 1;
                             prepare(eye, state->replaced);
                             state->planned = std::max(env.cycle() + 1, state->reference + uint64_t(pick(2, late)));
@@ -682,7 +689,7 @@ class RearmRun {
         const Arming& arming = armings[eye][index];
         if (arming.band.first < 0) return nullptr;
         for (size_t later = index + 1; later < armings[eye].size(); ++later)
-          if (armings[eye][later].cycle < issue(eye, arming.band)) return &armings[eye][later];
+          if (armings[eye][later].cycle + 1 < issue(eye, arming.band)) return &armings[eye][later];
         return nullptr;
       };
       for (Rearm& event : rearms) {
@@ -911,5 +918,100 @@ void run_flip_rearm_random(TestContext& context) {
 TB_TEST(flip_rearm_random) { run_flip_rearm_random(context); }
 TB_TEST(flip_rearm_random_one) { run_flip_rearm_random(context); }
 TB_TEST(flip_rearm_random_long) { run_flip_rearm_random(context); }
+
+// -----------------------------------------------------------------------------
+// BUF_BASE_HI taken one cycle either side of the last cycle that reaches a band
+// -----------------------------------------------------------------------------
+// For each FLIP_LEAD of the case, a flip is armed by a write taken in the last
+// cycle whose flip band is band b and in the cycle after it, then a pending
+// flip for band b is replaced by writes taken two cycles and one cycle before
+// band b issues. FLIP_STATUS, FLIP_REPLACED and the stream follow the model.
+TB_TEST(flip_arm_edge) {
+  Bench      bench(context);
+  Env&       env       = bench.env;
+  Predictor& predictor = bench.predictor;
+  std::vector<double> leads = context.cases.list("flip_leads");
+  if (leads.empty()) leads = {0};
+
+  // Cold flips with FLIP_LEAD zero may miss their first lines
+  predictor.allow_copy_above = true;
+  reset_block(env, predictor);
+  bench.setup[0].flip_lead = uint32_t(leads[0]);
+  load_mesh(context, bench.setup[0], bench.setup[0].mesh_base, bench.setup[0].mesh);
+  Buffers buffers = load_buffers(bench, 0, {"ramp", "zoneplate", "rings"});
+  bench.start({0}, 0);
+  if (env.aborted()) return;
+  PoseFeeder feeder(bench);
+  feeder.attach({0});
+
+  int  next    = 1;
+  auto arm     = [&](uint64_t cycle) {
+    env.write(reg::eye(0, reg::kBufBaseLo), uint32_t(buffers.base[next]));
+    bool         on_time = false;
+    AxiLiteOpPtr op      = bench.write_at(reg::eye(0, reg::kBufBaseHi), uint32_t(buffers.base[next] >> 32), cycle, &on_time);
+    if (!on_time)
+      TB_ERROR(env.cycle(), "flip_arm_edge: BUF_BASE_HI taken at %llu, planned %llu",
+               (unsigned long long)op->accept_cycle, (unsigned long long)cycle);
+    next = next % 2 + 1;
+    return op->accept_cycle;
+  };
+  // Band b, the first with room for both armings ahead of it
+  auto band_ahead = [&](uint64_t room) {
+    predictor.advance(0, env.cycle());
+    auto band = predictor.next_band(0);
+    while (predictor.issue_cycle(0, band.first, band.second) < env.cycle() + room)
+      if (++band.second == predictor.bands(0)) band = {band.first + 1, 0};
+    return band;
+  };
+  int checked = 0;
+  for (double value : leads) {
+    uint32_t lead = uint32_t(value);
+    if (lead != bench.setup[0].flip_lead) {
+      env.write(reg::eye(0, reg::kFlipLead), lead);
+      commit(env, predictor);
+      wait_commit_clear(env, predictor, bench.frame_cycles(0) * 2);
+      bench.setup[0].flip_lead = lead;
+    }
+    uint64_t reach = 1 + std::max<uint32_t>(lead, 1);  // write to the first issue it can take
+
+    for (int step = 0; step < 4 && !env.aborted(); ++step) {
+      auto     band    = band_ahead(reach + 700);
+      uint64_t issue   = predictor.issue_cycle(0, band.first, band.second);
+      bool     pending = step >= 2;
+      if (pending) arm(issue - reach - 600);
+      predictor.advance(0, env.cycle());
+      uint64_t replaced = predictor.flips_replaced(0);
+      uint32_t counted  = env.read(reg::eye(0, reg::kFlipReplaced));
+      uint64_t planned  = pending ? issue - 2 + uint64_t(step - 2) : issue - reach + uint64_t(step);
+      uint64_t taken    = arm(planned);
+      auto     target   = predictor.flip_band(0, taken);
+      uint32_t status   = env.read(reg::eye(0, reg::kFlipStatus));
+      uint32_t counted_after = env.read(reg::eye(0, reg::kFlipReplaced));
+      predictor.advance(0, env.cycle());
+      TB_INFO("flip_arm_edge: FLIP_LEAD %u, band %d of frame %d issues at %llu, %s write taken %lld cycles before it; "
+              "predicted flip band %d of frame %d and %llu replaced, FLIP_STATUS 0x%03x, FLIP_REPLACED +%u", lead,
+              band.second, band.first, (unsigned long long)issue, pending ? "replacing" : "arming",
+              (long long)(int64_t(issue) - int64_t(taken)), target.second, target.first,
+              (unsigned long long)(predictor.flips_replaced(0) - replaced), status, counted_after - counted);
+      if (status != (0x100u | uint32_t(target.second)))
+        TB_ERROR(env.cycle(), "flip_arm_edge: FLIP_STATUS 0x%03x, expected band %d with FLIP_PENDING", status,
+                 target.second);
+      if (counted_after - counted != predictor.flips_replaced(0) - replaced)
+        TB_ERROR(env.cycle(), "flip_arm_edge: FLIP_REPLACED grew by %u, expected %llu", counted_after - counted,
+                 (unsigned long long)(predictor.flips_replaced(0) - replaced));
+      ++checked;
+      uint64_t after = predictor.issue_cycle(0, target.first, target.second) + 16;
+      env.run_until([&] { return env.cycle() > after; }, bench.frame_cycles(0) * 2, "the flip band");
+    }
+  }
+
+  int frames = predictor.stats(0).frames_done + 1;
+  run_frames(env, predictor, {0}, frames, bench.frame_cycles(0) * 3);
+  predictor.final_checks(frames);
+  bench.check_counters({0});
+  bench.check_integrity({0});
+  TB_INFO("flip_arm_edge: %d armings checked at their edges", checked);
+  if (checked != 4 * int(leads.size())) TB_ERROR(env.cycle(), "flip_arm_edge: %d armings checked", checked);
+}
 
 }  // namespace tb
