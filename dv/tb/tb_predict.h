@@ -144,6 +144,8 @@ class Predictor {
   bool     enabled(int eye) const { return eyes_[eye].started; }
   // An eye that took a bank with ENABLE clear issues no band after that rollover
   bool     stopping(int eye) const { return eyes_[eye].next_frame >= eyes_[eye].stop_frame; }
+  // First cycle of the first blanking line of the last frame run, valid while stopping
+  uint64_t stop_cycle(int eye);
   int      bands(int eye) const;
   uint64_t slot_cycle(int eye, int frame, int line);
   uint64_t issue_cycle(int eye, int frame, int band);
@@ -167,7 +169,7 @@ class Predictor {
   // Flip band of a flip armed by a write taken at cycle, as frame and band index
   std::pair<int, int> flip_band(int eye, uint64_t cycle);
   uint64_t            flips_replaced(int eye) const { return eyes_[eye].flips_replaced; }
-  bool                flip_pending(int eye) const { return eyes_[eye].flip.pending; }
+  bool                flip_pending(int eye) const { return eyes_[eye].flip.pending || eyes_[eye].arming.pending; }
   // Buffer base a band read, once it has issued
   bool                band_buffer(int eye, int frame, int band, uint64_t* base) const;
 
@@ -212,6 +214,7 @@ class Predictor {
     bool        started = false;
     uint64_t    start_cycle = 0;
     int         stop_frame = 1 << 30;  // first frame not run after ENABLE was taken clear
+    std::map<int, uint64_t> restarts;  // first frame of a raster started again, and its start cycle
     FrameConfig raster;
     uint32_t    raster_v90 = 0, raster_v72 = 0;
     Bank        bank;            // active shadowed values
@@ -228,8 +231,9 @@ class Predictor {
     uint64_t        rejects = 0, dropped_poses = 0;
     uint64_t        reject_kinds[3] = {};  // late, stale, out of range
     std::map<std::pair<int, int>, vgm::Homography> selected;
-    // Buffer flips
-    Flip                                    flip;
+    // Buffer flips. A write is held in arming until its arming cycle, the
+    // cycle after it, has been processed.
+    Flip                                    flip, arming;
     uint64_t                                flips_replaced = 0;
     uint64_t                                buffer = 0;
     std::map<std::pair<int, int>, uint64_t> band_buffer;
@@ -262,6 +266,8 @@ class Predictor {
   void        take_commit(int eye, uint64_t cycle);
   void        roll(int eye, int frame, uint64_t cycle);
   void        start_eye(int eye, uint64_t cycle);
+  void        restart_eye(int eye, uint64_t cycle);
+  void        take_arming(int eye);
 
   void on_write(uint32_t address, uint32_t data, uint64_t cycle);
   void on_pose(int eye, int band, uint16_t seq, const vgm::Homography& hom, uint64_t cycle);
