@@ -10,9 +10,10 @@ Vignemale-LSR Formal Proofs
 1. Description
 ==============
 
-Five units carry SymbiYosys proofs of the properties that simulation reaches
+Six units carry SymbiYosys proofs of the properties that simulation reaches
 least easily: the read-ID and fill-slot file of the texel cache
-(``vgm_cache_rid``), the rate buffer of the slice encoder
+(``vgm_cache_rid``), the window stage of the texel cache
+(``vgm_cache_window``), the rate buffer of the slice encoder
 (``vgm_enc_rate_buffer``), the register block (``vgm_regs``), its commit
 sequencer (``vgm_regs_bank``) and the AXI read master (``vgm_axi_rd``). Each
 proof reads the unchanged unit under a harness in ``dv/formal``. The harness
@@ -20,11 +21,12 @@ drives the unit's inputs from free variables, holds the environment rules as
 assumptions, keeps its own record of what the unit was given and asserts the
 unit's state and outputs against that record.
 
-Every property is also a concurrent SVA assertion in the unit's bound checker
-under ``rtl/checkers``, which runs in every unit and top-level simulation. The
-tables of section 2 name the assertion of each property, and
-``make formal-twins`` runs these assertions on the broken copies of section 6
-in Verilator.
+Every property of the other units is also a concurrent SVA assertion in the
+unit's bound checker under ``rtl/checkers``, which runs in every unit and
+top-level simulation. The tables of section 2 name the assertion of each
+property, and ``make formal-twins`` runs these assertions on the broken copies
+of section 6 in Verilator. The window-stage properties (section 2.6) are written
+from the interface specification alone and name no checker assertion.
 
 The commit sequencer takes the width of a bank as a parameter. Its proof runs
 at 3 bits, the small size, and at 189 bits, the width of the register block's
@@ -200,6 +202,75 @@ ARID of its own eye and read ID or mesh tag, and never while a burst of that
 ARID is open. The flip mark of every fill request is a free input of the
 proof.
 
+2.6 Window-Stage Buffer Numbers
+-------------------------------
+
+The harness plays the timing unit, the coordinate generator and the tag stage
+around the window stage and checks the buffer-number rule of the interface
+specification, section 6.5, at the stage's ports. It uses three buffers, of
+which buffers 0 and 2 share a base and differ in pitch, so that a number must
+tell buffers apart by both. The buffer a number names is the base and pitch on
+``window_rid_num_base`` and ``window_rid_num_pitch``, from which its fills are
+read.
+
+The timing model issues bands, rollovers, raster starts and flip arms in any
+order that sections 8.1, 8.2 and 8.4 of the interface specification allow. A
+flip band takes the armed buffer, the flip signals fall in the cycle after its
+issue, and a flip armed in that issue cycle stays armed. A buffer is withdrawn
+when a flip band to another buffer issues, when its armed flip is replaced
+while it is not the current buffer, and at every raster start. Arming a
+withdrawn buffer, by a flip or as the buffer of a raster start, begins a new
+generation of it. The harness records for every number and buffer whether the
+number has been claimed since that buffer's present generation began.
+
+Pairs come in band order. The harness keeps up to four runs of bands, each of
+one buffer and frame, from which pairs may still come. A pair takes its buffer
+and frame tag from one of them, at the earliest two cycles after the run's
+first band issues. A pair may skip runs, as it does for a band whose lines were
+all missed, and a pair of a later run ends every earlier one. Each pair carries
+its arrival order in its line field and stays in the stage until the request
+that carries last leaves. Coordinates, channel flags and the other source
+fields are free. The tag stage takes requests at will, and raises
+``tag_window_num_busy`` for a number only after that number has been sent
+since its last claim, on a request or as the flip or lookahead number.
+
+The properties are listed in the following table.
+
+=============  =========================================================================================
+Property       Assertion
+=============  =========================================================================================
+Flip number    while ``window_tag_flip_valid`` is high, ``window_tag_flip_num`` names the buffer armed
+               in this cycle or the one before and was claimed in or after the cycle in which that
+               buffer's present generation began
+Pair number    a request that names a tile leaves with a number that names its pair's buffer and was
+               claimed in or after the cycle in which the generation of the pair's band began
+Claim free     no number is claimed while its busy input is high or while a request that carries it
+               waits at the output
+Claim names    a number's base and pitch change only in the cycle of its claim or in the cycle after
+Request order  every request belongs to the oldest pair in the stage
+=============  =========================================================================================
+
+Flip number and Pair number state that a buffer armed again after it was
+withdrawn is looked up only under a number claimed after the arm, so its lines
+were scrubbed after the buffer was written. A pair of a band issued before its
+buffer was armed again may use the old number or the new one. Claim free and
+Claim names keep a number's buffer fixed while any request or fill uses it.
+
+The cover statements, which show that the search reaches the cases the
+properties guard, are listed in the following table.
+
+=======================  ==================================================================================
+Cover                    Reached when
+=======================  ==================================================================================
+``c_rearm_early``        a flip number that names the armed buffer is sent after that buffer, while it held
+                         a number, was left by a flip band and armed again before that band's first pair
+``c_rearmed_flip``       a flip number that names a buffer in its second or a later generation is sent
+``c_rearmed_pair``       a request of a band issued after its buffer was armed again names a tile
+``c_old_pair``           a request of a band issued before its buffer was armed again names a tile
+``c_claim_beside_busy``  a number is claimed while some number is busy
+``c_recycle``            a number that names a buffer and has been sent is claimed again
+=======================  ==================================================================================
+
 3. Environment Assumptions
 ==========================
 
@@ -220,6 +291,10 @@ Registers     no valid is raised in reset
 Commit        none, because shadow banks, COMMIT requests and rollovers are free in every cycle
 AXI master    a requester reuses a read ID or mesh tag only after the last beat of its burst
 AXI master    the interconnect returns beats only for a sent ARID
+Window stage  bands issue only while the raster runs, a raster start only while it is stopped, and no flip band in its arming cycle
+Window stage  at most four runs of bands wait for pairs, and at most four pairs are in the stage
+Window stage  a pair offer holds its payload until it is taken
+Window stage  a number is busy only after it has been sent since its last claim
 ============  =================================================================================================
 
 The read-ID file writes every beat it is given into the fill buffer without a
@@ -250,9 +325,16 @@ by default), and ``TWIN_ROWS``, a regular expression on the copy name, limits
 5. Results
 ==========
 
-Every proof below is unbounded, by k-induction at the depth given. The times
-are wall clock on a shared 8-core host, measured beside other jobs at a load
-average of 20 to 30. The results are listed in the following table.
+Every proof below except that of the window stage is unbounded, by
+k-induction at the depth given. The window stage is searched to a bounded
+depth in ``make formal`` (task ``bmc``). Its unbounded proof (task ``prove``,
+engine ``abc pdr``) and its covers (task ``cover``) run by hand from the
+repository root, for example with
+``sby -f -d build/formal/cache_window_cover dv/formal/cache_window.sby cover``.
+The unbounded proof is kept out of ``make formal`` until its time on a unit
+that passes is known. The times are wall clock
+on a shared 8-core host, measured beside other jobs at a load average of 20 to
+30. The results are listed in the following table.
 
 ================================  ================  ===============================  ===============  =====  ======  =====  ===============
 Property                          Unit              Size                             Engine           Depth  Result  Time   Target
@@ -265,7 +347,18 @@ EPOCH count and read (2.3)        registers         full size, 2 eyes           
 Commit atomicity (2.4)            commit sequencer  2 eyes, 3-bit banks              smtbmc yices     k=2    proved  1 s    ``make formal``
 Commit atomicity (2.4)            commit sequencer  2 eyes, 189-bit banks            smtbmc yices     k=2    proved  9 s    ``make formal``
 One burst per ARID (2.5)          AXI master        full size, 9-bit ARID            smtbmc yices     k=3    proved  13 s   ``make formal``
+Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  20     failed  3 s    ``make formal``
+Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 4 runs       abc pdr          none   failed  29 s   by hand
+Covers (2.6)                      window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  12     6 of 6  6 s    by hand
 ================================  ================  ===============================  ===============  =====  ======  =====  ===============
+
+Flip number fails on the window stage. A buffer that holds a number, is left
+by a flip band and is armed again before the flip band's first pair reaches
+the stage is announced on ``window_tag_flip_num`` with the number it held
+before, with no claim and therefore no scrub. The same happens when the
+buffer is withdrawn by a raster start or by a replacement of its armed flip
+instead. A pair of a band issued after such a re-arm also leaves with the old
+number, which fails Pair number.
 
 The whole target took 4 min 24 s of wall clock. The read-ID proofs run with
 4 of their read IDs allowed to flip probes (``FLIP_RID_MAX``), so the flip
@@ -520,3 +613,17 @@ The following are not proved.
 * The AXI burst length against the beats returned. The interconnect model
   closes a burst on any last beat, and ``a_r_last`` of
   ``vgm_axi_rd_checker`` covers the count in simulation.
+* The window stage beyond its buffer numbers. No property covers the
+  footprint clamp, the tiles and selection fields of a request, the number
+  offered to lookahead probes (``window_tag_newest_num``) or that a pair or
+  flip is ever given a number. The scrub that a claim starts belongs to the
+  tag stage and is not part of the proof.
+* The window stage at other buffer descriptors. The three buffers are
+  constants, because symbolic ones made the search more than ten times
+  slower.
+* A flip replaced by a flip to the same buffer. The interface specification
+  does not say whether the buffer may have been written in between, so the
+  harness does not count it as a withdrawal.
+* The armed buffer's descriptor while no flip is armed, which the harness
+  holds, and a pitch change of the armed flip, which the harness models as a
+  replacement.

@@ -91,14 +91,15 @@ PY
 # Proofs
 # -----------------------------------------------------------------------------
 proofs=(
-  "cache_rid_4     cache_rid   prove4"
-  "cache_rid_8     cache_rid   prove8"
-  "rate_buffer_8   rate_buffer prove8w"
-  "rate_buffer_256 rate_buffer prove256"
-  "regs_epoch      regs_epoch  prove"
-  "regs_commit_3   regs_commit prove3"
-  "regs_commit_189 regs_commit prove189"
-  "axi_rd          axi_rd      prove"
+  "cache_rid_4     cache_rid    prove4"
+  "cache_rid_8     cache_rid    prove8"
+  "rate_buffer_8   rate_buffer  prove8w"
+  "rate_buffer_256 rate_buffer  prove256"
+  "regs_epoch      regs_epoch   prove"
+  "regs_commit_3   regs_commit  prove3"
+  "regs_commit_189 regs_commit  prove189"
+  "axi_rd          axi_rd       prove"
+  "cache_window    cache_window bmc"
 )
 
 status=0

@@ -1,0 +1,590 @@
+// =============================================================================
+// vgm_cache_window_formal.sv : buffer numbers of armed and re-armed buffers
+// =============================================================================
+module vgm_cache_window_formal
+  import vgm_pkg::*;
+  import vgm_cache_pkg::*;
+#(
+    parameter int unsigned SEGMENTS = 4,
+    parameter int unsigned PAIRS    = 4
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    // timing events
+    input logic                        band_issue,
+    input logic                        band_last,
+    input logic                        band_flip,
+    input logic                        band_stop,
+    input logic                        raster_start,
+    input logic      [            1:0] start_buffer,
+    input logic                        flip_arm,
+    input logic      [            1:0] arm_buffer,
+    input src_desc_t                   flip_src_free,
+    input src_desc_t                   frame_src_free,
+    // pixel pairs and the offset of their segment from the oldest one
+    input logic                        pair_valid,
+    input coord_pair_t                 pair,
+    input logic      [            1:0] pair_segment,
+    // tag stage
+    input logic      [FRAME_TAG_W-1:0] probe_frame,
+    input logic      [ BUFNUM_NUM-1:0] num_busy,
+    input logic                        win_ready
+);
+
+  localparam int unsigned BUFFERS = 3;
+  localparam logic [1:0]  NONE    = 2'd3;
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+
+  always_comb assume (rst_n == !init_q);
+
+  // ---------------------------------------------------------------------------
+  // Buffers
+  // ---------------------------------------------------------------------------
+  // Buffers 0 and 2 share a base and differ in pitch. Symbolic values slow the
+  // solver more than tenfold, so the descriptors are constants.
+  localparam logic [BUFFERS-1:0][LINE_ADDR_W-1:0] BUFFER_BASE = {
+    LINE_ADDR_W'(34'h3_0000_0040), LINE_ADDR_W'(34'h0_1234_5678), LINE_ADDR_W'(34'h3_0000_0040)
+  };
+  localparam logic [BUFFERS-1:0][PITCH_W-1:0] BUFFER_PITCH = {
+    PITCH_W'(16'd80), PITCH_W'(16'd64), PITCH_W'(16'd64)
+  };
+
+  logic [BUFFERS-1:0][LINE_ADDR_W-1:0] buffer_base;
+  logic [BUFFERS-1:0][    PITCH_W-1:0] buffer_pitch;
+
+  assign buffer_base  = BUFFER_BASE;
+  assign buffer_pitch = BUFFER_PITCH;
+
+  always_comb begin
+    assume (start_buffer < 2'(BUFFERS));
+    assume (arm_buffer < 2'(BUFFERS));
+  end
+
+  function automatic logic [1:0] buffer_of(input logic [LINE_ADDR_W-1:0] base,
+                                           input logic [PITCH_W-1:0] pitch);
+    logic [1:0] found;
+    found = NONE;
+    for (int b = 0; b < BUFFERS; b++) begin
+      if ((base == buffer_base[b]) && (pitch == buffer_pitch[b])) found = 2'(b);
+    end
+    return found;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Unit under proof
+  // ---------------------------------------------------------------------------
+  logic                                        pair_ready;
+  logic                                        flip_valid_q;
+  logic      [1:0]                             flip_buffer_q;
+  logic      [1:0]                             current_q;
+  logic      [FRAME_TAG_W-1:0]                 frame_tag_q;
+  logic                                        rollover;
+  src_desc_t                                   flip_src;
+  src_desc_t                                   frame_src;
+  logic                                        claim;
+  logic      [BUFNUM_W-1:0]                    claim_num;
+  logic      [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] num_base;
+  logic      [BUFNUM_NUM-1:0][PITCH_W-1:0]     num_pitch;
+  logic                                        newest_valid;
+  logic      [BUFNUM_W-1:0]                    newest_num;
+  logic                                        tag_flip_valid;
+  logic      [BUFNUM_W-1:0]                    tag_flip_num;
+  logic                                        win_valid;
+  win_req_t                                    win;
+
+  assign rollover = raster_start || (band_issue && band_last);
+
+  always_comb begin
+    flip_src       = flip_src_free;
+    flip_src.base  = buffer_base[flip_buffer_q];
+    flip_src.pitch = buffer_pitch[flip_buffer_q];
+    frame_src      = frame_src_free;
+    if (raster_start) begin
+      frame_src.base  = buffer_base[start_buffer];
+      frame_src.pitch = buffer_pitch[start_buffer];
+    end else if (band_issue && band_last) begin
+      frame_src.base  = buffer_base[band_flip ? flip_buffer_q : current_q];
+      frame_src.pitch = buffer_pitch[band_flip ? flip_buffer_q : current_q];
+    end
+  end
+
+  vgm_cache_window dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .pair_valid                 (pair_valid),
+      .pair_ready                 (pair_ready),
+      .pair                       (pair),
+      .timing_flip_valid          (flip_valid_q),
+      .timing_flip_src            (flip_src),
+      .timing_frame_start         (raster_start),
+      .timing_rollover            (rollover),
+      .timing_frame_tag           (frame_tag_q + 1'b1),
+      .timing_frame_src           (frame_src),
+      .prefetch_window_probe_frame(probe_frame),
+      .tag_window_num_busy        (num_busy),
+      .window_tag_num_claim       (claim),
+      .window_tag_claim_num       (claim_num),
+      .window_rid_num_base        (num_base),
+      .window_rid_num_pitch       (num_pitch),
+      .window_tag_newest_valid    (newest_valid),
+      .window_tag_newest_num      (newest_num),
+      .window_tag_flip_valid      (tag_flip_valid),
+      .window_tag_flip_num        (tag_flip_num),
+      .win_valid                  (win_valid),
+      .win_ready                  (win_ready),
+      .win                        (win)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Number owners
+  // ---------------------------------------------------------------------------
+  // The buffer a number names is the base and pitch its fills are read from.
+  logic [BUFNUM_NUM-1:0][1:0] owner;
+  logic [BUFNUM_NUM-1:0]      claimed;
+
+  always_comb begin
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
+      owner[n]   = buffer_of(num_base[n], num_pitch[n]);
+      claimed[n] = claim && (claim_num == BUFNUM_W'(n));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Band stream
+  // ---------------------------------------------------------------------------
+  // A buffer is withdrawn when a flip band to another buffer issues, when its
+  // armed flip is replaced while it is not the current buffer, and at a raster
+  // start. Arming a withdrawn buffer starts its next generation in the cycle
+  // of the arm, whose buffer the window stage sees a cycle later, or at once
+  // for the buffer of a raster start.
+  logic               running_q;
+  logic               arm_seen_q;
+  logic [BUFFERS-1:0] withdrawn_q;
+  logic               flip_taken;
+  logic [1:0]         band_buffer;
+  logic [BUFFERS-1:0] withdrawn_next;
+  logic [BUFFERS-1:0] rearm_next;
+  logic [BUFFERS-1:0] rearm_now;
+  logic [BUFFERS-1:0] generation_step;
+
+  assign flip_taken  = band_issue && band_flip;
+  assign band_buffer = flip_taken ? flip_buffer_q : current_q;
+
+  always_comb begin
+    withdrawn_next = withdrawn_q;
+    rearm_next     = '0;
+    rearm_now      = '0;
+
+    if (raster_start) begin
+      withdrawn_next               = '1;
+      withdrawn_next[start_buffer] = 1'b0;
+      rearm_now[start_buffer]      = 1'b1;
+    end
+    if (flip_taken && (flip_buffer_q != current_q)) withdrawn_next[current_q] = 1'b1;
+    if (flip_arm && flip_valid_q && !flip_taken && !raster_start &&
+        (flip_buffer_q != arm_buffer) && (flip_buffer_q != current_q)) begin
+      withdrawn_next[flip_buffer_q] = 1'b1;
+    end
+
+    if (flip_arm && withdrawn_next[arm_buffer]) begin
+      withdrawn_next[arm_buffer] = 1'b0;
+      rearm_next[arm_buffer]     = 1'b1;
+    end
+
+    generation_step = rearm_next | rearm_now;
+  end
+
+  // Band issues only while the raster runs, a raster start only while it is
+  // stopped and never with a band, and the flip band at the earliest one cycle
+  // after the arming cycle
+  always_comb begin
+    if (!rst_n) assume (!band_issue && !raster_start && !flip_arm && !pair_valid);
+    if (band_issue) assume (running_q);
+    if (raster_start) assume (!running_q && !band_issue);
+    if (band_flip) assume (band_issue && flip_valid_q && !arm_seen_q);
+    if (band_stop) assume (band_issue && band_last);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q     <= 1'b0;
+      arm_seen_q    <= 1'b0;
+      flip_valid_q  <= 1'b0;
+      flip_buffer_q <= '0;
+      current_q     <= '0;
+      frame_tag_q   <= '0;
+      withdrawn_q   <= '1;
+    end else begin
+      if (raster_start) running_q <= 1'b1;
+      else if (band_stop) running_q <= 1'b0;
+      arm_seen_q <= flip_arm;
+      if (flip_arm) begin
+        flip_valid_q  <= 1'b1;
+        flip_buffer_q <= arm_buffer;
+      end else if (flip_taken || raster_start) begin
+        flip_valid_q <= 1'b0;
+      end
+      if (raster_start) current_q <= start_buffer;
+      else if (flip_taken) current_q <= flip_buffer_q;
+      if (rollover) frame_tag_q <= frame_tag_q + 1'b1;
+      withdrawn_q <= withdrawn_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Generations
+  // ---------------------------------------------------------------------------
+  // fresh[n][b] holds when number n has been claimed in or after the cycle in
+  // which buffer b's present generation began, not counting a generation that
+  // begins in this cycle. The copy of the cycle before serves an output that
+  // lags the arm by a cycle.
+  logic [BUFNUM_NUM-1:0][BUFFERS-1:0] fresh_q;
+  logic [BUFNUM_NUM-1:0][BUFFERS-1:0] fresh_last_q;
+  logic [BUFNUM_NUM-1:0][BUFFERS-1:0] fresh;
+  logic [BUFNUM_NUM-1:0][BUFFERS-1:0] fresh_last;
+
+  always_comb begin
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        fresh[n][b]      = claimed[n] || fresh_q[n][b];
+        fresh_last[n][b] = claimed[n] || fresh_last_q[n][b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q      <= '0;
+      fresh_last_q <= '0;
+    end else begin
+      for (int n = 0; n < BUFNUM_NUM; n++) begin
+        for (int b = 0; b < BUFFERS; b++) begin
+          fresh_q[n][b] <= claimed[n] || (fresh_q[n][b] && !generation_step[b]);
+        end
+      end
+      fresh_last_q <= fresh;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Segments
+  // ---------------------------------------------------------------------------
+  // A segment is a run of bands of one buffer and frame. Pairs come in band
+  // order and may skip segments, and a segment's pairs come at the earliest
+  // two cycles after its first band issues. mask[n] holds when number n has
+  // been claimed since the generation of the segment's bands began.
+  localparam int unsigned SEG_W = $clog2(SEGMENTS);
+
+  logic [SEGMENTS-1:0][1:0]             segment_buffer_q;
+  logic [SEGMENTS-1:0][FRAME_TAG_W-1:0] segment_tag_q;
+  logic [SEGMENTS-1:0][BUFNUM_NUM-1:0]  segment_mask_q;
+  logic [SEGMENTS-1:0]                  segment_young_q;
+  logic [SEGMENTS-1:0]                  segment_rearmed_q;
+  logic [SEGMENTS-1:0]                  segment_stale_q;
+  logic [SEGMENTS-1:0]                  segment_flip_q;
+  logic [SEGMENTS-1:0]                  segment_used_q;
+  logic [SEGMENTS-1:0][1:0]             segment_from_q;
+  logic [SEG_W-1:0]                     segment_head_q;
+  logic [SEG_W:0]                       segment_count_q;
+  logic                                 tail_valid_q;
+  logic [1:0]                           tail_buffer_q;
+  logic [FRAME_TAG_W-1:0]               tail_tag_q;
+  logic                                 segment_push;
+  logic [SEG_W-1:0]                     segment_tail;
+  logic [SEG_W-1:0]                     pair_entry;
+  logic [BUFFERS-1:0][1:0]              arm_count_q;
+
+  assign segment_push = band_issue &&
+                        !(tail_valid_q && (tail_buffer_q == band_buffer) && (tail_tag_q == frame_tag_q));
+  assign segment_tail = SEG_W'(segment_head_q + SEG_W'(segment_count_q));
+  assign pair_entry   = SEG_W'(segment_head_q + SEG_W'(pair_segment));
+
+  // ---------------------------------------------------------------------------
+  // Pairs in the stage
+  // ---------------------------------------------------------------------------
+  // A pair carries its place in arrival order in its line field, and leaves
+  // with the request that carries last.
+  localparam int unsigned PAIR_W = $clog2(PAIRS);
+
+  logic [PAIRS-1:0][1:0]            flight_buffer_q;
+  logic [PAIRS-1:0][BUFNUM_NUM-1:0] flight_mask_q;
+  logic [PAIRS-1:0]                 flight_rearmed_q;
+  logic [PAIRS-1:0]                 flight_stale_q;
+  logic [PAIR_W-1:0]                flight_head_q;
+  logic [PAIR_W:0]                  flight_count_q;
+  logic [PAIR_W-1:0]                flight_tail;
+  logic                             pair_take;
+  logic                             win_take;
+  logic                             win_lookup;
+  logic                             pair_valid_q;
+  logic                             pair_ready_q;
+  coord_pair_t                      pair_q;
+  logic [1:0]                       pair_segment_q;
+
+  assign flight_tail = PAIR_W'(flight_head_q + PAIR_W'(flight_count_q));
+  assign pair_take   = pair_valid && pair_ready;
+  assign win_take    = win_valid && win_ready;
+
+  always_comb begin
+    win_lookup = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) win_lookup = win_lookup || (win.chan[c].need != '0);
+  end
+
+  // Pair offers follow the segments and hold until taken
+  always_comb begin
+    if (segment_push) assume (segment_count_q < (SEG_W + 1)'(SEGMENTS));
+    if (pair_valid) begin
+      assume ((SEG_W + 1)'(pair_segment) < segment_count_q);
+      assume (!segment_young_q[pair_entry]);
+      assume (pair.src.base == buffer_base[segment_buffer_q[pair_entry]]);
+      assume (pair.src.pitch == buffer_pitch[segment_buffer_q[pair_entry]]);
+      assume (pair.tag.frame_tag == segment_tag_q[pair_entry]);
+      assume (pair.tag.line == LINE_W'(flight_tail));
+      assume (flight_count_q < (PAIR_W + 1)'(PAIRS));
+    end
+    if (pair_valid_q && !pair_ready_q) begin
+      assume (pair_valid && (pair == pair_q) && (pair_segment == pair_segment_q));
+    end
+  end
+
+  // Every request names a pair in the stage, the oldest one
+  always_comb begin
+    if (rst_n && win_valid) begin
+      assert ((flight_count_q != '0) && (win.meta.tag.line == LINE_W'(flight_head_q)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segment_buffer_q  <= '0;
+      segment_tag_q     <= '0;
+      segment_mask_q    <= '0;
+      segment_young_q   <= '0;
+      segment_rearmed_q <= '0;
+      segment_stale_q   <= '0;
+      segment_flip_q    <= '0;
+      segment_used_q    <= '0;
+      segment_from_q    <= '0;
+      segment_head_q    <= '0;
+      segment_count_q   <= '0;
+      tail_valid_q      <= 1'b0;
+      tail_buffer_q     <= '0;
+      tail_tag_q        <= '0;
+      arm_count_q       <= '0;
+      flight_buffer_q   <= '0;
+      flight_mask_q     <= '0;
+      flight_rearmed_q  <= '0;
+      flight_stale_q    <= '0;
+      flight_head_q     <= '0;
+      flight_count_q    <= '0;
+      pair_valid_q      <= 1'b0;
+      pair_ready_q      <= 1'b0;
+      pair_q            <= '0;
+      pair_segment_q    <= '0;
+    end else begin
+      pair_valid_q   <= pair_valid;
+      pair_ready_q   <= pair_ready;
+      pair_q         <= pair;
+      pair_segment_q <= pair_segment;
+
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (generation_step[b] && (arm_count_q[b] != 2'd3)) arm_count_q[b] <= arm_count_q[b] + 1'b1;
+      end
+
+      // segments
+      segment_young_q <= '0;
+      for (int s = 0; s < SEGMENTS; s++) begin
+        segment_mask_q[s]  <= segment_mask_q[s] | claimed;
+        segment_stale_q[s] <= segment_stale_q[s] || generation_step[segment_buffer_q[s]];
+      end
+      if (pair_take) segment_used_q[pair_entry] <= 1'b1;
+      if (segment_push) begin
+        segment_stale_q[segment_tail]   <= 1'b0;
+        segment_used_q[segment_tail]    <= 1'b0;
+        segment_flip_q[segment_tail]    <= flip_taken && (flip_buffer_q != current_q);
+        segment_from_q[segment_tail]    <= current_q;
+        segment_buffer_q[segment_tail]  <= band_buffer;
+        segment_tag_q[segment_tail]     <= frame_tag_q;
+        segment_young_q[segment_tail]   <= 1'b1;
+        segment_rearmed_q[segment_tail] <= arm_count_q[band_buffer] >= 2'd2;
+        for (int n = 0; n < BUFNUM_NUM; n++) begin
+          segment_mask_q[segment_tail][n] <= fresh[n][band_buffer];
+        end
+        tail_valid_q  <= 1'b1;
+        tail_buffer_q <= band_buffer;
+        tail_tag_q    <= frame_tag_q;
+      end
+      segment_head_q  <= SEG_W'(segment_head_q + (pair_take ? SEG_W'(pair_segment) : '0));
+      segment_count_q <= segment_count_q - (pair_take ? (SEG_W + 1)'(pair_segment) : '0) +
+                         (SEG_W + 1)'(segment_push);
+
+      // pairs
+      for (int p = 0; p < PAIRS; p++) begin
+        flight_mask_q[p] <= flight_mask_q[p] | claimed;
+      end
+      if (pair_take) begin
+        flight_buffer_q[flight_tail]  <= segment_buffer_q[pair_entry];
+        flight_mask_q[flight_tail]    <= segment_mask_q[pair_entry] | claimed;
+        flight_rearmed_q[flight_tail] <= segment_rearmed_q[pair_entry];
+        flight_stale_q[flight_tail]   <= segment_stale_q[pair_entry];
+      end
+      if (win_take && win.meta.last) flight_head_q <= PAIR_W'(flight_head_q + 1'b1);
+      flight_count_q <= flight_count_q + (PAIR_W + 1)'(pair_take) -
+                        (PAIR_W + 1)'(win_take && win.meta.last);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag stage
+  // ---------------------------------------------------------------------------
+  // A number can be busy only once it has been sent since its last claim, on
+  // a request or as a number the probes look up under.
+  logic [BUFNUM_NUM-1:0]                  sent_q;
+  logic [BUFNUM_NUM-1:0]                  sent;
+  logic [BUFNUM_NUM-1:0]                  waiting_q;
+  logic [BUFNUM_NUM-1:0]                  claimed_last_q;
+  logic [BUFNUM_NUM-1:0][LINE_ADDR_W-1:0] num_base_q;
+  logic [BUFNUM_NUM-1:0][    PITCH_W-1:0] num_pitch_q;
+  logic                                   steady_q;
+
+  always_comb begin
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
+      sent[n] = (win_take && (win.num == BUFNUM_W'(n))) ||
+                (tag_flip_valid && (tag_flip_num == BUFNUM_W'(n))) ||
+                (newest_valid && (newest_num == BUFNUM_W'(n)));
+    end
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
+      if (num_busy[n]) assume (sent_q[n]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q         <= '0;
+      waiting_q      <= '0;
+      claimed_last_q <= '0;
+      num_base_q     <= '0;
+      num_pitch_q    <= '0;
+      steady_q       <= 1'b0;
+    end else begin
+      sent_q         <= sent | (sent_q & ~claimed);
+      claimed_last_q <= claimed;
+      num_base_q     <= num_base;
+      num_pitch_q    <= num_pitch;
+      steady_q       <= 1'b1;
+      for (int n = 0; n < BUFNUM_NUM; n++) begin
+        waiting_q[n] <= win_valid && !win_ready && (win.num == BUFNUM_W'(n));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Armed flip history
+  // ---------------------------------------------------------------------------
+  logic       flip_valid_last_q;
+  logic [1:0] flip_buffer_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flip_valid_last_q  <= 1'b0;
+      flip_buffer_last_q <= '0;
+    end else begin
+      flip_valid_last_q  <= flip_valid_q;
+      flip_buffer_last_q <= flip_buffer_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic flip_now_good;
+  logic flip_last_good;
+
+  assign flip_now_good  = flip_valid_q && (owner[tag_flip_num] == flip_buffer_q) &&
+                          fresh[tag_flip_num][flip_buffer_q];
+  assign flip_last_good = flip_valid_last_q && (owner[tag_flip_num] == flip_buffer_last_q) &&
+                          fresh_last[tag_flip_num][flip_buffer_last_q];
+
+  always_comb begin
+    if (rst_n) begin
+      // flip probes look up under a number claimed for the armed buffer in its
+      // present generation, allowing the output a cycle behind the arm
+      if (tag_flip_valid) assert (flip_now_good || flip_last_good);
+
+      // a request looks up under a number of its own buffer, claimed in the
+      // generation of its band or later
+      if (win_take && win_lookup) begin
+        assert (owner[win.num] == flight_buffer_q[flight_head_q]);
+        assert (flight_mask_q[flight_head_q][win.num] || claimed[win.num]);
+      end
+
+      // no claim of a number still in the tag stage or on a waiting request
+      if (claim) begin
+        assert (!num_busy[claim_num]);
+        assert (!(waiting_q[claim_num] && win_valid && (win.num == claim_num)));
+      end
+
+      // a number names another buffer only through a claim
+      if (steady_q) begin
+        for (int n = 0; n < BUFNUM_NUM; n++) begin
+          if ((num_base[n] != num_base_q[n]) || (num_pitch[n] != num_pitch_q[n])) begin
+            assert (claimed[n] || claimed_last_q[n]);
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reach
+  // ---------------------------------------------------------------------------
+  // A buffer that holds a number, left by a flip band and armed again before
+  // that band's first pair, is the case the flip number rule guards.
+  logic [BUFFERS-1:0] rearm_early_q;
+  logic [BUFFERS-1:0] left_open;
+  logic [BUFFERS-1:0] named;
+
+  always_comb begin
+    named = '0;
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
+      if (owner[n] != NONE) named[owner[n]] = 1'b1;
+    end
+    left_open = '0;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      if ((SEG_W + 1)'(SEG_W'(s - int'(segment_head_q))) < segment_count_q &&
+          segment_flip_q[s] && !segment_used_q[s]) begin
+        left_open[segment_from_q[s]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rearm_early_q <= '0;
+    end else begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (rearm_next[b]) rearm_early_q[b] <= left_open[b] && named[b];
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_rearm_early : cover (tag_flip_valid && flip_valid_q && rearm_early_q[flip_buffer_q] &&
+                             (owner[tag_flip_num] == flip_buffer_q));
+      c_rearmed_flip : cover (tag_flip_valid && flip_valid_q && (owner[tag_flip_num] == flip_buffer_q) &&
+                              (arm_count_q[flip_buffer_q] >= 2'd2));
+      c_rearmed_pair : cover (win_take && win_lookup && flight_rearmed_q[flight_head_q]);
+      c_old_pair : cover (win_take && win_lookup && flight_stale_q[flight_head_q]);
+      c_claim_beside_busy : cover (claim && (num_busy != '0));
+      c_recycle : cover (claim && sent_q[claim_num] && (owner[claim_num] != NONE));
+    end
+  end
+
+endmodule
