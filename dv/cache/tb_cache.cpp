@@ -588,7 +588,10 @@ class Bench {
   // A rollover in the next cycle to the frame with the given tag, whose band 0
   // reads buffer s
   void rollover(const Source& s, int tag) {
-    note_naming(s);
+    // A rollover to the buffer in use keeps its number
+    if (start_pending_ || !have_current_ || s.base != current_src_.base || s.pitch != current_src_.pitch) {
+      note_naming(s);
+    }
     rollover_pending_ = true;
     rollover_tag_ = tag & 3;
     start_src_ = s;
