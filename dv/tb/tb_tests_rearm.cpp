@@ -917,6 +917,7 @@ void run_flip_rearm_random(TestContext& context) {
 
 TB_TEST(flip_rearm_random) { run_flip_rearm_random(context); }
 TB_TEST(flip_rearm_random_one) { run_flip_rearm_random(context); }
+TB_TEST(flip_rearm_random_single) { run_flip_rearm_random(context); }
 TB_TEST(flip_rearm_random_long) { run_flip_rearm_random(context); }
 
 // -----------------------------------------------------------------------------
