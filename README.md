@@ -88,7 +88,7 @@ first. The longest test targets and top-level runs start first.
 | `make perf-model` | Fill model of the texel cache on both full-size scenarios, with figures per band (`perf-model-flip` for a warm flip with pinned lines, `perf-model-organizations` and `perf-model-sizes` for other organizations; not in CI) |
 | `make perf-model-replacement` | Fill model: round-robin against pseudo-LRU on both workloads (not in CI) |
 | `make test-cache-open` | Cache cases that fail on this release, outside `make test` (known issues) |
-| `make test-top-open`, `make test-top-stats` | Top-level tests that fail on this release (none now), and the tests that read the statistics port, on the performance build (not in CI) |
+| `make test-top-open`, `make test-top-stats` | Top-level tests that fail on this release (`flip_rearm_random_one`, a known issue), and the tests that read the statistics port, on the performance build (not in CI) |
 | `make perf-model-folds`, `make perf-model-pins` | Fill model: set index folds, two groups of ways and 16,384 lines against a fully associative cache, and the flip pin limit (not in CI) |
 | `make mutants-check` | Finds mutant rows whose line has moved or is gone, without building (`dv/mutants/draw.py --refresh` moves them or draws replacements) |
 | `make synth` | ASAP7 synthesis and timing per unit and of the top (not in CI) |
@@ -116,7 +116,7 @@ the requirements.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Both panel streams against the model, 40 top-level tests, 1 to 12 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
+| Both panel streams against the model, 46 top-level tests, 1 to 14 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
 | Model decoder on the design's streams, every top-level test | encoder reconstruction | 0 decoder desyncs | `make test-top` |
 | Random reconfigurations in operation, commits, flips, mesh swaps, rate, border and refresh changes | 0 torn frames, 0 desyncs | 100 changes: 0 and 0; 500 changes on commit 741d80a, whose RTL and testbench are the release's: 0 and 0 (6,314,090 cycles, 64 minutes beside other runs) | `make top-run-reconfig`, `RECONFIGS=500` |
 | Reset in traffic, then an AXI4-Lite write and read and a pose transfer offered from the cycle in which the logic leaves reset | every ready low in that cycle, each transfer taken in the next, the first after the reset ends (interface specification, section 2.3) | all five readies low in that cycle, write, read and pose taken in the next, reset values, 2 frames bit for bit | `make test-top` (`reset_first`, `reset`), `make test-regs`, `make test-pose`, `make test-axi-rd` |
@@ -124,6 +124,10 @@ the requirements.
 | A frame whose last band issues in the blanking before its first line (64x16 with JOB_LEAD 168, 64x32 with JOB_LEAD of 16 lines plus 40 cycles), a new epoch, bit rate and W_MIN committed before that issue | the frame's own epoch and bit rate (sections 8.5 and 8.6) | frame 0 with epoch 1 and 16-byte chunks, frame 1 with epoch 2 and 20-byte chunks, every line coded | `make test-top` (`rollover_epoch`), `make test-timing` (`lastband1`, `lastband2`, `lastbandmix1`, `lastbandmix2`) |
 | A pose for a frame's last band after a COMMIT that clears ENABLE, taken by the eye at that band's issue | stored and used by the band (section 9.2) | taken with no reject, band 1 bit for bit with that pose | `make test-top` (`disable_pose`), `make test-regs-commit` (`pose_enable`), `make test-ctrl` |
 | An eye buffer withdrawn by a flip, rewritten and armed again, with and without SLVERR fills, and a buffer rewritten before a raster start or rollover | a new buffer number, new fills and the new image (section 6.5) | every tile fetched again, 0 differing chunks, POISONED_PIXELS of the old image's band only; at the cache, 128 of 128 tiles fetched again in each of five re-arm rounds | `make test-top` (`flip_rearm`, `rollover_epoch`), `make test-cache` (`cache_flip_rearm`, `cache_rollover_first_pair`) |
+| An eye buffer withdrawn by a flip band, rewritten and armed again 2, 10, 30 and 60 cycles after that band's job issue, before its first pixel pair reaches the cache (64x32, H_TOTAL 112, JOB_LEAD 168, FLIP_LEAD 0), with and without SLVERR fills | a new buffer number, new fills and the new image (section 6.5) | 4 of 4 rounds with 0 differing chunks in the re-armed band and 255 to 262 fills of the buffer after the arming, POISONED_PIXELS as the predictor; on the statistics build every arming lies before the band's first pair | `make test-top` (`flip_rearm_window`, `flip_rearm_window_error`), `make test-top-stats` |
+| Three eye buffers per eye, rewritten and armed again at random times aimed before and just after the withdrawing band's first pair, after a replaced flip and at restarts, both eyes, one eye alone, and JOB_LEAD above a band time | every chunk as the model | 0 differing chunks in 69 arms (14 before the first pair, 12 just after it, 19 after a replaced flip, 17 later, 7 at restarts with both eyes enabled) | `make test-top` (`flip_rearm_random`, `flip_rearm_random_single`, `flip_rearm_random_long`) |
+| At the cache, a withdrawn buffer armed again while its pairs or fills are still in the cache, with a long lead while its older pairs still arrive, in the flip band's issue cycle, after a flip band that sends no pair, after a replaced flip with fills outstanding, and at a raster start behind held pairs | a new number for the new arming, the old image for older pairs | 32 of 32 rewritten tiles fetched again and 0 wrong texels in every round of six cases; the replaced flip with no fill outstanding also passes | `make test-cache` (`cache_withdraw_*`) |
+| A BUF_BASE_HI write, arming or replacing, taken one or two cycles before a band's job issue, or at the lead before it | the flip band of section 8.4 | 8 of 8 armings at FLIP_LEAD 0 and 300: flip band, FLIP_STATUS and FLIP_REPLACED as predicted | `make test-top` (`flip_arm_edge`) |
 | Reset with 30 and 39 fills outstanding, the interconnect's read path reset with the block (DR-22) | no stale beat, new texels after the reset | 1 frame bit for bit, discarded read IDs reused | `make test-top` (`reset_fills`) |
 | Eight flips per eye over three buffers with FLIP_LEAD 0, a buffer number recycled during its scrub (DR-21) | every frame as the model | 2 frames bit for bit | `make test-top` (`flip_recycle`) |
 | Missed lines forced by a latency burst at full-size clocks per pair, 512 pixels | every line after the burst met | 12 and 11 lines missed in the burst, none after | `make test-top` (`miss_recovery`) |
@@ -224,16 +228,41 @@ the requirements.
   specification, section 2.3), so a release that reaches some flops up to a
   cycle late cannot split a handshake. A later release, or one that reaches
   the flops of another state machine a cycle apart, is not covered.
-- A flip armed in the issue cycle of the pending flip band keeps the flip
-  signals high, so the cache's window stage takes the issued flip as replaced,
-  and its band claims a new buffer number and loses the lines that its probes
-  warmed. This costs fills, not correctness. A flip withdrawn by a raster
-  start still claims a number in the start cycle and may start a scrub.
-- A raster start drops every buffer number that no pair in the cache holds, so
-  a restart on the same buffer fetches it again. A pair stream that returns to
-  a withdrawn buffer without a flip, rollover or raster start still hits the
-  buffer's old number at the cache's port, which no sequence at the block's
-  ports produces.
+- A flip armed in the issue cycle of the pending flip band keeps the timing
+  unit's flip signals high, although the interface specification, section
+  6.4, says they fall at the flip band's job issue. The cache's window stage
+  takes the issue from its own input and keeps the issued flip's number, but
+  the prefetch engine and its unpin watch take the case as a replacement: the
+  issued band's queued flip segments are still probed under the new flip's
+  number and count toward its pin limit. This costs fills, not correctness,
+  and no test measures it. A flip withdrawn by a raster start still claims a
+  number in the start cycle and may start a scrub.
+- A raster start drops every buffer number, so a restart on the same buffer
+  fetches it again. Pairs of a replaced flip's buffer whose band never issued
+  would still take that buffer's old entry at the cache's port, which no
+  sequence at the block's ports produces.
+- Lookahead probes of a flip band's lines before its first pair, and of band 0
+  after a rollover that named the old buffer, are looked up under the old
+  buffer's number and fetch its tiles. A pair that finds no other free number claims a
+  withdrawn buffer's entry, and that buffer's older pairs then fetch their
+  tiles again. A COMMIT that changes SRC_PITCH while a flip into the next
+  frame is pending changes the armed buffer's pitch without an arm, so the
+  flip claims a new number and loses its warmed lines. Pins of a flip
+  withdrawn by a raster start stay on its number until a pair of the flip
+  band's lines passes, and another buffer can claim that number meanwhile.
+  These cost fills, not correctness.
+- Two withdrawn entries of one buffer (armed again and withdrawn again before
+  the older pairs of its first arming have passed) are served lowest number
+  first. Both hold the same image under the renderer rule of section 6.5, and
+  no test reaches the case.
+- The cache cases CE-9 and CE-10 lower the flip signals without a job issue, a
+  stimulus the timing unit gives only at a raster start, so that their
+  old-buffer pairs after the flip band's first line keep the old number.
+- The arming windows of `flip_rearm_window` and `flip_rearm_random` are aimed
+  with a fixed delay from a band's job issue to its first pair at the cache
+  (62 cycles, 61 to 67 measured). Only `make test-top-stats`, outside CI,
+  checks the arming of `flip_rearm_window` against the first pair seen on the
+  statistics port.
 - The top-level predictor stops with an error on a pose taken in the cycle in
   which its eye takes a bank with ENABLE clear, and no test covers that case.
 - The warp misses its accuracy target against a double-precision warp
