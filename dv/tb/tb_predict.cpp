@@ -178,8 +178,8 @@ void Predictor::start_eye(int eye, uint64_t cycle) {
   roll(eye, 0, state.start_cycle);
 }
 
-// A stopped eye enabled again starts its raster in the cycle after the COMMIT,
-// with the frame after the last one it ran
+// A stopped eye enabled again starts its raster in the cycle after the given
+// one, its COMMIT or its stop, with the frame after the last one it ran
 void Predictor::restart_eye(int eye, uint64_t cycle) {
   EyeState& state = eyes_[eye];
   int       frame = state.stop_frame;
@@ -254,14 +254,16 @@ void Predictor::on_write(uint32_t address, uint32_t data, uint64_t cycle) {
         starting[eye] = eyes_[eye].bank[reg::eye(eye, reg::kEyeCtrl)] & 1;
       } else if (stopping(eye)) {
         take_commit(eye, cycle);
+        eyes_[eye].restart_due = false;
         if (!(eyes_[eye].bank[reg::eye(eye, reg::kEyeCtrl)] & 1)) continue;
-        // Only an eye that has stopped is modeled. One enabled while it stops
-        // would start in the cycle after its stop.
-        if (cycle <= stop_cycle(eye))
-          TB_ERROR(cycle, "predictor: enabling eye %d again before it stopped at %llu is not modeled", eye,
-                   (unsigned long long)stop_cycle(eye));
-        else
+        // An eye enabled again before its stop still stops there and starts in
+        // the cycle after it, which advance() reaches
+        if (cycle <= stop_cycle(eye)) {
+          eyes_[eye].restart_due   = true;
+          eyes_[eye].restart_after = stop_cycle(eye);
+        } else {
           restarting[eye] = true;
+        }
       }
     for (int eye = 0; eye < 2; ++eye) {
       if (starting[eye]) start_eye(eye, cycle);
@@ -443,6 +445,10 @@ void Predictor::issue(int eye) {
 void Predictor::advance(int eye, uint64_t cycle) {
   EyeState& state = eyes_[eye];
   if (!state.started) return;
+  if (state.restart_due && cycle > state.restart_after) {
+    state.restart_due = false;
+    restart_eye(eye, state.restart_after);
+  }
   for (;;) {
     bool     issuing = !stopping(eye) && issue_cycle(eye, state.next_frame, state.next_band) < cycle;
     uint64_t arming  = state.arming.arm_cycle + 1;

@@ -215,6 +215,8 @@ class Predictor {
     uint64_t    start_cycle = 0;
     int         stop_frame = 1 << 30;  // first frame not run after ENABLE was taken clear
     std::map<int, uint64_t> restarts;  // first frame of a raster started again, and its start cycle
+    bool        restart_due = false;    // enabled again before its stop, which is restart_after
+    uint64_t    restart_after = 0;
     FrameConfig raster;
     uint32_t    raster_v90 = 0, raster_v72 = 0;
     Bank        bank;            // active shadowed values
