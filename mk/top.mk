@@ -18,7 +18,7 @@ TOP_TESTS    += flip_arm_edge flip_rearm_random flip_rearm_random_single flip_re
 # (known issues), and flip_warm counts pairs on the statistics port, so it
 # runs on the performance build. The flip_rearm_window tests run there again,
 # where their arming is checked against the first pair at the cache.
-TOP_OPEN       := flip_rearm_random_one
+TOP_OPEN       := flip_rearm_random_one restart_lone_eye restart_lone_eye_pair restart_window_pose
 TOP_STATS_RUNS := flip_warm flip_rearm_window flip_rearm_window_error
 
 TOP_TB_SRC    := $(filter-out dv/tb/tb_selftest.cpp,$(wildcard dv/tb/*.cpp))

@@ -88,7 +88,7 @@ first. The longest test targets and top-level runs start first.
 | `make perf-model` | Fill model of the texel cache on both full-size scenarios, with figures per band (`perf-model-flip` for a warm flip with pinned lines, `perf-model-organizations` and `perf-model-sizes` for other organizations; not in CI) |
 | `make perf-model-replacement` | Fill model: round-robin against pseudo-LRU on both workloads (not in CI) |
 | `make test-cache-open` | Cache cases that fail on this release, outside `make test` (known issues) |
-| `make test-top-open`, `make test-top-stats` | Top-level tests that fail on this release (`flip_rearm_random_one`, a known issue), and the tests that read the statistics port, on the performance build (not in CI) |
+| `make test-top-open`, `make test-top-stats` | Top-level tests that fail on this release (`flip_rearm_random_one`, `restart_lone_eye`, `restart_lone_eye_pair`, `restart_window_pose`, known issues), and the tests that read the statistics port, on the performance build (not in CI) |
 | `make perf-model-folds`, `make perf-model-pins` | Fill model: set index folds, two groups of ways and 16,384 lines against a fully associative cache, and the flip pin limit (not in CI) |
 | `make mutants-check` | Finds mutant rows whose line has moved or is gone, without building (`dv/mutants/draw.py --refresh` moves them or draws replacements) |
 | `make synth` | ASAP7 synthesis and timing per unit and of the top (not in CI) |
@@ -124,7 +124,7 @@ the requirements.
 | A frame whose last band issues in the blanking before its first line (64x16 with JOB_LEAD 168, 64x32 with JOB_LEAD of 16 lines plus 40 cycles), a new epoch, bit rate and W_MIN committed before that issue | the frame's own epoch and bit rate (sections 8.5 and 8.6) | frame 0 with epoch 1 and 16-byte chunks, frame 1 with epoch 2 and 20-byte chunks, every line coded | `make test-top` (`rollover_epoch`), `make test-timing` (`lastband1`, `lastband2`, `lastbandmix1`, `lastbandmix2`) |
 | A pose for a frame's last band after a COMMIT that clears ENABLE, taken by the eye at that band's issue | stored and used by the band (section 9.2) | taken with no reject, band 1 bit for bit with that pose | `make test-top` (`disable_pose`), `make test-regs-commit` (`pose_enable`), `make test-ctrl` |
 | An eye buffer withdrawn by a flip, rewritten and armed again, with and without SLVERR fills, and a buffer rewritten before a raster start or rollover | a new buffer number, new fills and the new image (section 6.5) | every tile fetched again, 0 differing chunks, POISONED_PIXELS of the old image's band only; at the cache, 128 of 128 tiles fetched again in each of five re-arm rounds | `make test-top` (`flip_rearm`, `rollover_epoch`), `make test-cache` (`cache_flip_rearm`, `cache_rollover_first_pair`) |
-| An eye buffer withdrawn by a flip band, rewritten and armed again 2, 10, 30 and 60 cycles after that band's job issue, before its first pixel pair reaches the cache (64x32, H_TOTAL 112, JOB_LEAD 168, FLIP_LEAD 0), with and without SLVERR fills | a new buffer number, new fills and the new image (section 6.5) | 4 of 4 rounds with 0 differing chunks in the re-armed band and 255 to 262 fills of the buffer after the arming, POISONED_PIXELS as the predictor; on the statistics build every arming lies before the band's first pair | `make test-top` (`flip_rearm_window`, `flip_rearm_window_error`), `make test-top-stats` |
+| An eye buffer withdrawn by a flip band, rewritten and armed again 2, 10, 30 and 60 cycles after that band's job issue, before its first pixel pair reaches the cache (64x32, H_TOTAL 112, JOB_LEAD 168, FLIP_LEAD 0), with and without SLVERR fills | a new buffer number, new fills and the new image (section 6.5) | 4 of 4 rounds with 0 differing chunks in the re-armed band and 255 to 262 fills of the buffer after the arming, POISONED_PIXELS as the predictor; on the statistics build every arming lies before the band's first pair, which reaches the cache 61 cycles after the issue | `make test-top` (`flip_rearm_window`, `flip_rearm_window_error`), `make test-top-stats` |
 | Three eye buffers per eye, rewritten and armed again at random times aimed before and just after the withdrawing band's first pair, after a replaced flip and at restarts, both eyes, one eye alone, and JOB_LEAD above a band time | every chunk as the model | 0 differing chunks in 69 arms (14 before the first pair, 12 just after it, 19 after a replaced flip, 17 later, 7 at restarts with both eyes enabled) | `make test-top` (`flip_rearm_random`, `flip_rearm_random_single`, `flip_rearm_random_long`) |
 | At the cache, a withdrawn buffer armed again while its pairs or fills are still in the cache, with a long lead while its older pairs still arrive, in the flip band's issue cycle, after a flip band that sends no pair, after a replaced flip with fills outstanding, and at a raster start behind held pairs | a new number for the new arming, the old image for older pairs | 32 of 32 rewritten tiles fetched again and 0 wrong texels in every round of six cases; the replaced flip with no fill outstanding also passes | `make test-cache` (`cache_withdraw_*`) |
 | A BUF_BASE_HI write, arming or replacing, taken one or two cycles before a band's job issue, or at the lead before it | the flip band of section 8.4 | 8 of 8 armings at FLIP_LEAD 0 and 300: flip band, FLIP_STATUS and FLIP_REPLACED as predicted | `make test-top` (`flip_arm_edge`) |
@@ -263,6 +263,22 @@ the requirements.
   (62 cycles, 61 to 67 measured). Only `make test-top-stats`, outside CI,
   checks the arming of `flip_rearm_window` against the first pair seen on the
   statistics port.
+- An eye stopped and started again deadlocks when a frame has more than two
+  mesh rows (v_active above 32). The rollover that takes ENABLE clear starts
+  the mesh fetcher on a frame that never runs, that frame's rows fill the
+  four row slots, and the restarted frame's rows are never fetched, so every
+  line goes out copy-above until the pose checker's band-queue assertion
+  fires (`make test-top-open`: `restart_lone_eye`, `restart_lone_eye_pair`,
+  and `flip_rearm_random_one`, whose re-arms before the first restart all
+  pass). Starting no mesh fetch at a rollover that takes ENABLE clear, in the
+  eye glue, cleared both cases in a scratch copy and is not in this release.
+- An eye enabled again while it stops empties its pose table in the cycle
+  after the COMMIT instead of its start cycle (interface specification,
+  section 9.2), because the pose unit reads ENABLE of the active bank, which
+  the stopping eye takes at once. A pose sent between the COMMIT and the stop
+  is kept and used by band 0 (`restart_window_pose`, 123 of 896 chunks
+  differ). Section 9.2 also does not say whether such a transfer is judged or
+  dropped.
 - The top-level predictor stops with an error on a pose taken in the cycle in
   which its eye takes a bank with ENABLE clear, and no test covers that case.
 - The warp misses its accuracy target against a double-precision warp
