@@ -214,25 +214,37 @@ tell buffers apart by both. The buffer a number names is the base and pitch on
 read.
 
 The timing model issues bands, rollovers, raster starts and flip arms in any
-order that sections 8.1, 8.2 and 8.4 of the interface specification allow. A
-flip band takes the armed buffer, the flip signals fall in the cycle after its
-issue, and a flip armed in that issue cycle stays armed. A buffer is withdrawn
-when a flip band to another buffer issues, when its armed flip is replaced
-while it is not the current buffer, and at every raster start. Arming a
+order that sections 8.1, 8.2 and 8.4 of the interface specification allow.
+Bands issue in order, each with its index in the frame, and the issue of a
+frame's last band is the rollover, after which the index starts again at 0.
+A frame has at most 255 bands. The frame tag advances at every rollover, a
+raster start included. The flip band issues at the earliest in the cycle after
+the arming cycle and takes the armed buffer. Its issue raises
+``timing_flip_taken`` with the band's frame tag and index. The flip signals
+fall in the next cycle, except that a flip armed in the issue cycle keeps them
+high with the new buffer.
+
+A buffer is withdrawn at the job issue of a flip band to another buffer, at
+every raster start, and when its armed flip is replaced while it is not the
+current buffer. Section 6.5 does not name the last case as a withdrawal. No
+band reads such a buffer, so the renderer may write it, and the texel cache
+protocol, section 2.5, has it scrubbed when it is armed again. Arming a
 withdrawn buffer, by a flip or as the buffer of a raster start, begins a new
 generation of it. The harness records for every number and buffer whether the
 number has been claimed since that buffer's present generation began.
 
-Pairs come in band order. The harness keeps up to four runs of bands, each of
-one buffer and frame, from which pairs may still come. A pair takes its buffer
-and frame tag from one of them, at the earliest two cycles after the run's
-first band issues. A pair may skip runs, as it does for a band whose lines were
-all missed, and a pair of a later run ends every earlier one. Each pair carries
-its arrival order in its line field and stays in the stage until the request
-that carries last leaves. Coordinates, channel flags and the other source
-fields are free. The tag stage takes requests at will, and raises
-``tag_window_num_busy`` for a number only after that number has been sent
-since its last claim, on a request or as the flip or lookahead number.
+The harness keeps up to four runs of bands, each of one buffer and frame,
+together with the bands of each run from which pairs may still come. A pair
+takes its buffer and frame tag from a run and its line from one of the run's
+bands, 16 lines to a band, at the earliest two cycles after that band's issue.
+Pairs come in band order. A pair may skip bands and runs, as it does for lines
+that were all missed, and a pair of a later run ends every earlier one. A pair
+belongs to one of the two frames in flight, the frame whose bands issue or the
+one before. Each pair carries twice its arrival order in its x field and stays
+in the stage until the request that carries last leaves. Coordinates, channel
+flags and the other fields are free. The tag stage takes requests at will, and
+raises ``tag_window_num_busy`` for a number only after that number has been
+sent since its last claim, on a request or as the flip or lookahead number.
 
 The properties are listed in the following table.
 
@@ -259,17 +271,23 @@ Claim names keep a number's buffer fixed while any request or fill uses it.
 The cover statements, which show that the search reaches the cases the
 properties guard, are listed in the following table.
 
-=======================  ==================================================================================
-Cover                    Reached when
-=======================  ==================================================================================
-``c_rearm_early``        a flip number that names the armed buffer is sent after that buffer, while it held
-                         a number, was left by a flip band and armed again before that band's first pair
-``c_rearmed_flip``       a flip number that names a buffer in its second or a later generation is sent
-``c_rearmed_pair``       a request of a band issued after its buffer was armed again names a tile
-``c_old_pair``           a request of a band issued before its buffer was armed again names a tile
-``c_claim_beside_busy``  a number is claimed while some number is busy
-``c_recycle``            a number that names a buffer and has been sent is claimed again
-=======================  ==================================================================================
+=========================  ================================================================================
+Cover                      Reached when
+=========================  ================================================================================
+``c_rearm_early``          a flip number that names the armed buffer is sent after that buffer, while it
+                           held a number, was left by a flip band and armed again before that band's first
+                           pair
+``c_rearm_in_issue``       a flip number that names the armed buffer is sent after that buffer, while it
+                           held a number, was armed again in the issue cycle of the flip band that left it
+``c_rearmed_flip``         a flip number that names a buffer in its second or a later generation is sent
+``c_rearmed_pair``         a request of a band issued after its buffer was armed again names a tile
+``c_old_pair``             a request of a band issued before its buffer was armed again names a tile
+``c_old_pair_beside_new``  a request of a band issued before a flip band left its buffer, with no raster
+                           start since, names a tile under a number of the buffer's earlier generation,
+                           while another number claimed in its present generation names the same buffer
+``c_claim_beside_busy``    a number is claimed while some number is busy
+``c_recycle``              a number that names a buffer and has been sent is claimed again
+=========================  ================================================================================
 
 3. Environment Assumptions
 ==========================
@@ -291,8 +309,9 @@ Registers     no valid is raised in reset
 Commit        none, because shadow banks, COMMIT requests and rollovers are free in every cycle
 AXI master    a requester reuses a read ID or mesh tag only after the last beat of its burst
 AXI master    the interconnect returns beats only for a sent ARID
-Window stage  bands issue only while the raster runs, a raster start only while it is stopped, and no flip band in its arming cycle
+Window stage  bands issue in order only while the raster runs, a raster start only while it is stopped, and no flip band in its arming cycle
 Window stage  at most four runs of bands wait for pairs, and at most four pairs are in the stage
+Window stage  a pair comes at the earliest two cycles after its band's issue, from the issuing frame or the one before
 Window stage  a pair offer holds its payload until it is taken
 Window stage  a number is busy only after it has been sent since its last claim
 ============  =================================================================================================
@@ -347,18 +366,53 @@ EPOCH count and read (2.3)        registers         full size, 2 eyes           
 Commit atomicity (2.4)            commit sequencer  2 eyes, 3-bit banks              smtbmc yices     k=2    proved  1 s    ``make formal``
 Commit atomicity (2.4)            commit sequencer  2 eyes, 189-bit banks            smtbmc yices     k=2    proved  9 s    ``make formal``
 One burst per ARID (2.5)          AXI master        full size, 9-bit ARID            smtbmc yices     k=3    proved  13 s   ``make formal``
-Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  20     failed  3 s    ``make formal``
-Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 4 runs       abc pdr          none   failed  29 s   by hand
-Covers (2.6)                      window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  12     6 of 6  6 s    by hand
+Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  16     failed  5 s    ``make formal``
+Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 4 runs       abc pdr          none   failed  58 s   by hand
+Covers (2.6)                      window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  12     8 of 8  12 s   by hand
 ================================  ================  ===============================  ===============  =====  ======  =====  ===============
 
-Flip number fails on the window stage. A buffer that holds a number, is left
-by a flip band and is armed again before the flip band's first pair reaches
-the stage is announced on ``window_tag_flip_num`` with the number it held
-before, with no claim and therefore no scrub. The same happens when the
-buffer is withdrawn by a raster start or by a replacement of its armed flip
-instead. A pair of a band issued after such a re-arm also leaves with the old
-number, which fails Pair number.
+Flip number fails on the window stage at step 6, in the bounded and in the
+unbounded search, and both traces show a replaced flip armed again. A buffer
+is armed and given a number, its flip is replaced by a flip to the current
+buffer, and it is armed again one cycle later. The stage then announces it on
+``window_tag_flip_num`` with the number claimed for the earlier arm, with no
+claim after the new arm and therefore no scrub. The window-stage times were
+measured at a load average of about 5.
+
+The bounded search was also run on copies of the harness with added
+assumptions, each excluding the cases found before it. The failures it reached
+are listed in the following table, with the section of the interface
+specification or of the texel cache protocol whose rule each one breaks. In
+each of them a flip to a buffer armed again after a withdrawal takes a number
+claimed before the arm.
+
+===============================  ============================================================================  ========================
+Case                             Sequence                                                                      Rule
+===============================  ============================================================================  ========================
+Replaced flip armed again        as above, also with the two arms 4 cycles apart                               protocol 2.5
+Pair from before a raster start  a pair of a band issued before a raster start, taken in the start cycle,      interface 6.5
+                                 claims a number for its buffer, and a flip that arms that buffer afterwards
+                                 takes the number while the pair is still in the stage
+Older pair given a new number    a flip band issues in the cycle after its arm, an older pair of the buffer    interface 6.5,
+                                 it leaves claims a new number in the next cycle instead of taking the         protocol 2.5
+                                 withdrawn entry, and a flip that arms that buffer takes the pair's number
+Frame number after withdrawal    a rollover takes the current buffer for the next frame, its number is         interface 6.5
+                                 claimed only after that frame's band 0, a flip band, has withdrawn the
+                                 buffer, and a flip that arms that buffer takes that number
+===============================  ============================================================================  ========================
+
+Section 6.5 gives a newly armed buffer a number only after the last pixel pair
+that used it has left the cache, and then scrubs it. The last three cases give
+it a number that a pair still in the stage uses, or one claimed before the
+arm, so they break that rule. Section 6.5 withdraws no buffer at a
+replacement, but the texel cache protocol, section 2.5, has a replaced buffer
+that is armed again scrubbed.
+
+With replaced flips and pairs from before a raster start excluded, and each
+generation counted from the withdrawal instead of the arm, the bounded search
+passes to depth 20 in 918 s. No number claimed before a withdrawal is then
+reused within that depth. The same copy reaches depth 16 in about 3.5 minutes,
+which is why ``make formal`` searches to depth 16.
 
 The whole target took 4 min 24 s of wall clock. The read-ID proofs run with
 4 of their read IDs allowed to flip probes (``FLIP_RID_MAX``), so the flip
@@ -624,6 +678,11 @@ The following are not proved.
 * A flip replaced by a flip to the same buffer. The interface specification
   does not say whether the buffer may have been written in between, so the
   harness does not count it as a withdrawal.
+* The flip band's place. The harness takes any band issued after the arming
+  cycle as the flip band and does not model ``FLIP_LEAD`` or the band index
+  that the timing unit fixes at the arm.
+* Pairs of a frame two or more frames behind the issuing one, and bands beyond
+  255 in a frame. The harness excludes both.
 * The armed buffer's descriptor while no flip is armed, which the harness
   holds, and a pitch change of the armed flip, which the harness models as a
   replacement.

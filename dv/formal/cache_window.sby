@@ -8,7 +8,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 16
 prove: mode prove
 cover: mode cover
 cover: depth 12

@@ -6,7 +6,8 @@ module vgm_cache_window_formal
   import vgm_cache_pkg::*;
 #(
     parameter int unsigned SEGMENTS = 4,
-    parameter int unsigned PAIRS    = 4
+    parameter int unsigned PAIRS    = 4,
+    parameter int unsigned BANDS    = 255
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -84,7 +85,9 @@ module vgm_cache_window_formal
   logic      [1:0]                             flip_buffer_q;
   logic      [1:0]                             current_q;
   logic      [FRAME_TAG_W-1:0]                 frame_tag_q;
+  logic      [BAND_W-1:0]                      band_q;
   logic                                        rollover;
+  logic                                        flip_taken;
   src_desc_t                                   flip_src;
   src_desc_t                                   frame_src;
   logic                                        claim;
@@ -98,7 +101,8 @@ module vgm_cache_window_formal
   logic                                        win_valid;
   win_req_t                                    win;
 
-  assign rollover = raster_start || (band_issue && band_last);
+  assign rollover   = raster_start || (band_issue && band_last);
+  assign flip_taken = band_issue && band_flip;
 
   always_comb begin
     flip_src       = flip_src_free;
@@ -122,6 +126,9 @@ module vgm_cache_window_formal
       .pair                       (pair),
       .timing_flip_valid          (flip_valid_q),
       .timing_flip_src            (flip_src),
+      .timing_flip_taken          (flip_taken),
+      .timing_flip_taken_tag      (frame_tag_q),
+      .timing_flip_taken_band     (band_q),
       .timing_frame_start         (raster_start),
       .timing_rollover            (rollover),
       .timing_frame_tag           (frame_tag_q + 1'b1),
@@ -147,33 +154,35 @@ module vgm_cache_window_formal
   // The buffer a number names is the base and pitch its fills are read from.
   logic [BUFNUM_NUM-1:0][1:0] owner;
   logic [BUFNUM_NUM-1:0]      claimed;
+  logic [BUFFERS-1:0]         named;
 
   always_comb begin
+    named = '0;
     for (int n = 0; n < BUFNUM_NUM; n++) begin
       owner[n]   = buffer_of(num_base[n], num_pitch[n]);
       claimed[n] = claim && (claim_num == BUFNUM_W'(n));
+      if (owner[n] != NONE) named[owner[n]] = 1'b1;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Band stream
   // ---------------------------------------------------------------------------
-  // A buffer is withdrawn when a flip band to another buffer issues, when its
-  // armed flip is replaced while it is not the current buffer, and at a raster
-  // start. Arming a withdrawn buffer starts its next generation in the cycle
-  // of the arm, whose buffer the window stage sees a cycle later, or at once
-  // for the buffer of a raster start.
+  // The job issue of a flip band withdraws every buffer but the flip's, and a
+  // raster start withdraws every buffer but the one it starts with. A flip
+  // replaced while its buffer is not the current one is counted as withdrawn
+  // as well, because no band reads that buffer any more and the renderer may
+  // write it. Arming a withdrawn buffer starts its next generation in the
+  // cycle of the arm, whose buffer the window stage sees a cycle later, or at
+  // once for the buffer of a raster start.
   logic               running_q;
-  logic               arm_seen_q;
   logic [BUFFERS-1:0] withdrawn_q;
-  logic               flip_taken;
   logic [1:0]         band_buffer;
   logic [BUFFERS-1:0] withdrawn_next;
   logic [BUFFERS-1:0] rearm_next;
   logic [BUFFERS-1:0] rearm_now;
   logic [BUFFERS-1:0] generation_step;
 
-  assign flip_taken  = band_issue && band_flip;
   assign band_buffer = flip_taken ? flip_buffer_q : current_q;
 
   always_comb begin
@@ -186,7 +195,11 @@ module vgm_cache_window_formal
       withdrawn_next[start_buffer] = 1'b0;
       rearm_now[start_buffer]      = 1'b1;
     end
-    if (flip_taken && (flip_buffer_q != current_q)) withdrawn_next[current_q] = 1'b1;
+    if (flip_taken) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (2'(b) != flip_buffer_q) withdrawn_next[b] = 1'b1;
+      end
+    end
     if (flip_arm && flip_valid_q && !flip_taken && !raster_start &&
         (flip_buffer_q != arm_buffer) && (flip_buffer_q != current_q)) begin
       withdrawn_next[flip_buffer_q] = 1'b1;
@@ -200,39 +213,49 @@ module vgm_cache_window_formal
     generation_step = rearm_next | rearm_now;
   end
 
-  // Band issues only while the raster runs, a raster start only while it is
-  // stopped and never with a band, and the flip band at the earliest one cycle
-  // after the arming cycle
+  // Bands issue in order while the raster runs, a raster start comes only
+  // while it is stopped and never with a band, and the flip band issues at the
+  // earliest in the cycle after the arming cycle. The frame's last band is its
+  // rollover.
   always_comb begin
     if (!rst_n) assume (!band_issue && !raster_start && !flip_arm && !pair_valid);
     if (band_issue) assume (running_q);
     if (raster_start) assume (!running_q && !band_issue);
-    if (band_flip) assume (band_issue && flip_valid_q && !arm_seen_q);
+    if (band_flip) assume (band_issue && flip_valid_q);
     if (band_stop) assume (band_issue && band_last);
+    if (band_issue && (band_q == BAND_W'(BANDS - 1))) assume (band_last);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q     <= 1'b0;
-      arm_seen_q    <= 1'b0;
       flip_valid_q  <= 1'b0;
       flip_buffer_q <= '0;
       current_q     <= '0;
       frame_tag_q   <= '0;
+      band_q        <= '0;
       withdrawn_q   <= '1;
     end else begin
       if (raster_start) running_q <= 1'b1;
       else if (band_stop) running_q <= 1'b0;
-      arm_seen_q <= flip_arm;
+
       if (flip_arm) begin
         flip_valid_q  <= 1'b1;
         flip_buffer_q <= arm_buffer;
       end else if (flip_taken || raster_start) begin
         flip_valid_q <= 1'b0;
       end
+
       if (raster_start) current_q <= start_buffer;
       else if (flip_taken) current_q <= flip_buffer_q;
-      if (rollover) frame_tag_q <= frame_tag_q + 1'b1;
+
+      if (rollover) begin
+        frame_tag_q <= frame_tag_q + 1'b1;
+        band_q      <= '0;
+      end else if (band_issue) begin
+        band_q <= band_q + 1'b1;
+      end
+
       withdrawn_q <= withdrawn_next;
     end
   end
@@ -276,17 +299,21 @@ module vgm_cache_window_formal
   // Segments
   // ---------------------------------------------------------------------------
   // A segment is a run of bands of one buffer and frame. Pairs come in band
-  // order and may skip segments, and a segment's pairs come at the earliest
-  // two cycles after its first band issues. mask[n] holds when number n has
-  // been claimed since the generation of the segment's bands began.
+  // order and may skip bands and segments, and the pairs of a band come at the
+  // earliest two cycles after its issue. A pair's line lies in its band, 16
+  // lines to a band. mask[n] holds when number n has been claimed since the
+  // generation of the segment's bands began.
   localparam int unsigned SEG_W = $clog2(SEGMENTS);
 
   logic [SEGMENTS-1:0][1:0]             segment_buffer_q;
   logic [SEGMENTS-1:0][FRAME_TAG_W-1:0] segment_tag_q;
+  logic [SEGMENTS-1:0][BAND_W-1:0]      segment_low_q;
+  logic [SEGMENTS-1:0][BAND_W-1:0]      segment_high_q;
   logic [SEGMENTS-1:0][BUFNUM_NUM-1:0]  segment_mask_q;
-  logic [SEGMENTS-1:0]                  segment_young_q;
   logic [SEGMENTS-1:0]                  segment_rearmed_q;
   logic [SEGMENTS-1:0]                  segment_stale_q;
+  logic [SEGMENTS-1:0]                  segment_left_q;
+  logic [SEGMENTS-1:0]                  segment_started_q;
   logic [SEGMENTS-1:0]                  segment_flip_q;
   logic [SEGMENTS-1:0]                  segment_used_q;
   logic [SEGMENTS-1:0][1:0]             segment_from_q;
@@ -295,27 +322,38 @@ module vgm_cache_window_formal
   logic                                 tail_valid_q;
   logic [1:0]                           tail_buffer_q;
   logic [FRAME_TAG_W-1:0]               tail_tag_q;
+  logic                                 young_valid_q;
+  logic [SEG_W-1:0]                     young_entry_q;
+  logic [BAND_W-1:0]                    young_band_q;
   logic                                 segment_push;
   logic [SEG_W-1:0]                     segment_tail;
+  logic [SEG_W-1:0]                     segment_last;
+  logic [SEG_W-1:0]                     band_entry;
   logic [SEG_W-1:0]                     pair_entry;
+  logic [BAND_W-1:0]                    pair_band;
   logic [BUFFERS-1:0][1:0]              arm_count_q;
 
   assign segment_push = band_issue &&
                         !(tail_valid_q && (tail_buffer_q == band_buffer) && (tail_tag_q == frame_tag_q));
   assign segment_tail = SEG_W'(segment_head_q + SEG_W'(segment_count_q));
+  assign segment_last = SEG_W'(segment_tail - 1'b1);
+  assign band_entry   = segment_push ? segment_tail : segment_last;
   assign pair_entry   = SEG_W'(segment_head_q + SEG_W'(pair_segment));
+  assign pair_band    = pair.tag.line[LINE_W-1:LINE_IN_BAND_W];
 
   // ---------------------------------------------------------------------------
   // Pairs in the stage
   // ---------------------------------------------------------------------------
-  // A pair carries its place in arrival order in its line field, and leaves
-  // with the request that carries last.
+  // A pair carries twice its place in arrival order in its x field, which
+  // holds even pixel indices, and leaves with the request that carries last.
   localparam int unsigned PAIR_W = $clog2(PAIRS);
 
   logic [PAIRS-1:0][1:0]            flight_buffer_q;
   logic [PAIRS-1:0][BUFNUM_NUM-1:0] flight_mask_q;
   logic [PAIRS-1:0]                 flight_rearmed_q;
   logic [PAIRS-1:0]                 flight_stale_q;
+  logic [PAIRS-1:0]                 flight_left_q;
+  logic [PAIRS-1:0]                 flight_started_q;
   logic [PAIR_W-1:0]                flight_head_q;
   logic [PAIR_W:0]                  flight_count_q;
   logic [PAIR_W-1:0]                flight_tail;
@@ -336,16 +374,20 @@ module vgm_cache_window_formal
     for (int c = 0; c < NUM_CHANNELS; c++) win_lookup = win_lookup || (win.chan[c].need != '0);
   end
 
-  // Pair offers follow the segments and hold until taken
+  // Pair offers follow the segments and hold until taken. A pair belongs to
+  // one of the two frames in flight, the one whose bands issue or the one
+  // before.
   always_comb begin
     if (segment_push) assume (segment_count_q < (SEG_W + 1)'(SEGMENTS));
     if (pair_valid) begin
       assume ((SEG_W + 1)'(pair_segment) < segment_count_q);
-      assume (!segment_young_q[pair_entry]);
+      assume ((pair_band >= segment_low_q[pair_entry]) && (pair_band <= segment_high_q[pair_entry]));
+      assume (!(young_valid_q && (pair_entry == young_entry_q) && (pair_band == young_band_q)));
       assume (pair.src.base == buffer_base[segment_buffer_q[pair_entry]]);
       assume (pair.src.pitch == buffer_pitch[segment_buffer_q[pair_entry]]);
       assume (pair.tag.frame_tag == segment_tag_q[pair_entry]);
-      assume (pair.tag.line == LINE_W'(flight_tail));
+      assume ((pair.tag.frame_tag == frame_tag_q) || (pair.tag.frame_tag == frame_tag_q - 1'b1));
+      assume (pair.tag.x == LINE_W'({flight_tail, 1'b0}));
       assume (flight_count_q < (PAIR_W + 1)'(PAIRS));
     end
     if (pair_valid_q && !pair_ready_q) begin
@@ -356,7 +398,7 @@ module vgm_cache_window_formal
   // Every request names a pair in the stage, the oldest one
   always_comb begin
     if (rst_n && win_valid) begin
-      assert ((flight_count_q != '0) && (win.meta.tag.line == LINE_W'(flight_head_q)));
+      assert ((flight_count_q != '0) && (win.meta.tag.x == LINE_W'({flight_head_q, 1'b0})));
     end
   end
 
@@ -364,10 +406,13 @@ module vgm_cache_window_formal
     if (!rst_n) begin
       segment_buffer_q  <= '0;
       segment_tag_q     <= '0;
+      segment_low_q     <= '0;
+      segment_high_q    <= '0;
       segment_mask_q    <= '0;
-      segment_young_q   <= '0;
       segment_rearmed_q <= '0;
       segment_stale_q   <= '0;
+      segment_left_q    <= '0;
+      segment_started_q <= '0;
       segment_flip_q    <= '0;
       segment_used_q    <= '0;
       segment_from_q    <= '0;
@@ -376,11 +421,16 @@ module vgm_cache_window_formal
       tail_valid_q      <= 1'b0;
       tail_buffer_q     <= '0;
       tail_tag_q        <= '0;
+      young_valid_q     <= 1'b0;
+      young_entry_q     <= '0;
+      young_band_q      <= '0;
       arm_count_q       <= '0;
       flight_buffer_q   <= '0;
       flight_mask_q     <= '0;
       flight_rearmed_q  <= '0;
       flight_stale_q    <= '0;
+      flight_left_q     <= '0;
+      flight_started_q  <= '0;
       flight_head_q     <= '0;
       flight_count_q    <= '0;
       pair_valid_q      <= 1'b0;
@@ -398,20 +448,34 @@ module vgm_cache_window_formal
       end
 
       // segments
-      segment_young_q <= '0;
       for (int s = 0; s < SEGMENTS; s++) begin
-        segment_mask_q[s]  <= segment_mask_q[s] | claimed;
-        segment_stale_q[s] <= segment_stale_q[s] || generation_step[segment_buffer_q[s]];
+        segment_mask_q[s]    <= segment_mask_q[s] | claimed;
+        segment_stale_q[s]   <= segment_stale_q[s] || generation_step[segment_buffer_q[s]];
+        segment_left_q[s]    <= segment_left_q[s] || (flip_taken && (flip_buffer_q != segment_buffer_q[s]));
+        segment_started_q[s] <= segment_started_q[s] || raster_start;
       end
-      if (pair_take) segment_used_q[pair_entry] <= 1'b1;
+      if (pair_take) begin
+        segment_used_q[pair_entry] <= 1'b1;
+        segment_low_q[pair_entry]  <= pair_band;
+      end
+      if (band_issue) begin
+        young_valid_q              <= 1'b1;
+        young_entry_q              <= band_entry;
+        young_band_q               <= band_q;
+        segment_high_q[band_entry] <= band_q;
+      end else begin
+        young_valid_q <= 1'b0;
+      end
       if (segment_push) begin
+        segment_low_q[segment_tail]     <= band_q;
         segment_stale_q[segment_tail]   <= 1'b0;
+        segment_left_q[segment_tail]    <= 1'b0;
+        segment_started_q[segment_tail] <= 1'b0;
         segment_used_q[segment_tail]    <= 1'b0;
         segment_flip_q[segment_tail]    <= flip_taken && (flip_buffer_q != current_q);
         segment_from_q[segment_tail]    <= current_q;
         segment_buffer_q[segment_tail]  <= band_buffer;
         segment_tag_q[segment_tail]     <= frame_tag_q;
-        segment_young_q[segment_tail]   <= 1'b1;
         segment_rearmed_q[segment_tail] <= arm_count_q[band_buffer] >= 2'd2;
         for (int n = 0; n < BUFNUM_NUM; n++) begin
           segment_mask_q[segment_tail][n] <= fresh[n][band_buffer];
@@ -426,13 +490,19 @@ module vgm_cache_window_formal
 
       // pairs
       for (int p = 0; p < PAIRS; p++) begin
-        flight_mask_q[p] <= flight_mask_q[p] | claimed;
+        flight_mask_q[p]    <= flight_mask_q[p] | claimed;
+        flight_left_q[p]    <= flight_left_q[p] || (flip_taken && (flip_buffer_q != flight_buffer_q[p]));
+        flight_started_q[p] <= flight_started_q[p] || raster_start;
       end
       if (pair_take) begin
         flight_buffer_q[flight_tail]  <= segment_buffer_q[pair_entry];
         flight_mask_q[flight_tail]    <= segment_mask_q[pair_entry] | claimed;
         flight_rearmed_q[flight_tail] <= segment_rearmed_q[pair_entry];
-        flight_stale_q[flight_tail]   <= segment_stale_q[pair_entry];
+        flight_stale_q[flight_tail]   <= segment_stale_q[pair_entry] ||
+                                         generation_step[segment_buffer_q[pair_entry]];
+        flight_left_q[flight_tail]    <= segment_left_q[pair_entry] ||
+                                         (flip_taken && (flip_buffer_q != segment_buffer_q[pair_entry]));
+        flight_started_q[flight_tail] <= segment_started_q[pair_entry] || raster_start;
       end
       if (win_take && win.meta.last) flight_head_q <= PAIR_W'(flight_head_q + 1'b1);
       flight_count_q <= flight_count_q + (PAIR_W + 1)'(pair_take) -
@@ -545,21 +615,33 @@ module vgm_cache_window_formal
   // Reach
   // ---------------------------------------------------------------------------
   // A buffer that holds a number, left by a flip band and armed again before
-  // that band's first pair, is the case the flip number rule guards.
+  // that band's first pair, is the case the flip number rule guards. Armed
+  // again in the flip band's own issue cycle, it is the buffer that band
+  // withdraws.
   logic [BUFFERS-1:0] rearm_early_q;
+  logic [BUFFERS-1:0] rearm_issue_q;
   logic [BUFFERS-1:0] left_open;
-  logic [BUFFERS-1:0] named;
+  logic               issue_rearm;
+  logic               pair_beside_new;
+  logic [1:0]         head_buffer;
+  logic [SEG_W-1:0]   segment_offset;
+
+  assign issue_rearm = flip_taken && (flip_buffer_q != current_q) && flip_arm &&
+                       (arm_buffer == current_q) && named[current_q];
+  assign head_buffer = flight_buffer_q[flight_head_q];
 
   always_comb begin
-    named = '0;
-    for (int n = 0; n < BUFNUM_NUM; n++) begin
-      if (owner[n] != NONE) named[owner[n]] = 1'b1;
-    end
     left_open = '0;
     for (int s = 0; s < SEGMENTS; s++) begin
-      if ((SEG_W + 1)'(SEG_W'(s - int'(segment_head_q))) < segment_count_q &&
-          segment_flip_q[s] && !segment_used_q[s]) begin
+      segment_offset = SEG_W'(s) - segment_head_q;
+      if (({1'b0, segment_offset} < segment_count_q) && segment_flip_q[s] && !segment_used_q[s]) begin
         left_open[segment_from_q[s]] = 1'b1;
+      end
+    end
+    pair_beside_new = 1'b0;
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
+      if ((BUFNUM_W'(n) != win.num) && (owner[n] == head_buffer) && fresh[n][head_buffer]) begin
+        pair_beside_new = 1'b1;
       end
     end
   end
@@ -567,9 +649,11 @@ module vgm_cache_window_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rearm_early_q <= '0;
+      rearm_issue_q <= '0;
     end else begin
       for (int b = 0; b < BUFFERS; b++) begin
         if (rearm_next[b]) rearm_early_q[b] <= left_open[b] && named[b];
+        if (generation_step[b]) rearm_issue_q[b] <= issue_rearm && (2'(b) == current_q);
       end
     end
   end
@@ -582,6 +666,12 @@ module vgm_cache_window_formal
                               (arm_count_q[flip_buffer_q] >= 2'd2));
       c_rearmed_pair : cover (win_take && win_lookup && flight_rearmed_q[flight_head_q]);
       c_old_pair : cover (win_take && win_lookup && flight_stale_q[flight_head_q]);
+      c_old_pair_beside_new : cover (win_take && win_lookup && flight_left_q[flight_head_q] &&
+                                     !flight_started_q[flight_head_q] &&
+                                     flight_stale_q[flight_head_q] && (owner[win.num] == head_buffer) &&
+                                     !fresh[win.num][head_buffer] && pair_beside_new);
+      c_rearm_in_issue : cover (tag_flip_valid && flip_valid_q && rearm_issue_q[flip_buffer_q] &&
+                                (owner[tag_flip_num] == flip_buffer_q));
       c_claim_beside_busy : cover (claim && (num_busy != '0));
       c_recycle : cover (claim && sent_q[claim_num] && (owner[claim_num] != NONE));
     end
