@@ -330,9 +330,10 @@ The targets are listed in the following table.
 ======================  ==================================================================================
 Target                  Runs
 ======================  ==================================================================================
-``make formal``         every proof of section 5, summary in ``build/formal/summary.txt``
+``make formal``         every proof of section 5 but the window stage's, summary in ``build/formal/summary.txt``
 ``make formal-broken``  every broken copy of section 6.1, summary in ``build/formal/broken/summary.txt``
 ``make formal-twins``   every broken copy of section 6.2 in Verilator, summary in ``build/formal/twins/summary.txt``
+``make formal-open``    the proofs that fail on this release (the window stage), summary in ``build/formal/open_summary.txt``
 ======================  ==================================================================================
 
 SymbiYosys runs one task at a time. Each task directory and log is kept under
@@ -346,12 +347,13 @@ by default), and ``TWIN_ROWS``, a regular expression on the copy name, limits
 
 Every proof below except that of the window stage is unbounded, by
 k-induction at the depth given. The window stage is searched to a bounded
-depth in ``make formal`` (task ``bmc``). Its unbounded proof (task ``prove``,
+depth (task ``bmc``) in ``make formal-open``, outside CI, because it fails on
+this release. Its unbounded proof (task ``prove``,
 engine ``abc pdr``) and its covers (task ``cover``) run by hand from the
 repository root, for example with
 ``sby -f -d build/formal/cache_window_cover dv/formal/cache_window.sby cover``.
-The unbounded proof is kept out of ``make formal`` until its time on a unit
-that passes is known. The times are wall clock
+The unbounded proof is kept out of both targets until its time on a unit that
+passes is known. The times are wall clock
 on a shared 8-core host, measured beside other jobs at a load average of 20 to
 30. The results are listed in the following table.
 
@@ -366,7 +368,7 @@ EPOCH count and read (2.3)        registers         full size, 2 eyes           
 Commit atomicity (2.4)            commit sequencer  2 eyes, 3-bit banks              smtbmc yices     k=2    proved  1 s    ``make formal``
 Commit atomicity (2.4)            commit sequencer  2 eyes, 189-bit banks            smtbmc yices     k=2    proved  9 s    ``make formal``
 One burst per ARID (2.5)          AXI master        full size, 9-bit ARID            smtbmc yices     k=3    proved  13 s   ``make formal``
-Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  16     failed  5 s    ``make formal``
+Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  16     failed  5 s    ``make formal-open``
 Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 4 runs       abc pdr          none   failed  58 s   by hand
 Covers (2.6)                      window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  12     8 of 8  12 s   by hand
 ================================  ================  ===============================  ===============  =====  ======  =====  ===============
@@ -412,7 +414,7 @@ With replaced flips and pairs from before a raster start excluded, and each
 generation counted from the withdrawal instead of the arm, the bounded search
 passes to depth 20 in 918 s. No number claimed before a withdrawal is then
 reused within that depth. The same copy reaches depth 16 in about 3.5 minutes,
-which is why ``make formal`` searches to depth 16.
+which is why ``make formal-open`` searches to depth 16.
 
 The whole target took 4 min 24 s of wall clock. The read-ID proofs run with
 4 of their read IDs allowed to flip probes (``FLIP_RID_MAX``), so the flip

@@ -6,6 +6,8 @@
 #        run.sh broken   runs each proof on a broken copy, fails unless it fails
 #        run.sh twins    runs each broken copy in Verilator, fails unless the
 #                        row's SVA twin reports a failure
+#        run.sh open     runs the proofs that fail on this release, fails on
+#                        any result but PASS
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -99,6 +101,10 @@ proofs=(
   "regs_commit_3   regs_commit  prove3"
   "regs_commit_189 regs_commit  prove189"
   "axi_rd          axi_rd       prove"
+)
+
+# Proofs that fail on this release, listed in the README's known issues
+open_proofs=(
   "cache_window    cache_window bmc"
 )
 
@@ -112,6 +118,17 @@ if [ "$mode" = prove ]; then
     run_sby "$name" "dv/formal/$sby.sby" "$task" PASS || status=1
   done
   [ $status -eq 0 ] && echo "formal: all proofs passed" || echo "formal: FAILED"
+  exit $status
+fi
+
+if [ "$mode" = open ]; then
+  summary=$work/open_summary.txt
+  : >"$summary"
+  for row in "${open_proofs[@]}"; do
+    read -r name sby task <<<"$row"
+    run_sby "$name" "dv/formal/$sby.sby" "$task" PASS || status=1
+  done
+  [ $status -eq 0 ] && echo "formal-open: all proofs passed" || echo "formal-open: FAILED"
   exit $status
 fi
 

@@ -79,7 +79,7 @@ first. The longest test targets and top-level runs start first.
 | `make elab` | Yosys elaboration: no latch, loop, undriven output or multiply driven net |
 | `make mutants` | Deliberate one-line RTL faults, each applied to a copy and run against its unit test |
 | `make coverage` | Line and branch coverage of the data of `make test`, with exclusions and cover points; fails below 90% |
-| `make formal` | SymbiYosys proofs at small sizes (`make formal-broken` runs each on broken copies, `make formal-twins` runs their SVA twins on broken copies in Verilator) |
+| `make formal` | SymbiYosys proofs at small sizes (`make formal-broken` runs each on broken copies, `make formal-twins` runs their SVA twins on broken copies in Verilator, `make formal-open` the window stage's bounded search, which fails on this release, outside CI) |
 | `make test-model-warp` | Fixed-point warp against the double-precision warp at full size, figures per content item; fails while the accuracy target is missed (not in CI) |
 | `make psnr` | RTL slice encoder on the codec test set, decoded by the model decoder |
 | `make top-run-reconfig RECONFIGS=500` | The full 500 random reconfigurations (CI runs 100) |
@@ -193,6 +193,7 @@ the requirements.
 | Rate buffer bounds of the one-port writer, at 8 words and at the real 256 words | proved | proved by k-induction (depth 6) | `make formal` |
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
 | EPOCH counts applied commits, one AXI burst per ARID, a flip fill only when no other read waits | proved | proved, full size with 9-bit ARID (depth 3) | `make formal` |
+| Buffer numbers of the cache window stage at its ports, 3 buffers, up to 4 pairs and 4 runs of bands: a flip or pair never takes a number claimed before its buffer was armed again | no counterexample | fails at step 6 on a replaced flip armed again (bounded search to depth 16, 5 s; abc pdr, 58 s); finds the reported fault at step 5 on the earlier window stage; 8 of 8 covers reached | `make formal-open` |
 | Every proof against its broken copies, 24 copies | each copy fails | all 24 fail | `make formal-broken` |
 | SVA twin of every proved property on broken copies in Verilator, 43 copies, random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 56 named failures seen, 4 unchanged units pass; `a_read_available` and `a_slot_ring_unique` were not seen to fail | `make formal-twins` |
 | Texel cache per eye, speed script, slow corner before placement, commit 3343edb (two lookup ports, 128 read IDs, 320 fill slots, due lines) | at least 0 at 3.0 ns; architecture budget about 300,000 cells | 380,402 cells (over budget), 42,146 flops, 188 macros; 14 failing endpoints, worst -116.6 ps on the port path from `timing_flip_src` to the prefetch engine's probe total, -29.2 ps from `timing_flip_valid` to the range store's write enable; 172.1 ps inside (missed) | `make syn-vgm_texel_cache` |
@@ -241,6 +242,17 @@ the requirements.
   fetches it again. Pairs of a replaced flip's buffer whose band never issued
   would still take that buffer's old entry at the cache's port, which no
   sequence at the block's ports produces.
+- The bounded search of the window stage (`make formal-open`, outside CI)
+  finds four sequences in which a buffer armed again takes a number claimed
+  before the arm, none of which a simulation test reaches: a replaced flip
+  armed again within a few cycles, while the number it claimed is still held
+  by the one-cycle-late armed number; a pair from before a raster start that
+  claims a number in the start cycle, which a later flip of its buffer takes
+  while the pair is still in the stage; an older pair of a withdrawn buffer
+  that had no entry at the withdrawal and claims a live one; and a rollover
+  whose take is delayed past a flip band that withdraws its buffer. Each
+  reuses lines fetched before the new arm, so a buffer rewritten in between
+  would show old tiles. The sequences are in the formal document, section 5.
 - Lookahead probes of a flip band's lines before its first pair, and of band 0
   after a rollover that named the old buffer, are looked up under the old
   buffer's number and fetch its tiles. A pair that finds no other free number claims a
