@@ -252,7 +252,8 @@ the requirements.
   that had no entry at the withdrawal and claims a live one; and a rollover
   whose take is delayed past a flip band that withdraws its buffer. Each
   reuses lines fetched before the new arm, so a buffer rewritten in between
-  would show old tiles. The sequences are in the formal document, section 5.
+  would show old tiles. The sequences are listed in the formal proofs
+  document, section 5.
 - Lookahead probes of a flip band's lines before its first pair, and of band 0
   after a rollover that named the old buffer, are looked up under the old
   buffer's number and fetch its tiles. A pair that finds no other free number claims a
