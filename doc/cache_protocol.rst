@@ -310,9 +310,11 @@ from the cycle in which its raster start or rollover takes it, so the lines
 warmed for a frame keep their entry when the next rollover comes before the
 frame's first pair. A flip or rollover whose buffer has no live entry claims a
 new number, and drops the buffer's entry if it is neither live nor withdrawn.
-A withdrawn or replaced buffer that is armed again is therefore scrubbed and
-fetched anew, and its withdrawn entry stays beside the new one for the older
-pairs. Any other pair takes the entry of its buffer that is not withdrawn,
+A withdrawn buffer that is armed again is therefore scrubbed and fetched anew,
+and its withdrawn entry stays beside the new one for the older pairs. A
+replaced buffer is scrubbed when it is armed again after its entry has stopped
+being live, and keeps its number when it is armed again in the cycles in which
+the armed number of the replaced flip still holds it. Any other pair takes the entry of its buffer that is not withdrawn,
 whether it is live or not. A raster start drops every entry, because the
 buffer may have been written while the eye was stopped, and numbers still in
 use stay unclaimable until the pairs and fills from before the start are done
