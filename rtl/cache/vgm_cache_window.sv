@@ -172,6 +172,7 @@ module vgm_cache_window
   logic [  BUFNUM_NUM-1:0]                  num_loaded;
   logic [  BUFNUM_NUM-1:0]                  num_valid_next;
   logic [  BUFNUM_NUM-1:0]                  num_withdrawn_next;
+  logic [  BUFNUM_NUM-1:0]                  num_withdrawn_kept;
   logic [  BUFNUM_NUM-1:0]                  num_mark;
 
   // Boundary of a withdrawn entry, the flip band that withdrew it
@@ -274,6 +275,7 @@ module vgm_cache_window
       logic other_named;
       logic pair_names;
       logic pair_hits;
+      logic claimable;
 
       newest_held = newest_valid_q && (newest_num_q == BUFNUM_W'(n));
       frame_named = 1'b0;
@@ -293,10 +295,9 @@ module vgm_cache_window
                          (issued_valid_q && (issued_num_q == BUFNUM_W'(n)));
       num_busy[n] = tag_window_num_busy[n] || (s_valid_q && (s_num_q == BUFNUM_W'(n)));
       num_named[n] = newest_held || frame_named;
-      num_free[n] = !num_withdrawn_q[n] && !num_busy[n] && !flip_match[n] && !num_flip_kept[n] &&
-                    !pair_hits;
-      pair_open[n] = !num_busy[n] && !flip_match[n] && !num_flip_kept[n] && !pair_hits &&
-                     !(pair_next_held && (frame_num_q[!pair_copy] == BUFNUM_W'(n)));
+      claimable = !num_busy[n] && !flip_match[n] && !num_flip_kept[n] && !pair_hits;
+      num_free[n] = claimable && !num_withdrawn_q[n];
+      pair_open[n] = claimable && !(pair_next_held && (frame_num_q[!pair_copy] == BUFNUM_W'(n)));
       pair_free[n] = pair_open[n] && !num_withdrawn_q[n];
       // A raster start replaces every earlier value, so it keeps none
       roll_free[n] = num_free[n] && (roll_start_q || !(newest_held || other_named));
@@ -381,7 +382,8 @@ module vgm_cache_window
         num_mark[issue_num] = 1'b0;
       end
     end
-    num_withdrawn_next = (num_withdrawn_q & ~num_drop & ~num_claimed) | num_mark;
+    num_withdrawn_kept = num_withdrawn_q & ~num_drop & ~num_claimed;
+    num_withdrawn_next = num_withdrawn_kept | num_mark;
   end
 
   // Number of the probe's frame. A frame whose rollover or pairs were never
@@ -574,7 +576,7 @@ module vgm_cache_window
       bound_band_q <= '0;
     end else begin
       for (int n = 0; n < BUFNUM_NUM; n++) begin
-        if (num_mark[n] && !(num_withdrawn_q[n] && !num_drop[n] && !num_claimed[n])) begin
+        if (num_mark[n] && !num_withdrawn_kept[n]) begin
           bound_tag_q[n]  <= timing_flip_taken_tag;
           bound_band_q[n] <= timing_flip_taken_band;
         end
