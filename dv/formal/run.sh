@@ -110,25 +110,26 @@ open_proofs=(
 
 status=0
 
-if [ "$mode" = prove ]; then
-  summary=$work/summary.txt
+# run_list LABEL SUMMARY ROW... runs each proof row and sets status unless all pass
+run_list() {
+  local label=$1 row name sby task
+  summary=$2
+  shift 2
   : >"$summary"
-  for row in "${proofs[@]}"; do
+  for row in "$@"; do
     read -r name sby task <<<"$row"
     run_sby "$name" "dv/formal/$sby.sby" "$task" PASS || status=1
   done
-  [ $status -eq 0 ] && echo "formal: all proofs passed" || echo "formal: FAILED"
+  [ $status -eq 0 ] && echo "$label: all proofs passed" || echo "$label: FAILED"
+}
+
+if [ "$mode" = prove ]; then
+  run_list formal "$work/summary.txt" "${proofs[@]}"
   exit $status
 fi
 
 if [ "$mode" = open ]; then
-  summary=$work/open_summary.txt
-  : >"$summary"
-  for row in "${open_proofs[@]}"; do
-    read -r name sby task <<<"$row"
-    run_sby "$name" "dv/formal/$sby.sby" "$task" PASS || status=1
-  done
-  [ $status -eq 0 ] && echo "formal-open: all proofs passed" || echo "formal-open: FAILED"
+  run_list formal-open "$work/open_summary.txt" "${open_proofs[@]}"
   exit $status
 fi
 
