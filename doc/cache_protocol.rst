@@ -297,34 +297,57 @@ older than a boundary if its frame tag is one behind the boundary's, or the
 same with a lower band (line / 16). A withdrawn entry is never live. It is
 taken only by an older pair, which prefers it to any other entry of its
 buffer, and it is dropped as soon as a pair at or after the boundary waits at
-the stage's input, or at the rollover to the second frame after the
-boundary's. It is kept from every claim, except that a pair with no other free
+the stage's input, or in the cycle after the rollover to the second frame after
+the boundary's. It is kept from every claim, except that a pair with no other free
 number claims it, because the pairs that would drop it may be waiting behind
 that pair.
 
+The stage keeps the latest withdrawal, which is the job issue of a flip band
+together with the flip's buffer, or a raster start. A raster start keeps no
+buffer, and its boundary is band 0 of the frame that the stop's rollover
+prepared and that never ran. A pair older than the latest withdrawal that
+claims a number for a buffer other than that flip's gets a withdrawn entry with
+the latest withdrawal as its boundary, so that a later arming of its buffer
+claims a number of its own. The latest withdrawal lapses as withdrawn entries
+do. Pairs of the frame before a stop can still come after the raster start, two
+frame tags behind it, and until the first rollover after the start they count
+as older than every boundary.
+
 Any other entry is live while its number is held by the last pair loaded, by a
-frame in flight, by the armed flip, or by an issued flip until its band's
-first pair is loaded, and a pair loaded with it makes it live. A number that
-is only in use (below) does not hold its entry live. A frame holds its number
-from the cycle in which its raster start or rollover takes it, so the lines
-warmed for a frame keep their entry when the next rollover comes before the
-frame's first pair. A flip or rollover whose buffer has no live entry claims a
+frame in flight, by the armed flip's present buffer, or by an issued flip until
+its band's first pair is loaded, and a pair loaded with it makes it live. The
+armed number that reaches the tag stage a cycle late does not hold it. A pair
+older than the latest withdrawal whose buffer is not that flip's holds
+nothing, because its band may end without a later pair and the renderer may
+then write its buffer. Such a pair also leaves the last-pair number, the frame numbers and a
+waiting raster start as they are. A frame number that a rollover took holds
+its entry only while the armed flip names the same entry, because a replaced
+flip's buffer is read by no band. The current buffer's entry is held by its
+own pairs. A number that
+is only in use (below) does not hold its entry live. A raster start holds its
+number from the cycle in which it takes it. A flip or rollover whose buffer has no live entry claims a
 new number, and drops the buffer's entry if it is neither live nor withdrawn.
 A withdrawn buffer that is armed again is therefore scrubbed and fetched anew,
 and its withdrawn entry stays beside the new one for the older pairs. A
-replaced buffer is scrubbed when it is armed again after its entry has stopped
-being live, and keeps its number when it is armed again in the cycles in which
-the armed number of the replaced flip still holds it. Any other pair takes the entry of its buffer that is not withdrawn,
-whether it is live or not. A raster start drops every entry, because the
-buffer may have been written while the eye was stopped, and numbers still in
-use stay unclaimable until the pairs and fills from before the start are done
-with them. A claim in the start cycle outlives the start, since every line
-under it is fetched after it.
+replaced flip's entry that no frame in flight and not the last pair loaded
+names stops being live in the cycle after the replacement, so the buffer armed
+again is scrubbed. Any other pair takes the entry of its buffer that is not
+withdrawn, whether it is live or not. A raster start drops every entry,
+because the buffer may have been written while the eye was stopped, and
+numbers still in use stay unclaimable until the pairs and fills from before
+the start are done with them. An entry claimed in the start cycle is
+withdrawn, since only a pair from before the start or a flip that the start
+ends can claim then.
+
+A flip band whose job issues while a raster start or rollover waits for its
+number is band 0 or a later band of that frame, so the waiting buffer becomes
+the flip's.
 
 While ``timing_flip_valid`` is high and ``timing_flip_src`` has no live
 entry, the stage claims a number for it in the first cycle in which neither a
 pair nor a rollover claims one. The flip never takes the number of the last
-pair loaded or a number kept for a frame. The armed buffer's number, the
+pair loaded, a number kept for a frame or the number that a waiting raster
+start or rollover hits. The armed buffer's number, the
 number of an issued flip and the number that the waiting pair hits are kept
 from every other claim. The armed number reaches the tag stage one cycle
 after the table holds it. A number is in use, and cannot be claimed, while

@@ -736,7 +736,10 @@ Each eye's cache tells the buffers in use apart by a 2-bit buffer number in
 every tag, and a lookup hits only a line with its own buffer's number. The
 buffers in use are the one still read by queued pixel pairs of an older band,
 the current one and an armed next one. The job issue of a flip band withdraws
-every buffer but the flip's, and a raster start withdraws every buffer. Only
+every buffer but the flip's, and a raster start withdraws every buffer. A flip
+that another flip replaces withdraws its buffer as well, unless that buffer is
+the current one or a band in flight still reads it, because the renderer may
+then write it. Only
 the pixel pairs of bands issued before the withdrawal keep the old number of a
 withdrawn buffer, while they are still to come, queued or in the cache. A
 withdrawn buffer that a flip or a raster start names again is newly armed, even

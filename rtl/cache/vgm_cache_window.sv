@@ -168,6 +168,9 @@ module vgm_cache_window
   logic [  BUFNUM_NUM-1:0]                  num_busy;
   logic [  BUFNUM_NUM-1:0]                  num_named;
   logic [  BUFNUM_NUM-1:0]                  num_flip_kept;
+  logic [  BUFNUM_NUM-1:0]                  num_issued;
+  logic [  BUFNUM_NUM-1:0]                  flip_names;
+  logic [  BUFNUM_NUM-1:0]                  num_load_holds;
   logic [  BUFNUM_NUM-1:0]                  num_claimed;
   logic [  BUFNUM_NUM-1:0]                  num_loaded;
   logic [  BUFNUM_NUM-1:0]                  num_valid_next;
@@ -181,6 +184,22 @@ module vgm_cache_window
   logic [      BAND_W-1:0]                  pair_band;
   logic [  BUFNUM_NUM-1:0]                  pair_older;
   logic [  BUFNUM_NUM-1:0]                  pair_passed;
+
+  // Latest withdrawal, a flip band or a raster start, and the buffer of the
+  // flip band, which it does not withdraw
+  logic                                     last_valid_q;
+  logic [ FRAME_TAG_W-1:0]                  last_tag_q;
+  logic [      BAND_W-1:0]                  last_band_q;
+  logic                                     last_keeps_q;
+  logic [ LINE_ADDR_W-1:0]                  last_base_q;
+  logic [     PITCH_W-1:0]                  last_pitch_q;
+  logic                                     pair_behind;
+  logic                                     prestart_valid_q;
+  logic [ FRAME_TAG_W-1:0]                  prestart_tag_q;
+  logic                                     pair_prestart;
+  logic                                     withdraw;
+  logic [ FRAME_TAG_W-1:0]                  withdraw_tag;
+  logic [      BAND_W-1:0]                  withdraw_band;
 
   // Number of a flip that has issued, until its band's first pair is loaded
   logic                                     issued_valid_q;
@@ -196,6 +215,8 @@ module vgm_cache_window
   logic [ FRAME_TAG_W-1:0]                  roll_tag_q;
   logic [ LINE_ADDR_W-1:0]                  roll_base_q;
   logic [     PITCH_W-1:0]                  roll_pitch_q;
+  logic                                     roll_waiting;
+  logic [ FRAME_TAG_W-1:0]                  lapse_tag;
   logic                                     roll_start_left;
   logic                                     roll_frame_left;
 
@@ -204,6 +225,7 @@ module vgm_cache_window
   logic [FRAME_COPIES-1:0]                  frame_valid_q;
   logic [FRAME_COPIES-1:0][FRAME_TAG_W-1:0] frame_tag_q;
   logic [FRAME_COPIES-1:0][   BUFNUM_W-1:0] frame_num_q;
+  logic [FRAME_COPIES-1:0]                  frame_rolled_q;
   logic [FRAME_COPIES-1:0]                  frame_held;
   logic                                     pair_copy;
   logic                                     roll_copy;
@@ -218,6 +240,9 @@ module vgm_cache_window
   assign roll_copy  = roll_tag_q[0];
   assign probe_copy = prefetch_window_probe_frame[0];
   assign pair_band  = pair.tag.line[LINE_W-1:LINE_IN_BAND_W];
+
+  assign roll_waiting = roll_start_q || roll_frame_q;
+  assign lapse_tag    = roll_tag_q + FRAME_TAG_W'(2);
 
   always_comb begin
     for (int c = 0; c < FRAME_COPIES; c++) begin
@@ -249,59 +274,75 @@ module vgm_cache_window
 
   // Pair against each boundary. A pair of the frame before the boundary's, or
   // of an earlier band of the same frame, is older. A frame two behind counts
-  // as not older.
+  // as not older, except the frame before a stop, whose pairs can still come
+  // after the raster start and are older than every boundary since.
+  assign pair_prestart = prestart_valid_q && (pair.tag.frame_tag == prestart_tag_q);
+
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
-      pair_older[n] = (pair.tag.frame_tag + 1'b1 == bound_tag_q[n]) ||
+      pair_older[n] = pair_prestart || (pair.tag.frame_tag + 1'b1 == bound_tag_q[n]) ||
                       ((pair.tag.frame_tag == bound_tag_q[n]) && (pair_band < bound_band_q[n]));
       pair_passed[n] = pair_valid && num_withdrawn_q[n] && !pair_older[n];
     end
   end
 
+  // A pair older than the latest withdrawal reads a buffer that the withdrawal
+  // withdrew, unless it reads the flip band's own buffer. Such a pair holds no
+  // entry and sets neither the newest nor a frame's number.
+  assign pair_behind = last_valid_q &&
+                       (pair_prestart || (pair.tag.frame_tag + 1'b1 == last_tag_q) ||
+                        ((pair.tag.frame_tag == last_tag_q) && (pair_band < last_band_q))) &&
+                       !(last_keeps_q && (pair.src.base == last_base_q) && (pair.src.pitch == last_pitch_q));
+
   // Free numbers per claimant. A number that a frame or the newest pair still
   // names is kept from the claims of a rollover and a flip, because probes of
-  // that frame would otherwise read the new buffer under it. The number that
-  // the waiting pair hits and the number of an issued flip are kept from
-  // every claim, because a pair loaded with that number in the cycle of the
-  // claim would read the new buffer's lines. A withdrawn entry is kept for
-  // the older pairs of its buffer, and a pair claims it only when no other
-  // number is free. Pairs behind that pair may be the ones that would drop
-  // it, so waiting for it could hold the input for ever. Older pairs of its
-  // buffer then claim a number of their own and fetch their tiles again.
+  // that frame would otherwise read the new buffer under it, and so is the
+  // number a waiting rollover hits. The number that the waiting pair hits and
+  // the number of an issued flip are kept from every claim, because a pair
+  // loaded with that number in the cycle of the claim would read the new
+  // buffer's lines. A withdrawn entry is kept for the older pairs of its
+  // buffer, and a pair claims it only when no other number is free. Pairs
+  // behind that pair may be the ones that would drop it, so waiting for it
+  // could hold the input for ever. Older pairs of its buffer then claim a
+  // number of their own and fetch their tiles again.
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
       logic newest_held;
       logic frame_named;
+      logic frame_holds;
       logic other_named;
       logic pair_names;
       logic pair_hits;
       logic claimable;
 
+      flip_names[n] = timing_flip_valid && names_buffer(n, timing_flip_src.base, timing_flip_src.pitch);
       newest_held = newest_valid_q && (newest_num_q == BUFNUM_W'(n));
       frame_named = 1'b0;
+      frame_holds = 1'b0;
       for (int c = 0; c < FRAME_COPIES; c++) begin
         frame_named = frame_named || (frame_held[c] && (frame_num_q[c] == BUFNUM_W'(n)));
+        frame_holds = frame_holds || (frame_held[c] && (frame_num_q[c] == BUFNUM_W'(n)) &&
+                                      (!frame_rolled_q[c] || flip_names[n]));
       end
       other_named = frame_held[!roll_copy] && (frame_num_q[!roll_copy] == BUFNUM_W'(n));
 
       pair_names = names_buffer(n, pair.src.base, pair.src.pitch);
       num_match[n] = pair_names && (!num_withdrawn_q[n] || pair_older[n]);
       old_match[n] = pair_names && num_withdrawn_q[n] && pair_older[n];
-      flip_match[n] = timing_flip_valid && num_live_q[n] &&
-          names_buffer(n, timing_flip_src.base, timing_flip_src.pitch);
+      flip_match[n] = flip_names[n] && num_live_q[n];
       roll_match[n] = num_live_q[n] && names_buffer(n, roll_base_q, roll_pitch_q);
       pair_hits = pair_valid && num_match[n];
-      num_flip_kept[n] = (flip_valid_q && (flip_num_q == BUFNUM_W'(n))) ||
-                         (issued_valid_q && (issued_num_q == BUFNUM_W'(n)));
+      num_issued[n] = issued_valid_q && (issued_num_q == BUFNUM_W'(n));
+      num_flip_kept[n] = (flip_valid_q && (flip_num_q == BUFNUM_W'(n))) || num_issued[n];
       num_busy[n] = tag_window_num_busy[n] || (s_valid_q && (s_num_q == BUFNUM_W'(n)));
-      num_named[n] = newest_held || frame_named;
+      num_named[n] = newest_held || frame_holds;
       claimable = !num_busy[n] && !flip_match[n] && !num_flip_kept[n] && !pair_hits;
       num_free[n] = claimable && !num_withdrawn_q[n];
       pair_open[n] = claimable && !(pair_next_held && (frame_num_q[!pair_copy] == BUFNUM_W'(n)));
       pair_free[n] = pair_open[n] && !num_withdrawn_q[n];
       // A raster start replaces every earlier value, so it keeps none
       roll_free[n] = num_free[n] && (roll_start_q || !(newest_held || other_named));
-      flip_free[n] = num_free[n] && !newest_held && !frame_named;
+      flip_free[n] = num_free[n] && !newest_held && !frame_named && !(roll_waiting && roll_match[n]);
     end
   end
 
@@ -329,33 +370,38 @@ module vgm_cache_window
   // entry is never live, so a flip or rollover to its buffer claims a new
   // number, and only a pair older than the boundary takes it. The first pair
   // at or after the boundary drops it as soon as it waits at the input,
-  // because pairs arrive in band order. A rollover drops it two frames after
-  // its boundary, so a frame tag that has wrapped is never taken as older.
+  // because pairs arrive in band order. It is dropped once a rollover has
+  // prepared the second frame after its boundary's, so a frame tag that has
+  // wrapped is never taken as older.
   //
-  // Any other entry stays live while the armed or issued flip, a frame copy
-  // or the newest pair names it. A raster start or rollover holds the number
-  // it takes in the cycle of the take, a cycle before the frame copy and the
-  // newest number show it, and a pair loaded with an entry makes it live. A
-  // flip or rollover to the buffer of an entry that is neither live nor
-  // withdrawn drops the entry, so a replaced flip that is armed again claims
-  // a new number. A raster start drops every entry, because the buffer may
-  // have been written while the eye was stopped. Numbers still busy stay
-  // unclaimable, so fills of the pairs from before the start keep their base
-  // and pitch.
+  // Any other entry stays live while the present flip buffer, the issued
+  // flip, a frame copy set by a pair or the newest pair holds it. A raster
+  // start holds the number it takes in the cycle of the take, a cycle before
+  // the newest number shows it, and a pair loaded with an entry makes it
+  // live. A rollover's number holds only while the armed flip names it,
+  // because a replaced flip's buffer is read by no band and the renderer may
+  // write it. The current buffer's number is held by its pairs. A pair older
+  // than the latest withdrawal holds nothing, because its band may end
+  // without a later pair. A flip or rollover to the buffer of an entry that
+  // is neither live nor withdrawn drops the entry, so a replaced flip that is
+  // armed again claims a new number. A raster start drops every entry,
+  // because the buffer may have been written while the eye was stopped.
+  // Numbers still busy stay unclaimable, so fills of the pairs from before
+  // the start keep their base and pitch.
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
       logic stale;
       logic expired;
 
       num_loaded[n] = s_load && (num_pick == BUFNUM_W'(n));
-      num_held[n] = num_loaded[n] || num_named[n] || (roll_take && (roll_pick == BUFNUM_W'(n))) ||
-                    (flip_hit && (flip_hit_index == BUFNUM_W'(n))) || num_flip_kept[n];
+      num_load_holds[n] = num_loaded[n] && !pair_behind;
+      num_held[n] = num_load_holds[n] || num_named[n] ||
+                    (roll_take && (roll_pick == BUFNUM_W'(n)) && (roll_start_q || flip_names[n])) ||
+                    (flip_hit && (flip_hit_index == BUFNUM_W'(n))) || num_issued[n];
 
       stale = !num_live_q[n] && !num_withdrawn_q[n] && !num_loaded[n] &&
-          ((timing_flip_valid && names_buffer(n, timing_flip_src.base, timing_flip_src.pitch)) ||
-          ((roll_start_q || roll_frame_q) && names_buffer(n, roll_base_q, roll_pitch_q)));
-      expired = num_withdrawn_q[n] && timing_rollover &&
-                (bound_tag_q[n] == timing_frame_tag + FRAME_TAG_W'(2));
+              (flip_names[n] || (roll_waiting && names_buffer(n, roll_base_q, roll_pitch_q)));
+      expired = num_withdrawn_q[n] && (bound_tag_q[n] == lapse_tag);
 
       num_drop[n] = timing_frame_start || stale || pair_passed[n] || expired;
     end
@@ -366,8 +412,8 @@ module vgm_cache_window
   assign issue_num_valid = flip_hit || flip_claim;
   assign issue_num       = flip_hit ? flip_hit_index : flip_free_index;
 
-  // A claim in the cycle of a raster start outlives the start, because every
-  // line under it is fetched after the start
+  // Only a pair from before the start or a flip that the start ends can claim
+  // in a raster start's cycle, so those claims are withdrawn
   always_comb begin
     num_claimed = '0;
     if (window_tag_num_claim) begin
@@ -376,11 +422,15 @@ module vgm_cache_window
     num_valid_next = (num_valid_q & ~num_drop) | num_claimed;
 
     num_mark = '0;
-    if (timing_flip_taken && !timing_frame_start) begin
+    if (timing_frame_start) begin
+      num_mark = num_claimed;
+    end else if (timing_flip_taken) begin
       num_mark = num_valid_next;
       if (issue_num_valid) begin
         num_mark[issue_num] = 1'b0;
       end
+    end else if (pair_claim && pair_behind) begin
+      num_mark[pair_free_index] = 1'b1;
     end
     num_withdrawn_kept = num_withdrawn_q & ~num_drop & ~num_claimed;
     num_withdrawn_next = num_withdrawn_kept | num_mark;
@@ -447,7 +497,7 @@ module vgm_cache_window
 
   // Claims in order of priority: a pair, a raster start or rollover, an armed
   // flip
-  assign roll_take = (roll_start_q || roll_frame_q) && !s_load && !timing_frame_start && !timing_rollover &&
+  assign roll_take = roll_waiting && !s_load && !timing_frame_start && !timing_rollover &&
                      (roll_hit || roll_any_free);
   assign pair_claim = s_load && !num_hit;
   assign roll_claim = roll_take && !roll_hit;
@@ -466,7 +516,7 @@ module vgm_cache_window
 
   // A pair makes a raster start's buffer moot, and a pair of the next frame
   // its rollover's buffer
-  assign roll_start_left = roll_start_q && !s_load;
+  assign roll_start_left = roll_start_q && !(s_load && !pair_behind);
   assign roll_frame_left = roll_frame_q && !(s_load && (pair.tag.frame_tag == roll_tag_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -488,6 +538,12 @@ module vgm_cache_window
     end else begin
       roll_start_q <= roll_start_left;
       roll_frame_q <= roll_frame_left;
+      // A flip band that issues before the take is the frame's band 0 or a
+      // later band, and it withdraws the buffer taken at the rollover
+      if (timing_flip_taken) begin
+        roll_base_q  <= timing_flip_src.base;
+        roll_pitch_q <= timing_flip_src.pitch;
+      end
     end
   end
 
@@ -495,16 +551,18 @@ module vgm_cache_window
   // the number is taken, and a pair of a frame retires the frame before it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_known_q <= '0;
-      frame_valid_q <= '0;
-      frame_tag_q   <= '0;
-      frame_num_q   <= '0;
+      frame_known_q  <= '0;
+      frame_valid_q  <= '0;
+      frame_tag_q    <= '0;
+      frame_num_q    <= '0;
+      frame_rolled_q <= '0;
     end else begin
-      if (s_load) begin
-        frame_known_q[pair_copy] <= 1'b1;
-        frame_valid_q[pair_copy] <= 1'b1;
-        frame_tag_q[pair_copy]   <= pair.tag.frame_tag;
-        frame_num_q[pair_copy]   <= num_pick;
+      if (s_load && !pair_behind) begin
+        frame_known_q[pair_copy]  <= 1'b1;
+        frame_valid_q[pair_copy]  <= 1'b1;
+        frame_tag_q[pair_copy]    <= pair.tag.frame_tag;
+        frame_num_q[pair_copy]    <= num_pick;
+        frame_rolled_q[pair_copy] <= 1'b0;
         if (frame_tag_q[!pair_copy] != pair.tag.frame_tag + 1'b1) begin
           frame_valid_q[!pair_copy] <= 1'b0;
         end
@@ -515,8 +573,9 @@ module vgm_cache_window
         frame_valid_q[timing_frame_tag[0]] <= 1'b0;
         frame_tag_q[timing_frame_tag[0]]   <= timing_frame_tag;
       end else if (roll_take && roll_frame_q) begin
-        frame_valid_q[roll_copy] <= 1'b1;
-        frame_num_q[roll_copy]   <= roll_pick;
+        frame_valid_q[roll_copy]  <= 1'b1;
+        frame_num_q[roll_copy]    <= roll_pick;
+        frame_rolled_q[roll_copy] <= 1'b1;
       end
     end
   end
@@ -538,8 +597,10 @@ module vgm_cache_window
         s_valid_q      <= 1'b1;
         s_num_q        <= num_pick;
         s_second_q     <= 1'b0;
-        newest_valid_q <= 1'b1;
-        newest_num_q   <= num_pick;
+        if (!pair_behind) begin
+          newest_valid_q <= 1'b1;
+          newest_num_q   <= num_pick;
+        end
       end else if (s_done) begin
         s_valid_q <= 1'b0;
       end else if (win_valid && win_ready) begin
@@ -553,7 +614,7 @@ module vgm_cache_window
 
       num_valid_q     <= num_valid_next;
       num_withdrawn_q <= num_withdrawn_next;
-      num_live_q      <= ((num_live_q & num_held) | num_loaded | num_claimed) &
+      num_live_q      <= ((num_live_q & num_held) | num_load_holds | num_claimed) &
                          num_valid_next & ~num_withdrawn_next;
 
       if (pair_claim) begin
@@ -569,7 +630,50 @@ module vgm_cache_window
     end
   end
 
-  // An entry withdrawn again keeps its first boundary
+  // A raster start is a withdrawal that keeps no buffer. The eye stopped after
+  // the rollover into a frame that never ran, so the start's boundary is band 0
+  // of that frame and the pairs of the frame before it are older.
+  assign withdraw      = timing_frame_start || timing_flip_taken;
+  assign withdraw_tag  = timing_frame_start ? timing_frame_tag - 1'b1 : timing_flip_taken_tag;
+  assign withdraw_band = timing_frame_start ? '0 : timing_flip_taken_band;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+      last_tag_q   <= '0;
+      last_band_q  <= '0;
+      last_keeps_q <= 1'b0;
+      last_base_q  <= '0;
+      last_pitch_q <= '0;
+    end else if (withdraw) begin
+      last_valid_q <= 1'b1;
+      last_tag_q   <= withdraw_tag;
+      last_band_q  <= withdraw_band;
+      last_keeps_q <= !timing_frame_start;
+      if (!timing_frame_start) begin
+        last_base_q  <= timing_flip_src.base;
+        last_pitch_q <= timing_flip_src.pitch;
+      end
+    end else if (last_tag_q == lapse_tag) begin
+      last_valid_q <= 1'b0;
+    end
+  end
+
+  // Frame before the stop, until the first rollover after the start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prestart_valid_q <= 1'b0;
+      prestart_tag_q   <= '0;
+    end else if (timing_frame_start) begin
+      prestart_valid_q <= 1'b1;
+      prestart_tag_q   <= timing_frame_tag - FRAME_TAG_W'(2);
+    end else if (timing_rollover) begin
+      prestart_valid_q <= 1'b0;
+    end
+  end
+
+  // An entry withdrawn again keeps its first boundary. An older pair's claim
+  // takes the latest one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bound_tag_q  <= '0;
@@ -577,8 +681,8 @@ module vgm_cache_window
     end else begin
       for (int n = 0; n < BUFNUM_NUM; n++) begin
         if (num_mark[n] && !num_withdrawn_kept[n]) begin
-          bound_tag_q[n]  <= timing_flip_taken_tag;
-          bound_band_q[n] <= timing_flip_taken_band;
+          bound_tag_q[n]  <= withdraw ? withdraw_tag : last_tag_q;
+          bound_band_q[n] <= withdraw ? withdraw_band : last_band_q;
         end
       end
     end

@@ -10,6 +10,21 @@ module vgm_cache_window_checker
     input logic                                   pair_valid,
     input logic [FRAME_TAG_W-1:0]                 pair_frame_tag,
     input logic [     BAND_W-1:0]                 pair_band,
+    input logic [LINE_ADDR_W-1:0]                 pair_base,
+    input logic [    PITCH_W-1:0]                 pair_pitch,
+    input logic                                   timing_flip_valid,
+    input logic [LINE_ADDR_W-1:0]                 timing_flip_base,
+    input logic [    PITCH_W-1:0]                 timing_flip_pitch,
+    input logic                                   timing_flip_taken,
+    input logic [FRAME_TAG_W-1:0]                 timing_flip_taken_tag,
+    input logic [     BAND_W-1:0]                 timing_flip_taken_band,
+    input logic                                   timing_frame_start,
+    input logic                                   timing_rollover,
+    input logic [FRAME_TAG_W-1:0]                 timing_frame_tag,
+    input logic                                   issued_valid_q,
+    input logic [  BUFNUM_W-1:0]                  issued_num_q,
+    input logic                                   roll_take,
+    input logic [  BUFNUM_W-1:0]                  roll_pick,
     input logic                                   s_load,
     input logic                                   num_hit,
     input logic                                   pair_claim,
@@ -22,6 +37,7 @@ module vgm_cache_window_checker
     input logic [BUFNUM_NUM-1:0][FRAME_TAG_W-1:0] bound_tag_q,
     input logic [BUFNUM_NUM-1:0][     BAND_W-1:0] bound_band_q,
     input logic [           1:0]                  frame_held,
+    input logic [           1:0]                  frame_rolled_q,
     input logic [           1:0][   BUFNUM_W-1:0] frame_num_q,
     input logic                                   newest_valid_q,
     input logic [  BUFNUM_W-1:0]                  newest_num_q,
@@ -67,9 +83,10 @@ module vgm_cache_window_checker
   a_withdrawn_not_live :
   assert property (@(posedge clk) disable iff (!rst_n) (num_withdrawn_q & num_live_q) == '0);
 
-  // A valid entry that a frame in flight or the newest pair names is live
+  // A valid entry that the newest pair or a frame in flight names is live
   // unless it is withdrawn, so that a rollover to its buffer takes it with
-  // the lines warmed under it
+  // the lines warmed under it. A frame number taken at a rollover counts only
+  // through the flip buffer, below.
   logic named_not_live;
 
   function automatic logic current_not_live(input logic [BUFNUM_W-1:0] num);
@@ -79,7 +96,7 @@ module vgm_cache_window_checker
   always_comb begin
     named_not_live = newest_valid_q && current_not_live(newest_num_q);
     for (int c = 0; c < 2; c++) begin
-      if (frame_held[c] && current_not_live(frame_num_q[c])) begin
+      if (frame_held[c] && !frame_rolled_q[c] && current_not_live(frame_num_q[c])) begin
         named_not_live = 1'b1;
       end
     end
@@ -92,14 +109,32 @@ module vgm_cache_window_checker
   // Boundaries
   // ---------------------------------------------------------------------------
   // A pair is older than a boundary one frame ahead of it, or in its own
-  // frame at a higher band
-  logic [BUFNUM_NUM-1:0] older;
+  // frame at a higher band. Pairs of the frame two before a raster start's
+  // frame, until the next rollover, are older than every boundary.
+  logic [BUFNUM_NUM-1:0]  older;
+  logic                   before_stop_q;
+  logic [FRAME_TAG_W-1:0] start_tag_q;
+  logic                   pair_before_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      before_stop_q <= 1'b0;
+      start_tag_q   <= '0;
+    end else if (timing_frame_start) begin
+      before_stop_q <= 1'b1;
+      start_tag_q   <= timing_frame_tag;
+    end else if (timing_rollover) begin
+      before_stop_q <= 1'b0;
+    end
+  end
+
+  assign pair_before_stop = before_stop_q && (start_tag_q - pair_frame_tag == FRAME_TAG_W'(2));
 
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
       logic [FRAME_TAG_W-1:0] behind;
       behind   = bound_tag_q[n] - pair_frame_tag;
-      older[n] = (behind == FRAME_TAG_W'(1)) ||
+      older[n] = pair_before_stop || (behind == FRAME_TAG_W'(1)) ||
                  ((behind == '0) && (bound_band_q[n] > pair_band));
     end
   end
@@ -117,6 +152,114 @@ module vgm_cache_window_checker
       (pair_valid && num_withdrawn_q[n] && !older[n] &&
        !(window_tag_num_claim && (window_tag_claim_num == BUFNUM_W'(n)))) |=> !num_valid_q[n]);
   end
+
+  // A raster start leaves no entry that is not withdrawn, and a flip band's
+  // issue at most one, its own
+  function automatic logic at_most_one(input logic [BUFNUM_NUM-1:0] numbers);
+    return (numbers & (numbers - 1'b1)) == '0;
+  endfunction
+
+  a_start_withdraws_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    timing_frame_start |=> (num_valid_q & ~num_withdrawn_q) == '0);
+
+  a_flip_issue_withdraws_others :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (timing_flip_taken && !timing_frame_start) |=> at_most_one(num_valid_q & ~num_withdrawn_q));
+
+  // Latest withdrawal. A raster start counts as one that keeps no buffer, at
+  // band 0 of the frame that the stop's rollover prepared and never ran.
+  logic                   latest_valid_q;
+  logic [FRAME_TAG_W-1:0] latest_tag_q;
+  logic [     BAND_W-1:0] latest_band_q;
+  logic                   latest_keeps_q;
+  logic [LINE_ADDR_W-1:0] latest_base_q;
+  logic [    PITCH_W-1:0] latest_pitch_q;
+  logic [FRAME_TAG_W-1:0] latest_behind;
+  logic                   older_than_latest;
+  logic                   claim_behind_q;
+  logic [   BUFNUM_W-1:0] claim_num_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latest_valid_q <= 1'b0;
+      latest_tag_q   <= '0;
+      latest_band_q  <= '0;
+      latest_keeps_q <= 1'b0;
+      latest_base_q  <= '0;
+      latest_pitch_q <= '0;
+    end else if (timing_frame_start) begin
+      latest_valid_q <= 1'b1;
+      latest_tag_q   <= timing_frame_tag - 1'b1;
+      latest_band_q  <= '0;
+      latest_keeps_q <= 1'b0;
+    end else if (timing_flip_taken) begin
+      latest_valid_q <= 1'b1;
+      latest_tag_q   <= timing_flip_taken_tag;
+      latest_band_q  <= timing_flip_taken_band;
+      latest_keeps_q <= 1'b1;
+      latest_base_q  <= timing_flip_base;
+      latest_pitch_q <= timing_flip_pitch;
+    end else if (timing_rollover && (timing_frame_tag - latest_tag_q == FRAME_TAG_W'(2))) begin
+      latest_valid_q <= 1'b0;
+    end
+  end
+
+  assign latest_behind     = latest_tag_q - pair_frame_tag;
+  assign older_than_latest = latest_valid_q &&
+                             (pair_before_stop || (latest_behind == FRAME_TAG_W'(1)) ||
+                              ((latest_behind == '0) && (latest_band_q > pair_band))) &&
+                             !(latest_keeps_q && (pair_base == latest_base_q) && (pair_pitch == latest_pitch_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_behind_q <= 1'b0;
+      claim_num_q    <= '0;
+    end else begin
+      claim_behind_q <= pair_claim && older_than_latest;
+      claim_num_q    <= window_tag_claim_num;
+    end
+  end
+
+  // A pair older than the latest withdrawal that claims a number for a
+  // withdrawn buffer leaves the entry withdrawn, so arming that buffer again
+  // never finds it
+  a_older_claim_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_behind_q |-> num_withdrawn_q[claim_num_q]);
+
+  // An entry is live only if, in the cycle before, the newest pair, a frame
+  // in flight, the issued flip or the present flip buffer named it, or a
+  // pair not older than the latest withdrawal, a claim or a rollover took it.
+  // A replaced flip's entry that nothing else names is therefore no longer
+  // live.
+  logic [BUFNUM_NUM-1:0] named;
+  logic [BUFNUM_NUM-1:0] named_q;
+
+  always_comb begin
+    for (int n = 0; n < BUFNUM_NUM; n++) begin
+      named[n] = timing_flip_valid && num_valid_q[n] && (num_base_q[n] == timing_flip_base) &&
+                 (num_pitch_q[n] == timing_flip_pitch);
+    end
+    if (newest_valid_q) named[newest_num_q] = 1'b1;
+    if (issued_valid_q) named[issued_num_q] = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      if (frame_held[c] && !frame_rolled_q[c]) named[frame_num_q[c]] = 1'b1;
+    end
+    if (s_load && !older_than_latest) named[num_pick] = 1'b1;
+    if (roll_take) named[roll_pick] = 1'b1;
+    if (window_tag_num_claim) named[window_tag_claim_num] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      named_q <= '0;
+    end else begin
+      named_q <= named;
+    end
+  end
+
+  a_live_entry_named :
+  assert property (@(posedge clk) disable iff (!rst_n) (num_live_q & ~named_q) == '0);
 
   // ---------------------------------------------------------------------------
   // Claims and the armed number
@@ -155,6 +298,21 @@ bind vgm_cache_window vgm_cache_window_checker u_window_checker (
     .pair_valid           (pair_valid),
     .pair_frame_tag       (pair.tag.frame_tag),
     .pair_band            (pair.tag.line[LINE_W-1:LINE_IN_BAND_W]),
+    .pair_base            (pair.src.base),
+    .pair_pitch           (pair.src.pitch),
+    .timing_flip_valid    (timing_flip_valid),
+    .timing_flip_base     (timing_flip_src.base),
+    .timing_flip_pitch    (timing_flip_src.pitch),
+    .timing_flip_taken    (timing_flip_taken),
+    .timing_flip_taken_tag(timing_flip_taken_tag),
+    .timing_flip_taken_band(timing_flip_taken_band),
+    .timing_frame_start   (timing_frame_start),
+    .timing_rollover      (timing_rollover),
+    .timing_frame_tag     (timing_frame_tag),
+    .issued_valid_q       (issued_valid_q),
+    .issued_num_q         (issued_num_q),
+    .roll_take            (roll_take),
+    .roll_pick            (roll_pick),
     .s_load               (s_load),
     .num_hit              (num_hit),
     .pair_claim           (pair_claim),
@@ -167,6 +325,7 @@ bind vgm_cache_window vgm_cache_window_checker u_window_checker (
     .bound_tag_q          (bound_tag_q),
     .bound_band_q         (bound_band_q),
     .frame_held           (frame_held),
+    .frame_rolled_q       (frame_rolled_q),
     .frame_num_q          (frame_num_q),
     .newest_valid_q       (newest_valid_q),
     .newest_num_q         (newest_num_q),
