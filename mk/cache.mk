@@ -22,6 +22,8 @@ CACHE_TB       := dv/cache/tb_cache.cpp
 CACHE_TB_DUAL  := dv/cache/tb_cache_dual.cpp
 CACHE_TB_CE    := dv/cache/tb_cache_ce.cpp
 CACHE_TB_WD    := dv/cache/tb_cache_withdraw.cpp
+CACHE_TB_RA    := dv/cache/tb_cache_rearm.cpp
+CACHE_TB_RR    := dv/cache/tb_cache_rearm_random.cpp
 CACHE_TB_VLT   := dv/cache/tb_cache.vlt
 CACHE_CASES    := $(sort $(wildcard dv/tests/cases/cache_*.txt))
 CACHE_BIN      := $(CACHE_BUILD)/obj/Vvgm_texel_cache
@@ -45,14 +47,14 @@ TEST_TARGETS += test-cache
 
 .PHONY: test-cache test-cache-open lint-cache
 
-$(CACHE_BIN): $(CACHE_RTL) $(CACHE_PREFETCH) $(CACHE_CHECKERS) $(CACHE_TB) $(CACHE_TB_DUAL) $(CACHE_TB_CE) $(CACHE_TB_WD) $(CACHE_TB_VLT) \
+$(CACHE_BIN): $(CACHE_RTL) $(CACHE_PREFETCH) $(CACHE_CHECKERS) $(CACHE_TB) $(CACHE_TB_DUAL) $(CACHE_TB_CE) $(CACHE_TB_WD) $(CACHE_TB_RA) $(CACHE_TB_RR) $(CACHE_TB_VLT) \
               dv/common/tb_common.h
 	@mkdir -p $(CACHE_BUILD)
 	$(VERILATOR) $(VSIM_FLAGS) -CFLAGS -I$(abspath dv/common) -Mdir $(CACHE_BUILD)/obj --top-module vgm_texel_cache \
 	  $(CACHE_TB_VLT) $(CACHE_RTL) $(CACHE_PREFETCH) $(CACHE_CHECKERS) $(abspath $(CACHE_TB)) > $(CACHE_BUILD)/build.log 2>&1 || \
 	  (tail -40 $(CACHE_BUILD)/build.log; exit 1)
 
-$(CACHE_PF_BIN): $(CACHE_RTL) $(CACHE_PF_RTL) $(CACHE_CHECKERS) $(CACHE_PF_CHK) $(CACHE_TB) $(CACHE_TB_DUAL) $(CACHE_TB_CE) $(CACHE_TB_WD) $(CACHE_PF_VLT) \
+$(CACHE_PF_BIN): $(CACHE_RTL) $(CACHE_PF_RTL) $(CACHE_CHECKERS) $(CACHE_PF_CHK) $(CACHE_TB) $(CACHE_TB_DUAL) $(CACHE_TB_CE) $(CACHE_TB_WD) $(CACHE_TB_RA) $(CACHE_TB_RR) $(CACHE_PF_VLT) \
                  dv/common/tb_common.h
 	@mkdir -p $(CACHE_PF_BUILD)
 	$(VERILATOR) $(VSIM_FLAGS) -CFLAGS -DCACHE_PREFETCH_ENGINE -CFLAGS -I$(abspath dv/common) -Mdir $(CACHE_PF_BUILD)/obj \

@@ -133,9 +133,12 @@ struct Rewrite {
 };
 static std::vector<Rewrite> g_rewrites;
 
-static uint64_t line_generation(uint64_t line_addr) {
-  for (auto it = g_rewrites.rbegin(); it != g_rewrites.rend(); ++it) {
-    if (line_addr >= it->first && line_addr < it->end) return g_mem_generation + (it->image << 32);
+// The image of a line after the first rewrites of the list, all of them by
+// default
+static uint64_t line_generation(uint64_t line_addr, size_t rewrites = SIZE_MAX) {
+  for (size_t i = std::min(rewrites, g_rewrites.size()); i-- > 0;) {
+    const Rewrite& r = g_rewrites[i];
+    if (line_addr >= r.first && line_addr < r.end) return g_mem_generation + (r.image << 32);
   }
   return g_mem_generation;
 }
@@ -150,8 +153,12 @@ static uint32_t hash_word(uint64_t key, uint64_t generation) {
   return static_cast<uint32_t>(x);
 }
 
-static uint32_t mem_word(uint64_t line_addr, int word) {
-  return hash_word((line_addr << 4) | static_cast<uint64_t>(word), line_generation(line_addr));
+static uint32_t mem_word(uint64_t line_addr, int word, size_t rewrites = SIZE_MAX) {
+  return hash_word((line_addr << 4) | static_cast<uint64_t>(word), line_generation(line_addr, rewrites));
+}
+
+static uint32_t mem_word_of(uint64_t line_addr, int word, uint64_t generation) {
+  return hash_word((line_addr << 4) | static_cast<uint64_t>(word), generation);
 }
 
 struct Source {
@@ -163,9 +170,9 @@ struct Source {
   uint32_t border_color = 0;
 };
 
-static uint32_t texel_at(const Source& s, int x, int y) {
+static uint32_t texel_at(const Source& s, int x, int y, size_t rewrites = SIZE_MAX) {
   const uint64_t line = s.base + static_cast<uint64_t>(y >> 2) * s.pitch + static_cast<uint64_t>(x >> 2);
-  return mem_word(line, 4 * (y & 3) + (x & 3)) & 0x3fffffffu;
+  return mem_word(line, 4 * (y & 3) + (x & 3), rewrites) & 0x3fffffffu;
 }
 
 // -----------------------------------------------------------------------------
@@ -182,6 +189,7 @@ struct Pair {
   uint64_t offer_cycle = 0;  // first cycle the pair may be offered
   bool lead_in = false;      // previous frame's line, outside the figures
   uint64_t id = 0;           // given by the testbench when offered
+  size_t image = SIZE_MAX;   // rewrites in effect at the band's issue, all when SIZE_MAX
   int32_t cu[6] = {};
   int32_t cv[6] = {};
 
@@ -385,6 +393,7 @@ struct Fill {
   int next_beat;
   int error_beats;  // bit k: beat k answers with an error
   uint64_t set_allocs;  // allocations in the tile's set, this one included
+  uint64_t generation;  // image of the line when the request was taken
 };
 
 struct FillDone {
@@ -404,6 +413,7 @@ class Bench {
     error_lines_ = cfg.num("error_lines", 0.0);
     filter_ready_prob_ = cfg.num("filter_ready_prob", 1.0);
     watchdog_ = static_cast<uint64_t>(cfg.num("watchdog", 20000));
+    data_at_request_ = cfg.num("data_at_request", 0) != 0;
   }
 
   ~Bench() { top_->final(); }
@@ -539,6 +549,7 @@ class Bench {
   void set_measure_line(int line) { measure_line_ = line; }
   void set_line_report(bool on) { line_report_ = on; }
   void set_rewrite_at_reset(bool on) { rewrite_at_reset_ = on; }
+  void set_refetch_check(bool on) { refetch_check_ = on; }
   // The renderer writes a new image into the buffer, which no pair or fill
   // may still read
   void rewrite_buffer(const Source& s) {
@@ -846,6 +857,7 @@ class Bench {
   uint64_t windows_skipped_ = 0;
   uint64_t hits_on_dropped_allocs_ = 0;
   std::set<uint32_t> dropped_lines_;
+  std::set<uint64_t> mismatched_pairs_;  // pairs with a wrong texel
   size_t peak_fills_ = 0;
   std::set<uint64_t> refetched_lines_;
 
@@ -1234,7 +1246,7 @@ class Bench {
       if (f.line_addr == line_addr) {
         refetch_in_flight_++;
         refetched_lines_.insert(line_addr);
-        if (set_key >= 0 && set_allocs == f.set_allocs && !named_since(line_addr, f.issued)) {
+        if (refetch_check_ && set_key >= 0 && set_allocs == f.set_allocs && !named_since(line_addr, f.issued)) {
           fail("tile fetched twice with no allocation in its set in between");
         }
       }
@@ -1250,7 +1262,7 @@ class Bench {
       hold_.erase(held);
     }
     fills_.push_back(Fill{rid, line_addr, cycle_, cycle_ + static_cast<uint64_t>(latency), 0, error_beats,
-                          set_key < 0 ? 0 : set_allocs_[set_key]});
+                          set_key < 0 ? 0 : set_allocs_[set_key], line_generation(line_addr)});
     if (drop_late_) alloc_line_[line_addr] = allocating_line(line_addr);
     auto need = needed_tiles_.find(line_addr);
     const bool probe_kind = need == needed_tiles_.end() || need->second == 0;
@@ -1278,7 +1290,13 @@ class Bench {
     Fill& f = fills_[pick];
     const bool error = (f.error_beats >> f.next_beat) & 1;
     auto& w = top_->axi_cache_beat;
-    for (int k = 0; k < 8; k++) put_bits(w, 32 * k, 32, mem_word(f.line_addr, 8 * f.next_beat + k));
+    // With data_at_request the memory returns the line as it was when the
+    // request was taken, so a write behind an outstanding fill is not seen
+    for (int k = 0; k < 8; k++) {
+      const int word = 8 * f.next_beat + k;
+      put_bits(w, 32 * k, 32,
+               data_at_request_ ? mem_word_of(f.line_addr, word, f.generation) : mem_word(f.line_addr, word));
+    }
     put_bits(w, layout::kBeatError, 1, error);
     put_bits(w, layout::kBeatHalf, 1, static_cast<uint64_t>(f.next_beat));
     put_bits(w, layout::kBeatRid, 7, static_cast<uint64_t>(f.rid));
@@ -1416,9 +1434,10 @@ class Bench {
         const int sx = (t & 1) ? sx1 : sx0;
         const int sy = (t & 2) ? sy1 : sy0;
         const uint32_t got = window_texel(c, sx, sy);
-        const uint32_t want = (texel_at(p.src, r.x[t & 1], r.y[t >> 1]) >> (10 * c)) & 1023;
+        const uint32_t want = (texel_at(p.src, r.x[t & 1], r.y[t >> 1], p.image) >> (10 * c)) & 1023;
         texels_checked_++;
         if (got != want) {
+          mismatched_pairs_.insert(p.id);
           char buf[200];
           std::snprintf(buf, sizeof buf, "pair line %u x %u f%d t%d texel (%d,%d) got %03x want %03x", p.line, p.x, f,
                         t, r.x[t & 1], r.y[t >> 1], got, want);
@@ -1528,11 +1547,13 @@ class Bench {
   double beat_prob_;
   double error_lines_;
   double filter_ready_prob_;
+  bool data_at_request_ = false;
   int filter_mode_ = 0;
   bool input_enable_ = true;
   bool input_blocked_ = false;
   bool beat_sent_ = false;
   bool rewrite_at_reset_ = false;
+  bool refetch_check_ = true;
   bool front_waiting_ = false;
   uint64_t front_since_ = 0;
   uint64_t scrub_until_ = 0;
@@ -4177,6 +4198,8 @@ static int run_rollover_first_pair(const Config& cfg, Bench& bench, const std::s
 #include "tb_cache_dual.cpp"
 #include "tb_cache_ce.cpp"
 #include "tb_cache_withdraw.cpp"
+#include "tb_cache_rearm.cpp"
+#include "tb_cache_rearm_random.cpp"
 
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
@@ -4260,6 +4283,9 @@ int main(int argc, char** argv) {
   } else if (run_dual_case(test, cfg, bench, name, rc)) {
   } else if (run_ce_case(test, cfg, bench, name, rc)) {
   } else if (run_withdraw_case(test, cfg, bench, name, rc)) {
+  } else if (run_rearm_case(test, cfg, bench, name, rc)) {
+  } else if (test == "rearm_random") {
+    rc = run_rearm_random(cfg, bench, name);
   } else {
     std::printf("FAIL: unknown test '%s'\n", test.c_str());
     return 1;

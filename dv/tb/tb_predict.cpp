@@ -70,6 +70,7 @@ void Predictor::reset() {
   writes_.clear();
   mesh_pairs_[0].clear();
   mesh_pairs_[1].clear();
+  versions_.clear();
   images_.clear();
   meshes_.clear();
   poisons_.clear();
@@ -426,6 +427,12 @@ void Predictor::issue(int eye) {
   }
   state.band_buffer[{frame, band}] = state.buffer;
 
+  // The band reads the image in memory at its issue
+  uint32_t version = buffer_version(state.buffer);
+  state.band_version[{frame, band}] = version;
+  image(state.buffer, version, frame_config(eye, frame));
+  poison(state.buffer, version, frame_config(eye, frame));
+
   // Newest entry aimed at this band or an earlier one, then retire them all
   for (const PoseEntry& entry : state.table)
     if (entry.band <= band) state.current = entry.hom;
@@ -543,16 +550,23 @@ void Predictor::on_pose(int eye, int band, uint16_t seq, const vgm::Homography& 
 // -----------------------------------------------------------------------------
 // Expected pixels
 // -----------------------------------------------------------------------------
+// Bands issued before the change keep their version. The eyes are brought up
+// to this cycle first, so that a band issued before it is not read with the
+// new image.
 void Predictor::forget_buffer(uint64_t base) {
-  for (auto found = images_.begin(); found != images_.end();)
-    found = std::get<0>(found->first) == base ? images_.erase(found) : std::next(found);
-  for (auto found = poisons_.begin(); found != poisons_.end();)
-    found = std::get<0>(found->first) == base ? poisons_.erase(found) : std::next(found);
+  advance(0, env_.cycle());
+  advance(1, env_.cycle());
+  ++versions_[base];
   for (EyeState& state : eyes_) state.cached_line = {-1, -1};
 }
 
-const vgm::SrcImage& Predictor::image(uint64_t base, const FrameConfig& config) {
-  auto key   = std::make_tuple(base, config.src_width, config.src_height, config.src_pitch);
+uint32_t Predictor::buffer_version(uint64_t base) const {
+  auto found = versions_.find(base);
+  return found == versions_.end() ? 0 : found->second;
+}
+
+const vgm::SrcImage& Predictor::image(uint64_t base, uint32_t version, const FrameConfig& config) {
+  auto key   = std::make_tuple(base, version, config.src_width, config.src_height, config.src_pitch);
   auto found = images_.find(key);
   if (found != images_.end()) return found->second;
 
@@ -563,8 +577,8 @@ const vgm::SrcImage& Predictor::image(uint64_t base, const FrameConfig& config) 
              vgm::untile_image(buffer.data(), bytes, config.src_width, config.src_height, uint32_t(config.src_pitch));
 }
 
-const vgm::PoisonMap* Predictor::poison(uint64_t base, const FrameConfig& config) {
-  auto key   = std::make_tuple(base, config.src_width, config.src_height, config.src_pitch);
+const vgm::PoisonMap* Predictor::poison(uint64_t base, uint32_t version, const FrameConfig& config) {
+  auto key   = std::make_tuple(base, version, config.src_width, config.src_height, config.src_pitch);
   auto found = poisons_.find(key);
   if (found == poisons_.end()) {
     // A tile is poisoned when its fill meets an error range, on every fetch
@@ -620,7 +634,8 @@ const std::vector<uint32_t>& Predictor::expected_line(int eye, int frame, int li
   vgm::LineHomography hom    = vgm::LineHomography::from(vgm::Homography::identity());
   if (!line_homography(eye, frame, line, &hom))
     TB_ERROR(env_.cycle(), "predictor: eye %d line %d of frame %d arrived before its band issued", eye, line, frame);
-  uint64_t base = state.band_buffer.count({frame, band}) ? state.band_buffer[{frame, band}] : 0;
+  uint64_t base    = state.band_buffer.count({frame, band}) ? state.band_buffer[{frame, band}] : 0;
+  uint32_t version = state.band_version.count({frame, band}) ? state.band_version[{frame, band}] : buffer_version(base);
 
   vgm::WarpConfig warp;
   warp.h_active     = config.h_active;
@@ -628,8 +643,9 @@ const std::vector<uint32_t>& Predictor::expected_line(int eye, int frame, int li
   warp.w_min        = config.w_min;
   warp.border_mode  = config.border_mode;
   warp.border_rgb30 = config.border_rgb30;
-  warp.poison       = poison(base, config);
-  state.line_pixels = vgm::warp_line(image(base, config), mesh(config), hom, line, warp, &state.line_poisoned);
+  warp.poison       = poison(base, version, config);
+  state.line_pixels =
+      vgm::warp_line(image(base, version, config), mesh(config), hom, line, warp, &state.line_poisoned);
   state.cached_line = {frame, line};
   return state.line_pixels;
 }

@@ -184,9 +184,10 @@ class Predictor {
 
   const PredictorStats& stats(int eye) const { return eyes_[eye].stats; }
   const FrameConfig&    frame_config(int eye, int frame);
-  // Drops the image and poison map read for a buffer, after its content or
-  // the error ranges over it change
+  // Starts a new version of a buffer's image and poison map, after its content
+  // or the error ranges over it change. A band reads the version of its issue.
   void     forget_buffer(uint64_t base);
+  uint32_t buffer_version(uint64_t base) const;
   // Warped pixels of one line, valid once its band has issued
   const std::vector<uint32_t>& expected_line(int eye, int frame, int line);
   // Pixels of one line with a poisoned footprint, whether or not it was sent
@@ -239,6 +240,7 @@ class Predictor {
     uint64_t                                flips_replaced = 0;
     uint64_t                                buffer = 0;
     std::map<std::pair<int, int>, uint64_t> band_buffer;
+    std::map<std::pair<int, int>, uint32_t> band_version;
     std::set<std::pair<int, int>>           restart;
     // Stream position and codec state
     int  frame = 0, line = 0, slice = 0;
@@ -277,18 +279,19 @@ class Predictor {
   void issue(int eye);
   bool resync_frame(int eye, const Chunk& chunk);
 
-  const vgm::SrcImage&  image(uint64_t base, const FrameConfig& config);
+  const vgm::SrcImage&  image(uint64_t base, uint32_t version, const FrameConfig& config);
   const vgm::Mesh&      mesh(const FrameConfig& config);
-  const vgm::PoisonMap* poison(uint64_t base, const FrameConfig& config);
+  const vgm::PoisonMap* poison(uint64_t base, uint32_t version, const FrameConfig& config);
 
   Env&     env_;
   EyeState eyes_[2];
   Commit   commit_;
   std::map<uint32_t, std::vector<std::pair<uint64_t, uint32_t>>> writes_;  // effect cycle, value
   std::vector<std::pair<uint64_t, uint64_t>> mesh_pairs_[2];              // effect cycle, 40-bit base
-  std::map<std::tuple<uint64_t, int, int, int>, vgm::SrcImage> images_;
+  std::map<uint64_t, uint32_t> versions_;  // per buffer base
+  std::map<std::tuple<uint64_t, uint32_t, int, int, int>, vgm::SrcImage> images_;
   std::map<std::tuple<uint64_t, int, int, uint32_t>, vgm::Mesh> meshes_;
-  std::map<std::tuple<uint64_t, int, int, int>, vgm::PoisonMap> poisons_;
+  std::map<std::tuple<uint64_t, uint32_t, int, int, int>, vgm::PoisonMap> poisons_;
 };
 
 }  // namespace tb
