@@ -26,7 +26,9 @@ unit's bound checker under ``rtl/checkers``, which runs in every unit and
 top-level simulation. The tables of section 2 name the assertion of each
 property, and ``make formal-twins`` runs these assertions on the broken copies
 of section 6 in Verilator. The window-stage properties (section 2.6) are written
-from the interface specification alone and name no checker assertion.
+from the interface specification alone and name no checker assertion. The
+broken copies of the window stage name assertions of its checker, which state
+the stage's own number rules.
 
 The commit sequencer takes the width of a bank as a parameter. Its proof runs
 at 3 bits, the small size, and at 189 bits, the width of the register block's
@@ -47,7 +49,7 @@ the word RAM. No property covers the value of a fill address or of a stored
 word.
 
 The proofs run with ``make formal``. A proof passes only on a PASS from
-SymbiYosys within 600 s. FAIL, UNKNOWN, an error or a time-out fails the
+SymbiYosys within 3,600 s. FAIL, UNKNOWN, an error or a time-out fails the
 target. ``make formal-broken`` runs the same properties on broken copies of the
 units (section 6).
 
@@ -224,27 +226,53 @@ the arming cycle and takes the armed buffer. Its issue raises
 fall in the next cycle, except that a flip armed in the issue cycle keeps them
 high with the new buffer.
 
-A buffer is withdrawn at the job issue of a flip band to another buffer, at
-every raster start, and when its armed flip is replaced while it is not the
-current buffer. Section 6.5 does not name the last case as a withdrawal. No
-band reads such a buffer, so the renderer may write it, and the texel cache
-protocol, section 2.5, has it scrubbed when it is armed again. Arming a
-withdrawn buffer, by a flip or as the buffer of a raster start, begins a new
-generation of it. The harness records for every number and buffer whether the
-number has been claimed since that buffer's present generation began.
+Every rollover names the buffer that the next frame's band 0 will read. That
+is the flip's buffer when a pending flip has band 0 of the next frame as its
+flip band, and the next band is then that flip band unless the flip is
+replaced first. A flip pending across a rollover that names another buffer
+does not take band 0. A flip armed in the rollover cycle may take band 0 with
+either buffer named, because the interface specification does not say
+whether the rollover sees that arm. A commit at a rollover may change the
+next frame's pitch, which moves the next frame's bands from buffer 0 to
+buffer 2 or back. This is not combined with a flip at band 0. An eye starts at
+either buffer at the base of the last armed flip or of a flip armed in the
+start cycle, and at any buffer before the first arm.
+
+A buffer is withdrawn at the job issue of a flip band to another buffer and at
+every raster start. The renderer may also write a buffer while no buffer at
+its base is armed, current or read by a run of bands or a pair below, so such
+a buffer counts as withdrawn and as possibly written. The interface
+specification, section 6.5, names only the first two cases as withdrawals, and
+the third follows from its rule on what the renderer may write. It includes a
+replaced flip whose buffer no band reads. Buffers 0 and 2 share their memory,
+so neither can be written while the other is in use. Arming a withdrawn
+buffer, by a flip or as the buffer of a raster start, begins a new generation
+of it, and so does a pitch change at a rollover that names a buffer possibly
+written since its generation began. The harness records for every number and
+buffer whether the number has been claimed since that buffer's present
+generation began.
 
 The harness keeps up to four runs of bands, each of one buffer and frame,
 together with the bands of each run from which pairs may still come. A pair
 takes its buffer and frame tag from a run and its line from one of the run's
 bands, 16 lines to a band, at the earliest two cycles after that band's issue.
-Pairs come in band order. A pair may skip bands and runs, as it does for lines
-that were all missed, and a pair of a later run ends every earlier one. A pair
-belongs to one of the two frames in flight, the frame whose bands issue or the
-one before. Each pair carries twice its arrival order in its x field and stays
-in the stage until the request that carries last leaves. Coordinates, channel
-flags and the other fields are free. The tag stage takes requests at will, and
-raises ``tag_window_num_busy`` for a number only after that number has been
-sent since its last claim, on a request or as the flip or lookahead number.
+The coordinate generator is given a band's first line only in the fourth cycle
+after its issue (interface specification, section 9.3), so the harness allows
+earlier pairs than the system sends. Pairs come in band order. A pair may skip bands and runs, as it does for lines that were
+all missed, and a pair of a later run ends every earlier one. A pair belongs to
+one of the two frames in flight, the frame whose bands issue or the one
+before. The harness counts the band rollovers since each run's first band and
+takes pairs only from runs that have seen at most one, because the 2-bit frame
+tag alone would let a pair of a run four rollovers old pass as current. A
+raster start is not counted. It follows the rollover of a stop, which prepared
+a frame that never runs, so pairs of the frame before a stop can still come
+after the start. The oldest run may also end without a further pair while a
+later run waits, as it does when the lines of its last bands are all missed. Each
+pair carries twice its arrival order in its x field and stays in the stage
+until the request that carries last leaves. Coordinates, channel flags and the
+other fields are free. The tag stage takes requests at will, and raises
+``tag_window_num_busy`` for a number only after that number has been sent
+since its last claim, on a request or as the flip or lookahead number.
 
 The properties are listed in the following table.
 
@@ -279,6 +307,18 @@ Cover                      Reached when
                            pair
 ``c_rearm_in_issue``       a flip number that names the armed buffer is sent after that buffer, while it
                            held a number, was armed again in the issue cycle of the flip band that left it
+``c_rearm_replaced``       a flip number that names the armed buffer is sent after that buffer, while it
+                           held a number, was armed again 1 to 4 cycles after its flip was replaced
+``c_rearm_start_pair``     a flip number that names the armed buffer is sent after a flip armed that buffer
+                           again following a raster start, once a pair of that buffer from a band issued
+                           before the start had been taken in the start cycle or later
+``c_rearm_old_claim``      a flip number that names the armed buffer is sent after that buffer was armed
+                           again, once a pair from before a flip band that withdrew it had been taken after
+                           the withdrawal with a claim, in its cycle or the next, of a number for that buffer
+``c_rearm_take_left``      a flip number that names the armed buffer is sent after that buffer was armed
+                           again, once a flip band had withdrawn it after a rollover named it, with a pair
+                           taken in every cycle from the rollover to that issue, so that the stage had not
+                           taken the rollover's buffer yet
 ``c_rearmed_flip``         a flip number that names a buffer in its second or a later generation is sent
 ``c_rearmed_pair``         a request of a band issued after its buffer was armed again names a tile
 ``c_old_pair``             a request of a band issued before its buffer was armed again names a tile
@@ -310,8 +350,11 @@ Commit        none, because shadow banks, COMMIT requests and rollovers are free
 AXI master    a requester reuses a read ID or mesh tag only after the last beat of its burst
 AXI master    the interconnect returns beats only for a sent ARID
 Window stage  bands issue in order only while the raster runs, a raster start only while it is stopped, and no flip band in its arming cycle
+Window stage  a flip pending across a rollover takes band 0 only if that rollover named its buffer, and then does so unless replaced first
+Window stage  a pitch change comes only with a band's rollover, moves buffer 0 to 2 or back, and never names a flip taking band 0
+Window stage  an eye starts at the base of the last flip armed before the start or in the start cycle
 Window stage  at most four runs of bands wait for pairs, and at most four pairs are in the stage
-Window stage  a pair comes at the earliest two cycles after its band's issue, from the issuing frame or the one before
+Window stage  a pair comes at the earliest two cycles after its band's issue, from a run that has seen at most one band rollover
 Window stage  a pair offer holds its payload until it is taken
 Window stage  a number is busy only after it has been sent since its last claim
 ============  =================================================================================================
@@ -330,10 +373,9 @@ The targets are listed in the following table.
 ======================  ==================================================================================
 Target                  Runs
 ======================  ==================================================================================
-``make formal``         every proof of section 5 but the window stage's, summary in ``build/formal/summary.txt``
+``make formal``         every proof of section 5 run by that target, summary in ``build/formal/summary.txt``
 ``make formal-broken``  every broken copy of section 6.1, summary in ``build/formal/broken/summary.txt``
 ``make formal-twins``   every broken copy of section 6.2 in Verilator, summary in ``build/formal/twins/summary.txt``
-``make formal-open``    the proofs that fail on this release (the window stage), summary in ``build/formal/open_summary.txt``
 ======================  ==================================================================================
 
 SymbiYosys runs one task at a time. Each task directory and log is kept under
@@ -347,13 +389,12 @@ by default), and ``TWIN_ROWS``, a regular expression on the copy name, limits
 
 Every proof below except that of the window stage is unbounded, by
 k-induction at the depth given. The window stage is searched to a bounded
-depth (task ``bmc``) in ``make formal-open``, outside CI, because it fails on
-this release. Its unbounded proof (task ``prove``,
-engine ``abc pdr``) and its covers (task ``cover``) run by hand from the
+depth (task ``bmc``) in ``make formal``. Its covers (task ``cover``) and its
+unbounded proof (task ``prove``, engine ``abc pdr``) run by hand from the
 repository root, for example with
 ``sby -f -d build/formal/cache_window_cover dv/formal/cache_window.sby cover``.
-The unbounded proof is kept out of both targets until its time on a unit that
-passes is known. The times are wall clock
+The unbounded proof ran for 40 minutes on an earlier version of the harness
+without a result, so it is not a result. The times are wall clock
 on a shared 8-core host, measured beside other jobs at a load average of 20 to
 30. The results are listed in the following table.
 
@@ -368,53 +409,18 @@ EPOCH count and read (2.3)        registers         full size, 2 eyes           
 Commit atomicity (2.4)            commit sequencer  2 eyes, 3-bit banks              smtbmc yices     k=2    proved  1 s    ``make formal``
 Commit atomicity (2.4)            commit sequencer  2 eyes, 189-bit banks            smtbmc yices     k=2    proved  9 s    ``make formal``
 One burst per ARID (2.5)          AXI master        full size, 9-bit ARID            smtbmc yices     k=3    proved  13 s   ``make formal``
-Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  16     failed  5 s    ``make formal-open``
-Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 4 runs       abc pdr          none   failed  58 s   by hand
-Covers (2.6)                      window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  12     8 of 8  12 s   by hand
+Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  16     passed  1015 s ``make formal``
+Buffer numbers (2.6)              window stage      3 buffers, 4 pairs, 8 runs       smtbmc bitwuzla  14     passed  256 s  by hand
+Covers (2.6)                      window stage      3 buffers, 4 pairs, 4 runs       smtbmc bitwuzla  12     12/12   37 s   by hand
 ================================  ================  ===============================  ===============  =====  ======  =====  ===============
 
-Flip number fails on the window stage at step 6, in the bounded and in the
-unbounded search, and both traces show a replaced flip armed again. A buffer
-is armed and given a number, its flip is replaced by a flip to the current
-buffer, and it is armed again one cycle later. The stage then announces it on
-``window_tag_flip_num`` with the number claimed for the earlier arm, with no
-claim after the new arm and therefore no scrub. The window-stage times were
-measured at a load average of about 5.
-
-The bounded search was also run on copies of the harness with added
-assumptions, each excluding the cases found before it. The failures it reached
-are listed in the following table, with the section of the interface
-specification or of the texel cache protocol whose rule each one breaks. In
-each of them a flip to a buffer armed again after a withdrawal takes a number
-claimed before the arm.
-
-===============================  ============================================================================  ========================
-Case                             Sequence                                                                      Rule
-===============================  ============================================================================  ========================
-Replaced flip armed again        as above, also with the two arms 4 cycles apart                               protocol 2.5
-Pair from before a raster start  a pair of a band issued before a raster start, taken in the start cycle,      interface 6.5
-                                 claims a number for its buffer, and a flip that arms that buffer afterwards
-                                 takes the number while the pair is still in the stage
-Older pair given a new number    a flip band issues in the cycle after its arm, an older pair of the buffer    interface 6.5,
-                                 it leaves claims a new number in the next cycle instead of taking the         protocol 2.5
-                                 withdrawn entry, and a flip that arms that buffer takes the pair's number
-Frame number after withdrawal    a rollover takes the current buffer for the next frame, its number is         interface 6.5
-                                 claimed only after that frame's band 0, a flip band, has withdrawn the
-                                 buffer, and a flip that arms that buffer takes that number
-===============================  ============================================================================  ========================
-
-Section 6.5 gives a newly armed buffer a number only after the last pixel pair
-that used it has left the cache, and then scrubs it. The last three cases give
-it a number that a pair still in the stage uses, or one claimed before the
-arm, so they break that rule. Section 6.5 withdraws no buffer at a
-replacement, but the texel cache protocol, section 2.5, has a replaced buffer
-that is armed again scrubbed.
-
-With replaced flips and pairs from before a raster start excluded, and each
-generation counted from the withdrawal instead of the arm, the bounded search
-passes to depth 20 in 918 s. No number claimed before a withdrawal is then
-reused within that depth. The same copy reaches depth 16 in about 3.5 minutes,
-which is why ``make formal-open`` searches to depth 16.
+No counterexample to the buffer-number properties exists within these depths.
+The 8-run search widens the harness to eight runs of bands and a 3-bit run
+offset and is otherwise the same. Of the engines tried on the window harness,
+smtbmc with bitwuzla was the fastest at depth 12 (86 s, against 132 s for abc
+bmc3, 175 s for bitwuzla after synthesis and 796 s for btormc), and boolector
+and yices did not reach depth 12 within 600 s. The window-stage times were
+measured at a load average of 3 to 7.
 
 The whole target took 4 min 24 s of wall clock. The read-ID proofs run with
 4 of their read IDs allowed to flip probes (``FLIP_RID_MAX``), so the flip
@@ -449,6 +455,8 @@ rate_buffer  find8w  8 words, 4 chunks of 3 words  abc bmc3      24
 regs_epoch   find    full size                     smtbmc yices  10
 regs_commit  find3   3-bit banks                   smtbmc yices  12
 axi_rd       find    full size                     smtbmc yices  8
+cache_window bmc     3 buffers, 4 pairs, 4 runs    smtbmc        16
+                                                   bitwuzla
 ===========  ======  ============================  ============  ==========
 
 The copies, the first property each one failed and its time are listed in the
@@ -481,6 +489,10 @@ regs_bank_active_from_shadow    an eye takes the shadow bank at its rollover ins
 regs_bank_epoch_first_eye       the commit counts as applied when the first eye takes it                  Applied             1 s
 regs_bank_accept_while_pending  a COMMIT is accepted while one is pending                                 Epoch tag           1 s
 axi_flip_as_demand              flip fills contend like demand fills                                      Flip last           2 s
+window_flip_issue_keeps_all     a flip band's issue withdraws no entry                                    Flip number         2 s
+window_start_claim_current      a claim in a raster start's cycle stays current                           Flip number         6 s
+window_older_claim_current      a claim of a pair older than the latest withdrawal stays current          Flip number         12 s
+window_late_flip_num_held       the armed number of the cycle before keeps its entry live                 Flip number         3 s
 ==============================  ========================================================================  ==================  ==========
 
 Every copy failed its proof. The whole target took 2 min 31 s of wall clock,
@@ -525,6 +537,12 @@ AXI master    two read IDs and two mesh tags per eye are reused after their     
               last beat, a quarter of the fills are flip fills, AR is taken     mesh requests, 6,718 bursts closed
               three cycles in four, and beats of the open bursts are
               interleaved
+Window stage  three buffers as in the proof, bands, rollovers, stops and        8,270 pairs (101 in a raster start's
+              raster starts, flip arms in bursts and around starts and issue    cycle), 540 flip bands, 734 re-arms,
+              cycles, replacements, pairs of the two frames in flight from      163 raster starts, 11 claims of older
+              two cycles after their band's issue, and a tag stage that        pairs, 1,428 withdrawn entries hit
+              raises busy only for numbers sent since their last claim, with
+              rates that change every 1,024 cycles
 ============  ================================================================  ========================================
 
 The copies that run only in Verilator are listed in the following table.
@@ -677,14 +695,27 @@ The following are not proved.
 * The window stage at other buffer descriptors. The three buffers are
   constants, because symbolic ones made the search more than ten times
   slower.
+* The window stage without a bound. Its search stops at depth 16 with four
+  runs of bands and at depth 14 with eight, and the unbounded proof did not
+  finish.
+* The window stage's rules that no checker assertion states. A flip never
+  claims the number that a waiting rollover hits, and a flip band that issues
+  while a rollover waits redirects it. Both are caught by the bounded search
+  on broken copies but have no row in ``dv/formal/broken.tsv``, because each
+  row must name an assertion. The window twin does not play pairs from before
+  a raster start after its cycle, rollovers that name the armed flip's buffer,
+  pitch changes or runs that end without a pair.
 * A flip replaced by a flip to the same buffer. The interface specification
   does not say whether the buffer may have been written in between, so the
   harness does not count it as a withdrawal.
 * The flip band's place. The harness takes any band issued after the arming
-  cycle as the flip band and does not model ``FLIP_LEAD`` or the band index
-  that the timing unit fixes at the arm.
-* Pairs of a frame two or more frames behind the issuing one, and bands beyond
+  cycle as the flip band, except that a flip whose band is the next frame's
+  band 0 is named by the rollover, and it does not model ``FLIP_LEAD`` or the
+  band index that the timing unit fixes at the arm.
+* Pairs of a run that has seen two or more band rollovers, and bands beyond
   255 in a frame. The harness excludes both.
+* A buffer written while the eye is stopped. The harness keeps the current
+  buffer from the renderer until the raster start, which withdraws it.
 * The armed buffer's descriptor while no flip is armed, which the harness
   holds, and a pitch change of the armed flip, which the harness models as a
   replacement.

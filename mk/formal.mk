@@ -1,7 +1,7 @@
 # =============================================================================
 # formal.mk : SymbiYosys proofs and broken-copy checks
 # =============================================================================
-.PHONY: formal formal-broken formal-twins formal-open
+.PHONY: formal formal-broken formal-twins
 
 formal:
 	dv/formal/run.sh prove
@@ -11,7 +11,3 @@ formal-broken:
 
 formal-twins:
 	dv/formal/run.sh twins
-
-# Proofs that fail on this release, outside CI
-formal-open:
-	dv/formal/run.sh open

@@ -6,14 +6,12 @@
 #        run.sh broken   runs each proof on a broken copy, fails unless it fails
 #        run.sh twins    runs each broken copy in Verilator, fails unless the
 #                        row's SVA twin reports a failure
-#        run.sh open     runs the proofs that fail on this release, fails on
-#                        any result but PASS
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 work=build/formal
-limit=${FORMAL_LIMIT:-600}
+limit=${FORMAL_LIMIT:-3600}
 mode=${1:-prove}
 mkdir -p "$work"
 
@@ -101,10 +99,6 @@ proofs=(
   "regs_commit_3   regs_commit  prove3"
   "regs_commit_189 regs_commit  prove189"
   "axi_rd          axi_rd       prove"
-)
-
-# Proofs that fail on this release, listed in the README's known issues
-open_proofs=(
   "cache_window    cache_window bmc"
 )
 
@@ -125,11 +119,6 @@ run_list() {
 
 if [ "$mode" = prove ]; then
   run_list formal "$work/summary.txt" "${proofs[@]}"
-  exit $status
-fi
-
-if [ "$mode" = open ]; then
-  run_list formal-open "$work/open_summary.txt" "${open_proofs[@]}"
   exit $status
 fi
 
@@ -189,6 +178,7 @@ if [ "$mode" = twins ]; then
       vgm_enc_rate_buffer.sv) echo rate_buffer ;;
       vgm_regs.sv|vgm_regs_bank.sv) echo regs ;;
       vgm_axi_rd.sv)          echo axi_rd ;;
+      vgm_cache_window.sv)    echo cache_window ;;
     esac
   }
 
@@ -205,6 +195,8 @@ if [ "$mode" = twins ]; then
       regs)        echo "rtl/vgm_pkg.sv rtl/regs/vgm_regs_bank.sv rtl/regs/vgm_regs.sv" \
                         "rtl/checkers/vgm_regs_checker.sv" ;;
       axi_rd)      echo "rtl/vgm_pkg.sv rtl/axi/vgm_axi_rd.sv rtl/checkers/vgm_axi_rd_checker.sv" ;;
+      cache_window) echo "rtl/vgm_pkg.sv rtl/cache/vgm_cache_pkg.sv rtl/cache/vgm_cache_window.sv" \
+                         "rtl/checkers/vgm_cache_window_checker.sv" ;;
     esac
   }
 

@@ -18,6 +18,8 @@ module vgm_cache_window_formal
     input logic                        band_stop,
     input logic                        raster_start,
     input logic      [            1:0] start_buffer,
+    input logic                        first_flip,
+    input logic                        pitch_change,
     input logic                        flip_arm,
     input logic      [            1:0] arm_buffer,
     input src_desc_t                   flip_src_free,
@@ -29,7 +31,9 @@ module vgm_cache_window_formal
     // tag stage
     input logic      [FRAME_TAG_W-1:0] probe_frame,
     input logic      [ BUFNUM_NUM-1:0] num_busy,
-    input logic                        win_ready
+    input logic                        win_ready,
+    // end of the oldest run without a further pair
+    input logic                        run_end
 );
 
   localparam int unsigned BUFFERS = 3;
@@ -101,20 +105,32 @@ module vgm_cache_window_formal
   logic                                        win_valid;
   win_req_t                                    win;
 
-  assign rollover   = raster_start || (band_issue && band_last);
-  assign flip_taken = band_issue && band_flip;
+  logic       band_rollover;
+  logic       flip_next;
+  logic [1:0] first_buffer;
+  logic [1:0] frame_buffer;
+
+  assign rollover      = raster_start || band_rollover;
+  assign band_rollover = band_issue && band_last;
+  assign flip_taken    = band_issue && band_flip;
+  assign flip_next     = flip_arm || (flip_valid_q && !flip_taken);
+
+  // Buffer of the next frame's band 0
+  always_comb begin
+    first_buffer = flip_taken ? flip_buffer_q : current_q;
+    if (first_flip) first_buffer = flip_arm ? arm_buffer : flip_buffer_q;
+    frame_buffer = pitch_change ? (first_buffer ^ 2'd2) : first_buffer;
+    if (raster_start) frame_buffer = start_buffer;
+  end
 
   always_comb begin
     flip_src       = flip_src_free;
     flip_src.base  = buffer_base[flip_buffer_q];
     flip_src.pitch = buffer_pitch[flip_buffer_q];
     frame_src      = frame_src_free;
-    if (raster_start) begin
-      frame_src.base  = buffer_base[start_buffer];
-      frame_src.pitch = buffer_pitch[start_buffer];
-    end else if (band_issue && band_last) begin
-      frame_src.base  = buffer_base[band_flip ? flip_buffer_q : current_q];
-      frame_src.pitch = buffer_pitch[band_flip ? flip_buffer_q : current_q];
+    if (rollover) begin
+      frame_src.base  = buffer_base[frame_buffer];
+      frame_src.pitch = buffer_pitch[frame_buffer];
     end
   end
 
@@ -169,24 +185,47 @@ module vgm_cache_window_formal
   // Band stream
   // ---------------------------------------------------------------------------
   // The job issue of a flip band withdraws every buffer but the flip's, and a
-  // raster start withdraws every buffer but the one it starts with. A flip
-  // replaced while its buffer is not the current one is counted as withdrawn
-  // as well, because no band reads that buffer any more and the renderer may
-  // write it. Arming a withdrawn buffer starts its next generation in the
-  // cycle of the arm, whose buffer the window stage sees a cycle later, or at
-  // once for the buffer of a raster start.
+  // raster start withdraws every buffer but the one it starts with. The
+  // renderer may also write a buffer while no buffer at its base is armed,
+  // current or read by a run or pair below, so such a buffer counts as
+  // withdrawn and written. Buffers 0 and 2 share their memory, so neither is
+  // written while the other is in use. Arming a withdrawn buffer starts its
+  // next generation in the cycle of the arm, whose buffer the window stage
+  // sees a cycle later. A raster start starts the generation of its buffer at
+  // once, and so does a rollover whose pitch change names a written buffer.
   logic               running_q;
+  logic               first_force_q;
+  logic               first_forbid_q;
+  logic               arm_seen_q;
+  logic [1:0]         arm_last_q;
   logic [BUFFERS-1:0] withdrawn_q;
+  logic [BUFFERS-1:0] written_q;
   logic [1:0]         band_buffer;
+  logic [BUFFERS-1:0] in_use;
+  logic [BUFFERS-1:0] writable;
   logic [BUFFERS-1:0] withdrawn_next;
   logic [BUFFERS-1:0] rearm_next;
   logic [BUFFERS-1:0] rearm_now;
   logic [BUFFERS-1:0] generation_step;
+  logic [BUFFERS-1:0] buffer_read;
 
   assign band_buffer = flip_taken ? flip_buffer_q : current_q;
 
   always_comb begin
-    withdrawn_next = withdrawn_q;
+    for (int b = 0; b < BUFFERS; b++) begin
+      in_use[b] = (flip_valid_q && (flip_buffer_q == 2'(b))) || (current_q == 2'(b)) ||
+                  (raster_start && (start_buffer == 2'(b))) || buffer_read[b];
+    end
+    for (int b = 0; b < BUFFERS; b++) begin
+      writable[b] = 1'b1;
+      for (int other = 0; other < BUFFERS; other++) begin
+        if (in_use[other] && (buffer_base[other] == buffer_base[b])) writable[b] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    withdrawn_next = withdrawn_q | writable;
     rearm_next     = '0;
     rearm_now      = '0;
 
@@ -200,9 +239,10 @@ module vgm_cache_window_formal
         if (2'(b) != flip_buffer_q) withdrawn_next[b] = 1'b1;
       end
     end
-    if (flip_arm && flip_valid_q && !flip_taken && !raster_start &&
-        (flip_buffer_q != arm_buffer) && (flip_buffer_q != current_q)) begin
-      withdrawn_next[flip_buffer_q] = 1'b1;
+
+    if (pitch_change) begin
+      withdrawn_next[frame_buffer] = 1'b0;
+      rearm_now[frame_buffer]      = written_q[frame_buffer];
     end
 
     if (flip_arm && withdrawn_next[arm_buffer]) begin
@@ -216,7 +256,11 @@ module vgm_cache_window_formal
   // Bands issue in order while the raster runs, a raster start comes only
   // while it is stopped and never with a band, and the flip band issues at the
   // earliest in the cycle after the arming cycle. The frame's last band is its
-  // rollover.
+  // rollover. A flip whose band is the next frame's band 0 (first_flip) is the
+  // buffer that the rollover names, and a flip pending from before the
+  // rollover takes band 0 only then, unless it is replaced first. A flip armed
+  // in the rollover cycle may take band 0 with either buffer named, because
+  // the rollover may or may not see that arm.
   always_comb begin
     if (!rst_n) assume (!band_issue && !raster_start && !flip_arm && !pair_valid);
     if (band_issue) assume (running_q);
@@ -224,17 +268,36 @@ module vgm_cache_window_formal
     if (band_flip) assume (band_issue && flip_valid_q);
     if (band_stop) assume (band_issue && band_last);
     if (band_issue && (band_q == BAND_W'(BANDS - 1))) assume (band_last);
+    if (first_flip) assume (band_rollover && flip_next && !pitch_change);
+    if (band_issue && first_force_q) assume (band_flip);
+    if (band_issue && first_forbid_q) assume (!band_flip);
+  end
+
+  // A commit at a rollover can change the pitch of the next frame, which
+  // moves its bands from buffer 0 to 2 or back. An eye starts at the base last
+  // written, which may be the one whose write arms a flip in the start cycle.
+  always_comb begin
+    if (pitch_change) assume (band_rollover && (first_buffer != 2'd1));
+    if (raster_start && arm_seen_q) begin
+      assume ((buffer_base[start_buffer] == buffer_base[arm_last_q]) ||
+              (flip_arm && (buffer_base[start_buffer] == buffer_base[arm_buffer])));
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q     <= 1'b0;
-      flip_valid_q  <= 1'b0;
-      flip_buffer_q <= '0;
-      current_q     <= '0;
-      frame_tag_q   <= '0;
-      band_q        <= '0;
-      withdrawn_q   <= '1;
+      running_q      <= 1'b0;
+      flip_valid_q   <= 1'b0;
+      flip_buffer_q  <= '0;
+      current_q      <= '0;
+      frame_tag_q    <= '0;
+      band_q         <= '0;
+      withdrawn_q    <= '1;
+      written_q      <= '1;
+      first_force_q  <= 1'b0;
+      first_forbid_q <= 1'b0;
+      arm_seen_q     <= 1'b0;
+      arm_last_q     <= '0;
     end else begin
       if (raster_start) running_q <= 1'b1;
       else if (band_stop) running_q <= 1'b0;
@@ -247,7 +310,21 @@ module vgm_cache_window_formal
       end
 
       if (raster_start) current_q <= start_buffer;
+      else if (pitch_change) current_q <= frame_buffer;
       else if (flip_taken) current_q <= flip_buffer_q;
+
+      if (band_rollover) begin
+        first_force_q  <= first_flip;
+        first_forbid_q <= flip_valid_q && !flip_taken && !flip_arm && !first_flip;
+      end else if (band_issue || flip_arm || raster_start) begin
+        first_force_q  <= 1'b0;
+        first_forbid_q <= 1'b0;
+      end
+
+      if (flip_arm) begin
+        arm_seen_q <= 1'b1;
+        arm_last_q <= arm_buffer;
+      end
 
       if (rollover) begin
         frame_tag_q <= frame_tag_q + 1'b1;
@@ -257,6 +334,7 @@ module vgm_cache_window_formal
       end
 
       withdrawn_q <= withdrawn_next;
+      written_q   <= (written_q | writable) & ~generation_step;
     end
   end
 
@@ -317,6 +395,7 @@ module vgm_cache_window_formal
   logic [SEGMENTS-1:0]                  segment_flip_q;
   logic [SEGMENTS-1:0]                  segment_used_q;
   logic [SEGMENTS-1:0][1:0]             segment_from_q;
+  logic [SEGMENTS-1:0][1:0]             segment_age_q;
   logic [SEG_W-1:0]                     segment_head_q;
   logic [SEG_W:0]                       segment_count_q;
   logic                                 tail_valid_q;
@@ -326,12 +405,16 @@ module vgm_cache_window_formal
   logic [SEG_W-1:0]                     young_entry_q;
   logic [BAND_W-1:0]                    young_band_q;
   logic                                 segment_push;
+  logic                                 segment_retire;
   logic [SEG_W-1:0]                     segment_tail;
   logic [SEG_W-1:0]                     segment_last;
   logic [SEG_W-1:0]                     band_entry;
   logic [SEG_W-1:0]                     pair_entry;
   logic [BAND_W-1:0]                    pair_band;
   logic [BUFFERS-1:0][1:0]              arm_count_q;
+
+  // The oldest run may end with its lines missed, while it is not the newest
+  assign segment_retire = run_end && !pair_valid && (segment_count_q >= (SEG_W + 1)'(2));
 
   assign segment_push = band_issue &&
                         !(tail_valid_q && (tail_buffer_q == band_buffer) && (tail_tag_q == frame_tag_q));
@@ -366,6 +449,21 @@ module vgm_cache_window_formal
   logic [1:0]                       pair_segment_q;
 
   assign flight_tail = PAIR_W'(flight_head_q + PAIR_W'(flight_count_q));
+
+  // Buffers that a run of bands or a pair in the stage still reads
+  always_comb begin
+    buffer_read = '0;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      if ((SEG_W + 1)'(SEG_W'(SEG_W'(s) - segment_head_q)) < segment_count_q) begin
+        buffer_read[segment_buffer_q[s]] = 1'b1;
+      end
+    end
+    for (int p = 0; p < PAIRS; p++) begin
+      if ((PAIR_W + 1)'(PAIR_W'(PAIR_W'(p) - flight_head_q)) < flight_count_q) begin
+        buffer_read[flight_buffer_q[p]] = 1'b1;
+      end
+    end
+  end
   assign pair_take   = pair_valid && pair_ready;
   assign win_take    = win_valid && win_ready;
 
@@ -376,7 +474,11 @@ module vgm_cache_window_formal
 
   // Pair offers follow the segments and hold until taken. A pair belongs to
   // one of the two frames in flight, the one whose bands issue or the one
-  // before.
+  // before. That is counted in band rollovers since the run's first band,
+  // because the 2-bit frame tag alone lets a pair four rollovers old pass as
+  // current. A raster start follows the rollover of a stop, which prepared a
+  // frame that never runs, so the start does not count, and pairs of the
+  // frame before the stop may still come after it.
   always_comb begin
     if (segment_push) assume (segment_count_q < (SEG_W + 1)'(SEGMENTS));
     if (pair_valid) begin
@@ -386,7 +488,7 @@ module vgm_cache_window_formal
       assume (pair.src.base == buffer_base[segment_buffer_q[pair_entry]]);
       assume (pair.src.pitch == buffer_pitch[segment_buffer_q[pair_entry]]);
       assume (pair.tag.frame_tag == segment_tag_q[pair_entry]);
-      assume ((pair.tag.frame_tag == frame_tag_q) || (pair.tag.frame_tag == frame_tag_q - 1'b1));
+      assume (segment_age_q[pair_entry] <= 2'd1);
       assume (pair.tag.x == LINE_W'({flight_tail, 1'b0}));
       assume (flight_count_q < (PAIR_W + 1)'(PAIRS));
     end
@@ -416,6 +518,7 @@ module vgm_cache_window_formal
       segment_flip_q    <= '0;
       segment_used_q    <= '0;
       segment_from_q    <= '0;
+      segment_age_q     <= '0;
       segment_head_q    <= '0;
       segment_count_q   <= '0;
       tail_valid_q      <= 1'b0;
@@ -453,6 +556,7 @@ module vgm_cache_window_formal
         segment_stale_q[s]   <= segment_stale_q[s] || generation_step[segment_buffer_q[s]];
         segment_left_q[s]    <= segment_left_q[s] || (flip_taken && (flip_buffer_q != segment_buffer_q[s]));
         segment_started_q[s] <= segment_started_q[s] || raster_start;
+        if (band_rollover && (segment_age_q[s] != 2'd2)) segment_age_q[s] <= segment_age_q[s] + 1'b1;
       end
       if (pair_take) begin
         segment_used_q[pair_entry] <= 1'b1;
@@ -474,6 +578,7 @@ module vgm_cache_window_formal
         segment_used_q[segment_tail]    <= 1'b0;
         segment_flip_q[segment_tail]    <= flip_taken && (flip_buffer_q != current_q);
         segment_from_q[segment_tail]    <= current_q;
+        segment_age_q[segment_tail]     <= 2'(band_rollover);
         segment_buffer_q[segment_tail]  <= band_buffer;
         segment_tag_q[segment_tail]     <= frame_tag_q;
         segment_rearmed_q[segment_tail] <= arm_count_q[band_buffer] >= 2'd2;
@@ -484,8 +589,9 @@ module vgm_cache_window_formal
         tail_buffer_q <= band_buffer;
         tail_tag_q    <= frame_tag_q;
       end
-      segment_head_q  <= SEG_W'(segment_head_q + (pair_take ? SEG_W'(pair_segment) : '0));
-      segment_count_q <= segment_count_q - (pair_take ? (SEG_W + 1)'(pair_segment) : '0) +
+      segment_head_q  <= SEG_W'(segment_head_q + (pair_take ? SEG_W'(pair_segment) : '0) + SEG_W'(segment_retire));
+      segment_count_q <= segment_count_q - (pair_take ? (SEG_W + 1)'(pair_segment) : '0) -
+                         (SEG_W + 1)'(segment_retire) +
                          (SEG_W + 1)'(segment_push);
 
       // pairs
@@ -626,6 +732,94 @@ module vgm_cache_window_formal
   logic [1:0]         head_buffer;
   logic [SEG_W-1:0]   segment_offset;
 
+  // Each of the following marks a buffer's present generation by the way it
+  // began: armed again 1 to 4 cycles after its flip was replaced, after a pair
+  // from before a raster start was taken, after an older pair of a withdrawn
+  // buffer claimed a number for it, or after a flip band withdrew it while a
+  // rollover's take of it waited behind pairs.
+  logic [BUFFERS-1:0][2:0] replace_age_q;
+  logic [BUFFERS-1:0]      rearm_replaced_q;
+  logic [BUFFERS-1:0]      start_pair_q;
+  logic [BUFFERS-1:0]      rearm_start_pair_q;
+  logic                    old_take;
+  logic                    old_take_q;
+  logic [1:0]              old_buffer_q;
+  logic                    old_claim_q;
+  logic [BUFNUM_W-1:0]     old_claim_num_q;
+  logic [1:0]              old_claim_buffer_q;
+  logic [BUFFERS-1:0]      old_claimed_q;
+  logic [BUFFERS-1:0]      rearm_old_claim_q;
+  logic                    take_wait_q;
+  logic [1:0]              take_buffer_q;
+  logic [BUFFERS-1:0]      take_left_q;
+  logic [BUFFERS-1:0]      rearm_take_left_q;
+
+  assign old_take = pair_take && segment_left_q[pair_entry] && !segment_started_q[pair_entry];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replace_age_q      <= '0;
+      rearm_replaced_q   <= '0;
+      start_pair_q       <= '0;
+      rearm_start_pair_q <= '0;
+      old_take_q         <= 1'b0;
+      old_buffer_q       <= '0;
+      old_claim_q        <= 1'b0;
+      old_claim_num_q    <= '0;
+      old_claim_buffer_q <= '0;
+      old_claimed_q      <= '0;
+      rearm_old_claim_q  <= '0;
+      take_wait_q        <= 1'b0;
+      take_buffer_q      <= '0;
+      take_left_q        <= '0;
+      rearm_take_left_q  <= '0;
+    end else begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (flip_arm && flip_valid_q && !flip_taken && !raster_start && (flip_buffer_q == 2'(b)) &&
+            (arm_buffer != 2'(b))) begin
+          replace_age_q[b] <= 3'd1;
+        end else if ((replace_age_q[b] != 3'd0) && (replace_age_q[b] != 3'd7)) begin
+          replace_age_q[b] <= replace_age_q[b] + 1'b1;
+        end
+        if (raster_start) start_pair_q[b] <= 1'b0;
+        if (pair_take && (segment_started_q[pair_entry] || raster_start) &&
+            (segment_buffer_q[pair_entry] == 2'(b))) begin
+          start_pair_q[b] <= 1'b1;
+        end
+        if (generation_step[b]) begin
+          rearm_replaced_q[b]   <= rearm_next[b] && named[b] && (replace_age_q[b] != 3'd0) &&
+                                   (replace_age_q[b] <= 3'd4);
+          rearm_start_pair_q[b] <= rearm_next[b] && start_pair_q[b] && !raster_start;
+          rearm_old_claim_q[b]  <= rearm_next[b] && old_claimed_q[b];
+          rearm_take_left_q[b]  <= rearm_next[b] && take_left_q[b];
+        end
+      end
+
+      // older pair and the claim in its cycle or the next
+      old_take_q   <= old_take;
+      old_buffer_q <= segment_buffer_q[pair_entry];
+      old_claim_q  <= claim && (old_take || old_take_q);
+      if (claim) begin
+        old_claim_num_q    <= claim_num;
+        old_claim_buffer_q <= old_take ? segment_buffer_q[pair_entry] : old_buffer_q;
+      end
+      if (old_claim_q && (owner[old_claim_num_q] == old_claim_buffer_q)) begin
+        old_claimed_q[old_claim_buffer_q] <= 1'b1;
+      end
+
+      // rollover take delayed by a pair loaded in every cycle
+      if (rollover) begin
+        take_wait_q   <= pair_take;
+        take_buffer_q <= frame_buffer;
+      end else begin
+        take_wait_q <= take_wait_q && pair_take;
+      end
+      if (flip_taken && take_wait_q && pair_take && (flip_buffer_q != take_buffer_q)) begin
+        take_left_q[take_buffer_q] <= 1'b1;
+      end
+    end
+  end
+
   assign issue_rearm = flip_taken && (flip_buffer_q != current_q) && flip_arm &&
                        (arm_buffer == current_q) && named[current_q];
   assign head_buffer = flight_buffer_q[flight_head_q];
@@ -672,6 +866,14 @@ module vgm_cache_window_formal
                                      !fresh[win.num][head_buffer] && pair_beside_new);
       c_rearm_in_issue : cover (tag_flip_valid && flip_valid_q && rearm_issue_q[flip_buffer_q] &&
                                 (owner[tag_flip_num] == flip_buffer_q));
+      c_rearm_replaced : cover (tag_flip_valid && flip_valid_q && rearm_replaced_q[flip_buffer_q] &&
+                                (owner[tag_flip_num] == flip_buffer_q));
+      c_rearm_start_pair : cover (tag_flip_valid && flip_valid_q && rearm_start_pair_q[flip_buffer_q] &&
+                                  (owner[tag_flip_num] == flip_buffer_q));
+      c_rearm_old_claim : cover (tag_flip_valid && flip_valid_q && rearm_old_claim_q[flip_buffer_q] &&
+                                 (owner[tag_flip_num] == flip_buffer_q));
+      c_rearm_take_left : cover (tag_flip_valid && flip_valid_q && rearm_take_left_q[flip_buffer_q] &&
+                                 (owner[tag_flip_num] == flip_buffer_q));
       c_claim_beside_busy : cover (claim && (num_busy != '0));
       c_recycle : cover (claim && sent_q[claim_num] && (owner[claim_num] != NONE));
     end

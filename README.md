@@ -79,7 +79,7 @@ first. The longest test targets and top-level runs start first.
 | `make elab` | Yosys elaboration: no latch, loop, undriven output or multiply driven net |
 | `make mutants` | Deliberate one-line RTL faults, each applied to a copy and run against its unit test |
 | `make coverage` | Line and branch coverage of the data of `make test`, with exclusions and cover points; fails below 90% |
-| `make formal` | SymbiYosys proofs at small sizes (`make formal-broken` runs each on broken copies, `make formal-twins` runs their SVA twins on broken copies in Verilator, `make formal-open` the window stage's bounded search, which fails on this release, outside CI) |
+| `make formal` | SymbiYosys proofs at small sizes (`make formal-broken` runs each on broken copies, `make formal-twins` runs their SVA twins on broken copies in Verilator) |
 | `make test-model-warp` | Fixed-point warp against the double-precision warp at full size, figures per content item; fails while the accuracy target is missed (not in CI) |
 | `make psnr` | RTL slice encoder on the codec test set, decoded by the model decoder |
 | `make top-run-reconfig RECONFIGS=500` | The full 500 random reconfigurations (CI runs 100) |
@@ -116,7 +116,7 @@ the requirements.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Both panel streams against the model, 46 top-level tests, 1 to 14 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
+| Both panel streams against the model, 48 top-level tests, 1 to 14 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
 | Model decoder on the design's streams, every top-level test | encoder reconstruction | 0 decoder desyncs | `make test-top` |
 | Random reconfigurations in operation, commits, flips, mesh swaps, rate, border and refresh changes | 0 torn frames, 0 desyncs | 100 changes: 0 and 0; 500 changes on commit 741d80a, whose RTL and testbench are the release's: 0 and 0 (6,314,090 cycles, 64 minutes beside other runs) | `make top-run-reconfig`, `RECONFIGS=500` |
 | Reset in traffic, then an AXI4-Lite write and read and a pose transfer offered from the cycle in which the logic leaves reset | every ready low in that cycle, each transfer taken in the next, the first after the reset ends (interface specification, section 2.3) | all five readies low in that cycle, write, read and pose taken in the next, reset values, 2 frames bit for bit | `make test-top` (`reset_first`, `reset`), `make test-regs`, `make test-pose`, `make test-axi-rd` |
@@ -127,6 +127,9 @@ the requirements.
 | An eye buffer withdrawn by a flip band, rewritten and armed again 2, 10, 30 and 60 cycles after that band's job issue, before its first pixel pair reaches the cache (64x32, H_TOTAL 112, JOB_LEAD 168, FLIP_LEAD 0), with and without SLVERR fills | a new buffer number, new fills and the new image (section 6.5) | 4 of 4 rounds with 0 differing chunks in the re-armed band and 255 to 262 fills of the buffer after the arming, POISONED_PIXELS as the predictor; on the statistics build every arming lies before the band's first pair, which reaches the cache 61 cycles after the issue | `make test-top` (`flip_rearm_window`, `flip_rearm_window_error`), `make test-top-stats` |
 | Three eye buffers per eye, rewritten and armed again at random times aimed before and just after the withdrawing band's first pair, after a replaced flip and at restarts, both eyes, one eye alone, and JOB_LEAD above a band time | every chunk as the model | 0 differing chunks in 69 arms (14 before the first pair, 12 just after it, 19 after a replaced flip, 17 later, 7 at restarts with both eyes enabled) | `make test-top` (`flip_rearm_random`, `flip_rearm_random_single`, `flip_rearm_random_long`) |
 | At the cache, a withdrawn buffer armed again while its pairs or fills are still in the cache, with a long lead while its older pairs still arrive, in the flip band's issue cycle, after a flip band that sends no pair, after a replaced flip with fills outstanding, and at a raster start behind held pairs | a new number for the new arming, the old image for older pairs | 32 of 32 rewritten tiles fetched again and 0 wrong texels in every round of six cases; the replaced flip with no fill outstanding also passes | `make test-cache` (`cache_withdraw_*`) |
+| A replaced flip's buffer rewritten and armed again 1 to 300 cycles after the replacement (A and B share BUF_BASE_LO, so one BUF_BASE_HI write arms each, 1 cycle apart at the fastest), replaced by another buffer or by the current one, both eyes, directed and 20 random rounds | A's new image in its flip band and later bands, new fills of A (interface specification, section 6.5) | 0 differing chunks in every round, fills of A after every second arming; both tests fail on the earlier window stage in every round armed again 1 cycle after the replacement | `make test-top` (`flip_replace_rearm`, `flip_replace_rearm_random`) |
+| At the cache, a replaced flip's buffer rewritten and armed again 1, 2, 3, 4 and 8 cycles after the replacement, pairs of a buffer's last band taken in and after a raster start's cycle before the buffer is armed again, and a rollover whose take waits behind pairs while a flip band withdraws its buffer, fill data taken at the request | every tile of the newly armed buffer's band fetched after the arming, the new image | 64 of 64 tiles fetched again and 0 wrong texels in every round of the three cases; on the earlier window stage the 1-cycle round, every raster-start round and every rollover round fail | `make test-cache` (`cache_rearm_*`) |
+| At the cache, three or four buffers (two sharing a base) with random arms, replacements, flip bands, rollovers, stops and raster starts with late pairs, a renderer that rewrites a buffer only when section 6.5 lets it, four seeds | every texel as the image of its band's buffer at the band's issue | 0 wrong pairs in 8,640 to 11,660 pairs per case, each re-arm kind (after a flip band, a replacement, a raster start) 12 to 128 times after a write; the earlier window stage fails three of the four cases | `make test-cache` (`cache_rearm_random_*`) |
 | A BUF_BASE_HI write, arming or replacing, taken one or two cycles before a band's job issue, or at the lead before it | the flip band of section 8.4 | 8 of 8 armings at FLIP_LEAD 0 and 300: flip band, FLIP_STATUS and FLIP_REPLACED as predicted | `make test-top` (`flip_arm_edge`) |
 | Reset with 30 and 39 fills outstanding, the interconnect's read path reset with the block (DR-22) | no stale beat, new texels after the reset | 1 frame bit for bit, discarded read IDs reused | `make test-top` (`reset_fills`) |
 | Eight flips per eye over three buffers with FLIP_LEAD 0, a buffer number recycled during its scrub (DR-21) | every frame as the model | 2 frames bit for bit | `make test-top` (`flip_recycle`) |
@@ -193,9 +196,9 @@ the requirements.
 | Rate buffer bounds of the one-port writer, at 8 words and at the real 256 words | proved | proved by k-induction (depth 6) | `make formal` |
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
 | EPOCH counts applied commits, one AXI burst per ARID, a flip fill only when no other read waits | proved | proved, full size with 9-bit ARID (depth 3) | `make formal` |
-| Buffer numbers of the cache window stage at its ports, 3 buffers, up to 4 pairs and 4 runs of bands: a flip or pair never takes a number claimed before its buffer was armed again | no counterexample | fails at step 6 on a replaced flip armed again (bounded search to depth 16, 5 s; abc pdr, 58 s); finds the reported fault at step 5 on the earlier window stage; 8 of 8 covers reached | `make formal-open` |
-| Every proof against its broken copies, 24 copies | each copy fails | all 24 fail | `make formal-broken` |
-| SVA twin of every proved property on broken copies in Verilator, 43 copies, random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 56 named failures seen, 4 unchanged units pass; `a_read_available` and `a_slot_ring_unique` were not seen to fail | `make formal-twins` |
+| Buffer numbers of the cache window stage at its ports, 3 buffers, up to 4 pairs and 4 runs of bands: a flip or pair never takes a number claimed before its buffer was armed again | no counterexample | none to depth 16 (1,015 s) and, with eight runs, to depth 14 (256 s, by hand); the unbounded proof did not finish; 12 of 12 covers reached (37 s, by hand); 4 broken copies fail | `make formal` |
+| Every proof against its broken copies, 28 copies | each copy fails | all 28 fail | `make formal-broken` |
+| SVA twin of every proved property on broken copies in Verilator, 47 copies, random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 60 named failures seen, 5 unchanged units pass; `a_read_available` and `a_slot_ring_unique` were not seen to fail | `make formal-twins` |
 | Texel cache per eye, speed script, slow corner before placement, commit 3343edb (two lookup ports, 128 read IDs, 320 fill slots, due lines) | at least 0 at 3.0 ns; architecture budget about 300,000 cells | 380,402 cells (over budget), 42,146 flops, 188 macros; 14 failing endpoints, worst -116.6 ps on the port path from `timing_flip_src` to the prefetch engine's probe total, -29.2 ps from `timing_flip_valid` to the range store's write enable; 172.1 ps inside (missed) | `make syn-vgm_texel_cache` |
 | The same, commit 74236c6 (probe total counted a cycle after the probe is taken, RAM macro module shared) | at least 0 at 3.0 ns | 381,351 cells, 42,147 flops, 188 macros; 3 failing endpoints, worst -29.6 ps, all statistics outputs (`cache_stats_flip[8]`, `[7]` and `cache_stats_probe_issued`) reached without a flop from `timing_flip_src` through the probe port's ready; the range store's write enable now has 325.8 ps; 224.7 ps inside (missed) | `make syn-vgm_texel_cache` |
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
@@ -236,24 +239,33 @@ the requirements.
   the prefetch engine and its unpin watch take the case as a replacement: the
   issued band's queued flip segments are still probed under the new flip's
   number and count toward its pin limit. This costs fills, not correctness,
-  and no test measures it. A flip withdrawn by a raster start still claims a
-  number in the start cycle and may start a scrub.
+  and no test measures it. A flip that a raster start ends can still claim a
+  number in the start cycle. The entry is withdrawn at once, but the claim may
+  start a scrub.
 - A raster start drops every buffer number, so a restart on the same buffer
   fetches it again. Pairs of a replaced flip's buffer whose band never issued
   would still take that buffer's old entry at the cache's port, which no
   sequence at the block's ports produces.
-- The bounded search of the window stage (`make formal-open`, outside CI)
-  finds four sequences in which a buffer armed again takes a number claimed
-  before the arm, none of which a simulation test reaches: a replaced flip
-  armed again within a few cycles, while the number it claimed is still held
-  by the one-cycle-late armed number; a pair from before a raster start that
-  claims a number in the start cycle, which a later flip of its buffer takes
-  while the pair is still in the stage; an older pair of a withdrawn buffer
-  that had no entry at the withdrawal and claims a live one; and a rollover
-  whose take is delayed past a flip band that withdraws its buffer. Each
-  reuses lines fetched before the new arm, so a buffer rewritten in between
-  would show old tiles. The sequences are listed in the formal proofs
-  document, section 5.
+- Pairs of the frame before a stop count as older than every withdrawal only
+  until the first rollover after the raster start, which comes at least a band
+  time after it. A pair of that frame arriving later would be taken as a pair
+  of the new run, and the formal search does not play it.
+- The window stage is searched to a bounded depth of 16 cycles with three
+  buffers, four pairs and four runs of bands (`make formal`), and to depth 14
+  with eight runs by hand. Its unbounded proof (`abc pdr`) did not finish and
+  is not a result.
+- Two rules of the window stage are checked only by the bounded search, with
+  no checker assertion and so no broken-copy row: a flip never claims the
+  number that a waiting rollover hits, and a flip band that issues while a
+  rollover waits redirects it to the flip's buffer. The window stage's random
+  twin does not play pairs from before a raster start after its cycle,
+  rollovers that name the armed flip's buffer or runs that end without a
+  pair, which the proof does.
+- The cache cases `cache_rearm_random_*` run without the bench's check for a
+  tile fetched twice with no allocation in its set in between, because a
+  buffer armed again keeps its old number for older pairs and earlier probes,
+  so one tile can be fetched under two numbers. Those cases cannot catch a
+  needless refetch.
 - Lookahead probes of a flip band's lines before its first pair, and of band 0
   after a rollover that named the old buffer, are looked up under the old
   buffer's number and fetch its tiles. A pair that finds no other free number claims a
@@ -263,7 +275,11 @@ the requirements.
   flip claims a new number and loses its warmed lines. Pins of a flip
   withdrawn by a raster start stay on its number until a pair of the flip
   band's lines passes, and another buffer can claim that number meanwhile.
-  These cost fills, not correctness.
+  A frame number that a rollover took for a flip that is then replaced still
+  serves that frame's lookahead probes until its first pair, so they fetch
+  the replaced buffer's tiles. A flip that finds no free number before its
+  band issues leaves that band to start cold. These cost fills, not
+  correctness.
 - Two withdrawn entries of one buffer (armed again and withdrawn again before
   the older pairs of its first arming have passed) are served lowest number
   first. Both hold the same image under the renderer rule of section 6.5, and
