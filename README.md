@@ -185,7 +185,7 @@ the requirements.
 | The same run, flips: fills of the new buffer before the flip's pose, flip warm-up, flip tiles dropped at the pin limit, missed lines of the flip bands | the flip band's lines in time | 0 fills before each pose; 2,780 to 3,413 new-buffer fills from the first pose, the last 23.3 to 29.1 lines after it, with 49 to 64 lines from the pose to the band; 274 to 659 tiles dropped per flip; 0 lines missed | `make perf PERF_STATS=1` |
 | The same run cut to 96 lines, each eye's first flip armed at line 8 (flip band 4), commit 3343edb | the flip band's lines in time, at most 1.15 | 0 and 0 lines missed, none in the flip band; 1.068 and 1.072 clocks per pair; 22.3 and 22.5 lines of warm-up; the run fails its commit-to-last-chunk figure as not measured within 96 lines | `make perf PERF_STATS=1 PERF_LINES=96` |
 | The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,923 and 3,993 cycles worst, over 32 late-pose lines per eye | `make perf PERF_STATS=1` |
-| The same scenario unrotated, commit 3343edb | no missed line, at most 1.15 clocks per pair | 8 and 1 lines missed (missed), every one in the lines before a flip band or its first line, none in the barrel bands; 1.010 and 1.009 clocks per pair; 3,919 and 3,991 cycles commit to last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
+| The same scenario unrotated, commit 3343edb, run again on commit 0c8f845 with the same figures on this and the next row | no missed line, at most 1.15 clocks per pair | 8 and 1 lines missed (missed), every one in the lines before a flip band or its first line, none in the barrel bands; 1.010 and 1.009 clocks per pair; 3,919 and 3,991 cycles commit to last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The unrotated run, per eye | reported | 222.7 and 223.8 fills and 247.4 and 247.2 probes per line, 128 of 128 read IDs, 299 and 320 of 320 slots, 0 and 332 slot waits, 0 refetches counted by the memory model, 1,081.1 and 1,081.5 data-stage cycles per line; flip warm-up 15.7 to 22.9 lines, 84 to 434 flip tiles dropped per flip | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The same unrotated case cut to 256 lines, flip at band 4, commit 3343edb | no missed line | lines 55, 56 and 58 to 65 (eye 0) and 55 and 58 to 64 (eye 1) missed, before and at the flip band; the barrel bands 7 to 14 miss none; 1.083 clocks per pair | `make perf PERF_STATS=1 PERF_CASE=perf_rot0 PERF_LINES=256` |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit 0c8f845 | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,520 s wall and 6,445 s of CPU (`make test` 688 s wall and 4,170 s CPU, `make mutants` 176 s and 925 s, `make formal` 1,195 s wall on one core beside the tests, of which the window stage's search took 983 s; compiler cache 441 hits, 646 misses); about 54 minutes on 2 cores by CPU time | `.ci/run` |
