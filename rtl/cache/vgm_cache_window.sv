@@ -195,7 +195,6 @@ module vgm_cache_window
   logic [     PITCH_W-1:0]                  last_pitch_q;
   logic                                     pair_behind;
   logic                                     prestart_valid_q;
-  logic [ FRAME_TAG_W-1:0]                  prestart_tag_q;
   logic                                     pair_prestart;
   logic                                     withdraw;
   logic [ FRAME_TAG_W-1:0]                  withdraw_tag;
@@ -272,16 +271,20 @@ module vgm_cache_window
     return first;
   endfunction
 
-  // Pair against each boundary. A pair of the frame before the boundary's, or
-  // of an earlier band of the same frame, is older. A frame two behind counts
-  // as not older, except the frame before a stop, whose pairs can still come
-  // after the raster start and are older than every boundary since.
-  assign pair_prestart = prestart_valid_q && (pair.tag.frame_tag == prestart_tag_q);
+  // Pair against a boundary. A pair of the frame before the boundary's, or of
+  // an earlier band of the same frame, is older. A frame two behind counts as
+  // not older, except the frame before a stop, whose pairs can still come
+  // after the raster start and are older than every boundary since. Until the
+  // first rollover after the start, that frame's tag is two behind the start's.
+  assign pair_prestart = prestart_valid_q && (pair.tag.frame_tag == lapse_tag);
+
+  function automatic logic pair_before(input logic [FRAME_TAG_W-1:0] tag, input logic [BAND_W-1:0] band);
+    return pair_prestart || (pair.tag.frame_tag + 1'b1 == tag) || ((pair.tag.frame_tag == tag) && (pair_band < band));
+  endfunction
 
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
-      pair_older[n] = pair_prestart || (pair.tag.frame_tag + 1'b1 == bound_tag_q[n]) ||
-                      ((pair.tag.frame_tag == bound_tag_q[n]) && (pair_band < bound_band_q[n]));
+      pair_older[n]  = pair_before(bound_tag_q[n], bound_band_q[n]);
       pair_passed[n] = pair_valid && num_withdrawn_q[n] && !pair_older[n];
     end
   end
@@ -289,9 +292,7 @@ module vgm_cache_window
   // A pair older than the latest withdrawal reads a buffer that the withdrawal
   // withdrew, unless it reads the flip band's own buffer. Such a pair holds no
   // entry and sets neither the newest nor a frame's number.
-  assign pair_behind = last_valid_q &&
-                       (pair_prestart || (pair.tag.frame_tag + 1'b1 == last_tag_q) ||
-                        ((pair.tag.frame_tag == last_tag_q) && (pair_band < last_band_q))) &&
+  assign pair_behind = last_valid_q && pair_before(last_tag_q, last_band_q) &&
                        !(last_keeps_q && (pair.src.base == last_base_q) && (pair.src.pitch == last_pitch_q));
 
   // Free numbers per claimant. A number that a frame or the newest pair still
@@ -663,10 +664,8 @@ module vgm_cache_window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prestart_valid_q <= 1'b0;
-      prestart_tag_q   <= '0;
     end else if (timing_frame_start) begin
       prestart_valid_q <= 1'b1;
-      prestart_tag_q   <= timing_frame_tag - FRAME_TAG_W'(2);
     end else if (timing_rollover) begin
       prestart_valid_q <= 1'b0;
     end

@@ -130,12 +130,15 @@ module vgm_cache_window_checker
 
   assign pair_before_stop = before_stop_q && (start_tag_q - pair_frame_tag == FRAME_TAG_W'(2));
 
+  function automatic logic older_than(input logic [FRAME_TAG_W-1:0] tag, input logic [BAND_W-1:0] band);
+    logic [FRAME_TAG_W-1:0] behind;
+    behind = tag - pair_frame_tag;
+    return pair_before_stop || (behind == FRAME_TAG_W'(1)) || ((behind == '0) && (band > pair_band));
+  endfunction
+
   always_comb begin
     for (int n = 0; n < BUFNUM_NUM; n++) begin
-      logic [FRAME_TAG_W-1:0] behind;
-      behind   = bound_tag_q[n] - pair_frame_tag;
-      older[n] = pair_before_stop || (behind == FRAME_TAG_W'(1)) ||
-                 ((behind == '0) && (bound_band_q[n] > pair_band));
+      older[n] = older_than(bound_tag_q[n], bound_band_q[n]);
     end
   end
 
@@ -175,7 +178,6 @@ module vgm_cache_window_checker
   logic                   latest_keeps_q;
   logic [LINE_ADDR_W-1:0] latest_base_q;
   logic [    PITCH_W-1:0] latest_pitch_q;
-  logic [FRAME_TAG_W-1:0] latest_behind;
   logic                   older_than_latest;
   logic                   claim_behind_q;
   logic [   BUFNUM_W-1:0] claim_num_q;
@@ -205,10 +207,7 @@ module vgm_cache_window_checker
     end
   end
 
-  assign latest_behind     = latest_tag_q - pair_frame_tag;
-  assign older_than_latest = latest_valid_q &&
-                             (pair_before_stop || (latest_behind == FRAME_TAG_W'(1)) ||
-                              ((latest_behind == '0) && (latest_band_q > pair_band))) &&
+  assign older_than_latest = latest_valid_q && older_than(latest_tag_q, latest_band_q) &&
                              !(latest_keeps_q && (pair_base == latest_base_q) && (pair_pitch == latest_pitch_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
