@@ -1128,11 +1128,12 @@ transfer to the eye after either event is therefore in sequence whatever its
 number, because the pose source may be anywhere in its sequence. A transfer in
 that cycle is stored after the table is emptied, and a band issued in that
 cycle selects no entry. An eye's ENABLE is first seen high in the cycle after
-the COMMIT that enables it, the start cycle of its raster (section 8.1), except
-for an eye enabled again while it stops, which starts in the cycle after its
-stop. An eye that takes ENABLE clear at a rollover is seen disabled from the
-next cycle, so a transfer in the rollover cycle is judged as for an enabled
-eye.
+the COMMIT that enables it. That is the start cycle of its raster (section
+8.1), except for an eye enabled again while it stops, which starts in the cycle
+after its stop, so a transfer between that COMMIT and the stop is judged and
+stored for the restarted frame. An eye that takes ENABLE clear at a rollover
+is seen disabled from the next cycle, so a transfer in the rollover cycle is
+judged as for an enabled eye.
 
 After the reset ends, ``pose_ready`` is low only while the eye named by
 ``pose_eye`` is enabled, is not in its first enabled cycle, holds eight
