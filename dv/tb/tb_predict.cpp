@@ -166,8 +166,8 @@ void Predictor::start_eye(int eye, uint64_t cycle) {
                                                                        : reset_value(reg::eye(eye, reg::kVTotal90));
   state.raster_v72  = state.bank.count(reg::eye(eye, reg::kVTotal72)) ? state.bank[reg::eye(eye, reg::kVTotal72)]
                                                                        : reset_value(reg::eye(eye, reg::kVTotal72));
-  state.has_last    = false;
-  state.table.clear();
+  state.enable_due  = true;
+  state.enable_seen = state.start_cycle;
 
   // The eye starts on the last whole address written, whatever FLIP_LEAD says
   if (state.arming.pending) take_arming(eye);
@@ -180,15 +180,15 @@ void Predictor::start_eye(int eye, uint64_t cycle) {
 }
 
 // A stopped eye enabled again starts its raster in the cycle after the given
-// one, its COMMIT or its stop, with the frame after the last one it ran
+// one, its COMMIT or its stop, with the frame after the last one it ran. The
+// table was emptied in the cycle after the COMMIT, which for an eye enabled
+// again before its stop is earlier than its start.
 void Predictor::restart_eye(int eye, uint64_t cycle) {
   EyeState& state = eyes_[eye];
   int       frame = state.stop_frame;
   state.stop_frame      = 1 << 30;
   state.restarts[frame] = cycle + 1;
   state.active_start.erase(state.active_start.lower_bound(frame), state.active_start.end());
-  state.has_last = false;
-  state.table.clear();
   if (state.arming.pending) take_arming(eye);
   if (state.flip.pending) {
     state.buffer       = state.flip.address;
@@ -256,9 +256,13 @@ void Predictor::on_write(uint32_t address, uint32_t data, uint64_t cycle) {
       } else if (stopping(eye)) {
         take_commit(eye, cycle);
         eyes_[eye].restart_due = false;
+        eyes_[eye].enable_due  = false;
         if (!(eyes_[eye].bank[reg::eye(eye, reg::kEyeCtrl)] & 1)) continue;
+        eyes_[eye].enable_due  = true;
+        eyes_[eye].enable_seen = cycle + 1;
         // An eye enabled again before its stop still stops there and starts in
-        // the cycle after it, which advance() reaches
+        // the cycle after it, which advance() reaches. Its transfers are judged
+        // and stored from the cycle after the COMMIT.
         if (cycle <= stop_cycle(eye)) {
           eyes_[eye].restart_due   = true;
           eyes_[eye].restart_after = stop_cycle(eye);
@@ -449,9 +453,31 @@ void Predictor::issue(int eye) {
   }
 }
 
+// ENABLE seen high after it was low: empty table, sequence number absent
+void Predictor::see_enable(int eye, uint64_t cycle) {
+  EyeState& state = eyes_[eye];
+  if (!state.enable_due || cycle < state.enable_seen) return;
+  state.enable_due = false;
+  state.has_last   = false;
+  state.table.clear();
+}
+
+// An eye that takes ENABLE clear at a rollover is seen enabled in that cycle
+bool Predictor::seen_enabled(int eye, uint64_t cycle) const {
+  const EyeState& state = eyes_[eye];
+  if (!state.started || (state.enable_due && cycle < state.enable_seen)) return false;
+  return !stopping(eye) || state.restart_due;
+}
+
+bool Predictor::issuing_at(int eye, uint64_t cycle) {
+  const EyeState& state = eyes_[eye];
+  return !stopping(eye) && issue_cycle(eye, state.next_frame, state.next_band) == cycle;
+}
+
 void Predictor::advance(int eye, uint64_t cycle) {
   EyeState& state = eyes_[eye];
   if (!state.started) return;
+  see_enable(eye, cycle);
   if (state.restart_due && cycle > state.restart_after) {
     state.restart_due = false;
     restart_eye(eye, state.restart_after);
@@ -493,11 +519,11 @@ bool Predictor::line_homography(int eye, int frame, int line, vgm::LineHomograph
 bool Predictor::pose_ready(int eye, int band, uint64_t cycle) {
   EyeState& state = eyes_[eye];
   advance(eye, cycle);
-  if (!state.started || stopping(eye) || state.table.size() < 8) return true;
+  if (!seen_enabled(eye, cycle) || state.table.size() < 8) return true;
   bool removes = std::any_of(state.table.begin(), state.table.end(),
                              [band](const PoseEntry& entry) { return entry.band >= band; });
   if (rules.pose_ready_ignores_checks) return removes;
-  bool late = band < state.next_band || issue_cycle(eye, state.next_frame, state.next_band) == cycle;
+  bool late = band < state.next_band || issuing_at(eye, cycle);
   return removes && !late && band < bands(eye);
 }
 
@@ -505,9 +531,9 @@ void Predictor::on_pose(int eye, int band, uint16_t seq, const vgm::Homography& 
   EyeState& state = eyes_[eye];
   advance(eye, cycle);
 
-  // Transfers for an eye whose active bank has ENABLE clear are taken and
-  // dropped. An eye that has not taken a disabling commit yet still takes them.
-  if (!state.started || stopping(eye)) {
+  // Taken and dropped while ENABLE is seen low, which includes the cycle of
+  // an enabling COMMIT
+  if (!seen_enabled(eye, cycle)) {
     ++state.dropped_poses;
     if (!rules.dropped_pose_keeps_sequence) {
       state.has_last = true;
@@ -516,15 +542,13 @@ void Predictor::on_pose(int eye, int band, uint16_t seq, const vgm::Homography& 
     return;
   }
 
-  // An issue in this cycle goes first and does not see this transfer
-  bool issuing      = issue_cycle(eye, state.next_frame, state.next_band) == cycle;
+  // An issue in this cycle goes first and does not see this transfer. At a
+  // rollover that takes ENABLE clear the transfer is still judged and stored,
+  // and the table is emptied when the eye is enabled again.
+  bool issuing      = issuing_at(eye, cycle);
   int  issuing_band = state.next_band;
   bool full         = state.table.size() >= 8;
   if (issuing) issue(eye);
-  if (stopping(eye)) {
-    TB_ERROR(cycle, "predictor: pose for eye %d in the cycle of its disabling rollover is not modeled", eye);
-    return;
-  }
 
   bool late  = (issuing && band == issuing_band) || band < state.next_band;
   bool stale = state.has_last && !serial_newer(seq, state.last_seq);

@@ -218,6 +218,9 @@ class Predictor {
     std::map<int, uint64_t> restarts;  // first frame of a raster started again, and its start cycle
     bool        restart_due = false;    // enabled again before its stop, which is restart_after
     uint64_t    restart_after = 0;
+    // First cycle with ENABLE seen high, which empties the table
+    bool        enable_due = false;
+    uint64_t    enable_seen = 0;
     FrameConfig raster;
     uint32_t    raster_v90 = 0, raster_v72 = 0;
     Bank        bank;            // active shadowed values
@@ -272,6 +275,9 @@ class Predictor {
   void        start_eye(int eye, uint64_t cycle);
   void        restart_eye(int eye, uint64_t cycle);
   void        take_arming(int eye);
+  void        see_enable(int eye, uint64_t cycle);
+  bool        seen_enabled(int eye, uint64_t cycle) const;
+  bool        issuing_at(int eye, uint64_t cycle);
 
   void on_write(uint32_t address, uint32_t data, uint64_t cycle);
   void on_pose(int eye, int band, uint16_t seq, const vgm::Homography& hom, uint64_t cycle);

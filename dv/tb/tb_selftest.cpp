@@ -591,6 +591,84 @@ int check_predictor_rules() {
   return wrong;
 }
 
+// Transfers around a disabling rollover and an eye enabled again while it
+// stops, at the cycles named by the pose table rules
+int check_enable_edges() {
+  int  wrong  = 0;
+  auto expect = [&](bool ok, const char* what) {
+    std::printf("selftest rules %-52s %s\n", what, ok ? "ok" : "WRONG");
+    if (!ok) ++wrong;
+  };
+  Faults     faults;
+  Rng        rng(11);
+  MockDevice device(faults, rng);
+  Env        env(device, 13);
+  Predictor  predictor(env);
+  device.memory = &env.memory;
+  predictor.check_pose_ready = false;
+  env.set_watchdog(1000000);
+  env.axil.channel_skew_max = 0;
+  env.axil.ready_chance     = 1.0;
+
+  vgm::SrcImage image;
+  image.width = image.height = 320;
+  image.texel.assign(320 * 320, 0);
+  vgm::Mesh mesh = vgm::barrel_mesh(256, 256, 320, 320);
+  device.image   = &image;
+  device.mesh    = &mesh;
+  device.streams = false;
+  env.sink0.on_chunk = env.sink1.on_chunk = nullptr;
+
+  EyeSetup setup;
+  setup.buffer_base = 0x10000000;
+  setup.mesh_base   = 0x20000000;
+  reset_block(env, predictor);
+  program_eye(env, predictor, 0, setup);
+  env.write(reg::eye(0, reg::kEyeCtrl), 1);
+  commit(env, predictor);
+  vgm::Homography h[4];
+  for (int k = 0; k < 4; ++k) h[k] = vgm::rotation_homography(4.0 * k + 2.0, 160.0, 160.0);
+
+  // Disabling rollover: judged in its cycle, dropped from the next
+  int last = predictor.bands(0) - 1;
+  env.write(reg::eye(0, reg::kEyeCtrl), 0);
+  commit(env, predictor);
+  uint64_t rollover = predictor.issue_cycle(0, 0, last);
+  uint64_t rejects  = predictor.pose_rejects(0), dropped = predictor.poses_dropped(0);
+  env.pose.queue(make_pose(0, last, 10, h[3], rollover));
+  env.pose.queue(make_pose(0, 0, 11, h[3], rollover + 1));
+  env.run_until([&] { return env.cycle() > rollover + 10; }, 400000, "disabling rollover");
+  predictor.advance(0, env.cycle());
+  bool stopping = predictor.stopping(0);
+  expect(stopping && predictor.pose_rejects(0) == rejects + 1 && predictor.poses_dropped(0) == dropped + 1,
+         "late in the disabling rollover, dropped after it");
+
+  // Enabled again before the stop: dropped in the COMMIT's cycle, judged and
+  // stored from the next, the stop and start cycles included
+  uint64_t stop   = predictor.stop_cycle(0);
+  uint64_t target = rollover + 1000;
+  env.write(reg::eye(0, reg::kEyeCtrl), 1);
+  env.pose.queue(make_pose(0, 5, 5000, h[3], target));
+  env.pose.queue(make_pose(0, 3, 4, h[0], target + 1));
+  env.pose.queue(make_pose(0, 6, 1, h[3], target + 2));
+  env.pose.queue(make_pose(0, 4, 5, h[1], stop));
+  env.pose.queue(make_pose(0, 5, 6, h[2], stop + 1));
+  AxiLiteOpPtr enable = env.axil.queue_write(reg::kCtrl, 1, 0xF, -1, target);
+  env.run_until([&] { return enable->done; }, 4000, "enabling COMMIT");
+  env.run_until([&] { return env.cycle() > stop + 60000; }, 400000, "band 5 of the restarted frame");
+  predictor.advance(0, env.cycle());
+
+  vgm::Homography got[3];
+  bool selected = predictor.selected(0, 1, 3, &got[0]) && predictor.selected(0, 1, 4, &got[1]) &&
+                  predictor.selected(0, 1, 5, &got[2]);
+  expect(enable->accept_cycle == target && predictor.rollover_cycle(0, 1) == stop + 1 &&
+             predictor.poses_dropped(0) == dropped + 2 && predictor.pose_rejects(0) == rejects + 2,
+         "enabled while stopping: dropped in the COMMIT, stale after it");
+  expect(selected && got[0] == h[0] && got[1] == h[1] && got[2] == h[2],
+         "entries from the COMMIT, stop and start cycles kept");
+  return wrong;
+}
+
 // The raster of an enabled eye starts in the cycle after its enabling commit,
 // and a band-0 issue one cycle later than that must be reported
 int check_raster_start() {
@@ -691,6 +769,10 @@ int main() {
   Log::get().clear();
   failures += check_raster_start();
   Log::get().clear();
-  std::printf("%s tb_selftest (%d of %zu cases wrong)\n", failures ? "FAIL" : "PASS", failures, cases.size() + 2);
+  int edges = check_enable_edges();
+  if (Log::get().errors()) std::printf("selftest rules WRONG: %llu harness errors\n", (unsigned long long)Log::get().errors());
+  failures += edges + (Log::get().errors() ? 1 : 0);
+  Log::get().clear();
+  std::printf("%s tb_selftest (%d of %zu cases wrong)\n", failures ? "FAIL" : "PASS", failures, cases.size() + 3);
   return failures ? 1 : 0;
 }

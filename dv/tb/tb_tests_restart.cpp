@@ -32,9 +32,12 @@ struct LineLog {
 // the same and starts in the cycle after the stop. Poses follow every band.
 // With eyes 2 eye 1 runs throughout.
 //
-// A nonzero window_degrees sends a pose for band 0 of the next frame between
-// that COMMIT and the stop, and none in band 0's own window. The table is
-// emptied in the start cycle, so band 0 keeps the previous homography.
+// A nonzero window_degrees aims that COMMIT at a cycle and sends a pose for
+// band 0 of the next frame in the cycle after it, and none in band 0's own
+// window. The eye sees ENABLE high from the cycle after the COMMIT, so its
+// table is emptied and its sequence number marked absent there, and the pose
+// is stored for band 0 of the restarted frame. The pose's number goes back by
+// 0x4000, so it is also rejected as stale if the number is still present.
 void run_restart(TestContext& context) {
   Bench           bench(context);
   Env&            env       = bench.env;
@@ -49,6 +52,9 @@ void run_restart(TestContext& context) {
   double          window    = cases.real("window_degrees", 0.0);
   std::vector<int> eyes     = pair ? both_eyes() : std::vector<int>{0};
   uint32_t        border    = bench.setup[0].border_mode ? 2u : 0u;
+  vgm::Homography turn      = vgm::rotation_homography(window, bench.setup[0].src_width / 2.0,
+                                                       bench.setup[0].src_height / 2.0);
+  uint64_t        window_chunks = 0, window_differ = 0;
 
   reset_block(env, predictor);
   for (int eye : eyes) bench.load(eye);
@@ -70,7 +76,12 @@ void run_restart(TestContext& context) {
     env.sink(eye).on_chunk = [&, forward, eye](const Chunk& chunk) {
       LineLog& log = logs[eye];
       if (chunk.user.start_of_frame) ++log.frame;
+      uint64_t before = predictor.stats(eye).mismatched;
       forward(chunk);
+      if (window != 0.0 && eye == 0 && log.frame == stopping + 1 && chunk.user.line < vgm::kBandLines) {
+        ++window_chunks;
+        window_differ += predictor.stats(eye).mismatched - before;
+      }
       if (chunk.user.slice != 0) return;
       if (chunk.user.copy_above) {
         ++log.frames[log.frame].copied;
@@ -144,26 +155,53 @@ void run_restart(TestContext& context) {
     if (!disable(stopping)) return;
     uint64_t rollover = predictor.rollover_cycle(0, stopping + 1);
     stop              = predictor.stop_cycle(0);
-    commit_cycle      = enable(rollover + early);
-    if (commit_cycle > stop)
-      TB_ERROR(env.cycle(), "restart: the second COMMIT was taken at %llu, after the stop at %llu",
-               (unsigned long long)commit_cycle, (unsigned long long)stop);
 
-    // Pose between the COMMIT and the stop
-    PoseXferPtr early_pose;
-    if (window != 0.0) {
-      vgm::Homography turn = vgm::rotation_homography(window, bench.setup[0].src_width / 2.0,
-                                                      bench.setup[0].src_height / 2.0);
-      early_pose = env.pose.queue(make_pose(0, 0, ++bench.seq[0], turn, env.cycle()));
+    // Aimed COMMIT, a transfer in its cycle and the pose in the next
+    PoseXferPtr in_commit, early_pose;
+    if (window == 0.0) {
+      commit_cycle = enable(rollover + early);
+    } else {
+      vgm::Homography kept;
+      if (!predictor.selected(0, stopping, predictor.bands(0) - 1, &kept) || kept == turn)
+        TB_ERROR(env.cycle(), "restart: the pose before the stop equals the homography that band 0 of frame %d "
+                 "keeps without it, so the case proves nothing", stopping + 1);
+      if (predictor.commit_pending()) TB_ERROR(env.cycle(), "restart: a commit is pending before the enabling COMMIT");
+
+      // The transfer in the COMMIT's cycle names a band out of range, so it
+      // counts a reject unless it is dropped
+      uint64_t target  = rollover + early;
+      uint64_t dropped = predictor.poses_dropped(0);
+      env.write(reg::eye(0, reg::kEyeCtrl), 1u | border);
+      in_commit    = env.pose.queue(make_pose(0, predictor.bands(0), ++bench.seq[0], turn, target));
+      bench.seq[0] = uint16_t(bench.seq[0] - 0x4000);
+      early_pose   = env.pose.queue(make_pose(0, 0, ++bench.seq[0], turn, target + 1));
+      bool         on_time = false;
+      AxiLiteOpPtr op      = bench.write_at(reg::kCtrl, 1, target, &on_time);
+      commit_cycle         = op->accept_cycle;
+      if (op->done && op->resp != predictor.commit_response(commit_cycle))
+        TB_ERROR(env.cycle(), "restart: COMMIT taken at %llu answered %u, expected %d",
+                 (unsigned long long)commit_cycle, op->resp, predictor.commit_response(commit_cycle));
       env.run_until([&] { return early_pose->done; }, stop > env.cycle() ? stop - env.cycle() : 1,
                     "the pose before the stop");
       if (env.aborted()) return;
-      TB_INFO("restart: pose for band 0 of frame %d taken at %llu, %llu cycles before the stop", stopping + 1,
-              (unsigned long long)early_pose->accept_cycle, (unsigned long long)(stop - early_pose->accept_cycle));
-      if (early_pose->accept_cycle >= stop)
-        TB_ERROR(env.cycle(), "restart: the pose before the stop was taken at %llu, after the stop",
-                 (unsigned long long)early_pose->accept_cycle);
+      TB_INFO("restart: COMMIT taken at %llu, transfer for band %d taken at %llu, pose for band 0 of frame %d "
+              "taken at %llu, %llu cycles before the stop", (unsigned long long)commit_cycle, predictor.bands(0),
+              (unsigned long long)in_commit->accept_cycle, stopping + 1, (unsigned long long)early_pose->accept_cycle,
+              (unsigned long long)(stop - early_pose->accept_cycle));
+      if (!on_time)
+        TB_ERROR(env.cycle(), "restart: COMMIT meant for %llu taken at %llu", (unsigned long long)target,
+                 (unsigned long long)commit_cycle);
+      if (in_commit->accept_cycle != commit_cycle || early_pose->accept_cycle != commit_cycle + 1)
+        TB_ERROR(env.cycle(), "restart: transfers taken at %llu and %llu, expected the COMMIT's cycle %llu and the "
+                 "next", (unsigned long long)in_commit->accept_cycle, (unsigned long long)early_pose->accept_cycle,
+                 (unsigned long long)commit_cycle);
+      if (predictor.poses_dropped(0) != dropped + 1)
+        TB_ERROR(env.cycle(), "restart: the model dropped %llu transfers around the COMMIT, expected 1",
+                 (unsigned long long)(predictor.poses_dropped(0) - dropped));
     }
+    if (commit_cycle > stop)
+      TB_ERROR(env.cycle(), "restart: the second COMMIT was taken at %llu, after the stop at %llu",
+               (unsigned long long)commit_cycle, (unsigned long long)stop);
 
     if (!resume(stopping)) return;
     if (early_pose) feeder.next[0] = {stopping + 1, 1};
@@ -180,6 +218,21 @@ void run_restart(TestContext& context) {
   run_frames(env, predictor, eyes, frames, bench.frame_cycles(0) * uint64_t(frames + 4));
   predictor.final_checks(frames);
   bench.check_counters(eyes);
+
+  // Band 0 of the restarted frame against the model, which selects the pose
+  // sent before the stop
+  if (window != 0.0 && stopping > blanking) {
+    vgm::Homography used;
+    TB_INFO("restart: %llu of %llu chunks of band 0 of frame %d differ from the model", (unsigned long long)window_differ,
+            (unsigned long long)window_chunks, stopping + 1);
+    if (!predictor.selected(0, stopping + 1, 0, &used) || !(used == turn))
+      TB_ERROR(env.cycle(), "restart: the model did not select the pose sent before the stop for band 0 of frame %d",
+               stopping + 1);
+    if (window_chunks == 0 || window_differ != 0)
+      TB_ERROR(env.cycle(), "restart: %llu of %llu chunks of band 0 of frame %d differ from the model, which "
+               "uses the pose sent before the stop (%.0f degrees)", (unsigned long long)window_differ,
+               (unsigned long long)window_chunks, stopping + 1, window);
+  }
   bench.check_integrity(eyes);
   bench.check_commits();
   check_frame_registers(bench, true);
