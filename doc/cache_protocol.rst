@@ -479,7 +479,11 @@ cycle either way.
 --------------
 
 The statistics outputs of ``vgm_texel_cache`` are listed in the following
-table. They are meant for the performance run and are not registers.
+table. They are meant for the performance run, and each gives its count for
+the present cycle except the probe statistics. ``cache_stats_probe_issued``
+and the probe and probe_wait fields of ``cache_stats_flip`` are registered and
+are asserted in the cycle after the probe handshake that they count, because
+the probe port's ready arrives late in the cycle.
 
 ===============================  =====  ===================================================
 Port                             Width  Meaning

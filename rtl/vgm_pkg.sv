@@ -313,7 +313,7 @@ package vgm_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic       fill_issued;
-    logic       probe_issued;
+    logic       probe_issued;     // probe taken by the tag stage, a cycle late
     logic       probe_busy;       // probe port holding a probe
     logic [2:0] probe_fill;       // lines allocated by probes
     logic [7:0] rid_busy;         // read IDs in flight
@@ -332,8 +332,8 @@ package vgm_pkg;
     logic       segment;          // flip trace segment accepted
     logic       line_done;        // last segment of a flip line accepted
     logic       run_start;        // first segment of a flip run accepted
-    logic       probe;            // flip probe taken by the tag stage
-    logic       probe_wait;       // flip probe offered and not taken
+    logic       probe;            // flip probe taken by the tag stage, a cycle late
+    logic       probe_wait;       // flip probe offered and not taken, a cycle late
     logic [2:0] probe_fill;       // lines allocated by flip probes
     logic [3:0] limit_drop;       // flip tiles dropped at the pin limit
   } flip_stats_t;

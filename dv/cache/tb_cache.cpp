@@ -59,6 +59,9 @@ constexpr int kProbeNeed = 80;
 constexpr int kBeatError = 256;
 constexpr int kBeatHalf = 257;
 constexpr int kBeatRid = 258;
+// flip_stats_t, 12 bits
+constexpr int kFlipStatProbe = 8;
+constexpr int kFlipStatProbeWait = 7;
 }  // namespace layout
 
 // -----------------------------------------------------------------------------
@@ -494,6 +497,9 @@ class Bench {
     // A pulse due in the first reset cycle is lost with the reset
     poisoned_pixels_expected_ -= static_cast<uint64_t>(__builtin_popcount(poison_due_));
     poison_due_ = 0;
+#ifndef CACHE_PREFETCH_ENGINE
+    probe_stats_due_ = {};
+#endif
     last_progress_ = cycle_;
     scrub_until_ = cycle_ + kSets;
     resets_++;
@@ -734,7 +740,12 @@ class Bench {
 #else
     const bool probe_fire = top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_valid &&
                             top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_probe_ready;
-    if (top_->cache_stats_probe_issued != static_cast<uint8_t>(probe_fire)) fail("probe-issued statistic");
+    const bool probe_offered = top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__prefetch_tag_probe_valid;
+    const bool probe_pin = probe_offered && probes_.front().pin;
+    check_probe_stats();
+    probe_stats_due_.issued = probe_fire;
+    probe_stats_due_.flip_probe = probe_fire && probe_pin;
+    probe_stats_due_.flip_wait = probe_offered && !probe_fire && probe_pin;
     if (probe_fire) {
       const Probe& p = probes_.front();
       const int frame = probe_frame(p);
@@ -1072,6 +1083,27 @@ class Bench {
     top_->rootp->vgm_texel_cache__DOT__u_prefetch__DOT__tb_unpin = 0;
 #endif
   }
+
+#ifndef CACHE_PREFETCH_ENGINE
+  // Probe statistics, registered, against the probe handshake of the cycle
+  // before
+  struct ProbeStats {
+    bool issued = false;
+    bool flip_probe = false;
+    bool flip_wait = false;
+  };
+
+  void check_probe_stats() {
+    const uint32_t flip = top_->cache_stats_flip;
+    const bool flip_probe = (flip >> layout::kFlipStatProbe) & 1;
+    const bool flip_wait = (flip >> layout::kFlipStatProbeWait) & 1;
+    if (top_->cache_stats_probe_issued != static_cast<uint8_t>(probe_stats_due_.issued)) {
+      fail("probe-issued statistic");
+    }
+    if (flip_probe != probe_stats_due_.flip_probe) fail("flip-probe statistic");
+    if (flip_wait != probe_stats_due_.flip_wait) fail("flip-probe-wait statistic");
+  }
+#endif
 
   // Read IDs and fill slots: each within its count, a slot held for every
   // read ID, a read ID held for every fill the memory has not finished
@@ -1539,6 +1571,9 @@ class Bench {
   int window_index_ = 0;
   uint32_t pair_poisoned_ = 0;
   uint32_t poison_due_ = 0;
+#ifndef CACHE_PREFETCH_ENGINE
+  ProbeStats probe_stats_due_;
+#endif
   uint32_t served_ = 0;
   int pair_lookups_ = 0;
   int lat_min_;

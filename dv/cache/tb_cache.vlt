@@ -9,3 +9,4 @@ public_flat_rw -module "vgm_cache_prefetch" -var "tb_probe"
 public_flat_rw -module "vgm_cache_prefetch" -var "tb_probe_frame"
 public_flat_rw -module "vgm_cache_prefetch" -var "tb_unpin"
 public_flat_rd -module "vgm_cache_prefetch" -var "tb_probe_ready"
+public_flat_rd -module "vgm_cache_prefetch" -var "prefetch_tag_probe_valid"

@@ -403,7 +403,6 @@ module vgm_texel_cache
   // A pair counts as offered in every cycle the line buffer does not hold the
   // cache's output back, which is the clocks-per-pair measurement point.
   assign cache_stats_fill_issued = cache_axi_fill_valid && axi_cache_fill_ready;
-  assign cache_stats_probe_issued = prefetch_tag_probe_valid && tag_prefetch_probe_ready;
   assign cache_stats_probe_fill = tag_stats_probe_fill;
   assign cache_stats_probe_busy = tag_stats_probe_busy;
   assign cache_stats_rid_busy = RCOUNT_W'(READ_ID_NUM) - rid_tag_rid_count;
@@ -411,6 +410,33 @@ module vgm_texel_cache
   assign cache_stats_slot_wait = tag_stats_slot_wait;
   assign cache_stats_pair_offered  = coord_cache_valid && !(cache_filter_valid && !filter_cache_ready);
   assign cache_stats_pair_accepted = coord_cache_valid && cache_coord_ready;
+
+  // ---------------------------------------------------------------------------
+  // Probe statistics
+  // ---------------------------------------------------------------------------
+  // The probe statistics are registered and lag the probe handshake by one
+  // cycle. The probe port's ready follows the window stage's number claim from
+  // timing_flip_src, and that path would otherwise reach an output port with
+  // both port budgets spent.
+  logic probe_issued_q;
+  logic flip_probe_q;
+  logic flip_probe_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_issued_q    <= 1'b0;
+      flip_probe_q      <= 1'b0;
+      flip_probe_wait_q <= 1'b0;
+    end else begin
+      probe_issued_q    <= prefetch_tag_probe_valid && tag_prefetch_probe_ready;
+      flip_probe_q      <= prefetch_tag_probe_valid && tag_prefetch_probe_ready &&
+                           prefetch_tag_probe.pin;
+      flip_probe_wait_q <= prefetch_tag_probe_valid && !tag_prefetch_probe_ready &&
+                           prefetch_tag_probe.pin;
+    end
+  end
+
+  assign cache_stats_probe_issued = probe_issued_q;
 
   // ---------------------------------------------------------------------------
   // Flip prefetch statistics
@@ -424,10 +450,8 @@ module vgm_texel_cache
   assign cache_stats_flip.line_done  = flip_segment_taken && coord_cache_trace.last_segment;
   assign cache_stats_flip.run_start  = flip_segment_taken && coord_cache_trace.restart &&
                                        (coord_cache_trace.segment == '0);
-  assign cache_stats_flip.probe      = prefetch_tag_probe_valid && tag_prefetch_probe_ready &&
-                                       prefetch_tag_probe.pin;
-  assign cache_stats_flip.probe_wait = prefetch_tag_probe_valid && !tag_prefetch_probe_ready &&
-                                       prefetch_tag_probe.pin;
+  assign cache_stats_flip.probe      = flip_probe_q;
+  assign cache_stats_flip.probe_wait = flip_probe_wait_q;
   assign cache_stats_flip.probe_fill = tag_stats_flip_fill;
   assign cache_stats_flip.limit_drop = tag_stats_flip_drop;
 
