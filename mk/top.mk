@@ -19,7 +19,7 @@ TOP_TESTS    += flip_replace_rearm flip_replace_rearm_random restart_window_pose
 # (known issues), and flip_warm counts pairs on the statistics port, so it
 # runs on the performance build. The flip_rearm_window tests run there again,
 # where their arming is checked against the first pair at the cache.
-TOP_OPEN       := flip_rearm_random_one restart_lone_eye restart_lone_eye_pair
+TOP_OPEN       := flip_rearm_random_one restart_lone_eye restart_lone_eye_pair misses_last_line
 TOP_STATS_RUNS := flip_warm flip_rearm_window flip_rearm_window_error
 
 TOP_TB_SRC    := $(filter-out dv/tb/tb_selftest.cpp,$(wildcard dv/tb/*.cpp))

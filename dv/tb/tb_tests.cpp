@@ -85,7 +85,9 @@ TB_TEST(decode) {
 // -----------------------------------------------------------------------------
 // Missed deadlines forced by memory latency
 // -----------------------------------------------------------------------------
-TB_TEST(misses) {
+namespace {
+
+void run_misses(TestContext& context) {
   Bench bench(context);
   Env&  env    = bench.env;
   int   frames = int(context.cases.number("frames", 3));
@@ -166,6 +168,11 @@ TB_TEST(misses) {
   if (env.pins().axil.irq) TB_ERROR(env.cycle(), "misses: irq still high after clearing");
   bench.report_memory();
 }
+
+}  // namespace
+
+TB_TEST(misses) { run_misses(context); }
+TB_TEST(misses_last_line) { run_misses(context); }
 
 // -----------------------------------------------------------------------------
 // Random TREADY on both streams
