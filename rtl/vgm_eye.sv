@@ -182,12 +182,18 @@ module vgm_eye
   // ---------------------------------------------------------------------------
   // Mesh fetcher
   // ---------------------------------------------------------------------------
+  // A rollover that takes ENABLE clear prepares a frame that never runs, so it
+  // starts no mesh fetch.
+  logic                         mesh_rollover;
+
+  assign mesh_rollover = timing_rollover && regs_eye_cfg.enable;
+
   vgm_mesh_fetch #(
     .EYE(EYE)
   ) u_mesh_fetch (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .timing_mesh_rollover   (timing_rollover),
+    .timing_mesh_rollover   (mesh_rollover),
     .timing_mesh_frame      (timing_frame_cfg),
     .mesh_axi_req_valid     (eye_axi_mesh_valid),
     .axi_mesh_req_ready     (axi_eye_mesh_ready),

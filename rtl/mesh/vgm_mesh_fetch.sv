@@ -67,7 +67,10 @@ module vgm_mesh_fetch
   // ---------------------------------------------------------------------------
   // The fetch frame is the one whose rows are being requested from memory. A
   // rollover's configuration waits in next_cfg_q until every row of the fetch
-  // frame has been started.
+  // frame has been started, or until the pixel path requests a line of the
+  // waiting frame. The rest of the fetch frame is then dropped, because no
+  // line will read it, and rows already in fill keep their slots until their
+  // last beat.
   logic       [FRAME_TAG_W-1:0] fetch_tag_q;
   logic       [     LINE_W-1:0] fetch_h_active_q;
   logic       [     LINE_W-1:0] fetch_v_active_q;
@@ -79,6 +82,8 @@ module vgm_mesh_fetch
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         next_pending_q;
   logic                         fetch_active_q;
+  logic                         fetch_left;
+  logic                         fetch_done;
   logic       [ MESH_ROW_W-1:0] fetch_row_q;
   logic       [     ADDR_W-1:0] row_addr_q;
   logic       [ MESH_ROW_W-1:0] fetch_last_row;
@@ -148,8 +153,11 @@ module vgm_mesh_fetch
   logic [  WORD_W-1:0] tag_word_q    [NUM_TAGS];
   logic [NUM_TAGS-1:0] tag_error_q;
 
-  assign load_cfg = timing_mesh_rollover ? timing_mesh_frame : next_cfg_q;
-  assign alloc = fetch_active_q && !issue_busy_q && (slot_free != '0);
+  assign fetch_left = next_pending_q && coord_mesh_line_valid &&
+                      (coord_mesh_frame_tag == next_cfg_q.frame_tag);
+  assign load_cfg = next_pending_q ? next_cfg_q : timing_mesh_frame;
+  assign alloc = fetch_active_q && !fetch_left && !issue_busy_q && (slot_free != '0);
+  assign fetch_done = !fetch_active_q || fetch_left || (alloc && (fetch_row_q == fetch_last_row));
   assign form = issue_busy_q && (!mesh_axi_req_valid || axi_mesh_req_ready);
 
   // Beats left before the next 4 KiB boundary
@@ -188,22 +196,25 @@ module vgm_mesh_fetch
         fetch_row_q <= fetch_row_q + 1'b1;
         row_addr_q  <= row_addr_q + ADDR_W'(fetch_pitch_q);
       end
-      if ((alloc && (fetch_row_q == fetch_last_row)) || !fetch_active_q) begin
-        if (timing_mesh_rollover || next_pending_q) begin
-          fetch_tag_q      <= load_cfg.frame_tag;
-          fetch_h_active_q <= load_cfg.h_active;
-          fetch_v_active_q <= load_cfg.v_active;
-          fetch_pitch_q    <= load_cfg.mesh_pitch;
-          row_addr_q       <= {load_cfg.mesh_base, 5'b0};
-          fetch_row_q      <= '0;
-          fetch_active_q   <= 1'b1;
-          next_pending_q   <= 1'b0;
-        end else begin
-          fetch_active_q <= 1'b0;
-        end
-      end else if (timing_mesh_rollover) begin
+      if (fetch_done && (next_pending_q || timing_mesh_rollover)) begin
+        fetch_tag_q      <= load_cfg.frame_tag;
+        fetch_h_active_q <= load_cfg.h_active;
+        fetch_v_active_q <= load_cfg.v_active;
+        fetch_pitch_q    <= load_cfg.mesh_pitch;
+        row_addr_q       <= {load_cfg.mesh_base, 5'b0};
+        fetch_row_q      <= '0;
+        fetch_active_q   <= 1'b1;
+      end else if (fetch_done) begin
+        fetch_active_q <= 1'b0;
+      end
+
+      // A rollover waits unless the fetch frame is done and no frame waits,
+      // and it replaces a waiting frame that is not loaded in its cycle.
+      if (timing_mesh_rollover && !(fetch_done && !next_pending_q)) begin
         next_cfg_q     <= timing_mesh_frame;
         next_pending_q <= 1'b1;
+      end else if (fetch_done) begin
+        next_pending_q <= 1'b0;
       end
 
       // Row to bursts
