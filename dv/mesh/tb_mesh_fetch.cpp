@@ -78,6 +78,321 @@ struct Bench {
   }
 };
 
+// -----------------------------------------------------------------------------
+// Directed frame sequences
+// -----------------------------------------------------------------------------
+// The pixel path walks its frames at one line per line_cycles, with
+// blank_lines of blanking after each frame. A line whose rows are not ready in
+// time is missed, as the line buffer's abort drops it, and the walk moves on.
+// Memory answers in order after a fixed latency.
+struct Mark {
+  int walk = -1, line = 0, cycles = 0;   // walk position, line, cycles into it
+};
+
+struct Rollover {
+  Mark at;
+  int  frame;
+};
+
+struct Sequence {
+  const char*           name;
+  std::vector<Frame>    frames;
+  std::vector<int>      walk;        // frames the pixel path requests, in order
+  std::vector<Rollover> rollovers;
+  Mark                  hold_from, hold_until;     // no beat in between
+  Mark                  stall_from, stall_until;   // request ready low in between
+  std::vector<std::pair<int, int>> coded_from;     // walk position, first line coded
+  std::vector<int>      early;       // walk positions with rows 0 and 1 read ahead
+  int                   line_cycles = 112, blank_lines = 20, lead_lines = 4, latency = 60;
+};
+
+void run_sequence(Bench& tb, const Sequence& seq) {
+  Vvgm_mesh_fetch* top = tb.top;
+  const int        errors_before = tb.errors;
+  char             text[160];
+  tb.frames = seq.frames;
+  tb.bursts.clear();
+
+  // Reset
+  top->rst_n = 0;
+  top->timing_mesh_rollover = 0;
+  top->axi_mesh_req_ready = 0;
+  top->axi_mesh_beat_valid = 0;
+  top->coord_mesh_line_valid = 0;
+  top->coord_mesh_trace_line_valid = 0;
+  top->coord_mesh_rd_trace = 0;
+  top->coord_mesh_rd_en = 0;
+  top->eval();
+  for (int i = 0; i < 4; i++) tb.clock();
+  top->rst_n = 1;
+  top->eval();
+
+  // Walk state
+  const int nframes = int(seq.frames.size());
+  int       walk = 0, line = -seq.lead_lines, in_line = 0, rollovers = 0;
+  int       read_step = -1;   // next read of the current line, -1 before ready
+  bool      presented = false, read_pending = false;
+  int       pend_frame = 0, pend_row = 0, pend_col = 0;
+  int       left_rows = 0, requests = 0;
+  std::vector<int>      announced(nframes, -1);   // rollover order
+  std::vector<uint64_t> first_line(seq.walk.size(), 0);
+  std::vector<std::vector<uint64_t>> row_request(nframes);
+  std::vector<std::vector<int>>      coded(seq.walk.size());
+  for (int f = 0; f < nframes; f++) row_request[f].assign(seq.frames[f].rows(), 0);
+  for (size_t w = 0; w < seq.walk.size(); w++) coded[w].assign(seq.frames[seq.walk[w]].v, 0);
+
+  auto reached = [&](const Mark& m) {
+    if (m.walk < 0) return false;
+    if (walk != m.walk) return walk > m.walk;
+    if (line != m.line) return line > m.line;
+    return in_line >= m.cycles;
+  };
+
+  while (walk < int(seq.walk.size())) {
+    const Frame& fr = seq.frames[seq.walk[walk]];
+    const int    cols = fr.cols();
+
+    // Rollovers
+    top->timing_mesh_rollover = 0;
+    if (rollovers < int(seq.rollovers.size()) && reached(seq.rollovers[rollovers].at)) {
+      const Frame& next = seq.frames[seq.rollovers[rollovers].frame];
+      for (int i = 0; i < 3; i++) top->timing_mesh_frame[i] = 0;
+      put_mesh_frame(top->timing_mesh_frame, next.tag, next.h, next.v, next.base, next.pitch);
+      top->timing_mesh_rollover = 1;
+      announced[seq.rollovers[rollovers].frame] = rollovers;
+      rollovers++;
+    }
+
+    // Memory
+    top->axi_mesh_req_ready = !(reached(seq.stall_from) && !reached(seq.stall_until));
+    top->axi_mesh_beat_valid = 0;
+    const bool held = reached(seq.hold_from) && !reached(seq.hold_until);
+    if (!held && !tb.bursts.empty() && tb.bursts.front().ready_cycle <= tb.cycle) {
+      Burst&   b = tb.bursts.front();
+      uint64_t addr = b.addr + uint64_t(b.sent) * 32;
+      bool     last = b.sent == b.beats - 1;
+      put_mesh_beat(top->axi_mesh_beat, &tb.mem[addr], false, last, b.tag);
+      top->axi_mesh_beat_valid = 1;
+      b.sent++;
+      if (last) tb.bursts.erase(tb.bursts.begin());
+    }
+
+    // Pixel path: a new line in the first cycle of each active line, the
+    // last line held through blanking
+    if (line == 0 && in_line == 0) first_line[walk] = tb.cycle;
+    if (line >= 0 && line < fr.v) {
+      if (in_line == 0) read_step = -1;
+      presented = true;
+      top->coord_mesh_line = line;
+      top->coord_mesh_frame_tag = fr.tag;
+    }
+    top->coord_mesh_line_valid = presented;
+    top->coord_mesh_rd_en = 0;
+    int issue_row = -1, issue_col = 0;
+    const bool active = line >= 0 && line < fr.v;
+    if (active && read_step < 0 && in_line >= 1 && top->mesh_coord_ready &&
+        in_line + 2 * cols <= seq.line_cycles)
+      read_step = 0;
+    if (active && read_step >= 0 && read_step < 2 * cols) {
+      top->coord_mesh_rd_en = 1;
+      top->coord_mesh_rd_lower = read_step & 1;
+      top->coord_mesh_rd_col = read_step >> 1;
+      issue_row = line / 32 + (read_step & 1);
+      issue_col = read_step >> 1;
+      if (++read_step == 2 * cols) coded[walk][line] = 1;
+    }
+    top->eval();
+
+    // Read issued last cycle
+    if (read_pending) {
+      const Frame& pf = seq.frames[pend_frame];
+      uint64_t     addr = pf.base + uint64_t(pend_row) * pf.pitch + uint64_t(pend_col) * 16;
+      bool         match = true;
+      for (int k = 0; k < mesh_vertex_map().width() / 8; k++)
+        if (get_bits(top->mesh_coord_rd_vertex, 8 * k, 8) != tb.mem[addr + k]) match = false;
+      if (!match || top->mesh_coord_rd_error) {
+        std::snprintf(text, sizeof text, "%s: vertex frame %d row %d col %d wrong", seq.name,
+                      pend_frame, pend_row, pend_col);
+        tb.error(text);
+      }
+    }
+    read_pending = issue_row >= 0;
+    pend_frame = seq.walk[walk], pend_row = issue_row, pend_col = issue_col;
+
+    // Address handshake
+    if (top->mesh_axi_req_valid && top->axi_mesh_req_ready) {
+      const FieldMap& req = mesh_req_map();
+      int      tag = int(req.get(top->mesh_axi_req, "tag")), len = int(req.get(top->mesh_axi_req, "len"));
+      uint64_t addr = req.get(top->mesh_axi_req, "addr");
+      int      f = -1, r = -1;
+      requests++;
+      if (!tb.row_of(addr, f, r)) {
+        std::snprintf(text, sizeof text, "%s: burst at 0x%llx outside every row", seq.name,
+                      (unsigned long long)addr);
+        tb.error(text);
+      } else {
+        Burst b;
+        b.tag = tag;
+        b.beats = len + 1;
+        b.addr = addr;
+        b.ready_cycle = tb.cycle + seq.latency;
+        b.error = false;
+        tb.bursts.push_back(b);
+        const Frame& rf = seq.frames[f];
+        if (addr == rf.base + uint64_t(r) * rf.pitch) {
+          if (row_request[f][r] == 0) row_request[f][r] = tb.cycle;
+          // A row of a frame announced before the one the pixel path requests
+          if (presented && announced[f] < announced[seq.walk[walk]]) left_rows++;
+        }
+      }
+    }
+
+    // Walk
+    if (++in_line == seq.line_cycles) {
+      in_line = 0;
+      if (++line == fr.v + seq.blank_lines) {
+        line = 0;
+        walk++;
+      }
+    }
+    tb.clock();
+  }
+
+  // Bursts still due are answered before the verdict
+  for (int i = 0; i < 400 && !tb.bursts.empty(); i++) {
+    top->timing_mesh_rollover = 0;
+    top->coord_mesh_rd_en = 0;
+    top->axi_mesh_req_ready = 1;
+    top->axi_mesh_beat_valid = 0;
+    if (tb.bursts.front().ready_cycle <= tb.cycle) {
+      Burst& b = tb.bursts.front();
+      bool   last = b.sent == b.beats - 1;
+      put_mesh_beat(top->axi_mesh_beat, &tb.mem[b.addr + uint64_t(b.sent) * 32], false, last, b.tag);
+      top->axi_mesh_beat_valid = 1;
+      b.sent++;
+      if (last) tb.bursts.erase(tb.bursts.begin());
+    }
+    top->eval();
+    tb.clock();
+  }
+  if (!tb.bursts.empty()) tb.error("bursts left unanswered");
+
+  // Verdict
+  int missed = 0, lines = 0;
+  for (const auto& from : seq.coded_from) {
+    const std::vector<int>& walk_coded = coded[from.first];
+    for (int l = from.second; l < int(walk_coded.size()); l++) {
+      lines++;
+      if (!walk_coded[l]) missed++;
+    }
+  }
+  if (missed) {
+    std::snprintf(text, sizeof text, "%s: %d of %d lines that must be coded were missed", seq.name,
+                  missed, lines);
+    tb.error(text);
+  }
+  if (left_rows > 2) {
+    std::snprintf(text, sizeof text, "%s: %d rows of left frames requested", seq.name, left_rows);
+    tb.error(text);
+  }
+  for (int w : seq.early) {
+    const int f = seq.walk[w];
+    for (int r = 0; r < 2; r++)
+      if (row_request[f][r] == 0 || row_request[f][r] >= first_line[w]) {
+        std::snprintf(text, sizeof text, "%s: row %d of walk frame %d not read ahead", seq.name, r, w);
+        tb.error(text);
+      }
+  }
+  int coded_total = 0, line_total = 0;
+  for (const auto& walk_coded : coded)
+    for (int c : walk_coded) coded_total += c, line_total++;
+  std::printf("mesh fetch: %s: %d of %d lines coded, %d of %d required lines missed, "
+              "%d requests, %d left-frame rows: %s\n",
+              seq.name, coded_total, line_total, missed, lines, requests, left_rows,
+              tb.errors == errors_before ? "pass" : "FAIL");
+}
+
+std::vector<Sequence> sequences() {
+  std::vector<Sequence> list;
+
+  // A rollover that prepares a frame which never runs (tag 1), then a start
+  // (tag 2) in blanking. The pixel path goes from tag 0 to tag 2.
+  {
+    Sequence s;
+    s.name = "dead frame";
+    s.frames = {{0, 64, 64, 0x010000, 1120, -1},
+                {1, 64, 64, 0x020000, 1120, -1},
+                {2, 64, 64, 0x030000, 1120, -1},
+                {3, 64, 64, 0x040000, 1120, -1}};
+    s.walk = {0, 2, 3};
+    s.rollovers = {{{0, -4, 0}, 0}, {{0, 46, 56}, 1}, {{0, 65, 0}, 2}, {{1, 46, 56}, 3}};
+    s.coded_from = {{0, 0}, {1, 0}, {2, 0}};
+    s.early = {2};
+    list.push_back(s);
+  }
+
+  // A memory stall from the first row to the next frame's line 20 leaves
+  // every slot in fill, so the fetch frame still has rows to start when the
+  // pixel path moves on.
+  {
+    Sequence s;
+    s.name = "frame left";
+    s.frames = {{0, 64, 256, 0x100000, 1120, -1},
+                {1, 64, 256, 0x140000, 1120, -1},
+                {2, 64, 64, 0x180000, 1120, -1}};
+    s.walk = {0, 1, 2};
+    s.rollovers = {{{0, -4, 0}, 0}, {{0, 238, 56}, 1}, {{1, 238, 56}, 2}};
+    s.hold_from = {0, 8, 0};
+    s.hold_until = {1, 20, 0};
+    s.coded_from = {{1, 22}, {2, 0}};
+    s.early = {2};
+    list.push_back(s);
+  }
+
+  // A stop and a start (tag 2, the tag in between went to a frame that never
+  // ran) while the fetch waits for a slot and beats are due to every slot,
+  // which arrive once the pixel path requests the started frame.
+  {
+    Sequence s;
+    s.name = "start while waiting";
+    s.frames = {{0, 64, 256, 0x200000, 1120, -1},
+                {2, 64, 64, 0x240000, 1120, -1},
+                {3, 64, 64, 0x280000, 1120, -1}};
+    s.walk = {0, 1, 2};
+    s.rollovers = {{{0, -4, 0}, 0}, {{0, 257, 0}, 1}, {{1, 46, 56}, 2}};
+    s.hold_from = {0, 8, 0};
+    s.hold_until = {1, 0, 10};
+    s.coded_from = {{1, 0}, {2, 0}};
+    s.early = {2};
+    list.push_back(s);
+  }
+
+  // The same with two bursts per row and the request channel stalled, so that
+  // a row of the old frame is still being issued when the pixel path
+  // requests the started frame.
+  {
+    Sequence s;
+    s.name = "start while issuing";
+    s.frames = {{0, 1024, 256, 0x300000, 1120, -1},
+                {2, 1024, 64, 0x340000, 1120, -1},
+                {3, 1024, 64, 0x380000, 1120, -1}};
+    s.walk = {0, 1, 2};
+    s.rollovers = {{{0, -4, 0}, 0}, {{0, 257, 0}, 1}, {{1, 46, 56}, 2}};
+    s.stall_from = {0, 8, 0};
+    s.stall_until = {1, 0, 10};
+    s.coded_from = {{1, 1}, {2, 0}};
+    s.early = {2};
+    list.push_back(s);
+
+    // The stall ends in the last cycle of blanking, so that the row's issue
+    // ends and a slot is free in the cycle of the started frame's first line.
+    s.name = "start as issue ends";
+    s.stall_until = {0, 256 + 19, 111};
+    list.push_back(s);
+  }
+  return list;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -347,8 +662,6 @@ int main(int argc, char** argv) {
   }
   }
 
-  // Drain any read still in flight
-  top->final();
   std::printf("mesh fetch: frames %d, requests %d, beats %llu, reads %llu, error reads %llu, "
               "error pulses %d, max bursts ready at once %d, tag switches %d, "
               "next-frame bursts during the last band %d\n",
@@ -373,6 +686,11 @@ int main(int argc, char** argv) {
   std::printf("mesh fetch: trace reads %llu, trace lines given up %llu\n",
               (unsigned long long)tb.trace_reads, (unsigned long long)tb.trace_timeouts);
   if (tb.trace_reads == 0) tb.error("no trace read");
+
+  for (const Sequence& seq : sequences()) run_sequence(tb, seq);
+
+  // Drain any read still in flight
+  top->final();
   if (tb.errors) {
     std::printf("FAIL tb_mesh_fetch: %d errors\n", tb.errors);
     return 1;
