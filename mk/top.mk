@@ -14,12 +14,13 @@ TOP_TESTS    += poison_missed size_rollover
 TOP_TESTS    += axil_read_order rollover_epoch disable_pose flip_rearm flip_rearm_window flip_rearm_window_error
 TOP_TESTS    += flip_arm_edge flip_rearm_random flip_rearm_random_single flip_rearm_random_long
 TOP_TESTS    += flip_replace_rearm flip_replace_rearm_random
+TOP_TESTS    += restart_lone_eye restart_lone_eye_pair restart_lone_eye_four_bands flip_rearm_random_one
 
 # Tests outside make test. TOP_OPEN holds tests that fail on this release
 # (known issues), and flip_warm counts pairs on the statistics port, so it
 # runs on the performance build. The flip_rearm_window tests run there again,
 # where their arming is checked against the first pair at the cache.
-TOP_OPEN       := flip_rearm_random_one restart_lone_eye restart_lone_eye_pair restart_window_pose
+TOP_OPEN       := restart_window_pose
 TOP_STATS_RUNS := flip_warm flip_rearm_window flip_rearm_window_error
 
 TOP_TB_SRC    := $(filter-out dv/tb/tb_selftest.cpp,$(wildcard dv/tb/*.cpp))

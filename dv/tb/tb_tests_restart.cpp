@@ -203,6 +203,7 @@ void run_restart(TestContext& context) {
 
 TB_TEST(restart_lone_eye) { run_restart(context); }
 TB_TEST(restart_lone_eye_pair) { run_restart(context); }
+TB_TEST(restart_lone_eye_four_bands) { run_restart(context); }
 TB_TEST(restart_window_pose) { run_restart(context); }
 
 }  // namespace tb
