@@ -139,6 +139,9 @@ void AxiMemory::drive(TopPins& pins, const CycleInfo& info) {
       if (burst.ready_cycle <= info.cycle) eligible.push_back(id);
     if (!eligible.empty() && rng_.chance(config_.rvalid_chance)) {
       uint16_t id   = eligible[rng_.range(0, int64_t(eligible.size()) - 1)];
+      if (config_.in_order)
+        id = *std::min_element(eligible.begin(), eligible.end(),
+                               [&](uint16_t a, uint16_t b) { return bursts_[a].order < bursts_[b].order; });
       Burst&  burst = bursts_[id];
       uint64_t address = burst.address + uint64_t(burst.next_beat) * 32;
 

@@ -50,6 +50,9 @@ struct AxiMemConfig {
   // beat is offered, so that a read issued before memory is rewritten returns
   // the old bytes, as a write behind the read in the memory system would
   bool   data_at_request = false;
+  // The oldest eligible burst is offered first, so that a fixed latency
+  // answers every read in order
+  bool   in_order = false;
 };
 
 struct ErrorRange {

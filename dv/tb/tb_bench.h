@@ -40,6 +40,7 @@ struct Bench {
     }
     memory.arready_chance = test.cases.real("arready", memory.arready_chance);
     memory.rvalid_chance  = test.cases.real("rvalid", memory.rvalid_chance);
+    memory.in_order       = test.cases.number("in_order", 0) != 0;
     for (int eye = 0; eye < 2; ++eye) {
       env.sink(eye).ready_chance = test.cases.real("tready", 1.0);
       env.sink(eye).stall_chance = test.cases.real("stall_chance", 0.0);
@@ -134,12 +135,14 @@ struct Bench {
   void check_commits() {
     if (env.aborted()) return;
 
-    // Read away from a rollover, where a commit could apply between the read and the prediction
+    // Read away from a rollover, where a commit could apply between the read
+    // and the prediction. A stopped eye has no rollover to come.
     env.run_until(
         [&] {
           for (int eye = 0; eye < 2; ++eye) {
             if (!predictor.enabled(eye)) continue;
             predictor.advance(eye, env.cycle());
+            if (predictor.stopping(eye)) continue;
             int frame = predictor.next_band(eye).first;
             if (predictor.rollover_cycle(eye, frame + 1) < env.cycle() + 64) return false;
           }

@@ -48,6 +48,7 @@ struct Faults {
   bool drop_frames   = false;  // eye 0 leaves out frames 1 and 2 whole, as after a long stall
   bool no_poison     = false;  // data of the tile answered with SLVERR is used
   bool repeated_fill = false;  // a second fill of a tile whose fill is outstanding
+  bool in_order      = false;  // memory at a fixed latency, oldest burst first
 };
 
 class MockDevice : public Device {
@@ -411,8 +412,9 @@ RunResult run_mock(const Faults& faults) {
   poison.tile[16] = 1;
   device.poison = &poison;
 
-  env.axi.config().latency_min = 5;
-  env.axi.config().latency_max = 120;
+  env.axi.config().latency_min = faults.in_order ? 40 : 5;
+  env.axi.config().latency_max = faults.in_order ? 40 : 120;
+  env.axi.config().in_order    = faults.in_order;
   env.axi.single_fill_per_tile = faults.repeated_fill;
   env.axi.errors().push_back({0x10000400, 0x10000440, 2});
   for (int eye = 0; eye < 2; ++eye) {
@@ -662,6 +664,7 @@ int main() {
   add("drop_frames", &Faults::drop_frames, "");
   add("no_poison", &Faults::no_poison, "line 0 slice 0 differs from the model");
   add("repeated_fill", &Faults::repeated_fill, "while ARID");
+  add("in_order", &Faults::in_order, "");
 
   int failures = 0;
   for (const Case& item : cases) {
@@ -670,11 +673,14 @@ int main() {
     RunResult result = run_mock(item.faults);
     bool clean = std::string(item.name) == "clean";
     bool drop  = std::string(item.name) == "drop_frames";
+    bool order = std::string(item.name) == "in_order";
     bool ok    = clean  ? result.errors == 0 && result.chunks >= 2 * 24 * 4 && result.matched == result.chunks &&
                            result.reordered > 0 && result.interleaved > 0 && result.data_errors == 0 &&
                            result.beats_checked > 100 && result.dropped == 0
-                 : drop ? result.errors == 0 && result.dropped == 2 && result.matched == result.chunks
-                        : Log::get().count(item.expected) > 0;
+                 : drop  ? result.errors == 0 && result.dropped == 2 && result.matched == result.chunks
+                 : order ? result.errors == 0 && result.matched == result.chunks && result.reordered == 0 &&
+                               result.interleaved == 0 && result.data_errors == 0 && result.beats_checked > 100
+                         : Log::get().count(item.expected) > 0;
     std::printf("selftest %-13s %s: %llu harness errors, %llu chunks (%llu matched), %llu frames dropped, %llu beats, "
                 "%llu reordered, %llu interleaved, %llu data errors in %llu beats\n",
                 item.name, ok ? "ok" : "WRONG", (unsigned long long)result.errors, (unsigned long long)result.chunks,
