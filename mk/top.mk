@@ -15,7 +15,7 @@ TOP_TESTS    += axil_read_order rollover_epoch disable_pose flip_rearm flip_rear
 TOP_TESTS    += flip_arm_edge flip_rearm_random flip_rearm_random_single flip_rearm_random_long
 TOP_TESTS    += flip_replace_rearm flip_replace_rearm_random
 TOP_TESTS    += restart_mesh_rows restart_mesh_random restart_mesh_random_tall restart_mesh_random_wide \
-                restart_mesh_slow
+                restart_mesh_slow restart_mesh_slow_long
 
 # Tests outside make test. TOP_OPEN holds tests that fail on this release
 # (known issues), and flip_warm counts pairs on the statistics port, so it

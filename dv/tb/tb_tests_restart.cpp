@@ -664,7 +664,8 @@ void run_mesh_random(TestContext& context) {
 // Slow memory around the stops of eye 0 and across a rollover of eye 1
 // -----------------------------------------------------------------------------
 // Each latency burst lasts slow_cycles. Eye 1 runs throughout, and its burst
-// opens before_rollover cycles before the rollover into boundary_frame. Eye 0
+// opens boundary_before cycles before its rollover into boundary_frame and
+// lasts boundary_cycles, before_rollover and slow_cycles unless given. Eye 0
 // is stopped twice: with a burst opening before_rollover cycles before its
 // disabling rollover and enabled again restart_delay cycles after its stop,
 // then with a burst opening before_stop cycles before its stop and enabled
@@ -697,6 +698,8 @@ void run_mesh_slow(TestContext& context) {
   uint64_t        delay     = uint64_t(cases.number("restart_delay", 100));
   uint64_t        early     = uint64_t(cases.number("stopping_delay", 200));
   int             boundary  = int(cases.number("boundary_frame", 1));
+  uint64_t        boundary_before = uint64_t(cases.number("boundary_before", int64_t(before_rollover)));
+  uint64_t        boundary_length = uint64_t(cases.number("boundary_cycles", int64_t(length)));
   uint64_t        lookahead = 3;  // reset value, not written
   predictor.allow_copy_above = true;
 
@@ -704,22 +707,43 @@ void run_mesh_slow(TestContext& context) {
   load_mesh(context, setup, meshes[1], cases.text("mesh_other", "barrel_strong"));
 
   std::vector<SlowWindow> windows;
-  auto slow_from = [&](int eye, uint64_t open, const std::string& what) {
+  auto slow_from = [&](int eye, uint64_t open, uint64_t cycles, const std::string& what) {
     uint64_t settle = 520 + (lookahead + 2) * uint64_t(run.bench.setup[eye].h_total);
-    windows.push_back({eye, open, open + length, open + length + uint64_t(slow_max) + settle, what});
+    windows.push_back({eye, open, open + cycles, open + cycles + uint64_t(slow_max) + settle, what});
     TB_INFO("restart: eye %d slow from %llu to %llu, %s, settled at %llu", eye, (unsigned long long)open,
-            (unsigned long long)(open + length), what.c_str(), (unsigned long long)windows.back().settled);
+            (unsigned long long)(open + cycles), what.c_str(), (unsigned long long)windows.back().settled);
+    if (open <= env.cycle())
+      TB_ERROR(env.cycle(), "restart: eye %d slow window %s opens at %llu, before it was set", eye, what.c_str(),
+               (unsigned long long)open);
   };
 
   run.start(0);
   if (env.aborted()) return;
+
+  // Latency of each eye, and every missed line against the windows as it arrives
+  int    inside[2] = {0, 0};
+  size_t seen[2]   = {0, 0};
   env.monitors.push_back([&](const TopPins&, const CycleInfo& info) {
     for (int eye = 0; eye < 2; ++eye) {
-      bool inside = false;
+      bool slow = false;
       for (const SlowWindow& window : windows)
-        inside |= window.eye == eye && info.cycle >= window.open && info.cycle < window.close;
-      env.axi.config().eye_latency_min[eye] = inside ? slow_min : -1;
-      env.axi.config().eye_latency_max[eye] = inside ? slow_max : -1;
+        slow |= window.eye == eye && info.cycle >= window.open && info.cycle < window.close;
+      env.axi.config().eye_latency_min[eye] = slow ? slow_min : -1;
+      env.axi.config().eye_latency_max[eye] = slow ? slow_max : -1;
+
+      const auto& missed = predictor.stats(eye).copy_above;
+      for (; seen[eye] < missed.size(); ++seen[eye]) {
+        auto [frame, line] = missed[seen[eye]];
+        uint64_t slot = predictor.slot_cycle(eye, frame, line);
+        bool     held = false;
+        for (const SlowWindow& window : windows)
+          held |= window.eye == eye && slot >= window.open && slot < window.settled;
+        if (held)
+          ++inside[eye];
+        else
+          TB_ERROR(info.cycle, "restart: eye %d frame %d line %d missed its slot at %llu outside every slow window "
+                   "and its settling time", eye, frame, line, (unsigned long long)slot);
+      }
     }
   });
 
@@ -750,7 +774,8 @@ void run_mesh_slow(TestContext& context) {
 
   // Eye 1 across a rollover, without a stop
   uint64_t boundary_cycle = predictor.rollover_cycle(1, boundary);
-  slow_from(1, boundary_cycle - before_rollover, "across the rollover of eye 1 into frame " + std::to_string(boundary));
+  slow_from(1, boundary_cycle - boundary_before, boundary_length,
+            "across the rollover of eye 1 into frame " + std::to_string(boundary));
   uint64_t checked = windows[0].settled + 4 * uint64_t(run.bench.setup[1].h_total);
   env.run_until([&] { return env.cycle() >= checked; }, run.bench.frame_cycles(1) * 2, "eye 1 settled");
   if (env.aborted()) return;
@@ -771,7 +796,7 @@ void run_mesh_slow(TestContext& context) {
   // Eye 0 slow from before its disabling rollover, enabled again after the stop
   StopPlan plan;
   if (!run.plan_stop({0}, env.cycle() + 100, before_rollover + 100, false, &plan)) return;
-  slow_from(0, plan.rollover[0] - before_rollover, "from before the disabling rollover");
+  slow_from(0, plan.rollover[0] - before_rollover, length, "from before the disabling rollover");
   if (!run.stop(plan)) return;
   move_mesh(plan, meshes[1]);
   if (!run.restart(plan, plan.stop[0] + delay)) return;
@@ -779,7 +804,7 @@ void run_mesh_slow(TestContext& context) {
 
   // Eye 0 slow from before its stop, enabled again before it
   if (!run.plan_stop({0}, env.cycle() + 100, 100, false, &plan)) return;
-  slow_from(0, plan.stop[0] - before_stop, "from before the stop");
+  slow_from(0, plan.stop[0] - before_stop, length, "from before the stop");
   if (!run.stop(plan)) return;
   move_mesh(plan, meshes[0]);
   if (!run.restart(plan, plan.rollover[0] + early)) return;
@@ -792,20 +817,6 @@ void run_mesh_slow(TestContext& context) {
   if (env.aborted()) return;
   for (const Stopped& stopped : stops) slow_rows(stopped);
 
-  // Missed lines against the windows
-  int inside[2] = {0, 0};
-  for (int eye = 0; eye < 2; ++eye)
-    for (const auto& [frame, line] : predictor.stats(eye).copy_above) {
-      uint64_t slot = predictor.slot_cycle(eye, frame, line);
-      bool     held = false;
-      for (const SlowWindow& window : windows) held |= window.eye == eye && slot >= window.open && slot < window.settled;
-      if (held) {
-        ++inside[eye];
-        continue;
-      }
-      TB_ERROR(env.cycle(), "restart: eye %d frame %d line %d missed its slot at %llu outside every slow window and "
-               "its settling time", eye, frame, line, (unsigned long long)slot);
-    }
   for (int eye = 0; eye < 2; ++eye)
     TB_INFO("restart: eye %d missed %d lines inside the slow windows", eye, inside[eye]);
 }
@@ -820,5 +831,6 @@ TB_TEST(restart_mesh_random) { run_mesh_random(context); }
 TB_TEST(restart_mesh_random_tall) { run_mesh_random(context); }
 TB_TEST(restart_mesh_random_wide) { run_mesh_random(context); }
 TB_TEST(restart_mesh_slow) { run_mesh_slow(context); }
+TB_TEST(restart_mesh_slow_long) { run_mesh_slow(context); }
 
 }  // namespace tb
