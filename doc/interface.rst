@@ -896,8 +896,9 @@ issues JOB_LEAD cycles before the encode slot of line 16b. Band 0 therefore
 issues in the previous frame's blanking. The job issue of the frame's last band
 is the frame rollover: from that cycle the eye's next band to issue is band 0
 of the next frame, the live-per-frame registers and any pending commit are taken
-for the next frame, and the mesh fetcher starts on the next frame's rows. At
-every rollover, a raster start included, the texel cache also takes the buffer
+for the next frame, and the mesh fetcher starts on the next frame's rows if
+the bank taken has ENABLE set. A rollover that takes ENABLE clear starts no
+mesh fetch, because the frame it prepares never runs. At every rollover, a raster start included, the texel cache also takes the buffer
 that the next frame's band 0 will read, with the pitch of the next frame, so
 that lookahead probes of its first lines are made in that buffer before its
 first pixel pair arrives (section 6.5).
@@ -918,10 +919,14 @@ Two rows serve the line that the pixel path is setting up, and the others hold
 the rows ahead of it, so the prefetch trace (section 5.7) can read the rows of
 lines up to LOOKAHEAD lines ahead, including the next frame's rows 0 and 1
 during a frame's last band. A row is released once the pixel path has moved past
-it and the trace no longer reads it. The next frame's mesh is read from the mesh
-base taken at the frame rollover, so a MESH_BASE write while a band is in flight
-takes effect for the next frame as a whole. The base taken is the last whole
-address (section 8.6).
+it and the trace no longer reads it. The rows of one frame are requested at a
+time, and the next frame's once every row of the current one has been
+requested. If the pixel path requests a line of the next frame first, the rows
+of the current frame not yet requested are dropped, and rows already requested
+keep their places until their last beat has arrived. The next frame's mesh is
+read from the mesh base taken at the frame rollover, so a MESH_BASE write while
+a band is in flight takes effect for the next frame as a whole. The base taken
+is the last whole address (section 8.6).
 
 8.4 Flips
 ---------
@@ -1042,7 +1047,7 @@ the live registers into the eye's timing unit, which hands them on as follows:
 * every band job carries the frame tag, the epoch, the output size, W_MIN and
   the source descriptor with pitch, size, border mode and border color;
 * the mesh fetcher takes the mesh base and pitch with the frame tag and epoch
-  at the rollover;
+  at a rollover that takes ENABLE set;
 * the texel cache takes the buffer base and pitch of the next frame's band 0
   with the frame tag at the rollover and keeps a buffer number for each of
   the two frames in flight, which the lookahead probes of a frame select by
