@@ -370,9 +370,11 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_pose``         ``make syn-vgm_pose``           77ca87c   69,220        13,165   0       513.3
 ``vgm_axi_rd``       ``make syn-vgm_axi_rd``         77ca87c   2,208         321      0       677.4
 ``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     77ca87c   4,913         721      8       1,070.4
+``vgm_mesh_fetch``   ``make syn-vgm_mesh_fetch``     7af27dd   4,981         721      8       1,083.4
 ``vgm_coord_gen``    ``make syn-vgm_coord_gen``      77ca87c   401,775       44,745   0       432.3
 ``vgm_texel_cache``  ``make syn-vgm_texel_cache``    77ca87c   343,663       40,656   164     48.8
 ``vgm_texel_cache``  ``make syn-vgm_texel_cache``    ae0d849   277,992       34,547   164     39.3
+``vgm_texel_cache``  ``make syn-vgm_texel_cache``    23da5be   381,180       42,266   188     136.9
 ``vgm_filter``       ``make syn-vgm_filter``         77ca87c   58,253        1,757    0       1,450.5
 ``vgm_line_buffer``  ``make syn-vgm_line_buffer``    77ca87c   7,017         1,149    24      693.3
 ``vgm_slice_enc``    ``make syn-vgm_slice_enc``      77ca87c   24,485        3,079    4       1,076.0
@@ -382,15 +384,16 @@ Design               Make target                     Commit    Cells         Flo
 ``vgm_lsr_top``      ``make syn-vgm_lsr_top``        77ca87c   1,956,387     222,624  424     360.3
 ===================  ==============================  ========  ============  =======  ======  ==========
 
-Every unit meets 3,000 ps. The worst, 39.3 ps in ``vgm_texel_cache``, runs
-from the flip source input through the armed buffer's number claim and the
-probe-ready condition to the ``cache_stats_probe_issued`` output and uses both
-port budgets of section 3. The cache's worst internal path has 425.8 ps, from
-the tag stage's last-write register to the prefetch engine's probe counter. The
-cache's 277,992 cells exceed the architecture's budget of about 250,000 per
-eye. Its run on ae0d849 took about 43 minutes. The previous release's cache,
-with line state in flops, gave 724,606 cells with the area script (section
-5.3). The packer's stream sideband registers gained a reset on 5ba4987.
+Every unit meets 3,000 ps. The texel cache of 23da5be, the release's, has
+the least slack, 136.9 ps, from the request queue's read buffer through the
+due-line table to the ``cache_stats_data_cycle`` output. Its probe statistics
+are registered, so the path from the flip source input through the armed
+buffer's number claim and the probe port's ready ends at flops, with 439.7 ps
+at the tag RAM's read-set register. The cache's worst internal path has 280.1
+ps, from the request queue's read buffer to the data stage's poison register.
+Its 381,180 cells exceed the architecture's budget of about 300,000 per eye.
+The run took about 12 minutes. The previous release's cache, with line state
+in flops, gave 724,606 cells with the area script (section 5.3). The packer's stream sideband registers gained a reset on 5ba4987.
 
 ``make syn-vgm_lsr_top`` linked the unit netlists of 77ca87c, both eyes and
 the glue, and finished after about 1 hour 20 minutes of OpenSTA with
@@ -596,8 +599,9 @@ The units that finished are listed in the following table, with the figures
 that ``make pnr-report`` printed for them. ``vgm_timing`` was laid out on
 commit d5396fa and ``vgm_regs`` and ``vgm_axi_rd`` on 7953eef, whose RTL,
 configuration and constraints of these units are those of the release.
-The packer, ``vgm_mesh_fetch`` and ``vgm_line_buffer`` were laid out on
-ad23348, whose RTL of these units is also the release's. Cells count every
+The packer and ``vgm_line_buffer`` were laid out on ad23348 and
+``vgm_mesh_fetch`` on 26c5378, whose RTL of these units is also the
+release's. Cells count every
 instance but the fill and tap cells, so they include the port buffers and tie
 cells that the flow adds, and the area is theirs with the macros.
 Slack is the worst over all paths at the corner, recovery and removal at the
@@ -608,7 +612,7 @@ Unit                  Cells   Macros  Area (um2)  Die (um2)   WC setup  WC hold 
                                                               (ps)      (ps)     (ps)      (ps)
 ====================  ======  ======  ==========  ==========  ========  =======  ========  =======  ===  ===========
 ``vgm_axi_rd``        3,344   0       350.2       2,659.9     538.2     25.8     850.6     15.0     0    3,375/3,375
-``vgm_mesh_fetch``    7,284   8       3,044.2     7,968.4     1,166.9   27.2     1,590.6   8.8      0    7,310/7,310
+``vgm_mesh_fetch``    7,286   8       3,044.7     7,987.0     978.9     32.7     1,539.3   5.4      0    7,311/7,311
 ``vgm_regs``          19,406  0       2,509.2     6,321.8     751.5     31.4     1,379.7   12.5     0    18,474/18,474
 ``vgm_packer``        9,270   0       1,163.7     3,215.6     474.8     24.4     929.9     18.6     0    8,930/8,930
 ``vgm_timing``        14,933  0       1,743.1     4,694.4     141.0     22.5     693.1     16.0     0    14,476/14,476
@@ -619,7 +623,8 @@ The state of every design at the end of the time for this release is given
 in the following table, with its cells after synthesis. The time is that of
 the whole run, on a shared eight-core machine with other runs going.
 The six units above ran on the commits named above with ``SYN_THREADS=4``,
-and their cells are those of ``make syn-<unit>`` on ad23348, whose RTL of
+except ``vgm_mesh_fetch`` with ``SYN_THREADS=2``, and their cells are those of
+``make syn-<unit>`` on ad23348, or 7af27dd for ``vgm_mesh_fetch``, whose RTL of
 these units is the same. The router of ``vgm_regs`` peaked at 7.0 GB.
 
 ``vgm_slice_enc`` was laid out on 047b1b2 (``make pnr-vgm_slice_enc``, then
@@ -635,7 +640,7 @@ was not attempted again.
 Design                  Cells      State                                       Time (min)
 ======================  =========  ==========================================  ==========
 ``vgm_axi_rd``          2,144      Routed, every check passes                  4
-``vgm_mesh_fetch``      4,907      Routed, every check passes                  12
+``vgm_mesh_fetch``      4,981      Routed, every check passes                  22
 ``vgm_packer``          8,552      Routed, every check passes                  12
 ``vgm_line_buffer``     7,295      Routed, every check passes                  41
 ``vgm_regs``            15,747     Routed, every check passes                  26

@@ -88,7 +88,7 @@ first. The longest test targets and top-level runs start first.
 | `make perf-model` | Fill model of the texel cache on both full-size scenarios, with figures per band (`perf-model-flip` for a warm flip with pinned lines, `perf-model-organizations` and `perf-model-sizes` for other organizations; not in CI) |
 | `make perf-model-replacement` | Fill model: round-robin against pseudo-LRU on both workloads (not in CI) |
 | `make test-cache-open` | Cache cases that fail on this release, outside `make test` (known issues) |
-| `make test-top-open`, `make test-top-stats` | Top-level tests that fail on this release (`flip_rearm_random_one`, `restart_lone_eye`, `restart_lone_eye_pair`, `restart_window_pose`, known issues), and the tests that read the statistics port, on the performance build (not in CI) |
+| `make test-top-open`, `make test-top-stats` | Top-level tests that fail on this release (`misses_last_line`, `restart_mesh_slow_long`, known issues), and the tests that read the statistics port, on the performance build (not in CI) |
 | `make perf-model-folds`, `make perf-model-pins` | Fill model: set index folds, two groups of ways and 16,384 lines against a fully associative cache, and the flip pin limit (not in CI) |
 | `make mutants-check` | Finds mutant rows whose line has moved or is gone, without building (`dv/mutants/draw.py --refresh` moves them or draws replacements) |
 | `make synth` | ASAP7 synthesis and timing per unit and of the top (not in CI) |
@@ -116,13 +116,15 @@ the requirements.
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
-| Both panel streams against the model, 48 top-level tests, 1 to 14 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
+| Both panel streams against the model, 58 top-level tests, 1 to 14 frames per eye | bit for bit | 0 differing chunks | `make test-top` |
 | Model decoder on the design's streams, every top-level test | encoder reconstruction | 0 decoder desyncs | `make test-top` |
 | Random reconfigurations in operation, commits, flips, mesh swaps, rate, border and refresh changes | 0 torn frames, 0 desyncs | 100 changes: 0 and 0; 500 changes on commit 741d80a, whose RTL and testbench are the release's: 0 and 0 (6,314,090 cycles, 64 minutes beside other runs) | `make top-run-reconfig`, `RECONFIGS=500` |
 | Reset in traffic, then an AXI4-Lite write and read and a pose transfer offered from the cycle in which the logic leaves reset | every ready low in that cycle, each transfer taken in the next, the first after the reset ends (interface specification, section 2.3) | all five readies low in that cycle, write, read and pose taken in the next, reset values, 2 frames bit for bit | `make test-top` (`reset_first`, `reset`), `make test-regs`, `make test-pose`, `make test-axi-rd` |
 | A read accepted behind a waiting R beat in the cycle in which a write to the same register takes effect | the value before the write (section 3.1) | 0x000002A3 before a write of 0x4000, at the top and in the register block | `make test-top` (`axil_read_order`), `make test-regs` (`read_behind`) |
 | A frame whose last band issues in the blanking before its first line (64x16 with JOB_LEAD 168, 64x32 with JOB_LEAD of 16 lines plus 40 cycles), a new epoch, bit rate and W_MIN committed before that issue | the frame's own epoch and bit rate (sections 8.5 and 8.6) | frame 0 with epoch 1 and 16-byte chunks, frame 1 with epoch 2 and 20-byte chunks, every line coded | `make test-top` (`rollover_epoch`), `make test-timing` (`lastband1`, `lastband2`, `lastbandmix1`, `lastbandmix2`) |
 | A pose for a frame's last band after a COMMIT that clears ENABLE, taken by the eye at that band's issue | stored and used by the band (section 9.2) | taken with no reject, band 1 bit for bit with that pose | `make test-top` (`disable_pose`), `make test-regs-commit` (`pose_enable`), `make test-ctrl` |
+| A pose for band 0 sent in the cycle after a COMMIT that enables a stopping eye again, before its stop, and a transfer with a band out of range in the COMMIT's cycle | dropped in the COMMIT's cycle, then stored with its number taken as in sequence and used by band 0 of the restarted frame (interface specification, section 9.2) | the first dropped, the pose taken with no reject 0x4000 behind the last number; 64 of 64 band-0 chunks as the model | `make test-top` (`restart_window_pose`) |
+| An eye stopped by a COMMIT clearing ENABLE and started again with three to nine mesh rows: the reported sequence at exact cycles (64x64, H_TOTAL 112, JOB_LEAD 168, latency 64, one start after the stop and one in the cycle after it), random stops and restarts of either eye or both from 64x64 to 256x80 and 80x256 with the enabling COMMIT right after the disabling rollover, before the stop, within two cycles of it and after it, and bursts of 4,500 to 5,000 cycles of latency around stops | rows 0 and 1 of each started frame read before the slot of its line 0, no missed line outside a burst and its settling time, every chunk as the model (sections 8.1 and 8.3) | every cycle of the reported sequence as listed, 15 random stops and restarts in three cases, mesh rows read before line 0 at every start, 0 missed lines, 0 differing chunks; all five tests fail on the previous mesh fetcher at the first restart | `make test-top` (`restart_mesh_rows`, `restart_mesh_random`, `restart_mesh_random_tall`, `restart_mesh_random_wide`, `restart_mesh_slow`, `restart_lone_eye_four_bands`), `make test-mesh-fetch` |
 | An eye buffer withdrawn by a flip, rewritten and armed again, with and without SLVERR fills, and a buffer rewritten before a raster start or rollover | a new buffer number, new fills and the new image (section 6.5) | every tile fetched again, 0 differing chunks, POISONED_PIXELS of the old image's band only; at the cache, 128 of 128 tiles fetched again in each of five re-arm rounds | `make test-top` (`flip_rearm`, `rollover_epoch`), `make test-cache` (`cache_flip_rearm`, `cache_rollover_first_pair`) |
 | An eye buffer withdrawn by a flip band, rewritten and armed again 2, 10, 30 and 60 cycles after that band's job issue, before its first pixel pair reaches the cache (64x32, H_TOTAL 112, JOB_LEAD 168, FLIP_LEAD 0), with and without SLVERR fills | a new buffer number, new fills and the new image (section 6.5) | 4 of 4 rounds with 0 differing chunks in the re-armed band and 255 to 262 fills of the buffer after the arming, POISONED_PIXELS as the predictor; on the statistics build every arming lies before the band's first pair, which reaches the cache 61 cycles after the issue | `make test-top` (`flip_rearm_window`, `flip_rearm_window_error`), `make test-top-stats` |
 | Three eye buffers per eye, rewritten and armed again at random times aimed before and just after the withdrawing band's first pair, after a replaced flip and at restarts, both eyes, one eye alone, and JOB_LEAD above a band time | every chunk as the model | 0 differing chunks in 69 arms (14 before the first pair, 12 just after it, 19 after a replaced flip, 17 later, 7 at restarts with both eyes enabled) | `make test-top` (`flip_rearm_random`, `flip_rearm_random_single`, `flip_rearm_random_long`) |
@@ -199,16 +201,16 @@ the requirements.
 | Buffer numbers of the cache window stage at its ports, 3 buffers, up to 4 pairs and 4 runs of bands: a flip or pair never takes a number claimed before its buffer was armed again | no counterexample | none to depth 16 (1,015 s) and, with eight runs, to depth 14 (256 s, by hand); the unbounded proof did not finish; 12 of 12 covers reached (37 s, by hand); 4 broken copies fail | `make formal` |
 | Every proof against its broken copies, 28 copies | each copy fails | all 28 fail | `make formal-broken` |
 | SVA twin of every proved property on broken copies in Verilator, 47 copies, random harnesses at the proofs' small sizes, 20,000 cycles each | every named assertion fails, unchanged units pass | all 60 named failures seen, 5 unchanged units pass; `a_read_available` and `a_slot_ring_unique` were not seen to fail | `make formal-twins` |
-| Texel cache per eye, speed script, slow corner before placement, commit 3343edb (two lookup ports, 128 read IDs, 320 fill slots, due lines) | at least 0 at 3.0 ns; architecture budget about 300,000 cells | 380,402 cells (over budget), 42,146 flops, 188 macros; 14 failing endpoints, worst -116.6 ps on the port path from `timing_flip_src` to the prefetch engine's probe total, -29.2 ps from `timing_flip_valid` to the range store's write enable; 172.1 ps inside (missed) | `make syn-vgm_texel_cache` |
-| The same, commit 74236c6 (probe total counted a cycle after the probe is taken, RAM macro module shared) | at least 0 at 3.0 ns | 381,351 cells, 42,147 flops, 188 macros; 3 failing endpoints, worst -29.6 ps, all statistics outputs (`cache_stats_flip[8]`, `[7]` and `cache_stats_probe_issued`) reached without a flop from `timing_flip_src` through the probe port's ready; the range store's write enable now has 325.8 ps; 224.7 ps inside (missed) | `make syn-vgm_texel_cache` |
+| Texel cache per eye, speed script, slow corner before placement, commit 23da5be (this release's cache RTL; probe statistics registered) | at least 0 at 3.0 ns; architecture budget about 300,000 cells | 381,180 cells (over budget), 42,266 flops, 188 macros; 0 failing endpoints, worst 136.9 ps from the request queue's read buffer through the due-line table to `cache_stats_data_cycle`; 280.1 ps inside, from the request queue's read buffer to the data stage's poison register; 439.7 ps from `timing_flip_src` through the window stage's number claim and the probe port's ready to the tag RAM's read-set register | `make syn-vgm_texel_cache` |
 | Slow-corner setup slack before placement, every other unit, commit 77ca87c (packer again on 5ba4987) | at least 0 at 3.0 ns | worst 262.6 ps (`vgm_timing`); coordinate generator 401,775 cells, 432.3 ps; packer 8,552 cells, 766.6 ps | `make synth`, `make syn-<unit>` |
 | Slow-corner setup slack before placement, the nine units other than the coordinate generator and the texel cache, commit ad23348 | at least 0 at 3.0 ns | 0 failing endpoints; worst 240.7 ps (`vgm_timing`, 13,551 cells), then 580.3 ps (`vgm_pose`, 69,388 cells) and 631.2 ps (`vgm_axi_rd`); `vgm_regs` 1,242.8 ps | `make syn-<unit>` |
 | Slow-corner setup slack of the whole top, paths between units included, unit netlists of commit 77ca87c (texel cache before its area change) | at least 0 at 3.0 ns | 360.3 ps, 0 failing endpoints; 1,956,387 cells, 222,624 flops, 424 macros; worst path through a unit 523.2 ps (`vgm_pose`), then 572.6 ps through `vgm_timing` to the cache's probe counter | `make syn-vgm_lsr_top` |
-| Layout of `vgm_timing`, `vgm_regs`, `vgm_axi_rd`, `vgm_packer`, `vgm_mesh_fetch` and `vgm_line_buffer`, each whole, on this release's RTL (commits d5396fa, 7953eef, 7953eef, ad23348, ad23348 and ad23348), 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all six pass: 14,933, 19,406, 3,344, 9,270, 7,284 and 10,849 cells (8 macros in the mesh fetcher, 24 in the line buffer); setup slack 141.0, 751.5, 538.2, 474.8, 1,166.9 and 593.1 ps (WC) and 693.1, 1,379.7, 850.6, 929.9, 1,590.6 and 862.8 ps (BC); hold slack 22.5, 31.4, 25.8, 24.4, 27.2 and 47.3 ps (WC) and 16.0, 12.5, 15.0, 18.6, 8.8 and 3.0 ps (BC); 0 DRC; every net routed; 16, 26, 4, 12, 12 and 41 minutes | `make pnr-<unit>`, `make pnr-report` |
+| Layout of `vgm_timing`, `vgm_regs`, `vgm_axi_rd`, `vgm_packer`, `vgm_mesh_fetch` and `vgm_line_buffer`, each whole, on this release's RTL (commits d5396fa, 7953eef, 7953eef, ad23348, 26c5378 and ad23348), 333 MHz, WC and BC corners, port delays of 50 to 900 ps in and -20 to 900 ps out | every net routed, no router DRC violation, no negative setup or hold slack | all six pass: 14,933, 19,406, 3,344, 9,270, 7,286 and 10,849 cells (8 macros in the mesh fetcher, 24 in the line buffer); setup slack 141.0, 751.5, 538.2, 474.8, 978.9 and 593.1 ps (WC) and 693.1, 1,379.7, 850.6, 929.9, 1,539.3 and 862.8 ps (BC); hold slack 22.5, 31.4, 25.8, 24.4, 32.7 and 47.3 ps (WC) and 16.0, 12.5, 15.0, 18.6, 5.4 and 3.0 ps (BC); 0 DRC; every net routed; 16, 26, 4, 12, 22 and 41 minutes | `make pnr-<unit>`, `make pnr-report` |
 | Layout of `vgm_slice_enc` whole, commit 047b1b2 | every net routed, no router DRC violation, no negative setup or hold slack | 25,173 cells and 4 macros, 23,826 of 23,826 nets routed, 0 DRC, setup slack 508.5 ps (WC) and 1,400.4 ps (BC), hold slack 38.4 ps (WC) and -7.4 ps (BC, missed) | `make pnr-vgm_slice_enc`, `make pnr-report` |
 | Layout of the texel cache at 64 sets, and the coordinate generator's divider and setup stage | as above | not run again on this release: the cache (274,405 cells at 64 sets, before this release) stopped in macro placement, the divider in detailed routing and the setup stage in global routing (see known issues) | `make pnr` |
 | Synthesized netlists of `vgm_timing`, `vgm_regs`, `vgm_axi_rd`, `vgm_packer`, `vgm_mesh_fetch` and `vgm_line_buffer` from their layout runs (this release's RTL) from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 6 of 6 pass; the netlist of `vgm_axi_rd` also passes its unit test (25,510 checks) | `make gate-xreset GATE_DESIGN=<unit> GATE_SYN=build/pnr/<unit>`, `make gate-axi-rd` |
-| `e2e` and `reset_first` on the nine unit netlists of commit ad23348 (this release's RTL of those units), with the coordinate generator, the texel cache and the glue as RTL | bit for bit | `e2e` 3,072 of 3,072 chunks per eye, `reset_first` 1,024 of 1,024 chunks per eye with the readies of the interface specification, section 2.3 | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"`, `make gate-run-reset_first` with the same variables |
+| `e2e` and `reset_first` on the nine unit netlists of commit ad23348 (this release's RTL of those units except the mesh fetcher), with the coordinate generator, the texel cache and the glue as RTL | bit for bit | `e2e` 3,072 of 3,072 chunks per eye, `reset_first` 1,024 of 1,024 chunks per eye with the readies of the interface specification, section 2.3 | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"`, `make gate-run-reset_first` with the same variables |
+| `e2e` and `reset_first` on the mesh fetcher's netlist from its layout run on 26c5378 (this release's RTL), with every other unit and the glue as RTL | bit for bit | `e2e` 3,072 of 3,072 chunks per eye, `reset_first` 1,024 of 1,024 chunks per eye | `make gate-e2e GATE_SYN=build/pnr/vgm_mesh_fetch GATE_RTL_GLUE=1 GATE_RTL_UNITS="<every other unit>"`, `make gate-run-reset_first` with the same variables |
 | Synthesized unit netlists of earlier commits from unknown state in Icarus, inputs idle | every valid, ready and 1-bit output known after reset | 11 of 11 pass on each unit's latest netlist: nine of 77ca87c, `vgm_packer` of 5ba4987, `vgm_mesh_fetch` of cc479b4 (read flops reset); on 77ca87c the packer and the mesh fetcher fail | `make gate-xreset GATE_DESIGN=<unit>` |
 | Synthesized top from unknown state in Icarus, inputs idle: nine unit netlists and the glue netlist, coordinate generator and texel cache elaborated from the RTL | every valid, ready, interrupt and AXI control output known after reset, at the levels of the interface specification, section 2.3 | with the packer of 5ba4987 and the mesh fetcher of cc479b4 and the rest of 77ca87c: pass, 15 control outputs known and 12 at their reset levels from cycle -12 to 199; with every netlist of 77ca87c: fail, `tlast` and `tuser` of both streams unknown (the packer before its sideband reset) | `make gate-xreset GATE_SYN=<netlist folder> GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
 | `e2e` on 9 unit netlists with the coordinate generator, the texel cache and the glue as RTL, commit 77ca87c netlists | bit for bit | 3,072 of 3,072 chunks per eye; `reset_first` and `reset_fills` also pass | `make gate-e2e GATE_RTL_GLUE=1 GATE_RTL_UNITS="vgm_coord_gen vgm_texel_cache"` |
@@ -292,24 +294,40 @@ the requirements.
   (62 cycles, 61 to 67 measured). Only `make test-top-stats`, outside CI,
   checks the arming of `flip_rearm_window` against the first pair seen on the
   statistics port.
-- An eye stopped and started again deadlocks when a frame has more than two
-  mesh rows (v_active above 32). The rollover that takes ENABLE clear starts
-  the mesh fetcher on a frame that never runs, that frame's rows fill the
-  four row slots, and the restarted frame's rows are never fetched, so every
-  line goes out copy-above until the pose checker's band-queue assertion
-  fires (`make test-top-open`: `restart_lone_eye`, `restart_lone_eye_pair`,
-  and `flip_rearm_random_one`, whose re-arms before the first restart all
-  pass). Starting no mesh fetch at a rollover that takes ENABLE clear, in the
-  eye glue, cleared both cases in a scratch copy and is not in this release.
-- An eye enabled again while it stops empties its pose table in the cycle
-  after the COMMIT instead of its start cycle (interface specification,
-  section 9.2), because the pose unit reads ENABLE of the active bank, which
-  the stopping eye takes at once. A pose sent between the COMMIT and the stop
-  is kept and used by band 0 (`restart_window_pose`, 123 of 896 chunks
-  differ). Section 9.2 also does not say whether such a transfer is judged or
-  dropped.
-- The top-level predictor stops with an error on a pose taken in the cycle in
-  which its eye takes a bank with ENABLE clear, and no test covers that case.
+- A latency window that makes the line buffer miss a frame's last line leaves
+  the coordinate generator's abort of that line held, because the abort
+  carries a line number and no frame tag and is released only by a later line
+  of the same number range. The same line of every later frame is then
+  skipped and goes out copy-above (`make test-top-open`: `misses_last_line`,
+  64 lines, line 63 of frames 1 to 3 of eye 1; `restart_mesh_slow_long`, line
+  63 of four later frames after a burst of 7,000 cycles of latency). Frames of
+  2,048 lines or more are not affected. Carrying the frame tag with the abort,
+  through the line buffer and the coordinate generator, would mend it and was
+  not built on this release.
+- A memory stall long enough for the pixel path to leave a frame before all
+  its mesh rows have been requested drops the rest of that frame's rows. The
+  next frame's first rows then wait for the stalled beats, so its first lines
+  can be missed. A second rollover before a waiting frame has been loaded
+  replaces it, which needs a stall of about a frame time and is not tested.
+- The eye glue's rule that a rollover taking ENABLE clear starts no mesh fetch
+  has no assertion, because the mesh fetcher does not see ENABLE. Only the
+  top-level restart tests catch its removal.
+- While an eye enabled again stops, the pose unit judges a transfer's band
+  against the band count of the frame that never runs (the disabling bank's
+  ACTIVE), not that of the restarted frame. A COMMIT that changes ACTIVE as it
+  enables the eye again therefore rejects or accepts such a transfer wrongly.
+  The predictor does not model a raster change at a restart, and no test
+  covers it.
+- At a raster start that drops a pending flip, the prefetch engine's unpin
+  watch takes the fall of the flip signals as the flip's issue and keeps the
+  pins of its number until the flip band's first line would have passed. This
+  costs fills. A real flip of the restarted frame whose band issues before
+  that line passes has its new pins released at its issue, which the code
+  allows and no test runs.
+- No top-level test sends a pose in the cycle in which its eye takes a bank
+  with ENABLE clear, or in the stop or start cycle of a restart. The predictor
+  judges such transfers as for an enabled eye, and only the testbench
+  self-test checks it there.
 - The warp misses its accuracy target against a double-precision warp
   (`make test-model-warp`, outside `make test`). The target of 99.9% of
   pixels within 1 LSB and none over 2 is met on gradients, dither, grain, the
@@ -359,20 +377,15 @@ the requirements.
   is not built. The full-size runs drop 274 to 659 flip tiles per flip at the
   limit at 20 degrees and 84 to 434 unrotated (counted from the flip's first
   pose), and still miss no line of a flip band at 20 degrees.
-- The texel cache synthesizes to 380,402 cells per eye (`make
-  syn-vgm_texel_cache`, commit 3343edb), above the architecture's budget of
-  about 300,000, with 14 failing endpoints, worst -116.6 ps. All are port
-  paths from `timing_flip_src` and `timing_flip_valid` into the prefetch
-  engine, ending at the engine's probe total and the range store's write
-  enable (the latter through an unbuffered net of 24 loads before
-  placement). The probe total now counts a cycle after the probe is taken.
-  Synthesized again on 74236c6 (381,351 cells), the cache has 3 failing
-  endpoints, worst -29.6 ps, all statistics outputs (`cache_stats_flip` bits
-  8 and 7 and `cache_stats_probe_issued`) that follow the probe port's ready
-  from `timing_flip_src` without a flop, and the range store's write enable
-  passes with 325.8 ps. Registering those outputs needs the cache testbench's
-  same-cycle statistic checks changed, which was not done in time. The whole
-  top was not timed again on this release.
+- The texel cache synthesizes to 381,180 cells per eye (`make
+  syn-vgm_texel_cache`, commit 23da5be), above the architecture's budget of
+  about 300,000. It meets 3.0 ns at the slow corner before placement, worst
+  136.9 ps. The probe statistics are registered and lag the probe handshake
+  by a cycle, so no input reaches an output through the probe port's ready.
+  The worst path between flops has 280.1 ps, but that figure is not stable
+  between runs: the same request queue and data stage RTL gave 85.7 ps on the
+  previous commit, because synthesis mapped those unchanged submodules
+  differently. The whole top was not timed again on this release.
 - `cache_ce6_waiting_pair` and `cache_ce12_push_cycle` (`make
   test-cache-open`, outside `make test`) fail. A probe needs more than two
   free read IDs and a waiting pair takes each read ID as it is freed, so no
@@ -457,15 +470,18 @@ the requirements.
   routing, where their runs were stopped before they finished, and both are
   timed against the unit port budgets, which their ports do not have inside
   the unit. `vgm_pose` and `vgm_filter` (above 40,000 cells) are not routed.
-  Hold margin is thin in places (3.0 ps at BC in `vgm_line_buffer`, 8.8 ps at
+  Hold margin is thin in places (3.0 ps at BC in `vgm_line_buffer`, 5.4 ps at
   BC in `vgm_mesh_fetch`). The ASAP7 macro Liberty files have one timing
   corner, used at both.
 - Port delays in the layout runs count from the clock pin of one flop of the
   unit, as the neighbouring units' flops sit on the same clock tree, so skew
   between that flop and the others is not seen.
 - The netlist checks of this release's RTL are `make gate-xreset` on the six
-  laid-out unit netlists, and `make gate-e2e` and `reset_first` on nine unit
-  netlists with the coordinate generator, the texel cache and the glue as RTL.
+  laid-out unit netlists, `make gate-e2e` and `reset_first` on nine unit
+  netlists of ad23348 with the coordinate generator, the texel cache and the
+  glue as RTL, and the same two tests on the mesh fetcher's netlist of 26c5378
+  with every other unit as RTL. The nine-netlist run was not repeated with the
+  new mesh fetcher, which would need the other eight units synthesized again.
   The reset check of the synthesized top and the build with the texel cache
   netlist, below, are of earlier netlists.
 - The synthesized top was not simulated as a whole. Icarus would need more
