@@ -181,13 +181,13 @@ the requirements.
 | Codec PSNR, the same set at full slice width (W 540) | 40 dB at 8 bpp, 46 dB at 10 bpp | 54.44 dB and 58.28 dB (commit 047b1b2) | `make psnr` |
 | Encode slot to the last chunk of a line | none at 256x256 | 205 cycles (eye 0) and 206 (eye 1), commit 047b1b2, the same after the RAM wrapper change | `make test-top` (`e2e`) |
 | Packer stall with no dropped chunk | at least two frames | 3.0 frames held, 8 and 10 frames drop whole frames | `make test-packer` |
-| Full size, two frames, both eyes, head path 16.0 to 17.3 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, two flips per eye with FLIP_LEAD of three band times and the flip band's pose 1,600 cycles after the FLIP_STATUS read, commit 3343edb, run again on commit 0c8f845 (this release's RTL) with the same figures on this and the next three rows | no missed line | 0 and 0 of 4,320 lines missed, none in the 4 flip bands; 0 torn frames, 0 decoder desyncs (7,400,277 cycles, 2,601 s; 1,335 s on 0c8f845) | `make perf PERF_STATS=1` |
+| Full size, two frames, both eyes, head path 16.0 to 17.3 degrees, chromatic barrel mesh, latency 100 to 600, 10% backpressure, two flips per eye with FLIP_LEAD of three band times and the flip band's pose 1,600 cycles after the FLIP_STATUS read, commit 3343edb, run again on commit 0c8f845 with the same figures on this and the next three rows, and on 6cfba1c (this release's RTL) with the same missed lines, clocks per pair, torn frames and desyncs | no missed line | 0 and 0 of 4,320 lines missed, none in the 4 flip bands; 0 torn frames, 0 decoder desyncs (7,400,277 cycles, 2,601 s; 1,335 s on 0c8f845; 1,782 s on 6cfba1c beside other runs) | `make perf PERF_STATS=1` |
 | The same run, clocks per pair in the cache | at most 1.15 | 0.996 and 0.998 | `make perf PERF_STATS=1` |
 | The same run, per eye: fills and prefetch probes per line, peak read IDs and fill slots, slot waits with read IDs free, refetches, data-stage cycles per line (mean, peak in a line time) | reported | 205.7 and 206.7 fills, 239.5 and 239.1 probes, 128 of 128 read IDs, 279 and 320 of 320 slots, 0 and 84 slot waits, 0 refetches counted by the memory model, 1,080.2 and 1,080.7 cycles (peak 1,420 and 1,399); the run's read-channel refetch monitor still indexed 64 read IDs at this commit and its figure is void | `make perf PERF_STATS=1` |
 | The same run, flips: fills of the new buffer before the flip's pose, flip warm-up, flip tiles dropped at the pin limit, missed lines of the flip bands | the flip band's lines in time | 0 fills before each pose; 2,780 to 3,413 new-buffer fills from the first pose, the last 23.3 to 29.1 lines after it, with 49 to 64 lines from the pose to the band; 274 to 659 tiles dropped per flip; 0 lines missed | `make perf PERF_STATS=1` |
 | The same run cut to 96 lines, each eye's first flip armed at line 8 (flip band 4), commit 3343edb | the flip band's lines in time, at most 1.15 | 0 and 0 lines missed, none in the flip band; 1.068 and 1.072 clocks per pair; 22.3 and 22.5 lines of warm-up; the run fails its commit-to-last-chunk figure as not measured within 96 lines | `make perf PERF_STATS=1 PERF_LINES=96` |
 | The same run, pose taken at the last cycle its band allows, to the last chunk of the band's first line | at most 5,000 cycles | 3,923 and 3,993 cycles worst, over 32 late-pose lines per eye | `make perf PERF_STATS=1` |
-| The same scenario unrotated, commit 3343edb, run again on commit 0c8f845 with the same figures on this and the next row | no missed line, at most 1.15 clocks per pair | 8 and 1 lines missed (missed), every one in the lines before a flip band or its first line, none in the barrel bands; 1.010 and 1.009 clocks per pair; 3,919 and 3,991 cycles commit to last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
+| The same scenario unrotated, commit 3343edb, run again on commit 0c8f845 with the same figures on this and the next row, and on 6cfba1c (this release's RTL) with the same figures on this row | no missed line, at most 1.15 clocks per pair | 8 and 1 lines missed (missed), every one in the lines before a flip band or its first line, none in the barrel bands; 1.010 and 1.009 clocks per pair; 3,919 and 3,991 cycles commit to last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The unrotated run, per eye | reported | 222.7 and 223.8 fills and 247.4 and 247.2 probes per line, 128 of 128 read IDs, 299 and 320 of 320 slots, 0 and 332 slot waits, 0 refetches counted by the memory model, 1,081.1 and 1,081.5 data-stage cycles per line; flip warm-up 15.7 to 22.9 lines, 84 to 434 flip tiles dropped per flip | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The same unrotated case cut to 256 lines, flip at band 4, commit 3343edb | no missed line | lines 55, 56 and 58 to 65 (eye 0) and 55 and 58 to 64 (eye 1) missed, before and at the flip band; the barrel bands 7 to 14 miss none; 1.083 clocks per pair | `make perf PERF_STATS=1 PERF_CASE=perf_rot0 PERF_LINES=256` |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit 0c8f845 | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,520 s wall and 6,445 s of CPU (`make test` 688 s wall and 4,170 s CPU, `make mutants` 176 s and 925 s, `make formal` 1,195 s wall on one core beside the tests, of which the window stage's search took 983 s; compiler cache 441 hits, 646 misses); about 54 minutes on 2 cores by CPU time | `.ci/run` |
