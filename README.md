@@ -190,10 +190,10 @@ the requirements.
 | The same scenario unrotated, commit 3343edb, run again on commit 0c8f845 with the same figures on this and the next row, and on 6cfba1c (this release's RTL) with the same figures on this row | no missed line, at most 1.15 clocks per pair | 8 and 1 lines missed (missed), every one in the lines before a flip band or its first line, none in the barrel bands; 1.010 and 1.009 clocks per pair; 3,919 and 3,991 cycles commit to last chunk | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The unrotated run, per eye | reported | 222.7 and 223.8 fills and 247.4 and 247.2 probes per line, 128 of 128 read IDs, 299 and 320 of 320 slots, 0 and 332 slot waits, 0 refetches counted by the memory model, 1,081.1 and 1,081.5 data-stage cycles per line; flip warm-up 15.7 to 22.9 lines, 84 to 434 flip tiles dropped per flip | `make perf PERF_STATS=1 PERF_CASE=perf_rot0` |
 | The same unrotated case cut to 256 lines, flip at band 4, commit 3343edb | no missed line | lines 55, 56 and 58 to 65 (eye 0) and 55 and 58 to 64 (eye 1) missed, before and at the flip band; the barrel bands 7 to 14 miss none; 1.083 clocks per pair | `make perf PERF_STATS=1 PERF_CASE=perf_rot0 PERF_LINES=256` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit 0c8f845 | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 1,520 s wall and 6,445 s of CPU (`make test` 688 s wall and 4,170 s CPU, `make mutants` 176 s and 925 s, `make formal` 1,195 s wall on one core beside the tests, of which the window stage's search took 983 s; compiler cache 441 hits, 646 misses); about 54 minutes on 2 cores by CPU time | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores shared with two full-size runs: lint, elab, test, coverage, formal, formal-broken, formal-twins, mutants, commit f86e906 (this release's RTL and tests) | about 30 minutes on 8 cores, well inside 120 on 2 | passed in 2,009 s wall and 8,452 s of CPU (`make test` 973 s wall and 5,581 s CPU, `make mutants` 210 s and 1,122 s, `make formal` 1,595 s wall on one core beside the tests, of which the window stage's search took 1,342 s; compiler cache 433 hits, 652 misses); about 70 minutes on 2 cores by CPU time | `.ci/run` |
 | `.ci/run` pinned to 2 cores (`taskset -c 0,1`) on a clean clone with an empty HOME, other jobs on the other six cores, commit 047b1b2 (the previous release) | at most 90 minutes | passed in 3,957 s wall (66 minutes) and 6,466 s of CPU; `make test` 3,440 s wall | `.ci/run` |
 | Mutants, 30 deliberate one-line RTL faults | every fault caught, at most two waived | 29 killed, 1 waived as equivalent (M36) | `make mutants`, `make mutants-check` |
-| RTL line and branch coverage of the data of `make test`, with exclusions, commit 0c8f845 | 90% | 99.5% of lines (4,816 of 4,840), 99.3% of branches (3,945 of 3,973), all 10 cover points hit | `make coverage` |
+| RTL line and branch coverage of the data of `make test`, with exclusions, commit f86e906 | 90% | 99.5% of lines (4,825 of 4,849), 99.3% of branches (3,952 of 3,980), all 10 cover points hit | `make coverage` |
 | Read-ID file: no fill lost or duplicated, flip marks, counts and order, at 4 read IDs (4 flip) and 6 slots, and at 8 read IDs (4 flip) and 5 slots | proved | proved by k-induction (depth 2 and 1) | `make formal` |
 | Rate buffer bounds of the one-port writer, at 8 words and at the real 256 words | proved | proved by k-induction (depth 6) | `make formal` |
 | Commit atomicity of the register banks, at 3 bits and at the real 189 bits | proved | proved by k-induction (depth 2) | `make formal` |
