@@ -422,7 +422,6 @@ void run_restart(TestContext& context) {
   uint64_t        delay     = uint64_t(cases.number("restart_delay", 300));
   uint64_t        early     = uint64_t(cases.number("stopping_delay", 200));
   double          window    = cases.real("window_degrees", 0.0);
-  uint32_t        border    = run.bench.setup[0].border_mode ? 2u : 0u;
   vgm::Homography turn      = vgm::rotation_homography(window, run.bench.setup[0].src_width / 2.0,
                                                        run.bench.setup[0].src_height / 2.0);
   uint64_t        window_chunks = 0, window_differ = 0;
@@ -434,12 +433,10 @@ void run_restart(TestContext& context) {
   // Band 0 chunks of the restarted frame that differ from the model
   if (window != 0.0) {
     auto forward = env.sink(0).on_chunk;
-    int  frame   = -1;
-    env.sink(0).on_chunk = [&, forward, frame](const Chunk& chunk) mutable {
-      if (chunk.user.start_of_frame) ++frame;
+    env.sink(0).on_chunk = [&, forward](const Chunk& chunk) {
       uint64_t before = predictor.stats(0).mismatched;
       forward(chunk);
-      if (frame == stopping + 1 && chunk.user.line < vgm::kBandLines) {
+      if (run.logs[0].frame == stopping + 1 && chunk.user.line < vgm::kBandLines) {
         ++window_chunks;
         window_differ += predictor.stats(0).mismatched - before;
       }
@@ -494,16 +491,11 @@ void run_restart(TestContext& context) {
       // counts a reject unless it is dropped
       uint64_t target  = rollover + early;
       uint64_t dropped = predictor.poses_dropped(0);
-      env.write(reg::eye(0, reg::kEyeCtrl), 1u | border);
-      in_commit    = env.pose.queue(make_pose(0, predictor.bands(0), ++run.bench.seq[0], turn, target));
+      run.set_enable({0}, true);
+      in_commit        = env.pose.queue(make_pose(0, predictor.bands(0), ++run.bench.seq[0], turn, target));
       run.bench.seq[0] = uint16_t(run.bench.seq[0] - 0x4000);
-      early_pose   = env.pose.queue(make_pose(0, 0, ++run.bench.seq[0], turn, target + 1));
-      bool         on_time = false;
-      AxiLiteOpPtr op      = run.bench.write_at(reg::kCtrl, 1, target, &on_time);
-      commit_cycle         = op->accept_cycle;
-      if (op->done && op->resp != predictor.commit_response(commit_cycle))
-        TB_ERROR(env.cycle(), "restart: COMMIT taken at %llu answered %u, expected %d",
-                 (unsigned long long)commit_cycle, op->resp, predictor.commit_response(commit_cycle));
+      early_pose       = env.pose.queue(make_pose(0, 0, ++run.bench.seq[0], turn, target + 1));
+      commit_cycle     = run.commit_at(target, "enabling eye 0")->accept_cycle;
       env.run_until([&] { return early_pose->done; }, stop > env.cycle() ? stop - env.cycle() : 1,
                     "the pose before the stop");
       if (env.aborted()) return;
@@ -511,9 +503,6 @@ void run_restart(TestContext& context) {
               "taken at %llu, %llu cycles before the stop", (unsigned long long)commit_cycle, predictor.bands(0),
               (unsigned long long)in_commit->accept_cycle, stopping + 1, (unsigned long long)early_pose->accept_cycle,
               (unsigned long long)(stop - early_pose->accept_cycle));
-      if (!on_time)
-        TB_ERROR(env.cycle(), "restart: COMMIT meant for %llu taken at %llu", (unsigned long long)target,
-                 (unsigned long long)commit_cycle);
       if (in_commit->accept_cycle != commit_cycle || early_pose->accept_cycle != commit_cycle + 1)
         TB_ERROR(env.cycle(), "restart: transfers taken at %llu and %llu, expected the COMMIT's cycle %llu and the "
                  "next", (unsigned long long)in_commit->accept_cycle, (unsigned long long)early_pose->accept_cycle,
