@@ -474,38 +474,54 @@ RunResult run_mock(const Faults& faults) {
 // The mock takes every pose, so the predictor's table, selection, epochs and
 // line homographies can be driven directly and compared with values worked
 // out from the specification's rules.
-int check_predictor_rules() {
-  int      wrong = 0;
-  auto     expect = [&](bool ok, const char* what) {
+// Mock device that takes every pose and streams nothing, with eye 0
+// programmed, so that the predictor's rules can be driven directly
+struct RulesRig {
+  Faults        faults;
+  Rng           rng;
+  MockDevice    device;
+  Env           env;
+  Predictor     predictor;
+  vgm::SrcImage image;
+  vgm::Mesh     mesh;
+  EyeSetup      setup;
+  int           wrong = 0;
+
+  RulesRig(uint64_t rng_seed, uint64_t env_seed)
+      : rng(rng_seed), device(faults, rng), env(device, env_seed), predictor(env) {
+    device.memory = &env.memory;
+    predictor.check_pose_ready = false;
+    env.set_watchdog(1000000);
+    env.axil.channel_skew_max = 0;
+    env.axil.ready_chance     = 1.0;
+
+    // The mock's stream ignores poses, so it is not scored here
+    image.width = image.height = 320;
+    image.texel.assign(320 * 320, 0);
+    mesh           = vgm::barrel_mesh(256, 256, 320, 320);
+    device.image   = &image;
+    device.mesh    = &mesh;
+    device.streams = false;
+    env.sink0.on_chunk = env.sink1.on_chunk = nullptr;
+
+    setup.buffer_base = 0x10000000;
+    setup.mesh_base   = 0x20000000;
+    reset_block(env, predictor);
+    program_eye(env, predictor, 0, setup);
+  }
+
+  void expect(bool ok, const char* what) {
     std::printf("selftest rules %-52s %s\n", what, ok ? "ok" : "WRONG");
     if (!ok) ++wrong;
-  };
-  Faults     faults;
-  Rng        rng(3);
-  MockDevice device(faults, rng);
-  Env        env(device, 5);
-  Predictor  predictor(env);
-  device.memory = &env.memory;
-  predictor.check_pose_ready = false;
-  env.set_watchdog(1000000);
-  env.axil.channel_skew_max = 0;
-  env.axil.ready_chance     = 1.0;
+  }
+};
 
-  // The mock's stream ignores poses, so it is not scored here
-  vgm::SrcImage image;
-  image.width = image.height = 320;
-  image.texel.assign(320 * 320, 0);
-  vgm::Mesh mesh = vgm::barrel_mesh(256, 256, 320, 320);
-  device.image   = &image;
-  device.mesh    = &mesh;
-  device.streams = false;
-  env.sink0.on_chunk = env.sink1.on_chunk = nullptr;
-
-  EyeSetup setup;
-  setup.buffer_base = 0x10000000;
-  setup.mesh_base   = 0x20000000;
-  reset_block(env, predictor);
-  program_eye(env, predictor, 0, setup);
+int check_predictor_rules() {
+  RulesRig        rig(3, 5);
+  Env&            env       = rig.env;
+  Predictor&      predictor = rig.predictor;
+  const EyeSetup& setup     = rig.setup;
+  auto            expect    = [&](bool ok, const char* what) { rig.expect(ok, what); };
   program_eye(env, predictor, 1, setup);
   uint32_t epoch_before = predictor.epoch_count();
   env.write(reg::eye(0, reg::kEyeCtrl), 1);
@@ -590,42 +606,16 @@ int check_predictor_rules() {
              predictor.frame_config(0, 4).mesh_base == 0x40000000 && predictor.frame_config(0, 2).border_rgb30 == 0 &&
              predictor.frame_config(0, 3).border_rgb30 == 0x155,
          "low mesh word held, live writes in the rollover cycle taken a frame later");
-  return wrong;
+  return rig.wrong;
 }
 
 // Transfers around a disabling rollover and an eye enabled again while it
 // stops, at the cycles named by the pose table rules
 int check_enable_edges() {
-  int  wrong  = 0;
-  auto expect = [&](bool ok, const char* what) {
-    std::printf("selftest rules %-52s %s\n", what, ok ? "ok" : "WRONG");
-    if (!ok) ++wrong;
-  };
-  Faults     faults;
-  Rng        rng(11);
-  MockDevice device(faults, rng);
-  Env        env(device, 13);
-  Predictor  predictor(env);
-  device.memory = &env.memory;
-  predictor.check_pose_ready = false;
-  env.set_watchdog(1000000);
-  env.axil.channel_skew_max = 0;
-  env.axil.ready_chance     = 1.0;
-
-  vgm::SrcImage image;
-  image.width = image.height = 320;
-  image.texel.assign(320 * 320, 0);
-  vgm::Mesh mesh = vgm::barrel_mesh(256, 256, 320, 320);
-  device.image   = &image;
-  device.mesh    = &mesh;
-  device.streams = false;
-  env.sink0.on_chunk = env.sink1.on_chunk = nullptr;
-
-  EyeSetup setup;
-  setup.buffer_base = 0x10000000;
-  setup.mesh_base   = 0x20000000;
-  reset_block(env, predictor);
-  program_eye(env, predictor, 0, setup);
+  RulesRig   rig(11, 13);
+  Env&       env       = rig.env;
+  Predictor& predictor = rig.predictor;
+  auto       expect    = [&](bool ok, const char* what) { rig.expect(ok, what); };
   env.write(reg::eye(0, reg::kEyeCtrl), 1);
   commit(env, predictor);
   vgm::Homography h[4];
@@ -668,7 +658,7 @@ int check_enable_edges() {
          "enabled while stopping: dropped in the COMMIT, stale after it");
   expect(selected && got[0] == h[0] && got[1] == h[1] && got[2] == h[2],
          "entries from the COMMIT, stop and start cycles kept");
-  return wrong;
+  return rig.wrong;
 }
 
 // The raster of an enabled eye starts in the cycle after its enabling commit,
